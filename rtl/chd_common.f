@@ -1,0 +1,3 @@
+chd_pkg.sv
+chd_reset_sync.sv
+chd_cfg_commit.sv
