@@ -1,0 +1,15 @@
+# Tool commands
+
+SIMULATOR := poppy
+SYNTHESIS := gatesyn
+ROUTER := laypnr
+EQUIVALENCE := eqcheck
+
+# Simulation hook used by dv/run_tests.py
+CHD_SIM_RUN := $(abspath tools/sim_run.sh)
+export CHD_SIM_RUN
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CHECK = $(SYNTHESIS) lint --top chd_top --rules chip --no-latches -F rtl/chd_top.f -G SymbolsPerBeat=
+
+TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -version; $(EQUIVALENCE) --version
