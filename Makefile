@@ -1,0 +1,66 @@
+# Changhua-DSP receiver
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+PYTHON ?= python3
+BUILD := build
+LINT_SIZES := 16 128
+TOP_LIST := rtl/chd_top.f
+LINT_WAIVERS := rtl/chd_lint.vlt
+TESTS ?=
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
+	mutants-draw coverage formal synth pnr perf clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-header
+
+# Lint every shipped build
+lint-verilator:
+	@for size in $(LINT_SIZES); do \
+	  echo "lint: Verilator, SymbolsPerBeat=$$size"; \
+	  verilator --lint-only -Wall --top-module chd_top -GSymbolsPerBeat=$$size \
+	    $(LINT_WAIVERS) -F $(TOP_LIST); \
+	done
+
+lint-slang:
+	@for size in $(LINT_SIZES); do \
+	  echo "lint: slang, SymbolsPerBeat=$$size"; \
+	  slang --quiet -Werror --top chd_top -G SymbolsPerBeat=$$size -F $(TOP_LIST); \
+	done
+
+lint-header:
+	@echo "lint: register header against doc/interface.rst"
+	@$(PYTHON) sw/gen_regs_header.py --check
+
+test:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(if $(TESTS),--only $(TESTS))
+
+# Elaborate for synthesis at both sizes
+elab:
+	@for size in $(LINT_SIZES); do \
+	  echo "elab: SymbolsPerBeat=$$size"; \
+	  $(ELAB_CHECK)$$size; \
+	done
+
+# Deliberate test bugs, each applied to a copy of the tree
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --test $(TEST)
+
+mutants-ci:
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --ci
+
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+coverage formal synth pnr:
+	@echo "make $@: not built yet, see the known issues in README.md"; exit 1
+
+perf:
+	@$(PYTHON) dv/perf/run_perf.py --build $(BUILD)/perf
+
+clean:
+	rm -rf $(BUILD)

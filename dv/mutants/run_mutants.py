@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Mutant runner"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+KILLING = ("simulation exit", "check.py exit", "no TEST PASSED")
+
+
+def load_rows():
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def prepare_copy(row, build):
+    copy = build / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(ROOT / folder, copy / folder,
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return copy
+
+
+def run_row(row, build, tests):
+    copy = prepare_copy(row, build)
+    if copy is None:
+        return row, "line gone"
+    sys.path.insert(0, str(copy / "dv"))
+    import run_tests  # noqa: E402  (the copy's runner, loaded once per process)
+    test = next((t for t in tests if t["name"] == row["test"]), None)
+    if test is None:
+        return row, f"test {row['test']} not in the list"
+    test = dict(test, folder=copy / test["folder"].relative_to(ROOT))
+    simulator = os.environ["CHD_SIM_RUN"]
+
+    # Build first, so that a build error is never counted as a kill
+    scratch = build / row["id"] / "build_check"
+    scratch.mkdir(parents=True, exist_ok=True)
+    built = subprocess.run([simulator, str(test["folder"] / "test.f"), str(test["symbols"]),
+                            str(scratch), str(test["seed"]), "build_only"], cwd=scratch,
+                           capture_output=True)
+    if built.returncode != 0:
+        return row, "no build"
+    _, failure, _ = run_tests.run_test(test, build / row["id"] / "run", simulator, 900)
+    if failure is None:
+        return row, "survived"
+    if failure.startswith(KILLING):
+        return row, "killed"
+    return row, failure
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--ci", action="store_true")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    options = parser.parse_args()
+
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests
+    tests = run_tests.read_list(run_tests.TEST_LIST)
+    rows = load_rows()
+    if options.ci:
+        units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+        rows = [r for r in rows if r["unit"] in units]
+        print(f"mutants: units in CI: {' '.join(sorted(units)) or 'none'}")
+    if not rows:
+        print("mutants: no rows selected, 0 run")
+        return
+    build = pathlib.Path(options.build)
+    build.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: running {len(rows)} deliberate test bugs", flush=True)
+    bad = []
+    with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
+        jobs = [pool.submit(run_row, r, build, tests) for r in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, outcome = job.result()
+            waived = bool(row.get("waiver", "").strip())
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> {outcome}"
+                  f"{' (waived: ' + row['waiver'] + ')' if waived and outcome != 'killed' else ''}",
+                  flush=True)
+            if outcome != "killed" and not waived:
+                bad.append(row["id"])
+    print(f"mutants: {len(rows) - len(bad)} killed or waived, {len(bad)} not")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()
