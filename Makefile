@@ -7,6 +7,7 @@ BUILD := build
 LINT_SIZES := 16 128
 TOP_LIST := rtl/chd_top.f
 LINT_WAIVERS := rtl/chd_lint.vlt
+MACRO_MODELS := dv/macros/macros.f
 TESTS ?=
 
 include tools/tools.mk
@@ -23,13 +24,13 @@ lint-verilator:
 	@for size in $(LINT_SIZES); do \
 	  echo "lint: Verilator, SymbolsPerBeat=$$size"; \
 	  verilator --lint-only -Wall --top-module chd_top -GSymbolsPerBeat=$$size \
-	    $(LINT_WAIVERS) -F $(TOP_LIST); \
+	    $(LINT_WAIVERS) -F $(MACRO_MODELS) -F $(TOP_LIST); \
 	done
 
 lint-slang:
 	@for size in $(LINT_SIZES); do \
 	  echo "lint: slang, SymbolsPerBeat=$$size"; \
-	  slang --quiet -Werror --top chd_top -G SymbolsPerBeat=$$size -F $(TOP_LIST); \
+	  slang --quiet -Werror --top chd_top -G SymbolsPerBeat=$$size -F $(MACRO_MODELS) -F $(TOP_LIST); \
 	done
 
 lint-header:

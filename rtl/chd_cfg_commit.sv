@@ -6,14 +6,14 @@ module chd_cfg_commit
     parameter int Width = 1,
     parameter bit OutDomain = 1'b0
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             ctl_dp_reset,
-    input  commit_t          ctl_dp_commit,
-    input  logic [Width-1:0] cfg_next,
-    input  logic             beat_valid,
-    input  beat_tag_t        beat_tag,
-    output logic [Width-1:0] cfg_active
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  ctl_dp_reset,
+    input  commit_t               ctl_dp_commit,
+    input  logic      [Width-1:0] cfg_next,
+    input  logic                  beat_valid,
+    input  beat_tag_t             beat_tag,
+    output logic      [Width-1:0] cfg_active
 );
 
   logic loaded_q;

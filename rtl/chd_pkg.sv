@@ -90,16 +90,16 @@ package chd_pkg;
   } slip_t;
 
   typedef enum logic {
-    ModeQpsk = 1'b0,
+    ModeQpsk  = 1'b0,
     Mode16qam = 1'b1
   } mode_t;
 
   typedef enum logic [2:0] {
-    TapAdc = 3'd0,
-    TapFe = 3'd1,
-    TapTr = 3'd2,
+    TapAdc  = 3'd0,
+    TapFe   = 3'd1,
+    TapTr   = 3'd2,
     TapMimo = 3'd3,
-    TapCpr = 3'd4
+    TapCpr  = 3'd4
   } capture_tap_t;
 
   typedef enum logic [2:0] {
@@ -157,9 +157,7 @@ package chd_pkg;
     logic [3:0] coarse_beats_log2;
   } foe_cfg_t;
 
-  typedef struct packed {
-    mode_t mode;
-  } cpr_cfg_t;
+  typedef struct packed {mode_t mode;} cpr_cfg_t;
 
   typedef struct packed {
     mode_t mode;
@@ -170,7 +168,7 @@ package chd_pkg;
 
   typedef struct packed {
     mode_t mode;
-    logic diff_decode;
+    logic  diff_decode;
   } llr_cfg_t;
 
   typedef struct packed {
@@ -183,13 +181,9 @@ package chd_pkg;
   } mon_cfg_t;
 
   // Live controls from the sequencer and command registers
-  typedef struct packed {
-    logic counter_clear;
-  } fe_ctrl_t;
+  typedef struct packed {logic counter_clear;} fe_ctrl_t;
 
-  typedef struct packed {
-    cd_t cd_ps_nm;
-  } cdc_ctrl_t;
+  typedef struct packed {cd_t cd_ps_nm;} cdc_ctrl_t;
 
   typedef struct packed {
     logic loop_enable;
@@ -213,9 +207,7 @@ package chd_pkg;
     logic loop_reset;
   } foe_ctrl_t;
 
-  typedef struct packed {
-    logic loop_reset;
-  } cpr_ctrl_t;
+  typedef struct packed {logic loop_reset;} cpr_ctrl_t;
 
   typedef struct packed {
     logic search_restart;
@@ -277,12 +269,10 @@ package chd_pkg;
 
   typedef struct packed {
     freq_t nco_freq;
-    logic coarse_done;
+    logic  coarse_done;
   } foe_status_t;
 
-  typedef struct packed {
-    logic signed [15:0] phase_slope;
-  } cpr_status_t;
+  typedef struct packed {logic signed [15:0] phase_slope;} cpr_status_t;
 
   typedef struct packed {
     logic locked;

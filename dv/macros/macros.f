@@ -1,0 +1,2 @@
+fakeram7_64x256.sv
+fakeram_256x64.sv
