@@ -10,6 +10,7 @@ CHD_SIM_RUN := $(abspath tools/sim_run.sh)
 export CHD_SIM_RUN
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CHECK = $(SYNTHESIS) lint --top chd_top --rules chip --no-latches -F rtl/chd_top.f -G SymbolsPerBeat=
+ELAB_CHECK = $(SYNTHESIS) lint --top chd_top --rules chip --no-latches \
+  $(addprefix --ours ,$(wildcard dv/macros/*.sv)) -F rtl/chd_top.f -G SymbolsPerBeat=
 
 TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -version; $(EQUIVALENCE) --version
