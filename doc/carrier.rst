@@ -1,0 +1,444 @@
+Carrier recovery
+================
+
+Carrier recovery takes the equalized symbols of both polarizations from
+chd_mimo and hands phase-corrected Cartesian symbols to chd_fsync. It is split
+over two units. chd_foe converts every symbol to polar form, estimates and
+removes the carrier frequency offset with a numerically controlled oscillator
+(NCO), and passes the symbols on in polar form. chd_cpr estimates the remaining
+carrier phase per 8-symbol sub-block, unwraps it across sub-blocks and beats,
+removes it and converts the symbols back to Cartesian form. chd_cpr also
+reports the phase slope of every beat, which closes the fine frequency loop
+through chd_foe. Both units are built around one pipelined CORDIC,
+``chd_cordic``.
+
+Throughout this page ``P`` is ``SymbolsPerBeat``. Phases are unsigned
+fractions of a turn unless a signed range is given. ``wrap_B(v)`` is ``v``
+reduced modulo ``2^B`` into the signed range ``[-2^(B-1), 2^(B-1))``,
+``v >>> s`` is an arithmetic right shift (rounding towards minus infinity),
+and ``sat_B(v)`` clamps ``v`` to the signed range of ``B`` bits. Index 0 of a
+beat is the earliest symbol. A cycle count ``L`` from port A to port B means
+that a beat presented at A in cycle ``c`` appears at B in cycle ``c + L``.
+
+CORDIC
+------
+
+``chd_cordic`` performs one micro-rotation per pipeline stage. The mode is a
+parameter. In vectoring mode it turns ``(x, y)`` into magnitude and angle, in
+rotation mode it turns ``(x, 0)`` and an angle into ``(x, y)``. A valid bit and
+a side-band word of ``SideWidth`` bits travel with every input and come out
+with its result.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``Vectoring``
+     - 1 for vectoring mode, 0 for rotation mode
+   * - ``Width``
+     - signed width of ``in_x``, ``in_y``, ``out_x`` and ``out_y``
+   * - ``Stages``
+     - number of micro-rotations (at most 24)
+   * - ``PhaseWidth``
+     - width of ``in_z`` and ``out_z``, a full turn is ``2^PhaseWidth``
+   * - ``Guard``
+     - fraction bits added below the LSB of ``x`` and ``y``
+   * - ``AngleGuard``
+     - fraction bits added below the LSB of the angle
+   * - ``Compensate``
+     - 1 to remove the CORDIC gain at the output
+   * - ``SideWidth``
+     - width of the side-band word
+
+Internally ``x`` and ``y`` are ``XW = Width + 2 + Guard`` bits wide and the
+angle ``Z`` is ``ZW = PhaseWidth + AngleGuard`` bits, wrapping modulo a turn.
+The arctangent table holds ``A_i = round(2^ZW · atan(2^-i) / (2π))`` for
+``i = 0 … Stages-1``.
+
+The pipeline works as follows, one register per step:
+
+1. Pre-rotation. ``X = in_x · 2^Guard``, ``Y = in_y · 2^Guard`` and
+   ``Z = in_z · 2^AngleGuard``. In vectoring mode, if ``in_x < 0`` the vector
+   is turned by half a turn (``X = -X``, ``Y = -Y``, ``Z = Z + 2^(ZW-1)``). In
+   rotation mode, if the two top bits of ``Z`` differ (the angle lies in the
+   second or third quadrant), the vector is turned the same way and
+   ``Z = Z - 2^(ZW-1)``. From here on, rotation mode reads ``Z`` as signed.
+2. Micro-rotation ``i`` for ``i = 0 … Stages-1``. The direction is
+   ``d = +1`` if ``Y < 0`` (vectoring) or ``Z ≥ 0`` (rotation), otherwise
+   ``d = -1``. Then ``X' = X - d·(Y >>> i)``, ``Y' = Y + d·(X >>> i)`` and
+   ``Z' = Z - d·A_i`` in both modes. All three update from the values before
+   the stage.
+3. Output. Without compensation,
+   ``out_x = sat_Width((X + 2^(Guard-1)) >>> Guard)`` and the same for
+   ``out_y`` (no rounding term when ``Guard`` is 0). With compensation the
+   gain is removed by the constant ``KInv = 39797`` (``2^16 / 1.64676``),
+   ``out_x = sat_Width((X · KInv + 2^(15+Guard)) >>> (16+Guard))``, and the
+   same for ``out_y``. This takes two stages (partial products, then sum,
+   rounding and saturation). ``out_z = (Z + 2^(AngleGuard-1)) >>> AngleGuard``
+   modulo ``2^PhaseWidth`` (no rounding term when ``AngleGuard`` is 0).
+
+Note that in vectoring mode ``d = +1`` when ``Y < 0``, which turns the vector
+counter-clockwise and subtracts ``A_i``, so ``Z`` ends at the input angle plus
+``in_z``. The latency is ``Stages + 2`` cycles, or ``Stages + 3`` with
+compensation. Without compensation the outputs carry the gain
+``K = Π sqrt(1 + 2^(-2i))``, which is 1.64676 for ten or more stages.
+
+The instances are listed below. The error bounds hold against floating point
+for every input vector of at least 64 LSB magnitude (1,024 LSB for the
+sub-block angle) and are checked by the ``cordic`` test, which also compares
+the RTL bit for bit with the rules above.
+
+.. list-table:: CORDIC instances
+   :header-rows: 1
+
+   * - Use
+     - Mode
+     - ``Width``
+     - ``Stages``
+     - ``PhaseWidth``
+     - ``Guard``
+     - ``AngleGuard``
+     - Gain
+     - Latency
+     - Error bound
+   * - chd_foe polar conversion
+     - vectoring
+     - 13
+     - 14
+     - 12
+     - 5
+     - 4
+     - compensated
+     - 17
+     - angle 1 LSB, magnitude 1 LSB
+   * - chd_foe coarse angle
+     - vectoring
+     - 30
+     - 20
+     - 20
+     - 0
+     - 4
+     - not compensated
+     - 22
+     - angle 2 LSB
+   * - chd_cpr phasor
+     - rotation
+     - 10
+     - 10
+     - 12
+     - 2
+     - 3
+     - not compensated
+     - 12
+     - 3 LSB per coordinate
+   * - chd_cpr sub-block angle
+     - vectoring
+     - 15
+     - 14
+     - 16
+     - 4
+     - 2
+     - not compensated
+     - 16
+     - angle 4 LSB
+   * - chd_cpr Cartesian output
+     - rotation
+     - 13
+     - 14
+     - 12
+     - 5
+     - 4
+     - compensated
+     - 17
+     - 2 LSB per coordinate
+
+The magnitude bound applies below saturation. For the uncompensated
+instances the bound is taken against the input scaled by ``K``.
+
+Frequency offset (chd_foe)
+--------------------------
+
+Polar conversion
+~~~~~~~~~~~~~~~~
+
+Every symbol of both polarizations enters its own 13-bit vectoring CORDIC
+(``in_x`` and ``in_y`` are the sign-extended real and imaginary parts,
+``in_z = 0``). The result is a ``polar_t`` whose ``mag`` is the low 12 bits of
+``out_x`` (saturated at 4,095, in the units of the Cartesian input) and whose
+``phase`` is ``out_z`` (a full turn is 4,096).
+
+NCO and derotation
+~~~~~~~~~~~~~~~~~~
+
+The NCO frequency ``ω`` is a ``freq_t``, the phase advance per symbol with an
+LSB of 2π/2^24. The NCO phase ``θ0`` is a 24-bit register. For every beat in
+the NCO stage the symbol phases are ``θn = (θ0 + n·ω) mod 2^24`` for
+``n = 0 … P-1``, and ``θ0`` then advances by ``P·ω``. Each symbol is derotated
+by ``phase - ((θn + 2^11) >>> 12)`` modulo 4,096. Both polarizations use the
+same ``θn``. The magnitude is not changed and the output stays polar.
+
+The products ``n·ω`` are registered from the frequency register one cycle
+before use, together with the frequency that ``θ0`` advances by, so the phase
+stays continuous when the frequency changes. A frequency that appears on
+``foe_cdc_freq`` in cycle ``t`` is first used for the beat presented at the
+input in cycle ``t - 16``.
+
+Coarse estimator
+~~~~~~~~~~~~~~~~
+
+The coarse estimator is feed-forward and works on the polar symbols before
+derotation. For every symbol ``n`` of a polarization it forms
+``δ = (4·(φ[n] - φ[n-1])) mod 4096``, where ``φ[-1]`` is the last symbol of
+the previous valid beat of the same polarization. In QPSK mode every
+difference is used. In 16QAM mode a difference is used only if both of its
+symbols are classed as inner ring (``mag < 586``) or outer ring
+(``mag > 948``), because only those rings have their points at odd multiples
+of 45°. The thresholds lie halfway between the nominal ring radii 362, 809 and
+1,086.
+
+Each used ``δ`` becomes a unit phasor from a 256-entry table indexed by
+``((δ + 8) >>> 4) mod 256``, holding ``round(511·cos(2πk/256))`` and
+``round(511·sin(2πk/256))``. Unused differences give zero. The ``2P`` phasors
+of the beat (both polarizations) are summed by a registered adder tree, the
+beat sum is shifted right by ``max(0, log2(2P) - 4)`` and accumulated in two
+30-bit registers.
+
+A pulse on ``ctl_foe_ctrl.coarse_load`` clears the accumulators and
+``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
+from the first beat that reaches the accumulator after the pulse. When the
+window is full, the 30-bit vectoring CORDIC returns the 20-bit angle ``a`` of
+the accumulated phasor, which is four times the phase advance per symbol. The
+estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
+loaded into the frequency register and the loop integrator, and ``coarse_done``
+is set. It stays set until the next ``coarse_load``, ``loop_reset`` or soft
+reset. A ``coarse_load`` during a window restarts the window.
+
+Fine loop
+~~~~~~~~~
+
+While ``ctl_foe_ctrl.fine_enable`` is high, every strobe of ``cpr_foe_valid``
+updates a proportional-integral loop from ``cpr_foe_slope``. The slope ``s`` is
+the unwrapped carrier-phase advance over one beat (LSB 2π/65536), so the
+frequency error per symbol is ``e = s · 2^(8 - log2 P)`` in ``freq_t`` units.
+The loop computes, on successive cycles:
+
+1. ``e`` from the slope,
+2. integrator ``I = sat_24(I + (e >>> ki_shift))`` and proportional term
+   ``Pr = e >>> kp_shift``,
+3. frequency ``ω = sat_24(I + Pr)``.
+
+While ``fine_enable`` is low the integrator holds and ``Pr`` is zero. The
+frequency register therefore changes three cycles after the strobe, and the
+first beat that uses it is the one presented to chd_foe 13 cycles before that
+strobe.
+
+The loop runs through chd_cpr. With beats on every cycle, the delay from the
+beat whose data drives a slope to the first beat derotated with the updated
+frequency is ``42 + log2(P/8)`` beats (43 at P = 16, 46 at P = 128), against a
+budget of 64 beats. With idle cycles the delay in beats is smaller. The
+frequency error is integrated once per beat with this delay, so the
+recommended settings are ``ki_shift = 8`` and ``kp_shift = 4``. With these the
+loop settles without overshoot in about 600 beats from a residual offset of
+0.001 turn per symbol. Shifts below 6 can make the loop oscillate.
+
+Ports and status
+~~~~~~~~~~~~~~~~
+
+.. list-table:: chd_foe ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mimo_foe_valid``, ``mimo_foe_symbol``, ``mimo_foe_tag``
+     - in
+     - equalized symbols, ``symbol_t [2][P]``
+   * - ``cpr_foe_valid``, ``cpr_foe_slope``
+     - in
+     - phase slope of one beat from chd_cpr
+   * - ``foe_cpr_valid``, ``foe_cpr_polar``, ``foe_cpr_tag``
+     - out
+     - derotated polar symbols, 19 cycles after the input
+   * - ``foe_cdc_freq``
+     - out
+     - NCO frequency ``ω``
+   * - ``foe_ctl_status.nco_freq``
+     - out
+     - NCO frequency ``ω``, same value
+   * - ``foe_ctl_status.coarse_done``
+     - out
+     - coarse estimate loaded
+
+``ctl_foe_cfg`` (``mode``, ``kp_shift``, ``ki_shift``, ``coarse_beats_log2``)
+is taken through the committed copy, which switches with the tagged input
+beat. ``ctl_foe_ctrl`` is live. ``loop_reset`` clears ``θ0``, ``ω``, the
+integrator, the proportional term and the coarse window. A soft reset does
+the same and clears the pipeline valid bits.
+
+Carrier phase (chd_cpr)
+-----------------------
+
+QPSK estimator
+~~~~~~~~~~~~~~
+
+The QPSK estimator is the polar Viterbi-Viterbi form without a magnitude term,
+run separately for each polarization. Four times the phase of each symbol
+(``(4·phase) mod 4096``) drives a rotation CORDIC with the constant
+``in_x = 291``, which gives a phasor of length about 479. Four phasors are
+summed into a quarter sum. The window of sub-block ``b`` (symbols ``8b`` to
+``8b+7``) is the 32 symbols from ``8b-12`` to ``8b+19``, the sum of eight
+quarter sums. The window sum ``(Sx, Sy)`` (15 bits each) goes to the
+vectoring CORDIC, whose 16-bit angle ``a`` is the angle of the fourth power.
+The sub-block estimate is ``e_b = wrap_16(a) >>> 2``, in units of 2π/65536,
+inside ``[-8192, 8192)``, that is within ±π/4.
+
+Windows at the ends of the beat reach 12 symbols into the previous and the
+next beat. chd_cpr therefore holds one beat. It keeps the last three quarter
+sums of the previous beat, and when the next beat's quarter sums arrive, it
+forms all ``P/8`` windows of the held beat at once. After a reset the
+previous-beat quarter sums are zero.
+
+16QAM estimator
+~~~~~~~~~~~~~~~
+
+Blind phase search is not built yet. In 16QAM mode chd_cpr runs the same
+fourth-power estimator with only the inner-ring and outer-ring symbols
+(``mag < 586`` or ``mag > 948``), whose phasors are kept, while the
+middle-ring phasors are set to zero. This estimator has more phase jitter than
+blind phase search, and a window without any inner-ring or outer-ring symbol
+gives an arbitrary estimate.
+
+Unwrapping
+~~~~~~~~~~
+
+The estimates have a π/2 ambiguity and are unwrapped into a continuous phase.
+For each beat:
+
+1. ``d_b = wrap_14(e_b - e_(b-1))`` for ``b = 0 … P/8-1``, where ``e_(-1)`` is
+   the last estimate of the previous beat (0 after a reset).
+2. ``D_b = d_0 + … + d_b`` by a parallel prefix sum (Kogge-Stone) with
+   ``log2(P/8)`` registered levels.
+3. ``U_b = (C + D_b) mod 2^16``, where the carry ``C`` is ``U_(P/8-1)`` of the
+   previous beat (0 after a reset). This add is the one-beat loop.
+
+``U_b`` is the unwrapped phase of sub-block ``b`` modulo a full turn, LSB
+2π/65536. A phase step of more than π/4 between neighbouring sub-blocks is
+read as the nearest one, so a real step of that size shows as a π/2 slip,
+which chd_fsync corrects. The phase slope of the beat is
+``sat_16((D_X + D_Y) >>> 1)``, where ``D_X`` and ``D_Y`` are the
+``D_(P/8-1)`` of the two polarizations.
+
+Correction and output
+~~~~~~~~~~~~~~~~~~~~~
+
+Each symbol of sub-block ``b`` is corrected in polar form,
+``phase - ((U_b + 8) >>> 4)`` modulo 4,096, and converted to Cartesian form by
+the compensated 13-bit rotation CORDIC (``in_x = mag``, ``in_y = 0``). The
+result is saturated to the 12-bit ``symbol_t``. A QPSK input of the nominal
+magnitude 724 lands at ±512 per axis, and 16QAM inputs land at odd multiples
+of 256.
+
+Timing
+~~~~~~
+
+The output beat ``k`` is released by the arrival of beat ``k+1``. Counting
+from the cycle in which beat ``k+1`` is presented:
+
+.. list-table:: chd_cpr pipeline
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - phasor CORDIC
+     - 12
+   * - quarter sums
+     - 2
+   * - window sums
+     - 3
+   * - angle CORDIC
+     - 16
+   * - wrapped differences
+     - 1
+   * - prefix sum
+     - ``log2(P/8)``
+   * - carry, slope to ``cpr_foe_slope``
+     - 1
+   * - correction
+     - 1
+   * - output CORDIC
+     - 17
+   * - saturation to ``symbol_t``
+     - 1
+
+``cpr_foe_valid`` therefore rises ``35 + log2(P/8)`` cycles after beat ``k+1``
+is presented, and ``cpr_fsync_valid`` ``54 + log2(P/8)`` cycles after it. The
+last beat before an input gap stays in chd_cpr until the next beat arrives.
+
+.. list-table:: chd_cpr ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``foe_cpr_valid``, ``foe_cpr_polar``, ``foe_cpr_tag``
+     - in
+     - derotated polar symbols
+   * - ``cpr_foe_valid``, ``cpr_foe_slope``
+     - out
+     - phase slope of each beat, one strobe per beat
+   * - ``cpr_fsync_valid``, ``cpr_fsync_symbol``, ``cpr_fsync_tag``
+     - out
+     - corrected Cartesian symbols, ``symbol_t [2][P]``
+   * - ``cpr_ctl_status.phase_slope``
+     - out
+     - last phase slope, same value as ``cpr_foe_slope``
+
+``ctl_cpr_cfg.mode`` is taken through the committed copy, switched by the
+tag of the input beat. ``ctl_cpr_ctrl.loop_reset`` clears the carry ``C`` and
+the last estimate ``e_(-1)`` but keeps the held beat. A soft reset clears the
+held beat, the quarter sums of the previous beat, the carry, the last estimate
+and every valid bit. The tag of each beat leaves with its own symbols.
+
+Errors and limits
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Behaviour
+   * - symbol magnitude above 4,095
+     - ``mag`` saturates at 4,095, the phase stays correct
+   * - offset beyond ±1/8 turn per symbol
+     - coarse estimate aliases by a quarter turn per symbol
+   * - integrator or frequency beyond the ``freq_t`` range
+     - saturates
+   * - phase advance over a beat beyond ±π
+     - ``cpr_foe_slope`` saturates at ±32,767
+   * - phase step above π/4 between sub-blocks
+     - unwrapped as a π/2 slip
+   * - corrected coordinate beyond 12 bits
+     - saturates
+
+Verification
+------------
+
+The unit tests compare the RTL with a bit-exact NumPy model of the rules on
+this page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``cordic``
+     - both modes against the exact rules and the accuracy bounds above
+   * - ``foe``
+     - polar conversion and derotation against the model, coarse estimates for
+       QPSK and 16QAM at offsets up to ±0.039 turn per symbol, fine loop
+       convergence with a behavioural slope source, soft reset in traffic
+   * - ``cpr``
+     - QPSK output and slopes against the model with 500 kHz combined
+       linewidth at 64 GBd, phase continuity over a long run, soft reset in
+       traffic
