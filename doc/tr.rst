@@ -1,0 +1,393 @@
+Timing recovery (chd_tr)
+========================
+
+chd_tr closes the clock loop of the receiver. It measures the timing phase on
+one band edge of the dispersion-compensated spectrum from chd_cdc, filters it
+in a proportional-integral loop, and returns a fractional delay ``τ`` to
+chd_cdc, which applies it as a linear phase in its H multiply. Whole-sample
+corrections are made as slips at block boundaries, and a gearbox repacks the
+resulting blocks of S−1, S or S+1 samples into beats of S samples for chd_mimo.
+
+The unit is sized by ``SymbolsPerBeat`` (P). S = 2P samples per beat, the FFT
+has N = 4P points and each band edge carries B = 3P/8 bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - P = 16
+     - P = 32
+     - P = 128
+   * - Band-edge bins B
+     - 6
+     - 12
+     - 48
+   * - Adder tree levels T
+     - 2
+     - 3
+     - 4
+   * - Edge input to ``tr_cdc_valid`` (cycles)
+     - 16
+     - 17
+     - 18
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cdc_tr_edge_valid``
+     - in
+     - One band edge per block that passed the H multiply
+   * - ``cdc_tr_edge_low[pol][i]``
+     - in
+     - Bin ``k_i = N/4 − B/2 + i`` of the compensated spectrum
+   * - ``cdc_tr_edge_high[pol][i]``
+     - in
+     - Bin ``k_i + N/2`` (DFT index), its partner one symbol rate away
+   * - ``cdc_tr_valid``
+     - in
+     - One output block of chd_cdc
+   * - ``cdc_tr_sample[pol][0 .. W−1]``
+     - in
+     - The last W samples of the inverse transform, earliest first
+   * - ``cdc_tr_window``
+     - in
+     - W of this block (``SlipNone`` S, ``SlipAdvance`` S+1, ``SlipRetard`` S−1)
+   * - ``cdc_tr_tag``
+     - in
+     - Tag of the block, its ``in_beat`` is kept
+   * - ``tr_cdc_valid``
+     - out
+     - Strobe, one per loop update
+   * - ``tr_cdc_tau``
+     - out
+     - New fractional delay, signed, 10 fractional bits
+   * - ``tr_cdc_slip``
+     - out
+     - Slip for the next block, valid with the strobe
+   * - ``tr_mimo_valid``, ``tr_mimo_sample``, ``tr_mimo_tag``
+     - out
+     - Output beats of S samples per polarization
+   * - ``tr_ctl_status``
+     - out
+     - Status, described below
+
+Note that ``cdc_tr_edge_low`` sits at positive frequencies around +N/4 and its
+partner ``cdc_tr_edge_high`` at DFT index ``k_i + N/2``, which is the negative
+signed frequency ``k_i − N/2``. The sign of the detector and of ``τ`` below
+depends on this pairing.
+
+Delay convention
+----------------
+
+A positive ``τ`` delays the output of chd_cdc by ``τ`` samples. chd_cdc
+multiplies signed bin ``k`` by ``exp(−j 2π k τ / N)``, the delay convention of
+the framing page. ``τ`` is two's complement with ``TauFracBits`` = 10
+fractional bits and stays within ±1 sample in normal operation.
+
+Detector
+--------
+
+For each polarization pair (a, b) from (x, y) the unit forms the clock-tone sum
+
+``M_ab = Σ_i A_low(i) · conj(B_high(i))``
+
+and its determinant ``det M = M_xx · M_yy − M_xy · M_yx``. With a total delay
+``D`` of the signal after chd_cdc, ``M_ab`` turns as ``exp(−j π D)`` and
+``det M`` as ``exp(−j 2π D)``, so the determinant has a period of one sample.
+Its magnitude does not depend on ``D``, on the carrier offset or on the state
+of polarization, which makes it the CD scan metric.
+
+The arithmetic is fixed point and bit exact. Every shift is arithmetic and
+rounds towards minus infinity (floor).
+
+#. Bin products use three real multiplies. For ``A = a_r + j a_i`` and
+   ``B = b_r + j b_i`` they are ``k1 = b_r (a_r + a_i)``,
+   ``k2 = a_r (−b_i − b_r)`` and ``k3 = a_i (b_r − b_i)``. Each product is
+   shifted right by 6 bits (``ProductShift``) and then summed over the B bins.
+   ``Re M = Σk1 − Σk3`` and ``Im M = Σk1 + Σk2``. At P = 128 the components
+   are 31 bits wide.
+#. A block exponent ``e`` is shared by the eight components of M. Each
+   component ``v`` gives ``u = v`` when ``v ≥ 0`` and ``u = −v − 1``
+   otherwise. ``h`` is the position of the highest set bit of the OR of all
+   ``u`` (−1 if all are zero) and ``e = max(0, h − 13)``. The mantissas
+   ``M' = M >> e`` fit in 15 bits.
+#. ``det' = M'_xx · M'_yy − M'_xy · M'_yx``, exact, 32 bits per component.
+   The full determinant is ``det' · 2^(2e)``.
+#. The magnitude is ``m = max(u(Re det'), u(Im det'))`` with ``u`` as above.
+   For ``m > 0``, ``l`` is the position of its leading one and
+   ``f = floor(m · 2^(16 − l)) − 2^16``. The log magnitude is
+   ``L = (l + 2e) · 2^16 + f``, a piecewise linear ``log2`` with 16
+   fractional bits. ``L = 0`` for ``m = 0``.
+#. The average ``A`` is loaded with ``L`` at the first update after a reset or
+   soft reset, and after that ``A ← A + (L >> s) − (A >> s)`` with
+   ``s = metric_shift``.
+#. The timing error is ``Im det'`` normalized by the integer part of the
+   average, ``err = sat((Im det' · 2^14) >> max(0, (A >> 16) − 2e))``,
+   saturated to ±(2^17 − 1). Beat ``n`` uses ``A`` as it stood after beat
+   ``n − 1``. ``err`` has 14 fractional bits, so one unit is
+   ``|det M| ≈ 2^(A >> 16)``, and near lock ``err ≈ −2π c (D − D0)`` with
+   ``1 ≤ c < 2``.
+
+The normalization is a shift by the integer part of the log average. It needs
+no divide and no CORDIC in the loop, and leaves a detector gain that varies by
+at most a factor of two.
+
+Metric
+~~~~~~
+
+``tr_ctl_status.metric`` is ``A``, the averaged log magnitude of ``det M``
+(units of 2^−16 in ``log2``). It grows monotonically with the clock-tone
+strength, so the CD scan picks the largest value. ``metric_valid`` is asserted
+once 2^``metric_shift`` updates have been averaged since the last reset or
+soft reset. The metric runs whether or not the loop is enabled.
+
+Loop filter
+-----------
+
+The loop updates once per band edge. ``phase`` has 28 fractional bits and is
+31 bits wide, and the integrator ``rate`` has 28 fractional bits (samples per
+beat) and is 24 bits wide. For every ``err`` while ``loop_enable`` is high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - Proportional term
+     - ``prop = (err · 2^11) >> kp_shift``
+   * - Phase
+     - ``phase ← phase + rate + prop − slip``
+   * - Integrator
+     - ``rate ← sat(rate + ((err · 2^10) >> ki_shift))``, saturated to ±(2^23 − 1)
+   * - ``τ``
+     - ``tr_cdc_tau = phase >> 18``
+
+The phase update uses ``rate`` from before the same update. The gains are
+``Kp = 2^−(3 + kp_shift)`` samples and ``Ki = 2^−(4 + ki_shift)`` samples per
+beat per unit of ``err``. With the detector slope of about 9.4 per sample at
+``c = 1.5``, the register defaults (``kp_shift`` = 6, ``ki_shift`` = 12) give
+a loop gain of 0.018 per beat and a damping of about 0.77. Against the 32-beat
+budget of the timing loop this leaves a crossover near 0.025 rad per beat,
+with 45° of delay at the crossover, and keeps the loop stable for the full
+factor-of-two range of ``c``.
+
+Loop delay
+~~~~~~~~~~
+
+The timing loop must close within 32 beats, counted from the block whose band
+edge drives an update to the first block that uses the new ``τ``. chd_tr takes
+14 + T cycles from ``cdc_tr_edge_valid`` to the registered strobe on
+``tr_cdc_valid`` (18 cycles at P = 128), which leaves 14 cycles for chd_cdc
+from its H multiply to the band-edge output and from ``tr_cdc_tau`` back to
+the H multiply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Pre-adds of the bin products
+     - 1
+   * - Bin multiplies
+     - 2
+   * - Adder tree, three operands per level
+     - T
+   * - Components of M
+     - 1
+   * - Block exponent
+     - 1
+   * - Mantissa shift and pre-adds
+     - 1
+   * - Determinant multiplies
+     - 2
+   * - Determinant sum
+     - 1
+   * - Magnitude
+     - 1
+   * - Log magnitude
+     - 1
+   * - Average and error
+     - 1
+   * - Integrator
+     - 1
+   * - Phase, slip and strobe
+     - 1
+
+Slips
+-----
+
+A slip is decided on the phase left by the previous update. If it is above
++0.75 sample the update subtracts one sample and commands ``SlipAdvance``. If
+it is below −0.75 sample the update adds one sample and commands
+``SlipRetard``. After a slip the phase sits about 0.25 sample on the other
+side of zero, 0.5 sample from the opposite threshold, which is the
+hysteresis.
+
+The strobe of that update carries the new ``τ`` and the slip. chd_cdc applies
+both to the next block that reaches its H multiply. That block delivers W
+samples:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tr_cdc_slip``
+     - Change of ``τ``
+     - W
+   * - ``SlipNone``
+     - loop update only
+     - S
+   * - ``SlipAdvance``
+     - −1 sample
+     - S+1
+   * - ``SlipRetard``
+     - +1 sample
+     - S−1
+
+The block delivers the last W samples of the inverse transform at
+``cdc_tr_sample[pol][0 .. W−1]`` in time order, with ``cdc_tr_window`` telling
+which, and unused entries are zero. Because ``τ`` jumps by one sample the
+opposite way, the output stream is continuous and no sample is lost or
+repeated.
+
+A slip is pending from its strobe until chd_tr receives a block whose
+``cdc_tr_window`` is not ``SlipNone``. While a slip is pending no strobe is
+sent and no further slip is decided, so chd_cdc never holds more than one
+slip. The loop keeps updating, and the first strobe after the slipped block
+carries the latest ``τ``. ``slip_count`` counts commanded slips.
+
+Gearbox
+-------
+
+The gearbox holds a residue of up to 2S samples per polarization, in flops.
+In every cycle the block of that cycle (if any) is appended to the residue,
+and if S or more samples are then present the earliest S are sent as one
+output beat. One beat at most leaves per cycle.
+
+* A block of S−1 samples leaves a bubble when the residue was empty.
+* A residue of S or more samples after an output is a surplus beat, which is
+  sent in the next cycle without an input block (or with one, if one arrives).
+* If more than 2S samples would remain after the output beat, the next S
+  samples after it are dropped as one whole beat, ``overflow_count`` counts
+  it (saturating) and ``overflow`` is set until a reset or soft reset.
+
+Overflow occurs only when the symbol rate including the clock offset exceeds
+``P × f_clk``. A block reaches the gearbox one cycle after ``cdc_tr_valid``,
+and its beat leaves one cycle later at the earliest.
+
+Every output beat gets ``out_beat`` from a counter that starts at zero after a
+reset or soft reset and wraps. ``in_beat`` is the ``in_beat`` tag of the
+newest block that has samples in the beat.
+
+Rate preload
+------------
+
+At P = 128 and 100 ppm the timing drifts 0.0256 sample per beat and
+``det M`` turns about 0.161 rad per beat. With a 32-beat loop delay no stable
+proportional gain pulls this in, and the integrator alone cannot either. The
+unit therefore measures the rotation while the loop is held and loads the
+integrator with it.
+
+#. Each ``det'`` is normalized to 16 bits by a shift of ``l − 14`` (right for
+   a positive amount, left otherwise), giving ``d(n)``.
+#. ``c(n) = d(n) · conj(d(n − 1)) >> 4`` over consecutive band edges, with
+   ``d`` zero before the first one.
+#. ``R ← R + (c >> s) − (R >> s)`` for the real and imaginary parts, with
+   ``s = metric_shift``.
+#. An iterative divider forms ``q = floor(|Im R| · 2^20 / Re R)``, one bit per
+   cycle, restarting as soon as it finishes. ``q`` is zero when ``Re R ≤ 0``
+   and is limited to 2^20 − 1.
+#. The preload value is ``sign(Im R) · ((q · 10430) >> 8)``, saturated like
+   the integrator. It is ``tan(Δθ) / 2π`` per beat in integrator units, close
+   to the rotation because ``Δθ`` stays below 0.17 rad.
+
+In every cycle in which ``rate_preload`` is high the integrator takes the
+preload value and the phase is not changed. The sequencer must hold
+``loop_enable`` low for at least 2^(``metric_shift`` + 2) band edges of the
+clock step, assert ``rate_preload`` for one cycle and then raise
+``loop_enable``.
+
+Controls and status
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control
+     - Effect
+   * - ``loop_enable``
+     - Low holds ``phase``, ``rate`` and ``τ``, and sends no strobe. Metric
+       and rotation keep running.
+   * - ``loop_reset``
+     - Clears ``phase``, ``rate``, the lock state and any pending slip, and
+       sends a strobe with ``τ`` = 0 and no slip.
+   * - ``rate_preload``
+     - Loads the integrator with the preload value.
+   * - ``counter_clear``
+     - Clears ``overflow_count`` and ``slip_count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - ``metric``, ``metric_valid``
+     - Averaged log magnitude of ``det M``
+   * - ``locked``
+     - Loop is locked (below)
+   * - ``tau``
+     - Latest ``τ``
+   * - ``rate``
+     - Integrator
+   * - ``overflow``
+     - Sticky gearbox overflow
+   * - ``overflow_count``
+     - Dropped beats, saturating
+   * - ``slip_count``
+     - Commanded slips, saturating
+
+The lock detector averages ``|err|`` as ``E ← E + (|err| >> 5) − (E >> 5)``
+on every update while the loop is enabled. ``locked`` is set after 64
+consecutive updates with ``E`` below 0.375 (6144) and cleared as soon as ``E``
+reaches 0.625 (10240), when the loop is disabled, or on a loop reset. Out of
+lock the determinant turns and ``E`` settles near ``0.64 c``, above the exit
+level.
+
+Resets
+------
+
+``rst_n`` and ``ctl_dp_reset`` return the loop, the metric, the rotation
+average, the gearbox, the counters and the sticky flags to zero. While
+``ctl_dp_reset`` is high no strobe and no output beat is sent. The
+configuration (``kp_shift``, ``ki_shift``, ``metric_shift``) is committed
+through ``chd_cfg_commit`` in the input tag domain, qualified by
+``cdc_tr_valid`` and ``cdc_tr_tag``.
+
+Verification
+------------
+
+The unit tests drive chd_tr alone from NumPy stimulus, with expected values
+from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``tr``
+     - Detector S-curve against the model at 0 and ±2.5 GHz carrier offset
+       and at a DGD of T/2 with 45° SOP, bit exact for ``err`` and ``L``
+   * - ``tr_loop``
+     - Lock to a fixed delay, slips in both directions under clock offset and
+       rate preload, closed through a behavioural chd_cdc
+   * - ``tr_gearbox``
+     - Slip sequences, bubbles, surplus beats, overflow, conservation and
+       soft reset in mid-traffic
+
+``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
+out plus buffered plus dropped) and the strobe rules in every test.
