@@ -2,3 +2,4 @@ chd_pkg.sv
 chd_reset_sync.sv
 chd_cfg_commit.sv
 chd_ram_sp.sv
+chd_cordic.sv

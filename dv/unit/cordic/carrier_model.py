@@ -1,0 +1,87 @@
+"""Bit-exact NumPy model of the carrier recovery units."""
+
+import math
+
+import numpy as np
+
+GAIN_INVERSE = 39797
+
+# Instance settings: vectoring, width, stages, phase width, guard, angle guard, compensate
+FOE_POLAR = (True, 13, 14, 12, 5, 4, True)
+FOE_COARSE = (True, 16, 20, 20, 14, 4, False)
+CPR_PHASOR = (False, 10, 10, 12, 2, 3, False)
+CPR_ANGLE = (True, 15, 14, 16, 4, 2, False)
+CPR_OUTPUT = (False, 13, 14, 12, 5, 4, True)
+
+PHASOR_INPUT = 291
+INNER_LIMIT = 586
+OUTER_LIMIT = 948
+
+
+def wrap(value, bits):
+    """Reduce into the signed range of the given width."""
+    value = np.asarray(value, dtype=np.int64)
+    half = np.int64(1) << (bits - 1)
+    return ((value + half) & ((np.int64(1) << bits) - 1)) - half
+
+
+def saturate(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return np.clip(np.asarray(value, dtype=np.int64), -top - 1, top)
+
+
+def arctan_table(stages, z_width):
+    return [int(math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * 2.0 ** z_width + 0.5))
+            for i in range(stages)]
+
+
+def cordic_gain(stages):
+    gain = 1.0
+    for i in range(stages):
+        gain *= math.sqrt(1 + 2.0 ** (-2 * i))
+    return gain
+
+
+def cordic(x, y, z, settings):
+    """Return (out_x, out_y, out_z) of chd_cordic for integer arrays."""
+    vectoring, width, stages, phase_width, guard, angle_guard, compensate = settings
+    x_width = width + 2 + guard
+    z_width = phase_width + angle_guard
+    x = np.asarray(x, dtype=np.int64) << guard
+    y = np.asarray(y, dtype=np.int64) << guard
+    z = wrap(np.asarray(z, dtype=np.int64) << angle_guard, z_width)
+
+    # Pre-rotation
+    if vectoring:
+        flip = x < 0
+    else:
+        flip = ((z >> (z_width - 1)) & 1) != ((z >> (z_width - 2)) & 1)
+    x = np.where(flip, -x, x)
+    y = np.where(flip, -y, y)
+    z = wrap(np.where(flip, z + (1 << (z_width - 1)), z), z_width)
+
+    # Micro-rotations
+    for i, step in enumerate(arctan_table(stages, z_width)):
+        ccw = (y < 0) if vectoring else (z >= 0)
+        x_next = np.where(ccw, x - (y >> i), x + (y >> i))
+        y_next = np.where(ccw, y + (x >> i), y - (x >> i))
+        z = wrap(np.where(ccw, z - step, z + step), z_width)
+        x = wrap(x_next, x_width)
+        y = wrap(y_next, x_width)
+
+    # Output rounding
+    if compensate:
+        shift = 16 + guard
+        x = (x * GAIN_INVERSE + (1 << (shift - 1))) >> shift
+        y = (y * GAIN_INVERSE + (1 << (shift - 1))) >> shift
+    elif guard > 0:
+        x = (x + (1 << (guard - 1))) >> guard
+        y = (y + (1 << (guard - 1))) >> guard
+    if angle_guard > 0:
+        z = (z + (1 << (angle_guard - 1))) >> angle_guard
+    z = z & ((1 << phase_width) - 1)
+    return saturate(x, width), saturate(y, width), z
+
+
+def cordic_latency(settings):
+    return settings[2] + (3 if settings[6] else 2)

@@ -1,0 +1,2 @@
+-F ../../../rtl/chd_common.f
+tb.sv
