@@ -1,0 +1,289 @@
+Frame synchronizer (chd_fsync)
+==============================
+
+chd_fsync finds the superframe in the carrier-corrected symbol stream, resolves
+the polarization swap and the quadrant ambiguity of each output, aligns
+symbol 0 of every superframe to index 0 of an output beat, corrects cycle
+slips from the pilots and marks every symbol as data, pilot or training for
+the demapper. The framing it relies on is defined in *Framing and modulation*
+(``doc/framing.rst``).
+
+Throughout this page ``P`` is ``SymbolsPerBeat``, ``NB = 8192 / P`` is the
+number of beats in a superframe and ``n`` is the symbol index inside a
+superframe.
+
+Beat steps
+----------
+
+Every register of chd_fsync advances only in a cycle in which
+``cpr_fsync_valid`` is high (a step), so all latencies below are counted in
+steps, that is in input beats. The output beat produced in a step is the beat
+that entered ``LookAhead`` steps earlier, and ``fsync_llr_valid`` is the input
+valid delayed by one cycle. With back-to-back input the data latency is
+therefore ``LookAhead`` beats plus one cycle. ``fsync_llr_valid`` stays low
+for the first ``LookAhead`` steps after reset or soft reset, while the delay
+line fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - ``LookAhead`` (beats)
+     - Symbols held
+   * - 16
+     - 46
+     - 736
+   * - 32
+     - 30
+     - 960
+   * - 64
+     - 22
+     - 1,408
+   * - 128
+     - 19
+     - 2,432
+
+``LookAhead = Span + 15``, where ``Span`` is the largest number of beats from
+the first symbol of a pilot slot to the last symbol needed by that slot's
+decision (511 symbols later, see below): ``512 / P - 1`` for ``P`` up to 64
+and 4 at ``P = 128``. The other 15 steps are the input register, the
+alignment stage, the pilot soft-value pipeline (4), the decision pipeline (5),
+the decision write (1) and the three output stages.
+
+Acquisition
+-----------
+
+Hard decisions and differential sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each input symbol is sliced to its quadrant ``q`` by the signs of its
+components (a component equal to zero counts as positive), with ``q`` counting
+counter-clockwise from the first quadrant as in the framing page. The
+detector works on ``d[k] = (q[k] - q[k-1]) mod 4`` of each input polarization,
+which does not change when the whole stream is rotated by a multiple of 90°.
+
+Correlation
+^^^^^^^^^^^
+
+For every input polarization, every step and each of the ``P`` symbol
+positions ``i`` of the current beat, the detector counts the agreements
+between the 63 differential entries of each training word and the 63
+differential entries of the stream that end at position ``i``. Position ``i``
+is thus the candidate position of training symbol 63. That is ``2 × 2 × P``
+popcounts of 63 two-bit compares per step.
+
+A count of at least ``detect_threshold`` is a hit. ``detect_threshold`` is in
+agreements out of 63. The framing page bounds the off-peak count at 22 and
+random data gives about 16, while the aligned word at a symbol error rate of
+4 % still gives about 58. You should program 48, which the register file
+holds as the reset value. A value of 22 or less gives false hits on the
+sidelobes.
+
+When several positions of a beat hit, the lowest position wins, and the X
+word wins over the Y word at the same position.
+
+Rotation at the peak
+^^^^^^^^^^^^^^^^^^^^
+
+For the winning hit, the 64 stream quadrants that carry the word are compared
+with the word's own quadrants. The rotation ``r`` of that input polarization
+is the most frequent value of ``(q_received - q_word) mod 4`` over the 64
+symbols (ties go to the lower ``r``). A rotation ``r`` means the received
+points sit ``r × 90°`` counter-clockwise of the sent ones.
+
+Candidates and lock
+^^^^^^^^^^^^^^^^^^^
+
+Each input polarization keeps its own candidate: the word it carries, the
+start position ``φ`` of that word (``n = 0``) modulo 8,192 in its own stream
+and its rotation. A hit on a polarization without a candidate makes a new
+candidate. 8,192 symbols later the hit flag of the candidate's word at the
+candidate's exact position is read. If it is set the candidate is confirmed,
+otherwise it is dropped (and a hit elsewhere in that beat starts a new one).
+
+Lock is declared when both candidates are confirmed, they carry different
+words and their start positions differ by at most 8 symbols. That takes two
+superframes from the first sighting of both words.
+
+When both candidates carry the same word, ``fsync_mimo_singularity`` pulses
+for one cycle and the status bit ``singularity`` stays high for as long as the
+condition lasts. The pair is never locked as a swap.
+
+While locked, the word is checked once per superframe at each polarization's
+expected position. A check that fails increments that polarization's miss
+count, and a check that passes clears it. Lock is dropped, and the search
+starts again, when a miss count reaches ``missing_limit`` (a value of 0 acts
+as 1). ``search_restart`` does the same at any time.
+
+Alignment
+---------
+
+At lock the input polarization that carries the X word becomes output X
+(``swapped`` is set when that is input Y). With ``φx`` and ``φy`` the start
+positions of the X and Y words and ``δ = φy - φx`` (from -8 to 8), output X is
+delayed by ``Dx = 8 + b`` symbols and output Y by ``Dy = 8 - δ + b``, where
+``b = (-(φx + 8)) mod P`` is the common barrel shift. Symbol 0 of each
+superframe then falls on index 0 of a beat on both outputs. Before lock both
+delays are zero.
+
+Each aligned beat carries the tag of the input beat that held its symbol 0.
+The beat that starts a superframe therefore carries the tag of the input beat
+that held the first symbol of the X training word.
+
+Pilot slots
+-----------
+
+After alignment the superframe is divided into 128 slots of 64 symbols.
+Slot ``j`` covers ``n = 64 j`` to ``64 j + 63``. Slot 0 is the training word,
+and slot ``j`` from 1 to 127 starts with pilot ``j``.
+
+Soft value
+^^^^^^^^^^
+
+Each known symbol ``z`` on the aligned, not yet rotated stream is turned back
+by its known quadrant ``k`` (``z' = z × j^(-k)``, an exact swap and negation
+of components, with -2048 negated to 2047). Its soft value is the pair
+``u = Re z' + Im z'`` and ``v = Im z' - Re z'`` (13-bit signed). The four
+offset scores of the slot are ``s(0) = u``, ``s(1) = v``, ``s(2) = -u`` and
+``s(3) = -v``. A pilot slot uses its pilot. Slot 0 uses the sums of ``u`` and
+``v`` over training symbols 56 to 63, shifted right by 3 (arithmetic, so
+rounded toward minus infinity).
+
+Offset decision
+^^^^^^^^^^^^^^^
+
+Each output keeps its current offset ``c``, loaded at lock with the rotation
+found at the peak. Slot ``p`` is decided once slots ``p`` to ``p + 7`` are
+known (a window of ``W = 8`` slots). For a candidate offset ``r ≠ c`` let
+``D[k] = s_(p+k)(r) - s_(p+k)(c)`` for ``k = 0 .. 7``. The candidate passes
+when every prefix sum ``D[0] + ... + D[m-1]``, ``m = 1 .. 8``, is greater than
+zero, which is the condition for a single change of offset at slot ``p`` to be
+more likely than no change or a change at any later slot of the window. Among
+the passing candidates the one with the largest full sum is taken (on a tie,
+in the order ``c + 1``, ``c - 1``, ``c + 2``). If a candidate is taken the
+offset becomes ``r`` from slot ``p`` on, which is the first disagreeing pilot,
+and the slip count rises by the circular distance from ``c`` to ``r`` (1, or 2
+for a half turn). Otherwise ``c`` is kept. Every symbol of slot ``p`` is turned
+back by the offset decided for slot ``p``.
+
+The decisions start at the first superframe that begins after lock, with
+slot 0. The earlier slots are not used.
+
+Error rates
+^^^^^^^^^^^
+
+For QPSK at a bit error rate of 2×10\ :sup:`-2`, ``A / σ = 2.054`` per
+component. One pilot reads ±90° wrong with a probability of 0.0196 per
+direction. Under the rule above a false change needs the window sum of eight
+``D`` values, each of mean ``-2A`` and deviation ``2σ``, to be positive, so
+its probability per slot is at most ``2 Q(√8 × 2.054) = 6.2×10^-9`` (a half
+turn is below 10\ :sup:`-15`). That is below one false slip in 10\ :sup:`8`
+pilots.
+
+A real slip between pilots ``p - 1`` and ``p`` is applied at pilot ``p``
+unless pilot ``p`` itself reads against it, which has a probability of about
+0.02. It is then applied at pilot ``p + 1``. In the first case at most 63
+data symbols keep the old offset, in the second at most 126. Only two
+successive misread pilots, with a probability of about 4×10\ :sup:`-4` per
+slip, push a slip past 128 corrupted symbols. Every applied change is counted
+with its full size. A slip inside the training word makes slot 0 or slot 1
+the first disagreeing slot, and no data symbol is corrupted.
+
+In 16QAM mode the pilots sit on the corners, so ``A / σ`` is about three
+times larger at the same bit error rate and these figures are negligible.
+
+Output
+------
+
+Each output symbol is the aligned symbol turned back by the offset of its
+slot. In QPSK mode with ``diff_decode`` set, each data symbol is then turned
+back by the quadrant of the previous data symbol of the same superframe (0
+before the first data symbol, ``n = 65``), so that its quadrant is the data
+quadrant ``d`` of the framing page. Pilots and training symbols are not
+decoded. ``mode`` and ``diff_decode`` come from the committed configuration of
+the superframe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``fsync_llr_symbol[pol][i]``
+     - corrected symbol, ``pol`` 0 carries the X word
+   * - ``fsync_llr_mask[i]``
+     - 1 for a data symbol of a tracked superframe
+   * - ``fsync_llr_pilot[i]``
+     - 1 for a pilot or training symbol of a tracked superframe
+   * - ``fsync_llr_reference[pol][i]``
+     - known quadrant of that pilot or training symbol, 0 otherwise
+   * - ``fsync_llr_sf_start``
+     - the beat holds ``n = 0`` of a tracked superframe
+   * - ``fsync_llr_tag``
+     - tag of the beat (see Alignment)
+   * - ``fsync_mimo_singularity``
+     - one-cycle pulse when both outputs take the same word
+
+A superframe is tracked from the first superframe start after lock until lock
+is dropped. Outside tracked superframes mask, pilot, reference and sf_start
+are zero, and the symbols pass with the current alignment.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``locked``
+     - lock declared
+   * - ``word_found``
+     - both words were found at their last checked positions
+   * - ``swapped``
+     - input Y carries the X word
+   * - ``quadrant_x``, ``quadrant_y``
+     - current offset of output X and Y (the peak rotation before tracking)
+   * - ``singularity``
+     - both candidates carry the same word
+   * - ``slip_count``
+     - sum of the applied offset changes, saturating
+   * - ``pilot_error_count``
+     - output pilots (not training symbols) whose corrected quadrant differs
+       from the reference, both polarizations, saturating
+   * - ``pilot_count``
+     - output pilots checked, both polarizations, saturating
+   * - ``sf_out_beat``, ``sf_in_beat``
+     - tag of a coming superframe start
+   * - ``sf_tag_valid``
+     - lock is held and the tag fields are current
+
+The three counters clear on ``counter_clear``, on soft reset and on reset.
+
+Commit tag
+^^^^^^^^^^
+
+Each time a superframe start passes the alignment stage while locked,
+``sf_out_beat`` and ``sf_in_beat`` are set to that beat's tag plus
+``Ahead × NB`` (modulo 2\ :sup:`16`), with ``Ahead = 4`` at ``P = 128``,
+2 at ``P = 64`` and 1 below. This is the tag that the beat holding the first
+symbol of the X training word of the superframe ``Ahead`` superframes later
+will carry, assuming both tag numbers rise by one per beat. A commit for
+``out_beat = sf_out_beat`` loads chd_fsync's configuration exactly at that
+superframe's symbol 0. The input-beat number can be off by the gearbox slips
+and idle beats of the span.
+
+Configuration
+-------------
+
+chd_fsync takes ``ctl_fsync_cfg`` through its commit register, fed by the
+aligned beat's valid and tag, so a commit at a reported tag takes effect at
+that superframe's symbol 0. ``detect_threshold`` and ``missing_limit`` apply
+from the step after the load.
+
+Soft reset and restart
+----------------------
+
+While ``ctl_dp_reset`` is high every register returns to its reset value and
+``fsync_llr_valid`` is low. A ``search_restart`` drops lock and clears the
+candidates, alignment, offsets and slot history, but the counters and the
+delay line are kept.

@@ -1,0 +1,136 @@
+Demapper (chd_llr)
+==================
+
+chd_llr turns every data symbol from chd_fsync into max-log Gray
+log-likelihood ratios, scaled by the reciprocal of a noise variance that it
+estimates from the known symbols of each superframe. The bit mapping and the
+sign convention (a positive LLR means bit 0) are those of *Framing and
+modulation*, section Symbol mapping.
+
+Pipeline
+--------
+
+chd_llr is a plain pipeline of 5 cycles. The input beat is registered in the
+first stage together with the committed configuration, the metrics are formed
+in the second, the two partial products in the third, their sum in the
+fourth, and rounding, saturation and the zero rule in the fifth, whose
+registers drive the output. ``llr_fec_valid`` is the pipeline valid ANDed with
+the live ``ctl_llr_ctrl.frame_locked``, so the port is never valid while frame
+lock is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``llr_fec_llr[i][pol][b]``
+     - LLR of bit position ``b`` of symbol ``i`` of polarization ``pol``
+   * - ``llr_fec_mask[i]``
+     - ``fsync_llr_mask[i]`` of the beat
+   * - ``llr_fec_sf_start``
+     - ``fsync_llr_sf_start`` of the beat
+   * - ``llr_fec_mode``
+     - mode the beat was demapped with
+   * - ``llr_ctl_status.noise_variance``
+     - latest noise estimate ``ν``, unsigned Q0.16
+   * - ``llr_ctl_status.noise_valid``
+     - at least one estimate has been made since reset
+
+Metrics
+-------
+
+Let ``x`` be one component of the symbol (I for positions 0 and 2, Q for
+positions 1 and 3), a 12-bit signed value. In QPSK mode the metric of
+positions 0 and 1 is ``m = x``, and positions 2 and 3 are zero. In 16QAM mode,
+with ``U = 256``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Metric
+   * - 0, 1 (sign bit)
+     - ``m = x`` when ``|x| ≤ 2U``, otherwise ``m = 2x - 2U`` for ``x > 0`` and
+       ``m = 2x + 2U`` for ``x < 0``
+   * - 2, 3 (magnitude bit)
+     - ``m = |x| - 2U``
+
+These are the max-log LLRs ``2 U m / σ²`` for a per-component noise variance
+``σ²`` (``2 A x / σ²`` with ``A = 512`` in QPSK). The metric is a 13-bit
+signed value.
+
+Scaling and rounding
+--------------------
+
+The output LSB is half a nat, so the output is ``4 U m / σ²`` (``4 A x / σ²``
+in QPSK), rounded. With the reciprocal ``R`` described below this is
+``p = m × R`` followed by a shift of ``k = 18`` bits in 16QAM mode and
+``k = 17`` in QPSK mode:
+
+1. ``mag = min(31, (|p| + 2^(k-1)) >> k)``, which rounds half away from zero
+   and saturates symmetrically.
+2. If ``mag`` is 0 it becomes 1.
+3. The LLR is ``-mag`` when ``p < 0`` and ``+mag`` otherwise.
+
+``p < 0`` exactly when ``m < 0``, which is the hard decision of that bit being
+1 (a component of exactly 0 decides bit 0, and ``|x| = 2U`` decides the outer
+level). The sign of every LLR therefore equals the hard decision. QPSK
+positions 2 and 3 and every position of a symbol whose mask bit is 0 are set
+to 0 and are the only exemptions.
+
+The multiply is split as ``m × R[9:0]`` and ``m × R[19:10]`` in the third
+stage and added in the fourth.
+
+Noise estimate
+--------------
+
+Every symbol with ``fsync_llr_pilot`` set is compared with its known point,
+``(±A, ±A)`` with the signs of its reference quadrant and ``A = 512`` in QPSK
+or ``A = 768`` in 16QAM (the corner points). Each error component is
+saturated to a magnitude of 2,047 and squared, and the squares of both
+components of both polarizations are summed over the superframe into ``E``
+(32 bits, saturating). A superframe holds 2 × 191 known symbols, so the
+per-component variance is ``σ² = E / 764``.
+
+The sum is closed at each ``fsync_llr_sf_start``. It is used only when the
+sum began at the previous ``fsync_llr_sf_start``, so a partial superframe
+after reset, soft reset or a lock change is discarded. From a closed sum two
+sequential restoring dividers, one quotient bit per cycle, compute:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+     - Use
+   * - ``ν``
+     - ``min(65535, floor(E / 3056))`` in QPSK, ``min(65535, floor(E / 6876))``
+       in 16QAM, the mode of the summed superframe
+     - status, ``σ² / A²`` in Q0.16
+   * - ``R``
+     - ``min(2^20 - 1, floor(764 × 2^28 / E))``, and ``2^20 - 1`` for ``E = 0``
+     - scale of the metrics
+
+``R`` is ``2^28 / σ²``, so ``m × R >> 18`` is ``4 × 256 × m / σ²`` and
+``x × R >> 17`` is ``4 × 512 × x / σ²``. Both dividers finish in 40 cycles.
+The new ``R`` is taken at the next ``fsync_llr_sf_start``, so superframe
+``k + 2`` is demapped with the estimate of superframe ``k``. Until the first
+estimate is taken ``R`` is 16,384, which is ``ν = 1/16`` in QPSK. The
+estimate and the scale are kept across a loss of frame lock and return to
+their reset values on reset and soft reset.
+
+Mode
+----
+
+The mode comes from the committed configuration (``chd_cfg_commit`` in the
+output tag domain, fed by the input beat's valid and tag). A commit tagged
+with the out-beat number of a superframe start changes the mode exactly at
+symbol 0 of that superframe, and ``llr_fec_mode`` reports it from that beat
+on. ``diff_decode`` is applied by chd_fsync and is not used here.
+
+Soft reset
+----------
+
+While ``ctl_dp_reset`` is high every register returns to its reset value and
+``llr_fec_valid`` is low. In the first cycle after release the unit runs with
+the committed configuration.
