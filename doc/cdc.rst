@@ -1,0 +1,320 @@
+Dispersion compensation (chd_cdc)
+=================================
+
+chd_cdc compensates chromatic dispersion in the frequency domain by
+overlap-save with 50 % overlap. Every valid input beat forms a block of
+``N = 2S = 4P`` points per polarization, the previous beat's ``S`` samples
+followed by the current beat's ``S`` samples. A forward chd_fft transforms the
+block, every bin is multiplied by the response ``H(k)``, and an inverse chd_fft
+returns to the time domain. The last samples of the inverse transform are the
+output. There are four chd_fft instances, a forward and an inverse transform
+for each polarization, and both polarizations use the same ``H(k)``.
+
+``H(k)`` holds the dispersion phase, a linear phase for the fractional delay
+``τ`` from chd_tr, and the root-raised-cosine matched filter as its magnitude.
+chd_cdc also hands chd_tr the bins of one band edge of the compensated spectrum
+and takes whole-sample slips at block boundaries.
+
+``P`` is ``SymbolsPerBeat``, ``S = 2P``, ``N = 4P`` and ``L = log2(N)``.
+Bin ``b`` (0 to ``N - 1``) of a transform has the signed index ``k = b`` for
+``b < N/2`` and ``k = b - N`` otherwise. Rounding written ``round(v / 2^n)``
+means ``floor((v + 2^(n-1)) / 2^n)``, and ``sat_w`` clamps to the range of a
+``w``-bit two's-complement number.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``ctl_dp_reset``, ``ctl_dp_commit``
+     - in
+     -
+     - Soft reset and commit, as for every unit
+   * - ``ctl_cdc_cfg``
+     - in
+     - ``cdc_cfg_t``
+     - Frozen register set, taken through the commit register
+   * - ``ctl_cdc_ctrl``
+     - in
+     - ``cdc_ctrl_t``
+     - Live dispersion setting ``cd_ps_nm``
+   * - ``fe_cdc_valid``, ``fe_cdc_sample``, ``fe_cdc_tag``
+     - in
+     -
+     - Input beat from chd_fe
+   * - ``tr_cdc_valid``
+     - in
+     - logic
+     - One-cycle strobe that carries ``tr_cdc_tau`` and ``tr_cdc_slip``
+   * - ``tr_cdc_tau``
+     - in
+     - ``tau_t``
+     - Fractional delay in samples, 10 fractional bits, within ±1
+   * - ``tr_cdc_slip``
+     - in
+     - ``slip_t``
+     - Whole-sample slip for one block
+   * - ``foe_cdc_freq``
+     - in
+     - ``freq_t``
+     - Frequency estimate (not used, see Band centring)
+   * - ``cdc_tr_valid``
+     - out
+     - logic
+     - Output block valid
+   * - ``cdc_tr_sample[p][i]``
+     - out
+     - ``sample_t``
+     - Output sample ``i`` (0 to ``S``) of polarization ``p``
+   * - ``cdc_tr_window``
+     - out
+     - ``slip_t``
+     - Number of valid output samples ``W`` of the block
+   * - ``cdc_tr_tag``
+     - out
+     - ``beat_tag_t``
+     - Tag of the input beat that completed the block
+   * - ``cdc_tr_edge_valid``
+     - out
+     - logic
+     - One pulse per block with the band-edge bins
+   * - ``cdc_tr_edge_low[p][i]``, ``cdc_tr_edge_high[p][i]``
+     - out
+     - ``spectrum_t``
+     - Band-edge bins of the compensated spectrum
+   * - ``cdc_ctl_status``
+     - out
+     - ``cdc_status_t``
+     - ``cd_active``, ``coef_busy``, ``fft_saturated``
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Source
+     - Meaning
+   * - ``cd_ps_nm``
+     - live control
+     - Dispersion to compensate ``D``, signed ps/nm
+   * - ``sample_rate_mhz``
+     - frozen set
+     - ADC sample rate ``fs`` in MHz
+   * - ``wavelength_pm``
+     - frozen set
+     - Carrier wavelength less 1,500 nm, in pm, so that
+       ``λ_pm = 1,500,000 + wavelength_pm``
+   * - ``centre_enable``
+     - frozen set
+     - Ignored (see Band centring)
+
+Datapath
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Width
+     - Scale
+   * - Input sample ``x``
+     - 10, signed
+     - chd_fe output
+   * - Forward transform input
+     - 14, signed
+     - ``8x``
+   * - Forward transform output ``X``
+     - 14, signed
+     - stages 0, 2, 4 ... divided by 2
+   * - Compensated spectrum ``Y``
+     - 14, signed
+     - ``X · H``
+   * - Inverse transform output ``z``
+     - 14, signed
+     - stages 1, 3, 5 ... divided by 2
+   * - Output sample
+     - 10, signed
+     - ``sat_10(round(z / 8))``
+
+The forward transform divides by 2 in its ``ceil(L/2)`` even stages and the
+inverse transform in its ``floor(L/2)`` odd stages (chd_fft's
+``ScaleSchedule`` of ``32'h5555_5555`` and ``32'hAAAA_AAAA``). The pair
+therefore divides by ``N``, and a bin with ``H(k) = 1`` passes at unity gain
+from input to output.
+
+The response
+~~~~~~~~~~~~
+
+For bin ``b`` with signed index ``k``,
+``H(k) = M(k) · exp(j 2π θ(k))``. The phase in turns is
+
+``θ(k) = φ(|k|) - k τ / N``,
+
+where ``φ`` is the dispersion phase and ``τ = tr_cdc_tau / 1024`` in samples.
+``exp(-j 2π k τ / N)`` delays the block by ``τ`` samples.
+
+The hardware forms, for every bin,
+
+* ``φ16(|k|) = floor((A · k² mod 2^32) / 2^16)``, held in the coefficient bank,
+* ``θ20 = (φ16 · 2^4 - k · tau · 2^(10 - L)) mod 2^20``, in units of
+  ``2^-20`` turn, where ``tau`` is the integer ``tr_cdc_tau``,
+* ``q = floor(θ20 / 2^10)``, a 10-bit phase, and
+* ``c = C(q)`` and ``s = S(q)`` from the phase table.
+
+The phase table holds ``C(q) = min(2047, round(2048 cos(2π (q + 0.5) / 1024)))``
+and the same for ``S(q)`` with ``sin``. Taking the table at the middle of each
+interval makes the truncation of ``θ20`` a rounding of the phase. The table is
+stored as one quarter wave of 256 entries.
+
+The magnitude ``M(b)`` is a 12-bit unsigned constant with 11 fractional bits,
+``M = round(2048 · R(f))``, where ``R`` is the root-raised-cosine response of
+roll-off 0.1 at two samples per symbol, unity in the passband and zero beyond
+``|f| = 0.55 · fs / 2``, with ``f = k · fs / N``.
+
+The multiply takes ``X`` through two rounding steps,
+
+* ``V = sat_14(round(X · M / 2^11))``, each part separately, and
+* ``Y = sat_14(round(V · (c + j s) / 2^11))``, real and imaginary parts
+  rounded separately,
+
+where the complex product uses three real multiplies with the same exact result
+as the four-multiply form.
+
+Dispersion phase
+~~~~~~~~~~~~~~~~
+
+``φ`` compensates the fibre, so ``2π φ(|k|) = π D λ² f² / c`` with
+``f = k · fs / N``. That is ``φ = A · k² / 2^32`` turns with
+``A = 2^32 · D λ² fs² / (2 c N²)`` (SI units inside). The hardware computes
+``A`` without a divide, by four serial multiplies run in sequence,
+
+#. ``u = λ_pm · fs``, then ``uh = floor(u / 2^7)`` (32 bits),
+#. ``vh = floor(uh² / 2^24)`` (40 bits),
+#. ``Q = floor(vh · K / 2^(16 + 2L))`` with the constant ``K = 8,456,855``
+   (``round(2^28 · 10^-15 · 2^86 / (2 c · 64²))``), which is ``A`` per ps/nm in
+   units of ``2^-16`` of the LSB of ``A``, and
+#. ``A = sign(D) · floor(|D| · Q / 2^16)``, kept modulo ``2^32``.
+
+Steps 1 to 3 run only when ``wavelength_pm`` or ``sample_rate_mhz`` of the
+frozen set has changed since the last regeneration. The relative error of ``A``
+is below ``2^-20``, which is far below one phase-table step at the band edge.
+
+The coefficient engine then writes ``φ16`` for ``|k| = 0`` to ``N/2`` into the
+idle bank. It runs 32 interleaved second-difference recurrences, one per lane
+``j``, each stepping 32 bins per cycle: lane ``j`` starts at
+``φ(j) = A j²`` with first difference ``A · 32 · (2j + 32)``, and the first
+difference grows by ``A · 2 · 32²`` per step. The lane start values come from
+five doubling steps that use only shifts and adds. Every addition is modulo
+``2^32``, so the recurrences give ``A · k² mod 2^32`` exactly. Each stored
+value serves the two bins ``b = |k|`` and ``b = N - |k|``, so the engine writes
+64 bins per cycle.
+
+Regeneration
+~~~~~~~~~~~~
+
+The engine starts when it is idle and ``cd_ps_nm``, ``wavelength_pm`` or
+``sample_rate_mhz`` differs from the values of its last run. It takes the
+values as they are in its first cycle. When it finishes, the banks swap, and
+``cd_active`` takes the dispersion of the new bank. A setting that changes
+during a run is taken up by the next run, which starts in the cycle after the
+swap. The phase of a block is read from the active bank in a single cycle, so
+every block uses one bank throughout, and the swap falls between blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cycles with ``coef_busy`` high
+   * - ``cd_ps_nm`` changed only
+     - ``37 + 6 + ceil((N/2 + 1) / 32) + 1`` (46 at ``P = 16``, 53 at
+       ``P = 128``)
+   * - wavelength or sample rate changed
+     - the above plus ``22 + 33 + 41`` (142 at ``P = 16``, 149 at ``P = 128``)
+
+``coef_busy`` rises in the cycle after the change is seen and falls in the
+cycle after the swap. While it is high, blocks use the old bank.
+
+Timing, τ and slips
+-------------------
+
+If an input beat is valid in cycle ``t``, its block enters the forward
+transforms in cycle ``t + 1``. The forward transform's ``out_valid`` for the
+block is cycle ``h0 = t + 1 + Lf``, where ``Lf`` is the forward chd_fft's
+latency. The H multiply takes seven stages, so the band-edge bins are valid in
+cycle ``h0 + 7`` and enter the inverse transforms in that cycle. The output
+block is valid in cycle ``h0 + 8 + Li``, where ``Li`` is the inverse
+chd_fft's latency.
+
+``tr_cdc_valid`` in cycle ``t_s`` latches ``tr_cdc_tau`` and ``tr_cdc_slip``
+at the end of that cycle. The first block with ``h0 ≥ t_s + 1`` uses the new
+``τ``, and that block's band-edge bins reflect it in cycle ``h0 + 7``. The path
+from the strobe to the H multiply output is therefore 8 cycles at the least.
+``τ`` stays in use for every later block until the next strobe.
+
+A slip other than ``SlipNone`` stays pending until the first block with
+``h0 ≥ t_s + 1`` takes it, and applies to that block alone. A strobe with
+``SlipNone`` leaves a pending slip in place, and a strobe with a slip replaces a
+pending one. chd_tr sends ``τ`` already moved by the slip (one sample lower
+with ``SlipAdvance``, one higher with ``SlipRetard``), which keeps the output
+continuous on the sample grid.
+
+Output window
+~~~~~~~~~~~~~
+
+A block with slip ``SlipNone``, ``SlipAdvance`` or ``SlipRetard`` has the
+window ``W = S``, ``S + 1`` or ``S - 1``. Its output samples are the last ``W``
+samples of the inverse transform, positions ``N - W`` to ``N - 1``, placed at
+``cdc_tr_sample[p][0]`` to ``cdc_tr_sample[p][W - 1]`` in time order.
+``cdc_tr_window`` gives the slip of the block, and the entries from ``W`` to
+``S`` are zero. ``cdc_tr_tag`` is the tag of the input beat that completed the
+block.
+
+Band edge
+~~~~~~~~~
+
+With ``B = 3P/8``, ``cdc_tr_edge_low[p][i] = Y`` at bin ``N/4 - B/2 + i`` and
+``cdc_tr_edge_high[p][i] = Y`` at bin ``N/4 - B/2 + i + N/2``, for ``i = 0``
+to ``B - 1``. ``Y`` includes the ``τ`` term and the magnitude. The edge bins
+of a block are valid with ``cdc_tr_edge_valid`` in cycle ``h0 + 7``, ahead of
+the block's time-domain output.
+
+Timing loop
+~~~~~~~~~~~
+
+The timing loop is budgeted at 32 beats from the H multiply through chd_tr's
+detector, loop filter and phase back to the H multiply. chd_cdc's share is the
+path from the strobe to the band-edge output of the first block that uses it,
+8 cycles. chd_tr must fit its detector and loop filter in the rest.
+
+Band centring
+-------------
+
+``centre_enable`` and ``foe_cdc_freq`` are not used. The static delay
+``D λ² Δf / c`` that they would add to ``τ`` is below one sample for the
+dispersion that fits the overlap at ``P = 16`` and ``P = 32``, where it is
+absorbed by chd_tr's ``τ``. At ``P = 128`` with the full dispersion it would
+move the band by up to about 7 samples, which the 256-sample overlap still
+holds for roll-off 0.1.
+
+Errors and resets
+-----------------
+
+Every chd_fft stage saturates and sets a sticky flag. ``fft_saturated`` has one
+bit per instance, the OR of its stage flags: bit 0 the X forward transform,
+bit 1 the Y forward transform, bit 2 the X inverse transform and bit 3 the Y
+inverse transform. The flags clear only on a reset. The H multiply and the
+output rounding saturate without a flag.
+
+During ``rst_n`` or ``ctl_dp_reset`` every state returns to its reset value:
+the previous-beat samples (zero), the transforms' pipelines and flags, ``τ``
+(zero), the pending slip (none), both coefficient banks (zero phase),
+``cd_active`` (zero) and the engine, which then regenerates if the settings
+differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
+ignored. The first block after either reset uses zeros for its previous half.
