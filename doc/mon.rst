@@ -45,15 +45,19 @@ bin before use.
 SNR
 ---
 
-chd_llr reports the pilot noise variance normalized to the pilot power as an
-unsigned Q0.16 value (65,536 stands for a noise power equal to the pilot
-power). chd_mon converts each new value to ``10 log10(65536 / v)`` in Q8.8
-decibels (``snr_db_q8``) through a leading-one detector, a 64-entry log2
-table and a shift-and-add multiply by 10 log10(2), which is five pipeline
-stages. The table holds the midpoint of each mantissa step. Over every 16-bit
+chd_llr reports the per-component pilot noise variance normalized to the
+squared pilot amplitude as an unsigned Q0.16 value ``v``, which makes
+``65536 / v`` the signal-to-noise ratio referred to the pilot power. chd_mon
+converts the value to ``10 log10(65536 / v)`` in Q8.8 decibels
+(``snr_db_q8``) every cycle while ``noise_valid`` is set. The conversion
+takes five pipeline stages: a leading-one detector, a 64-entry log2 table and
+a shift-and-add multiply by 10 log10(2). The table holds the midpoint of each mantissa step. Over every 16-bit
 input the conversion error is at most 0.037 dB (computed exhaustively against
 the exact formula), and ``dv/unit/mon`` checks ten points from 0 to 48 dB
-against a 0.05 dB bound. A variance of zero reads as 255.996 dB.
+against a 0.05 dB bound. A variance of zero reads as 255.996 dB. In QPSK mode
+the pilots have the average symbol power. In 16QAM mode they sit on the corner
+points, so the SNR referred to the average symbol power is
+``10 log10(18 / 10)`` = 2.55 dB lower than the reported figure.
 
 Snapshot capture
 ----------------
