@@ -16,7 +16,7 @@ source is the chd_cpr output (``hist_source`` 0) or the chd_mimo output
 (``hist_source`` 1). Each component of the 12-bit symbol is binned by its top
 five bits after offsetting by 2,048, so bin ``b`` of a component covers
 ``-2048 + 128 b`` to ``-1921 + 128 b``. The bin number is
-``32 × Q bin + I bin``.
+``32 × I bin + Q bin``.
 
 Every valid source beat, while ``hist_enable`` is set and ``hist_freeze`` is
 clear, samples one symbol per polarization. The symbol index advances by one

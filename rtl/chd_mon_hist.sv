@@ -68,8 +68,8 @@ module chd_mon_hist
         sample_pending_q <= 1'b1;
         for (int pol = 0; pol < Pols; pol++) begin
           sample_bin_q[pol] <= {
-            component_bin(source_symbol[pol][sample_index_q].im),
-            component_bin(source_symbol[pol][sample_index_q].re)
+            component_bin(source_symbol[pol][sample_index_q].re),
+            component_bin(source_symbol[pol][sample_index_q].im)
           };
         end
       end else if (sample_take) begin

@@ -159,7 +159,7 @@ module tb
   function automatic int bin_of(symbol_t value);
     int re_bin = (int'(value.re) + 2048) >> 7;
     int im_bin = (int'(value.im) + 2048) >> 7;
-    return im_bin * 32 + re_bin;
+    return re_bin * 32 + im_bin;
   endfunction
 
   symbol_t [Pols-1:0][P-1:0] beat_buffer;
