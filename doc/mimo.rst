@@ -1,0 +1,384 @@
+Adaptive equalizer (chd_mimo)
+=============================
+
+chd_mimo separates the two polarizations and removes the residual linear
+distortion that chd_cdc leaves, mainly differential group delay and
+polarization rotation. It is a 2×2 butterfly of four complex FIR filters with
+15 taps spaced by half a symbol. It takes beats of S = 2P samples per
+polarization from chd_tr at two samples per symbol and delivers beats of P
+symbols per polarization to chd_foe at one sample per symbol. The taps adapt
+once per beat, blindly, by the constant modulus algorithm (CMA) during
+acquisition and, for 16QAM, by the radius-directed equalizer (RDE) once the
+sequencer asks for it.
+
+Throughout this page ``P`` is ``SymbolsPerBeat``, ``L = log2(P)``, the
+polarizations are ``x`` (0) and ``y`` (1), and every index 0 is the earliest
+in time. ``⌊v⌋`` is the floor, and every shift of a signed value is
+arithmetic, so ``v >>> k`` is ``⌊v / 2^k⌋``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronized active-low asynchronous reset
+   * - ``ctl_dp_reset``
+     - in
+     - Datapath soft reset, synchronous, active high
+   * - ``ctl_dp_commit``
+     - in
+     - Commit of the shadowed configuration, matched on ``out_beat``
+   * - ``ctl_mimo_cfg``
+     - in
+     - Shadowed configuration (``mimo_cfg_t``)
+   * - ``ctl_mimo_ctrl``
+     - in
+     - Live controls (``mimo_ctrl_t``)
+   * - ``tr_mimo_valid``, ``tr_mimo_sample``, ``tr_mimo_tag``
+     - in
+     - Input beats, ``sample[pol][0 .. S−1]``
+   * - ``fsync_mimo_singularity``
+     - in
+     - One-cycle pulse, both outputs carry the same training word
+   * - ``mimo_foe_valid``, ``mimo_foe_symbol``, ``mimo_foe_tag``
+     - out
+     - Output beats, ``symbol[pol][0 .. P−1]``, with the input beat's tag
+   * - ``mimo_ctl_status``
+     - out
+     - Tap readback, error power and singularity count (``mimo_status_t``)
+
+There is no backpressure. A valid input beat is accepted in any cycle, and its
+output beat is valid exactly 8 cycles later with the same tag. Every pipeline
+stage advances every cycle and carries its own valid bit, so all latencies on
+this page are in cycles and hold for any pattern of input bubbles.
+
+Filter
+------
+
+Window and output sample
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each polarization the unit keeps the last 13 samples of the previous valid
+beat. Let ``u[j]`` be sample ``j`` of the current beat, with ``u[j]`` for
+``j < 0`` meaning sample ``S + j`` of the previous valid beat. Output symbol
+``n`` (0 to P−1) of each output polarization is computed from the window
+``u[2n − 13 + k]`` for ``k = 0 .. 14``. The centre tap (``k = 7``) therefore
+falls on input sample ``2n − 6``, an even sample, and the last sample of the
+beat (``S − 1``) is the newest sample used by output symbol ``P − 1``. The
+filter needs 13 samples of history rather than 14 because the window of
+symbol ``n`` ends on the odd sample ``2n + 1``. If chd_tr places symbol
+centres on even samples, output symbol ``n`` of a beat is the symbol centred
+on input sample ``2n − 6`` of the same beat, that is input symbol ``n − 3``.
+
+After reset and after a soft reset the history is zero.
+
+Butterfly
+~~~~~~~~~
+
+With ``x[j]`` and ``y[j]`` the windows of the two input polarizations and
+``h_xx``, ``h_xy``, ``h_yx``, ``h_yy`` the taps::
+
+    acc_x[n] = Σ_k h_xx[k] · x[2n − 13 + k] + h_xy[k] · y[2n − 13 + k]
+    acc_y[n] = Σ_k h_yx[k] · x[2n − 13 + k] + h_yy[k] · y[2n − 13 + k]
+    z[n]     = sat12((acc[n] + 128) >>> 8)        per component
+
+``sat12`` clamps to −2,048 .. 2,047. The sums are exact. Each complex product
+``(c + jd)(a + jb)`` of a tap and a sample is formed with three real
+multiplies, ``k1 = c(a + b)``, ``k2 = a(d − c)``, ``k3 = b(c + d)``, real part
+``k1 − k3`` and imaginary part ``k1 + k2``. The sample sum ``a + b`` is formed
+once per sample and the tap sums ``c + d`` and ``d − c`` are held beside the
+taps, so no pre-add sits in the multiply stage.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - Input sample
+     - 10-bit signed per component
+     - Nominal level is ±128 per axis at symbol centres (QPSK)
+   * - Tap (filter and readback)
+     - 12-bit signed per component
+     - 1,024 is a gain of one, so a tap of 1,024 maps ±128 in to ±512 out
+   * - Tap accumulator ``A``
+     - 28-bit signed per component, 16 fraction bits
+     - Tap = ``A >>> 16``
+   * - Filter sum ``acc``
+     - 27-bit signed
+     - Exact
+   * - Output symbol
+     - 12-bit signed per component
+     - QPSK at ±512 per axis, 16QAM at odd multiples of 256 after convergence
+
+Tap reset
+~~~~~~~~~
+
+Reset, soft reset and ``tap_reset`` load the centre spike: ``h_xx[7]`` and
+``h_yy[7]`` are ``1024 + 0j`` (accumulator ``2^26``), and every other tap is
+zero. For a QPSK input at the nominal level of ±128 per axis at the symbol
+centres, the output then starts at ±512, the QPSK target. A 16QAM input of the
+same mean power gives a mean output power of 2·512² against the target
+10·256², and CMA raises the gain by about 12 %. While ``tap_reset`` is high the
+taps are held at the spike.
+
+Adaptation
+----------
+
+Error
+~~~~~
+
+For every output symbol ``z`` the unit forms, per polarization:
+
+#. ``p = zr² + zi²`` exactly (24 bits unsigned).
+#. The target radius ``R²``:
+
+   * CMA in QPSK mode: ``R² = 524,288`` (2·512²).
+   * CMA in 16QAM mode: ``R² = 865,075`` (13.2·256², the ratio of the fourth
+     to the second moment of 16QAM).
+   * RDE (16QAM mode with ``rde_enable`` high): ``R² = 131,072`` if
+     ``p < 393,216``, ``655,360`` if ``393,216 ≤ p < 917,504``, otherwise
+     ``1,179,648`` (rings √2, √10 and √18 times 256, thresholds halfway in
+     ``R²``).
+
+#. ``d = R² − p`` (25-bit signed).
+#. ``dg = clamp((d + 8192) >>> 14, −31, 31)`` (6-bit signed, ``d / 2^14``
+   rounded).
+#. ``zg = 2·(z >>> 5) + 1`` per component (8-bit signed, odd, ``z / 16``).
+#. ``e = zg · dg`` per component (13-bit signed, ``z·d / 2^18``).
+
+``rde_enable`` is live and is sampled when the beat reaches stage 10. The mode
+is the committed one and travels with the beat (see Configuration).
+
+Gradient and update
+~~~~~~~~~~~~~~~~~~~
+
+The input samples are reduced to ``xg = 2·(x >>> 2) + 1`` per component
+(9-bit signed, odd, ``x / 2``). For output polarization ``o`` and input
+polarization ``i`` the beat gradient of tap ``k`` is the exact sum::
+
+    G_oi[k] = Σ_n e_o[n] · conj(xg_i[2n − 13 + k])       n = 0 .. P−1
+
+computed with three real multiplies per term as for the filter (``k1 =
+u(er + ei)``, ``k2 = er(−u − v)``, ``k3 = ei(v − u)`` for ``xg = u + jv``, real
+part ``k1 + k3``, imaginary part ``k1 + k2``). Each term fits 22 bits, and
+``G`` fits ``22 + L`` bits. The step is then, per component::
+
+    ΔA = (G · 2^(11 − L)) >>> μ
+
+with ``μ = mu_rde_shift`` under RDE and ``mu_cma_shift`` otherwise, and while
+``update_enable`` is high every accumulator becomes ``A + ΔA``. If either
+component of ``A + ΔA`` falls outside the 28-bit range, that tap keeps its
+value for the beat, so a runaway tap freezes instead of wrapping. Filter
+``h_xx`` takes ``G_xx``, ``h_xy`` takes ``G_xy`` (X error, Y samples),
+``h_yx`` takes ``G_yx`` and ``h_yy`` takes ``G_yy``. While ``update_enable`` is
+low the gradients are discarded.
+
+Loop delay and step size
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline, counted from the cycle in which a beat is on the input port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage (register loaded at the end of cycle)
+     - Content
+   * - 0
+     - Samples, history, sample sums ``a + b``, ``xg`` and its sums
+   * - 1
+     - Filter products
+   * - 2 to 6
+     - Five 4:2 compressor levels (61 operands)
+   * - 7
+     - Carry-propagate add, round and saturate, output symbol
+   * - 8
+     - ``zr²``, ``zi²``, ``zg``
+   * - 9
+     - ``d`` for CMA and for the three rings, ring thresholds
+   * - 10
+     - Select and clamp ``dg``, ``e`` and ``er + ei``
+   * - 11
+     - Gradient products
+   * - 12 to 11 + L
+     - L 4:2 compressor levels (2P operands)
+   * - 12 + L
+     - Carry-propagate add and step shift
+   * - 13 + L
+     - Tap accumulators, tap sums ``c + d`` and ``d − c``
+
+The beat that is on the port ``13 + L`` cycles after a beat is the first one
+filtered with taps that include that beat's gradient. The loop delay is
+therefore ``D = 13 + L`` beats at most (17 at P = 16, 18 at P = 32, 20 at P =
+128), within the loop budget of 20 beats.
+
+Around convergence on QPSK at the nominal input level the magnitude error
+decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because the
+gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
+``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
+``κ < 2 sin(π / (4D + 2))``, which is 0.077 at D = 20, and ``κ·D = 0.63`` rad
+leaves a phase margin of about 54°. On 16QAM the same setting gives 1.65 times
+the gain (``κ = 0.052``, still stable but underdamped), so use
+``mu_cma_shift = 9`` there. ``mu_rde_shift = 10`` (reset value) gives ``κ ≈
+1/78`` for tracking. Settings of 6 and below are unstable at D = 20 and must
+not be used.
+
+Error power
+~~~~~~~~~~~
+
+``error_power`` is a smoothed mean of ``|dg|``, the dispersion of ``|z|²``
+around the target radius in the error actually used. For every valid beat::
+
+    m  = (Σ over both polarizations and all n of |dg|) · 2^(7 − L)
+    EP = EP + ((m − EP) >>> 4)
+
+``m`` is 256 times the mean ``|dg|`` of the beat, so ``error_power`` reads 256
+per unit of ``|R² − |z|²| / 2^14`` and never exceeds 7,936. It is cleared by
+reset and soft reset. On QPSK, unconverged outputs read about 6,000 and
+converged outputs about 1,600 at 15 dB SNR, so the sequencer's default
+threshold of 4,096 separates them. 16QAM under CMA keeps a dispersion of its
+own and reads about 5,700 when converged, so the CMA exit needs a higher
+threshold in 16QAM mode, or RDE.
+
+Singularity
+-----------
+
+Correlation
+~~~~~~~~~~~
+
+The unit compares the two outputs over consecutive windows of
+``2^w`` symbols per polarization, ``w = min(singularity_window_log2, 24)``,
+rounded up to whole beats (``max(1, 2^(w − L))`` valid beats). Over the window
+it sums::
+
+    C  = Σ zg_x · conj(zg_y)
+    Px = Σ (|z_x|² >>> 8)
+    Py = Σ (|z_y|² >>> 8)
+
+At the end of the window all four sums are shifted right by the same ``s``,
+the smallest value that brings ``max(Px, Py)`` below 2^12, and the outputs are
+declared singular when::
+
+    65,536 · (Cr'² + Ci'²)  >  thr² · Px' · Py'
+
+with ``thr = singularity_threshold``. This is the normalized cross-correlation
+``|C| / sqrt(Px · Py) > thr / 256`` at zero lag. The comparison is strict, so
+a dead output never counts as singular. The first window starts with the
+first valid beat after reset or soft reset, and the windows restart after
+every re-seed.
+
+A pulse on ``fsync_mimo_singularity`` is a singularity as well. chd_fsync
+finds it at any lag, and the correlation finds it at zero lag within one
+window.
+
+Re-seed
+~~~~~~~
+
+When a singularity is found and ``reseed_enable`` is high, the unit computes
+the energy centroid ``c`` of the X taps and then loads the Y taps from them in
+one cycle, whether or not ``update_enable`` is high. The X taps keep
+adapting. The steps are:
+
+#. For every tap ``k``, ``E_k`` is the sum over ``h_xx[k]`` and ``h_xy[k]`` and
+   over both components of ``(t >>> 2)²``, with ``t`` the 12-bit tap. ``E =
+   Σ E_k`` and ``W = Σ k · E_k``, one tap per cycle.
+#. ``c`` is the number of ``j`` from 1 to 14 for which ``2W ≥ (2j − 1) E``,
+   one ``j`` per cycle, which is ``W / E`` rounded half up. If ``E = 0``,
+   ``c = 7``. This takes the place of a divide.
+#. With ``m = 2c − k``, ``h_yy[k] = conj(h_xx[m])`` and ``h_yx[k] =
+   −conj(h_xy[m])`` for ``0 ≤ m ≤ 14``, and zero otherwise. The values are the
+   12-bit taps with zero fraction bits, and a negated −2,048 becomes 2,047.
+
+Because ``c`` is a whole tap, the reflection moves every tap by a whole number
+of symbols and keeps it on its own sampling phase. The centroid is taken from
+the taps as they are during the 15 cycles of step 1, and the load uses the X
+taps of the load cycle. From the trigger to the load takes 34 cycles.
+``singularity_count`` counts the loads, saturates at 65,535 and is cleared by
+``counter_clear``, reset and soft reset. Singularity triggers (from either
+source) that arrive while a re-seed is in progress are dropped, and the next
+correlation window starts with the first valid beat after the load. Nothing
+happens, and nothing is counted, while ``reseed_enable`` is low.
+
+Configuration and status
+------------------------
+
+The unit never uses ``ctl_mimo_cfg`` directly. A ``chd_cfg_commit`` instance
+(output beat domain) loads its active copy at the input beat whose
+``out_beat`` matches the commit, and the active copy is captured into the
+pipeline beside the beat one cycle later, so the tagged beat and every later
+beat use the new configuration at every stage (filter, error, step size,
+singularity window). Mode switches take effect inside the training word, which
+is QPSK-shaped in both modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``cfg.mode``
+     - CMA radius, RDE allowed in 16QAM only
+   * - ``cfg.mu_cma_shift``, ``cfg.mu_rde_shift``
+     - Step size ``μ``
+   * - ``cfg.singularity_window_log2``, ``cfg.singularity_threshold``
+     - Correlation window and threshold
+   * - ``cfg.reseed_enable``
+     - Re-seed on singularity
+   * - ``ctrl.tap_reset``
+     - Hold the taps at the centre spike
+   * - ``ctrl.update_enable``
+     - Apply the gradient
+   * - ``ctrl.rde_enable``
+     - RDE instead of CMA in 16QAM mode
+   * - ``ctrl.tap_filter``, ``ctrl.tap_index``
+     - Tap shown in ``status.tap`` (filter 0 xx, 1 xy, 2 yx, 3 yy, index 0 to 14,
+       index 15 reads zero)
+   * - ``ctrl.counter_clear``
+     - Clear ``singularity_count``
+   * - ``status.tap``
+     - Selected 12-bit tap, registered, one cycle after the selection
+   * - ``status.error_power``
+     - Smoothed dispersion, see Error power
+   * - ``status.singularity_count``
+     - Re-seeds, saturating
+
+Soft reset
+----------
+
+While ``ctl_dp_reset`` is high the unit loads the centre spike, clears the
+history, the pipeline valid bits, the error power, the singularity window, the
+re-seed sequence and the count, and ``mimo_foe_valid`` stays low. In the first
+cycle after it falls the unit accepts a beat and uses the committed
+configuration.
+
+Timing and size
+---------------
+
+Every multiply is at most 12 × 11 or 13 × 10 bits in the filter and 14 × 9
+bits in the gradient, one stage each. Adder trees use 4:2 compressor levels,
+one per stage, with the carry-propagate add in its own stage (followed only by
+saturation or a shift). The tap update adds ``ΔA`` to the accumulator and, in
+the same stage, forms the tap sums from the upper bits and the carries out of
+the fraction bits, one compressor level and one carry-propagate add.
+
+The filter is built from ``2P`` per-symbol slices (one per output symbol and
+polarization) and the error path from ``2P`` error slices. The gradient is
+formed by ``P`` per-symbol gradient slices, each holding the 180 real products
+of one symbol, and summed by 120 trees of ``2P`` operands, one per filter, tap
+and component.
+
+Verification
+------------
+
+The unit tests are listed in ``dv/tests.list`` and use a NumPy model of this
+page (``dv/unit/mimo_common/mimo_model.py``). ``dv/bind/chd_mimo_chk.sv``
+checks the output latency and tag, and that every valid beat's gradient reaches
+the tap accumulators within 20 cycles.
