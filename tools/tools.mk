@@ -14,3 +14,6 @@ ELAB_CHECK = $(SYNTHESIS) lint --top chd_top --rules chip --no-latches \
   $(addprefix --ours ,$(wildcard dv/macros/*.sv)) -F rtl/chd_top.f -G SymbolsPerBeat=
 
 TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -version; $(EQUIVALENCE) --version
+
+# Synthesis of one unit: top module, symbols per beat, output folder
+SYNTH_UNIT = bash tools/synth.sh
