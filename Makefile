@@ -9,6 +9,8 @@ TOP_LIST := rtl/chd_top.f
 LINT_WAIVERS := rtl/chd_lint.vlt
 MACRO_MODELS := dv/macros/macros.f
 TESTS ?=
+UNITS := fe cdc tr mimo foe cpr fsync llr mon ctl
+SYNTH_SIZES ?= 16
 
 include tools/tools.mk
 
@@ -57,7 +59,17 @@ mutants-ci:
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
-coverage formal synth pnr:
+# Synthesize and time each unit at the slow corner
+synth:
+	@rm -f $(BUILD)/synth/summary.txt
+	@mkdir -p $(BUILD)/synth
+	@for size in $(SYNTH_SIZES); do \
+	  for unit in $(UNITS); do \
+	    $(SYNTH_UNIT) chd_$$unit $$size $(BUILD)/synth | tee -a $(BUILD)/synth/summary.txt; \
+	  done; \
+	done
+
+coverage formal pnr:
 	@echo "make $@: not built yet, see the known issues in README.md"; exit 1
 
 perf:
