@@ -11,12 +11,15 @@ WIDTH = 14
 TWIDDLE_FRAC_BITS = 15
 FULL = (1 << (WIDTH - 1)) - 1
 
-# (name, inverse, schedule) of each transform, as in the testbench
+# (name, inverse, schedule) of each transform, as in the testbench: the
+# default schedule, the two of chd_cdc, and an unscaled inverse
 TRANSFORMS = (
     ("forward", False, 0xFFFFFFFF),
-    ("inverse", True, 0x55555555),
-    ("unscaled", False, 0x00000000),
+    ("forward even", False, 0x55555555),
+    ("inverse odd", True, 0xAAAAAAAA),
+    ("inverse unscaled", True, 0x00000000),
 )
+NO_FLAGS = ("F",) + (0,) * len(TRANSFORMS)
 
 
 def scaled(schedule, stage):
@@ -151,15 +154,16 @@ def add_traffic(kind, source, radii, count, rng, vectors, checked, plan, drain_c
             checked[which].append(1)
     plan.extend(traffic_plan(rng, count))
     drain(plan, drain_cycles)
-    plan.append(("F", 0, 0, 0))
+    plan.append(NO_FLAGS)
 
 
 def add_saturation(source, radii, points, vectors, checked, plan, drain_cycles):
     """Overflowing DC inputs, a flag check, sat_clear and another check."""
     stages = points.bit_length() - 1
 
-    # The unscaled transform first overflows half way through
-    amplitudes = [FULL, FULL, FULL >> (stages // 2)]
+    # Full scale overflows the partly scaled transforms, and the unscaled one
+    # first overflows half way through
+    amplitudes = [FULL, FULL, FULL, FULL >> (stages // 2)]
     expected = [dc_flags(points, schedule, amplitude)
                 for (_, _, schedule), amplitude in zip(TRANSFORMS, amplitudes)]
     for which, amplitude in enumerate(amplitudes):
@@ -172,7 +176,7 @@ def add_saturation(source, radii, points, vectors, checked, plan, drain_cycles):
     # Clearing leaves every flag low
     plan.append(("C", 0, 0, 1))
     drain(plan, 4)
-    plan.append(("F", 0, 0, 0))
+    plan.append(NO_FLAGS)
     return expected
 
 
@@ -205,7 +209,7 @@ def main():
     add_traffic("random", source, radii, count // 2, rng, vectors, checked, plan, drain_cycles)
 
     # Run description, one line a cycle of control ("C valid clear sat_clear")
-    # or of expected flags ("F forward inverse unscaled"), and per transform
+    # or of expected flags ("F" and one value a transform), and per transform
     # the inputs (check flag, then N re im pairs) and the references
     total = len(vectors[0])
     os.makedirs(args.out, exist_ok=True)

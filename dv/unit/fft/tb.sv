@@ -8,9 +8,14 @@ module tb #(
   localparam int Stages = $clog2(Points);
   localparam int Width = 14;
   localparam int TagWidth = 16;
-  localparam int Transforms = 3;
-  localparam bit InverseOf[Transforms] = '{1'b0, 1'b1, 1'b0};
-  localparam logic [31:0] ScheduleOf[Transforms] = '{32'hFFFF_FFFF, 32'h5555_5555, 32'h0000_0000};
+  localparam int Transforms = 4;
+  localparam bit InverseOf[Transforms] = '{1'b0, 1'b0, 1'b1, 1'b1};
+  localparam logic [31:0] ScheduleOf[Transforms] = '{
+      32'hFFFF_FFFF,
+      32'h5555_5555,
+      32'hAAAA_AAAA,
+      32'h0000_0000
+  };
   localparam int DrainLimit = 1000;
 
   typedef logic signed [Points-1:0][Width-1:0] beat_t;
@@ -119,8 +124,7 @@ module tb #(
       $fclose(file);
       input_file[which] = $fopen($sformatf("%s/in_%0d.txt", vector_dir, which), "r");
     end
-    $display("chd_fft_tb: N = %0d, %0d vectors, bounds %0.3f %0.3f %0.3f LSB", Points,
-             vector_count, bound[0], bound[1], bound[2]);
+    $display("chd_fft_tb: N = %0d, %0d vectors", Points, vector_count);
   endtask
 
   // Drive the next vector of every transform
@@ -227,14 +231,19 @@ module tb #(
     int file;
     int code;
     string kind;
-    int field[3];
+    int field[Transforms];
+    string flags;
     file = $fopen({vector_dir, "/plan.txt"}, "r");
     for (int line = 0; line < plan_count; line++) begin
-      code = $fscanf(file, "%s %d %d %d", kind, field[0], field[1], field[2]);
-      if (code != 4) begin
+      code = $fscanf(file, "%s", kind);
+      for (int index = 0; index < (kind == "F" ? Transforms : 3); index++) begin
+        code += $fscanf(file, "%d", field[index]);
+      end
+      if (code != (kind == "F" ? Transforms + 1 : 4)) begin
         $fatal(1, "plan line %0d is malformed", line);
       end
       if (kind == "F") begin
+        flags = "";
         for (int which = 0; which < Transforms; which++) begin
           checks++;
           if (int'(sat_flag[which]) != field[which]) begin
@@ -245,9 +254,9 @@ module tb #(
                  Stages'(field[which])
                  ));
           end
+          flags = {flags, $sformatf(" %b", sat_flag[which])};
         end
-        $display("chd_fft_tb: flags %b %b %b checked at vector %0d", sat_flag[0], sat_flag[1],
-                 sat_flag[2], next_vector);
+        $display("chd_fft_tb: flags%s checked at vector %0d", flags, next_vector);
         continue;
       end
       @(negedge clk);
@@ -293,7 +302,7 @@ module tb #(
     run_plan();
     repeat (DrainLimit) begin
       @(negedge clk);
-      if (in_flight[0].size() == 0 && in_flight[1].size() == 0 && in_flight[2].size() == 0) begin
+      if (in_flight[0].size() == 0) begin
         break;
       end
     end
