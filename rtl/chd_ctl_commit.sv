@@ -1,0 +1,124 @@
+// Shadow set commit
+
+module chd_ctl_commit
+  import chd_pkg::*;
+  import chd_ctl_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                ctl_dp_reset,
+    input logic                command_commit,
+    input cfg_set_t            shadow_set,
+    input logic          [7:0] commit_hold,
+    input logic                frame_locked,
+    // Only the superframe tags are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fsync_status_t       fsync_ctl_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output cfg_set_t frozen_set,
+    output commit_t  ctl_dp_commit,
+    output logic     commit_busy,
+    output logic     commit_waiting
+);
+
+  localparam int SuperframeBeats = SuperframeSymbols / SymbolsPerBeat;
+  localparam int SuperframeShift = $clog2(SuperframeBeats);
+  localparam int HoldLimit = 32767;
+  localparam int ProductWidth = 8 + SuperframeShift;
+
+  typedef enum logic [1:0] {
+    CommitIdle = 2'd0,
+    CommitImmediate = 2'd1,
+    CommitTagged = 2'd2
+  } commit_state_t;
+
+  commit_state_t state_q;
+  logic waiting_q;
+  cfg_set_t frozen_q;
+  commit_t commit_q;
+  beat_number_t tag_out_q;
+
+  logic [ProductWidth-1:0] hold_product;
+  beat_number_t hold_beats;
+  beat_number_t tag_distance;
+  logic tag_passed;
+  logic issue;
+  logic issue_immediate;
+  logic issue_tagged;
+
+  // Hold distance, capped below half the beat number range
+  assign hold_product = ProductWidth'(commit_hold) << SuperframeShift;
+  assign hold_beats = (hold_product > ProductWidth'(HoldLimit))
+      ? beat_number_t'(HoldLimit) : beat_number_t'(hold_product);
+  assign tag_distance = fsync_ctl_status.sf_out_beat - tag_out_q;
+  assign tag_passed = fsync_ctl_status.sf_tag_valid && !tag_distance[BeatNumberWidth-1]
+      && (tag_distance >= hold_beats);
+
+  assign issue = waiting_q && (state_q == CommitIdle) && !ctl_dp_reset;
+  assign issue_immediate = issue && !frame_locked;
+  assign issue_tagged = issue && frame_locked && fsync_ctl_status.sf_tag_valid;
+
+  assign frozen_set = frozen_q;
+  assign ctl_dp_commit = commit_q;
+  assign commit_busy = (state_q != CommitIdle);
+  assign commit_waiting = waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= CommitIdle;
+      waiting_q <= 1'b0;
+      frozen_q  <= cfg_reset_value();
+      commit_q  <= '0;
+      tag_out_q <= '0;
+    end else begin
+      commit_q.request <= 1'b0;
+
+      // Requests merge while one waits
+      if (issue_immediate || issue_tagged) begin
+        waiting_q <= 1'b0;
+      end else if (command_commit) begin
+        waiting_q <= 1'b1;
+      end
+
+      if (ctl_dp_reset) begin
+        state_q <= CommitIdle;
+      end else begin
+        unique case (state_q)
+          CommitIdle: begin
+            if (issue_immediate) begin
+              frozen_q <= shadow_set;
+              commit_q <= '{request: 1'b1, immediate: 1'b1, in_beat: '0, out_beat: '0};
+              state_q  <= CommitImmediate;
+            end else if (issue_tagged) begin
+              frozen_q <= shadow_set;
+              commit_q <= '{
+                  request: 1'b1,
+                  immediate: 1'b0,
+                  in_beat: fsync_ctl_status.sf_in_beat,
+                  out_beat: fsync_ctl_status.sf_out_beat
+              };
+              tag_out_q <= fsync_ctl_status.sf_out_beat;
+              state_q <= CommitTagged;
+            end
+          end
+          CommitImmediate: state_q <= CommitIdle;
+          CommitTagged: begin
+            // Lock lost: finish at once so no unit waits for a tag that never comes
+            if (!frame_locked) begin
+              commit_q <= '{request: 1'b1, immediate: 1'b1, in_beat: '0, out_beat: '0};
+              state_q  <= CommitImmediate;
+            end else if (tag_passed) begin
+              state_q <= CommitIdle;
+            end
+          end
+          default: state_q <= CommitIdle;
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,125 @@
+// Control unit types
+
+package chd_ctl_pkg;
+
+  import chd_pkg::*;
+
+  localparam int IrqSources = 9;
+  localparam int SeqOutputBits = 12;
+  localparam int StepCount = 6;
+  localparam int HistTimeoutCycles = 32;
+
+  // Interrupt source bits
+  localparam int IrqFftSaturation = 0;
+  localparam int IrqGearboxOverflow = 1;
+  localparam int IrqLossOfSignal = 2;
+  localparam int IrqLossOfLock = 3;
+  localparam int IrqSingularity = 4;
+  localparam int IrqCycleSlip = 5;
+  localparam int IrqCaptureDone = 6;
+  localparam int IrqCaptureError = 7;
+  localparam int IrqAcqTimeout = 8;
+
+  typedef logic [IrqSources-1:0] irq_vector_t;
+
+  // Shadow and frozen register set
+  typedef struct packed {
+    fe_cfg_t fe;
+    cdc_cfg_t cdc;
+    tr_cfg_t tr;
+    mimo_cfg_t mimo;
+    foe_cfg_t foe;
+    cpr_cfg_t cpr;
+    fsync_cfg_t fsync;
+    llr_cfg_t llr;
+  } cfg_set_t;
+
+  // Live registers
+  typedef struct packed {
+    logic soft_reset;
+    cd_t cd_fixed_value;
+    logic seq_enable;
+    logic cd_fixed;
+    acq_step_t relock_step;
+    irq_vector_t irq_enable;
+    logic [7:0] commit_hold;
+    logic [StepCount-2:0][31:0] timeout;
+    logic [15:0] settle_beats;
+    logic [15:0] integrate_beats;
+    logic [15:0] cma_threshold;
+    logic [23:0] los_threshold;
+    logic [15:0] los_beats;
+    logic [15:0] lol_window;
+    logic [15:0] lol_errors;
+    logic [1:0] tap_filter;
+    logic [3:0] tap_index;
+    mon_cfg_t mon;
+  } live_set_t;
+
+  // Sequencer state seen by software
+  typedef struct packed {
+    acq_step_t step;
+    logic signal_lost;
+    logic frame_locked;
+    logic [SeqOutputBits-1:0] outputs;
+    cd_t cd;
+    logic [StepCount-1:0][31:0] step_beats;
+    logic [31:0] acq_beats;
+  } seq_report_t;
+
+  // Register reset values
+  localparam int SkewUnityTap = 3;
+  localparam int UnityGain = 256;
+
+  function automatic cfg_set_t cfg_reset_value();
+    cfg_set_t value;
+    value = '0;
+    value.fe.dc_enable = 1'b1;
+    value.fe.dc_leak_shift = 4'd10;
+    value.fe.gsop_enable = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      value.fe.gain[lane] = 10'(UnityGain);
+      value.fe.skew_tap[lane][SkewUnityTap] = 10'(UnityGain);
+    end
+    value.cdc.sample_rate_mhz = 18'd128000;
+    value.cdc.wavelength_pm = 16'd50000;
+    value.tr.kp_shift = 4'd6;
+    value.tr.ki_shift = 4'd12;
+    value.tr.metric_shift = 4'd4;
+    value.mimo.mu_cma_shift = 4'd8;
+    value.mimo.mu_rde_shift = 4'd10;
+    value.mimo.singularity_window_log2 = 5'd8;
+    value.mimo.singularity_threshold = 8'd192;
+    value.mimo.reseed_enable = 1'b1;
+    value.foe.kp_shift = 4'd6;
+    value.foe.ki_shift = 4'd12;
+    value.foe.coarse_beats_log2 = 4'd8;
+    value.fsync.detect_threshold = 6'd48;
+    value.fsync.missing_limit = 4'd3;
+    return value;
+  endfunction
+
+  function automatic live_set_t live_reset_value();
+    live_set_t value;
+    value = '0;
+    value.seq_enable = 1'b1;
+    value.relock_step = StepCma;
+    value.commit_hold = 8'd6;
+    value.timeout[0] = 32'd32768;
+    value.timeout[1] = 32'd4096;
+    value.timeout[2] = 32'd4096;
+    value.timeout[3] = 32'd4096;
+    value.timeout[4] = 32'd8192;
+    value.settle_beats = 16'd32;
+    value.integrate_beats = 16'd64;
+    value.cma_threshold = 16'd4096;
+    value.los_threshold = 24'd256;
+    value.los_beats = 16'd16;
+    value.lol_window = 16'd1024;
+    value.lol_errors = 16'd128;
+    value.mon.capture_tap = TapAdc;
+    value.mon.capture_beats = 7'd64;
+    return value;
+  endfunction
+
+endpackage

@@ -1,0 +1,498 @@
+// Acquisition sequencer
+
+module chd_ctl_seq
+  import chd_pkg::*;
+  import chd_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic ctl_dp_reset,
+
+    // Only some fields of these sets are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input live_set_t     live_set,
+    input logic          command_restart,
+    input mode_t         mimo_mode,
+    input logic          gearbox_event,
+    input fe_status_t    fe_ctl_status,
+    input cdc_status_t   cdc_ctl_status,
+    input tr_status_t    tr_ctl_status,
+    input mimo_status_t  mimo_ctl_status,
+    input foe_status_t   foe_ctl_status,
+    input fsync_status_t fsync_ctl_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic        [SeqOutputBits-1:0] seq_outputs,
+    output cd_t                             seq_cd,
+    output logic                            frame_locked,
+    output logic                            event_loss_of_signal,
+    output logic                            event_loss_of_lock,
+    output logic                            event_timeout,
+    output seq_report_t                     seq_report
+);
+
+  localparam int CdStepCoarse = 100;
+  localparam int CdStepFine = 20;
+  localparam int CdRefineSpan = 80;
+  localparam int MetricShift = 8;
+
+  typedef enum logic [2:0] {
+    PhaseHold = 3'd0,
+    PhasePreload = 3'd1,
+    PhaseLoad = 3'd2,
+    PhaseRun = 3'd3,
+    PhaseIntegrate = 3'd4,
+    PhaseDecide = 3'd5,
+    PhaseNext = 3'd6
+  } phase_t;
+
+  // Sampled status
+  logic beat_q;
+  logic [23:0] power_q;
+  logic coef_busy_q;
+  logic [15:0] metric_q;
+  logic metric_valid_q;
+  logic tr_locked_q;
+  logic [15:0] error_power_q;
+  logic coarse_done_q;
+  logic fsync_locked_q;
+  counter_t pilot_count_q;
+  counter_t pilot_error_q;
+
+  // State
+  acq_step_t step_q;
+  phase_t phase_q;
+  logic signal_lost_q;
+  logic [31:0] step_beats_q;
+  logic [15:0] phase_beats_q;
+  logic [15:0] signal_beats_q;
+  logic [StepCount-1:0][31:0] step_record_q;
+  logic [31:0] acq_beats_q;
+
+  // CD scan
+  cd_t cd_q;
+  cd_t scan_end_q;
+  cd_t best_cd_q;
+  logic refine_q;
+  logic first_point_q;
+  logic [31:0] metric_sum_q;
+  logic [15:0] metric_count_q;
+  logic [31:0] best_sum_q;
+
+  // Pilot error window
+  counter_t window_pilot_q;
+  counter_t window_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= 1'b0;
+      power_q <= '0;
+      coef_busy_q <= 1'b0;
+      metric_q <= '0;
+      metric_valid_q <= 1'b0;
+      tr_locked_q <= 1'b0;
+      error_power_q <= '0;
+      coarse_done_q <= 1'b0;
+      fsync_locked_q <= 1'b0;
+      pilot_count_q <= '0;
+      pilot_error_q <= '0;
+    end else begin
+      beat_q <= fe_ctl_status.power_valid;
+      power_q <= fe_ctl_status.power;
+      coef_busy_q <= cdc_ctl_status.coef_busy;
+      metric_q <= tr_ctl_status.metric[MetricShift+:16];
+      metric_valid_q <= tr_ctl_status.metric_valid;
+      tr_locked_q <= tr_ctl_status.locked;
+      error_power_q <= mimo_ctl_status.error_power;
+      coarse_done_q <= foe_ctl_status.coarse_done;
+      fsync_locked_q <= fsync_ctl_status.locked;
+      pilot_count_q <= fsync_ctl_status.pilot_count;
+      pilot_error_q <= fsync_ctl_status.pilot_error_count;
+    end
+  end
+
+  // Step limits
+  acq_step_t first_step;
+  acq_step_t relock_step;
+  logic in_acquisition;
+  logic [31:0] step_timeout;
+  logic timeout_hit;
+  logic settled;
+  logic low_beat;
+  logic signal_count_done;
+  logic loss_detect;
+  logic signal_back;
+
+  assign first_step = live_set.cd_fixed ? StepClock : StepCdScan;
+  assign relock_step = (live_set.relock_step == StepCdScan) ? first_step : live_set.relock_step;
+  assign in_acquisition = (step_q >= StepCdScan) && (step_q <= StepFrame);
+
+  always_comb begin
+    step_timeout = '0;
+    if (in_acquisition) begin
+      step_timeout = live_set.timeout[step_q-StepCdScan];
+    end
+  end
+
+  assign timeout_hit = in_acquisition && (step_timeout != '0) && (step_beats_q >= step_timeout);
+  assign settled = (phase_beats_q >= live_set.settle_beats);
+
+  // Signal presence counts consecutive beats on one side of the threshold
+  assign low_beat = beat_q && (power_q < live_set.los_threshold);
+  assign signal_count_done = (32'(signal_beats_q) + 32'd1 >= 32'(live_set.los_beats));
+  assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
+  assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
+
+  // Pilot error rate over a window of pilots
+  counter_t window_pilots;
+  counter_t window_errors;
+  logic window_stale;
+  logic window_end;
+  logic rate_lost;
+  logic lock_lost;
+
+  assign window_pilots = pilot_count_q - window_pilot_q;
+  assign window_errors = pilot_error_q - window_error_q;
+  assign window_stale = (pilot_count_q < window_pilot_q) || (pilot_error_q < window_error_q);
+  assign window_end = !window_stale && (live_set.lol_window != '0)
+      && (window_pilots >= live_set.lol_window);
+  assign rate_lost = window_end && (window_errors > live_set.lol_errors);
+  assign lock_lost = (step_q == StepTrack) && (!fsync_locked_q || rate_lost);
+
+  // Next step
+  logic go;
+  acq_step_t go_step;
+  logic go_lost;
+  logic phase_go;
+  phase_t phase_next;
+
+  always_comb begin
+    go = 1'b0;
+    go_step = step_q;
+    go_lost = 1'b0;
+    phase_go = 1'b0;
+    phase_next = phase_q;
+    event_loss_of_signal = 1'b0;
+    event_loss_of_lock = 1'b0;
+    event_timeout = 1'b0;
+    if (!live_set.seq_enable) begin
+      if ((step_q != StepIdle) || signal_lost_q) begin
+        go = 1'b1;
+        go_step = StepIdle;
+      end
+    end else if (command_restart) begin
+      go = 1'b1;
+      go_step = first_step;
+    end else if (signal_lost_q) begin
+      if (signal_back) begin
+        go = 1'b1;
+        go_step = first_step;
+      end
+    end else if (step_q == StepIdle) begin
+      go = 1'b1;
+      go_step = first_step;
+    end else if (loss_detect) begin
+      event_loss_of_signal = 1'b1;
+      go = 1'b1;
+      go_step = StepIdle;
+      go_lost = 1'b1;
+    end else if (timeout_hit) begin
+      event_timeout = 1'b1;
+      go = 1'b1;
+      go_step = first_step;
+    end else if (gearbox_event && (step_q >= StepFrame)) begin
+      go = 1'b1;
+      go_step = StepFrame;
+    end else if (lock_lost) begin
+      event_loss_of_lock = 1'b1;
+      go = 1'b1;
+      go_step = relock_step;
+    end else begin
+      unique case (step_q)
+        StepCdScan: begin
+          unique case (phase_q)
+            PhaseHold: begin
+              if (settled && !coef_busy_q) begin
+                phase_go   = 1'b1;
+                phase_next = PhaseIntegrate;
+              end
+            end
+            PhaseIntegrate: begin
+              if (metric_count_q >= live_set.integrate_beats) begin
+                phase_go   = 1'b1;
+                phase_next = PhaseDecide;
+              end
+            end
+            PhaseDecide: begin
+              phase_go   = 1'b1;
+              phase_next = PhaseNext;
+            end
+            default: begin
+              if (refine_q && (cd_q >= scan_end_q)) begin
+                go = 1'b1;
+                go_step = StepClock;
+              end else begin
+                phase_go   = 1'b1;
+                phase_next = PhaseHold;
+              end
+            end
+          endcase
+        end
+        StepClock: begin
+          unique case (phase_q)
+            PhaseHold: begin
+              if (settled) begin
+                phase_go   = 1'b1;
+                phase_next = PhasePreload;
+              end
+            end
+            PhasePreload: begin
+              phase_go   = 1'b1;
+              phase_next = PhaseRun;
+            end
+            default: begin
+              if (settled && tr_locked_q) begin
+                go = 1'b1;
+                go_step = StepCma;
+              end
+            end
+          endcase
+        end
+        StepCma: begin
+          if (phase_q == PhaseHold) begin
+            if (settled) begin
+              phase_go   = 1'b1;
+              phase_next = PhaseRun;
+            end
+          end else if (settled && beat_q && (error_power_q < live_set.cma_threshold)) begin
+            go = 1'b1;
+            go_step = StepFoe;
+          end
+        end
+        StepFoe: begin
+          unique case (phase_q)
+            PhaseHold: begin
+              if (settled) begin
+                phase_go   = 1'b1;
+                phase_next = PhaseLoad;
+              end
+            end
+            PhaseLoad: begin
+              if (coarse_done_q) begin
+                phase_go   = 1'b1;
+                phase_next = PhaseRun;
+              end
+            end
+            default: begin
+              if (settled) begin
+                go = 1'b1;
+                go_step = StepFrame;
+              end
+            end
+          endcase
+        end
+        StepFrame: begin
+          if (phase_q == PhaseHold) begin
+            if (settled) begin
+              phase_go   = 1'b1;
+              phase_next = PhaseRun;
+            end
+          end else if (settled && fsync_locked_q) begin
+            go = 1'b1;
+            go_step = StepTrack;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // CD scan arithmetic
+  cd_t  cd_step;
+  cd_t  refine_start;
+  cd_t  refine_end;
+  logic better;
+
+  assign cd_step = refine_q ? cd_t'(CdStepFine) : cd_t'(CdStepCoarse);
+  assign refine_start = (best_cd_q < cd_t'(CdRefineSpan - CdLimitPsNm))
+      ? cd_t'(-CdLimitPsNm) : best_cd_q - cd_t'(CdRefineSpan);
+  assign refine_end = (best_cd_q > cd_t'(CdLimitPsNm - CdRefineSpan))
+      ? cd_t'(CdLimitPsNm) : best_cd_q + cd_t'(CdRefineSpan);
+  assign better = first_point_q || (metric_sum_q > best_sum_q);
+
+  // State update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= StepIdle;
+      phase_q <= PhaseHold;
+      signal_lost_q <= 1'b0;
+      step_beats_q <= '0;
+      phase_beats_q <= '0;
+      signal_beats_q <= '0;
+      step_record_q <= '0;
+      acq_beats_q <= '0;
+      cd_q <= '0;
+      scan_end_q <= '0;
+      best_cd_q <= '0;
+      refine_q <= 1'b0;
+      first_point_q <= 1'b0;
+      metric_sum_q <= '0;
+      metric_count_q <= '0;
+      best_sum_q <= '0;
+      window_pilot_q <= '0;
+      window_error_q <= '0;
+    end else if (ctl_dp_reset) begin
+      step_q <= StepIdle;
+      phase_q <= PhaseHold;
+      signal_lost_q <= 1'b0;
+      step_beats_q <= '0;
+      phase_beats_q <= '0;
+      signal_beats_q <= '0;
+    end else begin
+      // Beat counters
+      if (beat_q && (step_beats_q != '1)) begin
+        step_beats_q <= step_beats_q + 1'b1;
+      end
+      if (beat_q && (phase_beats_q != '1) && !((step_q == StepCdScan) && coef_busy_q)) begin
+        phase_beats_q <= phase_beats_q + 1'b1;
+      end
+      if (beat_q && (step_q != StepIdle) && (step_q != StepTrack) && (acq_beats_q != '1)) begin
+        acq_beats_q <= acq_beats_q + 1'b1;
+      end
+      if (beat_q && (step_q != StepIdle) && (step_record_q[step_q-StepCdScan] != '1)) begin
+        step_record_q[step_q-StepCdScan] <= step_record_q[step_q-StepCdScan] + 1'b1;
+      end
+      if (beat_q) begin
+        if (low_beat == signal_lost_q) begin
+          signal_beats_q <= '0;
+        end else if (signal_beats_q != '1) begin
+          signal_beats_q <= signal_beats_q + 1'b1;
+        end
+      end
+
+      // Metric integration
+      if ((step_q == StepCdScan) && (phase_q == PhaseIntegrate) && metric_valid_q
+          && (metric_count_q < live_set.integrate_beats)) begin
+        metric_sum_q   <= metric_sum_q + 32'(metric_q);
+        metric_count_q <= metric_count_q + 1'b1;
+      end
+      if ((step_q == StepCdScan) && (phase_q == PhaseDecide) && better) begin
+        best_sum_q <= metric_sum_q;
+        best_cd_q <= cd_q;
+        first_point_q <= 1'b0;
+      end
+
+      // Pilot window restarts on entry, at its end, and after a counter clear
+      if ((step_q != StepTrack) || window_end || window_stale) begin
+        window_pilot_q <= pilot_count_q;
+        window_error_q <= pilot_error_q;
+      end
+
+      if (phase_go) begin
+        phase_q <= phase_next;
+        phase_beats_q <= '0;
+        if (phase_next == PhaseIntegrate) begin
+          metric_sum_q   <= '0;
+          metric_count_q <= '0;
+        end
+        if ((step_q == StepCdScan) && (phase_next == PhaseHold)) begin
+          if (!refine_q && (cd_q >= scan_end_q)) begin
+            refine_q <= 1'b1;
+            first_point_q <= 1'b1;
+            cd_q <= refine_start;
+            scan_end_q <= refine_end;
+          end else begin
+            cd_q <= cd_q + cd_step;
+          end
+        end
+      end
+
+      if (go) begin
+        step_q <= go_step;
+        phase_q <= PhaseHold;
+        phase_beats_q <= '0;
+        step_beats_q <= '0;
+        signal_lost_q <= go_lost;
+        signal_beats_q <= '0;
+        if (go_step != StepIdle) begin
+          step_record_q[go_step-StepCdScan] <= '0;
+        end
+        if ((step_q == StepIdle) || (step_q == StepTrack) || event_timeout || command_restart) begin
+          acq_beats_q <= '0;
+        end
+        if (go_step == StepCdScan) begin
+          cd_q <= cd_t'(-CdLimitPsNm);
+          scan_end_q <= cd_t'(CdLimitPsNm);
+          refine_q <= 1'b0;
+          first_point_q <= 1'b1;
+        end
+        if ((step_q == StepCdScan) && (go_step == StepClock)) begin
+          cd_q <= best_cd_q;
+        end
+      end
+    end
+  end
+
+  // Live controls
+  logic tr_loop_enable;
+  logic tr_loop_reset;
+  logic tr_rate_preload;
+  logic mimo_tap_reset;
+  logic mimo_update_enable;
+  logic mimo_rde_enable;
+  logic foe_coarse_load;
+  logic foe_fine_enable;
+  logic foe_loop_reset;
+  logic cpr_loop_reset;
+  logic fsync_search_restart;
+  logic llr_frame_locked;
+  logic step_after_clock;
+  logic step_after_cma;
+  logic step_after_foe;
+
+  assign step_after_clock = (step_q >= StepCma) && (step_q <= StepTrack);
+  assign step_after_cma   = (step_q >= StepFoe) && (step_q <= StepTrack);
+  assign step_after_foe   = (step_q >= StepFrame) && (step_q <= StepTrack);
+
+  always_comb begin
+    tr_loop_enable = step_after_clock || ((step_q == StepClock) && (phase_q == PhaseRun));
+    tr_loop_reset = !step_after_clock && !((step_q == StepClock) && (phase_q != PhaseHold));
+    tr_rate_preload = (step_q == StepClock) && (phase_q == PhasePreload);
+    mimo_tap_reset = !step_after_cma && !((step_q == StepCma) && (phase_q == PhaseRun));
+    mimo_update_enable = !mimo_tap_reset;
+    mimo_rde_enable = step_after_cma && (mimo_mode == Mode16qam);
+    foe_coarse_load = (step_q == StepFoe) && (phase_q == PhaseLoad);
+    foe_fine_enable = step_after_foe || ((step_q == StepFoe) && (phase_q == PhaseRun));
+    foe_loop_reset = !step_after_foe && !((step_q == StepFoe) && (phase_q != PhaseHold));
+    cpr_loop_reset = !foe_fine_enable;
+    fsync_search_restart = !(step_q == StepTrack) && !((step_q == StepFrame) && (phase_q == PhaseRun));
+    llr_frame_locked = (step_q == StepTrack);
+  end
+
+  assign seq_outputs = {
+    llr_frame_locked,
+    fsync_search_restart,
+    cpr_loop_reset,
+    foe_loop_reset,
+    foe_fine_enable,
+    foe_coarse_load,
+    mimo_rde_enable,
+    mimo_update_enable,
+    mimo_tap_reset,
+    tr_rate_preload,
+    tr_loop_reset,
+    tr_loop_enable
+  };
+  assign seq_cd = live_set.cd_fixed ? live_set.cd_fixed_value : cd_q;
+  assign frame_locked = llr_frame_locked;
+
+  assign seq_report.step = step_q;
+  assign seq_report.signal_lost = signal_lost_q;
+  assign seq_report.frame_locked = llr_frame_locked;
+  assign seq_report.outputs = seq_outputs;
+  assign seq_report.cd = seq_cd;
+  assign seq_report.step_beats = step_record_q;
+  assign seq_report.acq_beats = acq_beats_q;
+
+endmodule
