@@ -114,10 +114,10 @@ the RTL bit for bit with the rules above.
      - angle 1 LSB, magnitude 1 LSB
    * - chd_foe coarse angle
      - vectoring
-     - 30
+     - 16
      - 20
      - 20
-     - 0
+     - 14
      - 4
      - not compensated
      - 22
@@ -182,7 +182,9 @@ The products ``n·ω`` are registered from the frequency register one cycle
 before use, together with the frequency that ``θ0`` advances by, so the phase
 stays continuous when the frequency changes. A frequency that appears on
 ``foe_cdc_freq`` in cycle ``t`` is first used for the beat presented at the
-input in cycle ``t - 16``.
+input in cycle ``t - 16``. A ``loop_reset`` or soft reset asserted in cycle ``r``
+clears ``θ0`` and ``ω``, and the beats presented from cycle ``r - 16`` onward
+start again from ``θ0 = 0``.
 
 Coarse estimator
 ~~~~~~~~~~~~~~~~
@@ -190,7 +192,8 @@ Coarse estimator
 The coarse estimator is feed-forward and works on the polar symbols before
 derotation. For every symbol ``n`` of a polarization it forms
 ``δ = (4·(φ[n] - φ[n-1])) mod 4096``, where ``φ[-1]`` is the last symbol of
-the previous valid beat of the same polarization. In QPSK mode every
+the previous valid beat of the same polarization (phase 0 and magnitude 0
+after ``rst_n``). In QPSK mode every
 difference is used. In 16QAM mode a difference is used only if both of its
 symbols are classed as inner ring (``mag < 586``) or outer ring
 (``mag > 948``), because only those rings have their points at odd multiples
@@ -206,9 +209,12 @@ beat sum is shifted right by ``max(0, log2(2P) - 4)`` and accumulated in two
 
 A pulse on ``ctl_foe_ctrl.coarse_load`` clears the accumulators and
 ``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
-from the first beat that reaches the accumulator after the pulse. When the
-window is full, the 30-bit vectoring CORDIC returns the 20-bit angle ``a`` of
-the accumulated phasor, which is four times the phase advance per symbol. The
+from the first beat that reaches the accumulator after the pulse. These are
+the beats presented to chd_foe from cycle ``t - 18 - log2(2P)`` onward, where
+``t`` is the cycle of the pulse. The 30-bit accumulators cannot overflow. When the
+window is full, both accumulators are shifted right by ``coarse_beats_log2``
+and truncated to 16 bits, and the 16-bit vectoring CORDIC returns the 20-bit
+angle ``a`` of this phasor, which is four times the phase advance per symbol. The
 estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
 loaded into the frequency register and the loop integrator, and ``coarse_done``
 is set. It stays set until the next ``coarse_load``, ``loop_reset`` or soft
@@ -237,10 +243,14 @@ The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``42 + log2(P/8)`` beats (43 at P = 16, 46 at P = 128), against a
 budget of 64 beats. With idle cycles the delay in beats is smaller. The
-frequency error is integrated once per beat with this delay, so the
-recommended settings are ``ki_shift = 8`` and ``kp_shift = 4``. With these the
-loop settles without overshoot in about 600 beats from a residual offset of
-0.001 turn per symbol. Shifts below 6 can make the loop oscillate.
+frequency error is integrated once per beat with this delay. The recommended
+settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these the loop
+settles to within 2 % of a residual offset of 0.002 turn per symbol in about
+400 beats, without overshoot. A ``ki_shift`` of 5 or less overshoots by more
+than half the step, and 4 or less oscillates. Because ``e >>> ki_shift``
+truncates, the integrator stops moving once the error is below
+``2^ki_shift`` units (about 0.5 MHz at 64 GBd for the recommended setting).
+chd_cpr tracks what is left.
 
 Ports and status
 ~~~~~~~~~~~~~~~~
@@ -273,8 +283,10 @@ Ports and status
 ``ctl_foe_cfg`` (``mode``, ``kp_shift``, ``ki_shift``, ``coarse_beats_log2``)
 is taken through the committed copy, which switches with the tagged input
 beat. ``ctl_foe_ctrl`` is live. ``loop_reset`` clears ``θ0``, ``ω``, the
-integrator, the proportional term and the coarse window. A soft reset does
-the same and clears the pipeline valid bits.
+integrator, the proportional term and the coarse window, while the beats in
+the pipeline carry on. A soft reset does the same and also drops every beat
+in the pipeline and every beat presented while it is asserted.
+``foe_cpr_valid`` is low in every cycle in which ``ctl_dp_reset`` is high.
 
 Carrier phase (chd_cpr)
 -----------------------

@@ -85,3 +85,70 @@ def cordic(x, y, z, settings):
 
 def cordic_latency(settings):
     return settings[2] + (3 if settings[6] else 2)
+
+
+# chd_foe
+
+def foe_polar(re, im):
+    """Polar form of symbols: returns (mag, phase)."""
+    mag, _, phase = cordic(re, im, np.zeros_like(np.asarray(re)), FOE_POLAR)
+    return mag & 0xFFF, phase
+
+
+def ring_usable(mag):
+    mag = np.asarray(mag)
+    return (mag < INNER_LIMIT) | (mag > OUTER_LIMIT)
+
+
+def phasor_table():
+    index = np.arange(256)
+    cos = np.floor(511 * np.cos(2 * np.pi * index / 256) + 0.5).astype(np.int64)
+    sin = np.floor(511 * np.sin(2 * np.pi * index / 256) + 0.5).astype(np.int64)
+    return cos, sin
+
+
+def coarse_estimate(mag, phase, previous_mag, previous_phase, qam, beats_log2):
+    """Coarse frequency from the polar beats of one window.
+
+    mag and phase have shape (beats, pols, P); previous_* hold the last symbol
+    per polarization of the beat before the window.
+    """
+    beats, pols, p = phase.shape
+    cos, sin = phasor_table()
+    levels = int(np.log2(pols * p))
+    shift = max(0, levels - 4)
+    acc_x = 0
+    acc_y = 0
+    last_phase = np.asarray(previous_phase, dtype=np.int64)
+    last_usable = ring_usable(previous_mag)
+    for beat in range(beats):
+        prev_phase = np.concatenate([last_phase[:, None], phase[beat, :, :-1]], axis=1)
+        prev_usable = np.concatenate([last_usable[:, None], ring_usable(mag[beat, :, :-1])],
+                                     axis=1)
+        delta = ((phase[beat] - prev_phase) * 4) & 0xFFF
+        usable = np.ones_like(delta, dtype=bool) if not qam else \
+            ring_usable(mag[beat]) & prev_usable
+        index = ((delta + 8) & 0xFFF) >> 4
+        sum_x = int(np.where(usable, cos[index], 0).sum())
+        sum_y = int(np.where(usable, sin[index], 0).sum())
+        acc_x += sum_x >> shift
+        acc_y += sum_y >> shift
+        last_phase = phase[beat, :, -1]
+        last_usable = ring_usable(mag[beat, :, -1])
+    norm_x = int(wrap(acc_x >> beats_log2, 16))
+    norm_y = int(wrap(acc_y >> beats_log2, 16))
+    _, _, angle = cordic([norm_x], [norm_y], [0], FOE_COARSE)
+    return int(wrap(angle[0], 20)) * 4
+
+
+def nco_rotations(freqs, p):
+    """Per-beat symbol rotations for a run of beats starting at theta 0."""
+    theta = 0
+    rotations = []
+    n = np.arange(p, dtype=np.int64)
+    for freq in freqs:
+        offsets = (freq * n) & 0xFFFFFF
+        symbol = (theta + offsets + (1 << 11)) & 0xFFFFFF
+        rotations.append(symbol >> 12)
+        theta = (theta + ((freq * p) & 0xFFFFFF)) & 0xFFFFFF
+    return rotations

@@ -1,0 +1,91 @@
+// chd_foe invariant checker
+
+module chd_foe_chk
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16,
+    parameter int Latency = 19,
+    parameter int UpdateCycles = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_dp_reset,
+    input foe_ctrl_t ctl_foe_ctrl,
+    input logic mimo_foe_valid,
+    input beat_tag_t mimo_foe_tag,
+    input logic cpr_foe_valid,
+    input logic coarse_valid,
+    input freq_t foe_cdc_freq,
+    input freq_t nco_applied,
+    input logic foe_cpr_valid,
+    input beat_tag_t foe_cpr_tag
+);
+
+  logic [Latency-1:0] expect_valid_q;
+  beat_tag_t expect_tag_q[Latency];
+  logic flushing;
+
+  assign flushing = ctl_dp_reset;
+
+  // Track every input beat for exactly Latency cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid_q <= '0;
+    end else if (flushing) begin
+      expect_valid_q <= '0;
+    end else begin
+      expect_valid_q <= {expect_valid_q[Latency-2:0], mimo_foe_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_tag_q[0] <= mimo_foe_tag;
+    for (int i = 1; i < Latency; i++) expect_tag_q[i] <= expect_tag_q[i-1];
+  end
+
+  // Output beats follow input beats at a fixed latency with their tags
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   foe_cpr_valid == (expect_valid_q[Latency-1] && !ctl_dp_reset));
+
+  a_tag_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   foe_cpr_valid |-> foe_cpr_tag == expect_tag_q[Latency-1]);
+
+  // Nothing leaves while the datapath is held in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |-> !foe_cpr_valid);
+
+  // Loop delay: a slope reaches the NCO within UpdateCycles cycles
+  a_loop_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cpr_foe_valid && ctl_foe_ctrl.fine_enable && !ctl_foe_ctrl.loop_reset
+                    && !ctl_dp_reset && !coarse_valid)
+                   ##1 (!ctl_foe_ctrl.loop_reset && !ctl_dp_reset && !coarse_valid) [* 3]
+                   |-> nco_applied == $past(
+      foe_cdc_freq
+  ));
+
+  a_loop_reset_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (ctl_foe_ctrl.loop_reset || ctl_dp_reset) && !coarse_valid
+                   |=> foe_cdc_freq == '0);
+
+endmodule
+
+bind chd_foe chd_foe_chk #(
+    .SymbolsPerBeat(SymbolsPerBeat)
+) u_chd_foe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_dp_reset  (ctl_dp_reset),
+    .ctl_foe_ctrl  (ctl_foe_ctrl),
+    .mimo_foe_valid(mimo_foe_valid),
+    .mimo_foe_tag  (mimo_foe_tag),
+    .cpr_foe_valid (cpr_foe_valid),
+    .coarse_valid  (coarse_valid),
+    .foe_cdc_freq  (foe_cdc_freq),
+    .nco_applied   (u_nco.applied_q),
+    .foe_cpr_valid (foe_cpr_valid),
+    .foe_cpr_tag   (foe_cpr_tag)
+);

@@ -1,0 +1,255 @@
+// Coarse frequency estimator
+
+module chd_foe_coarse
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  logic                                  start,
+    input  mode_t                                 mode,
+    input  logic   [     3:0]                     beats_log2,
+    input  logic                                  polar_valid,
+    input  polar_t [Pols-1:0][SymbolsPerBeat-1:0] polar,
+    output logic                                  estimate_valid,
+    output freq_t                                 estimate
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int Terms = Pols * P;
+  localparam int Levels = $clog2(Terms);
+  localparam int PhasorWidth = 10;
+  localparam int PhasorAmplitude = 511;
+  localparam int TableBits = 8;
+  localparam int SumWidth = PhasorWidth + Levels;
+  localparam int SumShift = (Levels > 4) ? Levels - 4 : 0;
+  localparam int AccWidth = 30;
+  localparam int AngleInputWidth = 16;
+  localparam int AngleWidth = 20;
+  localparam int InnerLimit = 586;
+  localparam int OuterLimit = 948;
+
+  typedef logic signed [PhasorWidth-1:0] phasor_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
+
+  function automatic phasor_t table_cos(int index);
+    real angle;
+    angle = 2.0 * 3.14159265358979323846 * index / (2.0 ** TableBits);
+    return phasor_t'($rtoi($floor(PhasorAmplitude * $cos(angle) + 0.5)));
+  endfunction
+
+  function automatic phasor_t table_sin(int index);
+    real angle;
+    angle = 2.0 * 3.14159265358979323846 * index / (2.0 ** TableBits);
+    return phasor_t'($rtoi($floor(PhasorAmplitude * $sin(angle) + 0.5)));
+  endfunction
+
+  function automatic logic ring_usable(logic [MagWidth-1:0] mag);
+    return (mag < MagWidth'(InnerLimit)) || (mag > MagWidth'(OuterLimit));
+  endfunction
+
+  // Phasor tables
+  phasor_t cos_table[1<<TableBits];
+  phasor_t sin_table[1<<TableBits];
+
+  for (genvar index = 0; index < (1 << TableBits); index++) begin : g_table
+    assign cos_table[index] = table_cos(index);
+    assign sin_table[index] = table_sin(index);
+  end
+
+  // Differences of consecutive phases
+  phase_t [Pols-1:0] last_phase_q;
+  logic [Pols-1:0] last_usable_q;
+  phase_t [Terms-1:0] delta_q;
+  logic [Terms-1:0] usable_q;
+  logic diff_valid_q;
+
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
+    for (genvar n = 0; n < P; n++) begin : g_symbol
+      phase_t previous_phase;
+      logic   previous_usable;
+      logic   usable;
+
+      if (n == 0) begin : g_first
+        assign previous_phase  = last_phase_q[pol];
+        assign previous_usable = last_usable_q[pol];
+      end else begin : g_next
+        assign previous_phase  = polar[pol][n-1].phase;
+        assign previous_usable = ring_usable(polar[pol][n-1].mag);
+      end
+
+      assign usable = (mode == ModeQpsk) || (ring_usable(polar[pol][n].mag) && previous_usable);
+
+      always_ff @(posedge clk) begin
+        if (polar_valid) begin
+          delta_q[pol*P+n]  <= (polar[pol][n].phase - previous_phase) << 2;
+          usable_q[pol*P+n] <= usable;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_phase_q[pol]  <= '0;
+        last_usable_q[pol] <= 1'b1;
+      end else if (polar_valid) begin
+        last_phase_q[pol]  <= polar[pol][P-1].phase;
+        last_usable_q[pol] <= ring_usable(polar[pol][P-1].mag);
+      end
+    end
+  end
+
+  // Look up the unit phasors
+  sum_t [Levels:0][Terms-1:0] tree_x_q;
+  sum_t [Levels:0][Terms-1:0] tree_y_q;
+  logic [Levels:0] tree_valid_q;
+
+  for (genvar term = 0; term < Terms; term++) begin : g_phasor
+    logic [TableBits-1:0] index;
+
+    assign index = TableBits'((delta_q[term] + phase_t'(8)) >> (PhaseWidth - TableBits));
+
+    always_ff @(posedge clk) begin
+      tree_x_q[0][term] <= usable_q[term] ? sum_t'(cos_table[index]) : '0;
+      tree_y_q[0][term] <= usable_q[term] ? sum_t'(sin_table[index]) : '0;
+    end
+  end
+
+  // Sum the beat in a registered tree
+  for (genvar level = 1; level <= Levels; level++) begin : g_level
+    for (genvar term = 0; term < (Terms >> level); term++) begin : g_term
+      always_ff @(posedge clk) begin
+        tree_x_q[level][term] <= tree_x_q[level-1][2*term] + tree_x_q[level-1][2*term+1];
+        tree_y_q[level][term] <= tree_y_q[level-1][2*term] + tree_y_q[level-1][2*term+1];
+      end
+    end
+    for (genvar term = Terms >> level; term < Terms; term++) begin : g_unused
+      assign tree_x_q[level][term] = '0;
+      assign tree_y_q[level][term] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_valid_q <= 1'b0;
+      tree_valid_q <= '0;
+    end else if (clear) begin
+      diff_valid_q <= 1'b0;
+      tree_valid_q <= '0;
+    end else begin
+      diff_valid_q <= polar_valid;
+      tree_valid_q <= {tree_valid_q[Levels-1:0], diff_valid_q};
+    end
+  end
+
+  // Accumulate over the window
+  acc_t acc_x_q;
+  acc_t acc_y_q;
+  logic collecting_q;
+  logic [15:0] beat_count_q;
+  logic window_full_q;
+  logic [15:0] window_beats;
+  acc_t beat_x;
+  acc_t beat_y;
+  sum_t beat_x_scaled;
+  sum_t beat_y_scaled;
+
+  assign window_beats = 16'(1) << beats_log2;
+  assign beat_x_scaled = tree_x_q[Levels][0] >>> SumShift;
+  assign beat_y_scaled = tree_y_q[Levels][0] >>> SumShift;
+  assign beat_x = acc_t'(beat_x_scaled);
+  assign beat_y = acc_t'(beat_y_scaled);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_x_q <= '0;
+      acc_y_q <= '0;
+      collecting_q <= 1'b0;
+      beat_count_q <= '0;
+      window_full_q <= 1'b0;
+    end else if (clear || start) begin
+      acc_x_q <= '0;
+      acc_y_q <= '0;
+      collecting_q <= start && !clear;
+      beat_count_q <= '0;
+      window_full_q <= 1'b0;
+    end else begin
+      window_full_q <= 1'b0;
+      if (collecting_q && tree_valid_q[Levels]) begin
+        acc_x_q <= acc_x_q + beat_x;
+        acc_y_q <= acc_y_q + beat_y;
+        beat_count_q <= beat_count_q + 16'd1;
+        if (beat_count_q + 16'd1 == window_beats) begin
+          collecting_q  <= 1'b0;
+          window_full_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Normalize by the window length
+  logic norm_valid_q;
+  logic signed [AngleInputWidth-1:0] norm_x_q;
+  logic signed [AngleInputWidth-1:0] norm_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid_q <= 1'b0;
+    end else begin
+      norm_valid_q <= window_full_q && !clear && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_full_q) begin
+      norm_x_q <= AngleInputWidth'(acc_x_q >>> beats_log2);
+      norm_y_q <= AngleInputWidth'(acc_y_q >>> beats_log2);
+    end
+  end
+
+  // Angle of the summed phasor
+  logic angle_valid;
+  logic [AngleWidth-1:0] angle;
+  logic signed [AngleInputWidth-1:0] angle_magnitude;
+  logic signed [AngleInputWidth-1:0] angle_residual;
+  logic angle_side;
+
+  chd_cordic #(
+      .Vectoring (1'b1),
+      .Width     (AngleInputWidth),
+      .Stages    (20),
+      .PhaseWidth(AngleWidth),
+      .Guard     (14),
+      .AngleGuard(4),
+      .Compensate(1'b0),
+      .SideWidth (1)
+  ) u_angle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (clear || start),
+      .in_valid (norm_valid_q),
+      .in_x     (norm_x_q),
+      .in_y     (norm_y_q),
+      .in_z     ('0),
+      .in_side  (1'b0),
+      .out_valid(angle_valid),
+      .out_x    (angle_magnitude),
+      .out_y    (angle_residual),
+      .out_z    (angle),
+      .out_side (angle_side)
+  );
+
+  // Divide the fourth-power angle by four
+  assign estimate_valid = angle_valid && !collecting_q && !clear && !start;
+  assign estimate = freq_t'($signed(angle)) <<< 2;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the angle of the coarse sum is needed
+  logic unused_angle;
+  assign unused_angle = ^{angle_magnitude, angle_residual, angle_side};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

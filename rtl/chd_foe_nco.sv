@@ -1,0 +1,113 @@
+// Parallel NCO and polar derotation
+
+module chd_foe_nco
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic                                  clear,
+    input  freq_t                                 freq,
+    input  logic                                  polar_valid,
+    input  polar_t [Pols-1:0][SymbolsPerBeat-1:0] polar,
+    output logic                                  out_valid,
+    output polar_t [Pols-1:0][SymbolsPerBeat-1:0] out_polar
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int BeatShift = $clog2(P);
+  localparam int RoundBits = FreqWidth - PhaseWidth;
+
+  typedef logic [FreqWidth-1:0] nco_phase_t;
+
+  // Register the symbol offsets of the frequency
+  nco_phase_t [P-1:0] offset_q;
+  freq_t applied_q;
+
+  for (genvar n = 0; n < P; n++) begin : g_offset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offset_q[n] <= '0;
+      end else if (clear) begin
+        offset_q[n] <= '0;
+      end else begin
+        offset_q[n] <= nco_phase_t'(freq * n);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q <= '0;
+    end else if (clear) begin
+      applied_q <= '0;
+    end else begin
+      applied_q <= freq;
+    end
+  end
+
+  // Advance the beat phase
+  nco_phase_t start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else if (clear) begin
+      start_q <= '0;
+    end else if (polar_valid) begin
+      start_q <= start_q + (nco_phase_t'(applied_q) << BeatShift);
+    end
+  end
+
+  // Form the symbol phases
+  phase_t [P-1:0] rotation_q;
+  polar_t [Pols-1:0][P-1:0] polar_q;
+  logic polar_valid_q;
+
+  for (genvar n = 0; n < P; n++) begin : g_phase
+    phase_t symbol_phase;
+
+    assign symbol_phase = PhaseWidth'((start_q + offset_q[n] + nco_phase_t'(1 << (RoundBits - 1)))
+        >> RoundBits);
+
+    always_ff @(posedge clk) begin
+      if (polar_valid) begin
+        rotation_q[n] <= symbol_phase;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (polar_valid) begin
+      polar_q <= polar;
+    end
+  end
+
+  // Derotate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polar_valid_q <= 1'b0;
+      out_valid <= 1'b0;
+    end else if (flush) begin
+      polar_valid_q <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      polar_valid_q <= polar_valid;
+      out_valid <= polar_valid_q;
+    end
+  end
+
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
+    for (genvar n = 0; n < P; n++) begin : g_symbol
+      always_ff @(posedge clk) begin
+        if (polar_valid_q) begin
+          out_polar[pol][n].mag   <= polar_q[pol][n].mag;
+          out_polar[pol][n].phase <= polar_q[pol][n].phase - rotation_q[n];
+        end
+      end
+    end
+  end
+
+endmodule
