@@ -28,7 +28,7 @@ module chd_ctl_commit
   localparam int SuperframeBeats = SuperframeSymbols / SymbolsPerBeat;
   localparam int SuperframeShift = $clog2(SuperframeBeats);
   localparam int HoldLimit = 32767;
-  localparam int ProductWidth = 8 + SuperframeShift;
+  localparam int ProductWidth = 24;
 
   typedef enum logic [1:0] {
     CommitIdle = 2'd0,
