@@ -2,6 +2,7 @@
 
 module chd_adc_player
   import chd_pkg::*;
+  import chd_tb_pkg::*;
 #(
     parameter int Samples = 32
 ) (
@@ -12,12 +13,6 @@ module chd_adc_player
     output adc_sample_t [Samples-1:0] adc_yi,
     output adc_sample_t [Samples-1:0] adc_yq
 );
-
-  typedef enum int {
-    PaceEvery,
-    PaceDuty,
-    PaceGaps
-  } pace_t;
 
   pace_t pace = PaceEvery;
   int duty_percent = 87;

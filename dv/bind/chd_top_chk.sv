@@ -5,7 +5,8 @@ module chd_top_chk
 #(
     parameter int SymbolsPerBeat = 128,
     parameter int ResponseBound = 256,
-    parameter int BurstBound = 1024
+    parameter int BurstBound = 1024,
+    parameter bit CheckResetRelease = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,7 +56,9 @@ module chd_top_chk
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  3:0] m_axi_bid,
-    input logic [  1:0] m_axi_bresp
+    input logic [  1:0] m_axi_bresp,
+
+    input logic irq
 );
 
   localparam int BeatsPerSuperframe = SuperframeSymbols / SymbolsPerBeat;
@@ -69,11 +72,6 @@ module chd_top_chk
 
   property steady(logic valid, logic ready, logic [255:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload);
-  endproperty
-
-  // Idle while in reset
-  property quiet_in_reset(logic signal);
-    @(posedge clk) !rst_n |-> !signal;
   endproperty
 
   // AXI4-Lite handshakes
@@ -224,7 +222,22 @@ module chd_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) response_age < BurstBound)
   else $error("axi: BREADY held low for %0d cycles", BurstBound);
 
-  // Ports idle in reset
+  // Reset release, counted in edges with rst_n sampled high
+  int released_edges;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released_edges <= 0;
+    else if (released_edges < 3) released_edges <= released_edges + 1;
+  end
+
+  // Ports idle up to and including edge 2
+  logic in_reset;
+  assign in_reset = !rst_n || (CheckResetRelease && released_edges < 2);
+
+  property quiet_in_reset(logic signal);
+    @(posedge clk) in_reset |-> !signal;
+  endproperty
+
   assert property (quiet_in_reset(s_axil_awready)) else $error("axil: AWREADY in reset");
   assert property (quiet_in_reset(s_axil_wready)) else $error("axil: WREADY in reset");
   assert property (quiet_in_reset(s_axil_arready)) else $error("axil: ARREADY in reset");
@@ -232,7 +245,75 @@ module chd_top_chk
   assert property (quiet_in_reset(s_axil_rvalid)) else $error("axil: RVALID in reset");
   assert property (quiet_in_reset(m_axi_awvalid)) else $error("axi: AWVALID in reset");
   assert property (quiet_in_reset(m_axi_wvalid)) else $error("axi: WVALID in reset");
+  assert property (quiet_in_reset(m_axi_bready)) else $error("axi: BREADY in reset");
   assert property (quiet_in_reset(fec_valid)) else $error("llr: valid in reset");
+  assert property (quiet_in_reset(irq)) else $error("irq in reset");
+
+  // Ready in the cycle between edge 2 and edge 3
+  assert property (@(posedge clk) CheckResetRelease && rst_n && released_edges == 2 |->
+                   s_axil_awready && s_axil_wready && s_axil_arready)
+  else $error("axil: not ready in the first cycle after reset");
+  assert property (@(posedge clk) CheckResetRelease && rst_n && released_edges >= 2 |-> m_axi_bready)
+  else $error("axi: BREADY low out of reset");
+
+  // Soft reset as performed by writes to CONTROL, in response order
+  localparam logic [15:0] ControlAddress = 16'h0008;
+
+  logic [15:0] pending_address[$];
+  logic [31:0] pending_data[$];
+  logic [3:0] pending_strobe[$];
+  logic [15:0] write_addresses[$];
+  logic [31:0] write_data[$];
+  logic [3:0] write_strobes[$];
+  logic response_held;
+  logic soft_reset;
+  int soft_reset_edges;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_address.delete();
+      pending_data.delete();
+      pending_strobe.delete();
+      write_addresses.delete();
+      write_data.delete();
+      write_strobes.delete();
+      response_held <= 1'b0;
+      soft_reset <= 1'b0;
+      soft_reset_edges <= 0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) pending_address.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) begin
+        pending_data.push_back(s_axil_wdata);
+        pending_strobe.push_back(s_axil_wstrb);
+      end
+      while (pending_address.size() > 0 && pending_data.size() > 0) begin
+        write_addresses.push_back(pending_address.pop_front());
+        write_data.push_back(pending_data.pop_front());
+        write_strobes.push_back(pending_strobe.pop_front());
+      end
+
+      // A response seen for the first time was performed at the edge before
+      if (s_axil_bvalid && !response_held && write_addresses.size() > 0) begin
+        logic [15:0] address;
+        logic [31:0] data;
+        logic [3:0] strobe;
+        address = write_addresses.pop_front();
+        data = write_data.pop_front();
+        strobe = write_strobes.pop_front();
+        if (s_axil_bresp == 2'b00 && {address[15:2], 2'b00} == ControlAddress && strobe[0]) begin
+          soft_reset <= data[0];
+          soft_reset_edges <= 0;
+        end
+      end else if (soft_reset_edges < 2) begin
+        soft_reset_edges <= soft_reset_edges + 1;
+      end
+      response_held <= s_axil_bvalid && !s_axil_bready;
+    end
+  end
+
+  // The port is idle from the cycle after the reset is performed
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset && soft_reset_edges >= 1 |-> !fec_valid)
+  else $error("llr: valid during the datapath soft reset");
 
   // LLR beat content
   logic [SymbolsPerBeat-1:0] masked_nonzero;
@@ -272,27 +353,43 @@ module chd_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) fec_sf_start |-> fec_valid)
   else $error("llr: superframe start without valid");
 
-  // Superframe starts one superframe of valid beats apart
+  // Superframe starts one superframe of valid beats apart. A run of idle
+  // cycles longer than any pacing gap is taken as a loss of lock, after which
+  // the next valid beat must start a superframe again.
+  localparam int RelockIdleCycles = 64;
+
   int beats_since_start;
+  int idle_cycles;
   logic start_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats_since_start <= 0;
+      idle_cycles <= 0;
       start_seen <= 1'b0;
+    end else if (soft_reset) begin
+      start_seen <= 1'b0;
+      idle_cycles <= 0;
     end else if (fec_valid) begin
+      idle_cycles <= 0;
       if (fec_sf_start) begin
         beats_since_start <= 1;
         start_seen <= 1'b1;
       end else begin
         beats_since_start <= beats_since_start + 1;
       end
+    end else if (idle_cycles < RelockIdleCycles) begin
+      idle_cycles <= idle_cycles + 1;
+    end else begin
+      start_seen <= 1'b0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    fec_valid && start_seen |-> fec_sf_start == (beats_since_start == BeatsPerSuperframe))
   else $error("llr: superframe start %0d valid beats after the last", beats_since_start);
+  assert property (@(posedge clk) disable iff (!rst_n) fec_valid && !start_seen |-> fec_sf_start)
+  else $error("llr: first valid beat after lock does not start a superframe");
 
 endmodule
 

@@ -20,6 +20,8 @@ def main():
     options = parser.parse_args()
     out = pathlib.Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
+    for stale in ("adc_seen.hex", "adc_log.txt", "adc_duty.txt", "llr.txt"):
+        (out / stale).unlink(missing_ok=True)
 
     # Write random lane codes
     samples = 2 * options.symbols_per_beat

@@ -119,7 +119,7 @@ module selftest_axi_writer (
   initial begin
     awvalid = 1'b0;
     wvalid = 1'b0;
-    bready = 1'b1;
+    bready = 1'b0;
     awid = '0;
     awaddr = '0;
     awlen = '0;
@@ -141,7 +141,7 @@ module selftest_axi_writer (
       responses++;
       if (bresp != 2'b00) error_responses++;
     end
-    bready <= $urandom_range(3) != 0;
+    bready <= rst_n && $urandom_range(3) != 0;
   end
 
   // Write one burst; the address goes first, data may overlap it

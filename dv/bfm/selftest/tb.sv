@@ -143,7 +143,13 @@ module tb
   );
 
   // Port checker on the loopback, without bind
-  chd_top_chk #(.SymbolsPerBeat(SymbolsPerBeat)) u_chk (.*);
+  logic irq = 1'b0;
+  chd_top_chk #(
+      .SymbolsPerBeat(SymbolsPerBeat),
+      .CheckResetRelease(0)
+  ) u_chk (
+      .*
+  );
 
   // Record the ADC bus on valid cycles
   int seen_file;
@@ -217,15 +223,15 @@ module tb
 
     // Play the sample file at three paces
     $display("selftest: ADC player, every cycle");
-    u_adc.set_pace(u_adc.PaceEvery);
+    u_adc.set_pace(chd_tb_pkg::PaceEvery);
     u_adc.play(100);
     $fwrite(duty_file, "0 100 100 0\n");
     $display("selftest: ADC player, 87 %% duty");
-    u_adc.set_pace(u_adc.PaceDuty, 87);
+    u_adc.set_pace(chd_tb_pkg::PaceDuty, 87);
     u_adc.play(100);
     $fwrite(duty_file, "100 200 87 2\n");
     $display("selftest: ADC player, random gaps");
-    u_adc.set_pace(u_adc.PaceGaps, 25);
+    u_adc.set_pace(chd_tb_pkg::PaceGaps, 25);
     u_adc.play(100);
     $fwrite(duty_file, "200 300 75 12\n");
     u_adc.stop();
@@ -271,7 +277,7 @@ module tb
 
     // Framing-correct LLR beats through the sink
     $display("selftest: LLR sink");
-    send_llr(BeatsPerSuperframe + 20, BeatsPerSuperframe - 3);
+    send_llr(BeatsPerSuperframe + 20, 0);
     repeat (5) @(posedge clk);
     u_llr.close_file();
     check(u_llr.beats == BeatsPerSuperframe + 20, $sformatf("sink counted %0d beats", u_llr.beats));

@@ -1,4 +1,5 @@
 ../../../rtl/chd_pkg.sv
+../chd_tb_pkg.sv
 ../chd_adc_player.sv
 ../chd_llr_sink.sv
 ../chd_axil_master.sv

@@ -1,0 +1,115 @@
+// chd_tr invariant checker
+
+module chd_tr_chk
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16,
+    localparam int Samples = 2 * SymbolsPerBeat,
+    localparam int WidthFill = $clog2(3 * Samples + 2)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 ctl_dp_reset,
+    input tr_ctrl_t             ctl_tr_ctrl,
+    input logic                 cdc_tr_valid,
+    input slip_t                cdc_tr_window,
+    input logic                 tr_cdc_valid,
+    input slip_t                tr_cdc_slip,
+    input logic                 tr_mimo_valid,
+    input logic                 block_valid_s1,
+    input logic [WidthFill-1:0] block_length_s1,
+    input logic [WidthFill-1:0] fill,
+    input logic                 fire,
+    input logic                 drop
+);
+
+  // Running sample counts per polarization
+  longint samples_in;
+  longint samples_out;
+  longint samples_dropped;
+  longint samples_buffered;
+  int window_length;
+
+  always_comb begin
+    case (cdc_tr_window)
+      SlipAdvance: window_length = Samples + 1;
+      SlipRetard: window_length = Samples - 1;
+      default: window_length = Samples;
+    endcase
+    samples_buffered = longint'(fill) + (block_valid_s1 ? longint'(block_length_s1) : 0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samples_in <= 0;
+      samples_out <= 0;
+      samples_dropped <= 0;
+    end else if (ctl_dp_reset) begin
+      samples_in <= 0;
+      samples_out <= 0;
+      samples_dropped <= 0;
+    end else begin
+      if (cdc_tr_valid) samples_in <= samples_in + window_length;
+      if (fire) samples_out <= samples_out + Samples;
+      if (drop) samples_dropped <= samples_dropped + Samples;
+    end
+  end
+
+  // Samples in equal samples out plus buffered plus dropped
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
+                   samples_in == samples_out + samples_buffered + samples_dropped);
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= WidthFill'(2 * Samples));
+
+  a_drop_only_on_output :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fire);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctl_dp_reset |=> !tr_mimo_valid && !tr_cdc_valid);
+
+  // At most one slip outstanding towards chd_cdc
+  logic slip_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_pending_q <= 1'b0;
+    end else if (ctl_dp_reset || ctl_tr_ctrl.loop_reset) begin
+      slip_pending_q <= 1'b0;
+    end else if (tr_cdc_valid && tr_cdc_slip != SlipNone) begin
+      slip_pending_q <= 1'b1;
+    end else if (cdc_tr_valid && cdc_tr_window != SlipNone) begin
+      slip_pending_q <= 1'b0;
+    end
+  end
+
+  a_one_slip_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slip_pending_q |-> !tr_cdc_valid);
+
+  a_strobe_slip_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tr_cdc_valid |-> tr_cdc_slip inside {SlipNone, SlipAdvance, SlipRetard});
+
+endmodule
+
+bind chd_tr chd_tr_chk #(
+    .SymbolsPerBeat(SymbolsPerBeat)
+) u_chd_tr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_dp_reset   (ctl_dp_reset),
+    .ctl_tr_ctrl    (ctl_tr_ctrl),
+    .cdc_tr_valid   (cdc_tr_valid),
+    .cdc_tr_window  (cdc_tr_window),
+    .tr_cdc_valid   (tr_cdc_valid),
+    .tr_cdc_slip    (tr_cdc_slip),
+    .tr_mimo_valid  (tr_mimo_valid),
+    .block_valid_s1 (u_gearbox.valid_s1),
+    .block_length_s1(u_gearbox.length_s1),
+    .fill           (u_gearbox.fill_q),
+    .fire           (u_gearbox.fire),
+    .drop           (u_gearbox.drop)
+);

@@ -1,0 +1,623 @@
+# Floating-point reference model of the receiver chain
+
+import math
+
+import numpy as np
+
+import channel
+import framing
+import vectors
+
+SPEED_OF_LIGHT = 299792458.0
+
+
+def wrap(value, period):
+    """Wrap into [-period / 2, period / 2)."""
+    return (value + period / 2) % period - period / 2
+
+
+class FrontEnd:
+    """chd_fe: DC removal, gain, skew filter and Gram-Schmidt per beat."""
+
+    def __init__(self, samples, gain=(256, 256, 256, 256), dc_leak_shift=10, gsop=True):
+        self.samples = samples
+        self.gain = np.array(gain, dtype=float) / 256
+        self.leak = 2.0 ** -dc_leak_shift
+        self.gsop = gsop
+        self.dc = np.zeros(4)
+        self.taps = np.zeros((4, 8))
+        self.taps[:, 3] = 1.0
+        self.history = np.zeros((4, 7))
+        self.a = np.ones(2)
+        self.b = np.zeros(2)
+        self.power = 0.0
+
+    def process(self, lanes):
+        """lanes (4, S) of ADC codes; returns (2, S) complex in output LSBs."""
+        raw = lanes.astype(float)
+        clipped = np.any((lanes == -128) | (lanes == 127))
+
+        # Remove DC and apply gain, in output LSBs of half an ADC LSB
+        centred = 2 * (raw - self.dc[:, None])
+        if not clipped:
+            self.dc += self.leak * (raw.mean(axis=1) - self.dc)
+        gained = np.clip(centred * self.gain[:, None], -2048, 2047)
+
+        # Skew filter with the previous beat as history
+        extended = np.concatenate((self.history, gained), axis=1)
+        filtered = np.empty_like(gained)
+        for lane in range(4):
+            filtered[lane] = np.convolve(extended[lane], self.taps[lane], mode="valid")
+        self.history = extended[:, -7:]
+        filtered = np.clip(filtered, -2048, 2047)
+
+        # Orthogonalize each polarization and update once per beat
+        out = np.empty((2, self.samples), dtype=complex)
+        for pol in range(2):
+            in_phase = np.clip(filtered[2 * pol], -512, 511)
+            quadrature = np.clip(self.a[pol] * filtered[2 * pol + 1]
+                                 + self.b[pol] * filtered[2 * pol], -512, 511)
+            out[pol] = in_phase + 1j * quadrature
+            power_i = np.sum(in_phase ** 2)
+            if self.gsop and not clipped and power_i > 0:
+                scale = 2.0 ** math.floor(math.log2(power_i))
+                cross = np.sum(in_phase * quadrature)
+                power_q = np.sum(quadrature ** 2)
+                self.b[pol] = np.clip(self.b[pol] - cross * 2 ** -5 / scale, -2, 2)
+                self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -6 / scale, -2, 2)
+        self.power = float(np.sum(raw ** 2) / (4 * self.samples))
+        return out
+
+
+class Dispersion:
+    """chd_cdc: overlap-save with H = M exp(j 2 pi (phi(|k|) - k tau / N))."""
+
+    def __init__(self, samples, cd_ps_nm, sample_rate_hz=128e9, wavelength_nm=1550.0):
+        self.samples = samples
+        self.points = 2 * samples
+        bins = np.fft.fftfreq(self.points) * self.points
+        self.signed_bins = bins
+        frequency = bins * sample_rate_hz / self.points
+        magnitude = channel.rrc_response(frequency, sample_rate_hz / 2)
+        dispersion = cd_ps_nm * 1e-3
+        wavelength = wavelength_nm * 1e-9
+        turns = dispersion * wavelength ** 2 * frequency ** 2 / (2 * SPEED_OF_LIGHT)
+        self.static = magnitude * np.exp(2j * np.pi * turns)
+        self.previous = np.zeros((2, samples), dtype=complex)
+        band = 3 * samples // 16
+        first = self.points // 4 - band // 2
+        self.edge_low = np.arange(first, first + band)
+        self.edge_high = self.edge_low + self.points // 2
+
+    def process(self, beat, tau, slip):
+        """Return (samples of the block, band-edge bins low and high)."""
+        block = np.concatenate((self.previous, beat), axis=1)
+        self.previous = beat
+        spectrum = np.fft.fft(block, axis=1)
+        response = self.static * np.exp(-2j * np.pi * self.signed_bins * tau / self.points)
+        compensated = spectrum * response
+        time = np.fft.ifft(compensated, axis=1)
+        window = self.samples + {0: 0, 1: 1, 2: -1}[slip]
+        return (time[:, -window:], compensated[:, self.edge_low], compensated[:, self.edge_high])
+
+
+class TimingRecovery:
+    """chd_tr: det M detector, PI loop, slips and gearbox."""
+
+    def __init__(self, samples, kp_shift=6, ki_shift=12, metric_shift=4):
+        self.samples = samples
+        self.kp = 2.0 ** -(3 + kp_shift)
+        self.ki = 2.0 ** -(4 + ki_shift)
+        self.average_shift = 2.0 ** -metric_shift
+        self.phase = 0.0
+        self.rate = 0.0
+        self.log_average = None
+        self.residue = np.zeros((2, 0), dtype=complex)
+        self.slip = 0
+        self.slip_pending = False
+        self.slips = 0
+        self.overflows = 0
+        self.enabled = True
+
+    def detect(self, low, high):
+        matrix = low @ high.conj().T
+        determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
+        magnitude = max(abs(determinant), 1e-30)
+        level = math.log2(magnitude)
+        if self.log_average is None:
+            self.log_average = level
+        else:
+            self.log_average += self.average_shift * (level - self.log_average)
+        return 1.5 * determinant.imag / 2 ** self.log_average
+
+    def update(self, low, high, window_slip):
+        """One loop update per band edge; returns (tau, slip for the next block)."""
+        error = self.detect(low, high)
+        if window_slip:
+            self.slip_pending = False
+        command = 0
+        if self.enabled:
+            if not self.slip_pending and self.phase > 0.75:
+                self.phase -= 1
+                command = 1
+            elif not self.slip_pending and self.phase < -0.75:
+                self.phase += 1
+                command = 2
+            self.phase += self.rate + self.kp * error
+            self.rate += self.ki * error
+        if command:
+            self.slip_pending = True
+            self.slips += 1
+        return self.phase, command
+
+    def gearbox(self, block):
+        """Append a block and return the beats that leave, at most two."""
+        self.residue = np.concatenate((self.residue, block), axis=1)
+        beats = []
+        while self.residue.shape[1] >= self.samples and len(beats) < 2:
+            beats.append(self.residue[:, :self.samples])
+            self.residue = self.residue[:, self.samples:]
+        if self.residue.shape[1] > 2 * self.samples:
+            self.residue = self.residue[:, self.samples:]
+            self.overflows += 1
+        return beats
+
+
+class Equalizer:
+    """chd_mimo: 2x2 butterfly of 15 T/2 taps, CMA averaged over the beat."""
+
+    TAPS = 15
+
+    def __init__(self, symbols, mode="qpsk", mu_shift=8):
+        self.symbols = symbols
+        self.mode = mode
+        self.mu = 2.0 ** -mu_shift
+        self.taps = np.zeros((2, 2, self.TAPS), dtype=complex)
+        self.reset_taps()
+        self.history = np.zeros((2, 13), dtype=complex)
+        self.update_enable = False
+        self.error_power = 0.0
+        self.reseeds = 0
+        self.window = []
+        positions = 2 * np.arange(symbols)[:, None] - 13 + np.arange(self.TAPS)[None, :]
+        self.index = positions + 13
+
+    def reset_taps(self):
+        self.taps[:] = 0
+        self.taps[0, 0, 7] = 1.0
+        self.taps[1, 1, 7] = 1.0
+
+    def radius(self):
+        return 2 * 512.0 ** 2 if self.mode == "qpsk" else 13.2 * 256.0 ** 2
+
+    def process(self, beat):
+        """beat (2, S) complex at the nominal +-128 level; returns (2, P) symbols."""
+        extended = np.concatenate((self.history, beat), axis=1)
+        self.history = extended[:, -13:]
+        windows = extended[:, self.index]
+        out = 4 * np.einsum("oik,ink->on", self.taps, windows)
+
+        # Constant-modulus error and beat gradient
+        distance = self.radius() - np.abs(out) ** 2
+        step = np.clip(distance / 2 ** 14, -31, 31)
+        error = (out / 16) * step
+        gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
+        if self.update_enable:
+            self.taps += gradient * 2.0 ** (11 - math.log2(self.symbols)) * self.mu / 2 ** 26
+        self.error_power += (np.mean(np.abs(step)) * 256 - self.error_power) / 16
+        self.check_singularity(out)
+        return out
+
+    def check_singularity(self, out, threshold=0.75, window_beats=16):
+        self.window.append(out)
+        if len(self.window) < window_beats:
+            return
+        block = np.concatenate(self.window, axis=1)
+        self.window = []
+        correlation = abs(np.sum(block[0] * block[1].conj()))
+        power = math.sqrt(np.sum(abs(block[0]) ** 2) * np.sum(abs(block[1]) ** 2))
+        if power > 0 and correlation / power > threshold:
+            self.reseed()
+
+    def reseed(self):
+        energy = np.sum(np.abs(self.taps[0]) ** 2, axis=0)
+        centre = int(round(np.sum(np.arange(self.TAPS) * energy) / max(energy.sum(), 1e-30)))
+        for tap in range(self.TAPS):
+            mirror = 2 * centre - tap
+            inside = 0 <= mirror < self.TAPS
+            self.taps[1, 1, tap] = np.conj(self.taps[0, 0, mirror]) if inside else 0
+            self.taps[1, 0, tap] = -np.conj(self.taps[0, 1, mirror]) if inside else 0
+        self.reseeds += 1
+
+
+class FrequencyOffset:
+    """chd_foe: coarse fourth-power estimator, fine PI loop and NCO."""
+
+    def __init__(self, symbols, mode="qpsk", coarse_beats_log2=8, kp_shift=6, ki_shift=12):
+        self.symbols = symbols
+        self.mode = mode
+        self.coarse_beats = 2 ** coarse_beats_log2
+        self.kp = 2.0 ** -kp_shift
+        self.ki = 2.0 ** -ki_shift
+        self.frequency = 0.0
+        self.integrator = 0.0
+        self.phase = 0.0
+        self.last = np.zeros(2, dtype=complex)
+        self.accumulator = 0j
+        self.window = None
+        self.fine_enable = False
+        self.coarse_done = False
+
+    def coarse_load(self):
+        self.window = 0
+        self.accumulator = 0j
+        self.coarse_done = False
+
+    def usable(self, symbols):
+        if self.mode == "qpsk":
+            return np.ones(symbols.shape, dtype=bool)
+        magnitude = np.abs(symbols)
+        return (magnitude < 586) | (magnitude > 948)
+
+    def process(self, beat):
+        """beat (2, P) Cartesian; returns (2, P) derotated."""
+        if self.window is not None:
+            chained = np.concatenate((self.last[:, None], beat), axis=1)
+            keep = self.usable(chained)
+            use = keep[:, 1:] & keep[:, :-1]
+            differences = np.angle(chained[:, 1:] * chained[:, :-1].conj())
+            self.accumulator += np.sum(np.exp(4j * differences) * use)
+            self.window += 1
+            if self.window == self.coarse_beats:
+                self.frequency = np.angle(self.accumulator) / 4
+                self.integrator = self.frequency
+                self.coarse_done = True
+                self.window = None
+        self.last = beat[:, -1]
+        phases = self.phase + np.arange(self.symbols) * self.frequency
+        self.phase = wrap(self.phase + self.symbols * self.frequency, 2 * np.pi)
+        return beat * np.exp(-1j * phases)[None, :]
+
+    def fine_update(self, slope):
+        """slope is the unwrapped carrier-phase advance over one beat in radians."""
+        if not self.fine_enable:
+            return
+        error = slope / self.symbols
+        self.integrator += error * self.ki
+        self.frequency = self.integrator + error * self.kp
+
+
+class CarrierPhase:
+    """chd_cpr: polar Viterbi-Viterbi over 32-symbol windows, unwrapped."""
+
+    def __init__(self, symbols, mode="qpsk"):
+        self.symbols = symbols
+        self.mode = mode
+        self.held = None
+        self.previous_tail = np.zeros((2, 12), dtype=complex)
+        self.last_estimate = np.zeros(2)
+        self.carry = np.zeros(2)
+        self.slope = 0.0
+
+    def phasors(self, beat):
+        unit = np.exp(4j * np.angle(beat))
+        if self.mode != "qpsk":
+            magnitude = np.abs(beat)
+            unit = unit * ((magnitude < 586) | (magnitude > 948))
+        return unit
+
+    def process(self, beat):
+        """Takes beat k + 1 and returns beat k corrected, or None for the first."""
+        if self.held is None:
+            self.held = beat
+            self.held_phasors = self.phasors(beat)
+            return None
+        current = self.held
+        current_phasors = self.held_phasors
+        following = self.phasors(beat)
+        extended = np.concatenate((self.previous_tail, current_phasors, following[:, :20]), axis=1)
+        blocks = self.symbols // 8
+        estimates = np.empty((2, blocks))
+        # The fourth power of a point at an odd multiple of 45 degrees lies at pi
+        for block in range(blocks):
+            total = extended[:, 8 * block:8 * block + 32].sum(axis=1)
+            estimates[:, block] = np.angle(-total) / 4
+
+        # Unwrap across sub-blocks and beats
+        steps = wrap(np.diff(np.concatenate((self.last_estimate[:, None], estimates), axis=1),
+                             axis=1), np.pi / 2)
+        cumulative = np.cumsum(steps, axis=1)
+        unwrapped = self.carry[:, None] + cumulative
+        self.carry = unwrapped[:, -1]
+        self.last_estimate = estimates[:, -1]
+        self.slope = float(np.mean(cumulative[:, -1]))
+
+        corrected = current * np.exp(-1j * np.repeat(unwrapped, 8, axis=1))
+        self.previous_tail = current_phasors[:, -12:]
+        self.held = beat
+        self.held_phasors = following
+        return corrected
+
+
+class FrameSync:
+    """chd_fsync: training-word search, alignment, pilot offset tracking."""
+
+    def __init__(self, symbols, mode="qpsk", diff_decode=False, threshold=48):
+        self.symbols = symbols
+        self.mode = mode
+        self.diff_decode = diff_decode
+        self.threshold = threshold
+        self.stream = [[], []]
+        self.words = [np.diff(framing.training_quadrants(pol)) % 4 for pol in range(2)]
+        self.word_quadrants = [framing.training_quadrants(pol) for pol in range(2)]
+        self.pilot_quadrants = []
+        for pol in range(2):
+            bits = framing.known_bits(framing.SEED_PILOT[pol], framing.PILOTS)
+            self.pilot_quadrants.append(framing.QUADRANT_OF_BITS[bits[:, 0], bits[:, 1]])
+        self.lock = None
+        self.next_output = None
+        self.offsets = None
+        self.pending = []
+        self.slips = 0
+
+    @staticmethod
+    def quadrants(symbols):
+        return np.where(symbols.real >= 0, np.where(symbols.imag >= 0, 0, 3),
+                        np.where(symbols.imag >= 0, 1, 2))
+
+    def find_words(self, quadrants):
+        """Positions (start of word) where either training word is found."""
+        difference = np.diff(quadrants) % 4
+        hits = []
+        length = len(difference)
+        if length < 63:
+            return hits
+        view = np.lib.stride_tricks.sliding_window_view(difference, 63)
+        for word in range(2):
+            counts = np.sum(view == self.words[word][None, :], axis=1)
+            for position in np.flatnonzero(counts >= self.threshold):
+                hits.append((int(position), word))
+        return hits
+
+    def acquire(self):
+        """Lock when both words repeat one superframe apart on both inputs."""
+        length = min(len(self.stream[0]), len(self.stream[1]))
+        if length < framing.SUPERFRAME + 64:
+            return
+        found = {}
+        for pol in range(2):
+            quadrants = self.quadrants(np.array(self.stream[pol][:length]))
+            hits = self.find_words(quadrants)
+            positions = {(position, word) for position, word in hits}
+            for position, word in hits:
+                if (position + framing.SUPERFRAME, word) in positions:
+                    found[pol] = (position + framing.SUPERFRAME, word)
+        if len(found) < 2:
+            return
+        (first, word_first), (second, word_second) = found[0], found[1]
+        apart = (first - second + framing.SUPERFRAME // 2) % framing.SUPERFRAME \
+            - framing.SUPERFRAME // 2
+        if word_first != word_second and abs(apart) <= 8:
+            if abs(first - second) > 8:
+                second = first - apart
+                found[1] = (second, word_second)
+            by_word = {word: (pol, position) for pol, (position, word) in found.items()}
+            self.lock = by_word
+            rotations = []
+            for word in range(2):
+                pol, position = by_word[word]
+                received = self.quadrants(np.array(self.stream[pol][position:position + 64]))
+                rotation = np.bincount((received - self.word_quadrants[word]) % 4,
+                                       minlength=4).argmax()
+                rotations.append(int(rotation))
+            self.offsets = rotations
+            self.next_output = by_word[0][1] + 2 * framing.SUPERFRAME
+
+    def scores(self, symbols, quadrants):
+        turned = symbols * (1j ** (-quadrants))
+        u = turned.real + turned.imag
+        v = turned.imag - turned.real
+        return np.array([u, v, -u, -v])
+
+    def superframe(self, start):
+        """Correct one superframe whose X word starts at stream index start."""
+        kinds = framing.symbol_kinds()
+        out = np.empty((2, framing.SUPERFRAME), dtype=complex)
+        for word in range(2):
+            pol, position = self.lock[word]
+            base = start + (position - self.lock[0][1])
+            symbols = np.array(self.stream[pol][base:base + framing.SUPERFRAME + 8 * 64])
+            slot_scores = []
+            for slot in range(128 + 8):
+                index = 64 * slot
+                if slot % 128 == 0:
+                    known = symbols[index + 56:index + 64]
+                    reference = self.word_quadrants[word][56:64]
+                    slot_scores.append(self.scores(known, reference).mean(axis=1))
+                else:
+                    reference = self.pilot_quadrants[word][slot % 128 - 1]
+                    slot_scores.append(self.scores(symbols[index:index + 1], reference)[:, 0])
+            slot_scores = np.array(slot_scores)
+            offset = self.offsets[word]
+            for slot in range(128):
+                window = slot_scores[slot:slot + 8]
+                best, best_sum = None, 0.0
+                for candidate in ((offset + 1) % 4, (offset - 1) % 4, (offset + 2) % 4):
+                    change = window[:, candidate] - window[:, offset]
+                    prefix = np.cumsum(change)
+                    if np.all(prefix > 0) and prefix[-1] > best_sum:
+                        best, best_sum = candidate, prefix[-1]
+                if best is not None:
+                    self.slips += min((best - offset) % 4, (offset - best) % 4)
+                    offset = best
+                section = symbols[64 * slot:64 * slot + 64]
+                out[word, 64 * slot:64 * slot + 64] = section * (1j ** (-offset))
+            self.offsets[word] = offset
+
+        # Undo differential encoding on data symbols
+        if self.diff_decode and self.mode == "qpsk":
+            data = kinds == framing.KIND_DATA
+            for word in range(2):
+                quadrants = self.quadrants(out[word, data])
+                previous = np.concatenate(([0], quadrants[:-1]))
+                out[word, data] = out[word, data] * (1j ** (-previous))
+        return out, kinds == framing.KIND_DATA
+
+    def process(self, beat):
+        """Append a beat; returns a list of (symbols (2, 8192), data mask) superframes."""
+        for pol in range(2):
+            self.stream[pol].extend(beat[pol])
+        if self.lock is None:
+            if len(self.stream[0]) % (framing.SUPERFRAME // 4) < self.symbols:
+                self.acquire()
+            return []
+        ready = []
+        needed = self.next_output + framing.SUPERFRAME + 8 * 64 + 16
+        while min(len(self.stream[0]), len(self.stream[1])) >= needed:
+            ready.append(self.superframe(self.next_output))
+            self.next_output += framing.SUPERFRAME
+            needed += framing.SUPERFRAME
+        return ready
+
+
+class Demapper:
+    """chd_llr: max-log Gray LLR in half nats, noise from the known symbols."""
+
+    def __init__(self, mode="qpsk"):
+        self.mode = mode
+        self.variance = None
+
+    def process(self, symbols, mask, known_points):
+        """symbols (2, 8192) at the QPSK +-512 scale; returns LLR (8192, 2, 4) ints."""
+        level = 512.0 if self.mode == "qpsk" else 768.0
+        pilots = ~mask
+        error = symbols[:, pilots] - known_points[:, pilots] * level
+        variance = np.mean(error.real ** 2 + error.imag ** 2) / 2
+        use = self.variance if self.variance is not None else variance
+        self.variance = variance
+        llr = np.zeros((framing.SUPERFRAME, 2, 4))
+        for pol in range(2):
+            for component, position in ((symbols[pol].real, 0), (symbols[pol].imag, 1)):
+                if self.mode == "qpsk":
+                    metric = component
+                    llr[:, pol, position] = 4 * 512 * metric / use
+                else:
+                    unit = 256.0
+                    sign = np.where(np.abs(component) <= 2 * unit, component,
+                                    2 * component - 2 * unit * np.sign(component))
+                    llr[:, pol, position] = 4 * unit * sign / use
+                    llr[:, pol, position + 2] = 4 * unit * (np.abs(component) - 2 * unit) / use
+        magnitude = np.minimum(31, np.floor(np.abs(llr) + 0.5))
+        magnitude = np.maximum(magnitude, 1)
+        rounded = np.where(llr < 0, -magnitude, magnitude)
+        if self.mode == "qpsk":
+            rounded[:, :, 2:] = 0
+        rounded[~mask] = 0
+        return rounded.astype(np.int16)
+
+
+def known_points(mode):
+    """Known symbols of a superframe on the unit grid, zero on data."""
+    points = np.zeros((2, framing.SUPERFRAME), dtype=complex)
+    for pol in range(2):
+        training = framing.known_bits(framing.SEED_TRAINING[pol], framing.TRAINING)
+        pilots = framing.known_bits(framing.SEED_PILOT[pol], framing.PILOTS)
+        points[pol, :64] = (1 - 2 * training[:, 0]) + 1j * (1 - 2 * training[:, 1])
+        points[pol, 64::64] = (1 - 2 * pilots[:, 0]) + 1j * (1 - 2 * pilots[:, 1])
+    return points
+
+
+class Chain:
+    """The units composed, with a fixed acquisition schedule in beats."""
+
+    def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
+                 cma_start=64, coarse_start=600, fine_start=1000):
+        self.symbols = symbols
+        self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
+        self.dispersion = Dispersion(2 * symbols, cd_ps_nm)
+        self.timing = TimingRecovery(2 * symbols)
+        self.equalizer = Equalizer(symbols, mode)
+        self.frequency = FrequencyOffset(symbols, mode)
+        self.carrier = CarrierPhase(symbols, mode)
+        self.frame = FrameSync(symbols, mode, diff_decode)
+        self.demapper = Demapper(mode)
+        self.known = known_points(mode)
+        self.schedule = (cma_start, coarse_start, fine_start)
+        self.tau = 0.0
+        self.slip = 0
+        self.beat = 0
+        self.superframes = []
+
+    def process(self, lanes):
+        cma_start, coarse_start, fine_start = self.schedule
+        if self.beat == cma_start:
+            self.equalizer.update_enable = True
+        if self.beat == coarse_start:
+            self.frequency.coarse_load()
+        if self.beat == fine_start:
+            self.frequency.fine_enable = True
+        self.beat += 1
+
+        samples = self.front_end.process(lanes)
+        block, low, high = self.dispersion.process(samples, self.tau, self.slip)
+        self.tau, self.slip = self.timing.update(low, high, self.slip)
+        for beat in self.timing.gearbox(block):
+            symbols = self.equalizer.process(beat)
+            derotated = self.frequency.process(symbols)
+            corrected = self.carrier.process(derotated)
+            if corrected is None:
+                continue
+            self.frequency.fine_update(self.carrier.slope)
+            for superframe, mask in self.frame.process(corrected):
+                llr = self.demapper.process(superframe, mask, self.known)
+                self.superframes.append((superframe, mask, llr))
+
+
+def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None):
+    chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain)
+    samples = 2 * symbols
+    beats = adc.shape[1] // samples
+    for beat in range(beats):
+        chain.process(adc[:, beat * samples:(beat + 1) * samples])
+        if progress and beat % 1000 == 999:
+            progress("reference: %d of %d beats, %d superframes out" % (beat + 1, beats,
+                                                                       len(chain.superframes)))
+    return chain
+
+
+def superframe_errors(chain, tx, meta, skip=1):
+    """Bit errors of the reference's superframes against the transmitted ones."""
+    superframes = meta["superframes"]
+    bits_field = "bits" if meta["diff_encode"] else "sent"
+    sent = np.roll(tx[bits_field], meta["start_symbol"], axis=1)
+    sent = sent.reshape(2, superframes, framing.SUPERFRAME, 4)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+    errors = 0
+    bits = 0
+    width = 2 if meta["mode"] == "qpsk" else 4
+    for _, _, llr in chain.superframes[skip:]:
+        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)
+        rates = [np.mean(got[:, data, :width] != sent[:, index, data, :width])
+                 for index in range(superframes)]
+        best = int(np.argmin(rates))
+        if rates[best] > 0.25:
+            continue
+        errors += int(np.sum(got[:, data, :width] != sent[:, best, data, :width]))
+        bits += got[:, data, :width].size
+    return errors, bits
+
+
+def chain_ber(out, meta):
+    """Reference bit error rate on the sample file of a top-level run."""
+    tx, _ = vectors.load_truth(out)
+    symbols = meta["symbols_per_beat"]
+    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
+                      int(settings.get("fe_gain", 256)), progress=print)
+    errors, bits = superframe_errors(chain, tx, meta)
+    if bits == 0:
+        raise RuntimeError("the reference chain locked to no superframe")
+    print("reference: %d bit errors in %d bits, %d slips corrected, %d timing slips"
+          % (errors, bits, chain.frame.slips, chain.timing.slips))
+    return {"ber": errors / bits, "bits": bits, "errors": errors}

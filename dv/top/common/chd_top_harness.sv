@@ -1,0 +1,311 @@
+// Top-level harness
+
+module chd_top_harness
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+);
+
+  localparam int Samples = 2 * SymbolsPerBeat;
+
+  // Register addresses
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegVersion = 16'h0004;
+  localparam logic [15:0] RegControl = 16'h0008;
+  localparam logic [15:0] RegMode = 16'h000C;
+  localparam logic [15:0] RegCommand = 16'h0010;
+  localparam logic [15:0] RegCdFixed = 16'h0014;
+  localparam logic [15:0] RegSeqControl = 16'h0018;
+  localparam logic [15:0] RegStatus = 16'h001C;
+  localparam logic [15:0] RegIrqStatus = 16'h0020;
+  localparam logic [15:0] RegAcqBeats = 16'h0098;
+  localparam logic [15:0] RegFePower = 16'h01B0;
+  localparam logic [15:0] RegCdcStatus = 16'h020C;
+  localparam logic [15:0] RegTrStatus = 16'h0308;
+  localparam logic [15:0] RegTrOverflowCount = 16'h0314;
+  localparam logic [15:0] RegTrSlipCount = 16'h0318;
+  localparam logic [15:0] RegMimoErrorPower = 16'h0410;
+  localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
+  localparam logic [15:0] RegFsyncStatus = 16'h0704;
+  localparam logic [15:0] RegFsyncSlipCount = 16'h0708;
+  localparam logic [15:0] RegFsyncPilotErrors = 16'h070C;
+  localparam logic [15:0] RegFsyncPilots = 16'h0710;
+  localparam logic [15:0] RegLlrNoise = 16'h0800;
+  localparam logic [15:0] RegMonSnr = 16'h0914;
+
+  localparam int StepTrack = 6;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  // Design under test and its ports
+  logic adc_valid;
+  adc_sample_t [Samples-1:0] adc_xi, adc_xq, adc_yi, adc_yq;
+  logic fec_valid;
+  llr_t [SymbolsPerBeat-1:0][Pols-1:0][3:0] fec_llr;
+  logic [SymbolsPerBeat-1:0] fec_data_mask;
+  logic fec_sf_start;
+  mode_t fec_mode;
+  logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
+  logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
+  logic s_axil_rvalid, s_axil_rready;
+  logic [15:0] s_axil_awaddr, s_axil_araddr;
+  logic [2:0] s_axil_awprot, s_axil_arprot;
+  logic [31:0] s_axil_wdata, s_axil_rdata;
+  logic [3:0] s_axil_wstrb;
+  logic [1:0] s_axil_bresp, s_axil_rresp;
+  logic m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
+  logic m_axi_bvalid, m_axi_bready;
+  logic [3:0] m_axi_awid, m_axi_awcache, m_axi_bid;
+  logic [31:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize, m_axi_awprot;
+  logic [1:0] m_axi_awburst, m_axi_bresp;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic irq;
+
+  chd_top #(.SymbolsPerBeat(SymbolsPerBeat)) dut (.*);
+
+  chd_adc_player #(.Samples(Samples)) u_adc (.*);
+
+  chd_llr_sink #(.SymbolsPerBeat(SymbolsPerBeat)) u_llr (.*);
+
+  chd_axil_master u_axil (
+      .clk,
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr(s_axil_awaddr),
+      .awprot(s_axil_awprot),
+      .wvalid(s_axil_wvalid),
+      .wready(s_axil_wready),
+      .wdata(s_axil_wdata),
+      .wstrb(s_axil_wstrb),
+      .bvalid(s_axil_bvalid),
+      .bready(s_axil_bready),
+      .bresp(s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr(s_axil_araddr),
+      .arprot(s_axil_arprot),
+      .rvalid(s_axil_rvalid),
+      .rready(s_axil_rready),
+      .rdata(s_axil_rdata),
+      .rresp(s_axil_rresp)
+  );
+
+  chd_axi_mem u_mem (
+      .clk,
+      .rst_n,
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp)
+  );
+
+  // Results
+  string data_dir;
+  int checks = 0;
+  int failures = 0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = 200000;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
+  end
+
+  initial begin
+    if (!$value$plusargs("data_dir=%s", data_dir)) data_dir = ".";
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic string data_path(input string name);
+    return {data_dir, "/", name};
+  endfunction
+
+  // Read an integer setting written by the test's generator
+  function automatic longint setting(input string key, input longint fallback);
+    int file;
+    string name;
+    longint value;
+    file = $fopen(data_path("settings.txt"), "r");
+    if (file == 0) return fallback;
+    while ($fscanf(file, "%s %d\n", name, value) == 2) begin
+      if (name == key) begin
+        $fclose(file);
+        return value;
+      end
+    end
+    $fclose(file);
+    return fallback;
+  endfunction
+
+  // Hold reset, release it and return just after edge 2
+  task automatic hard_reset(input int cycles_low = 5);
+    rst_n <= 1'b0;
+    repeat (cycles_low) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic write(input logic [15:0] address, input logic [31:0] data);
+    u_axil.write_ok(address, data);
+  endtask
+
+  task automatic read(input logic [15:0] address, output logic [31:0] data);
+    u_axil.read_ok(address, data);
+  endtask
+
+  task automatic expect_read(input logic [15:0] address, input logic [31:0] mask,
+                             input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    read(address, data);
+    check((data & mask) == (expected & mask),
+          $sformatf("%s: register %h reads %h, expected %h under mask %h", what, address, data,
+                    expected, mask));
+  endtask
+
+  // Fix the dispersion, skip the scan and restart acquisition
+  task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
+    write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
+    write(RegMode, {30'b0, diff_decode, mode});
+    write(RegCommand, 32'h1);
+    write(RegSeqControl, 32'h0000_0033);
+    write(RegCommand, 32'h2);
+  endtask
+
+  // Wait for frame lock, reporting each step; returns the ADC beats played
+  task automatic wait_lock(input int max_beats, output bit locked);
+    logic [31:0] status;
+    int last_step = -1;
+    locked = 0;
+    while (u_adc.beats_played < max_beats && !u_adc.file_ended) begin
+      repeat (64) @(posedge clk);
+      read(RegStatus, status);
+      if (int'(status[6:4]) != last_step) begin
+        last_step = status[6:4];
+        $display("[%0d] acquisition step %0d after %0d ADC beats", cycle, last_step,
+                 u_adc.beats_played);
+      end
+      if (status[2]) begin
+        locked = 1;
+        break;
+      end
+    end
+  endtask
+
+  task automatic report_status();
+    logic [31:0] value;
+    read(RegStatus, value);
+    $display("  STATUS %h (step %0d, frame_locked %0d)", value, value[6:4], value[2]);
+    read(RegAcqBeats, value);
+    $display("  ACQ_BEATS %0d", value);
+    read(RegTrStatus, value);
+    $display("  TR_STATUS %h", value);
+    read(RegTrSlipCount, value);
+    $display("  TR_SLIP_COUNT %0d", value);
+    read(RegTrOverflowCount, value);
+    $display("  TR_OVERFLOW_COUNT %0d", value);
+    read(RegMimoErrorPower, value);
+    $display("  MIMO_ERROR_POWER %0d", value);
+    read(RegFoeNcoFreq, value);
+    $display("  FOE_NCO_FREQ %0d", $signed(value[23:0]));
+    read(RegFsyncStatus, value);
+    $display("  FSYNC_STATUS %h", value);
+    read(RegFsyncSlipCount, value);
+    $display("  FSYNC_SLIP_COUNT %0d", value);
+    read(RegFsyncPilotErrors, value);
+    $display("  FSYNC_PILOT_ERROR_COUNT %0d", value);
+    read(RegFsyncPilots, value);
+    $display("  FSYNC_PILOT_COUNT %0d", value);
+    read(RegLlrNoise, value);
+    $display("  LLR_NOISE %h", value);
+    read(RegMonSnr, value);
+    $display("  MON_SNR %0.2f dB", real'(value[15:0]) / 256.0);
+    read(RegCdcStatus, value);
+    $display("  CDC_STATUS %h", value);
+  endtask
+
+  // Play the sample file, wait for lock and collect every LLR beat
+  task automatic run_chain(input chd_tb_pkg::pace_t pace);
+    bit locked;
+    logic [31:0] status;
+    longint unsigned lock_cycle;
+    int cd_ps_nm = int'(setting("cd_ps_nm", 0));
+    int lock_beats = int'(setting("lock_beats", 4000));
+    mode_t mode = mode_t'(setting("mode", 0));
+    bit diff_decode = setting("diff_decode", 0) != 0;
+
+    watchdog_limit = setting("watchdog_cycles", 400000);
+    u_adc.open_files(data_path("adc.hex"), data_path("adc_log.txt"));
+    u_llr.open_file(data_path("llr.txt"));
+    u_llr.expect_mode(mode);
+    u_adc.set_pace(pace, pace == chd_tb_pkg::PaceDuty ? 87 : 10);
+
+    $display("[%0d] reset", cycle);
+    hard_reset();
+    $display("[%0d] dispersion fixed at %0d ps/nm, mode %0d, differential %0d", cycle, cd_ps_nm,
+             mode, diff_decode);
+    fork
+      u_adc.play(1 << 30);
+      begin
+        setup_fixed_cd(cd_ps_nm, mode, diff_decode);
+        wait_lock(lock_beats, locked);
+        lock_cycle = cycle;
+        check(locked, $sformatf("no frame lock within %0d ADC beats", lock_beats));
+        if (locked) $display("[%0d] frame lock after %0d ADC beats", cycle, u_adc.beats_played);
+
+        // Valid only in the track step
+        if (locked) begin
+          while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
+          read(RegStatus, status);
+          check(status[2] && status[6:4] == StepTrack,
+                $sformatf("LLR port valid with STATUS %h", status));
+        end
+      end
+    join
+    u_adc.stop();
+    repeat (4 * SymbolsPerBeat + 600) @(posedge clk);
+    u_llr.close_file();
+    u_adc.close_files();
+
+    $display("[%0d] %0d ADC beats played, %0d LLR beats and %0d superframes received", cycle,
+             u_adc.beats_played, u_llr.beats, u_llr.superframes);
+    report_status();
+    check(u_llr.superframes >= 2, $sformatf("%0d superframes received, at least 2 needed",
+                                            u_llr.superframes));
+    check(u_llr.mismatches == 0, $sformatf("%0d LLR framing mismatches", u_llr.mismatches));
+    check(u_llr.checks > 0, "no LLR beat checked against the framing");
+  endtask
+
+  task automatic finish();
+    $display("%0d checks, %0d failed", checks, failures);
+    if (failures == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+endmodule
