@@ -136,6 +136,17 @@ module chd_adc_player
     beats_played++;
   endtask
 
+  // Drive a beat of one value on every sample until the next edge only
+  task automatic drive_value(input logic [7:0] value, input bit valid = 1);
+    adc_valid <= valid;
+    for (int index = 0; index < Samples; index++) begin
+      adc_xi[index] <= index % 2 ? value : -value;
+      adc_xq[index] <= index % 2 ? -value : value;
+      adc_yi[index] <= index % 2 ? value : -value;
+      adc_yq[index] <= index % 2 ? -value : value;
+    end
+  endtask
+
   task automatic stop();
     @(posedge clk);
     drive_idle();
