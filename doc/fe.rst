@@ -183,18 +183,28 @@ coefficients in use (10 fractional bits). The coefficient states ``a`` and
 (unity) and ``b = 0``.
 
 Once per beat chd_fe forms, from the output samples of that beat,
-``PI = Σ I_o²``, ``C = Σ I_o · Q_o`` and ``PQ = Σ Q_o²``. If ``PI`` is not zero,
-with ``e = floor(log2(PI))``, the states become
+``PI = Σ I_o²``, ``C = Σ I_o · Q_o`` and ``PQ = Σ Q_o²``. The steps are
+normalized by a power of two taken from a running average ``R`` of ``PI``, with
+``e = floor(log2(R))``. If ``PI`` is not zero, the states become
 
-* ``b ← clamp(b - floor(C · 2^15 / 2^e))``,
-* ``a ← clamp(a + floor((PI - PQ) · 2^14 / 2^e))``,
+* ``b ← clamp(b - floor(C · 2^14 / 2^e))``,
+* ``a ← clamp(a + floor((PI - PQ) · 2^13 / 2^e))``,
 
-where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. The normalization by
-``2^e`` instead of ``PI`` keeps the loop gain between ``2^-5`` and ``2^-4`` for
-``b`` and near the same for ``a``, whatever the input level. That gain is
-chosen for the loop delay below. The loop drives ``C`` to zero and ``PQ`` to
-``PI``, which is Gram-Schmidt orthogonalization with the Q branch scaled to the
-power of the I branch.
+where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. The average is updated in
+the same step. The first such update after a reset, or after
+``gsop_enable`` was 0, sets ``R = PI``, and every later one sets
+``R ← R + floor((PI - R) / 8)``. Until the first update, ``e`` is taken from
+the beat's own ``PI``. A beat taken in cycle ``x`` uses ``R`` as updated by the
+beats taken up to cycle ``x - 2``, so when beats come in consecutive cycles the
+beat just before it is not yet included.
+
+The loop drives ``C`` to zero and ``PQ`` to ``PI``, which is Gram-Schmidt
+orthogonalization with the Q branch scaled to the power of the I branch. The
+average keeps the normalization unbiased, because a power of two taken from
+each beat's own ``PI`` would weight the beats unevenly. The loop gain for
+``b`` is between ``2^-6`` and ``2^-5``, and about the same for ``a``, whatever
+the input level. That gain is chosen for the loop delay below and for the
+noise of a single beat's estimate at ``P = 16``.
 
 Beat statistics
 ~~~~~~~~~~~~~~~
@@ -247,7 +257,7 @@ The orthogonalizer loop, from the beat whose statistics drive an update to the
 first beat processed with it, is ``L2 + 6`` cycles (11 at ``P = 16``, 14 at
 ``P = 128``). With idle cycles between beats it is fewer beats, so it meets the
 front-end loop budget of 16 beats at every ``P``. The loop gain of at most
-``2^-4`` with that delay keeps the loop well damped.
+``2^-5`` with that delay keeps the loop well damped.
 
 Resets
 ------
@@ -255,5 +265,7 @@ Resets
 During ``rst_n`` or ``ctl_dp_reset`` every state returns to its reset value:
 the valid pipeline, ``in_beat``, the DC estimates, the orthogonalizer states,
 the skew filter history, the clip counters and ``power``. ADC beats presented
-while ``ctl_dp_reset`` is high are ignored. In the first cycle after release
+while ``ctl_dp_reset`` is high are ignored, and ``fe_cdc_valid`` and
+``power_valid`` are low in every cycle in which it is high, so a beat in the
+pipeline when the reset starts never appears. In the first cycle after release
 chd_fe takes a beat and processes it with the frozen register set.

@@ -26,8 +26,9 @@ module chd_fe_chk
   else $error("chd_fe: a beat taken did not leave after %0d cycles", Latency);
 
   // No output without an input beat the latency before
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fe_cdc_valid |-> $past(adc_fe_valid && !ctl_dp_reset, Latency) && !ctl_dp_reset)
+  assert property (@(posedge clk) disable iff (!rst_n) fe_cdc_valid |-> $past(
+      adc_fe_valid && !ctl_dp_reset, Latency
+  ) && !ctl_dp_reset)
   else $error("chd_fe: output beat without an input beat");
 
   // Output tags count up by one between consecutive beats without a reset

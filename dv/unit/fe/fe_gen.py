@@ -1,0 +1,207 @@
+"""Stimulus and expected values for the front-end tests."""
+
+import argparse
+import os
+
+import numpy as np
+
+import fe_model as model
+
+
+def fractional_taps(delay, rng=None):
+    """Windowed-sinc fractional delay around tap 3, in the 8-fractional-bit tap format."""
+    index = np.arange(model.TAPS)
+    taps = np.sinc(index - delay) * np.hamming(model.TAPS + 2)[1:-1]
+    taps /= taps.sum()
+    return np.round(taps * 256).astype(np.int64)
+
+
+def hybrid(rng, samples, beats, phase_deg, amplitude, level):
+    """I and Q of one polarization after an imbalanced hybrid."""
+    count = samples * beats
+    signal_i = rng.normal(0, level, count)
+    signal_q = rng.normal(0, level, count)
+    phase = np.radians(phase_deg)
+    q_out = amplitude * (np.cos(phase) * signal_q + np.sin(phase) * signal_i)
+    return signal_i.reshape(beats, samples), q_out.reshape(beats, samples)
+
+
+def quantize(values):
+    return np.clip(np.round(values), -128, 127).astype(np.int64)
+
+
+class Scenario:
+    def __init__(self, samples):
+        self.samples = samples
+        self.cycles = []
+        self.configs = [model.default_config()]
+
+    def beat(self, x, valid=True, reset=False, clear=False, config=None):
+        self.cycles.append({"valid": valid, "x": x, "reset": reset, "clear": clear,
+                            "config": config})
+
+    def idle(self, count=1, reset=False, clear=False):
+        for _ in range(count):
+            self.beat(np.zeros((model.LANES, self.samples), dtype=np.int64), valid=False,
+                      reset=reset, clear=clear)
+
+
+def build(name, rng, samples):
+    scenario = Scenario(samples)
+    noise = lambda level: rng.normal(0, level, (model.LANES, samples))
+
+    if name == "fe_dc":
+        offset = np.array([20.0, -15.0, 7.3, -30.0])[:, None]
+        config = model.default_config()
+        config["dc_leak_shift"] = 2
+        scenario.configs[0] = config
+        for number in range(400):
+            scenario.beat(quantize(noise(20) + offset))
+            if number == 200:
+                off = dict(config, dc_enable=0)
+                scenario.cycles[-1]["config"] = off
+            if number == 260:
+                slow = dict(config, dc_leak_shift=5)
+                scenario.cycles[-1]["config"] = slow
+            if rng.random() < 0.1:
+                scenario.idle()
+    elif name == "fe_gain_skew":
+        config = model.default_config()
+        config["dc_enable"] = 0
+        config["gain"] = np.array([256, 300, 180, 512])
+        config["skew_tap"] = np.stack([fractional_taps(d) for d in (3.0, 3.3, 2.6, 3.5)])
+        scenario.configs[0] = config
+        other = dict(config)
+        other["gain"] = np.array([700, 128, 1023, 256])
+        other["skew_tap"] = rng.integers(-512, 512, (model.LANES, model.TAPS))
+        for number in range(300):
+            scenario.beat(quantize(noise(35)))
+            if number == 150:
+                scenario.cycles[-1]["config"] = other
+            if rng.random() < 0.2:
+                scenario.idle(int(rng.integers(1, 4)))
+    elif name == "fe_gsop":
+        beats = 1000
+        x_i, x_q = hybrid(rng, samples, beats, 15.0, 0.75, 28)
+        y_i, y_q = hybrid(rng, samples, beats, -10.0, 1.25, 24)
+        config = model.default_config()
+        config["dc_enable"] = 0
+        scenario.configs[0] = dict(config, gsop_enable=0)
+        for number in range(beats):
+            x = quantize(np.stack([x_i[number], x_q[number], y_i[number], y_q[number]]))
+            scenario.beat(x)
+            if number == 40:
+                scenario.cycles[-1]["config"] = config
+            if rng.random() < 0.05:
+                scenario.idle()
+    elif name == "fe_clip":
+        config = model.default_config()
+        config["dc_leak_shift"] = 1
+        scenario.configs[0] = config
+        x_i, x_q = hybrid(rng, samples, 2600, 12.0, 0.8, 25)
+        for number in range(2600):
+            x = quantize(np.stack([x_i[number], x_q[number], x_i[number], x_q[number]])
+                         + np.array([10, -5, 0, 0])[:, None])
+            x[0] = np.where(np.arange(samples) % 2 == 0, 127, -128)
+            if number % 7 == 3:
+                x[2, int(rng.integers(samples))] = -128
+            if number < 100 or 1200 < number < 1400:
+                x[0] = quantize(noise(20))[0]
+            scenario.beat(x, clear=(number == 300))
+    elif name == "fe_reset":
+        config = model.default_config()
+        config["dc_leak_shift"] = 2
+        scenario.configs[0] = config
+        x_i, x_q = hybrid(rng, samples, 900, 20.0, 0.7, 25)
+        for number in range(900):
+            x = quantize(np.stack([x_i[number], x_q[number], x_i[number], x_q[number]])
+                         + np.array([12, -6, 3, 9])[:, None])
+            if number % 11 == 0:
+                x[1, 0] = 127
+            reset = number in (150, 151, 152, 300, 450)
+            scenario.beat(x, reset=reset, clear=(number == 200))
+            if number == 301:
+                scenario.cycles[-1]["config"] = dict(config, dc_leak_shift=3, gsop_enable=1)
+            if rng.random() < 0.1:
+                scenario.idle(reset=(number == 400))
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    return scenario
+
+
+def run(name, out, seed, symbols_per_beat):
+    samples = 2 * symbols_per_beat
+    rng = np.random.default_rng(seed)
+    scenario = build(name, rng, samples)
+    print(f"{name}: {len(scenario.cycles)} cycles, S = {samples}")
+
+    front = model.FrontEnd(samples)
+    config = scenario.configs[0]
+    commits = []
+    clip_checks = []
+    for number, cycle in enumerate(scenario.cycles):
+        if cycle["config"] is not None:
+            config = cycle["config"]
+            commits.append(config)
+        front.step(cycle["valid"], cycle["x"], cycle["reset"], cycle["clear"], config)
+        if number % 17 == 0 or number == len(scenario.cycles) - 1:
+            clip_checks.append((number + 1, front.clip.copy()))
+    clip_checks = [c for c in clip_checks if c[0] < len(scenario.cycles)]
+
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "cfg.txt"), "w") as handle:
+        for entry in [scenario.configs[0]] + commits:
+            fields = [entry["dc_enable"], entry["dc_leak_shift"], *entry["gain"],
+                      *np.asarray(entry["skew_tap"]).reshape(-1), entry["gsop_enable"]]
+            handle.write(" ".join(str(int(v)) for v in fields) + "\n")
+    with open(os.path.join(out, "stim.txt"), "w") as handle:
+        handle.write(f"{len(scenario.cycles)}\n")
+        for cycle in scenario.cycles:
+            head = [int(cycle["valid"]), int(cycle["reset"]), int(cycle["clear"]),
+                    int(cycle["config"] is not None)]
+            handle.write(" ".join(str(v) for v in head + list(cycle["x"].reshape(-1))) + "\n")
+    outputs = [o for o in front.outputs if o[0] < len(scenario.cycles)]
+    with open(os.path.join(out, "expect_out.txt"), "w") as handle:
+        for when, tag, values in outputs:
+            handle.write(f"{when} {tag} " + " ".join(str(int(v)) for v in values.reshape(-1)) + "\n")
+    powers = [p for p in front.powers if p[0] < len(scenario.cycles)]
+    with open(os.path.join(out, "expect_power.txt"), "w") as handle:
+        for when, power in powers:
+            handle.write(f"{when} {power}\n")
+    with open(os.path.join(out, "expect_clip.txt"), "w") as handle:
+        for when, counts in clip_checks:
+            handle.write(f"{when} " + " ".join(str(int(v)) for v in counts) + "\n")
+    print(f"{name}: {len(outputs)} output beats, {len(powers)} power pulses, "
+          f"{len(clip_checks)} counter checks expected")
+    return front, outputs
+
+
+def self_check(name, front, outputs):
+    """Checks of the model against the behaviour the specification asks for."""
+    last = np.stack([values for _, _, values in outputs[-300:]])
+    if name == "fe_dc":
+        dc = last[-60:].mean(axis=(0, 2))
+        print(f"{name}: output DC of the last beats {dc.reshape(-1)} (input offsets 40, -30, 15, -60)")
+        assert np.all(np.abs(dc) < 4.0), "DC not removed"
+    if name == "fe_gsop":
+        for pol in range(2):
+            i_out = last[:, pol, :, 0].astype(float).reshape(-1)
+            q_out = last[:, pol, :, 1].astype(float).reshape(-1)
+            correlation = np.mean(i_out * q_out) / np.mean(i_out * i_out)
+            ratio = np.mean(q_out * q_out) / np.mean(i_out * i_out)
+            print(f"{name}: pol {pol} residual correlation {correlation:.4f}, "
+                  f"power ratio {ratio:.4f}")
+            assert abs(correlation) < 0.03 and abs(ratio - 1) < 0.05, "no convergence"
+    if name == "fe_clip":
+        assert front.clip[0] == 65535, front.clip
+        print(f"{name}: final clip counts {front.clip}")
+
+
+def main(name):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    front, outputs = run(name, args.out, args.seed, args.symbols_per_beat)
+    self_check(name, front, outputs)

@@ -1,0 +1,312 @@
+// Gram-Schmidt orthogonalizer of one polarization
+
+module chd_fe_gsop
+  import chd_pkg::*;
+  import chd_fe_pkg::*;
+#(
+    parameter int Samples = 32,
+    localparam int SamplesLog2 = $clog2(Samples),
+    localparam int StateWidth = 22,
+    localparam int StatWidth = 20 + SamplesLog2,
+    localparam int StepWidth = StatWidth + 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Skew filter output at stage 7
+    input logic                   valid_s7,
+    input logic                   valid_s8,
+    input fe_data_t [Samples-1:0] in_i_s7,
+    input fe_data_t [Samples-1:0] in_q_s7,
+    input logic                   enable_s7,
+    input logic                   clip_s8,
+
+    // Output at stage 9
+    output sample_t [Samples-1:0] out_s9
+);
+
+  typedef logic signed [StateWidth-1:0] state_t;
+  typedef logic signed [23:0] mul_t;
+  typedef logic signed [SampleWidth-1:0] out_t;
+  typedef logic signed [StatWidth-1:0] stat_t;
+  typedef logic signed [StepWidth-1:0] step_t;
+
+  localparam state_t StateOne = state_t'(1) <<< 20;
+  localparam state_t StateMax = (state_t'(1) <<< (StateWidth - 1)) - 1;
+
+  state_t a_q;
+  state_t b_q;
+  logic signed [11:0] a_coef;
+  logic signed [11:0] b_coef;
+
+  assign a_coef = enable_s7 ? 12'(a_q >>> 10) : 12'sd1024;
+  assign b_coef = enable_s7 ? 12'(b_q >>> 10) : 12'sd0;
+
+  // Products
+  mul_t [Samples-1:0] aq_s8;
+  mul_t [Samples-1:0] bi_s8;
+  fe_data_t [Samples-1:0] i_s8;
+  logic enable_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      for (int n = 0; n < Samples; n++) begin
+        aq_s8[n] <= in_q_s7[n] * a_coef;
+        bi_s8[n] <= in_i_s7[n] * b_coef;
+        i_s8[n]  <= in_i_s7[n];
+      end
+      enable_s8 <= enable_s7;
+    end
+  end
+
+  // Round and clamp to the output width
+  function automatic out_t clamp_out(input logic signed [31:0] value);
+    if (value > 32'sd511) begin
+      return 10'sd511;
+    end else if (value < -32'sd512) begin
+      return -10'sd512;
+    end
+    return SampleWidth'(value);
+  endfunction
+
+  logic valid_s9;
+  logic clip_s9;
+  logic enable_s9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s9 <= 1'b0;
+    end else if (clear) begin
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s9 <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      for (int n = 0; n < Samples; n++) begin
+        out_s9[n].re <= clamp_out((32'(i_s8[n]) + 32'sd1) >>> 1);
+        out_s9[n].im <= clamp_out((32'(aq_s8[n]) + 32'(bi_s8[n]) + 32'sd1024) >>> 11);
+      end
+      clip_s9   <= clip_s8;
+      enable_s9 <= enable_s8;
+    end
+  end
+
+  // Beat statistics
+  stat_t [Samples-1:0] ii_s10;
+  stat_t [Samples-1:0] iq_s10;
+  stat_t [Samples-1:0] qq_s10;
+
+  always_ff @(posedge clk) begin
+    if (valid_s9) begin
+      for (int n = 0; n < Samples; n++) begin
+        ii_s10[n] <= stat_t'($signed(out_s9[n].re)) * stat_t'($signed(out_s9[n].re));
+        iq_s10[n] <= stat_t'($signed(out_s9[n].re)) * stat_t'($signed(out_s9[n].im));
+        qq_s10[n] <= stat_t'($signed(out_s9[n].im)) * stat_t'($signed(out_s9[n].im));
+      end
+    end
+  end
+
+  logic valid_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else if (clear) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= valid_s9;
+    end
+  end
+
+  logic [1:0] side_s10;
+
+  always_ff @(posedge clk) begin
+    if (valid_s9) begin
+      side_s10 <= {clip_s9, enable_s9};
+    end
+  end
+
+  logic sum_valid;
+  stat_t power_i;
+  stat_t cross_sum;
+  stat_t power_q;
+  logic [1:0] sum_side;
+
+  chd_fe_sum_tree #(
+      .Count    (Samples),
+      .Width    (StatWidth),
+      .SideWidth(2)
+  ) u_power_i (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (valid_s10),
+      .in_value (ii_s10),
+      .in_side  (side_s10),
+      .out_valid(sum_valid),
+      .out_sum  (power_i),
+      .out_side (sum_side)
+  );
+
+  // Unused tree outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fe_sum_tree #(
+      .Count    (Samples),
+      .Width    (StatWidth),
+      .SideWidth(1)
+  ) u_cross (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (valid_s10),
+      .in_value (iq_s10),
+      .in_side  (1'b0),
+      .out_valid(),
+      .out_sum  (cross_sum),
+      .out_side ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Unused tree outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fe_sum_tree #(
+      .Count    (Samples),
+      .Width    (StatWidth),
+      .SideWidth(1)
+  ) u_power_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (valid_s10),
+      .in_value (qq_s10),
+      .in_side  (1'b0),
+      .out_valid(),
+      .out_sum  (power_q),
+      .out_side ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Hold the beat sums
+  logic norm_valid;
+  logic [1:0] norm_side;
+  logic norm_nonzero;
+  stat_t norm_power;
+  stat_t norm_cross;
+  stat_t norm_difference;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid <= 1'b0;
+    end else if (clear) begin
+      norm_valid <= 1'b0;
+    end else begin
+      norm_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      norm_side       <= sum_side;
+      norm_nonzero    <= power_i != '0;
+      norm_power      <= power_i;
+      norm_cross      <= cross_sum;
+      norm_difference <= power_i - power_q;
+    end
+  end
+
+  // Normalize by the exponent of the averaged I power
+  stat_t average_q;
+  logic primed_q;
+  stat_t reference;
+  logic [4:0] exponent;
+
+  assign reference = primed_q ? average_q : norm_power;
+
+  always_comb begin
+    exponent = '0;
+    for (int bit_index = 0; bit_index < StatWidth; bit_index++) begin
+      if (reference[bit_index]) begin
+        exponent = 5'(bit_index);
+      end
+    end
+  end
+
+  logic step_valid;
+  logic [1:0] step_side;
+  logic step_nonzero;
+  stat_t step_power;
+  step_t step_b;
+  step_t step_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid <= 1'b0;
+    end else if (clear) begin
+      step_valid <= 1'b0;
+    end else begin
+      step_valid <= norm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      step_side    <= norm_side;
+      step_nonzero <= norm_nonzero;
+      step_power   <= norm_power;
+      step_b       <= (step_t'(norm_cross) <<< 14) >>> exponent;
+      step_a       <= (step_t'(norm_difference) <<< 13) >>> exponent;
+    end
+  end
+
+  // Track the I power over beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      average_q <= '0;
+      primed_q  <= 1'b0;
+    end else if (clear) begin
+      average_q <= '0;
+      primed_q  <= 1'b0;
+    end else if (step_valid) begin
+      if (!step_side[0]) begin
+        average_q <= '0;
+        primed_q  <= 1'b0;
+      end else if (!step_side[1] && step_nonzero) begin
+        average_q <= primed_q ? average_q + ((step_power - average_q) >>> 3) : step_power;
+        primed_q  <= 1'b1;
+      end
+    end
+  end
+
+  // Update the coefficients once per beat
+  function automatic state_t clamp_state(input logic signed [StepWidth:0] value);
+    if (value > (StepWidth + 1)'(StateMax)) begin
+      return StateMax;
+    end else if (value < -(StepWidth + 1)'(StateMax) - 1) begin
+      return -StateMax - 1;
+    end
+    return StateWidth'(value);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_q <= StateOne;
+      b_q <= '0;
+    end else if (clear) begin
+      a_q <= StateOne;
+      b_q <= '0;
+    end else if (step_valid) begin
+      if (!step_side[0]) begin
+        a_q <= StateOne;
+        b_q <= '0;
+      end else if (!step_side[1] && step_nonzero) begin
+        a_q <= clamp_state((StepWidth + 1)'(a_q) + (StepWidth + 1)'(step_a));
+        b_q <= clamp_state((StepWidth + 1)'(b_q) - (StepWidth + 1)'(step_b));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,220 @@
+// Front-end lane: DC removal, gain and skew filter
+
+module chd_fe_lane
+  import chd_pkg::*;
+  import chd_fe_pkg::*;
+#(
+    parameter int Samples = 32,
+    localparam int SamplesLog2 = $clog2(Samples),
+    localparam int DcWidth = 25,
+    localparam int DcFracBits = 16,
+    localparam int CoefWidth = FeCoefWidth,
+    localparam int History = SkewTaps - 1,
+    localparam int SumWidth = AdcWidth + SamplesLog2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Stage 1 beat and its settings
+    input logic                                       valid_s1,
+    input adc_sample_t [  Samples-1:0]                sample_s1,
+    input logic                                       clip_s1,
+    input logic                                       dc_enable_s1,
+    input logic        [          3:0]                dc_leak_shift_s1,
+    input logic        [CoefWidth-1:0]                gain_s1,
+    input logic        [ SkewTaps-1:0][CoefWidth-1:0] skew_tap_s1,
+    input logic        [          6:2]                valid_stage,
+
+    // Skew filter output at stage 7
+    output fe_data_t [Samples-1:0] filter_s7,
+
+    // Rail samples of the beat
+    output logic                 rail_s1,
+    output logic                 clip_count_valid,
+    output logic [SamplesLog2:0] clip_count
+);
+
+  // DC estimate
+  logic signed [DcWidth-1:0] dc_q;
+  logic signed [DcWidth-1:0] dc_mean;
+  logic signed [DcWidth-1:0] dc_step;
+  logic signed [10:0] dc_applied;
+  logic sum_valid;
+  logic signed [SumWidth-1:0] sample_sum;
+  logic [5:0] sum_side;
+  logic signed [Samples-1:0][SumWidth-1:0] sum_in;
+
+  for (genvar n = 0; n < Samples; n++) begin : g_sum_in
+    assign sum_in[n] = SumWidth'(sample_s1[n]);
+  end
+
+  chd_fe_sum_tree #(
+      .Count    (Samples),
+      .Width    (SumWidth),
+      .SideWidth(6)
+  ) u_dc_sum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (valid_s1),
+      .in_value (sum_in),
+      .in_side  ({clip_s1, dc_enable_s1, dc_leak_shift_s1}),
+      .out_valid(sum_valid),
+      .out_sum  (sample_sum),
+      .out_side (sum_side)
+  );
+
+  assign dc_mean = DcWidth'(sample_sum) <<< (DcFracBits - SamplesLog2);
+  assign dc_step = (dc_mean - dc_q) >>> sum_side[3:0];
+
+  // Update once per beat, frozen on a clipped beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_q <= '0;
+    end else if (clear) begin
+      dc_q <= '0;
+    end else if (sum_valid) begin
+      if (!sum_side[4]) begin
+        dc_q <= '0;
+      end else if (!sum_side[5]) begin
+        dc_q <= dc_q + dc_step;
+      end
+    end
+  end
+
+  assign dc_applied = 11'((dc_q + (DcWidth'(1) <<< 13)) >>> 14);
+
+  // Subtract DC
+  fe_level_t [Samples-1:0] level_s2;
+  logic [CoefWidth-1:0] gain_s2;
+  logic [SkewTaps-1:0][CoefWidth-1:0] tap_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      for (int n = 0; n < Samples; n++) begin
+        level_s2[n] <= (11'(sample_s1[n]) <<< 2) - (dc_enable_s1 ? dc_applied : 11'sd0);
+      end
+      gain_s2 <= gain_s1;
+      tap_s2  <= skew_tap_s1;
+    end
+  end
+
+  // Apply gain
+  fe_data_t [Samples-1:0] gained_s3;
+  logic [SkewTaps-1:0][CoefWidth-1:0] tap_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[2]) begin
+      for (int n = 0; n < Samples; n++) begin
+        gained_s3[n] <=
+            fe_saturate((32'(level_s2[n]) * $signed({22'd0, gain_s2}) + 32'sd128) >>> 8);
+      end
+      tap_s3 <= tap_s2;
+    end
+  end
+
+  // Keep the tail of the previous beat
+  fe_data_t [History-1:0] history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (clear) begin
+      history_q <= '0;
+    end else if (valid_stage[3]) begin
+      for (int m = 0; m < History; m++) begin
+        history_q[m] <= gained_s3[Samples-History+m];
+      end
+    end
+  end
+
+  // Skew filter products
+  fe_data_t [Samples+History-1:0] window;
+  fe_product_t [Samples-1:0][SkewTaps-1:0] product_s4;
+
+  assign window = {gained_s3, history_q};
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[3]) begin
+      for (int n = 0; n < Samples; n++) begin
+        for (int m = 0; m < SkewTaps; m++) begin
+          product_s4[n][m] <= window[n+History-m] * $signed(tap_s3[m]);
+        end
+      end
+    end
+  end
+
+  // Sum products over three levels
+  fe_pair_t [Samples-1:0][3:0] pair_s5;
+  fe_quad_t [Samples-1:0][1:0] quad_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[4]) begin
+      for (int n = 0; n < Samples; n++) begin
+        for (int m = 0; m < 4; m++) begin
+          pair_s5[n][m] <= fe_pair_t'(product_s4[n][2*m]) + fe_pair_t'(product_s4[n][2*m+1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[5]) begin
+      for (int n = 0; n < Samples; n++) begin
+        for (int m = 0; m < 2; m++) begin
+          quad_s6[n][m] <= fe_quad_t'(pair_s5[n][2*m]) + fe_quad_t'(pair_s5[n][2*m+1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[6]) begin
+      for (int n = 0; n < Samples; n++) begin
+        filter_s7[n] <= fe_saturate((32'(quad_s6[n][0]) + 32'(quad_s6[n][1]) + 32'sd128) >>> 8);
+      end
+    end
+  end
+
+  // Count rail samples
+  logic [Samples-1:0][SamplesLog2+1:0] rail;
+
+  for (genvar n = 0; n < Samples; n++) begin : g_rail
+    assign rail[n] = (sample_s1[n] == -8'sd128 || sample_s1[n] == 8'sd127) ? 1 : 0;
+  end
+
+  logic [Samples-1:0] rail_flag;
+  // The count is never negative, so its sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [SamplesLog2+1:0] rail_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar n = 0; n < Samples; n++) begin : g_rail_flag
+    assign rail_flag[n] = rail[n][0];
+  end
+
+  assign rail_s1 = |rail_flag;
+
+  // Unused tree outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fe_sum_tree #(
+      .Count    (Samples),
+      .Width    (SamplesLog2 + 2),
+      .SideWidth(1)
+  ) u_clip_sum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (valid_s1),
+      .in_value (rail),
+      .in_side  (1'b0),
+      .out_valid(clip_count_valid),
+      .out_sum  (rail_sum),
+      .out_side ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign clip_count = rail_sum[SamplesLog2:0];
+
+endmodule
