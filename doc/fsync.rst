@@ -24,31 +24,31 @@ therefore ``LookAhead`` beats plus one cycle. ``fsync_llr_valid`` stays low
 for the first ``LookAhead`` steps after reset or soft reset, while the delay
 line fills.
 
-.. list-table::
+".. list-table::
    :header-rows: 1
 
    * - ``P``
      - ``LookAhead`` (beats)
      - Symbols held
    * - 16
-     - 46
-     - 736
+     - 44
+     - 704
    * - 32
-     - 30
-     - 960
+     - 28
+     - 896
    * - 64
-     - 22
-     - 1,408
+     - 20
+     - 1,280
    * - 128
-     - 19
-     - 2,432
+     - 17
+     - 2,176
 
-``LookAhead = Span + 15``, where ``Span`` is the largest number of beats from
-the first symbol of a pilot slot to the last symbol needed by that slot's
-decision (511 symbols later, see below): ``512 / P - 1`` for ``P`` up to 64
-and 4 at ``P = 128``. The other 15 steps are the input register, the
-alignment stage, the pilot soft-value pipeline (4), the decision pipeline (5),
-the decision write (1) and the three output stages.
+``LookAhead = Span + 13``. ``Span`` is the largest number of beats from the
+beat holding the first symbol of a pilot slot to the beat that completes the
+last slot of that slot's decision window (see Offset decision), which is
+``512 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``. The other 13 steps
+are the alignment stage (1), the soft-value pipeline (4), the write of the
+running sums (1), the decision pipeline (5) and the two output stages.
 
 Acquisition
 -----------
@@ -141,9 +141,8 @@ Soft value
 ^^^^^^^^^^
 
 Each known symbol ``z`` on the aligned, not yet rotated stream is turned back
-by its known quadrant ``k`` (``z' = z × j^(-k)``, an exact swap and negation
-of components, with -2048 negated to 2047). Its soft value is the pair
-``u = Re z' + Im z'`` and ``v = Im z' - Re z'`` (13-bit signed). The four
+by its known quadrant ``k`` (``z' = z × j^(-k)``). Its soft value is the pair
+``u = Re z' + Im z'`` and ``v = Im z' - Re z'``, formed exactly at 13 bits. The four
 offset scores of the slot are ``s(0) = u``, ``s(1) = v``, ``s(2) = -u`` and
 ``s(3) = -v``. A pilot slot uses its pilot. Slot 0 uses the sums of ``u`` and
 ``v`` over training symbols 56 to 63, shifted right by 3 (arithmetic, so
@@ -196,7 +195,8 @@ Output
 ------
 
 Each output symbol is the aligned symbol turned back by the offset of its
-slot. In QPSK mode with ``diff_decode`` set, each data symbol is then turned
+slot (a swap and negation of components, with -2048 negated to 2047). In QPSK
+mode with ``diff_decode`` set, each data symbol is then turned
 back by the quadrant of the previous data symbol of the same superframe (0
 before the first data symbol, ``n = 65``), so that its quadrant is the data
 quadrant ``d`` of the framing page. Pilots and training symbols are not

@@ -1,0 +1,79 @@
+// Frame synchronizer checker
+
+module chd_fsync_chk
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128
+) (
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        ctl_dp_reset,
+    input fsync_ctrl_t                                                 ctl_fsync_ctrl,
+    input logic                                                        fsync_mimo_singularity,
+    input logic                                                        fsync_llr_valid,
+    input logic          [SymbolsPerBeat-1:0]                          fsync_llr_mask,
+    input logic          [SymbolsPerBeat-1:0]                          fsync_llr_pilot,
+    input logic          [          Pols-1:0][SymbolsPerBeat-1:0][1:0] fsync_llr_reference,
+    input logic                                                        fsync_llr_sf_start,
+    input fsync_status_t                                               fsync_ctl_status
+);
+
+  localparam int P = SymbolsPerBeat;
+
+  // No output in the cycle after a soft reset
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |=> !fsync_llr_valid)
+  else $error("fsync: output valid after soft reset");
+
+  // Every symbol is data, known or untracked
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_llr_valid |-> (fsync_llr_mask & fsync_llr_pilot) == '0)
+  else $error("fsync: symbol marked both data and known");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_llr_valid && (fsync_llr_mask | fsync_llr_pilot) != '0 |-> (fsync_llr_mask | fsync_llr_pilot) == '1)
+  else $error("fsync: beat partly tracked");
+
+  // A superframe starts with training symbol 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_llr_valid && fsync_llr_sf_start |-> fsync_llr_pilot[0] && !fsync_llr_mask[0])
+  else $error("fsync: superframe start without training symbol 0");
+
+  // Data symbols carry no reference
+  for (genvar index = 0; index < P; index++) begin : g_reference
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fsync_llr_valid && fsync_llr_mask[index] |-> fsync_llr_reference[PolX][index] == 2'd0
+        && fsync_llr_reference[PolY][index] == 2'd0)
+    else $error("fsync: reference on a data symbol");
+  end
+
+  // Lock and singularity exclude each other
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_ctl_status.locked |-> !fsync_ctl_status.singularity && !fsync_mimo_singularity)
+  else $error("fsync: singularity while locked");
+
+  // The slip count only rises between clears
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset || ctl_fsync_ctrl.counter_clear)
+      ##1 !$past(
+      ctl_dp_reset || ctl_fsync_ctrl.counter_clear
+  ) |-> fsync_ctl_status.slip_count >= $past(
+      fsync_ctl_status.slip_count
+  ))
+  else $error("fsync: slip count fell");
+
+endmodule
+
+bind chd_fsync chd_fsync_chk #(
+    .SymbolsPerBeat(SymbolsPerBeat)
+) u_fsync_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ctl_dp_reset          (ctl_dp_reset),
+    .ctl_fsync_ctrl        (ctl_fsync_ctrl),
+    .fsync_mimo_singularity(fsync_mimo_singularity),
+    .fsync_llr_valid       (fsync_llr_valid),
+    .fsync_llr_mask        (fsync_llr_mask),
+    .fsync_llr_pilot       (fsync_llr_pilot),
+    .fsync_llr_reference   (fsync_llr_reference),
+    .fsync_llr_sf_start    (fsync_llr_sf_start),
+    .fsync_ctl_status      (fsync_ctl_status)
+);

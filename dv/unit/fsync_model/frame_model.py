@@ -1,0 +1,241 @@
+"""Framing, channel and frame-synchronizer model for the unit tests."""
+
+import numpy as np
+
+SUPERFRAME = 8192
+WORD = 64
+SLOT = 64
+PILOTS = 127
+WINDOW = 8
+QPSK_LEVEL = 512
+QAM_UNIT = 256
+EQ_MIN = -2048
+EQ_MAX = 2047
+
+
+def lfsr_quadrants(seed, count):
+    state = seed
+    out = np.zeros(count, dtype=np.int64)
+    table = {(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}
+    for symbol in range(count):
+        pair = []
+        for _ in range(2):
+            bit = ((state >> 14) ^ (state >> 13)) & 1
+            state = ((state << 1) | bit) & 0x7FFF
+            pair.append(bit)
+        out[symbol] = table[tuple(pair)]
+    return out
+
+
+WORD_Q = [lfsr_quadrants(0x4C1F, WORD), lfsr_quadrants(0x1D2B, WORD)]
+PILOT_Q = [lfsr_quadrants(0x5A5A, PILOTS), lfsr_quadrants(0x2B2B, PILOTS)]
+SIGN_RE = np.array([1, -1, -1, 1])
+SIGN_IM = np.array([1, 1, -1, -1])
+
+
+def quadrant(re, im):
+    re = np.asarray(re)
+    im = np.asarray(im)
+    return 2 * (im < 0) + ((re < 0) ^ (im < 0)).astype(np.int64)
+
+
+def known_quadrants(pol):
+    """Known quadrant per superframe position, -1 for data."""
+    known = -np.ones(SUPERFRAME, dtype=np.int64)
+    known[:WORD] = WORD_Q[pol]
+    known[SLOT::SLOT] = PILOT_Q[pol]
+    return known
+
+
+def data_mask():
+    mask = np.ones(SUPERFRAME, dtype=bool)
+    mask[:WORD] = False
+    mask[SLOT::SLOT] = False
+    return mask
+
+
+def transmit(superframes, mode, rng, diff=False):
+    """Transmitted symbols per polarization as integer re, im arrays."""
+    mask = data_mask()
+    length = superframes * SUPERFRAME
+    tx_re = np.zeros((2, length), dtype=np.int64)
+    tx_im = np.zeros((2, length), dtype=np.int64)
+    data_q = np.zeros((2, length), dtype=np.int64)
+    level = QPSK_LEVEL if mode == 0 else 3 * QAM_UNIT
+    for pol in range(2):
+        known = known_quadrants(pol)
+        for frame in range(superframes):
+            base = frame * SUPERFRAME
+            re = np.zeros(SUPERFRAME, dtype=np.int64)
+            im = np.zeros(SUPERFRAME, dtype=np.int64)
+            kq = known[~mask]
+            re[~mask] = SIGN_RE[kq] * level
+            im[~mask] = SIGN_IM[kq] * level
+            count = int(mask.sum())
+            if mode == 0:
+                d = rng.integers(0, 4, count)
+                data_q[pol, base:base + SUPERFRAME][mask] = d
+                if diff:
+                    q = np.cumsum(d) % 4
+                else:
+                    q = d
+                re[mask] = SIGN_RE[q] * QPSK_LEVEL
+                im[mask] = SIGN_IM[q] * QPSK_LEVEL
+            else:
+                bits = rng.integers(0, 2, (4, count))
+                re[mask] = (1 - 2 * bits[0]) * (3 - 2 * bits[2]) * QAM_UNIT
+                im[mask] = (1 - 2 * bits[1]) * (3 - 2 * bits[3]) * QAM_UNIT
+                data_q[pol, base:base + SUPERFRAME][mask] = quadrant(re[mask], im[mask])
+            tx_re[pol, base:base + SUPERFRAME] = re
+            tx_im[pol, base:base + SUPERFRAME] = im
+    return tx_re, tx_im, data_q
+
+
+def rotate(re, im, quarters):
+    """Turn counter-clockwise by quarters (array) of 90 degrees."""
+    quarters = np.asarray(quarters) % 4
+    out_re = np.where(quarters == 0, re, np.where(quarters == 1, -im, np.where(quarters == 2, -re, im)))
+    out_im = np.where(quarters == 0, im, np.where(quarters == 1, re, np.where(quarters == 2, -im, -re)))
+    return out_re, out_im
+
+
+def channel(tx_re, tx_im, rotation, rng, sigma=0.0):
+    """Apply a per-symbol quadrant rotation and noise, then quantize."""
+    re, im = rotate(tx_re, tx_im, rotation)
+    re = re.astype(np.float64)
+    im = im.astype(np.float64)
+    if sigma > 0:
+        re = re + rng.normal(0, sigma, re.shape)
+        im = im + rng.normal(0, sigma, im.shape)
+    re = np.clip(np.round(re), EQ_MIN, EQ_MAX).astype(np.int64)
+    im = np.clip(np.round(im), EQ_MIN, EQ_MAX).astype(np.int64)
+    return re, im
+
+
+def negate(value):
+    value = np.asarray(value)
+    return np.where(value == EQ_MIN, EQ_MAX, -value)
+
+
+def turn_back(re, im, quarters):
+    """Turn clockwise by quarters of 90 degrees with saturating negation."""
+    quarters = np.asarray(quarters) % 4
+    out_re = np.where(quarters == 0, re, np.where(quarters == 1, im, np.where(quarters == 2, negate(re), negate(im))))
+    out_im = np.where(quarters == 0, im, np.where(quarters == 1, negate(re), np.where(quarters == 2, negate(im), re)))
+    return out_re, out_im
+
+
+def soft_value(re, im, known):
+    """Offset scores u and v of a known symbol."""
+    re = np.asarray(re)
+    im = np.asarray(im)
+    known = np.asarray(known)
+    u = np.select([known == 0, known == 1, known == 2], [re + im, im - re, -re - im], re - im)
+    v = np.select([known == 0, known == 1, known == 2], [im - re, -re - im, re - im], re + im)
+    return u, v
+
+
+def slot_values(rx_re, rx_im, pol):
+    """Soft values of every slot of a stream that starts at a superframe start."""
+    frames = len(rx_re) // SUPERFRAME
+    u = np.zeros(frames * 128, dtype=np.int64)
+    v = np.zeros(frames * 128, dtype=np.int64)
+    for frame in range(frames):
+        base = frame * SUPERFRAME
+        tail = slice(base + WORD - WINDOW, base + WORD)
+        tu, tv = soft_value(rx_re[tail], rx_im[tail], WORD_Q[pol][WORD - WINDOW:])
+        u[frame * 128] = int(tu.sum()) >> 3
+        v[frame * 128] = int(tv.sum()) >> 3
+        pos = base + SLOT * np.arange(1, 128)
+        pu, pv = soft_value(rx_re[pos], rx_im[pos], PILOT_Q[pol])
+        u[frame * 128 + 1:(frame + 1) * 128] = pu
+        v[frame * 128 + 1:(frame + 1) * 128] = pv
+    return u, v
+
+
+def score(u, v, offset):
+    return [u, v, -u, -v][offset % 4]
+
+
+def decide(u, v, initial):
+    """Offset per slot by the windowed change-point rule, and slips counted."""
+    count = len(u)
+    offsets = np.zeros(count, dtype=np.int64)
+    current = initial
+    slips = 0
+    changes = []
+    for slot in range(count - WINDOW + 1):
+        best = None
+        for step in (1, 3, 2):
+            candidate = (current + step) % 4
+            diff = np.array([score(u[slot + k], v[slot + k], candidate) - score(u[slot + k], v[slot + k], current)
+                             for k in range(WINDOW)])
+            prefix = np.cumsum(diff)
+            if np.all(prefix > 0):
+                if best is None or prefix[-1] > best[1]:
+                    best = (candidate, prefix[-1])
+        if best is not None:
+            change = (best[0] - current) % 4
+            slips += 2 if change == 2 else 1
+            changes.append((slot, best[0]))
+            current = best[0]
+        offsets[slot] = current
+    offsets[count - WINDOW + 1:] = current
+    return offsets, slips, changes
+
+
+def two_pilot_rule(u, v, initial):
+    """The plain rule: a hard offset change seen at one pilot and confirmed at the next."""
+    hard = np.argmax(np.stack([u, v, -u, -v]), axis=0)
+    current = initial
+    slips = 0
+    for slot in range(len(hard) - 1):
+        if hard[slot] != current and hard[slot + 1] == hard[slot]:
+            change = (hard[slot] - current) % 4
+            slips += 2 if change == 2 else 1
+            current = hard[slot]
+    return slips
+
+
+def fsync_output(rx_re, rx_im, pol, offsets, diff, mode):
+    """Expected output symbols of one polarization from aligned received symbols."""
+    slot = np.arange(len(rx_re)) // SLOT
+    re, im = turn_back(rx_re, rx_im, offsets[slot])
+    if diff and mode == 0:
+        mask = np.tile(data_mask(), len(rx_re) // SUPERFRAME)
+        q = quadrant(re, im)
+        previous = np.zeros(len(re), dtype=np.int64)
+        last = 0
+        for index in range(len(re)):
+            position = index % SUPERFRAME
+            if position == 0:
+                last = 0
+            if mask[index]:
+                previous[index] = last
+                last = q[index]
+        d_re, d_im = turn_back(re, im, previous)
+        re = np.where(mask, d_re, re)
+        im = np.where(mask, d_im, im)
+    return re, im
+
+
+def to_hex_symbols(re, im):
+    """Pack symbols [pol][index] as the testbench reads them, index 0 in the low bits."""
+    value = 0
+    for pol in reversed(range(re.shape[0])):
+        for index in reversed(range(re.shape[1])):
+            value = (value << 24) | ((int(re[pol, index]) & 0xFFF) << 12) | (int(im[pol, index]) & 0xFFF)
+    return value
+
+
+def from_hex_symbols(value, symbols):
+    re = np.zeros((2, symbols), dtype=np.int64)
+    im = np.zeros((2, symbols), dtype=np.int64)
+    for pol in range(2):
+        for index in range(symbols):
+            word = (value >> (24 * (pol * symbols + index))) & 0xFFFFFF
+            r = word >> 12
+            i = word & 0xFFF
+            re[pol, index] = r - 4096 if r >= 2048 else r
+            im[pol, index] = i - 4096 if i >= 2048 else i
+    return re, im

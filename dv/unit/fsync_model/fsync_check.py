@@ -1,0 +1,136 @@
+"""Compare the frame synchronizer's output dump with the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import frame_model as fm  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    p = args.symbols_per_beat
+    sf = fm.SUPERFRAME
+    expected = np.load(os.path.join(args.out, "expected.npz"))
+    exp_re = expected["expected_re"]
+    exp_im = expected["expected_im"]
+    tx_re = expected["tx_re"]
+    tx_im = expected["tx_im"]
+    data_q = expected["data_q"]
+    start = int(expected["start"])
+    slips = expected["slips"]
+    diff = int(expected["diff"])
+    mode = int(expected["mode"])
+    length = exp_re.shape[1]
+    mask_sf = fm.data_mask()
+    known = [fm.known_quadrants(0), fm.known_quadrants(1)]
+
+    errors = 0
+    checked = 0
+    tracked_beats = 0
+    position = None
+    corrupted = np.zeros((2, length), dtype=bool)
+    covered = np.zeros(length, dtype=bool)
+
+    def fail(message):
+        nonlocal errors
+        errors += 1
+        if errors <= 20:
+            print(f"check: MISMATCH {message}", flush=True)
+
+    with open(os.path.join(args.out, "dump.txt")) as handle:
+        lines = handle.read().split("\n")
+    print(f"check: {len(lines)} output beats in the dump", flush=True)
+    for line in lines:
+        if not line.strip():
+            continue
+        fields = line.split()
+        sf_start = int(fields[0])
+        tag = int(fields[1], 16)
+        mask = int(fields[2], 16)
+        pilot = int(fields[3], 16)
+        reference = int(fields[4], 16)
+        re, im = fm.from_hex_symbols(int(fields[5], 16), p)
+        tracked = (mask | pilot) != 0
+        if not tracked:
+            if sf_start:
+                fail(f"sf_start on an untracked beat, tag {tag}")
+            position = None
+            continue
+        if (mask | pilot) != (1 << p) - 1 or (mask & pilot) != 0:
+            fail(f"mask {mask:x} and pilot {pilot:x} do not partition tag {tag}")
+        if sf_start:
+            frame = (tag * p + start) // sf + 1
+            if (frame * sf - start) // p != tag:
+                frame -= 1
+            if (frame * sf - start) // p != tag:
+                fail(f"sf_start tag {tag} does not hold the start of any superframe")
+                position = None
+                continue
+            if position is not None and position != frame * sf:
+                fail(f"superframe start at {frame * sf}, expected position {position}")
+            position = frame * sf
+        if position is None:
+            fail(f"tracked beat before any superframe start, tag {tag}")
+            continue
+        if position + p > length:
+            break
+        tracked_beats += 1
+        covered[position:position + p] = True
+        n = np.arange(position, position + p) % sf
+        exp_mask = mask_sf[n]
+        got_mask = np.array([(mask >> i) & 1 for i in range(p)], dtype=bool)
+        got_pilot = np.array([(pilot >> i) & 1 for i in range(p)], dtype=bool)
+        checked += 1
+        if not np.array_equal(got_mask, exp_mask) or not np.array_equal(got_pilot, ~exp_mask):
+            fail(f"mask at position {position}")
+        for pol in range(2):
+            got_ref = np.array([(reference >> (2 * (pol * p + i))) & 3 for i in range(p)])
+            exp_ref = np.where(exp_mask, 0, known[pol][n])
+            if not np.array_equal(got_ref, exp_ref):
+                fail(f"reference pol {pol} at position {position}")
+            window = slice(position, position + p)
+            if not (np.array_equal(re[pol], exp_re[pol, window]) and np.array_equal(im[pol], exp_im[pol, window])):
+                bad = np.nonzero((re[pol] != exp_re[pol, window]) | (im[pol] != exp_im[pol, window]))[0]
+                fail(f"symbols pol {pol} at position {position}, indices {bad[:8]}, "
+                     f"got {re[pol, bad[0]]},{im[pol, bad[0]]} expected {exp_re[pol, position + bad[0]]},"
+                     f"{exp_im[pol, position + bad[0]]}")
+            # Corrupted data symbols against the transmitted data
+            if diff:
+                wrong = fm.quadrant(re[pol], im[pol]) != data_q[pol, window]
+            elif mode == 0:
+                wrong = fm.quadrant(re[pol], im[pol]) != fm.quadrant(tx_re[pol, window], tx_im[pol, window])
+            else:
+                wrong = (np.abs(re[pol] - tx_re[pol, window]) > 256) | (np.abs(im[pol] - tx_im[pol, window]) > 256)
+            corrupted[pol, window] = wrong & exp_mask
+        position += p
+
+    print(f"check: {tracked_beats} tracked beats compared, {checked} checks", flush=True)
+    for pol, at, quarters in slips:
+        region = slice(max(0, at - 2 * sf // 4), min(length, at + sf // 4))
+        count = int(corrupted[pol, region].sum())
+        seen = bool(covered[at]) if at < length else False
+        print(f"check: slip on pol {pol} at {at} by {quarters} quarter turns: {count} corrupted data symbols"
+              f"{'' if seen else ' (not in the compared output)'}", flush=True)
+        if not seen:
+            fail(f"slip at {at} fell outside the compared output")
+        if count > 128:
+            fail(f"slip at {at} corrupted {count} data symbols")
+    if len(slips) == 0:
+        print(f"check: corrupted data symbols with no slip: {int(corrupted.sum())}", flush=True)
+    if checked == 0 and int(expected["expect_lock"]):
+        fail("no tracked output was compared")
+    if errors:
+        print(f"check: FAILED with {errors} mismatches", flush=True)
+        sys.exit(1)
+    print("check: PASSED", flush=True)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,146 @@
+"""Stimulus and expected values for the frame-synchronizer tests."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import frame_model as fm  # noqa: E402
+
+
+def defaults():
+    return {
+        "superframes": 8,
+        "mode": 0,
+        "diff": 0,
+        "swap": 0,
+        "rotation": (1, 3),
+        "skew": 3,
+        "sigma": 0.0,
+        "slips": [],
+        "bubbles": 0.0,
+        "singular": 0,
+        "reset_beat": -1,
+        "reset_cycles": 0,
+        "restart_beat": -1,
+        "threshold": 48,
+        "missing_limit": 3,
+        "expect_lock": 1,
+        "start": None,
+    }
+
+
+def build(scenario, out, seed, symbols_per_beat):
+    rng = np.random.default_rng(seed)
+    p = symbols_per_beat
+    sf = fm.SUPERFRAME
+    frames = scenario["superframes"]
+    mode = scenario["mode"]
+    print(f"gen: {frames} superframes, P = {p}, mode {mode}, seed {seed}", flush=True)
+
+    tx_re, tx_im, data_q = fm.transmit(frames, mode, rng, scenario["diff"])
+    length = frames * sf
+    rotation = np.zeros((2, length), dtype=np.int64)
+    slip_total = 0
+    for pol in range(2):
+        rotation[pol, :] = scenario["rotation"][pol]
+    for pol, position, quarters in scenario["slips"]:
+        rotation[pol, position:] += quarters
+        slip_total += 2 if quarters % 4 == 2 else 1
+    rotation %= 4
+    rx_re = np.zeros((2, length), dtype=np.int64)
+    rx_im = np.zeros((2, length), dtype=np.int64)
+    for pol in range(2):
+        rx_re[pol], rx_im[pol] = fm.channel(tx_re[pol], tx_im[pol], rotation[pol], rng, scenario["sigma"])
+
+    # Input streams: input polarization i carries transmit polarization source[i]
+    start = scenario["start"] if scenario["start"] is not None else int(rng.integers(100, sf - 100))
+    skew = scenario["skew"]
+    source = [scenario["swap"], 1 - scenario["swap"]]
+    if scenario["singular"]:
+        source = [0, 0]
+    offsets = [start + (skew if source[i] == 1 else 0) for i in range(2)]
+    beats = (length - start - 2 * abs(skew) - 64) // p
+    in_re = np.zeros((2, beats * p), dtype=np.int64)
+    in_im = np.zeros((2, beats * p), dtype=np.int64)
+    for i in range(2):
+        in_re[i] = rx_re[source[i], offsets[i]:offsets[i] + beats * p]
+        in_im[i] = rx_im[source[i], offsets[i]:offsets[i] + beats * p]
+
+    # Expected corrected streams in transmit coordinates
+    expected_re = np.zeros((2, length), dtype=np.int64)
+    expected_im = np.zeros((2, length), dtype=np.int64)
+    model_slips = 0
+    final_offset = [0, 0]
+    for pol in range(2):
+        u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol)
+        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol])
+        model_slips += slips
+        final_offset[pol] = int(slot_offsets[-1])
+        old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
+        print(f"gen: pol {pol} model changes {changes}, two-pilot rule would count {old}", flush=True)
+        expected_re[pol], expected_im[pol] = fm.fsync_output(
+            rx_re[pol], rx_im[pol], pol, slot_offsets, scenario["diff"], mode)
+
+    os.makedirs(out, exist_ok=True)
+    np.savez(os.path.join(out, "expected.npz"), expected_re=expected_re, expected_im=expected_im,
+             tx_re=tx_re, tx_im=tx_im, data_q=data_q, start=start, slips=np.array(scenario["slips"]).reshape(-1, 3),
+             diff=scenario["diff"], mode=mode, expect_lock=scenario["expect_lock"])
+
+    # Cycle stimulus with optional idle cycles
+    lines = []
+    beat = 0
+    cycle = 0
+    reset_cycle = -1
+    restart_cycle = -1
+    while beat < beats:
+        if scenario["bubbles"] > 0 and rng.random() < scenario["bubbles"]:
+            lines.append(f"0 0000 0000 {0:0{12 * p}x}")
+        else:
+            if beat == scenario["reset_beat"]:
+                reset_cycle = cycle
+            if beat == scenario["restart_beat"]:
+                restart_cycle = cycle
+            chunk = slice(beat * p, (beat + 1) * p)
+            value = fm.to_hex_symbols(in_re[:, chunk], in_im[:, chunk])
+            lines.append(f"1 {beat & 0xFFFF:04x} {beat & 0xFFFF:04x} {value:0{12 * p}x}")
+            beat += 1
+        cycle += 1
+    with open(os.path.join(out, "stimulus.hex"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    params = {
+        "cycles": len(lines),
+        "threshold": scenario["threshold"],
+        "missing_limit": scenario["missing_limit"],
+        "mode": mode,
+        "diff": scenario["diff"],
+        "expect_lock": scenario["expect_lock"],
+        "expect_swapped": scenario["swap"],
+        "expect_slips": slip_total,
+        "expect_singularity": scenario["singular"],
+        "expect_quadrant_x": int(rotation[0, -1]),
+        "expect_quadrant_y": int(rotation[1, -1]),
+        "reset_cycle": reset_cycle,
+        "reset_cycles": scenario["reset_cycles"],
+        "restart_cycle": restart_cycle,
+    }
+    with open(os.path.join(out, "params.txt"), "w") as handle:
+        for key, value in params.items():
+            handle.write(f"{key} {value}\n")
+    print(f"gen: start {start}, {beats} beats in {len(lines)} cycles, injected slips {slip_total}, "
+          f"model slips {model_slips}", flush=True)
+    if scenario["expect_lock"] and model_slips != slip_total:
+        print("gen: the model does not count the injected slips", flush=True)
+        sys.exit(1)
+
+
+def main(scenario):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    build(scenario, args.out, args.seed, args.symbols_per_beat)

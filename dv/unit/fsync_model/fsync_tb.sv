@@ -1,0 +1,191 @@
+// Frame synchronizer testbench
+
+module tb
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int SymbolBits = Pols * P * $bits(symbol_t);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctl_dp_reset = 1'b0;
+  commit_t ctl_dp_commit = '0;
+  fsync_cfg_t ctl_fsync_cfg = '0;
+  fsync_ctrl_t ctl_fsync_ctrl = '0;
+  logic cpr_fsync_valid = 1'b0;
+  symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol = '0;
+  beat_tag_t cpr_fsync_tag = '0;
+  logic fsync_mimo_singularity;
+  logic fsync_llr_valid;
+  symbol_t [Pols-1:0][P-1:0] fsync_llr_symbol;
+  logic [P-1:0] fsync_llr_mask;
+  logic [P-1:0] fsync_llr_pilot;
+  logic [Pols-1:0][P-1:0][1:0] fsync_llr_reference;
+  logic fsync_llr_sf_start;
+  beat_tag_t fsync_llr_tag;
+  fsync_status_t fsync_ctl_status;
+
+  chd_fsync #(
+      .SymbolsPerBeat(P)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_dp_reset          (ctl_dp_reset),
+      .ctl_dp_commit         (ctl_dp_commit),
+      .ctl_fsync_cfg         (ctl_fsync_cfg),
+      .ctl_fsync_ctrl        (ctl_fsync_ctrl),
+      .cpr_fsync_valid       (cpr_fsync_valid),
+      .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_tag         (cpr_fsync_tag),
+      .fsync_mimo_singularity(fsync_mimo_singularity),
+      .fsync_llr_valid       (fsync_llr_valid),
+      .fsync_llr_symbol      (fsync_llr_symbol),
+      .fsync_llr_mask        (fsync_llr_mask),
+      .fsync_llr_pilot       (fsync_llr_pilot),
+      .fsync_llr_reference   (fsync_llr_reference),
+      .fsync_llr_sf_start    (fsync_llr_sf_start),
+      .fsync_llr_tag         (fsync_llr_tag),
+      .fsync_ctl_status      (fsync_ctl_status)
+  );
+
+  always #1 clk = !clk;
+
+  string data_dir;
+  int params[string];
+  int errors = 0;
+  int checks = 0;
+  int singularity_pulses = 0;
+  int lock_cycle = -1;
+  int cycle = 0;
+  int dump_handle;
+  int beats_out = 0;
+  logic ever_locked = 1'b0;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  task automatic read_params();
+    int handle;
+    string key;
+    int value;
+    handle = $fopen({data_dir, "/params.txt"}, "r");
+    if (handle == 0) $fatal(1, "cannot open params.txt in %s", data_dir);
+    while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
+    $fclose(handle);
+  endtask
+
+  // Watch the outputs every cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fsync_mimo_singularity) singularity_pulses++;
+      if (fsync_ctl_status.locked && !ever_locked) begin
+        ever_locked <= 1'b1;
+        lock_cycle  <= cycle;
+        $display("tb: lock at cycle %0d, swapped %0d, quadrants %0d %0d", cycle,
+                 fsync_ctl_status.swapped, fsync_ctl_status.quadrant_x,
+                 fsync_ctl_status.quadrant_y);
+      end
+      if (fsync_llr_valid) begin
+        $fdisplay(dump_handle, "%0d %h %h %h %h %h", fsync_llr_sf_start, fsync_llr_tag.out_beat,
+                  fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference, fsync_llr_symbol);
+        beats_out++;
+      end
+      if (ctl_dp_reset && fsync_llr_valid) begin
+        errors++;
+        $error("output valid during soft reset");
+      end
+    end
+  end
+
+  initial begin
+    int stimulus;
+    int valid;
+    int in_beat;
+    int out_beat;
+    logic [SymbolBits-1:0] value;
+    int total;
+    if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
+    read_params();
+    total = params["cycles"];
+    ctl_fsync_cfg.mode = mode_t'(params["mode"]);
+    ctl_fsync_cfg.diff_decode = params["diff"][0];
+    ctl_fsync_cfg.detect_threshold = 6'(params["threshold"]);
+    ctl_fsync_cfg.missing_limit = 4'(params["missing_limit"]);
+    stimulus = $fopen({data_dir, "/stimulus.hex"}, "r");
+    dump_handle = $fopen({data_dir, "/dump.txt"}, "w");
+    if (stimulus == 0 || dump_handle == 0) $fatal(1, "cannot open the data files in %s", data_dir);
+    $display("tb: P = %0d, %0d cycles of stimulus", P, total);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (cycle = 0; cycle < total; cycle++) begin
+      if ($fscanf(stimulus, "%h %h %h %h\n", valid, in_beat, out_beat, value) != 4) begin
+        $fatal(1, "stimulus line %0d unreadable", cycle);
+      end
+      ctl_dp_reset <= (params["reset_cycle"] >= 0) && (cycle >= params["reset_cycle"])
+          && (cycle < params["reset_cycle"] + params["reset_cycles"]);
+      ctl_fsync_ctrl.search_restart <= (cycle == params["restart_cycle"]);
+      cpr_fsync_valid <= valid[0];
+      cpr_fsync_tag.in_beat <= 16'(in_beat);
+      cpr_fsync_tag.out_beat <= 16'(out_beat);
+      cpr_fsync_symbol <= value;
+      if (cycle % 2000 == 0) begin
+        $display("tb: cycle %0d of %0d, locked %0d, slips %0d, pilots %0d, pilot errors %0d",
+                 cycle, total, fsync_ctl_status.locked, fsync_ctl_status.slip_count,
+                 fsync_ctl_status.pilot_count, fsync_ctl_status.pilot_error_count);
+      end
+      if (cycle == params["reset_cycle"] + params["reset_cycles"] && params["reset_cycle"] >= 0) begin
+        $display("tb: soft reset released at cycle %0d", cycle);
+      end
+      @(posedge clk);
+    end
+    cpr_fsync_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    $fclose(dump_handle);
+
+    $display(
+        "tb: %0d output beats, %0d singularity pulses, slip count %0d, pilots %0d, pilot errors %0d",
+        beats_out, singularity_pulses, fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
+        fsync_ctl_status.pilot_error_count);
+    if (params["expect_lock"] != 0) begin
+      check(fsync_ctl_status.locked, "not locked at the end");
+      check(fsync_ctl_status.word_found, "word not found at the end");
+      check(fsync_ctl_status.swapped == params["expect_swapped"][0], "swap flag differs");
+      check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], $sformatf(
+            "slip count %0d, expected %0d", fsync_ctl_status.slip_count, params["expect_slips"]));
+      check(int'(fsync_ctl_status.quadrant_x) == params["expect_quadrant_x"], "quadrant X differs");
+      check(int'(fsync_ctl_status.quadrant_y) == params["expect_quadrant_y"], "quadrant Y differs");
+      check(fsync_ctl_status.sf_tag_valid, "superframe tag not valid");
+      check(!fsync_ctl_status.singularity, "singularity reported");
+      check(singularity_pulses == 0, "singularity pulse while both words differ");
+      check(fsync_ctl_status.pilot_count > 0, "no pilots counted");
+    end
+    if (params["expect_singularity"] != 0) begin
+      check(!ever_locked, "locked on one word");
+      check(singularity_pulses > 0, "no singularity pulse");
+      check(fsync_ctl_status.singularity, "singularity status low");
+    end
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    int limit;
+    #1;
+    wait (params.exists("cycles"));
+    limit = params["cycles"] + 1000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles passed", limit);
+  end
+
+endmodule

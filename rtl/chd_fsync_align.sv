@@ -1,0 +1,69 @@
+// Swap, deskew and barrel shift
+
+module chd_fsync_align
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17)
+) (
+    input  logic                                           clk,
+    input  logic                                           step,
+    input  symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_s1,
+    input  beat_tag_t                                      tag_s1,
+    input  logic                                           swapped,
+    input  logic      [DelayWidth-1:0]                     delay_x,
+    input  logic      [DelayWidth-1:0]                     delay_y,
+    output beat_tag_t                                      tag_next,
+    output symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_a0,
+    output beat_tag_t                                      tag_a0
+);
+
+  localparam int P = SymbolsPerBeat;
+
+  symbol_t [Pols-1:0][P-1:0] previous_q;
+  symbol_t [Pols-1:0][P-1:0] older_q;
+  beat_tag_t previous_tag_q;
+  beat_tag_t older_tag_q;
+  symbol_t [Pols-1:0][3*P-1:0] history;
+
+  // Keep the two previous beats
+  always_ff @(posedge clk) begin
+    if (step) begin
+      previous_q <= symbol_s1;
+      older_q <= previous_q;
+      previous_tag_q <= tag_s1;
+      older_tag_q <= previous_tag_q;
+    end
+  end
+
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      history[pol] = {symbol_s1[pol], previous_q[pol], older_q[pol]};
+    end
+  end
+
+  // Tag of the input beat that held symbol 0 of output X
+  always_comb begin
+    if (delay_x == '0) begin
+      tag_next = tag_s1;
+    end else if (delay_x <= DelayWidth'(P)) begin
+      tag_next = previous_tag_q;
+    end else begin
+      tag_next = older_tag_q;
+    end
+  end
+
+  // Select each output symbol from its delayed position
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < P; index++) begin
+          symbol_a0[pol][index] <= history[pol^int'(swapped)][2*P+index
+              -(pol == PolX ? int'(delay_x) : int'(delay_y))];
+        end
+      end
+      tag_a0 <= tag_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,390 @@
+// Pilot offset decisions for one output polarization
+
+module chd_fsync_slip
+  import chd_pkg::*;
+  import chd_frame_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    parameter bit Pol = 1'b0,
+    localparam int BeatWidth = $clog2(SuperframeSymbols / SymbolsPerBeat),
+    localparam int SlotLanes = (SymbolsPerBeat > SlotSymbols) ? SymbolsPerBeat / SlotSymbols : 1,
+    localparam int RingSlots = 16
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic                              step,
+    input  symbol_t [SymbolsPerBeat-1:0]      symbol_a0,
+    input  logic    [     BeatWidth-1:0]      beat_a0,
+    input  logic                              tracked_a0,
+    input  logic                              start_a0,
+    input  logic    [               1:0]      initial_offset,
+    output logic    [     RingSlots-1:0][1:0] offset_table,
+    output logic    [               1:0]      offset,
+    output logic    [               2:0]      slip_add
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int Window = 8;
+  localparam int SoftWidth = EqWidth + 1;
+  localparam int SumWidth = 18;
+  localparam int TrainingBeat = (WordSymbols - 1) / P;
+  localparam int TrainingFirst = (WordSymbols - Window) % P;
+  localparam int PrefixWidth = SumWidth + 1;
+
+  typedef logic signed [SoftWidth-1:0] soft_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [PrefixWidth-1:0] prefix_t;
+
+  soft_t [Window-1:0] train_u_p1;
+  soft_t [Window-1:0] train_v_p1;
+  logic signed [Window/2-1:0][SoftWidth:0] train_u_p2;
+  logic signed [Window/2-1:0][SoftWidth:0] train_v_p2;
+  logic signed [Window/4-1:0][SoftWidth+1:0] train_u_p3;
+  logic signed [Window/4-1:0][SoftWidth+1:0] train_v_p3;
+  soft_t [3:1][SlotLanes-1:0] pilot_u_q;
+  soft_t [3:1][SlotLanes-1:0] pilot_v_q;
+  logic [4:1][SlotLanes-1:0] lane_valid_q;
+  logic [3:1][SlotLanes-1:0] lane_training_q;
+  logic [4:1] start_q;
+  soft_t [SlotLanes-1:0] slot_u;
+  soft_t [SlotLanes-1:0] slot_v;
+
+  sum_t running_u_q;
+  sum_t running_v_q;
+  sum_t [RingSlots-1:0] ring_u_q;
+  sum_t [RingSlots-1:0] ring_v_q;
+  logic [3:0] write_index_q;
+  logic [3:0] written_q;
+  logic [SlotLanes-1:0][3:0] decide_slot_w;
+
+  prefix_t [SlotLanes-1:0][Window:1] prefix_u_d1;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_v_d1;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_u_d2;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_v_d2;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_a_d2;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_b_d2;
+  logic [SlotLanes-1:0][7:0] pass_d3;
+  prefix_t [SlotLanes-1:0][3:0] total_d3;
+  logic [SlotLanes-1:0][3:0][1:0] next_d4;
+  logic [5:1][SlotLanes-1:0] decide_q;
+  logic [5:1][SlotLanes-1:0][3:0] slot_q;
+  logic [1:0] offset_q;
+
+  // Turn a known symbol back by its known quadrant
+  function automatic soft_t [1:0] soft_value(input symbol_t symbol, input logic [1:0] known);
+    soft_t re;
+    soft_t im;
+    soft_t [1:0] value;
+    re = SoftWidth'(symbol.re);
+    im = SoftWidth'(symbol.im);
+    case (known)
+      2'd0: value = {im - re, re + im};
+      2'd1: value = {-re - im, im - re};
+      2'd2: value = {re - im, -re - im};
+      default: value = {re + im, re - im};
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [1:0] known_pilot(input int index);
+    return Pol ? PilotsY[index] : PilotsX[index];
+  endfunction
+
+  function automatic logic [1:0] known_word(input int index);
+    return Pol ? WordY[index] : WordX[index];
+  endfunction
+
+  // Take the soft values of this beat's pilots and training tail
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int symbol = 0; symbol < Window; symbol++) begin
+        soft_t [1:0] value;
+        value =
+            soft_value(symbol_a0[TrainingFirst+symbol], known_word(WordSymbols - Window + symbol));
+        train_u_p1[symbol] <= value[0];
+        train_v_p1[symbol] <= value[1];
+      end
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        int position;
+        int pilot;
+        soft_t [1:0] value;
+        position = int'(beat_a0) * P + lane * SlotSymbols;
+        pilot = position / SlotSymbols - 1;
+        if (pilot < 0) pilot = 0;
+        value = soft_value(symbol_a0[lane*SlotSymbols%P], known_pilot(pilot));
+        pilot_u_q[1][lane] <= value[0];
+        pilot_v_q[1][lane] <= value[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= '0;
+      lane_training_q <= '0;
+      start_q <= '0;
+    end else if (clear) begin
+      lane_valid_q <= '0;
+      lane_training_q <= '0;
+      start_q <= '0;
+    end else if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        int position;
+        position = int'(beat_a0) * P + lane * SlotSymbols;
+        if (P >= SlotSymbols) begin
+          lane_valid_q[1][lane] <= tracked_a0;
+          lane_training_q[1][lane] <= position == 0;
+        end else begin
+          lane_valid_q[1][lane] <= tracked_a0
+              && (int'(beat_a0) == TrainingBeat || (position % SlotSymbols == 0 && position != 0));
+          lane_training_q[1][lane] <= int'(beat_a0) == TrainingBeat;
+        end
+      end
+      start_q[1] <= start_a0;
+      lane_valid_q[4:2] <= lane_valid_q[3:1];
+      lane_training_q[3:2] <= lane_training_q[2:1];
+      start_q[4:2] <= start_q[3:1];
+    end
+  end
+
+  // Average the training tail
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int pair = 0; pair < Window / 2; pair++) begin
+        train_u_p2[pair] <= (SoftWidth + 1)'(train_u_p1[2*pair]) + (SoftWidth + 1)'(train_u_p1[2*pair+1]);
+        train_v_p2[pair] <= (SoftWidth + 1)'(train_v_p1[2*pair]) + (SoftWidth + 1)'(train_v_p1[2*pair+1]);
+      end
+      for (int pair = 0; pair < Window / 4; pair++) begin
+        train_u_p3[pair] <= (SoftWidth + 2)'(train_u_p2[2*pair]) + (SoftWidth + 2)'(train_u_p2[2*pair+1]);
+        train_v_p3[pair] <= (SoftWidth + 2)'(train_v_p2[2*pair]) + (SoftWidth + 2)'(train_v_p2[2*pair+1]);
+      end
+      pilot_u_q[3:2] <= pilot_u_q[2:1];
+      pilot_v_q[3:2] <= pilot_v_q[2:1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      logic signed [SoftWidth+2:0] total_u;
+      logic signed [SoftWidth+2:0] total_v;
+      total_u = (SoftWidth + 3)'(train_u_p3[0]) + (SoftWidth + 3)'(train_u_p3[1]);
+      total_v = (SoftWidth + 3)'(train_v_p3[0]) + (SoftWidth + 3)'(train_v_p3[1]);
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        slot_u[lane] <= lane_training_q[3][lane] ? SoftWidth'(total_u >>> 3) : pilot_u_q[3][lane];
+        slot_v[lane] <= lane_training_q[3][lane] ? SoftWidth'(total_v >>> 3) : pilot_v_q[3][lane];
+      end
+    end
+  end
+
+  // Accumulate the slot values into the ring of running sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_u_q <= '0;
+      running_v_q <= '0;
+      ring_u_q <= '0;
+      ring_v_q <= '0;
+      write_index_q <= '0;
+      written_q <= '0;
+      decide_q[1] <= '0;
+      slot_q[1] <= '0;
+    end else if (clear) begin
+      running_u_q <= '0;
+      running_v_q <= '0;
+      ring_u_q <= '0;
+      ring_v_q <= '0;
+      write_index_q <= '0;
+      written_q <= '0;
+      decide_q[1] <= '0;
+      slot_q[1] <= '0;
+    end else if (step) begin
+      sum_t sum_u;
+      sum_t sum_v;
+      logic [3:0] index;
+      logic [3:0] count;
+      sum_u = start_q[4] ? '0 : running_u_q;
+      sum_v = start_q[4] ? '0 : running_v_q;
+      index = start_q[4] ? 4'd0 : write_index_q;
+      count = start_q[4] ? 4'd0 : written_q;
+      if (start_q[4]) begin
+        ring_u_q[0] <= '0;
+        ring_v_q[0] <= '0;
+      end
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        decide_q[1][lane] <= 1'b0;
+        slot_q[1][lane]   <= index - 4'd7;
+        if (lane_valid_q[4][lane]) begin
+          sum_u = sum_u + SumWidth'(slot_u[lane]);
+          sum_v = sum_v + SumWidth'(slot_v[lane]);
+          ring_u_q[index+4'd1] <= sum_u;
+          ring_v_q[index+4'd1] <= sum_v;
+          decide_q[1][lane] <= count >= 4'd7;
+          index = index + 4'd1;
+          if (count < 4'd8) count = count + 4'd1;
+        end
+      end
+      running_u_q <= sum_u;
+      running_v_q <= sum_v;
+      write_index_q <= index;
+      written_q <= count;
+    end
+  end
+
+  assign decide_slot_w = slot_q[1];
+
+  // Take differences of the running sums at their own width, because they wrap
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        for (int m = 1; m <= Window; m++) begin
+          prefix_u_d1[lane][m] <= PrefixWidth'(sum_t'(ring_u_q[decide_slot_w[lane]+4'(m)]
+              - ring_u_q[decide_slot_w[lane]]));
+          prefix_v_d1[lane][m] <= PrefixWidth'(sum_t'(ring_v_q[decide_slot_w[lane]+4'(m)]
+              - ring_v_q[decide_slot_w[lane]]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        for (int m = 1; m <= Window; m++) begin
+          prefix_u_d2[lane][m] <= prefix_u_d1[lane][m];
+          prefix_v_d2[lane][m] <= prefix_v_d1[lane][m];
+          prefix_a_d2[lane][m] <= prefix_v_d1[lane][m] - prefix_u_d1[lane][m];
+          prefix_b_d2[lane][m] <= prefix_v_d1[lane][m] + prefix_u_d1[lane][m];
+        end
+      end
+    end
+  end
+
+  // Test every prefix for each sign of each difference
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        logic [7:0] pass;
+        pass = '1;
+        for (int m = 1; m <= Window; m++) begin
+          if (prefix_u_d2[lane][m] <= 0) pass[0] = 1'b0;
+          if (prefix_u_d2[lane][m] >= 0) pass[1] = 1'b0;
+          if (prefix_v_d2[lane][m] <= 0) pass[2] = 1'b0;
+          if (prefix_v_d2[lane][m] >= 0) pass[3] = 1'b0;
+          if (prefix_a_d2[lane][m] <= 0) pass[4] = 1'b0;
+          if (prefix_a_d2[lane][m] >= 0) pass[5] = 1'b0;
+          if (prefix_b_d2[lane][m] <= 0) pass[6] = 1'b0;
+          if (prefix_b_d2[lane][m] >= 0) pass[7] = 1'b0;
+        end
+        pass_d3[lane] <= pass;
+        total_d3[lane] <= {
+          prefix_b_d2[lane][Window],
+          prefix_a_d2[lane][Window],
+          prefix_v_d2[lane][Window],
+          prefix_u_d2[lane][Window]
+        };
+      end
+    end
+  end
+
+  // Choose the next offset for each current offset
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        logic [7:0] pass;
+        prefix_t total_u;
+        prefix_t total_v;
+        prefix_t total_a;
+        prefix_t total_b;
+        pass = pass_d3[lane];
+        total_u = total_d3[lane][0];
+        total_v = total_d3[lane][1];
+        total_a = total_d3[lane][2];
+        total_b = total_d3[lane][3];
+        for (int current = 0; current < 4; current++) begin
+          logic [2:0] candidate_pass;
+          prefix_t [2:0] candidate_metric;
+          logic [1:0] best;
+          logic found_one;
+          case (current)
+            0: begin
+              candidate_pass   = {pass[1], pass[7], pass[4]};
+              candidate_metric = {-(total_u <<< 1), -total_b, total_a};
+            end
+            1: begin
+              candidate_pass   = {pass[3], pass[5], pass[7]};
+              candidate_metric = {-(total_v <<< 1), -total_a, -total_b};
+            end
+            2: begin
+              candidate_pass   = {pass[0], pass[6], pass[5]};
+              candidate_metric = {total_u <<< 1, total_b, -total_a};
+            end
+            default: begin
+              candidate_pass   = {pass[2], pass[4], pass[6]};
+              candidate_metric = {total_v <<< 1, total_a, total_b};
+            end
+          endcase
+          next_d4[lane][current] <= 2'(current);
+          found_one = 1'b0;
+          best = 2'd0;
+          for (int candidate = 0; candidate < 3; candidate++) begin
+            if (candidate_pass[candidate]
+                && (!found_one || candidate_metric[candidate] > candidate_metric[best])) begin
+              found_one = 1'b1;
+              best = 2'(candidate);
+            end
+          end
+          if (found_one) begin
+            next_d4[lane][current] <= 2'(current) + (best == 2'd0 ? 2'd1 : best == 2'd1 ? 2'd3 : 2'd2);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_q[5:2] <= '0;
+      slot_q[5:2]   <= '0;
+    end else if (clear) begin
+      decide_q[5:2] <= '0;
+      slot_q[5:2]   <= '0;
+    end else if (step) begin
+      decide_q[5:2] <= decide_q[4:1];
+      slot_q[5:2]   <= slot_q[4:1];
+    end
+  end
+
+  // Apply the decisions in slot order and count the slips
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      offset_table <= '0;
+      slip_add <= '0;
+    end else if (clear) begin
+      offset_q <= '0;
+      offset_table <= '0;
+      slip_add <= '0;
+    end else if (step) begin
+      logic [1:0] current;
+      logic [1:0] next;
+      logic [1:0] change;
+      logic [2:0] total;
+      current = start_q[4] ? initial_offset : offset_q;
+      total   = '0;
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        if (decide_q[5][lane]) begin
+          next   = next_d4[lane][current];
+          change = next - current;
+          total  = total + (change == 2'd2 ? 3'd2 : change == 2'd0 ? 3'd0 : 3'd1);
+          offset_table[slot_q[5][lane]] <= next;
+          current = next;
+        end
+      end
+      offset_q <= current;
+      slip_add <= total;
+    end
+  end
+
+  assign offset = offset_q;
+
+endmodule

@@ -1,0 +1,170 @@
+// Candidate tracking and lock
+
+module chd_fsync_track
+  import chd_pkg::*;
+  import chd_frame_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    localparam int BeatWidth = $clog2(SuperframeSymbols / SymbolsPerBeat),
+    localparam int IndexWidth = $clog2(SymbolsPerBeat),
+    localparam int PositionWidth = $clog2(SuperframeSymbols),
+    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17)
+) (
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         clear,
+    input  logic                                                         step,
+    input  logic [           3:0]                                        missing_limit,
+    input  logic                                                         detect_valid,
+    input  logic [ BeatWidth-1:0]                                        detect_beat,
+    input  logic [      Pols-1:0][SequenceWords-1:0][SymbolsPerBeat-1:0] detect_hit,
+    input  logic [      Pols-1:0]                                        found,
+    input  logic [      Pols-1:0]                                        found_word,
+    input  logic [      Pols-1:0][   IndexWidth-1:0]                     found_index,
+    input  logic [      Pols-1:0][              1:0]                     found_rotation,
+    output logic                                                         locked,
+    output logic                                                         swapped,
+    output logic                                                         word_found,
+    output logic                                                         singularity,
+    output logic                                                         singularity_pulse,
+    output logic [      Pols-1:0][              1:0]                     rotation,
+    output logic [DelayWidth-1:0]                                        delay_x,
+    output logic [DelayWidth-1:0]                                        delay_y,
+    output logic [ BeatWidth-1:0]                                        sf_beat
+);
+
+  localparam int MaxSkew = 8;
+
+  logic [Pols-1:0] candidate_q;
+  logic [Pols-1:0] confirmed_q;
+  logic [Pols-1:0] word_q;
+  logic [Pols-1:0][PositionWidth-1:0] phase_q;
+  logic [Pols-1:0][1:0] rotation_q;
+  logic [Pols-1:0][3:0] miss_q;
+  logic [Pols-1:0] seen_q;
+  logic singularity_q;
+  logic [Pols-1:0] expected;
+  logic [Pols-1:0] present;
+  logic [Pols-1:0][PositionWidth-1:0] found_phase;
+  logic [Pols-1:0] drop;
+  logic [3:0] limit;
+  logic x_stream;
+  logic [PositionWidth-1:0] phase_x;
+  logic signed [PositionWidth-1:0] skew;
+  logic lock_ready;
+  logic [IndexWidth-1:0] barrel;
+  logic [PositionWidth-1:0] sf_position;
+
+  assign limit = (missing_limit == 4'd0) ? 4'd1 : missing_limit;
+
+  // Check each candidate at its expected position
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      logic [PositionWidth-1:0] last;
+      last = phase_q[pol] + PositionWidth'(WordSymbols - 1);
+      expected[pol] = candidate_q[pol] && (detect_beat == last[PositionWidth-1:IndexWidth]);
+      present[pol] = detect_hit[pol][word_q[pol]][last[IndexWidth-1:0]];
+      found_phase[pol] = {detect_beat, found_index[pol]} - PositionWidth'(WordSymbols - 1);
+      drop[pol] = locked && expected[pol] && !present[pol] && (miss_q[pol] + 4'd1 >= limit);
+    end
+  end
+
+  // Lock on two confirmed candidates with different words
+  assign x_stream = word_q[0];
+  assign phase_x = phase_q[x_stream];
+  assign skew = $signed(phase_q[!x_stream] - phase_q[x_stream]);
+  assign lock_ready = &confirmed_q && (word_q[0] != word_q[1])
+      && (skew <= PositionWidth'(MaxSkew)) && (skew >= -PositionWidth'(MaxSkew));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_q <= '0;
+      confirmed_q <= '0;
+      word_q <= '0;
+      phase_q <= '0;
+      rotation_q <= '0;
+      miss_q <= '0;
+      seen_q <= '0;
+      locked <= 1'b0;
+      swapped <= 1'b0;
+    end else if (clear || (step && detect_valid && |drop)) begin
+      candidate_q <= '0;
+      confirmed_q <= '0;
+      word_q <= '0;
+      phase_q <= '0;
+      rotation_q <= '0;
+      miss_q <= '0;
+      seen_q <= '0;
+      locked <= 1'b0;
+      swapped <= 1'b0;
+    end else if (step && detect_valid) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        if (locked) begin
+          if (expected[pol]) begin
+            seen_q[pol] <= present[pol];
+            miss_q[pol] <= present[pol] ? 4'd0 : miss_q[pol] + 4'd1;
+          end
+        end else if (expected[pol] && present[pol]) begin
+          confirmed_q[pol] <= 1'b1;
+          seen_q[pol] <= 1'b1;
+          if (found[pol] && found_word[pol] == word_q[pol]
+              && found_index[pol] == IndexWidth'(phase_q[pol] + PositionWidth'(WordSymbols - 1))) begin
+            rotation_q[pol] <= found_rotation[pol];
+          end
+        end else if (expected[pol] || !candidate_q[pol]) begin
+          candidate_q[pol] <= found[pol];
+          confirmed_q[pol] <= 1'b0;
+          seen_q[pol] <= 1'b0;
+          word_q[pol] <= found_word[pol];
+          phase_q[pol] <= found_phase[pol];
+          rotation_q[pol] <= found_rotation[pol];
+        end
+      end
+      if (!locked && lock_ready) begin
+        locked  <= 1'b1;
+        swapped <= x_stream;
+      end
+    end
+  end
+
+  // Align both superframe starts to a beat boundary
+  assign barrel = IndexWidth'(-(phase_x + PositionWidth'(MaxSkew)));
+  assign sf_position = phase_x + PositionWidth'(MaxSkew) + PositionWidth'(barrel);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_x <= '0;
+      delay_y <= '0;
+      sf_beat <= '0;
+    end else if (clear || !locked) begin
+      delay_x <= '0;
+      delay_y <= '0;
+      sf_beat <= '0;
+      if (!clear && step && detect_valid && !locked && lock_ready) begin
+        delay_x <= DelayWidth'(MaxSkew) + DelayWidth'(barrel);
+        delay_y <= DelayWidth'(MaxSkew) + DelayWidth'(barrel) - DelayWidth'(skew);
+        sf_beat <= BeatWidth'(sf_position >> IndexWidth);
+      end
+    end
+  end
+
+  // Report one polarization's word on both outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      singularity_q <= 1'b0;
+      singularity_pulse <= 1'b0;
+    end else if (clear) begin
+      singularity_q <= 1'b0;
+      singularity_pulse <= 1'b0;
+    end else begin
+      singularity_q <= &candidate_q && (word_q[0] == word_q[1]);
+      singularity_pulse <= &candidate_q && (word_q[0] == word_q[1]) && !singularity_q;
+    end
+  end
+
+  assign singularity = singularity_q;
+  assign word_found = &seen_q;
+  assign rotation[PolX] = rotation_q[swapped];
+  assign rotation[PolY] = rotation_q[!swapped];
+
+endmodule
