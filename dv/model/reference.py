@@ -72,7 +72,8 @@ class FrontEnd:
 class Dispersion:
     """chd_cdc: overlap-save with H = M exp(j 2 pi (phi(|k|) - k tau / N))."""
 
-    def __init__(self, samples, cd_ps_nm, sample_rate_hz=128e9, wavelength_nm=1550.0):
+    def __init__(self, samples, cd_ps_nm, sample_rate_hz=128e9, wavelength_nm=1550.0,
+                 bulk_delay=0.0):
         self.samples = samples
         self.points = 2 * samples
         bins = np.fft.fftfreq(self.points) * self.points
@@ -82,7 +83,7 @@ class Dispersion:
         dispersion = cd_ps_nm * 1e-3
         wavelength = wavelength_nm * 1e-9
         turns = dispersion * wavelength ** 2 * frequency ** 2 / (2 * SPEED_OF_LIGHT)
-        self.static = magnitude * np.exp(2j * np.pi * turns)
+        self.static = magnitude * np.exp(2j * np.pi * (turns - bins * bulk_delay / self.points))
         self.previous = np.zeros((2, samples), dtype=complex)
         band = 3 * samples // 16
         first = self.points // 4 - band // 2
@@ -354,6 +355,7 @@ class FrameSync:
         for pol in range(2):
             bits = framing.known_bits(framing.SEED_PILOT[pol], framing.PILOTS)
             self.pilot_quadrants.append(framing.QUADRANT_OF_BITS[bits[:, 0], bits[:, 1]])
+        self.search_enable = False
         self.lock = None
         self.next_output = None
         self.offsets = None
@@ -468,7 +470,9 @@ class FrameSync:
         for pol in range(2):
             self.stream[pol].extend(beat[pol])
         if self.lock is None:
-            if len(self.stream[0]) % (framing.SUPERFRAME // 4) < self.symbols:
+            if not self.search_enable:
+                self.stream = [[], []]
+            elif len(self.stream[0]) % (framing.SUPERFRAME // 4) < self.symbols:
                 self.acquire()
             return []
         ready = []
@@ -528,36 +532,62 @@ def known_points(mode):
 
 
 class Chain:
-    """The units composed, with a fixed acquisition schedule in beats."""
+    """The units composed, with a sequencer that follows the acquisition steps.
+
+    The CMA step ends when the error power falls below the threshold, the
+    coarse estimator then runs, the fine loop starts when it is done, and the
+    frame search starts settle beats later. The dispersion is fixed.
+    """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
-                 cma_start=64, coarse_start=600, fine_start=1000):
+                 cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=8, bulk_delay=0.0):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
-        self.dispersion = Dispersion(2 * symbols, cd_ps_nm)
+        self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
         self.timing = TimingRecovery(2 * symbols)
         self.equalizer = Equalizer(symbols, mode)
-        self.frequency = FrequencyOffset(symbols, mode)
+        self.frequency = FrequencyOffset(symbols, mode, kp_shift=foe_kp_shift,
+                                         ki_shift=foe_ki_shift)
         self.carrier = CarrierPhase(symbols, mode)
         self.frame = FrameSync(symbols, mode, diff_decode)
         self.demapper = Demapper(mode)
         self.known = known_points(mode)
-        self.schedule = (cma_start, coarse_start, fine_start)
+        self.cma_threshold = cma_threshold
+        self.settle = settle
+        self.step = "clock"
+        self.step_beats = 0
+        self.steps = []
         self.tau = 0.0
         self.slip = 0
         self.beat = 0
         self.superframes = []
 
-    def process(self, lanes):
-        cma_start, coarse_start, fine_start = self.schedule
-        if self.beat == cma_start:
+    def sequence(self):
+        self.step_beats += 1
+        following = None
+        if self.step == "clock" and self.step_beats >= 2 * self.settle:
             self.equalizer.update_enable = True
-        if self.beat == coarse_start:
+            following = "cma"
+        elif self.step == "cma" and self.step_beats >= self.settle \
+                and self.equalizer.error_power < self.cma_threshold:
             self.frequency.coarse_load()
-        if self.beat == fine_start:
+            following = "foe"
+        elif self.step == "foe" and self.frequency.coarse_done:
             self.frequency.fine_enable = True
-        self.beat += 1
+            following = "settle"
+        elif self.step == "settle" and self.step_beats >= 2 * self.settle:
+            self.frame.search_enable = True
+            following = "frame"
+        elif self.step == "frame" and self.frame.lock is not None:
+            following = "track"
+        if following:
+            self.steps.append((self.step, self.step_beats))
+            self.step = following
+            self.step_beats = 0
 
+    def process(self, lanes):
+        self.sequence()
+        self.beat += 1
         samples = self.front_end.process(lanes)
         block, low, high = self.dispersion.process(samples, self.tau, self.slip)
         self.tau, self.slip = self.timing.update(low, high, self.slip)
@@ -573,8 +603,9 @@ class Chain:
                 self.superframes.append((superframe, mask, llr))
 
 
-def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None):
-    chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain)
+def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
+              bulk_delay=0.0):
+    chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):

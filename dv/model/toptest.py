@@ -92,37 +92,31 @@ def decoded_bits(record, start, symbols_per_beat):
     return (llr[:, :, :2] < 0).astype(np.int8)
 
 
-def check_chain(argv, reference=None, ber_margin_db=0.3):
-    """Align the received superframes with the transmitted ones and bound the BER."""
-    args = options(argv, check=True)
-    out = pathlib.Path(args.out)
-    symbols = args.symbols_per_beat
+def match_superframes(out, symbols):
+    """Align the received superframes with the transmitted ones.
+
+    Returns (matched, errors, bits, failures, record, meta); matched holds
+    (LLR beat of the start, transmitted superframe, bit errors) per superframe.
+    """
     tx, meta = vectors.load_truth(out)
     failures = []
-
     record = vectors.read_llr(out / "llr.txt", symbols)
     print("check: %d LLR beats recorded" % len(record["cycle"]), flush=True)
-    mode = meta["mode"]
     superframes = meta["superframes"]
-    start_symbol = meta["start_symbol"]
 
     # Unroll the transmitted stream back into superframes
     bits_field = "bits" if meta["diff_encode"] else "sent"
-    sent = np.roll(tx[bits_field], start_symbol, axis=1)
+    sent = np.roll(tx[bits_field], meta["start_symbol"], axis=1)
     sent = sent.reshape(2, superframes, framing.SUPERFRAME, 4)
-    kinds = framing.symbol_kinds()
-    data = kinds == framing.KIND_DATA
+    data = framing.symbol_kinds() == framing.KIND_DATA
 
     # Match every complete received superframe
-    starts = received_superframes(record, symbols)
     matched = []
     errors = 0
     bits = 0
-    for start in starts:
+    for start in received_superframes(record, symbols):
         got = decoded_bits(record, start, symbols)
-        rates = []
-        for index in range(superframes):
-            rates.append(np.mean(got[:, data] != sent[:, index, data, :2]))
+        rates = [np.mean(got[:, data] != sent[:, index, data, :2]) for index in range(superframes)]
         best = int(np.argmin(rates))
         if rates[best] > 0.25:
             failures.append("superframe at LLR beat %d matches no transmitted superframe "
@@ -135,11 +129,22 @@ def check_chain(argv, reference=None, ber_margin_db=0.3):
         print("check: LLR beat %d holds superframe %d, %d bit errors" % (start, best, wrong))
 
     # Conserve symbols from superframe to superframe
-    for (first, index, _), (second, following, _) in zip(matched, matched[1:]):
+    for (_, index, _), (_, following, _) in zip(matched, matched[1:]):
         if following != (index + 1) % superframes:
             failures.append("superframe %d follows superframe %d" % (following, index))
     if not matched:
         failures.append("no complete superframe received")
+    return matched, errors, bits, failures, record, meta
+
+
+def check_chain(argv, reference=None, ber_margin_db=0.3):
+    """Align the received superframes with the transmitted ones and bound the BER."""
+    args = options(argv, check=True)
+    out = pathlib.Path(args.out)
+    symbols = args.symbols_per_beat
+    matched, errors, bits, failures, record, meta = match_superframes(out, symbols)
+    superframes = meta["superframes"]
+    start_symbol = meta["start_symbol"]
 
     # Bound the bit error rate by the floating-point reference
     result = {"bits": bits, "errors": errors, "superframes": len(matched)}

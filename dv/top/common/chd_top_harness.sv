@@ -19,7 +19,9 @@ module chd_top_harness
   localparam logic [15:0] RegStatus = 16'h001C;
   localparam logic [15:0] RegIrqStatus = 16'h0020;
   localparam logic [15:0] RegAcqBeats = 16'h0098;
+  localparam logic [15:0] RegFeGainXi = 16'h0104;
   localparam logic [15:0] RegFePower = 16'h01B0;
+  localparam logic [15:0] RegFoeControl = 16'h0500;
   localparam logic [15:0] RegCdcStatus = 16'h020C;
   localparam logic [15:0] RegTrStatus = 16'h0308;
   localparam logic [15:0] RegTrOverflowCount = 16'h0314;
@@ -190,8 +192,13 @@ module chd_top_harness
 
   // Fix the dispersion, skip the scan and restart acquisition
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
+    int fe_gain = int'(setting("fe_gain", 256));
+
+    // The fine frequency loop runs with the shifts its design page recommends
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
     write(RegMode, {30'b0, diff_decode, mode});
+    for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
+    write(RegFoeControl, 32'(setting("foe_control", 32'h0884)));
     write(RegCommand, 32'h1);
     write(RegSeqControl, 32'h0000_0033);
     write(RegCommand, 32'h2);
