@@ -241,7 +241,7 @@ strobe.
 
 The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
-frequency is ``42 + log2(P/8)`` beats (43 at P = 16, 46 at P = 128), against a
+frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
 budget of 64 beats. With idle cycles the delay in beats is smaller. The
 frequency error is integrated once per beat with this delay. The recommended
 settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these the loop
@@ -296,13 +296,14 @@ QPSK estimator
 
 The QPSK estimator is the polar Viterbi-Viterbi form without a magnitude term,
 run separately for each polarization. Four times the phase of each symbol
-(``(4·phase) mod 4096``) drives a rotation CORDIC with the constant
+plus half a turn (``(4·phase + 2048) mod 4096``) drives a rotation CORDIC with the constant
 ``in_x = 291``, which gives a phasor of length about 479. Four phasors are
 summed into a quarter sum. The window of sub-block ``b`` (symbols ``8b`` to
 ``8b+7``) is the 32 symbols from ``8b-12`` to ``8b+19``, the sum of eight
 quarter sums. The window sum ``(Sx, Sy)`` (15 bits each) goes to the
 vectoring CORDIC, whose 16-bit angle ``a`` is the angle of the fourth power.
-The sub-block estimate is ``e_b = wrap_16(a) >>> 2``, in units of 2π/65536,
+The half turn moves the fourth power of the QPSK points, which lie at odd
+multiples of 45°, to angle 0. The sub-block estimate is ``e_b = wrap_16(a) >>> 2``, in units of 2π/65536,
 inside ``[-8192, 8192)``, that is within ±π/4.
 
 Windows at the ends of the beat reach 12 symbols into the previous and the
@@ -374,16 +375,16 @@ from the cycle in which beat ``k+1`` is presented:
      - 1
    * - prefix sum
      - ``log2(P/8)``
-   * - carry, slope to ``cpr_foe_slope``
+   * - carry
      - 1
-   * - correction
+   * - correction, in parallel the slope to ``cpr_foe_slope``
      - 1
    * - output CORDIC
      - 17
    * - saturation to ``symbol_t``
      - 1
 
-``cpr_foe_valid`` therefore rises ``35 + log2(P/8)`` cycles after beat ``k+1``
+``cpr_foe_valid`` therefore rises ``36 + log2(P/8)`` cycles after beat ``k+1``
 is presented, and ``cpr_fsync_valid`` ``54 + log2(P/8)`` cycles after it. The
 last beat before an input gap stays in chd_cpr until the next beat arrives.
 

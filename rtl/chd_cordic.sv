@@ -117,7 +117,7 @@ module chd_cordic #(
   localparam wide_t Maximum = wide_t'((1 << (Width - 1)) - 1);
   localparam wide_t Minimum = -wide_t'(1 << (Width - 1));
 
-  function automatic logic signed [Width-1:0] saturate(wide_t value);
+  function automatic logic signed [Width-1:0] clamp_coordinate(wide_t value);
     if (value > Maximum) begin
       return Maximum[Width-1:0];
     end else if (value < Minimum) begin
@@ -175,8 +175,8 @@ module chd_cordic #(
 
   // Saturate and register the result
   always_ff @(posedge clk) begin
-    out_x <= saturate(x_final);
-    out_y <= saturate(y_final);
+    out_x <= clamp_coordinate(x_final);
+    out_y <= clamp_coordinate(y_final);
     out_z <= z_final;
     out_side <= side_final;
   end

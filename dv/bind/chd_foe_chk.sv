@@ -3,14 +3,13 @@
 module chd_foe_chk
   import chd_pkg::*;
 #(
-    parameter int SymbolsPerBeat = 16,
-    parameter int Latency = 19,
-    parameter int UpdateCycles = 4
+    parameter int Latency = 19
 ) (
     input logic clk,
     input logic rst_n,
     input logic ctl_dp_reset,
-    input foe_ctrl_t ctl_foe_ctrl,
+    input logic fine_enable,
+    input logic loop_reset,
     input logic mimo_foe_valid,
     input beat_tag_t mimo_foe_tag,
     input logic cpr_foe_valid,
@@ -59,27 +58,26 @@ module chd_foe_chk
   // Loop delay: a slope reaches the NCO within UpdateCycles cycles
   a_loop_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (cpr_foe_valid && ctl_foe_ctrl.fine_enable && !ctl_foe_ctrl.loop_reset
+                   (cpr_foe_valid && fine_enable && !loop_reset
                     && !ctl_dp_reset && !coarse_valid)
-                   ##1 (!ctl_foe_ctrl.loop_reset && !ctl_dp_reset && !coarse_valid) [* 3]
+                   ##1 (!loop_reset && !ctl_dp_reset && !coarse_valid) [* 3]
                    |-> nco_applied == $past(
       foe_cdc_freq
   ));
 
   a_loop_reset_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (ctl_foe_ctrl.loop_reset || ctl_dp_reset) && !coarse_valid
+                   (loop_reset || ctl_dp_reset) && !coarse_valid
                    |=> foe_cdc_freq == '0);
 
 endmodule
 
-bind chd_foe chd_foe_chk #(
-    .SymbolsPerBeat(SymbolsPerBeat)
-) u_chd_foe_chk (
+bind chd_foe chd_foe_chk u_chd_foe_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .ctl_dp_reset  (ctl_dp_reset),
-    .ctl_foe_ctrl  (ctl_foe_ctrl),
+    .fine_enable   (ctl_foe_ctrl.fine_enable),
+    .loop_reset    (ctl_foe_ctrl.loop_reset),
     .mimo_foe_valid(mimo_foe_valid),
     .mimo_foe_tag  (mimo_foe_tag),
     .cpr_foe_valid (cpr_foe_valid),

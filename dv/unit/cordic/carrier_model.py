@@ -152,3 +152,69 @@ def nco_rotations(freqs, p):
         rotations.append(symbol >> 12)
         theta = (theta + ((freq * p) & 0xFFFFFF)) & 0xFFFFFF
     return rotations
+
+
+# chd_cpr
+
+def cpr_quarters(mag, phase, qam):
+    """Quarter sums of the fourth-power phasors of one beat."""
+    usable = np.ones_like(mag, dtype=bool) if not qam else ring_usable(mag)
+    x_in = np.where(usable, PHASOR_INPUT, 0)
+    px, py, _ = cordic(x_in, np.zeros_like(x_in), (np.asarray(phase) * 4 + 2048) & 0xFFF,
+                       CPR_PHASOR)
+    return px.reshape(-1, 4).sum(axis=1), py.reshape(-1, 4).sum(axis=1)
+
+
+class CprPol:
+    """chd_cpr state for one polarization."""
+
+    def __init__(self, p):
+        self.p = p
+        self.reset()
+
+    def reset(self):
+        self.held = None
+        self.tail_x = np.zeros(3, dtype=np.int64)
+        self.tail_y = np.zeros(3, dtype=np.int64)
+        self.last_estimate = 0
+        self.carry = 0
+
+    def loop_reset(self):
+        self.last_estimate = 0
+        self.carry = 0
+
+    def push(self, mag, phase, qam):
+        """Present one beat; returns (symbols, advance) of the released beat or None."""
+        qx, qy = cpr_quarters(mag, phase, qam)
+        result = None
+        if self.held is not None:
+            hmag, hphase, hx, hy = self.held
+            ex = np.concatenate([self.tail_x, hx, qx[:3]])
+            ey = np.concatenate([self.tail_y, hy, qy[:3]])
+            blocks = self.p // 8
+            wx = np.array([ex[2 * b:2 * b + 8].sum() for b in range(blocks)])
+            wy = np.array([ey[2 * b:2 * b + 8].sum() for b in range(blocks)])
+            _, _, angle = cordic(wx, wy, np.zeros_like(wx), CPR_ANGLE)
+            estimate = wrap(wrap(angle, 16) >> 2, 14)
+            previous = np.concatenate([[self.last_estimate], estimate[:-1]])
+            difference = wrap(estimate - previous, 14)
+            prefix = np.cumsum(difference)
+            unwrapped = (self.carry + prefix) & 0xFFFF
+            self.carry = int(unwrapped[-1])
+            self.last_estimate = int(estimate[-1])
+            rotation = (((unwrapped + 8) & 0xFFFF) >> 4).repeat(8)
+            corrected = (hphase - rotation) & 0xFFF
+            x, y, _ = cordic(hmag, np.zeros_like(hmag), corrected, CPR_OUTPUT)
+            result = (saturate(x, 12), saturate(y, 12), int(prefix[-1]), unwrapped)
+            self.tail_x = hx[-3:].copy()
+            self.tail_y = hy[-3:].copy()
+        else:
+            self.tail_x = np.zeros(3, dtype=np.int64)
+            self.tail_y = np.zeros(3, dtype=np.int64)
+        self.held = (np.asarray(mag), np.asarray(phase), qx, qy)
+        return result
+
+
+def cpr_slope(advance_x, advance_y):
+    value = (advance_x + advance_y) >> 1
+    return int(max(-32767, min(32767, value)))

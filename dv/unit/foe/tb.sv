@@ -10,7 +10,7 @@ module tb
   localparam int MaxBeats = 4096;
   localparam int MaxCycles = 8192;
   localparam int Latency = 19;
-  localparam int SlopeDelay = 39 + $clog2(P / 8);
+  localparam int SlopeDelay = 40 + $clog2(P / 8);
   localparam int Columns = 15;
 
   logic clk = 1'b0;

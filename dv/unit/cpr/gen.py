@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the chd_cpr unit test."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cordic"))
+import carrier_model as model  # noqa: E402
+
+SYMBOL_RATE = 64e9
+LINEWIDTH = 500e3
+RESIDUAL_OFFSET = 20e6
+SNR_DB = 16.0
+BEATS = 2400
+RESET_BEAT = 1300
+RESET_CYCLES = 3
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    p = args.symbols_per_beat
+    levels = int(np.log2(p // 8))
+    slope_latency = 36 + levels
+    output_latency = 54 + levels
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+
+    # QPSK with laser phase noise, a residual offset and noise
+    total = BEATS * p
+    sigma_phase = np.sqrt(2 * np.pi * LINEWIDTH / SYMBOL_RATE)
+    walk = np.cumsum(rng.standard_normal(total)) * sigma_phase
+    ramp = 2 * np.pi * RESIDUAL_OFFSET / SYMBOL_RATE * np.arange(total)
+    carrier = walk + ramp
+    print(f"cpr gen: {BEATS} beats at P = {p}, phase noise {sigma_phase:.4f} rad per symbol, "
+          f"carrier moves {(carrier[-1] - carrier[0]) / (2 * np.pi):+.2f} turns")
+    quadrant = rng.integers(0, 4, (2, total))
+    static = rng.uniform(0, 2 * np.pi, 2)
+    points = 724.0 * np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant))
+    noise_sigma = 724.0 / np.sqrt(2 * 10 ** (SNR_DB / 10))
+    received = points * np.exp(1j * (carrier[None, :] + static[:, None]))
+    received += noise_sigma * (rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total)))
+    mag = np.minimum(np.rint(np.abs(received)), 4095).astype(np.int64)
+    phase = np.rint(np.angle(received) / (2 * np.pi) * 4096).astype(np.int64) & 0xFFF
+
+    # Schedule with random gaps and one soft reset in traffic
+    schedule = []
+    beat = 0
+    while beat < BEATS:
+        if beat == RESET_BEAT:
+            for _ in range(RESET_CYCLES):
+                schedule.append((1, beat, 1))
+                beat += 1
+            continue
+        if rng.random() < 0.25:
+            schedule.append((0, -1, 0))
+        schedule.append((1, beat, 0))
+        beat += 1
+    schedule += [(0, -1, 0)] * (output_latency + 10)
+
+    # Run the model cycle by cycle
+    pols = [model.CprPol(p), model.CprPol(p)]
+    outputs = []
+    slopes = []
+    reset_cycles = [c for c, row in enumerate(schedule) if row[2]]
+    for cycle, (valid, index, reset) in enumerate(schedule):
+        if reset:
+            for pol in pols:
+                pol.reset()
+            continue
+        if not valid:
+            continue
+        beat_slice = slice(index * p, (index + 1) * p)
+        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], False) for q in range(2)]
+        if results[0] is None:
+            continue
+        released = index - 1
+        flushed_out = any(cycle < r <= cycle + output_latency for r in reset_cycles)
+        flushed_slope = any(cycle < r <= cycle + slope_latency for r in reset_cycles)
+        if not flushed_slope:
+            slopes.append((cycle + slope_latency, model.cpr_slope(results[0][2], results[1][2])))
+        if not flushed_out:
+            outputs.append((cycle + output_latency, released, results[0][0], results[0][1],
+                            results[1][0], results[1][1]))
+
+    with open(os.path.join(args.out, "schedule.txt"), "w") as handle:
+        for valid, index, reset in schedule:
+            handle.write(f"{valid} {index} {reset}\n")
+    with open(os.path.join(args.out, "beats.txt"), "w") as handle:
+        for index in range(BEATS):
+            s = slice(index * p, (index + 1) * p)
+            values = np.concatenate([mag[0, s], phase[0, s], mag[1, s], phase[1, s]])
+            handle.write(" ".join(str(int(v)) for v in values) + "\n")
+    with open(os.path.join(args.out, "expected.txt"), "w") as handle:
+        for cycle, released, x0, y0, x1, y1 in outputs:
+            values = np.concatenate([x0, y0, x1, y1])
+            handle.write(f"{cycle} {released} " + " ".join(str(int(v)) for v in values) + "\n")
+    with open(os.path.join(args.out, "slopes.txt"), "w") as handle:
+        for cycle, slope in slopes:
+            handle.write(f"{cycle} {slope}\n")
+    np.save(os.path.join(args.out, "quadrant.npy"), quadrant)
+    print(f"cpr gen: {len(schedule)} cycles, {len(outputs)} expected output beats, "
+          f"{len(slopes)} expected slopes")
+
+
+if __name__ == "__main__":
+    main()

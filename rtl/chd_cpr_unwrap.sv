@@ -1,0 +1,113 @@
+// Sub-block phase unwrap
+
+module chd_cpr_unwrap #(
+    parameter int Blocks = 2,
+    parameter int EstimateWidth = 14,
+    parameter int PhaseWidth = 16,
+    localparam int Levels = $clog2(Blocks),
+    localparam int AdvanceWidth = EstimateWidth + Levels
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              flush,
+    input  logic                                              clear,
+    input  logic                                              estimate_valid,
+    input  logic        [      Blocks-1:0][EstimateWidth-1:0] estimate,
+    output logic                                              unwrap_valid,
+    output logic        [      Blocks-1:0][   PhaseWidth-1:0] unwrapped,
+    output logic signed [AdvanceWidth-1:0]                    advance
+);
+
+  typedef logic signed [EstimateWidth-1:0] estimate_t;
+  typedef logic signed [AdvanceWidth-1:0] advance_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
+
+  // Wrapped differences, the last estimate carried from the previous beat
+  estimate_t last_estimate_q;
+  advance_t [Levels:0][Blocks-1:0] prefix_q;
+  logic [Levels:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_estimate_q <= '0;
+    end else if (flush || clear) begin
+      last_estimate_q <= '0;
+    end else if (estimate_valid) begin
+      last_estimate_q <= estimate[Blocks-1];
+    end
+  end
+
+  for (genvar b = 0; b < Blocks; b++) begin : g_difference
+    estimate_t previous;
+    estimate_t difference;
+
+    if (b == 0) begin : g_first
+      assign previous = last_estimate_q;
+    end else begin : g_next
+      assign previous = estimate[b-1];
+    end
+
+    // The subtraction wraps at the estimate width, which folds the quarter-turn ambiguity
+    assign difference = estimate[b] - previous;
+
+    always_ff @(posedge clk) begin
+      prefix_q[0][b] <= advance_t'(difference);
+    end
+  end
+
+  // Parallel prefix sum
+  for (genvar level = 1; level <= Levels; level++) begin : g_level
+    localparam int Span = 1 << (level - 1);
+    for (genvar b = 0; b < Blocks; b++) begin : g_block
+      if (b >= Span) begin : g_add
+        always_ff @(posedge clk) begin
+          prefix_q[level][b] <= prefix_q[level-1][b] + prefix_q[level-1][b-Span];
+        end
+      end else begin : g_pass
+        always_ff @(posedge clk) begin
+          prefix_q[level][b] <= prefix_q[level-1][b];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Levels-1:0], estimate_valid};
+    end
+  end
+
+  // Add the carry from the previous beat
+  phase_t carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q <= '0;
+      unwrap_valid <= 1'b0;
+    end else if (flush) begin
+      carry_q <= '0;
+      unwrap_valid <= 1'b0;
+    end else begin
+      unwrap_valid <= valid_q[Levels];
+      if (clear) begin
+        carry_q <= '0;
+      end else if (valid_q[Levels]) begin
+        carry_q <= carry_q + phase_t'(prefix_q[Levels][Blocks-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[Levels]) begin
+      for (int b = 0; b < Blocks; b++) begin
+        unwrapped[b] <= carry_q + phase_t'(prefix_q[Levels][b]);
+      end
+      advance <= prefix_q[Levels][Blocks-1];
+    end
+  end
+
+endmodule
