@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write the chd_fft twiddle package.
-
-Usage: gen_fft_twiddle.py [OUTPUT]
-
-The table holds W_512^k = exp(-j*2*pi*k/512) for k = 0..511 as signed
-16-bit values with 15 fraction bits, rounded to nearest. A transform of
-N points reads entry k * 512 / N for W_N^k.
-"""
+"""Write the chd_fft twiddle package (argument: output file)."""
 
 import math
 import sys
@@ -16,6 +9,7 @@ TWIDDLE_WIDTH = 16
 TWIDDLE_FRAC_BITS = 15
 
 
+# Round to nearest, clamping the entry for 1.0 that no multiplier uses
 def quantize(value):
     limit = (1 << (TWIDDLE_WIDTH - 1)) - 1
     return max(-limit, min(limit, int(math.floor(value * (1 << TWIDDLE_FRAC_BITS) + 0.5))))
@@ -45,10 +39,9 @@ def main():
         lines.append(f"  // {name}[k] of exp(-j*2*pi*k/{MAX_POINTS})")
         lines.append(f"  localparam twiddle_t {name}[{MAX_POINTS}] = '{{")
         values = [literal(quantize(part(2.0 * math.pi * k / MAX_POINTS))) for k in range(MAX_POINTS)]
-        for start in range(0, MAX_POINTS, 8):
-            row = ", ".join(values[start:start + 8])
-            tail = "," if start + 8 < MAX_POINTS else ""
-            lines.append(f"      {row}{tail}")
+        for index, value in enumerate(values):
+            tail = "," if index + 1 < MAX_POINTS else ""
+            lines.append(f"      {value}{tail}")
         lines.append("  };")
         lines.append("")
     lines.append("endpackage")
