@@ -201,6 +201,7 @@ module chd_cpr_pol
   // Unwrap across sub-blocks and beats
   logic unwrap_valid;
   logic [Blocks-1:0][15:0] unwrapped;
+  phase_t [Blocks-1:0] rotation;
 
   chd_cpr_unwrap #(
       .Blocks       (Blocks),
@@ -215,6 +216,7 @@ module chd_cpr_pol
       .estimate      (estimate),
       .unwrap_valid  (unwrap_valid),
       .unwrapped     (unwrapped),
+      .rotation      (rotation),
       .advance       (advance)
   );
 
@@ -249,21 +251,17 @@ module chd_cpr_pol
   end
 
   for (genvar n = 0; n < P; n++) begin : g_correct
-    logic [15:0] rounded;
-
-    assign rounded = unwrapped[n/8] + 16'd8;
-
     always_ff @(posedge clk) begin
       corrected_mag_q[n]   <= correct_polar[n].mag;
-      corrected_phase_q[n] <= correct_polar[n].phase - rounded[15:4];
+      corrected_phase_q[n] <= correct_polar[n].phase - rotation[n/8];
     end
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The fraction below the symbol phase LSB is rounded away
-    logic unused_fraction;
-    assign unused_fraction = ^rounded[3:0];
-    /* verilator lint_on UNUSEDSIGNAL */
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The full unwrapped phase is kept for the bound checker
+  logic unused_unwrapped;
+  assign unused_unwrapped = ^unwrapped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back to Cartesian form
   logic [P-1:0] cartesian_valid;

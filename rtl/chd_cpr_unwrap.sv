@@ -4,6 +4,7 @@ module chd_cpr_unwrap #(
     parameter int Blocks = 2,
     parameter int EstimateWidth = 14,
     parameter int PhaseWidth = 16,
+    parameter int RotationWidth = 12,
     localparam int Levels = $clog2(Blocks),
     localparam int AdvanceWidth = EstimateWidth + Levels
 ) (
@@ -15,12 +16,15 @@ module chd_cpr_unwrap #(
     input  logic        [      Blocks-1:0][EstimateWidth-1:0] estimate,
     output logic                                              unwrap_valid,
     output logic        [      Blocks-1:0][   PhaseWidth-1:0] unwrapped,
+    output logic        [      Blocks-1:0][RotationWidth-1:0] rotation,
     output logic signed [AdvanceWidth-1:0]                    advance
 );
 
   typedef logic signed [EstimateWidth-1:0] estimate_t;
   typedef logic signed [AdvanceWidth-1:0] advance_t;
   typedef logic [PhaseWidth-1:0] phase_t;
+
+  localparam phase_t RoundHalf = phase_t'(1 << (PhaseWidth - RotationWidth - 1));
 
   // Wrapped differences, the last estimate carried from the previous beat
   estimate_t last_estimate_q;
@@ -105,6 +109,8 @@ module chd_cpr_unwrap #(
     if (valid_q[Levels]) begin
       for (int b = 0; b < Blocks; b++) begin
         unwrapped[b] <= carry_q + phase_t'(prefix_q[Levels][b]);
+        rotation[b] <= RotationWidth'((carry_q + phase_t'(prefix_q[Levels][b]) + RoundHalf)
+            >> (PhaseWidth - RotationWidth));
       end
       advance <= prefix_q[Levels][Blocks-1];
     end
