@@ -374,7 +374,7 @@ Accesses give ``SLVERR`` with no side effect in these cases:
 * a write to ``CD_FIXED`` whose resulting value lies outside -2,600 to
   +2,600 ps/nm,
 * a write of a value that the table marks as refused (``relock_step`` outside
-  1 to 5, ``INTEGRATE_BEATS`` of 0, ``capture_tap`` above 4, ``capture_beats``
+  1 to 5, ``INTEGRATE_BEATS`` or ``COMMIT_HOLD`` of 0, ``capture_tap`` above 4, ``capture_beats``
   outside 1 to 64, ``hist_source`` above 1).
 
 The value that is checked is the register's old value with the strobed bytes
@@ -549,7 +549,7 @@ Block control and acquisition, 0x0000
      - superframes
      - RW
      - 6
-     - Superframes that a tagged commit holds the frozen set (see Shadow commit)
+     - Superframes that a tagged commit holds the frozen set (see Shadow commit), 0 refused
    * - 0x002C
      - SEQ_OUTPUTS
      - 11:0
@@ -1428,7 +1428,8 @@ a commit request to the units.
   training word, so every symbol of one superframe is processed with one
   set. While ``sf_tag_valid`` is low the request waits.
 
-If ``COMMAND.commit`` is performed at edge ``E`` and nothing is in flight,
+If ``COMMAND.commit`` is performed at edge ``E``, nothing is in flight, and
+either the sequencer is out of its track step or ``sf_tag_valid`` is high,
 the frozen set takes the shadow set (including every write performed at
 ``E`` or earlier) at edge ``E + 1``, and the request is presented to the
 units in the cycle after ``E + 1``. ``STATUS.commit_busy`` is set from
@@ -1437,8 +1438,8 @@ edge ``E + 1``.
 The frozen set never changes while ``commit_busy`` is set. An immediate
 commit clears ``commit_busy`` one cycle after its request. A tagged commit
 holds it until chd_fsync reports a superframe whose output beat number is at
-least ``COMMIT_HOLD × 8192 / P`` beats after the committed one, which is after
-the committed superframe has left the output. If frame lock is lost while a
+least ``COMMIT_HOLD × 8192 / P`` beats (at most 32,767) after the committed
+one, which is after the committed superframe has left the output. If frame lock is lost while a
 tagged commit is in flight, the same frozen set is sent at once as an
 immediate commit and ``commit_busy`` then clears, so no unit is left waiting
 for a superframe that will not come. A datapath soft reset also clears

@@ -95,10 +95,12 @@ module chd_ctl_chk
       s_axil_bvalid |-> (b_count < aw_count) && (b_count < w_count));
   a_r_owed :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> (r_count < ar_count));
-  a_resp_code :
+  a_b_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10})
-      && (s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10}));
+      s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
+  a_r_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});
 
   // Slot depth: one request beside the one being answered
   a_write_depth :
@@ -109,7 +111,7 @@ module chd_ctl_chk
 
   // Interrupt equation
   a_irq :
-  assert property (@(posedge clk) irq == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
 endmodule
 

@@ -1,0 +1,1548 @@
+// Control unit testbench
+
+module tb
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int SuperframeBeats = SuperframeSymbols / P;
+  localparam int PilotBeats = (PilotSpacing >= P) ? PilotSpacing / P : 1;
+  localparam longint WatchdogCycles = 600000;
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] Slverr = 2'b10;
+  localparam int Words = 16384;
+
+  // Register addresses used by name, from the interface specification
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegControl = 16'h0008;
+  localparam logic [15:0] RegMode = 16'h000C;
+  localparam logic [15:0] RegCommand = 16'h0010;
+  localparam logic [15:0] RegCdFixed = 16'h0014;
+  localparam logic [15:0] RegSeqControl = 16'h0018;
+  localparam logic [15:0] RegStatus = 16'h001C;
+  localparam logic [15:0] RegIrqStatus = 16'h0020;
+  localparam logic [15:0] RegIrqEnable = 16'h0024;
+  localparam logic [15:0] RegCommitHold = 16'h0028;
+  localparam logic [15:0] RegSeqOutputs = 16'h002C;
+  localparam logic [15:0] RegSeqCd = 16'h0030;
+  localparam logic [15:0] RegTimeoutCdScan = 16'h0040;
+  localparam logic [15:0] RegTimeoutCma = 16'h0048;
+  localparam logic [15:0] RegSettleBeats = 16'h0054;
+  localparam logic [15:0] RegIntegrateBeats = 16'h0058;
+  localparam logic [15:0] RegLosBeats = 16'h0064;
+  localparam logic [15:0] RegLolWindow = 16'h0068;
+  localparam logic [15:0] RegLolErrors = 16'h006C;
+  localparam logic [15:0] RegStepBeatsCma = 16'h0088;
+  localparam logic [15:0] RegTrLoop = 16'h0300;
+  localparam logic [15:0] RegFsyncControl = 16'h0700;
+  localparam logic [15:0] RegMonCapture = 16'h0900;
+  localparam logic [15:0] RegMonHistControl = 16'h0908;
+  localparam logic [15:0] RegHistX = 16'h1000;
+  localparam logic [15:0] RegHistY = 16'h2000;
+
+  // Sequencer steps and live-control patterns per step
+  localparam int StepIdleValue = 0;
+  localparam int StepCdScanValue = 1;
+  localparam int StepClockValue = 2;
+  localparam int StepCmaValue = 3;
+  localparam int StepFoeValue = 4;
+  localparam int StepFrameValue = 5;
+  localparam int StepTrackValue = 6;
+  localparam logic [11:0] OutIdle = 12'h70A;
+  localparam logic [11:0] OutRde = 12'h020;
+
+  logic clk = 1'b0;
+  logic rst_n_raw = 1'b0;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  int errors = 0;
+  int checks = 0;
+  string data_dir;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test still running after %0d cycles", WatchdogCycles);
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // DUT ports
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [15:0] awaddr = '0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [15:0] araddr = '0;
+  logic rvalid;
+  logic rready = 1'b0;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+
+  logic ctl_dp_reset;
+  commit_t dp_commit;
+  fe_cfg_t fe_cfg;
+  cdc_cfg_t cdc_cfg;
+  tr_cfg_t tr_cfg;
+  mimo_cfg_t mimo_cfg;
+  foe_cfg_t foe_cfg;
+  cpr_cfg_t cpr_cfg;
+  fsync_cfg_t fsync_cfg;
+  llr_cfg_t llr_cfg;
+  mon_cfg_t mon_cfg;
+  fe_ctrl_t fe_ctrl;
+  cdc_ctrl_t cdc_ctrl;
+  tr_ctrl_t tr_ctrl;
+  mimo_ctrl_t mimo_ctrl;
+  foe_ctrl_t foe_ctrl;
+  cpr_ctrl_t cpr_ctrl;
+  fsync_ctrl_t fsync_ctrl;
+  llr_ctrl_t llr_ctrl;
+  mon_ctrl_t mon_ctrl;
+  hist_request_t hist_request;
+  hist_response_t hist_response = '0;
+
+  fe_status_t fe_status = '0;
+  cdc_status_t cdc_status = '0;
+  tr_status_t tr_status = '0;
+  mimo_status_t mimo_status = '0;
+  foe_status_t foe_status = '0;
+  cpr_status_t cpr_status = '0;
+  fsync_status_t fsync_status = '0;
+  llr_status_t llr_status = '0;
+  mon_status_t mon_status = '0;
+
+  chd_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n_raw),
+      .rst_sync_n(rst_n)
+  );
+
+  chd_ctl #(
+      .SymbolsPerBeat(P)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awvalid       (awvalid),
+      .s_axil_awready       (awready),
+      .s_axil_awaddr        (awaddr),
+      .s_axil_awprot        (3'd0),
+      .s_axil_wvalid        (wvalid),
+      .s_axil_wready        (wready),
+      .s_axil_wdata         (wdata),
+      .s_axil_wstrb         (wstrb),
+      .s_axil_bvalid        (bvalid),
+      .s_axil_bready        (bready),
+      .s_axil_bresp         (bresp),
+      .s_axil_arvalid       (arvalid),
+      .s_axil_arready       (arready),
+      .s_axil_araddr        (araddr),
+      .s_axil_arprot        (3'd0),
+      .s_axil_rvalid        (rvalid),
+      .s_axil_rready        (rready),
+      .s_axil_rdata         (rdata),
+      .s_axil_rresp         (rresp),
+      .irq                  (irq),
+      .ctl_dp_reset         (ctl_dp_reset),
+      .ctl_dp_commit        (dp_commit),
+      .ctl_fe_cfg           (fe_cfg),
+      .ctl_cdc_cfg          (cdc_cfg),
+      .ctl_tr_cfg           (tr_cfg),
+      .ctl_mimo_cfg         (mimo_cfg),
+      .ctl_foe_cfg          (foe_cfg),
+      .ctl_cpr_cfg          (cpr_cfg),
+      .ctl_fsync_cfg        (fsync_cfg),
+      .ctl_llr_cfg          (llr_cfg),
+      .ctl_mon_cfg          (mon_cfg),
+      .ctl_fe_ctrl          (fe_ctrl),
+      .ctl_cdc_ctrl         (cdc_ctrl),
+      .ctl_tr_ctrl          (tr_ctrl),
+      .ctl_mimo_ctrl        (mimo_ctrl),
+      .ctl_foe_ctrl         (foe_ctrl),
+      .ctl_cpr_ctrl         (cpr_ctrl),
+      .ctl_fsync_ctrl       (fsync_ctrl),
+      .ctl_llr_ctrl         (llr_ctrl),
+      .ctl_mon_ctrl         (mon_ctrl),
+      .ctl_mon_hist_request (hist_request),
+      .mon_ctl_hist_response(hist_response),
+      .fe_ctl_status        (fe_status),
+      .cdc_ctl_status       (cdc_status),
+      .tr_ctl_status        (tr_status),
+      .mimo_ctl_status      (mimo_status),
+      .foe_ctl_status       (foe_status),
+      .cpr_ctl_status       (cpr_status),
+      .fsync_ctl_status     (fsync_status),
+      .llr_ctl_status       (llr_status),
+      .mon_ctl_status       (mon_status)
+  );
+
+  // Live controls as one vector, in SEQ_OUTPUTS order
+  logic [11:0] seq_outputs;
+  assign seq_outputs = {
+    llr_ctrl.frame_locked,
+    fsync_ctrl.search_restart,
+    cpr_ctrl.loop_reset,
+    foe_ctrl.loop_reset,
+    foe_ctrl.fine_enable,
+    foe_ctrl.coarse_load,
+    mimo_ctrl.rde_enable,
+    mimo_ctrl.update_enable,
+    mimo_ctrl.tap_reset,
+    tr_ctrl.rate_preload,
+    tr_ctrl.loop_reset,
+    tr_ctrl.loop_enable
+  };
+
+  // ---------------------------------------------------------------------------
+  // Register model from the specification table
+
+  typedef struct packed {
+    mimo_cfg_t mimo;
+    fsync_cfg_t fsync;
+    tr_cfg_t tr;
+  } cfg_set_snapshot_t;
+  int trace_unused[$];
+
+  bit mapped[Words];
+  logic [31:0] rw_mask[Words];
+  logic [31:0] ro_mask[Words];
+  logic [31:0] wo_mask[Words];
+  logic [31:0] w1c_mask[Words];
+  logic [31:0] reset_value[Words];
+  logic [31:0] model[Words];
+  logic [15:0] mapped_list[$];
+
+  task automatic load_registers();
+    int fd;
+    int address;
+    int high;
+    int low;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    string access;
+    string name;
+    string field;
+    int word;
+    for (int index = 0; index < Words; index++) begin
+      mapped[index] = 1'b0;
+      rw_mask[index] = '0;
+      ro_mask[index] = '0;
+      wo_mask[index] = '0;
+      w1c_mask[index] = '0;
+      reset_value[index] = '0;
+    end
+    fd = $fopen({data_dir, "/regs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/regs.txt", data_dir);
+    while ($fscanf(
+        fd, "%h %d %d %s %h %s %s", address, high, low, access, reset, name, field
+    ) == 7) begin
+      word = address >> 2;
+      mask = 32'((64'd1 << (high - low + 1)) - 1) << low;
+      if (!mapped[word]) mapped_list.push_back(16'(address));
+      mapped[word] = 1'b1;
+      case (access)
+        "RW", "RW-S": rw_mask[word] |= mask;
+        "RO": ro_mask[word] |= mask;
+        "WO": wo_mask[word] |= mask;
+        "W1C": w1c_mask[word] |= mask;
+        default: $fatal(1, "unknown access type %s", access);
+      endcase
+      reset_value[word] |= (reset << low) & mask;
+    end
+    $fclose(fd);
+    if (mapped_list.size() < 50) $fatal(1, "register table too short (%0d)", mapped_list.size());
+    $display("tb: %0d registers read from the specification table", mapped_list.size());
+  endtask
+
+  task automatic model_reset();
+    for (int word = 0; word < Words; word++) model[word] = reset_value[word] & rw_mask[word];
+  endtask
+
+  function automatic bit is_hist(input logic [15:0] address);
+    return (address[15:12] == 4'h1) || (address[15:12] == 4'h2);
+  endfunction
+
+  function automatic bit is_dynamic(input logic [15:0] address);
+    return (address == RegStatus) || (address == RegIrqStatus) || (address == RegSeqOutputs)
+        || (address == RegSeqCd) || ((address >= 16'h0080) && (address <= 16'h0098));
+  endfunction
+
+  // Status as it was at the edge that performed the read
+  fe_status_t fe_before;
+  cdc_status_t cdc_before;
+  tr_status_t tr_before;
+  mimo_status_t mimo_before;
+  foe_status_t foe_before;
+  cpr_status_t cpr_before;
+  fsync_status_t fsync_before;
+  llr_status_t llr_before;
+  mon_status_t mon_before;
+
+  // Live status fields as the specification places them
+  function automatic logic [31:0] expected_status(input logic [15:0] address);
+    logic [31:0] value;
+    fe_status_t fe_status = fe_before;
+    cdc_status_t cdc_status = cdc_before;
+    tr_status_t tr_status = tr_before;
+    mimo_status_t mimo_status = mimo_before;
+    foe_status_t foe_status = foe_before;
+    cpr_status_t cpr_status = cpr_before;
+    fsync_status_t fsync_status = fsync_before;
+    llr_status_t llr_status = llr_before;
+    mon_status_t mon_status = mon_before;
+    value = '0;
+    case (address)
+      16'h0000: value = 32'h4348_4453;
+      16'h0004: value = {8'd1, 8'd0, 16'(P)};
+      16'h01A0: value = 32'(fe_status.clip_count[0]);
+      16'h01A4: value = 32'(fe_status.clip_count[1]);
+      16'h01A8: value = 32'(fe_status.clip_count[2]);
+      16'h01AC: value = 32'(fe_status.clip_count[3]);
+      16'h01B0: value = {fe_status.power_valid, 7'd0, fe_status.power};
+      16'h020C: begin
+        value[15:0] = cdc_status.cd_active;
+        value[16] = cdc_status.coef_busy;
+        value[23:20] = cdc_status.fft_saturated;
+      end
+      16'h0304: value = {tr_status.metric_valid, 7'd0, tr_status.metric};
+      16'h0308: value = {30'd0, tr_status.overflow, tr_status.locked};
+      16'h030C: value = 32'(tr_status.tau) & 32'hFFF;
+      16'h0310: value = 32'(tr_status.rate) & 32'hFF_FFFF;
+      16'h0314: value = 32'(tr_status.overflow_count);
+      16'h0318: value = 32'(tr_status.slip_count);
+      16'h040C: begin
+        value[11:0]  = mimo_status.tap.re;
+        value[27:16] = mimo_status.tap.im;
+      end
+      16'h0410: value = 32'(mimo_status.error_power);
+      16'h0414: value = 32'(mimo_status.singularity_count);
+      16'h0504: value = 32'(foe_status.nco_freq) & 32'hFF_FFFF;
+      16'h0508: value = 32'(foe_status.coarse_done);
+      16'h0600: value = 32'(cpr_status.phase_slope) & 32'hFFFF;
+      16'h0704: begin
+        value[0]   = fsync_status.locked;
+        value[1]   = fsync_status.word_found;
+        value[2]   = fsync_status.swapped;
+        value[5:4] = fsync_status.quadrant_x;
+        value[7:6] = fsync_status.quadrant_y;
+        value[8]   = fsync_status.singularity;
+        value[9]   = fsync_status.sf_tag_valid;
+      end
+      16'h0708: value = 32'(fsync_status.slip_count);
+      16'h070C: value = 32'(fsync_status.pilot_error_count);
+      16'h0710: value = 32'(fsync_status.pilot_count);
+      16'h0714: value = {fsync_status.sf_out_beat, fsync_status.sf_in_beat};
+      16'h0800: value = {15'd0, llr_status.noise_valid, llr_status.noise_variance};
+      16'h0910:
+      value = {29'd0, mon_status.capture_error, mon_status.capture_done, mon_status.capture_busy};
+      16'h0914: value = 32'(mon_status.snr_db_q8);
+      16'h0918: value = 32'(mon_status.pilot_bit_errors);
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic bit refused(input logic [15:0] address, input logic [31:0] value);
+    case (address)
+      RegCdFixed: return ($signed(value[15:0]) > 2600) || ($signed(value[15:0]) < -2600);
+      RegSeqControl: return (value[6:4] < 1) || (value[6:4] > 5);
+      RegIntegrateBeats: return value[15:0] == 0;
+      RegCommitHold: return value[7:0] == 0;
+      RegMonCapture: return (value[2:0] > 4) || (value[14:8] == 0) || (value[14:8] > 64);
+      RegMonHistControl: return value[5:4] > 1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Apply a performed write to the model and return whether it must fail
+  function automatic bit model_write(input logic [15:0] address, input logic [31:0] data,
+                                     input logic [3:0] strobe);
+    int word = address[15:2];
+    logic [31:0] strobe_mask;
+    logic [31:0] merged;
+    if (!mapped[word]) return 1'b1;
+    if ((rw_mask[word] | wo_mask[word] | w1c_mask[word]) == '0) return 1'b1;
+    for (int index = 0; index < 4; index++) strobe_mask[8*index+:8] = {8{strobe[index]}};
+    merged = ((model[word] & ~strobe_mask) | (data & strobe_mask)) & rw_mask[word];
+    if (refused({address[15:2], 2'b00}, merged)) return 1'b1;
+    model[word] = merged;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite master with independent channels and random stalls
+
+  logic [15:0] aw_queue[$];
+  logic [35:0] w_queue[$];
+  logic [15:0] ar_queue[$];
+  int stall_percent = 30;
+  bit driver_enable = 1'b1;
+  bit aw_fire = 1'b0;
+  bit w_fire = 1'b0;
+  bit ar_fire = 1'b0;
+
+  always @(posedge clk) begin
+    aw_fire <= awvalid && awready;
+    w_fire  <= wvalid && wready;
+    ar_fire <= arvalid && arready;
+  end
+
+  always @(negedge clk) begin
+    if (driver_enable) begin
+      if (awvalid && aw_fire) awvalid = 1'b0;
+      if (!awvalid && (aw_queue.size() > 0) && ($urandom_range(99) >= stall_percent)) begin
+        awaddr  = aw_queue.pop_front();
+        awvalid = 1'b1;
+      end
+      if (wvalid && w_fire) wvalid = 1'b0;
+      if (!wvalid && (w_queue.size() > 0) && ($urandom_range(99) >= stall_percent)) begin
+        {wstrb, wdata} = w_queue.pop_front();
+        wvalid = 1'b1;
+      end
+      if (arvalid && ar_fire) arvalid = 1'b0;
+      if (!arvalid && (ar_queue.size() > 0) && ($urandom_range(99) >= stall_percent)) begin
+        araddr  = ar_queue.pop_front();
+        arvalid = 1'b1;
+      end
+      bready = ($urandom_range(99) >= stall_percent);
+      rready = ($urandom_range(99) >= stall_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port monitor: a write or read is performed at the edge that loads its response
+
+  logic [15:0] monitor_aw[$];
+  logic [35:0] monitor_w[$];
+  logic [15:0] monitor_ar[$];
+  bit b_valid_before = 1'b0;
+  bit b_ready_before = 1'b0;
+  bit r_valid_before = 1'b0;
+  bit r_ready_before = 1'b0;
+  logic [11:0] outputs_before = '0;
+  bit model_enable = 1'b0;
+  bit check_dynamic = 1'b0;
+  bit check_step_outputs = 1'b0;
+  int writes_issued = 0;
+  int writes_done = 0;
+  int reads_issued = 0;
+  int reads_done = 0;
+  logic [1:0] write_resp_log[int];
+  logic [31:0] read_data_log[int];
+  logic [1:0] read_resp_log[int];
+  longint unsigned write_edge_log[int];
+  longint unsigned read_edge_log[int];
+
+  function automatic bit outputs_allowed(input int step, input logic [11:0] outputs);
+    logic [11:0] rde;
+    rde = (mimo_cfg.mode == Mode16qam) ? OutRde : 12'h000;
+    case (step)
+      StepIdleValue, StepCdScanValue: return outputs == OutIdle;
+      StepClockValue: return outputs inside {OutIdle, 12'h70C, 12'h709};
+      StepCmaValue: return outputs inside {12'h709, 12'h711};
+      StepFoeValue: return outputs inside {12'h711 | rde, 12'h651 | rde, 12'h491 | rde};
+      StepFrameValue: return outputs inside {12'h491 | rde, 12'h091 | rde};
+      StepTrackValue: return outputs == (12'h891 | rde);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    bit read_loaded;
+    bit write_loaded;
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    logic [31:0] expected;
+    int word;
+    bit expect_error;
+    if (!rst_n) begin
+      monitor_aw.delete();
+      monitor_w.delete();
+      monitor_ar.delete();
+      b_valid_before = 1'b0;
+      r_valid_before = 1'b0;
+    end else begin
+      read_loaded  = rvalid && (!r_valid_before || r_ready_before);
+      write_loaded = bvalid && (!b_valid_before || b_ready_before);
+
+      // Reads first: a read sees the value before a write at the same edge
+      if (read_loaded) begin
+        address = monitor_ar.pop_front();
+        address[1:0] = 2'b00;
+        word = address[15:2];
+        read_data_log[reads_done] = rdata;
+        read_resp_log[reads_done] = rresp;
+        read_edge_log[reads_done] = cycle - 1;
+        reads_done++;
+        if (model_enable && !is_hist(address)) begin
+          if (!mapped[word]) begin
+            check(rresp == Slverr && rdata == '0, $sformatf(
+                  "read %h unmapped: resp %0d data %h", address, rresp, rdata));
+          end else if (!is_dynamic(address) || check_dynamic) begin
+            expected = (model[word] & rw_mask[word]) | (expected_status(address) & ro_mask[word]);
+            check(rresp == Okay && rdata == expected, $sformatf(
+                  "read %h: got %h resp %0d, expected %h", address, rdata, rresp, expected));
+          end
+        end
+        if (check_step_outputs && address == RegStatus) begin
+          check(outputs_allowed(int'(rdata[6:4]), outputs_before), $sformatf(
+                "step %0d with live controls %h", rdata[6:4], outputs_before));
+        end
+        if (check_step_outputs && address == RegSeqOutputs) begin
+          check(rdata == 32'(outputs_before), $sformatf(
+                "SEQ_OUTPUTS %h against controls %h", rdata, outputs_before));
+        end
+      end
+
+      if (write_loaded) begin
+        address = monitor_aw.pop_front();
+        address[1:0] = 2'b00;
+        {strobe, data} = monitor_w.pop_front();
+        write_resp_log[writes_done] = bresp;
+        write_edge_log[writes_done] = cycle - 1;
+        writes_done++;
+        if (model_enable && !is_hist(address)) begin
+          expect_error = model_write(address, data, strobe);
+          check(bresp == (expect_error ? Slverr : Okay), $sformatf(
+                "write %h to %h strobe %b: resp %0d, expected %0d",
+                data,
+                address,
+                strobe,
+                bresp,
+                expect_error ? Slverr : Okay
+                ));
+        end
+      end
+
+      if (awvalid && awready) monitor_aw.push_back(awaddr);
+      if (wvalid && wready) monitor_w.push_back({wstrb, wdata});
+      if (arvalid && arready) monitor_ar.push_back(araddr);
+      b_valid_before = bvalid;
+      b_ready_before = bready;
+      r_valid_before = rvalid;
+      r_ready_before = rready;
+    end
+    outputs_before = seq_outputs;
+    fe_before = fe_status;
+    cdc_before = cdc_status;
+    tr_before = tr_status;
+    mimo_before = mimo_status;
+    foe_before = foe_status;
+    cpr_before = cpr_status;
+    fsync_before = fsync_status;
+    llr_before = llr_status;
+    mon_before = mon_status;
+  end
+
+  // Transactions
+  task automatic post_write(input logic [15:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe = 4'hF);
+    aw_queue.push_back(address);
+    w_queue.push_back({strobe, data});
+    writes_issued++;
+  endtask
+
+  task automatic post_read(input logic [15:0] address);
+    ar_queue.push_back(address);
+    reads_issued++;
+  endtask
+
+  task automatic write_reg(input logic [15:0] address, input logic [31:0] data,
+                           output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
+    int ticket = writes_issued;
+    post_write(address, data, strobe);
+    wait (writes_done > ticket);
+    resp = write_resp_log[ticket];
+  endtask
+
+  task automatic write_ok(input logic [15:0] address, input logic [31:0] data);
+    logic [1:0] resp;
+    write_reg(address, data, resp);
+    check(resp == Okay, $sformatf("write %h to %h answered %0d", data, address, resp));
+  endtask
+
+  task automatic read_reg(input logic [15:0] address, output logic [31:0] data,
+                          output logic [1:0] resp);
+    int ticket = reads_issued;
+    post_read(address);
+    wait (reads_done > ticket);
+    data = read_data_log[ticket];
+    resp = read_resp_log[ticket];
+  endtask
+
+  task automatic read_value(input logic [15:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    read_reg(address, data, resp);
+    check(resp == Okay, $sformatf("read %h answered %0d", address, resp));
+  endtask
+
+  task automatic drain();
+    wait ((writes_done == writes_issued) && (reads_done == reads_issued));
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Histogram responder in place of chd_mon
+
+  logic [15:0] hist_counts[2][1024];
+  bit hist_mute = 1'b0;
+  int hist_countdown = -1;
+  hist_request_t hist_held;
+  int hist_requests = 0;
+
+  always @(posedge clk) begin
+    hist_response <= '0;
+    if (hist_countdown == 0) begin
+      hist_response <= '{valid: 1'b1, count: hist_counts[hist_held.pol][hist_held.bin]};
+      if (hist_held.clear) hist_counts[hist_held.pol][hist_held.bin] = '0;
+    end
+    if (hist_countdown >= 0) hist_countdown--;
+    if (hist_request.valid) begin
+      hist_requests++;
+      check(hist_countdown < 0, "histogram request while one is outstanding");
+      hist_held = hist_request;
+      hist_countdown = hist_mute ? -1 : $urandom_range(6);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Behavioural model of the units' status
+
+  bit  plant_enable = 1'b0;
+  bit  signal_on = 1'b1;
+  bit  tr_allow = 1'b1;
+  bit  mimo_allow = 1'b1;
+  bit  fsync_allow = 1'b1;
+  bit  pilot_errors_on = 1'b0;
+  int  cd_true = 1234;
+  cd_t plant_cd = '0;
+  int  coef_timer = 0;
+  int  tr_count = 0;
+  int  mimo_count = 0;
+  int  foe_count = 0;
+  int  fsync_count = 0;
+  int  out_beat = 0;
+
+  function automatic metric_t metric_of(input int cd);
+    int distance = (cd > cd_true) ? cd - cd_true : cd_true - cd;
+    return (distance >= 2048) ? '0 : metric_t'(24'h40_0000 - distance * 2048);
+  endfunction
+
+  always @(negedge clk) begin
+    if (plant_enable) begin
+      fe_status.power_valid = 1'b1;
+      fe_status.power = signal_on ? 24'h01_0000 : 24'h00_0010;
+
+      if (cdc_ctrl.cd_ps_nm != plant_cd) begin
+        plant_cd   = cdc_ctrl.cd_ps_nm;
+        coef_timer = 4;
+      end
+      cdc_status.coef_busy = (coef_timer != 0);
+      if (coef_timer != 0) coef_timer--;
+      else cdc_status.cd_active = plant_cd;
+
+      tr_status.metric = metric_of(plant_cd);
+      tr_status.metric_valid = 1'b1;
+      if (tr_ctrl.loop_reset) tr_count = 0;
+      else if (tr_ctrl.loop_enable) tr_count++;
+      tr_status.locked = tr_allow && (tr_count >= 20);
+
+      if (mimo_ctrl.tap_reset) mimo_count = 0;
+      else if (mimo_ctrl.update_enable) mimo_count++;
+      mimo_status.error_power = mimo_ctrl.tap_reset ? 16'hFFFF
+          : ((mimo_allow && mimo_count >= 20) ? 16'h0100 : 16'h8000);
+
+      if (foe_ctrl.loop_reset) foe_count = 0;
+      else if (foe_ctrl.coarse_load) foe_count++;
+      foe_status.coarse_done = (foe_count >= 10);
+
+      if (fsync_ctrl.search_restart) fsync_count = 0;
+      else fsync_count++;
+      fsync_status.locked = fsync_allow && (fsync_count >= 30);
+      out_beat++;
+      fsync_status.sf_out_beat  = 16'((out_beat / SuperframeBeats + 4) * SuperframeBeats);
+      fsync_status.sf_in_beat   = fsync_status.sf_out_beat + 16'd7;
+      fsync_status.sf_tag_valid = fsync_status.locked;
+      if (fsync_status.locked && (out_beat % PilotBeats == 0)) begin
+        fsync_status.pilot_count++;
+        if (pilot_errors_on) fsync_status.pilot_error_count++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+
+  task automatic hard_reset();
+    rst_n_raw = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n_raw = 1'b1;
+    wait (rst_n);
+    @(posedge clk);
+    model_reset();
+  endtask
+
+  task automatic quiet_status();
+    fe_status = '0;
+    cdc_status = '0;
+    tr_status = '0;
+    mimo_status = '0;
+    foe_status = '0;
+    cpr_status = '0;
+    fsync_status = '0;
+    llr_status = '0;
+    mon_status = '0;
+  endtask
+
+  task automatic random_status();
+    fe_status = fe_status_t'({$urandom, $urandom, $urandom});
+    cdc_status = cdc_status_t'($urandom);
+    tr_status = tr_status_t'({$urandom, $urandom, $urandom, $urandom});
+    mimo_status = mimo_status_t'({$urandom, $urandom});
+    foe_status = foe_status_t'($urandom);
+    cpr_status = cpr_status_t'($urandom);
+    fsync_status = fsync_status_t'({$urandom, $urandom, $urandom});
+    llr_status = llr_status_t'($urandom);
+    mon_status = mon_status_t'({$urandom, $urandom});
+
+    // No beats and no interrupt events
+    fe_status.power_valid = 1'b0;
+    cdc_status.fft_saturated = '0;
+    tr_status.overflow = 1'b0;
+    tr_status.overflow_count = '0;
+    mimo_status.singularity_count = '0;
+    fsync_status.singularity = 1'b0;
+    fsync_status.slip_count = '0;
+    mon_status.capture_done = 1'b0;
+    mon_status.capture_error = 1'b0;
+  endtask
+
+  function automatic logic [15:0] random_address();
+    int choice = $urandom_range(99);
+    if (choice < 80) return mapped_list[$urandom_range(mapped_list.size()-1)];
+    if (choice < 90) return 16'($urandom_range(16'h0FFC)) & 16'hFFFC;
+    return 16'h3000 + (16'($urandom) & 16'hCFFC);
+  endfunction
+
+  function automatic logic [31:0] random_data(input logic [15:0] address);
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom;
+      1: return 32'($urandom_range(127));
+      2: return 32'(16'(int'($urandom_range(5400)) - 2700));
+      default: return model[address[15:2]] ^ (32'd1 << $urandom_range(31));
+    endcase
+  endfunction
+
+  task automatic wait_step(input int step, input int limit, input string what);
+    logic [31:0] value;
+    int waited = 0;
+    do begin
+      read_value(RegStatus, value);
+      waited++;
+    end while ((int'(value[6:4]) != step) && (waited < limit));
+    check(int'(value[6:4]) == step, $sformatf("%s: step %0d, expected %0d", what, value[6:4], step
+          ));
+  endtask
+
+  // Record the steps visited until the given step is reached
+  task automatic trace_steps(input int last, input int limit, output int trace[$]);
+    logic [31:0] value;
+    int step;
+    trace.delete();
+    for (int poll = 0; poll < limit; poll++) begin
+      read_value(RegStatus, value);
+      step = int'(value[6:4]);
+      if ((trace.size() == 0) || (trace[$] != step)) trace.push_back(step);
+      if (step == last) break;
+    end
+  endtask
+
+  function automatic string trace_text(input int trace[$]);
+    string text = "";
+    foreach (trace[index]) text = {text, $sformatf("%0d ", trace[index])};
+    return text;
+  endfunction
+
+  // Expected outcome of the CD scan for the synthetic metric
+  function automatic int expected_scan_cd(input int integrate);
+    longint best_sum = -1;
+    int best = -2600;
+    int start;
+    int stop;
+    for (int cd = -2600; cd <= 2600; cd += 100) begin
+      longint sum = longint'(integrate) * longint'(metric_of(cd) >> 8);
+      if (sum > best_sum) begin
+        best_sum = sum;
+        best = cd;
+      end
+    end
+    start = (best - 80 < -2600) ? -2600 : best - 80;
+    stop = (best + 80 > 2600) ? 2600 : best + 80;
+    best_sum = -1;
+    for (int cd = start; cd <= stop; cd += 20) begin
+      longint sum = longint'(integrate) * longint'(metric_of(cd) >> 8);
+      if (sum > best_sum) begin
+        best_sum = sum;
+        best = cd;
+      end
+    end
+    return best;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  task automatic scenario_reset_values();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int failures = errors;
+    $display("tb: reset values of %0d registers", mapped_list.size());
+    foreach (mapped_list[index]) begin
+      logic [15:0] address = mapped_list[index];
+      int word = address[15:2];
+      logic [31:0] expected;
+      read_reg(address, value, resp);
+      expected = (reset_value[word] & (rw_mask[word] | w1c_mask[word])) |
+          (expected_status(address) & ro_mask[word]);
+      // The sequencer leaves its idle step in the first cycle after reset
+      if (address == RegStatus) expected = 32'(StepCdScanValue) << 4;
+      if (address == RegSeqCd) expected = 32'hF5D8;
+      if (address == RegSeqOutputs) expected = 32'(OutIdle);
+      check(resp == Okay && value == expected, $sformatf(
+            "reset value of %h: got %h resp %0d, expected %h", address, value, resp, expected));
+    end
+    for (int word = 0; word < 32; word++) begin
+      read_reg(16'h0120 + 16'(4 * word), value, resp);
+      check(value == ((word % 8 == 3) ? 32'd256 : 32'd0), $sformatf(
+            "skew tap %0d reset %h", word, value));
+    end
+    $display("tb: reset values %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  bit random_safe = 1'b0;
+
+  task automatic scenario_random_traffic(input int count);
+    int failures = errors;
+    $display("tb: %0d random accesses with stalls on every channel", count);
+    model_enable = 1'b1;
+    fork
+      for (int index = 0; index < count; index++) begin
+        logic [15:0] address = random_address();
+        if (random_safe && address < 16'h0100) address = 16'h0400;
+        post_write(address, random_data(address), 4'($urandom_range(15)));
+        if ($urandom_range(3) == 0) wait (writes_issued - writes_done < 3);
+        else wait (writes_issued == writes_done);
+      end
+      for (int index = 0; index < count; index++) begin
+        post_read(random_address());
+        if ($urandom_range(3) == 0) wait (reads_issued - reads_done < 3);
+        else wait (reads_issued == reads_done);
+      end
+    join
+    drain();
+    foreach (mapped_list[index]) post_read(mapped_list[index]);
+    drain();
+    $display("tb: random traffic %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_refused_writes();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int failures = errors;
+    $display("tb: refused writes leave registers unchanged");
+    write_ok(RegCdFixed, 32'd100);
+    write_reg(RegCdFixed, 32'd2601, resp);
+    check(resp == Slverr, "CD 2601 not refused");
+    write_reg(RegCdFixed, 32'hFFFF_F5D7, resp);
+    check(resp == Slverr, "CD -2601 not refused");
+    write_reg(RegCdFixed, 32'h0000_0B00, resp, 4'b0010);
+    check(resp == Slverr, "CD 0x0B64 by strobe not refused");
+    read_value(RegCdFixed, value);
+    check(value == 32'd100, $sformatf("CD after refusals %h", value));
+    write_ok(RegCdFixed, 32'hFFFF_F5D8);
+    read_value(RegCdFixed, value);
+    check(value == 32'h0000_F5D8, $sformatf("CD -2600 read %h", value));
+    for (int step = 0; step < 8; step++) begin
+      if (step inside {[1 : 5]}) continue;
+      write_reg(RegSeqControl, (32'(step) << 4) | 32'h1, resp);
+      check(resp == Slverr, $sformatf("relock step %0d not refused", step));
+    end
+    write_reg(RegIntegrateBeats, 32'd0, resp);
+    check(resp == Slverr, "INTEGRATE_BEATS 0 not refused");
+    write_reg(RegCommitHold, 32'd0, resp);
+    check(resp == Slverr, "COMMIT_HOLD 0 not refused");
+    write_reg(RegMonCapture, 32'h0000_4005, resp);
+    check(resp == Slverr, "capture tap 5 not refused");
+    write_reg(RegMonCapture, 32'h0000_4100, resp);
+    check(resp == Slverr, "capture beats 65 not refused");
+    write_reg(RegMonHistControl, 32'h0000_0020, resp);
+    check(resp == Slverr, "hist source 2 not refused");
+    write_reg(RegId, 32'h0, resp);
+    check(resp == Slverr, "write to ID not refused");
+    write_reg(16'h0C00, 32'h0, resp);
+    check(resp == Slverr, "unmapped write not refused");
+    read_reg(16'h3004, value, resp);
+    check(resp == Slverr && value == '0, "unmapped read not refused");
+    drain();
+    $display("tb: refused writes %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_same_cycle();
+    logic [31:0] old_value;
+    int failures = errors;
+    int write_ticket;
+    int read_ticket;
+    $display("tb: read and write of one register in the same cycle");
+    stall_percent = 0;
+    drain();
+    read_value(RegLosBeats, old_value);
+    write_ticket = writes_issued;
+    read_ticket  = reads_issued;
+    @(negedge clk);
+    post_write(RegLosBeats, old_value + 32'd5);
+    post_read(RegLosBeats);
+    drain();
+    check(write_edge_log[write_ticket] == read_edge_log[read_ticket], $sformatf(
+          "write performed at %0d, read at %0d",
+          write_edge_log[write_ticket],
+          read_edge_log[read_ticket]
+          ));
+    check(read_data_log[read_ticket] == old_value, $sformatf(
+          "same-edge read returned %h, expected the old %h", read_data_log[read_ticket], old_value
+          ));
+    read_value(RegLosBeats, old_value);
+    check(old_value == model[RegLosBeats[15:2]], "write not applied");
+
+    // Different registers in one cycle
+    write_ticket = writes_issued;
+    read_ticket  = reads_issued;
+    @(negedge clk);
+    post_write(RegLolErrors, 32'd77);
+    post_read(RegLolWindow);
+    drain();
+    check(write_edge_log[write_ticket] == read_edge_log[read_ticket],
+          "different registers not performed together");
+    stall_percent = 30;
+    $display("tb: same-cycle access %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_histogram();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int failures = errors;
+    int read_ticket;
+    int write_ticket;
+    longint unsigned start;
+    $display("tb: histogram window reads, clears and time-out");
+    foreach (hist_counts[pol, bin]) hist_counts[pol][bin] = 16'($urandom);
+    for (int index = 0; index < 40; index++) begin
+      int pol = $urandom_range(1);
+      int bin = $urandom_range(1023);
+      logic [15:0] address = (pol ? RegHistY : RegHistX) + 16'(4 * bin);
+      logic [15:0] expected = hist_counts[pol][bin];
+      read_reg(address, value, resp);
+      check(resp == Okay && value == {16'd0, expected}, $sformatf(
+            "hist %0d/%0d read %h, expected %h", pol, bin, value, expected));
+      if (index % 4 == 0) begin
+        write_reg(address, $urandom, resp, 4'($urandom_range(1, 15)));
+        check(resp == Okay && hist_counts[pol][bin] == '0, "hist clear failed");
+        read_value(address, value);
+        check(value == 0, "hist bin not zero after clear");
+      end
+    end
+
+    // Read and clear of one bin together: the read goes first
+    hist_counts[1][5] = 16'd1234;
+    stall_percent = 0;
+    drain();
+    read_ticket  = reads_issued;
+    write_ticket = writes_issued;
+    @(negedge clk);
+    post_write(RegHistY + 16'd20, 32'h0);
+    post_read(RegHistY + 16'd20);
+    drain();
+    check(read_data_log[read_ticket] == 32'd1234, $sformatf(
+          "read with clear returned %h", read_data_log[read_ticket]));
+    check(write_resp_log[write_ticket] == Okay && hist_counts[1][5] == 0, "clear with read failed");
+
+    // A write with no strobes is no access at all
+    hist_counts[0][9] = 16'd99;
+    write_reg(RegHistX + 16'd36, 32'h0, resp, 4'b0000);
+    check(resp == Okay && hist_counts[0][9] == 16'd99, "strobeless hist write cleared the bin");
+
+    // No answer: SLVERR within the stated bound
+    hist_mute = 1'b1;
+    start = cycle;
+    read_reg(RegHistX, value, resp);
+    check(resp == Slverr && value == 0, "unanswered hist read not SLVERR");
+    check(cycle - start <= 32 + 8, $sformatf("hist time-out took %0d cycles", cycle - start));
+    write_reg(RegHistX, 32'h0, resp);
+    check(resp == Slverr, "unanswered hist clear not SLVERR");
+    hist_mute = 1'b0;
+    repeat (4) @(posedge clk);
+    hist_countdown = -1;
+    read_value(16'h0000, value);
+    check(value == 32'h4348_4453, "register read after hist time-out");
+    stall_percent = 30;
+    $display("tb: histogram %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_interrupt();
+    logic [31:0] value;
+    int failures = errors;
+    $display("tb: interrupt sources, enables and write-one-to-clear");
+    model_enable = 1'b0;
+    write_ok(RegIrqStatus, 32'h1FF);
+    for (int source = 0; source < 9; source++) begin
+      if (source inside {2, 3, 8}) continue;
+      @(negedge clk);
+      case (source)
+        0: cdc_status.fft_saturated[$urandom_range(3)] = 1'b1;
+        1: tr_status.overflow_count++;
+        4: mimo_status.singularity_count++;
+        5: fsync_status.slip_count++;
+        6: mon_status.capture_done = 1'b1;
+        7: mon_status.capture_error = 1'b1;
+        default: ;
+      endcase
+      repeat (3) @(posedge clk);
+      read_value(RegIrqStatus, value);
+      check(value == (32'd1 << source), $sformatf("source %0d set status %h", source, value));
+      check(!irq, $sformatf("irq high with source %0d disabled", source));
+      write_ok(RegIrqEnable, 32'd1 << source);
+      @(posedge clk);
+      check(irq, $sformatf("irq low with source %0d enabled", source));
+      write_ok(RegIrqStatus, 32'd1 << source);
+      @(posedge clk);
+      check(!irq, $sformatf("irq high after clearing source %0d", source));
+      read_value(RegIrqStatus, value);
+      check(value == 0, $sformatf("source %0d status %h after clear", source, value));
+      write_ok(RegIrqEnable, 32'd0);
+    end
+
+    // Falling flags and a counter clear raise nothing
+    @(negedge clk);
+    cdc_status.fft_saturated = '0;
+    mon_status.capture_done  = 1'b0;
+    mon_status.capture_error = 1'b0;
+    tr_status.overflow_count = '0;
+    fsync_status.slip_count  = '0;
+    repeat (4) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(value == 0, $sformatf("status %h after falling flags", value));
+
+    // An event at every edge wins over the clear
+    write_ok(RegIrqEnable, 32'h020);
+    fork
+      begin
+        repeat (60) begin
+          @(negedge clk);
+          fsync_status.slip_count++;
+        end
+      end
+      begin
+        repeat (10) @(posedge clk);
+        write_ok(RegIrqStatus, 32'h020);
+        read_value(RegIrqStatus, value);
+        check(value[5], "clear won over a new event in the same cycle");
+        check(irq, "irq dropped while the event continued");
+      end
+    join
+    repeat (4) @(posedge clk);
+    write_ok(RegIrqStatus, 32'h020);
+    read_value(RegIrqStatus, value);
+    check(value == 0, "clear after the events stopped");
+
+    // One event timed to land at the edge that performs the clear
+    fsync_status.slip_count++;
+    repeat (4) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(value == 32'h020, "slip event before the timed clear");
+    for (int lands = 0; lands < 2; lands++) begin
+      int ticket;
+      drain();
+      driver_enable = 1'b0;
+      @(negedge clk);
+      awvalid = 1'b1;
+      awaddr  = RegIrqStatus;
+      wvalid  = 1'b1;
+      wdata   = 32'h020;
+      wstrb   = 4'hF;
+      bready  = 1'b1;
+      if (lands == 1) fsync_status.slip_count++;
+      ticket = writes_issued;
+      writes_issued++;
+      @(posedge clk);
+      check(awready && wready, "timed clear not taken");
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+      driver_enable = 1'b1;
+      drain();
+      read_value(RegIrqStatus, value);
+      if (lands == 1) begin
+        check(value == 32'h020, $sformatf("clear and event at one edge left %h", value));
+        write_ok(RegIrqStatus, 32'h020);
+      end else begin
+        check(value == 0, $sformatf("timed clear alone left %h", value));
+        fsync_status.slip_count++;
+        repeat (4) @(posedge clk);
+      end
+    end
+    check(!irq, "irq after the last clear");
+    write_ok(RegIrqEnable, 32'd0);
+    $display("tb: interrupt %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  // Capture the next commit request and the configuration it carries
+  commit_t seen_commit;
+  mimo_cfg_t seen_mimo;
+  tr_cfg_t seen_tr;
+  fsync_cfg_t seen_fsync;
+  longint unsigned seen_commit_cycle;
+  int commit_count = 0;
+
+  always @(posedge clk) begin
+    if (dp_commit.request) begin
+      seen_commit = dp_commit;
+      seen_mimo = mimo_cfg;
+      seen_tr = tr_cfg;
+      seen_fsync = fsync_cfg;
+      seen_commit_cycle = cycle;
+      commit_count++;
+    end
+  end
+
+  task automatic bring_to_track();
+    int trace[$];
+    plant_enable = 1'b1;
+    signal_on = 1'b1;
+    tr_allow = 1'b1;
+    mimo_allow = 1'b1;
+    fsync_allow = 1'b1;
+    write_ok(RegSettleBeats, 32'd8);
+    write_ok(RegIntegrateBeats, 32'd16);
+    write_ok(RegCdFixed, 32'd300);
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 400, trace);
+    check(trace[$] == StepTrackValue, $sformatf("track not reached: %s", trace_text(trace)));
+  endtask
+
+  task automatic scenario_commit();
+    logic [31:0] value;
+    int failures = errors;
+    int count;
+    int ticket;
+    int tag;
+    longint unsigned distance;
+    $display("tb: immediate commit with the frozen set held");
+    model_enable = 1'b1;
+    write_ok(RegSeqControl, 32'h30);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+    write_ok(RegMode, 32'h1);
+    write_ok(RegTrLoop, 32'h345);
+    repeat (4) @(posedge clk);
+    check(mimo_cfg.mode == ModeQpsk && tr_cfg.kp_shift == 4'd6, "shadow write reached a unit");
+    count  = commit_count;
+    ticket = writes_issued;
+    write_ok(RegCommand, 32'h1);
+    wait (commit_count > count);
+    check(seen_commit.immediate, "commit before lock not immediate");
+    check(seen_commit_cycle == write_edge_log[ticket] + 2, $sformatf(
+          "request seen at %0d, commit performed at %0d", seen_commit_cycle, write_edge_log[ticket]
+          ));
+    check(
+        seen_mimo.mode == Mode16qam && seen_tr.kp_shift == 4'd5 && seen_tr.ki_shift == 4'd4
+          && seen_tr.metric_shift == 4'd3,
+        "frozen set differs from the shadow set");
+    check(
+        foe_cfg.mode == Mode16qam && cpr_cfg.mode == Mode16qam && fsync_cfg.mode == Mode16qam
+          && llr_cfg.mode == Mode16qam,
+        "mode not in every unit");
+    repeat (3) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[1:0] == 2'b00, $sformatf("busy after an immediate commit: %h", value));
+
+    $display("tb: tagged commit in lock, writes and a second request while busy");
+    write_ok(RegCommitHold, 32'd1);
+    bring_to_track();
+    write_ok(RegMode, 32'h0);
+    count = commit_count;
+    write_ok(RegCommand, 32'h1);
+    wait (commit_count > count);
+    tag = seen_commit.out_beat;
+    check(!seen_commit.immediate, "commit in lock was immediate");
+    check(
+        seen_commit.out_beat == fsync_status.sf_out_beat
+          && seen_commit.in_beat == fsync_status.sf_in_beat,
+        "tags differ from chd_fsync's");
+    check(seen_mimo.mode == ModeQpsk, "tagged commit carried the old mode");
+    read_value(RegStatus, value);
+    check(value[0], "busy not set during a tagged commit");
+    write_ok(RegFsyncControl, 32'h0000_0520);
+    write_ok(RegMode, 32'h1);
+    repeat (4) @(posedge clk);
+    check(fsync_cfg.detect_threshold == 6'd48 && mimo_cfg.mode == ModeQpsk,
+          "frozen set changed during a commit");
+    count = commit_count;
+    write_ok(RegCommand, 32'h1);
+    read_value(RegStatus, value);
+    check(value[1:0] == 2'b11, $sformatf("second request not waiting: %h", value));
+    wait (commit_count > count);
+    distance = longint'(16'(seen_commit.out_beat - 16'(tag)));
+    check(distance >= SuperframeBeats, $sformatf(
+          "second commit after %0d beats, hold is %0d", distance, SuperframeBeats));
+    check(seen_fsync.detect_threshold == 6'h20 && seen_mimo.mode == Mode16qam,
+          "second commit missed the writes made while busy");
+
+    $display("tb: lock lost during a tagged commit");
+    wait (dp_commit.request == 1'b0);
+    repeat (4) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[0] == 1'b1 || value[6:4] == 3'(StepTrackValue), "second commit not in flight");
+    count = commit_count;
+    @(negedge clk);
+    fsync_allow = 1'b0;
+    wait (commit_count > count);
+    check(seen_commit.immediate, "lock loss did not finish the commit at once");
+    check(seen_fsync.detect_threshold == 6'h20, "frozen set changed on lock loss");
+    repeat (3) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[0] == 1'b0, "busy after lock loss");
+    fsync_allow = 1'b1;
+    write_ok(RegIrqStatus, 32'h1FF);
+    $display("tb: commit %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_sequencer();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    int expected_cd;
+    $display("tb: acquisition with the CD fixed");
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    stall_percent = 10;
+    write_ok(RegMode, 32'h1);
+    write_ok(RegCommand, 32'h1);
+    plant_enable = 1'b1;
+    write_ok(RegSettleBeats, 32'd8);
+    write_ok(RegIntegrateBeats, 32'd16);
+    write_ok(RegCdFixed, 32'hFFFF_FF38);
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace_text(trace) == "2 3 4 5 6 ", $sformatf("fixed-CD path %s", trace_text(trace)));
+    read_value(RegSeqCd, value);
+    check(value == 32'h0000_FF38, $sformatf("SEQ_CD %h with CD fixed at -200", value));
+    check(cdc_ctrl.cd_ps_nm == -16'sd200, "fixed CD not sent to chd_cdc");
+    read_value(RegSeqOutputs, value);
+
+    $display("tb: acquisition with a CD scan over a synthetic metric");
+    cd_true = 1234;
+    expected_cd = expected_scan_cd(16);
+    write_ok(RegSeqControl, 32'h31);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 8000, trace);
+    check(trace_text(trace) == "1 2 3 4 5 6 ", $sformatf("scan path %s", trace_text(trace)));
+    read_value(RegSeqCd, value);
+    check($signed(value[15:0]) == expected_cd, $sformatf(
+          "scan chose %0d, expected %0d", $signed(value[15:0]), expected_cd));
+    for (int step = 0; step < 5; step++) begin
+      read_value(16'h0080 + 16'(4 * step), value);
+      check(value > 0, $sformatf("step %0d beat count is zero", step + 1));
+    end
+
+    $display("tb: loss of signal and return");
+    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegLosBeats, 32'd16);
+
+    // Short dips never reach the count of consecutive beats
+    repeat (8) begin
+      @(negedge clk);
+      signal_on = 1'b0;
+      repeat (12) @(negedge clk);
+      signal_on = 1'b1;
+    end
+    repeat (4) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(!value[2], "loss of signal raised by dips shorter than LOS_BEATS");
+    read_value(RegStatus, value);
+    check(value[6:4] == 3'(StepTrackValue), "dips left the track step");
+
+    @(negedge clk);
+    signal_on = 1'b0;
+    repeat (30) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[3] && value[6:4] == 0, $sformatf("no loss of signal: status %h", value));
+    check(!llr_ctrl.frame_locked, "LLR port enabled without signal");
+    read_value(RegIrqStatus, value);
+    check(value[2], "loss-of-signal status not set");
+    cd_true = -512;
+    expected_cd = expected_scan_cd(16);
+    @(negedge clk);
+    signal_on = 1'b1;
+    trace_steps(StepTrackValue, 8000, trace);
+    check(trace_text(trace) == "0 1 2 3 4 5 6 " || trace_text(trace) == "1 2 3 4 5 6 ", $sformatf(
+          "return path %s", trace_text(trace)));
+    read_value(RegSeqCd, value);
+    check($signed(value[15:0]) == expected_cd, $sformatf(
+          "rescan chose %0d, expected %0d", $signed(value[15:0]), expected_cd));
+
+    $display("tb: loss of lock re-enters at the selected step");
+    write_ok(RegSeqControl, 32'h43);
+    write_ok(RegIrqStatus, 32'h1FF);
+    @(negedge clk);
+    fsync_allow = 1'b0;
+    trace_steps(StepFoeValue, 200, trace);
+    check(trace_text(trace) == "6 4 " || trace_text(trace) == "4 ", $sformatf(
+          "relock path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(value[3], "loss-of-lock status not set");
+    fsync_allow = 1'b1;
+    trace_steps(StepTrackValue, 400, trace);
+    check(trace[$] == StepTrackValue, "no relock after the training word returned");
+
+    $display("tb: pilot error rate over the threshold");
+    write_ok(RegLolWindow, 32'd16);
+    write_ok(RegLolErrors, 32'd4);
+    write_ok(RegIrqStatus, 32'h1FF);
+    repeat (100) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(!value[3], "loss of lock without pilot errors");
+    @(negedge clk);
+    pilot_errors_on = 1'b1;
+    trace_steps(StepFoeValue, 400, trace);
+    check(trace[$] == StepFoeValue, $sformatf("pilot errors path %s", trace_text(trace)));
+    @(negedge clk);
+    pilot_errors_on = 1'b0;
+    trace_steps(StepTrackValue, 400, trace);
+
+    $display("tb: gearbox overflow re-enters at the frame step");
+    @(negedge clk);
+    tr_status.overflow_count++;
+    trace_steps(StepFrameValue, 200, trace);
+    check(trace[$] == StepFrameValue, $sformatf("overflow path %s", trace_text(trace)));
+    trace_steps(StepTrackValue, 400, trace);
+
+    $display("tb: step time-out restarts from the first step");
+    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegTimeoutCma, 32'd200);
+    @(negedge clk);
+    mimo_allow = 1'b0;
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepCmaValue, 400, trace);
+    trace_steps(StepClockValue, 400, trace);
+    check(trace_text(trace) == "3 2 ", $sformatf("time-out path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(value[8], "time-out status not set");
+    read_value(RegStepBeatsCma, value);
+    check(value >= 200 && value <= 202, $sformatf("CMA beats at time-out %0d", value));
+    check(mimo_ctrl.tap_reset, "taps not reset after time-out");
+    write_ok(RegSeqControl, 32'h31);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepCmaValue, 8000, trace);
+    trace_steps(StepCdScanValue, 400, trace);
+    check(trace_text(trace) == "3 1 ", $sformatf("time-out with scan %s", trace_text(trace)));
+    mimo_allow = 1'b1;
+    write_ok(RegTimeoutCma, 32'd4096);
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 600, trace);
+    check_step_outputs = 1'b0;
+    stall_percent = 30;
+    $display("tb: sequencer %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_resets();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int failures = errors;
+    int ticket;
+    int reads_before;
+    longint unsigned release_edge;
+    cfg_set_snapshot_t frozen_before;
+    $display("tb: soft reset in mid-traffic with a tagged commit in flight");
+    model_enable = 1'b1;
+    write_ok(RegCommitHold, 32'd8);
+    write_ok(RegCommand, 32'h1);
+    repeat (4) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[0] && value[6:4] == 3'(StepTrackValue), $sformatf(
+          "no tagged commit in flight before the soft reset: %h", value));
+    frozen_before = '{mimo: mimo_cfg, fsync: fsync_cfg, tr: tr_cfg};
+    random_safe   = 1'b1;
+    fork
+      scenario_random_traffic(200);
+      begin
+        repeat (40) @(posedge clk);
+        write_ok(RegControl, 32'h1);
+        repeat (3) @(posedge clk);
+        check(ctl_dp_reset, "soft reset not driven");
+        check(!llr_ctrl.frame_locked, "frame lock held in soft reset");
+      end
+    join
+    read_value(RegStatus, value);
+    check(value[0] == 1'b0 && value[6:4] == 0, $sformatf("status in soft reset %h", value));
+    check(
+        mimo_cfg == frozen_before.mimo && fsync_cfg == frozen_before.fsync
+          && tr_cfg == frozen_before.tr,
+        "frozen set changed by the soft reset");
+
+    // Release, with a read handshake in the first cycle after
+    stall_percent = 0;
+    drain();
+    driver_enable = 1'b0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = RegControl;
+    wvalid  = 1'b1;
+    wdata   = 32'h0;
+    wstrb   = 4'hF;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    @(posedge clk);
+    check(awready && wready, "soft reset release write not taken");
+    ticket = writes_issued;
+    writes_issued++;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b1;
+    araddr  = RegCdFixed;
+    @(posedge clk);
+    release_edge = cycle;
+    check(ctl_dp_reset, "soft reset released before the write was performed");
+    @(negedge clk);
+    check(!ctl_dp_reset, "soft reset still high after the write");
+    @(posedge clk);
+    check(arready && arvalid, "read in the first cycle after soft reset not taken");
+    reads_issued++;
+    @(negedge clk);
+    arvalid = 1'b0;
+    driver_enable = 1'b1;
+    drain();
+    check(write_edge_log[ticket] == release_edge, "release write performed late");
+    check(read_resp_log[reads_issued-1] == Okay, "first read after soft reset failed");
+    trace_steps(StepTrackValue, 600, trace_unused);
+    check(trace_unused[$] == StepTrackValue, "no reacquisition after soft reset");
+    stall_percent = 30;
+
+    $display("tb: hard reset in mid-traffic, access at the first accepting edge");
+    fork
+      begin
+        fork
+          scenario_random_traffic(1000);
+        join_none
+        repeat (150) @(posedge clk);
+        @(negedge clk);
+        rst_n_raw = 1'b0;
+        disable fork;
+      end
+    join
+    driver_enable = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    writes_issued = 0;
+    writes_done = 0;
+    reads_issued = 0;
+    reads_done = 0;
+    plant_enable = 1'b0;
+    quiet_status();
+    repeat (3) @(posedge clk);
+    check(!awready && !wready && !arready && !bvalid && !rvalid, "ports active in reset");
+    @(negedge clk);
+    rst_n_raw = 1'b1;
+
+    // Present every request from the first edge on
+    awvalid = 1'b1;
+    awaddr = RegLosBeats;
+    wvalid = 1'b1;
+    wdata = 32'd99;
+    wstrb = 4'hF;
+    arvalid = 1'b1;
+    araddr = RegId;
+    bready = 1'b1;
+    rready = 1'b1;
+    for (int edge_number = 1; edge_number <= 3; edge_number++) begin
+      @(posedge clk);
+      if (edge_number < 3) begin
+        check(!awready && !wready && !arready, $sformatf(
+              "request accepted at edge %0d after reset", edge_number));
+      end else begin
+        check(awready && wready && arready, "request not accepted at edge 3 after reset");
+      end
+    end
+    model_reset();
+    writes_issued = 1;
+    reads_issued  = 1;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    driver_enable = 1'b1;
+    drain();
+    check(write_resp_log[0] == Okay && read_data_log[0] == 32'h4348_4453,
+          "first accesses after reset failed");
+    read_value(RegLosBeats, value);
+    check(value == 32'd99, "write at the first accepting edge lost");
+    read_value(RegLolErrors, value);
+    check(value == 32'd128, $sformatf("LOL_ERRORS %0d after reset", value));
+    $display("tb: resets %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
+    $display("tb: control unit at SymbolsPerBeat=%0d", P);
+    load_registers();
+    random_status();
+    hard_reset();
+    scenario_reset_values();
+    scenario_random_traffic(1500);
+    scenario_refused_writes();
+    scenario_same_cycle();
+    scenario_histogram();
+    quiet_status();
+    hard_reset();
+    scenario_interrupt();
+    scenario_commit();
+    scenario_sequencer();
+    scenario_resets();
+    $display("tb: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule
