@@ -1,0 +1,317 @@
+Control unit (chd_ctl)
+======================
+
+chd_ctl holds everything that software sees: the AXI4-Lite slave, the
+register file, the interrupt, the commit of the shadow register set and the
+acquisition sequencer that drives the units' live controls. The ports,
+register map, reset rules and the outcome of colliding requests are given in
+the port and register specification (Ports and registers). This page covers
+how the unit is built and how the sequencer steps.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chd_ctl``
+     - Wiring, mapping of the frozen set and the live registers onto the unit ports
+   * - ``chd_ctl_axil``
+     - AXI4-Lite channels, one holding slot per address channel, histogram access
+   * - ``chd_ctl_regfile``
+     - Shadow and live registers, address decode, refusal checks, read multiplexer
+   * - ``chd_ctl_commit``
+     - Frozen set, commit requests, busy and waiting flags
+   * - ``chd_ctl_seq``
+     - Acquisition sequencer, loss-of-signal and loss-of-lock detection
+   * - ``chd_ctl_irq``
+     - Event detection on the status inputs, sticky status, interrupt output
+   * - ``chd_ctl_pkg``
+     - Register set types and reset values
+   * - ``chd_ctl_reg_pkg``
+     - Register addresses, generated from the specification table by
+       ``sw/gen_regs_header.py``, which also writes ``sw/chd_regs.h``
+
+AXI4-Lite slave
+---------------
+
+Each address channel and the write data channel has one holding slot. A slot
+fills on its handshake and empties when its request completes, and its ready
+is high when the slot is empty or empties in the same cycle. A register
+access completes in one cycle once its slots are full and its response slot
+is free, so the write and read paths each sustain one access per cycle. All
+three readies are gated by ``rst_n``, which is the synchronized reset, so no
+request is taken before the synchronizer releases.
+
+Histogram accesses share one request port to chd_mon. Only one is
+outstanding. A read waiting in its slot takes the port ahead of a write. The
+access waits for chd_mon's one-cycle response, and after 32 cycles without a
+response it completes with ``SLVERR``. A response that arrives after the time
+limit is dropped only while no other histogram access is outstanding, so
+chd_mon must keep to its 8-cycle bound.
+
+Register file
+-------------
+
+The shadow set holds one copy of every unit's ``*_cfg_t``. A write to
+``MODE`` updates the mode field of chd_mimo, chd_foe, chd_cpr, chd_fsync and
+chd_llr and the differential-decoding field of chd_fsync and chd_llr
+together, so the copies never disagree. The refusal checks work on the
+register's old value with the strobed bytes replaced, in the same cycle as
+the decode. Command bits are decoded as one-cycle pulses in the cycle the
+write completes. ``counter_clear`` and ``capture_start`` leave the unit
+through a register, one cycle later.
+
+The read multiplexer takes status straight from the status ports, so a read
+returns the status as it stood in the cycle before the read was performed.
+
+Commit control
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next state
+   * - Idle
+     - A waiting request is issued unless the datapath soft reset is set.
+       Out of lock the frozen set takes the shadow set and an immediate
+       request is sent. In lock with ``sf_tag_valid`` high the frozen set
+       takes the shadow set and a request with chd_fsync's tags is sent.
+     - Immediate or Tagged
+   * - Immediate
+     - ``commit_busy`` is high for this one cycle, in which the request is
+       presented.
+     - Idle
+   * - Tagged
+     - The frozen set is held. When frame lock falls, the same set is sent
+       again as an immediate request.
+     - Idle once chd_fsync reports a superframe ``COMMIT_HOLD`` superframes
+       past the committed one, Immediate on loss of lock, Idle on soft reset
+
+Each unit's ``chd_cfg_commit`` holds the active copy and reloads the frozen
+set after any reset, so the frozen set is the one place where a
+configuration lives between commits.
+
+Acquisition sequencer
+---------------------
+
+The sequencer counts beats from ``power_valid`` of chd_fe and samples every
+status input it uses through one register. Each step begins with a hold
+phase of ``SETTLE_BEATS`` beats in which its own loop is held in reset, and
+its exit condition is tested only after a further ``SETTLE_BEATS`` beats, so
+a stale status from before the reset cannot end the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Phases
+     - Exit
+     - Next
+   * - 0 idle
+     - Entered when ``SEQ_CONTROL.enable`` is 0, during a soft reset and while
+       waiting for signal
+     - ``enable`` set (or signal back)
+     - First step
+   * - 1 CD scan
+     - For each point: settle (``SETTLE_BEATS`` beats counted only while
+       ``coef_busy`` is low), integrate bits 23:8 of ``metric`` over
+       ``INTEGRATE_BEATS`` cycles with ``metric_valid``, compare. Coarse points
+       run from -2,600 to +2,600 ps/nm in steps of 100, then fine points in
+       steps of 20 from 80 below to 80 above the best coarse point, clipped
+       to the range.
+     - Last fine point done, the setting stays at the best fine point
+     - Clock
+   * - 2 clock
+     - Hold (loop reset), one cycle of ``rate_preload``, then ``loop_enable``
+     - ``tr.locked``
+     - CMA
+   * - 3 CMA
+     - Hold (``tap_reset``), then ``update_enable``
+     - ``error_power`` below ``CMA_THRESHOLD`` on a beat
+     - FOE
+   * - 4 FOE
+     - Hold (FOE loop reset), then ``coarse_load`` until ``coarse_done``, then
+       ``fine_enable`` for ``SETTLE_BEATS`` beats
+     - Fine phase settled
+     - Frame
+   * - 5 frame
+     - Hold (``search_restart``), then search
+     - ``fsync.locked``
+     - Track
+   * - 6 track
+     - ``llr.frame_locked`` high
+     - None
+     - Stays
+
+The best point is the first one with the largest integrated metric. The first
+step is the CD scan, or the clock step while ``SEQ_CONTROL.cd_fixed`` is set.
+While ``cd_fixed`` is set, ``CD_FIXED`` is sent to chd_cdc in every step.
+
+The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
+(``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step and phase
+     - ``SEQ_OUTPUTS``
+   * - Idle, CD scan, clock hold
+     - 0x70A
+   * - Clock preload
+     - 0x70C
+   * - Clock run, CMA hold
+     - 0x709
+   * - CMA run
+     - 0x711
+   * - FOE hold
+     - 0x711 + rde
+   * - FOE coarse load
+     - 0x651 + rde
+   * - FOE fine, frame hold
+     - 0x491 + rde
+   * - Frame search
+     - 0x091 + rde
+   * - Track
+     - 0x891 + rde
+
+Every step holds the loops of the steps after it in reset, so entering a
+step from anywhere resets exactly the state that the step and its successors
+rebuild.
+
+Re-entry
+~~~~~~~~
+
+The conditions are tested in this order, and the first that holds decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Where tested
+     - Action
+   * - ``enable`` cleared
+     - Any step
+     - Idle
+   * - ``COMMAND.restart``
+     - Any step
+     - First step
+   * - Loss of signal: ``power`` below ``LOS_THRESHOLD`` on ``LOS_BEATS``
+       consecutive beats (0 acts as 1)
+     - Steps 1 to 6
+     - ``loss_of_signal`` set, idle with ``signal_lost``, LLR port idle
+   * - Signal back: ``power`` at or above the threshold on ``LOS_BEATS``
+       consecutive beats
+     - While ``signal_lost``
+     - First step
+   * - Step timeout: beats in the step reach the step's timeout (0 disables)
+     - Steps 1 to 5
+     - ``acq_timeout`` set, first step with every tap and loop reset
+   * - Gearbox overflow event
+     - Steps 5 and 6
+     - Frame step
+   * - Loss of lock: ``fsync.locked`` low, or more than ``LOL_ERRORS`` pilot
+       errors among ``LOL_WINDOW`` pilots
+     - Step 6
+     - ``loss_of_lock`` set, the step in ``SEQ_CONTROL.relock_step`` (the
+       first step when it is 1)
+
+A step timeout never retries the step it timed out in, because a dispersion
+change under a short dark gap would make every retry fail in the same way.
+
+The pilot window is restarted when the track step is entered, at the end of
+each window, and whenever a pilot counter reads below its value at the start
+of the window (after a counter clear).
+
+Interrupt
+---------
+
+The event inputs are sampled twice. A flag event is a 0 to 1 change between
+the two samples and a counter event is an increase, so a counter clear or a
+soft reset raises nothing. Each sticky bit is set by its event and cleared by
+a write of 1, and the set wins when both happen at one edge. ``irq`` is the OR
+of the sticky bits that are enabled.
+
+Timing
+------
+
+Every path is a flop-to-flop path through one decode or one compare. The
+widest are the read multiplexer (about 110 words into one) and the 32-bit
+step-beat compare against the selected timeout. The CD scan accumulator adds
+a 16-bit metric slice into 32 bits, and the compare of two 32-bit sums is in
+its own cycle (``PhaseDecide``).
+
+Verification
+------------
+
+The unit test ``dv/unit/ctl`` reads the register table from the port and
+register specification, builds its own register model from it, and drives
+chd_ctl through an AXI4-Lite master that stalls every channel at random. A
+port monitor finds the edge at which each access was performed and applies
+the model in that order, with a read seen before a write at the same edge.
+A behavioural model of the units' status (a coefficient engine that is busy
+for four cycles, a synthetic clock-tone metric that peaks at a chosen
+dispersion, loops that lock after a fixed number of beats, superframe tags
+four superframes ahead) stands around the unit. The bound checker
+``dv/bind/chd_ctl_chk.sv`` checks the AXI4-Lite handshake rules, one response
+per request and the interrupt equation in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - What is checked
+   * - Reset values
+     - Every register after a hard reset, including the 32 skew taps
+   * - Random traffic
+     - 1,500 random reads and writes on two threads, random strobes, mapped
+       and unmapped addresses, refused values, checked against the model
+   * - Refused writes
+     - Each refusal rule, including one reached through a partial strobe,
+       with the register unchanged afterwards
+   * - Same cycle
+     - Read and write of one register performed at one edge returns the old
+       value, and different registers proceed together
+   * - Histogram
+     - Reads and clears of both polarizations, read and clear of one bin in
+       one cycle, a strobeless write, and ``SLVERR`` within 40 cycles when
+       chd_mon does not answer
+   * - Interrupt
+     - Each hardware source sets its bit, enable and W1C, no event on falling
+       flags or cleared counters, a clear and an event at the same edge
+   * - Commit
+     - Immediate commit timing and content, no leak of shadow writes, tagged
+       commit with chd_fsync's tags, writes and a second request while busy,
+       the hold distance, loss of lock during a tagged commit
+   * - Sequencer
+     - Path through every step with the CD fixed and with a scan (chosen
+       dispersion against the model's), live controls against the step table,
+       short dips that must not count as loss of signal, loss of signal and
+       return with a new dispersion, loss of lock by training word and by
+       pilot error rate, gearbox overflow, step timeout from the clock step
+       and from the CD scan
+   * - Resets
+     - Soft reset in mid-traffic with a tagged commit in flight, frozen set
+       kept, release write and a read taken in the first cycle after release,
+       reacquisition, hard reset in mid-traffic with requests presented from
+       the first edge and taken at edge 3
+
+``make test TESTS="ctl ctl_p32"`` runs it at 16 and 32 symbols per beat, and
+both pass with about 9,000 checks each. Lint (Verilator ``-Wall`` and slang)
+is clean on chd_ctl alone at 16, 32 and 128 symbols per beat.
+
+Limitations
+-----------
+
+* The pilot error rate check needs the chd_fsync pilot counters below
+  saturation. Once ``FSYNC_PILOT_COUNT`` saturates the window never
+  completes, and only the training-word check detects loss of lock until
+  software clears the counters.
+* A histogram response that arrives after the 32-cycle limit while a later
+  histogram access is outstanding would be taken as that access's answer.
+* The chd_cdc wavelength field is 16 bits wide, so ``CDC_WAVELENGTH`` holds
+  the wavelength less 1,500 nm in pm, and chd_cdc must add the offset.
