@@ -302,7 +302,9 @@ per request and the interrupt equation in every run.
 
 ``make test TESTS="ctl ctl_p32"`` runs it at 16 and 32 symbols per beat, and
 both pass with about 9,000 checks each. Lint (Verilator ``-Wall`` and slang)
-is clean on chd_ctl alone at 16, 32 and 128 symbols per beat.
+is clean on chd_ctl alone at 16, 32 and 128 symbols per beat, and the
+synthesis elaboration check on chd_ctl alone at 16 symbols per beat finds no
+latch, loop, undriven net or out-of-range index.
 
 Limitations
 -----------

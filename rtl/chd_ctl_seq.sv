@@ -130,8 +130,8 @@ module chd_ctl_seq
 
   always_comb begin
     step_timeout = '0;
-    if (in_acquisition) begin
-      step_timeout = live_set.timeout[step_q-StepCdScan];
+    for (int step = 0; step < StepCount - 1; step++) begin
+      if (step_q == acq_step_t'(step + 1)) step_timeout = live_set.timeout[step];
     end
   end
 
@@ -360,8 +360,10 @@ module chd_ctl_seq
       if (beat_q && (step_q != StepIdle) && (step_q != StepTrack) && (acq_beats_q != '1)) begin
         acq_beats_q <= acq_beats_q + 1'b1;
       end
-      if (beat_q && (step_q != StepIdle) && (step_record_q[step_q-StepCdScan] != '1)) begin
-        step_record_q[step_q-StepCdScan] <= step_record_q[step_q-StepCdScan] + 1'b1;
+      for (int step = 0; step < StepCount; step++) begin
+        if (beat_q && (step_q == acq_step_t'(step + 1)) && (step_record_q[step] != '1)) begin
+          step_record_q[step] <= step_record_q[step] + 1'b1;
+        end
       end
       if (beat_q) begin
         if (low_beat == signal_lost_q) begin
@@ -415,8 +417,8 @@ module chd_ctl_seq
         step_beats_q <= '0;
         signal_lost_q <= go_lost;
         signal_beats_q <= '0;
-        if (go_step != StepIdle) begin
-          step_record_q[go_step-StepCdScan] <= '0;
+        for (int step = 0; step < StepCount; step++) begin
+          if (go_step == acq_step_t'(step + 1)) step_record_q[step] <= '0;
         end
         if ((step_q == StepIdle) || (step_q == StepTrack) || event_timeout || command_restart) begin
           acq_beats_q <= '0;
