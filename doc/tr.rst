@@ -129,14 +129,15 @@ rounds towards minus infinity (floor).
    ``s = metric_shift``.
 #. The timing error is ``Im det'`` normalized by the integer part of the
    average, ``err = sat((Im det' · 2^14) >> max(0, (A >> 16) − 2e))``,
-   saturated to ±(2^17 − 1). Beat ``n`` uses ``A`` as it stood after beat
-   ``n − 1``. ``err`` has 14 fractional bits, so one unit is
-   ``|det M| ≈ 2^(A >> 16)``, and near lock ``err ≈ −2π c (D − D0)`` with
-   ``1 ≤ c < 2``.
+   saturated to ±(2^17 − 1). ``err_re`` is formed from ``Re det'`` in the same
+   way and drives the lock detector. Beat ``n`` uses ``A`` as it stood after
+   beat ``n − 1``. Both have 14 fractional bits, so one unit is
+   ``|det M| ≈ 2^(A >> 16)``, and near lock ``err ≈ −2π c (D − D0)``. Because
+   the magnitude is taken as the larger part, ``c`` lies between about 1 and 3.
 
 The normalization is a shift by the integer part of the log average. It needs
 no divide and no CORDIC in the loop, and leaves a detector gain that varies by
-at most a factor of two.
+at most a factor of three.
 
 Metric
 ~~~~~~
@@ -174,8 +175,9 @@ beat per unit of ``err``. With the detector slope of about 9.4 per sample at
 ``c = 1.5``, the register defaults (``kp_shift`` = 6, ``ki_shift`` = 12) give
 a loop gain of 0.018 per beat and a damping of about 0.77. Against the 32-beat
 budget of the timing loop this leaves a crossover near 0.025 rad per beat,
-with 45° of delay at the crossover, and keeps the loop stable for the full
-factor-of-two range of ``c``.
+with 45° of delay at the crossover, and keeps the loop stable over the range
+of ``c``. The proportional path alone can follow at most about
+``Kp · 1.6`` = 0.003 sample per beat, the peak of the S-curve times ``Kp``.
 
 Loop delay
 ~~~~~~~~~~
@@ -256,10 +258,13 @@ opposite way, the output stream is continuous and no sample is lost or
 repeated.
 
 A slip is pending from its strobe until chd_tr receives a block whose
-``cdc_tr_window`` is not ``SlipNone``. While a slip is pending no strobe is
-sent and no further slip is decided, so chd_cdc never holds more than one
-slip. The loop keeps updating, and the first strobe after the slipped block
-carries the latest ``τ``. ``slip_count`` counts commanded slips.
+``cdc_tr_window`` is not ``SlipNone``. While a slip is pending the loop keeps
+updating and sending strobes, but decides no further slip, so chd_cdc never
+holds more than one slip. chd_cdc must keep a received slip until a block
+takes it. A later strobe with ``SlipNone`` updates ``τ`` only and never cancels
+the held slip. If 64 blocks arrive without the slipped window, chd_tr takes
+the slip as lost and clears the pending state, so that slips can resume.
+``slip_count`` counts commanded slips.
 
 Gearbox
 -------
@@ -294,23 +299,29 @@ unit therefore measures the rotation while the loop is held and loads the
 integrator with it.
 
 #. Each ``det'`` is normalized to 16 bits by a shift of ``l − 14`` (right for
-   a positive amount, left otherwise), giving ``d(n)``.
-#. ``c(n) = d(n) · conj(d(n − 1)) >> 4`` over consecutive band edges, with
-   ``d`` zero before the first one.
-#. ``R ← R + (c >> s) − (R >> s)`` for the real and imaginary parts, with
-   ``s = metric_shift``.
+   a positive amount, left otherwise), giving ``d(n)``. ``d`` is zero for a
+   zero magnitude.
+#. ``c(n) = d(n) · conj(d(n − 2)) >> 4``, with ``d`` zero before the first
+   band edge. Blocks ``n`` and ``n − 2`` do not overlap. Consecutive blocks
+   share half their samples, which biases their cross product towards a
+   rotation of its own.
+#. ``R ← R + (c >> 8) − (R >> 8)`` for the real and imaginary parts.
 #. An iterative divider forms ``q = floor(|Im R| · 2^20 / Re R)``, one bit per
    cycle, restarting as soon as it finishes. ``q`` is zero when ``Re R ≤ 0``
    and is limited to 2^20 − 1.
-#. The preload value is ``sign(Im R) · ((q · 10430) >> 8)``, saturated like
-   the integrator. It is ``tan(Δθ) / 2π`` per beat in integrator units, close
-   to the rotation because ``Δθ`` stays below 0.17 rad.
+#. The preload value is ``sign(Im R) · ((q · 5215) >> 8)``, saturated like
+   the integrator. It is ``tan(2Δθ) / 4π`` in integrator units, within 4 %
+   of the rotation ``Δθ`` per beat while ``Δθ`` stays below 0.17 rad.
 
 In every cycle in which ``rate_preload`` is high the integrator takes the
 preload value and the phase is not changed. The sequencer must hold
-``loop_enable`` low for at least 2^(``metric_shift`` + 2) band edges of the
-clock step, assert ``rate_preload`` for one cycle and then raise
-``loop_enable``.
+``loop_enable`` low for at least 1,024 band edges of the clock step, assert
+``rate_preload`` for one cycle and then raise ``loop_enable``.
+
+The preload must land within the proportional pull-in range of about 0.003
+sample per beat. At P = 16 the small transform leaves the estimate with a bias
+of about 0.002 sample per beat, and at P = 32 it is within 0.1 % of the drift
+(``tr_loop`` test).
 
 Controls and status
 -------------------
@@ -325,7 +336,7 @@ Controls and status
        and rotation keep running.
    * - ``loop_reset``
      - Clears ``phase``, ``rate``, the lock state and any pending slip, and
-       sends a strobe with ``τ`` = 0 and no slip.
+       sends a strobe with ``τ`` = 0 and no slip in every cycle it is high.
    * - ``rate_preload``
      - Loads the integrator with the preload value.
    * - ``counter_clear``
@@ -351,12 +362,15 @@ Controls and status
    * - ``slip_count``
      - Commanded slips, saturating
 
-The lock detector averages ``|err|`` as ``E ← E + (|err| >> 5) − (E >> 5)``
-on every update while the loop is enabled. ``locked`` is set after 64
-consecutive updates with ``E`` below 0.375 (6144) and cleared as soon as ``E``
-reaches 0.625 (10240), when the loop is disabled, or on a loop reset. Out of
-lock the determinant turns and ``E`` settles near ``0.64 c``, above the exit
-level.
+The lock detector averages the real part as
+``E ← E + (err_re >> 6) − (E >> 6)`` on every update while the loop is
+enabled. After each update, ``locked`` is set once ``E`` has been above 0.5
+(8192) for 64 consecutive updates, and cleared as soon as ``E`` falls below
+0.25 (4096), when the loop is disabled, or on a loop reset. In lock the
+determinant points along the real axis and ``E`` settles near ``c`` times the
+mean cosine of its noise. Out of lock the determinant turns and ``E`` averages
+towards zero. ``|err|`` cannot serve here, because at small P its noise in lock
+is as large as its mean out of lock.
 
 Resets
 ------
@@ -373,6 +387,7 @@ Verification
 
 The unit tests drive chd_tr alone from NumPy stimulus, with expected values
 from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
+``make test`` runs them from ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -381,13 +396,23 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
      - What it checks
    * - ``tr``
      - Detector S-curve against the model at 0 and ±2.5 GHz carrier offset
-       and at a DGD of T/2 with 45° SOP, bit exact for ``err`` and ``L``
+       and at a DGD of T/2 with 45° SOP, bit exact for ``err``, ``err_re``,
+       ``metric`` and ``metric_valid``, with random gaps between band edges
    * - ``tr_loop``
-     - Lock to a fixed delay, slips in both directions under clock offset and
-       rate preload, closed through a behavioural chd_cdc
+     - Lock to a fixed delay, rate preload and tracking of ±100 ppm and of
+       0.0256 sample per block, with slips in both directions, closed through
+       a behavioural chd_cdc that holds a slip until a block takes it
    * - ``tr_gearbox``
-     - Slip sequences, bubbles, surplus beats, overflow, conservation and
-       soft reset in mid-traffic
+     - Gearbox output, tags and status against a sample-queue model under
+       random slips, runs of slips, bubbles, surplus beats, overflow drops,
+       counter clear and a soft reset in mid-traffic
+
+The loop test requires a mean timing error within 0.05 sample of the model's
+lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
+the expected number and direction of slips, and a preload within 0.0025 sample
+per beat of the drift. It also runs the 0.0256 sample per block case without
+the preload and reports whether the loop locks, without checking it.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
-out plus buffered plus dropped) and the strobe rules in every test.
+out plus buffered plus dropped), the fill bound, that no second slip is sent
+while one is pending, and that no beat or strobe leaves during a soft reset.

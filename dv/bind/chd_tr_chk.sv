@@ -7,20 +7,20 @@ module chd_tr_chk
     localparam int Samples = 2 * SymbolsPerBeat,
     localparam int WidthFill = $clog2(3 * Samples + 2)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ctl_dp_reset,
-    input tr_ctrl_t             ctl_tr_ctrl,
-    input logic                 cdc_tr_valid,
-    input slip_t                cdc_tr_window,
-    input logic                 tr_cdc_valid,
-    input slip_t                tr_cdc_slip,
-    input logic                 tr_mimo_valid,
-    input logic                 block_valid_s1,
-    input logic [WidthFill-1:0] block_length_s1,
-    input logic [WidthFill-1:0] fill,
-    input logic                 fire,
-    input logic                 drop
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ctl_dp_reset,
+    input tr_ctrl_t                 ctl_tr_ctrl,
+    input logic                     cdc_tr_valid,
+    input slip_t                    cdc_tr_window,
+    input logic                     tr_cdc_valid,
+    input slip_t                    tr_cdc_slip,
+    input logic                     tr_mimo_valid,
+    input logic                     block_valid_s1,
+    input logic     [WidthFill-1:0] block_length_s1,
+    input logic     [WidthFill-1:0] fill,
+    input logic                     fire,
+    input logic                     drop
 );
 
   // Running sample counts per polarization
@@ -87,7 +87,7 @@ module chd_tr_chk
 
   a_one_slip_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   slip_pending_q |-> !tr_cdc_valid);
+                   slip_pending_q && tr_cdc_valid |-> tr_cdc_slip == SlipNone);
 
   a_strobe_slip_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,4 @@
+-F ../../../rtl/chd_common.f
+-F ../../../rtl/chd_tr.f
+../../bind/chd_tr_chk.sv
+tb.sv

@@ -1,0 +1,429 @@
+// chd_tr closed-loop testbench with a behavioural chd_cdc
+
+module tb
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int S = 2 * P;
+  localparam int N = 4 * P;
+  localparam int B = 3 * P / 8;
+  localparam int MaxBase = 1024;
+  localparam int MaxBlocks = 16384;
+  localparam int EdgeDelay = 10;
+  localparam int SampleDelay = 14;
+  localparam int WatchdogCycles = 40000;
+  localparam real Pi = 3.14159265358979;
+  // 0.0025 sample per block in integrator units, inside the proportional pull-in range
+  localparam longint PreloadTolerance = 671089;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic ctl_dp_reset;
+  commit_t ctl_dp_commit;
+  tr_cfg_t ctl_tr_cfg;
+  tr_ctrl_t ctl_tr_ctrl;
+  logic cdc_tr_valid;
+  sample_t [Pols-1:0][S:0] cdc_tr_sample;
+  slip_t cdc_tr_window;
+  beat_tag_t cdc_tr_tag;
+  logic cdc_tr_edge_valid;
+  spectrum_t [Pols-1:0][B-1:0] cdc_tr_edge_low;
+  spectrum_t [Pols-1:0][B-1:0] cdc_tr_edge_high;
+  logic tr_cdc_valid;
+  tau_t tr_cdc_tau;
+  slip_t tr_cdc_slip;
+  logic tr_mimo_valid;
+  sample_t [Pols-1:0][S-1:0] tr_mimo_sample;
+  beat_tag_t tr_mimo_tag;
+  tr_status_t tr_ctl_status;
+
+  chd_tr #(
+      .SymbolsPerBeat(P)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_dp_reset     (ctl_dp_reset),
+      .ctl_dp_commit    (ctl_dp_commit),
+      .ctl_tr_cfg       (ctl_tr_cfg),
+      .ctl_tr_ctrl      (ctl_tr_ctrl),
+      .cdc_tr_valid     (cdc_tr_valid),
+      .cdc_tr_sample    (cdc_tr_sample),
+      .cdc_tr_window    (cdc_tr_window),
+      .cdc_tr_tag       (cdc_tr_tag),
+      .cdc_tr_edge_valid(cdc_tr_edge_valid),
+      .cdc_tr_edge_low  (cdc_tr_edge_low),
+      .cdc_tr_edge_high (cdc_tr_edge_high),
+      .tr_cdc_valid     (tr_cdc_valid),
+      .tr_cdc_tau       (tr_cdc_tau),
+      .tr_cdc_slip      (tr_cdc_slip),
+      .tr_mimo_valid    (tr_mimo_valid),
+      .tr_mimo_sample   (tr_mimo_sample),
+      .tr_mimo_tag      (tr_mimo_tag),
+      .tr_ctl_status    (tr_ctl_status)
+  );
+
+  // Base band edges at zero delay
+  int base[MaxBase][4*2*B];
+  int base_count;
+  int metric_shift;
+  real lock_point;
+  string data_dir;
+
+  initial begin
+    int handle;
+    int lock_q20;
+    if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "tr_loop: no +data_dir");
+    handle = $fopen({data_dir, "/config.txt"}, "r");
+    if (handle == 0) $fatal(1, "tr_loop: cannot open config.txt");
+    if ($fscanf(handle, "%d %d %d", base_count, metric_shift, lock_q20) != 3) begin
+      $fatal(1, "tr_loop: bad config.txt");
+    end
+    $fclose(handle);
+    if (base_count > MaxBase) $fatal(1, "tr_loop: too many base band edges");
+    lock_point = real'(lock_q20) / 1048576.0;
+    handle = $fopen({data_dir, "/base.txt"}, "r");
+    if (handle == 0) $fatal(1, "tr_loop: cannot open base.txt");
+    for (int block = 0; block < base_count; block++) begin
+      for (int index = 0; index < 4 * 2 * B; index++) begin
+        if ($fscanf(handle, "%d", base[block][index]) != 1) $fatal(1, "tr_loop: short base.txt");
+      end
+    end
+    $fclose(handle);
+    $display("tr_loop: %0d base band edges, P = %0d, lock point %f", base_count, P, lock_point);
+  end
+
+  // Behavioural chd_cdc state
+  real true_delay;
+  real drift;
+  int tau_cdc;
+  slip_t slip_held;
+  int blocks;
+  int stream_next;
+  int block_start[MaxBlocks];
+  int block_length[MaxBlocks];
+  int duty_percent;
+  real tracking_error;
+
+  logic edge_valid_pipe[EdgeDelay];
+  spectrum_t [Pols-1:0][B-1:0] edge_low_pipe[EdgeDelay];
+  spectrum_t [Pols-1:0][B-1:0] edge_high_pipe[EdgeDelay];
+  logic block_valid_pipe[SampleDelay];
+  int block_index_pipe[SampleDelay];
+
+  function automatic logic signed [SpectrumWidth-1:0] quantize(real value);
+    real rounded;
+    rounded = (value >= 0.0) ? $floor(value + 0.5) : $ceil(value - 0.5);
+    if (rounded > 8191.0) rounded = 8191.0;
+    if (rounded < -8192.0) rounded = -8192.0;
+    return SpectrumWidth'($rtoi(rounded));
+  endfunction
+
+  function automatic real wrap(real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  // Apply the delay to one block's band edge
+  task automatic make_edges(input int block, input real delay,
+                            output spectrum_t [Pols-1:0][B-1:0] low,
+                            output spectrum_t [Pols-1:0][B-1:0] high);
+    int entry;
+    entry = block % base_count;
+    for (int pol = 0; pol < Pols; pol++) begin
+      for (int bin = 0; bin < B; bin++) begin
+        automatic int  field = (pol * B + bin) * 4;
+        automatic real bin_low = real'(N / 4 - B / 2 + bin);
+        automatic real bin_high = bin_low - real'(N / 2);
+        automatic real angle_low = -2.0 * Pi * bin_low * delay / real'(N);
+        automatic real angle_high = -2.0 * Pi * bin_high * delay / real'(N);
+        automatic real re_low = real'(base[entry][field]);
+        automatic real im_low = real'(base[entry][field+1]);
+        automatic real re_high = real'(base[entry][field+2]);
+        automatic real im_high = real'(base[entry][field+3]);
+        low[pol][bin].re  = quantize(re_low * $cos(angle_low) - im_low * $sin(angle_low));
+        low[pol][bin].im  = quantize(re_low * $sin(angle_low) + im_low * $cos(angle_low));
+        high[pol][bin].re = quantize(re_high * $cos(angle_high) - im_high * $sin(angle_high));
+        high[pol][bin].im = quantize(re_high * $sin(angle_high) + im_high * $cos(angle_high));
+      end
+    end
+  endtask
+
+  // Checks and counts
+  int checks;
+  int failures;
+  int cycle;
+  int advances;
+  int retards;
+  int expected_value;
+  int expected_out_beat;
+  int beats_out;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("tr_loop: %s", message);
+    end
+  endtask
+
+  // One cycle of the behavioural chd_cdc, run at the falling edge
+  task automatic cycle_step();
+    spectrum_t [Pols-1:0][B-1:0] low;
+    spectrum_t [Pols-1:0][B-1:0] high;
+    @(negedge clk);
+    cycle++;
+    if (cycle > WatchdogCycles) $fatal(1, "tr_loop: watchdog at %0d cycles", cycle);
+
+    // Take the strobe
+    if (tr_cdc_valid) begin
+      tau_cdc = int'(tr_cdc_tau);
+      if (tr_cdc_slip != SlipNone) slip_held = tr_cdc_slip;
+      if (tr_cdc_slip == SlipAdvance) advances++;
+      if (tr_cdc_slip == SlipRetard) retards++;
+    end
+
+    // Check the output stream
+    if (tr_mimo_valid) begin
+      automatic int last_value;
+      automatic int owner;
+      for (int index = 0; index < S; index++) begin
+        automatic int value = {tr_mimo_sample[PolX][index].im, tr_mimo_sample[PolX][index].re};
+        automatic int value_y = {tr_mimo_sample[PolY][index].im, tr_mimo_sample[PolY][index].re};
+        if (value != expected_value || value_y != ((~expected_value) & 32'hFFFFF)) begin
+          check(0, $sformatf(
+                "output beat %0d sample %0d is %0d, expected %0d",
+                beats_out,
+                index,
+                value,
+                expected_value
+                ));
+          expected_value = value;
+        end
+        expected_value = (expected_value + 1) & 32'hFFFFF;
+      end
+      checks++;
+      last_value = (expected_value - 1) & 32'hFFFFF;
+      owner = blocks - 1;
+      while (owner > 0 && block_start[owner] > last_value) owner--;
+      check(int'(tr_mimo_tag.in_beat) == (owner & 16'hFFFF), $sformatf(
+            "in_beat %0d, expected %0d", tr_mimo_tag.in_beat, owner));
+      check(int'(tr_mimo_tag.out_beat) == expected_out_beat, $sformatf(
+            "out_beat %0d, expected %0d", tr_mimo_tag.out_beat, expected_out_beat));
+      expected_out_beat = (expected_out_beat + 1) & 16'hFFFF;
+      beats_out++;
+    end
+
+    // Shift the delay lines
+    cdc_tr_edge_valid = edge_valid_pipe[EdgeDelay-1];
+    cdc_tr_edge_low   = edge_low_pipe[EdgeDelay-1];
+    cdc_tr_edge_high  = edge_high_pipe[EdgeDelay-1];
+    for (int stage = EdgeDelay - 1; stage > 0; stage--) begin
+      edge_valid_pipe[stage] = edge_valid_pipe[stage-1];
+      edge_low_pipe[stage]   = edge_low_pipe[stage-1];
+      edge_high_pipe[stage]  = edge_high_pipe[stage-1];
+    end
+    cdc_tr_valid  = block_valid_pipe[SampleDelay-1];
+    cdc_tr_sample = '0;
+    cdc_tr_window = SlipNone;
+    if (cdc_tr_valid) begin
+      automatic int block = block_index_pipe[SampleDelay-1];
+      cdc_tr_tag.in_beat = 16'(block);
+      cdc_tr_tag.out_beat = '0;
+      cdc_tr_window = (block_length[block] == S + 1) ? SlipAdvance :
+          (block_length[block] == S - 1) ? SlipRetard : SlipNone;
+      for (int index = 0; index < block_length[block]; index++) begin
+        automatic int value = (block_start[block] + index) & 32'hFFFFF;
+        cdc_tr_sample[PolX][index].re = SampleWidth'(value);
+        cdc_tr_sample[PolX][index].im = SampleWidth'(value >> SampleWidth);
+        cdc_tr_sample[PolY][index].re = SampleWidth'(~value);
+        cdc_tr_sample[PolY][index].im = SampleWidth'((~value) >> SampleWidth);
+      end
+    end
+    for (int stage = SampleDelay - 1; stage > 0; stage--) begin
+      block_valid_pipe[stage] = block_valid_pipe[stage-1];
+      block_index_pipe[stage] = block_index_pipe[stage-1];
+    end
+
+    // New block at the H multiply
+    edge_valid_pipe[0]  = 1'b0;
+    block_valid_pipe[0] = 1'b0;
+    if ($urandom_range(99) < duty_percent) begin
+      automatic real delay = true_delay + real'(tau_cdc) / 1024.0;
+      if (blocks >= MaxBlocks) $fatal(1, "tr_loop: too many blocks");
+      block_length[blocks] = (slip_held == SlipAdvance) ? S + 1 :
+          (slip_held == SlipRetard) ? S - 1 : S;
+      slip_held = SlipNone;
+      block_start[blocks] = stream_next;
+      stream_next = stream_next + block_length[blocks];
+      make_edges(blocks, delay, low, high);
+      edge_valid_pipe[0] = 1'b1;
+      edge_low_pipe[0] = low;
+      edge_high_pipe[0] = high;
+      block_valid_pipe[0] = 1'b1;
+      block_index_pipe[0] = blocks;
+      tracking_error = wrap(delay - lock_point);
+      true_delay = true_delay + drift;
+      blocks++;
+    end
+  endtask
+
+  // Run a number of blocks and measure the tracking error over the last ones
+  real signed_mean;
+
+  task automatic run_blocks(input int count, input int tail, output real worst, output real mean);
+    int  start;
+    int  measured;
+    real total;
+    real total_signed;
+    start = blocks;
+    worst = 0.0;
+    total = 0.0;
+    total_signed = 0.0;
+    measured = 0;
+    while (blocks < start + count) begin
+      automatic int blocks_before = blocks;
+      cycle_step();
+      if (blocks != blocks_before && blocks > start + count - tail) begin
+        automatic real magnitude = (tracking_error < 0.0) ? -tracking_error : tracking_error;
+        if (magnitude > worst) worst = magnitude;
+        total = total + magnitude;
+        total_signed = total_signed + tracking_error;
+        measured++;
+      end
+    end
+    mean = (measured > 0) ? total / real'(measured) : 1.0;
+    signed_mean = (measured > 0) ? total_signed / real'(measured) : 0.0;
+  endtask
+
+  task automatic pulse(input int which);
+    if (which == 0) ctl_tr_ctrl.loop_reset = 1'b1;
+    if (which == 1) ctl_tr_ctrl.rate_preload = 1'b1;
+    cycle_step();
+    ctl_tr_ctrl.loop_reset   = 1'b0;
+    ctl_tr_ctrl.rate_preload = 1'b0;
+  endtask
+
+  initial begin
+    real worst;
+    real mean;
+    int advances_before;
+    int retards_before;
+    longint expected_rate;
+    ctl_dp_reset = 1'b0;
+    ctl_dp_commit = '0;
+    ctl_tr_cfg = '0;
+    ctl_tr_ctrl = '0;
+    cdc_tr_valid = 1'b0;
+    cdc_tr_sample = '0;
+    cdc_tr_window = SlipNone;
+    cdc_tr_tag = '0;
+    cdc_tr_edge_valid = 1'b0;
+    cdc_tr_edge_low = '0;
+    cdc_tr_edge_high = '0;
+    for (int stage = 0; stage < EdgeDelay; stage++) edge_valid_pipe[stage] = 1'b0;
+    for (int stage = 0; stage < SampleDelay; stage++) block_valid_pipe[stage] = 1'b0;
+    checks = 0;
+    failures = 0;
+    cycle = 0;
+    advances = 0;
+    retards = 0;
+    blocks = 0;
+    stream_next = 0;
+    expected_value = 0;
+    expected_out_beat = 0;
+    beats_out = 0;
+    tau_cdc = 0;
+    slip_held = SlipNone;
+    duty_percent = 85;
+    true_delay = 0.4;
+    drift = 0.0;
+    #1;
+    ctl_tr_cfg.kp_shift = 4'd6;
+    ctl_tr_cfg.ki_shift = 4'd12;
+    ctl_tr_cfg.metric_shift = 4'(metric_shift);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Lock to a fixed delay
+    $display("tr_loop: lock to a fixed delay of %f sample", true_delay);
+    ctl_tr_ctrl.loop_enable = 1'b1;
+    run_blocks(800, 200, worst, mean);
+    $display("tr_loop: tracking error worst %f mean %f (signed %f), tau %0d, locked %0d", worst,
+             mean, signed_mean, tr_ctl_status.tau, tr_ctl_status.locked);
+    check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "fixed delay not tracked");
+    check(tr_ctl_status.locked, "not locked on a fixed delay");
+    check(advances + retards == 0, "slip on a fixed delay");
+
+    // Acquire a clock offset in both directions: hold, preload, close, track through slips
+    for (int step = 0; step < 3; step++) begin
+      automatic int slips_before = advances + retards;
+      automatic longint preloaded;
+      automatic int slips_seen;
+      automatic real expected_slips;
+      drift = (step == 0) ? 2.0 * P * 1.0e-4 : (step == 1) ? -2.0 * P * 1.0e-4 : 0.0256;
+      $display("tr_loop: drift %f sample per block, hold and preload", drift);
+      ctl_tr_ctrl.loop_enable = 1'b0;
+      pulse(0);
+      run_blocks(1200, 1, worst, mean);
+      pulse(1);
+      cycle_step();
+      preloaded = longint'(tr_ctl_status.rate);
+      expected_rate = -longint'(drift * 268435456.0);
+      $display("tr_loop: preloaded rate %0d, expected %0d", preloaded, expected_rate);
+      check((preloaded < 0) == (expected_rate < 0), "preloaded rate has the wrong sign");
+      check(
+          preloaded - expected_rate < PreloadTolerance
+            && preloaded - expected_rate > -PreloadTolerance,
+          "preloaded rate off by more than 0.0025 sample per block");
+      ctl_tr_ctrl.loop_enable = 1'b1;
+      slips_before = advances + retards;
+      advances_before = advances;
+      retards_before = retards;
+      run_blocks(1500, 1000, worst, mean);
+      slips_seen = advances + retards - slips_before;
+      expected_slips = ((drift < 0.0) ? -drift : drift) * 1500.0;
+      $display(
+          "tr_loop: tracking error worst %f mean %f (signed %f), advances %0d, retards %0d, locked %0d",
+          worst, mean, signed_mean, advances - advances_before, retards - retards_before,
+          tr_ctl_status.locked);
+      check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "clock offset not tracked");
+      check(tr_ctl_status.locked, "not locked on a clock offset");
+      check(real'(slips_seen) > expected_slips - 2.0 && real'(slips_seen) < expected_slips + 2.0,
+            $sformatf("%0d slips, expected about %f", slips_seen, expected_slips));
+      if (drift > 0.0) begin
+        check(advances == advances_before, "advance slip with a positive drift");
+      end else begin
+        check(retards == retards_before, "retard slip with a negative drift");
+      end
+    end
+    check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
+
+    // Same drift without the preload, reported only
+    drift = 0.0256;
+    ctl_tr_ctrl.loop_enable = 1'b0;
+    pulse(0);
+    ctl_tr_ctrl.loop_enable = 1'b1;
+    run_blocks(1500, 300, worst, mean);
+    $display("tr_loop: without preload worst %f mean %f, locked %0d (not checked)", worst, mean,
+             tr_ctl_status.locked);
+
+    // Drain and conclude
+    duty_percent = 0;
+    repeat (SampleDelay + 8) cycle_step();
+    $display("tr_loop: %0d blocks, %0d output beats, %0d checks, %0d failures", blocks, beats_out,
+             checks, failures);
+    check(beats_out > 0, "no output beats");
+    if (failures == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("tr_loop: TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
