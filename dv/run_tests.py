@@ -93,7 +93,7 @@ def main():
     if not tests:
         sys.exit("no test selected")
 
-    build = pathlib.Path(options.build)
+    build = pathlib.Path(options.build).resolve()
     print(f"running {len(tests)} tests, {options.jobs} at a time", flush=True)
     passed, failed, known_failed, unexpected_pass = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
