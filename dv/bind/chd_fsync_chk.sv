@@ -20,36 +20,56 @@ module chd_fsync_chk
 
   localparam int P = SymbolsPerBeat;
 
-  // No output in the cycle after a soft reset
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |=> !fsync_llr_valid)
-  else $error("fsync: output valid after soft reset");
+  int failures = 0;
+
+  // No output during a soft reset
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |-> !fsync_llr_valid)
+  else begin
+    failures++;
+    $error("fsync: output valid during soft reset");
+  end
 
   // Every symbol is data, known or untracked
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_llr_valid |-> (fsync_llr_mask & fsync_llr_pilot) == '0)
-  else $error("fsync: symbol marked both data and known");
+  else begin
+    failures++;
+    $error("fsync: symbol marked both data and known");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_llr_valid && (fsync_llr_mask | fsync_llr_pilot) != '0 |-> (fsync_llr_mask | fsync_llr_pilot) == '1)
-  else $error("fsync: beat partly tracked");
+  else begin
+    failures++;
+    $error("fsync: beat partly tracked");
+  end
 
   // A superframe starts with training symbol 0
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_llr_valid && fsync_llr_sf_start |-> fsync_llr_pilot[0] && !fsync_llr_mask[0])
-  else $error("fsync: superframe start without training symbol 0");
+  else begin
+    failures++;
+    $error("fsync: superframe start without training symbol 0");
+  end
 
   // Data symbols carry no reference
   for (genvar index = 0; index < P; index++) begin : g_reference
     assert property (@(posedge clk) disable iff (!rst_n)
         fsync_llr_valid && fsync_llr_mask[index] |-> fsync_llr_reference[PolX][index] == 2'd0
         && fsync_llr_reference[PolY][index] == 2'd0)
-    else $error("fsync: reference on a data symbol");
+    else begin
+      failures++;
+      $error("fsync: reference on a data symbol");
+    end
   end
 
   // Lock and singularity exclude each other
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_ctl_status.locked |-> !fsync_ctl_status.singularity && !fsync_mimo_singularity)
-  else $error("fsync: singularity while locked");
+  else begin
+    failures++;
+    $error("fsync: singularity while locked");
+  end
 
   // The slip count only rises between clears
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset || ctl_fsync_ctrl.counter_clear)
@@ -58,7 +78,10 @@ module chd_fsync_chk
   ) |-> fsync_ctl_status.slip_count >= $past(
       fsync_ctl_status.slip_count
   ))
-  else $error("fsync: slip count fell");
+  else begin
+    failures++;
+    $error("fsync: slip count fell");
+  end
 
 endmodule
 

@@ -173,6 +173,10 @@ module tb
       check(singularity_pulses > 0, "no singularity pulse");
       check(fsync_ctl_status.singularity, "singularity status low");
     end
+    if (dut.u_fsync_chk.failures > 0) begin
+      errors += dut.u_fsync_chk.failures;
+      $display("tb: %0d assertion failures in the bound checker", dut.u_fsync_chk.failures);
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

@@ -1,0 +1,220 @@
+// Noise variance from known symbols
+
+module chd_llr_noise
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    localparam int ScaleWidth = 20
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  clear,
+    input  logic                                                  beat_valid,
+    input  symbol_t [          Pols-1:0][SymbolsPerBeat-1:0]      beat_symbol,
+    input  logic    [SymbolsPerBeat-1:0]                          beat_pilot,
+    input  logic    [          Pols-1:0][SymbolsPerBeat-1:0][1:0] beat_reference,
+    input  logic                                                  beat_sf_start,
+    input  mode_t                                                 beat_mode,
+    input  logic                                                  scale_taken,
+    output logic                                                  scale_ready,
+    output logic    [    ScaleWidth-1:0]                          scale,
+    output logic    [              15:0]                          variance,
+    output logic                                                  variance_valid
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int Terms = 4 * P;
+  localparam int ErrorWidth = 11;
+  localparam int SquareWidth = 2 * ErrorWidth;
+  localparam int TreeLevels = $clog2(Terms);
+  localparam int BeatSumWidth = SquareWidth + TreeLevels;
+  localparam int EnergyWidth = 32;
+  localparam int Delay = 2 + TreeLevels;
+  localparam logic [37:0] ScaleNumerator = 38'd764 << 28;
+  localparam logic [12:0] VarianceDivisorQpsk = 13'd3056;
+  localparam logic [12:0] VarianceDivisor16qam = 13'd6876;
+  localparam logic signed [EqWidth:0] ErrorMax = (EqWidth + 1)'((1 << ErrorWidth) - 1);
+
+  logic [Terms-1:0][ErrorWidth-1:0] error_n1;
+  logic [Terms-1:0][SquareWidth-1:0] square_n2;
+  logic [BeatSumWidth-1:0] beat_sum;
+  logic [Delay-1:0] valid_q;
+  logic [Delay-1:0] sf_start_q;
+  logic [Delay-1:0] mode_q;
+  logic [EnergyWidth-1:0] energy_q;
+  logic [EnergyWidth:0] energy_sum;
+  logic started_q;
+  mode_t energy_mode_q;
+  logic divide_start;
+  logic [EnergyWidth-1:0] divide_energy_q;
+  mode_t divide_mode_q;
+  logic scale_done;
+  logic variance_done;
+  logic [ScaleWidth-1:0] scale_quotient;
+  logic [15:0] variance_quotient;
+  logic tree_valid;
+  logic tree_sf_start;
+
+  // Form saturated error magnitudes of the known points
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      for (int index = 0; index < P; index++) begin
+        logic signed [EqWidth:0] level;
+        logic signed [EqWidth:0] error_re;
+        logic signed [EqWidth:0] error_im;
+        logic [1:0] quadrant;
+        level = (beat_mode == Mode16qam) ? (EqWidth + 1)'(3 * QamUnit) : (EqWidth + 1)'(QpskLevel);
+        quadrant = beat_reference[pol][index];
+        error_re = (EqWidth + 1)'(beat_symbol[pol][index].re)
+            - ((quadrant == 2'd0 || quadrant == 2'd3) ? level : -level);
+        error_im = (EqWidth + 1)'(beat_symbol[pol][index].im)
+            - ((quadrant == 2'd0 || quadrant == 2'd1) ? level : -level);
+        if (error_re < 0) error_re = -error_re;
+        if (error_im < 0) error_im = -error_im;
+        if (error_re > ErrorMax) error_re = ErrorMax;
+        if (error_im > ErrorMax) error_im = ErrorMax;
+        error_n1[4*index+2*pol]   <= beat_pilot[index] ? ErrorWidth'(error_re) : '0;
+        error_n1[4*index+2*pol+1] <= beat_pilot[index] ? ErrorWidth'(error_im) : '0;
+      end
+    end
+  end
+
+  // Square every component
+  always_ff @(posedge clk) begin
+    for (int term = 0; term < Terms; term++) begin
+      square_n2[term] <= error_n1[term] * error_n1[term];
+    end
+  end
+
+  chd_llr_sum_tree #(
+      .Count  (Terms),
+      .InWidth(SquareWidth)
+  ) u_tree (
+      .clk    (clk),
+      .operand(square_n2),
+      .sum    (beat_sum)
+  );
+
+  // Carry beat flags beside the tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      sf_start_q <= '0;
+      mode_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
+      sf_start_q <= '0;
+      mode_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Delay-2:0], beat_valid};
+      sf_start_q <= {sf_start_q[Delay-2:0], beat_valid && beat_sf_start};
+      mode_q <= {mode_q[Delay-2:0], beat_mode == Mode16qam};
+    end
+  end
+
+  assign tree_valid = valid_q[Delay-1];
+  assign tree_sf_start = sf_start_q[Delay-1];
+  assign energy_sum = {1'b0, energy_q} + (EnergyWidth + 1)'(beat_sum);
+
+  // Close the superframe sum at each superframe start
+  assign divide_start = tree_valid && tree_sf_start && started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_q <= '0;
+      started_q <= 1'b0;
+      energy_mode_q <= ModeQpsk;
+      divide_energy_q <= '0;
+      divide_mode_q <= ModeQpsk;
+    end else if (clear) begin
+      energy_q <= '0;
+      started_q <= 1'b0;
+      energy_mode_q <= ModeQpsk;
+      divide_energy_q <= '0;
+      divide_mode_q <= ModeQpsk;
+    end else if (tree_valid) begin
+      if (tree_sf_start) begin
+        energy_q <= EnergyWidth'(beat_sum);
+        started_q <= 1'b1;
+        energy_mode_q <= mode_t'(mode_q[Delay-1]);
+        if (started_q) begin
+          divide_energy_q <= energy_q;
+          divide_mode_q   <= energy_mode_q;
+        end
+      end else if (energy_sum[EnergyWidth]) begin
+        energy_q <= '1;
+      end else begin
+        energy_q <= energy_sum[EnergyWidth-1:0];
+      end
+    end
+  end
+
+  logic divide_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      divide_start_q <= 1'b0;
+    end else if (clear) begin
+      divide_start_q <= 1'b0;
+    end else begin
+      divide_start_q <= divide_start;
+    end
+  end
+
+  chd_llr_divider #(
+      .NumeratorWidth  (38),
+      .DenominatorWidth(EnergyWidth),
+      .QuotientWidth   (ScaleWidth)
+  ) u_scale_divider (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .start      (divide_start_q),
+      .numerator  (ScaleNumerator),
+      .denominator(divide_energy_q),
+      .done       (scale_done),
+      .quotient   (scale_quotient)
+  );
+
+  chd_llr_divider #(
+      .NumeratorWidth  (EnergyWidth),
+      .DenominatorWidth(13),
+      .QuotientWidth   (16)
+  ) u_variance_divider (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .start      (divide_start_q),
+      .numerator  (divide_energy_q),
+      .denominator(divide_mode_q == Mode16qam ? VarianceDivisor16qam : VarianceDivisorQpsk),
+      .done       (variance_done),
+      .quotient   (variance_quotient)
+  );
+
+  // Hold the results until the next superframe takes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_ready <= 1'b0;
+      scale <= '0;
+      variance <= '0;
+      variance_valid <= 1'b0;
+    end else if (clear) begin
+      scale_ready <= 1'b0;
+      scale <= '0;
+      variance <= '0;
+      variance_valid <= 1'b0;
+    end else begin
+      if (scale_done) begin
+        scale_ready <= 1'b1;
+        scale <= scale_quotient;
+      end else if (scale_taken) begin
+        scale_ready <= 1'b0;
+      end
+      if (variance_done) begin
+        variance <= variance_quotient;
+        variance_valid <= 1'b1;
+      end
+    end
+  end
+
+endmodule
