@@ -228,12 +228,20 @@ module chd_fft
     end
 
     // Saturation events of this stage
+    logic twiddle_event;
+
+    if (Multiplied) begin : g_twiddle_event
+      assign twiddle_event = slot_valid[Slot+1+TwiddleDepth] && (|twiddle_saturated[stage]);
+    end else begin : g_no_twiddle_event
+      assign twiddle_event = 1'b0;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stage_saturated_q[stage] <= 1'b0;
       end else begin
         stage_saturated_q[stage] <= (slot_valid[Slot+1] && (|butterfly_saturated[stage]))
-            || (Multiplied && slot_valid[Slot+1+TwiddleDepth] && (|twiddle_saturated[stage]));
+            || twiddle_event;
       end
     end
   end
