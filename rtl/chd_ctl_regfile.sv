@@ -81,11 +81,13 @@ module chd_ctl_regfile
 
   // Skew tap array decode
   assign skew_write_offset = reg_write_address[6:2] - SkewFirst[6:2];
-  assign skew_write_hit = (reg_write_address >= SkewFirst) && (reg_write_address <= SkewLast);
+  assign skew_write_hit = (reg_write_address[15:2] >= SkewFirst[15:2])
+      && (reg_write_address[15:2] <= SkewLast[15:2]);
   assign skew_write_lane = skew_write_offset[4:3];
   assign skew_write_tap = skew_write_offset[2:0];
   assign skew_read_offset = reg_read_address[6:2] - SkewFirst[6:2];
-  assign skew_read_hit = (reg_read_address >= SkewFirst) && (reg_read_address <= SkewLast);
+  assign skew_read_hit = (reg_read_address[15:2] >= SkewFirst[15:2])
+      && (reg_read_address[15:2] <= SkewLast[15:2]);
   assign skew_read_lane = skew_read_offset[4:3];
   assign skew_read_tap = skew_read_offset[2:0];
 

@@ -739,7 +739,9 @@ module tb
 
   function automatic logic [15:0] random_address();
     int choice = $urandom_range(99);
-    if (choice < 80) return mapped_list[$urandom_range(mapped_list.size()-1)];
+    if (choice < 70) return mapped_list[$urandom_range(mapped_list.size()-1)];
+    if (choice < 80)
+      return mapped_list[$urandom_range(mapped_list.size()-1)] | 16'($urandom_range(3));
     if (choice < 90) return 16'($urandom_range(16'h0FFC)) & 16'hFFFC;
     return 16'h3000 + (16'($urandom) & 16'hCFFC);
   endfunction
@@ -847,6 +849,15 @@ module tb
     int failures = errors;
     $display("tb: %0d random accesses with stalls on every channel", count);
     model_enable = 1'b1;
+
+    // Every register written and read back once
+    foreach (mapped_list[index]) begin
+      logic [15:0] address = mapped_list[index];
+      if (random_safe && address < 16'h0100) continue;
+      post_write(address, random_data(address), 4'hF);
+      post_read(address);
+    end
+    drain();
     fork
       for (int index = 0; index < count; index++) begin
         logic [15:0] address = random_address();
