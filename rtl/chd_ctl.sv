@@ -70,11 +70,11 @@ module chd_ctl
 );
 
   logic reg_write_valid;
-  logic [15:0] reg_write_address;
+  logic [15:2] reg_write_address;
   logic [31:0] reg_write_data;
   logic [3:0] reg_write_strobe;
   logic reg_write_error;
-  logic [15:0] reg_read_address;
+  logic [15:2] reg_read_address;
   logic [31:0] reg_read_data;
   logic reg_read_error;
 

@@ -11,7 +11,10 @@ module chd_ctl_axil
     // AXI4-Lite
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
+    // Accesses are to whole words, so the two low address bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:0] s_axil_awaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
     input  logic [31:0] s_axil_wdata,
@@ -21,7 +24,9 @@ module chd_ctl_axil
     output logic [ 1:0] s_axil_bresp,
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
     output logic [31:0] s_axil_rdata,
@@ -29,11 +34,11 @@ module chd_ctl_axil
 
     // Register file
     output logic        reg_write_valid,
-    output logic [15:0] reg_write_address,
+    output logic [15:2] reg_write_address,
     output logic [31:0] reg_write_data,
     output logic [ 3:0] reg_write_strobe,
     input  logic        reg_write_error,
-    output logic [15:0] reg_read_address,
+    output logic [15:2] reg_read_address,
     input  logic [31:0] reg_read_data,
     input  logic        reg_read_error,
 
@@ -57,14 +62,14 @@ module chd_ctl_axil
   endfunction
 
   logic aw_full_q;
-  logic [15:0] aw_address_q;
+  logic [15:2] aw_address_q;
   logic w_full_q;
   logic [31:0] w_data_q;
   logic [3:0] w_strobe_q;
   logic b_valid_q;
   logic [1:0] b_resp_q;
   logic ar_full_q;
-  logic [15:0] ar_address_q;
+  logic [15:2] ar_address_q;
   logic r_valid_q;
   logic [31:0] r_data_q;
   logic [1:0] r_resp_q;
@@ -141,7 +146,7 @@ module chd_ctl_axil
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_full_q <= 1'b1;
-        aw_address_q <= s_axil_awaddr;
+        aw_address_q <= s_axil_awaddr[15:2];
       end else if (write_done) begin
         aw_full_q <= 1'b0;
       end
@@ -154,7 +159,7 @@ module chd_ctl_axil
       end
       if (s_axil_arvalid && s_axil_arready) begin
         ar_full_q <= 1'b1;
-        ar_address_q <= s_axil_araddr;
+        ar_address_q <= s_axil_araddr[15:2];
       end else if (read_done) begin
         ar_full_q <= 1'b0;
       end

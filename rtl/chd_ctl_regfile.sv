@@ -12,11 +12,11 @@ module chd_ctl_regfile
 
     // Register access
     input  logic        reg_write_valid,
-    input  logic [15:0] reg_write_address,
+    input  logic [15:2] reg_write_address,
     input  logic [31:0] reg_write_data,
     input  logic [ 3:0] reg_write_strobe,
     output logic        reg_write_error,
-    input  logic [15:0] reg_read_address,
+    input  logic [15:2] reg_read_address,
     output logic [31:0] reg_read_data,
     output logic        reg_read_error,
 
