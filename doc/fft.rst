@@ -397,8 +397,10 @@ every tag, that every beat not dropped by ``clear`` comes out exactly once and
 in order, and that no flag rises. A DC input at full scale then overflows the
 partly scaled and unscaled transforms. The flags must match the stages that
 the input overflows, while the default transform's flags stay low. After
-``sat_clear`` the flags must be low again and stay low through more random
-traffic. ``dv/bind/chd_fft_chk.sv`` is bound into every instance and asserts
+``sat_clear`` the flags must be low again. The same input is then sent with
+``sat_clear`` held high, and every expected flag must still show for a cycle
+and be low once ``sat_clear`` falls. The flags must stay low through the random
+traffic that follows. ``dv/bind/chd_fft_chk.sv`` is bound into every instance and asserts
 the latency of ``out_valid``, the tag, the effect of ``clear`` and that no flag
 falls without ``sat_clear``.
 

@@ -157,8 +157,8 @@ def add_traffic(kind, source, radii, count, rng, vectors, checked, plan, drain_c
     plan.append(NO_FLAGS)
 
 
-def add_saturation(source, radii, points, vectors, checked, plan, drain_cycles):
-    """Overflowing DC inputs, a flag check, sat_clear and another check."""
+def add_saturation(points, vectors, checked, plan, drain_cycles):
+    """Overflowing DC inputs, with sat_clear after them and then held over them."""
     stages = points.bit_length() - 1
 
     # Full scale overflows the partly scaled transforms, and the unscaled one
@@ -166,15 +166,26 @@ def add_saturation(source, radii, points, vectors, checked, plan, drain_cycles):
     amplitudes = [FULL, FULL, FULL, FULL >> (stages // 2)]
     expected = [dc_flags(points, schedule, amplitude)
                 for (_, _, schedule), amplitude in zip(TRANSFORMS, amplitudes)]
-    for which, amplitude in enumerate(amplitudes):
-        vectors[which].append(np.full(points, amplitude, dtype=complex))
-        checked[which].append(int(expected[which] == 0))
-    plan.append(("C", 1, 0, 0))
-    drain(plan, drain_cycles)
+
+    def overflow(clearing):
+        for which, amplitude in enumerate(amplitudes):
+            vectors[which].append(np.full(points, amplitude, dtype=complex))
+            checked[which].append(int(expected[which] == 0))
+        plan.append(("C", 1, 0, clearing))
+        plan.extend(("C", 0, 0, clearing) for _ in range(drain_cycles))
+
+    overflow(0)
     plan.append(("F", *expected))
 
     # Clearing leaves every flag low
     plan.append(("C", 0, 0, 1))
+    drain(plan, 4)
+    plan.append(NO_FLAGS)
+
+    # Under a held sat_clear every event still shows for one cycle ("S" checks
+    # the flags seen while sat_clear was high), and nothing is left after it
+    overflow(1)
+    plan.append(("S", *expected))
     drain(plan, 4)
     plan.append(NO_FLAGS)
     return expected
@@ -204,12 +215,13 @@ def main():
     for kind in ("impulse", "tone", "random"):
         add_traffic(kind, source, radii, count, rng, vectors, checked, plan, drain_cycles)
         print(f"gen: {count} {kind} vectors")
-    expected = add_saturation(source, radii, points, vectors, checked, plan, drain_cycles)
+    expected = add_saturation(points, vectors, checked, plan, drain_cycles)
     print(f"gen: saturation, expected flags {expected}")
     add_traffic("random", source, radii, count // 2, rng, vectors, checked, plan, drain_cycles)
 
     # Run description, one line a cycle of control ("C valid clear sat_clear")
-    # or of expected flags ("F" and one value a transform), and per transform
+    # or of expected flags ("F" now, "S" seen under sat_clear, one value a
+    # transform), and per transform
     # the inputs (check flag, then N re im pairs) and the references
     total = len(vectors[0])
     os.makedirs(args.out, exist_ok=True)

@@ -49,6 +49,7 @@ module tb #(
   int dropped;
   int failures;
   int checks;
+  logic [Stages-1:0] seen_flag[Transforms];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -207,6 +208,11 @@ module tb #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int which = 0; which < Transforms; which++) begin
+        if (sat_clear) begin
+          seen_flag[which] |= sat_flag[which];
+        end
+      end
+      for (int which = 0; which < Transforms; which++) begin
         if ($isunknown(out_valid[which])) begin
           fail($sformatf("transform %0d: out_valid unknown", which));
         end else if (out_valid[which]) begin
@@ -236,16 +242,30 @@ module tb #(
     file = $fopen({vector_dir, "/plan.txt"}, "r");
     for (int line = 0; line < plan_count; line++) begin
       code = $fscanf(file, "%s", kind);
-      for (int index = 0; index < (kind == "F" ? Transforms : 3); index++) begin
+      for (int index = 0; index < (kind == "C" ? 3 : Transforms); index++) begin
         code += $fscanf(file, "%d", field[index]);
       end
-      if (code != (kind == "F" ? Transforms + 1 : 4)) begin
+      if (code != (kind == "C" ? 4 : Transforms + 1)) begin
         $fatal(1, "plan line %0d is malformed", line);
       end
-      if (kind == "F") begin
+      if (kind == "F" || kind == "S") begin
         flags = "";
         for (int which = 0; which < Transforms; which++) begin
           checks++;
+          if (kind == "S") begin
+            if (int'(seen_flag[which]) != field[which]) begin
+              fail($sformatf(
+                   "transform %0d: flags seen under sat_clear %b, expected %b",
+                   which,
+                   seen_flag[which],
+                   Stages'(field[which])
+                   ));
+            end
+            flags = {flags, $sformatf(" %b", seen_flag[which])};
+            seen_flag[which] = '0;
+            continue;
+          end
+          seen_flag[which] = '0;
           if (int'(sat_flag[which]) != field[which]) begin
             fail($sformatf(
                  "transform %0d: sat_flag %b, expected %b",
@@ -256,7 +276,8 @@ module tb #(
           end
           flags = {flags, $sformatf(" %b", sat_flag[which])};
         end
-        $display("chd_fft_tb: flags%s checked at vector %0d", flags, next_vector);
+        $display("chd_fft_tb: flags%s %s at vector %0d", flags,
+                 kind == "S" ? "seen under sat_clear" : "checked", next_vector);
         continue;
       end
       @(negedge clk);
@@ -289,6 +310,7 @@ module tb #(
       in_im[which] = '0;
       worst[which] = 0.0;
       compared[which] = 0;
+      seen_flag[which] = '0;
     end
     if (!$value$plusargs("data_dir=%s", vector_dir)) begin
       $fatal(1, "give the vector folder with +data_dir=DIR");
