@@ -152,7 +152,7 @@ module chd_ctl
       .shadow_set       (shadow_set),
       .live_set         (live_set),
       .command_commit   (command_commit),
-      .command_restart  (command_restart),
+      .restart_q        (command_restart),
       .counter_clear_q  (counter_clear),
       .capture_start_q  (capture_start),
       .irq_clear        (irq_clear),

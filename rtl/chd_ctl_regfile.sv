@@ -24,7 +24,7 @@ module chd_ctl_regfile
     output cfg_set_t    shadow_set,
     output live_set_t   live_set,
     output logic        command_commit,
-    output logic        command_restart,
+    output logic        restart_q,
     output logic        counter_clear_q,
     output logic        capture_start_q,
     output irq_vector_t irq_clear,
@@ -194,7 +194,6 @@ module chd_ctl_regfile
   assign command_write = write_accept && (reg_write_address[15:2] == AddrCommand[15:2]);
   assign mon_command_write = write_accept && (reg_write_address[15:2] == AddrMonCommand[15:2]);
   assign command_commit = command_write && reg_write_strobe[0] && reg_write_data[0];
-  assign command_restart = command_write && reg_write_strobe[0] && reg_write_data[1];
 
   always_comb begin
     irq_clear = '0;
@@ -207,7 +206,9 @@ module chd_ctl_regfile
     if (!rst_n) begin
       counter_clear_q <= 1'b0;
       capture_start_q <= 1'b0;
+      restart_q <= 1'b0;
     end else begin
+      restart_q <= command_write && reg_write_strobe[0] && reg_write_data[1];
       counter_clear_q <= command_write && reg_write_strobe[0] && reg_write_data[2];
       capture_start_q <= mon_command_write && reg_write_strobe[0] && reg_write_data[0];
     end

@@ -135,7 +135,11 @@ module chd_ctl_seq
     end
   end
 
-  assign timeout_hit = in_acquisition && (step_timeout != '0) && (step_beats_q >= step_timeout);
+  // The timeout and pilot error compares are registered to keep them off the next-step path
+  logic timeout_reached_q;
+  logic rate_lost_q;
+
+  assign timeout_hit = in_acquisition && timeout_reached_q;
   assign settled = (phase_beats_q >= live_set.settle_beats);
 
   // Signal presence counts consecutive beats on one side of the threshold
@@ -158,7 +162,7 @@ module chd_ctl_seq
   assign window_end = !window_stale && (live_set.lol_window != '0)
       && (window_pilots >= live_set.lol_window);
   assign rate_lost = window_end && (window_errors > live_set.lol_errors);
-  assign lock_lost = (step_q == StepTrack) && (!fsync_locked_q || rate_lost);
+  assign lock_lost = (step_q == StepTrack) && (!fsync_locked_q || rate_lost_q);
 
   // Next step
   logic go;
@@ -305,6 +309,17 @@ module chd_ctl_seq
         end
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_reached_q <= 1'b0;
+      rate_lost_q <= 1'b0;
+    end else begin
+      timeout_reached_q <= !go && !ctl_dp_reset && in_acquisition && (step_timeout != '0)
+          && (step_beats_q >= step_timeout);
+      rate_lost_q <= !go && !ctl_dp_reset && (step_q == StepTrack) && rate_lost;
     end
   end
 
