@@ -239,11 +239,33 @@ of the sticky bits that are enabled.
 Timing
 ------
 
-Every path is a flop-to-flop path through one decode or one compare. The
-widest are the read multiplexer (about 110 words into one) and the 32-bit
-step-beat compare against the selected timeout. The CD scan accumulator adds
-a 16-bit metric slice into 32 bits, and the compare of two 32-bit sums is in
-its own cycle (``PhaseDecide``).
+The widest logic is the read multiplexer (about 110 words into one). The
+32-bit compare of the step beats against the selected timeout, the pilot
+error compare and the restart command are registered before they reach the
+next-step decision, so each of these conditions acts one cycle after it
+becomes true. The CD scan accumulator adds a 16-bit metric slice into 32
+bits, and the compare of two 32-bit sums has its own cycle
+(``PhaseDecide``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols per beat
+     - Cells
+     - Registers
+     - Slow-corner timing at 1,739 ps
+   * - 16
+     - 9,624
+     - 2,153
+     - met
+   * - 128
+     - 9,629
+     - 2,153
+     - met
+
+These figures come from the unit synthesis that ``make synth`` runs, here
+for chd_ctl alone. The timing is the synthesis estimate with wires, clock
+tree and port buffers, not a routed result.
 
 Verification
 ------------
