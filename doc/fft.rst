@@ -414,17 +414,17 @@ falls without ``sat_clear``.
      - Result
    * - ``fft_p16``
      - 64
-     - 811
+     - 811 to 813
      - 2.50, 5.25, 3.66, 5.23
      - passed
    * - ``fft_p32``
      - 128
-     - 521
+     - 521 to 523
      - 2.72, 5.06, 6.47, 7.88
      - passed
    * - ``fft_p128``
      - 512
-     - 219
+     - 219 to 221
      - 3.17, 8.94, 12.12, 18.24
      - passed
 
