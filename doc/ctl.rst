@@ -263,9 +263,10 @@ bits, and the compare of two 32-bit sums has its own cycle
      - 2,153
      - met
 
-These figures come from the unit synthesis that ``make synth`` runs, here
-for chd_ctl alone. The timing is the synthesis estimate with wires, clock
-tree and port buffers, not a routed result.
+These figures come from the unit synthesis that ``make synth`` runs (with
+``SYNTH_SIZES=128`` for the second row), here for chd_ctl alone. The timing
+is the synthesis estimate with wires, clock tree and port buffers, not a
+routed result.
 
 Verification
 ------------
