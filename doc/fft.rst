@@ -174,8 +174,8 @@ registers. The first holds the pre-add ``a + b`` of the input ``a + jb``. The
 second holds partial products. The product of ``c + jd`` uses the three real
 products ``k1 = c(a + b)``, ``k2 = a(d - c)`` and ``k3 = b(c + d)``, with
 ``re = k1 - k3`` and ``im = k1 + k2``. The constants ``c``, ``d - c`` and
-``c + d`` are each split into a signed high part and an 8-bit low part, so each
-partial product is at most 15 × 9 bits, and the rounding bias is folded into
+``c + d`` are each split into a signed high part and an 8-bit low part, so at
+``W = 14`` each partial product is at most 15 × 9 bits. The rounding bias is folded into
 the low part of ``k1``. The third register holds the result after one 4:2
 compressor level, one carry-propagate add, rounding and saturation. Wires with
 trivial twiddles pass a multiplier stage through three delay registers.
