@@ -48,9 +48,9 @@ request is taken before the synchronizer releases.
 Histogram accesses share one request port to chd_mon. Only one is
 outstanding. A read waiting in its slot takes the port ahead of a write. The
 access waits for chd_mon's one-cycle response, and after 32 cycles without a
-response it completes with ``SLVERR``. A response that arrives after the time
-limit is dropped only while no other histogram access is outstanding, so
-chd_mon must keep to its 8-cycle bound.
+response it completes with ``SLVERR``. The request port then stays closed
+until the owed response arrives or for 32 more cycles, and a response in
+that time is dropped.
 
 Register file
 -------------
@@ -301,8 +301,9 @@ per request and the interrupt equation in every run.
        value, and different registers proceed together
    * - Histogram
      - Reads and clears of both polarizations, read and clear of one bin in
-       one cycle, a strobeless write, and ``SLVERR`` within 40 cycles when
-       chd_mon does not answer
+       one cycle, a strobeless write, ``SLVERR`` within 40 cycles when
+       chd_mon does not answer, and a late answer that must not reach the
+       next access
    * - Interrupt
      - Each hardware source sets its bit, enable and W1C, no event on falling
        flags or cleared counters, a clear and an event at the same edge
@@ -336,7 +337,7 @@ Limitations
   saturation. Once ``FSYNC_PILOT_COUNT`` saturates the window never
   completes, and only the training-word check detects loss of lock until
   software clears the counters.
-* A histogram response that arrives after the 32-cycle limit while a later
-  histogram access is outstanding would be taken as that access's answer.
+* A histogram response later than 64 cycles after its request would be
+  taken as the answer to the next histogram access.
 * The chd_cdc wavelength field is 16 bits wide, so ``CDC_WAVELENGTH`` holds
   the wavelength less 1,500 nm in pm, and chd_cdc must add the offset.

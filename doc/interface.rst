@@ -1408,7 +1408,9 @@ and updates are therefore never lost, but counts read while updates are
 enabled and not frozen move during the read. Freeze the histogram before you
 read it. If no response arrives within 32 cycles of the request, the access
 completes with ``SLVERR`` (and read data 0), so the slave never waits
-longer. The histogram access path in chd_mon is not reset by the datapath
+longer. The next histogram access then waits until the late response
+arrives, or for at most 32 more cycles, so a late response is never taken as
+the answer to a later access. The histogram access path in chd_mon is not reset by the datapath
 soft reset, so an access accepted before or during a soft reset still
 completes normally.
 

@@ -52,9 +52,10 @@ module chd_ctl_axil
   localparam int TimerWidth = $clog2(HistTimeoutCycles);
 
   typedef enum logic [1:0] {
-    HistIdle = 2'd0,
-    HistWait = 2'd1,
-    HistDone = 2'd2
+    HistIdle  = 2'd0,
+    HistWait  = 2'd1,
+    HistDone  = 2'd2,
+    HistFlush = 2'd3
   } hist_state_t;
 
   function automatic logic in_hist_window(input logic [3:0] address_page);
@@ -79,6 +80,7 @@ module chd_ctl_axil
   logic [TimerWidth-1:0] hist_timer_q;
   logic [15:0] hist_count_q;
   logic hist_error_q;
+  logic hist_owed_q;
   hist_request_t hist_request_q;
 
   logic write_pair;
@@ -208,6 +210,7 @@ module chd_ctl_axil
       hist_timer_q <= '0;
       hist_count_q <= '0;
       hist_error_q <= 1'b0;
+      hist_owed_q <= 1'b0;
       hist_request_q <= '0;
     end else begin
       hist_request_q.valid <= 1'b0;
@@ -242,14 +245,31 @@ module chd_ctl_axil
           end else if (hist_timer_q == TimerWidth'(HistTimeoutCycles - 1)) begin
             hist_count_q <= '0;
             hist_error_q <= 1'b1;
+            hist_owed_q  <= 1'b1;
             hist_state_q <= HistDone;
           end else begin
             hist_timer_q <= hist_timer_q + 1'b1;
           end
         end
         HistDone: begin
+          hist_timer_q <= '0;
+          if (mon_ctl_hist_response.valid) begin
+            hist_owed_q <= 1'b0;
+          end
           if (hist_read_done || hist_write_done) begin
+            hist_state_q <= (hist_owed_q && !mon_ctl_hist_response.valid) ? HistFlush : HistIdle;
+          end
+        end
+
+        // A late answer to a timed-out access is absorbed here, so it cannot
+        // be taken as the answer to the next access
+        HistFlush: begin
+          if (mon_ctl_hist_response.valid
+              || (hist_timer_q == TimerWidth'(HistTimeoutCycles - 1))) begin
+            hist_owed_q  <= 1'b0;
             hist_state_q <= HistIdle;
+          end else begin
+            hist_timer_q <= hist_timer_q + 1'b1;
           end
         end
         default: hist_state_q <= HistIdle;

@@ -605,6 +605,7 @@ module tb
 
   logic [15:0] hist_counts[2][1024];
   bit hist_mute = 1'b0;
+  bit hist_late = 1'b0;
   int hist_countdown = -1;
   hist_request_t hist_held;
   int hist_requests = 0;
@@ -620,7 +621,7 @@ module tb
       hist_requests++;
       check(hist_countdown < 0, "histogram request while one is outstanding");
       hist_held = hist_request;
-      hist_countdown = hist_mute ? -1 : $urandom_range(6);
+      hist_countdown = hist_mute ? -1 : (hist_late ? 40 : $urandom_range(6));
     end
   end
 
@@ -1014,6 +1015,16 @@ module tb
     hist_mute = 1'b0;
     repeat (4) @(posedge clk);
     hist_countdown = -1;
+
+    // A late answer must not be taken for the next access
+    hist_late = 1'b1;
+    read_reg(RegHistX + 16'd8, value, resp);
+    check(resp == Slverr, "hist read answered after the time limit not SLVERR");
+    hist_late = 1'b0;
+    hist_counts[0][3] = 16'h0ABC;
+    read_reg(RegHistX + 16'd12, value, resp);
+    check(resp == Okay && value == 32'h0ABC, $sformatf(
+          "hist read after a late answer returned %h resp %0d", value, resp));
     read_value(16'h0000, value);
     check(value == 32'h4348_4453, "register read after hist time-out");
     stall_percent = 30;
