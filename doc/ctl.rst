@@ -255,12 +255,12 @@ bits, and the compare of two 32-bit sums has its own cycle
      - Registers
      - Slow-corner timing at 1,739 ps
    * - 16
-     - 9,624
-     - 2,153
+     - 9,622
+     - 2,155
      - met
    * - 128
-     - 9,629
-     - 2,153
+     - 9,650
+     - 2,155
      - met
 
 These figures come from the unit synthesis that ``make synth`` runs (with
