@@ -266,6 +266,11 @@ the held slip. If 64 blocks arrive without the slipped window, chd_tr takes
 the slip as lost and clears the pending state, so that slips can resume.
 ``slip_count`` counts commanded slips.
 
+Note that ``τ`` advances once per band edge. When bubbles separate two blocks,
+the block that follows can see one update more or less than the drift asks
+for, which adds a jitter of one update's worth of drift (±0.026 sample at
+P = 128 and 100 ppm).
+
 Gearbox
 -------
 
@@ -319,9 +324,9 @@ preload value and the phase is not changed. The sequencer must hold
 ``rate_preload`` for one cycle and then raise ``loop_enable``.
 
 The preload must land within the proportional pull-in range of about 0.003
-sample per beat. At P = 16 the small transform leaves the estimate with a bias
-of about 0.002 sample per beat, and at P = 32 it is within 0.1 % of the drift
-(``tr_loop`` test).
+sample per beat. In ``make test`` (``tr_loop`` at P = 16, 32 and 128) it came
+within 3 % of the drift at P = 32 and 128. At P = 16 the small transform leaves
+the estimate with a bias of up to 0.0022 sample per beat.
 
 Controls and status
 -------------------

@@ -32,7 +32,7 @@ module chd_tr
   localparam int WidthError = 18;
   localparam int WidthRotation = 16;
 
-  // Committed configuration
+  // Commit the configuration
   tr_cfg_t cfg;
 
   chd_cfg_commit #(
@@ -49,7 +49,7 @@ module chd_tr
       .cfg_active   (cfg)
   );
 
-  // Detector
+  // Detect the timing error
   logic error_valid;
   logic signed [WidthError-1:0] error;
   logic signed [WidthError-1:0] error_real;
@@ -79,7 +79,7 @@ module chd_tr
       .rotation_im   (rotation_im)
   );
 
-  // Rotation rate for the preload
+  // Measure the rotation for the preload
   freq_t preload_rate;
 
   chd_tr_rotation u_rotation (
@@ -92,7 +92,7 @@ module chd_tr
       .preload_rate(preload_rate)
   );
 
-  // Loop filter
+  // Filter the loop
   logic  slip_done;
   tau_t  tau_status;
   freq_t rate;
@@ -125,7 +125,7 @@ module chd_tr
       .slip_event  (slip_event)
   );
 
-  // Gearbox
+  // Repack blocks into beats
   logic overflow;
   counter_t overflow_count;
 
@@ -147,7 +147,7 @@ module chd_tr
       .overflow_count(overflow_count)
   );
 
-  // Slip counter
+  // Count slips
   counter_t slip_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,7 +160,7 @@ module chd_tr
     end
   end
 
-  // Status
+  // Collect status
   always_comb begin
     tr_ctl_status.metric = metric;
     tr_ctl_status.metric_valid = metric_valid;

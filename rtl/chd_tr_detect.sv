@@ -55,7 +55,7 @@ module chd_tr_detect
   logic valid_magnitude_s6;
   logic valid_log_s7;
 
-  // Tone sums of the four pairs
+  // Sum tones of the four pairs
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
     localparam int PolLow = (pair == PairXx || pair == PairXy) ? PolX : PolY;
     localparam int PolHigh = (pair == PairXx || pair == PairYx) ? PolX : PolY;
@@ -78,7 +78,7 @@ module chd_tr_detect
 
   assign tone_valid = &pair_valid;
 
-  // Valid pipeline
+  // Track valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_exponent_s1 <= 1'b0;
@@ -99,7 +99,7 @@ module chd_tr_detect
     end
   end
 
-  // Block exponent of M
+  // Find the block exponent of M
   logic [WidthTone-1:0] tone_or;
   logic [WidthExponent-1:0] tone_lead;
   logic tone_any;
@@ -137,7 +137,7 @@ module chd_tr_detect
     end
   end
 
-  // Mantissas and determinant pre-adds
+  // Shift mantissas
   logic signed [Pairs-1:0][WidthMantissa-1:0] mantissa_re;
   logic signed [Pairs-1:0][WidthMantissa-1:0] mantissa_im;
 
@@ -148,7 +148,7 @@ module chd_tr_detect
     end
   end
 
-  // Products Mxx*Myy and Mxy*Myx with k1 = c(a+b), k2 = a(d-c), k3 = b(c+d)
+  // Pre-add for Mxx*Myy and Mxy*Myx, k1 = c(a+b), k2 = a(d-c), k3 = b(c+d)
   logic signed [1:0][WidthPre-1:0] pre_first_s2;
   logic signed [1:0][WidthPre-1:0] pre_second_s2;
   logic signed [1:0][WidthPre-1:0] pre_third_s2;
@@ -247,7 +247,7 @@ module chd_tr_detect
     if (valid_magnitude_s6) exponent_double_s7 <= exponent_double_s6;
   end
 
-  // Determinant, four operands per part
+  // Sum the determinant, four operands per part
   logic signed [WidthDet-1:0] det_re_s5;
   logic signed [WidthDet-1:0] det_im_s5;
 
@@ -274,7 +274,7 @@ module chd_tr_detect
     end
   end
 
-  // Magnitude as the larger part
+  // Take the larger part as magnitude
   logic [WidthDet-2:0] magnitude_re;
   logic [WidthDet-2:0] magnitude_im;
   logic [WidthDet-2:0] magnitude_s6;
@@ -292,7 +292,7 @@ module chd_tr_detect
     end
   end
 
-  // Piecewise linear log2 and 16-bit determinant
+  // Take log2 and the 16-bit determinant
   localparam int WidthLead = $clog2(WidthDet);
   logic [WidthLead-1:0] lead;
   // Normalizing shifts keep only the bits below the leading one
@@ -338,7 +338,7 @@ module chd_tr_detect
     end
   end
 
-  // Rotation sample once per determinant
+  // Flag one rotation sample per determinant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rotation_valid <= 1'b0;
@@ -347,7 +347,7 @@ module chd_tr_detect
     end
   end
 
-  // Average log magnitude
+  // Average the log magnitude
   metric_t average_q;
   logic average_loaded_q;
   logic [15:0] average_count_q;
@@ -376,7 +376,7 @@ module chd_tr_detect
   assign metric = average_q;
   assign metric_valid = average_count_q >= (16'd1 << metric_shift);
 
-  // Error normalized by the integer part of the average
+  // Normalize by the integer part of the average
   logic [WidthLog-1:0] average_integer;
   logic signed [WidthLog+1:0] error_shift_signed;
   logic [5:0] error_shift;

@@ -112,7 +112,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Residue stays zero past the fill, so the append is an OR
+  // Keep the residue zero past the fill, so the append is an OR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int pol = 0; pol < Pols; pol++) begin
@@ -142,7 +142,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Tags of the two newest blocks in the residue
+  // Track tags of the two newest blocks
   beat_number_t newest_tag_q;
   beat_number_t older_tag_q;
   logic [WidthFill-1:0] newest_count_q;
@@ -181,7 +181,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Output beat and its number
+  // Register the beat and its number
   beat_number_t out_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,7 +209,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Overflow status
+  // Flag overflow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow <= 1'b0;

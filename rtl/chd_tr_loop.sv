@@ -56,7 +56,7 @@ module chd_tr_loop
 
   assign update = error_valid && loop_enable && !loop_reset;
 
-  // Proportional and integral terms
+  // Form proportional and integral terms
   logic signed [WidthPhase-1:0] proportional;
   logic signed [FreqWidth+1:0] integral_step;
   logic signed [FreqWidth+1:0] rate_sum;
@@ -75,7 +75,7 @@ module chd_tr_loop
     end
   end
 
-  // Integrator and lock average
+  // Update integrator and lock average
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_s1 <= 1'b0;
@@ -105,7 +105,7 @@ module chd_tr_loop
     end
   end
 
-  // Slip decision on the previous phase
+  // Decide slips on the previous phase
   slip_t slip_next;
 
   always_comb begin
@@ -124,7 +124,7 @@ module chd_tr_loop
     endcase
   end
 
-  // Phase and strobe
+  // Update phase and strobe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
@@ -177,7 +177,7 @@ module chd_tr_loop
     end
   end
 
-  // Lock detector
+  // Detect lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_count_q <= '0;
@@ -202,7 +202,7 @@ module chd_tr_loop
     end
   end
 
-  // Status
+  // Report status
   assign tau_status = TauWidth'(phase_q >>> TauShift);
   assign rate = rate_q;
   assign locked = locked_q;

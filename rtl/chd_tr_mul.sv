@@ -25,7 +25,7 @@ module chd_tr_mul #(
   assign operand_b_low  = $signed({1'b0, operand_b[LowBits-1:0]});
   assign operand_b_high = operand_b[WidthB-1:LowBits];
 
-  // Partial products
+  // Form partial products
   always_ff @(posedge clk) begin
     if (enable_s1) begin
       partial_low_s1  <= operand_a * operand_b_low;
@@ -33,7 +33,7 @@ module chd_tr_mul #(
     end
   end
 
-  // Final add
+  // Add the partial products
   always_ff @(posedge clk) begin
     if (enable_s2) begin
       product_s2 <= WidthProduct'(partial_high_s1) * (2 ** LowBits) + WidthProduct'(partial_low_s1);

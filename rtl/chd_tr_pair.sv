@@ -43,7 +43,7 @@ module chd_tr_pair
   logic signed [WidthSum-1:0] sum_second;
   logic signed [WidthSum-1:0] sum_third;
 
-  // Valid pipeline
+  // Track valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1  <= 1'b0;
@@ -72,7 +72,7 @@ module chd_tr_pair
     end
   end
 
-  // Bin products
+  // Multiply per bin
   for (genvar bin = 0; bin < Bins; bin++) begin : g_bin
     logic signed [WidthProduct-1:0] product_first;
     logic signed [WidthProduct-1:0] product_second;

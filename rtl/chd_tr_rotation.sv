@@ -71,7 +71,7 @@ module chd_tr_rotation
     end
   end
 
-  // Pre-adds of d(n) * conj(d(n-2)), whose blocks do not overlap
+  // Pre-add d(n) * conj(d(n-2)), whose blocks do not overlap
   logic signed [WidthPre-1:0] pre_first_s1;
   logic signed [WidthPre-1:0] pre_second_s1;
   logic signed [WidthPre-1:0] pre_third_s1;
@@ -130,7 +130,7 @@ module chd_tr_rotation
       .product_s2(product_third_s3)
   );
 
-  // Cross product
+  // Form the cross product
   logic signed [  WidthCross-1:0] cross_re;
   logic signed [  WidthCross-1:0] cross_im;
   logic signed [WidthAverage-1:0] cross_re_s4;
@@ -146,7 +146,7 @@ module chd_tr_rotation
     end
   end
 
-  // Leaky average of the cross product
+  // Average the cross product
   logic signed [WidthAverage-1:0] average_re_q;
   logic signed [WidthAverage-1:0] average_im_q;
 
@@ -165,7 +165,7 @@ module chd_tr_rotation
     end
   end
 
-  // Iterative divider of |Im| by Re
+  // Divide |Im| by Re, one bit per cycle
   typedef enum logic [1:0] {
     DivideLoad = 2'd0,
     DivideRun  = 2'd1,

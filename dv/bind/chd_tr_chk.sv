@@ -23,7 +23,7 @@ module chd_tr_chk
     input logic                     drop
 );
 
-  // Running sample counts per polarization
+  // Count samples per polarization
   longint samples_in;
   longint samples_out;
   longint samples_dropped;
@@ -55,7 +55,7 @@ module chd_tr_chk
     end
   end
 
-  // Samples in equal samples out plus buffered plus dropped
+  // Check samples in equal out plus buffered plus dropped
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
                    samples_in == samples_out + samples_buffered + samples_dropped);
@@ -70,7 +70,7 @@ module chd_tr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctl_dp_reset |=> !tr_mimo_valid && !tr_cdc_valid);
 
-  // At most one slip outstanding towards chd_cdc
+  // Allow one slip outstanding towards chd_cdc
   logic slip_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -107,10 +107,8 @@ module tb
 
   // Drive band edges with random gaps
   int sent;
-  int seed;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     ctl_dp_reset = 1'b0;
     ctl_dp_commit = '0;
     ctl_tr_cfg = '0;
@@ -128,26 +126,32 @@ module tb
     ctl_tr_cfg.ki_shift = 4'd12;
     ctl_tr_cfg.metric_shift = 4'(metric_shift);
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     repeat (2) @(posedge clk);
     while (sent < beats) begin
-      cdc_tr_edge_valid <= 1'b1;
+      @(negedge clk);
+      cdc_tr_edge_valid = 1'b1;
       for (int pol = 0; pol < Pols; pol++) begin
         for (int bin = 0; bin < B; bin++) begin
           automatic int base = (pol * B + bin) * 4;
-          cdc_tr_edge_low[pol][bin].re  <= SpectrumWidth'(edge_data[sent][base]);
-          cdc_tr_edge_low[pol][bin].im  <= SpectrumWidth'(edge_data[sent][base+1]);
-          cdc_tr_edge_high[pol][bin].re <= SpectrumWidth'(edge_data[sent][base+2]);
-          cdc_tr_edge_high[pol][bin].im <= SpectrumWidth'(edge_data[sent][base+3]);
+          cdc_tr_edge_low[pol][bin].re  = SpectrumWidth'(edge_data[sent][base]);
+          cdc_tr_edge_low[pol][bin].im  = SpectrumWidth'(edge_data[sent][base+1]);
+          cdc_tr_edge_high[pol][bin].re = SpectrumWidth'(edge_data[sent][base+2]);
+          cdc_tr_edge_high[pol][bin].im = SpectrumWidth'(edge_data[sent][base+3]);
         end
       end
       sent++;
-      @(posedge clk);
-      cdc_tr_edge_valid <= 1'b0;
-      if ($urandom(seed + sent) % 4 == 0) begin
-        repeat ($urandom(seed * 7 + sent) % 3 + 1) @(posedge clk);
+      if ($urandom_range(3) == 0) begin
+        repeat ($urandom_range(
+            1, 3
+        )) begin
+          @(negedge clk);
+          cdc_tr_edge_valid = 1'b0;
+        end
       end
     end
+    @(negedge clk);
+    cdc_tr_edge_valid = 1'b0;
   end
 
   // Compare error and metric per band edge

@@ -97,9 +97,11 @@ module tb
   // One cycle at the falling edge: check the output, advance the model, drive the next block
   task automatic step(input int length, input bit reset);
     bit expect_beat;
-    int beat_values [S];
+    int beat_values[S];
     int beat_tag;
     bit processed;
+    bit counter_clear;
+    counter_clear = ctl_tr_ctrl.counter_clear;
     @(negedge clk);
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "tr_gearbox: watchdog at %0d cycles", cycle);
@@ -137,6 +139,7 @@ module tb
           drops++;
         end
       end
+      if (counter_clear) expected_overflow_count = 0;
     end
 
     // Compare with the unit

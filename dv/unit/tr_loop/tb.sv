@@ -162,6 +162,7 @@ module tb
   int expected_value;
   int expected_out_beat;
   int beats_out;
+  int samples_out;
 
   task automatic check(input bit condition, input string message);
     checks++;
@@ -207,7 +208,8 @@ module tb
         expected_value = (expected_value + 1) & 32'hFFFFF;
       end
       checks++;
-      last_value = (expected_value - 1) & 32'hFFFFF;
+      samples_out = samples_out + S;
+      last_value = samples_out - 1;
       owner = blocks - 1;
       while (owner > 0 && block_start[owner] > last_value) owner--;
       check(int'(tr_mimo_tag.in_beat) == (owner & 16'hFFFF), $sformatf(
@@ -337,6 +339,7 @@ module tb
     expected_value = 0;
     expected_out_beat = 0;
     beats_out = 0;
+    samples_out = 0;
     tau_cdc = 0;
     slip_held = SlipNone;
     duty_percent = 85;
