@@ -95,9 +95,9 @@ LLR output
 
 The other outputs are meaningful only while ``fec_valid`` is high. The sink
 must take every valid beat. ``fec_valid`` is high only while the acquisition
-sequencer is in its track step, so the first valid beat after lock starts a
-superframe. Superframes are aligned to beats, so ``fec_sf_start`` is high on
-every ``8192 / P``-th valid beat.
+sequencer is in its track step, and the first valid beat after lock need not
+start a superframe. Superframes are aligned to beats, so while lock holds
+``fec_sf_start`` is high on every ``8192 / P``-th valid beat.
 
 An LLR is positive for bit value 0 and lies in -31 to +31, so -32 never occurs.
 Its sign equals the hard decision and it is never zero on a data symbol, except
