@@ -698,6 +698,11 @@ Block control and acquisition, 0x0000
      - 0
      - Beats from the start of the latest acquisition to the track step
 
+``CD_FIXED`` is live although it sets the dispersion, because the dispersion
+is a live control of chd_cdc that the sequencer also steps. chd_cdc keeps
+using its old coefficients until the new ones are complete and swaps them
+between blocks.
+
 A beat, for the sequencer's counts and timeouts, is a cycle in which
 ``power_valid`` of chd_fe's status is high, which happens once per ADC beat
 taken.
