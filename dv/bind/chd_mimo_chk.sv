@@ -1,0 +1,104 @@
+// chd_mimo invariant checker
+
+module chd_mimo_chk
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16,
+    parameter int UpdateLatency  = 17
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      ctl_dp_reset,
+    input logic      tr_mimo_valid,
+    input beat_tag_t tr_mimo_tag,
+    input logic      mimo_foe_valid,
+    input beat_tag_t mimo_foe_tag,
+    input logic      update_valid,
+    input beat_tag_t update_tag,
+    input logic      reseed_busy,
+    input logic      reseed_load,
+    input counter_t  singularity_count
+);
+
+  localparam int OutputLatency = 8;
+  localparam int LoopBudget = 20;
+
+  // The loop is fixed in cycles, so it is at most that many beats
+  if (UpdateLatency > LoopBudget) begin : g_budget
+    $error("chd_mimo_chk: tap loop of %0d cycles exceeds %0d beats", UpdateLatency, LoopBudget);
+  end
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mimo_foe_valid, update_valid, reseed_busy, reseed_load}
+  ))
+  else $error("chd_mimo_chk: control output unknown");
+
+  a_output_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (tr_mimo_valid && !ctl_dp_reset) ##1 !ctl_dp_reset [* OutputLatency - 1] ##1 1'b1
+                   |-> mimo_foe_valid)
+  else $error("chd_mimo_chk: output beat missing %0d cycles after its input", OutputLatency);
+
+  a_no_spurious_output :
+  assert property (@(posedge clk) disable iff (!rst_n) mimo_foe_valid |-> $past(
+      tr_mimo_valid, OutputLatency
+  ))
+  else $error("chd_mimo_chk: output beat without an input beat");
+
+  a_tag_travels :
+  assert property (@(posedge clk) disable iff (!rst_n) mimo_foe_valid |-> mimo_foe_tag == $past(
+      tr_mimo_tag, OutputLatency
+  ))
+  else $error("chd_mimo_chk: output tag differs from its input beat");
+
+  // Every gradient reaches the taps UpdateLatency cycles after its beat, and the beat on the
+  // port in that cycle is the first one filtered with the new taps
+  a_loop_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> $past(
+      tr_mimo_valid, UpdateLatency
+  ) && update_tag == $past(
+      tr_mimo_tag, UpdateLatency
+  ))
+  else $error("chd_mimo_chk: gradient applied to the taps out of step with its beat");
+
+  a_loop_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (tr_mimo_valid && !ctl_dp_reset) ##1 !ctl_dp_reset [* UpdateLatency - 1] ##1 1'b1
+                   |-> update_valid)
+  else
+    $error(
+        "chd_mimo_chk: a beat's gradient did not reach the taps within %0d beats", UpdateLatency
+    );
+
+  a_reseed_load_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> reseed_busy)
+  else $error("chd_mimo_chk: re-seed load outside the sequence");
+
+  a_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) singularity_count != $past(
+      singularity_count
+  ) |-> singularity_count == 0 || singularity_count == $past(
+      singularity_count
+  ) + 1)
+  else $error("chd_mimo_chk: singularity count jumped");
+
+endmodule
+
+bind chd_mimo chd_mimo_chk #(
+    .SymbolsPerBeat(SymbolsPerBeat),
+    .UpdateLatency (UpdateStage)
+) u_chd_mimo_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_dp_reset     (ctl_dp_reset),
+    .tr_mimo_valid    (tr_mimo_valid),
+    .tr_mimo_tag      (tr_mimo_tag),
+    .mimo_foe_valid   (mimo_foe_valid),
+    .mimo_foe_tag     (mimo_foe_tag),
+    .update_valid     (valid_q[StepStage]),
+    .update_tag       (tag_q[StepStage]),
+    .reseed_busy      (reseed_busy),
+    .reseed_load      (reseed_load),
+    .singularity_count(mimo_ctl_status.singularity_count)
+);

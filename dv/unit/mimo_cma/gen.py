@@ -1,0 +1,47 @@
+#!/usr/bin/env python3
+"""CMA acquisition on QPSK with T/2 DGD, random SOP and AWGN."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
+from channel import qpsk, quantize, transmit  # noqa: E402
+from schedule import play  # noqa: E402
+
+BEATS = 1500
+SNR_DB = 20.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    p = args.symbols_per_beat
+    rng = np.random.default_rng(args.seed)
+
+    symbols = qpsk(rng, BEATS * p)
+    samples = quantize(transmit(symbols, rng, dgd_samples=1, snr_db=SNR_DB))
+
+    schedule = []
+    for beat in range(BEATS):
+        beat_samples = samples[:, 2 * p * beat:2 * p * (beat + 1), :]
+        # A bubble every seventh beat keeps the loop timing honest
+        if beat % 7 == 3:
+            schedule.append({})
+        schedule.append({"samples": beat_samples, "out_beat": beat & 0xFFFF, "in_beat": beat,
+                         "reseed": 1})
+    schedule += [{} for _ in range(40)]
+    print(f"gen: {BEATS} QPSK beats at P={p}, SNR {SNR_DB} dB, {len(schedule)} cycles")
+    model, outputs, _, events = play(args.out, p, schedule)
+    os.makedirs(args.out, exist_ok=True)
+    np.save(os.path.join(args.out, "symbols.npy"), symbols)
+    print(f"gen: model error power {model.error_power}, {len(outputs)} output beats, re-seeds {events}")
+
+
+if __name__ == "__main__":
+    main()

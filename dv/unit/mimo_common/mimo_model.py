@@ -1,0 +1,168 @@
+"""Bit-accurate model of the adaptive equalizer, written from doc/mimo.rst."""
+
+import numpy as np
+
+TAPS = 15
+HISTORY = 13
+CENTRE = 7
+SPIKE = 1024
+ACC_FRAC = 16
+ACC_MIN = -(1 << 27)
+ACC_MAX = (1 << 27) - 1
+RADIUS_QPSK = 524288
+RADIUS_QAM = 865075
+RINGS = (131072, 655360, 1179648)
+RING_LOW = 393216
+RING_HIGH = 917504
+FILTERS = ((0, 0), (0, 1), (1, 0), (1, 1))  # (output pol, input pol) of xx, xy, yx, yy
+
+
+def reduce(value, shift):
+    """Mid-rise reduction 2*floor(v / 2^shift) + 1."""
+    return 2 * (value >> shift) + 1
+
+
+def spike_taps():
+    acc = np.zeros((4, TAPS, 2), dtype=np.int64)
+    acc[0, CENTRE, 0] = SPIKE << ACC_FRAC
+    acc[3, CENTRE, 0] = SPIKE << ACC_FRAC
+    return acc
+
+
+def taps_of(acc):
+    return acc >> ACC_FRAC
+
+
+class MimoModel:
+    """One beat at a time, with the tap loop delay counted in cycles."""
+
+    def __init__(self, symbols_per_beat):
+        self.p = symbols_per_beat
+        self.log2p = int(np.log2(symbols_per_beat))
+        self.samples = 2 * symbols_per_beat
+        self.delay = 13 + self.log2p
+        self.acc = spike_taps()
+        self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
+        self.pending = {}
+        self.error_power = 0
+        index = 2 * np.arange(self.p)[:, None] + np.arange(TAPS)[None, :]
+        self.window_index = index
+
+    def soft_reset(self):
+        self.acc = spike_taps()
+        self.history[:] = 0
+        self.pending = {}
+        self.error_power = 0
+
+    def end_of_cycle(self, cycle, tap_reset, update_enable):
+        """Apply what the tap registers take at the end of this cycle."""
+        step = self.pending.pop(cycle, None)
+        if tap_reset:
+            self.acc = spike_taps()
+        elif step is not None and update_enable:
+            nxt = self.acc + step
+            bad = (nxt < ACC_MIN) | (nxt > ACC_MAX)
+            hold = bad[..., 0] | bad[..., 1]
+            self.acc = np.where(hold[..., None], self.acc, nxt)
+
+    def filter(self, ext):
+        taps = taps_of(self.acc)
+        win = ext[:, self.window_index, :]  # pol, n, k, (re, im)
+        out = np.zeros((2, self.p, 2), dtype=np.int64)
+        for f, (o, i) in enumerate(FILTERS):
+            c = taps[f, :, 0][None, :]
+            d = taps[f, :, 1][None, :]
+            a = win[i, :, :, 0]
+            b = win[i, :, :, 1]
+            out[o, :, 0] += np.sum(c * a - d * b, axis=1)
+            out[o, :, 1] += np.sum(c * b + d * a, axis=1)
+        return np.clip((out + 128) >> 8, -2048, 2047)
+
+    @staticmethod
+    def error(z, qam, rde):
+        p = z[..., 0] ** 2 + z[..., 1] ** 2
+        if rde:
+            radius = np.where(p < RING_LOW, RINGS[0], np.where(p < RING_HIGH, RINGS[1], RINGS[2]))
+        else:
+            radius = np.full(p.shape, RADIUS_QAM if qam else RADIUS_QPSK)
+        d = radius - p
+        dg = np.clip((d + 8192) >> 14, -31, 31)
+        zg = reduce(z, 5)
+        e = zg * dg[..., None]
+        return e, dg, zg, p
+
+    def beat(self, cycle, samples, qam=False, rde=False, mu_cma=8, mu_rde=10):
+        """Filter one input beat (samples[pol][S][re, im]) and queue its step."""
+        samples = np.asarray(samples, dtype=np.int64)
+        ext = np.concatenate([self.history, samples], axis=1)
+        self.history = samples[:, self.samples - HISTORY:, :].copy()
+        z = self.filter(ext)
+        use_rde = bool(qam and rde)
+        e, dg, zg, p = self.error(z, qam, use_rde)
+        xg = reduce(ext, 2)
+        win = xg[:, self.window_index, :]
+        grad = np.zeros((4, TAPS, 2), dtype=np.int64)
+        for f, (o, i) in enumerate(FILTERS):
+            er = e[o, :, 0][:, None]
+            ei = e[o, :, 1][:, None]
+            u = win[i, :, :, 0]
+            v = win[i, :, :, 1]
+            grad[f, :, 0] = np.sum(er * u + ei * v, axis=0)
+            grad[f, :, 1] = np.sum(ei * u - er * v, axis=0)
+        mu = mu_rde if use_rde else mu_cma
+        step = (grad << (11 - self.log2p)) >> mu
+        self.pending[cycle + self.delay] = step
+        m = int(np.sum(np.abs(dg))) << (7 - self.log2p)
+        self.error_power = self.error_power + ((m - self.error_power) >> 4)
+        return z, zg, p
+
+
+def centroid(tap_xx, tap_xy):
+    """Centre tap of the X taps' energy, as the re-seed unit rounds it."""
+    energy = np.zeros(TAPS, dtype=np.int64)
+    for taps in (tap_xx, tap_xy):
+        energy += (taps[:, 0] >> 2) ** 2 + (taps[:, 1] >> 2) ** 2
+    total = int(energy.sum())
+    weighted = int(np.sum(np.arange(TAPS) * energy))
+    if total == 0:
+        return CENTRE
+    return sum(1 for j in range(1, TAPS) if 2 * weighted >= (2 * j - 1) * total)
+
+
+def reseed(tap_xx, tap_xy):
+    """Y taps from the conjugate-reversed X taps about the centroid."""
+    def neg(v):
+        return 2047 if v == -2048 else -v
+
+    c = centroid(tap_xx, tap_xy)
+    yx = np.zeros((TAPS, 2), dtype=np.int64)
+    yy = np.zeros((TAPS, 2), dtype=np.int64)
+    for k in range(TAPS):
+        m = 2 * c - k
+        if 0 <= m < TAPS:
+            yy[k] = (tap_xx[m, 0], neg(tap_xx[m, 1]))
+            yx[k] = (neg(tap_xy[m, 0]), tap_xy[m, 1])
+    return c, yx, yy
+
+
+def beat_correlation(zg, power):
+    """Cross and power sums of one beat, as the correlation unit forms them."""
+    x = zg[0]
+    y = zg[1]
+    cr = int(np.sum(x[:, 0] * y[:, 0] + x[:, 1] * y[:, 1]))
+    ci = int(np.sum(x[:, 1] * y[:, 0] - x[:, 0] * y[:, 1]))
+    px = int(np.sum(power[0] >> 8))
+    py = int(np.sum(power[1] >> 8))
+    return [cr, ci, px, py]
+
+
+def window_singular(sums, threshold):
+    """Normalize the window sums below 2^11 and compare against the threshold."""
+    cr, ci, px, py = sums
+    for step in (16, 8, 4, 2, 1):
+        if (px | py) >> (10 + step):
+            cr >>= step
+            ci >>= step
+            px >>= step
+            py >>= step
+    return 256 * (cr * cr + ci * ci) > threshold * px * py

@@ -1,0 +1,161 @@
+"""Play a cycle schedule through the model and write the testbench files."""
+
+import numpy as np
+
+from mimo_model import MimoModel, TAPS, beat_correlation, centroid, taps_of, window_singular
+from stimulus import DEFAULTS, Writer, tap_word
+
+OUTPUT_LATENCY = 7
+CORRELATION_ENTRY = 10
+DECISION_DELAY = 10
+ENERGY_START = 1
+REFLECT_AT = 34
+LOAD_AT = 35
+
+
+class Singularity:
+    """Correlation windows and the re-seed sequence, cycle by cycle."""
+
+    def __init__(self, log2p):
+        self.log2p = log2p
+        self.reset()
+
+    def reset(self):
+        self.queue = []
+        self.sums = [0, 0, 0, 0]
+        self.count = 0
+        self.decisions = []
+        self.start = None
+        self.energy_taps = {}
+        self.events = []
+
+    def window_beats(self, window_log2):
+        w = min(window_log2, 24)
+        return 1 << max(0, w - self.log2p)
+
+    def busy(self, cycle):
+        return self.start is not None and self.start < cycle <= self.start + LOAD_AT
+
+
+def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
+    """schedule: list of dicts, one per cycle, with optional 'samples' and control fields.
+
+    readback: cycles at which the tap selected in that cycle is checked.
+    Returns the model, the expected output beats (tag, z), the writer and the re-seed events.
+    """
+    model = MimoModel(symbols_per_beat)
+    writer = Writer(out_dir, symbols_per_beat)
+    rows = [dict(DEFAULTS, **{k: v for k, v in entry.items() if k != "samples"}) for entry in schedule]
+    cfg = rows[0]
+    readback = set(readback)
+    sing = Singularity(model.log2p)
+    correlation_delay = 13 + model.log2p
+    pending = []
+    count = 0
+    for cycle, entry in enumerate(schedule):
+        row = rows[cycle]
+        samples = entry.get("samples")
+        writer.cycle(samples, **{k: v for k, v in row.items() if k != "valid"})
+        if cycle in readback:
+            taps = taps_of(model.acc)
+            index = row["tap_index"]
+            value = taps[row["tap_filter"], index] if index < 15 else np.zeros(2, dtype=np.int64)
+            writer.check(cycle, 0, tap_word(value))
+        if row["dp_reset"]:
+            model.soft_reset()
+            sing.reset()
+            count = 0
+            pending = [item for item in pending if item[0] + OUTPUT_LATENCY < cycle]
+            continue
+        if row["counter_clear"]:
+            count = 0
+
+        # Re-seed sequence: X taps seen during the energy pass and at the reflection
+        if sing.start is not None:
+            offset = cycle - sing.start
+            if ENERGY_START <= offset < ENERGY_START + TAPS:
+                sing.energy_taps[offset - ENERGY_START] = taps_of(model.acc[[0, 1]])[:, offset - ENERGY_START]
+            if offset == REFLECT_AT:
+                xx = np.zeros((TAPS, 2), dtype=np.int64)
+                xy = np.zeros((TAPS, 2), dtype=np.int64)
+                for k in range(TAPS):
+                    xx[k] = sing.energy_taps[k][0]
+                    xy[k] = sing.energy_taps[k][1]
+                centre = centroid(xx, xy)
+                now = taps_of(model.acc)
+                sing.load = reseed_about(now[0], now[1], centre)
+                sing.centre = centre
+
+        load = sing.start is not None and cycle == sing.start + LOAD_AT
+        model.end_of_cycle(cycle, row["tap_reset"], row["update_enable"])
+        if load and not row["tap_reset"]:
+            yx, yy = sing.load
+            model.acc[2] = yx << 16
+            model.acc[3] = yy << 16
+        if load:
+            if count < 0xFFFF:
+                count += 1
+            sing.events.append((sing.start, cycle, sing.centre))
+            # Restart the windows and drop beats and decisions in flight
+            sing.queue = [item for item in sing.queue if item[0] > cycle]
+            sing.sums = [0, 0, 0, 0]
+            sing.count = 0
+            sing.decisions = []
+
+        if samples is not None:
+            rde_cycle = min(cycle + 10, len(rows) - 1)
+            z, zg, power = model.beat(cycle, samples, qam=bool(cfg["mode"]),
+                                      rde=bool(rows[rde_cycle]["rde_enable"]),
+                                      mu_cma=cfg["mu_cma"], mu_rde=cfg["mu_rde"])
+            pending.append((cycle, row["out_beat"], z))
+            sing.queue.append((cycle + CORRELATION_ENTRY, cycle + correlation_delay,
+                               beat_correlation(zg, power)))
+
+        # Correlation windows
+        arrived = [item for item in sing.queue if item[1] == cycle]
+        sing.queue = [item for item in sing.queue if item[1] != cycle]
+        for _, _, sums in arrived:
+            total = [a + b for a, b in zip(sing.sums, sums)]
+            if sing.count >= sing.window_beats(cfg["window_log2"]) - 1:
+                sing.decisions.append((cycle + DECISION_DELAY, window_singular(total, cfg["threshold"])))
+                sing.sums = [0, 0, 0, 0]
+                sing.count = 0
+            else:
+                sing.sums = total
+                sing.count += 1
+
+        # Triggers
+        decided = [item for item in sing.decisions if item[0] == cycle]
+        sing.decisions = [item for item in sing.decisions if item[0] != cycle]
+        trigger = any(flag for _, flag in decided) or bool(row["fsync"])
+        if load:
+            sing.start = None
+        elif trigger and cfg["reseed"] and sing.start is None:
+            sing.start = cycle
+            sing.energy_taps = {}
+    last = len(schedule) - 1
+    outputs = []
+    for cycle, tag, z in pending:
+        if cycle + OUTPUT_LATENCY <= last:
+            writer.output(tag, z)
+            outputs.append((tag, z))
+    if final_status:
+        writer.check(last, 1, model.error_power)
+        writer.check(last, 2, count)
+    writer.write()
+    return model, outputs, writer, sing.events
+
+
+def reseed_about(tap_xx, tap_xy, centre):
+    """Reflect the X taps about a given centre."""
+    def neg(v):
+        return 2047 if v == -2048 else -v
+
+    yx = np.zeros((TAPS, 2), dtype=np.int64)
+    yy = np.zeros((TAPS, 2), dtype=np.int64)
+    for k in range(TAPS):
+        m = 2 * centre - k
+        if 0 <= m < TAPS:
+            yy[k] = (tap_xx[m, 0], neg(tap_xx[m, 1]))
+            yx[k] = (neg(tap_xy[m, 0]), tap_xy[m, 1])
+    return yx, yy

@@ -1,0 +1,9 @@
+chd_mimo_pkg.sv
+chd_mimo_csa_tree.sv
+chd_mimo_filter_slice.sv
+chd_mimo_error_slice.sv
+chd_mimo_gradient_slice.sv
+chd_mimo_tap.sv
+chd_mimo_reseed.sv
+chd_mimo_singularity.sv
+chd_mimo.sv

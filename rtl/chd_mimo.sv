@@ -1,0 +1,485 @@
+// 2x2 adaptive equalizer
+
+module chd_mimo
+  import chd_pkg::*;
+  import chd_mimo_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    localparam int Samples = 2 * SymbolsPerBeat
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        ctl_dp_reset,
+    input  commit_t                                     ctl_dp_commit,
+    input  mimo_cfg_t                                   ctl_mimo_cfg,
+    input  mimo_ctrl_t                                  ctl_mimo_ctrl,
+    input  logic                                        tr_mimo_valid,
+    input  sample_t      [Pols-1:0][       Samples-1:0] tr_mimo_sample,
+    input  beat_tag_t                                   tr_mimo_tag,
+    input  logic                                        fsync_mimo_singularity,
+    output logic                                        mimo_foe_valid,
+    output symbol_t      [Pols-1:0][SymbolsPerBeat-1:0] mimo_foe_symbol,
+    output beat_tag_t                                   mimo_foe_tag,
+    output mimo_status_t                                mimo_ctl_status
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int Log2Symbols = $clog2(P);
+  localparam int ExtSamples = Samples + HistorySamples;
+  localparam int StepStage = 12 + Log2Symbols;
+  localparam int UpdateStage = 13 + Log2Symbols;
+  localparam int GradientOperands = 2 * P;
+  localparam int GradientLevels = csa_levels(GradientOperands);
+  localparam int GradientWidth = GradientTermWidth + Log2Symbols;
+  localparam int DispersionWidth = DgWidth + Log2Symbols + 1;
+  localparam int PowerAverageWidth = 16;
+  localparam int CfgWidth = $bits(mimo_cfg_t);
+
+  // Committed configuration
+  logic [CfgWidth-1:0] cfg_active;
+  mimo_cfg_t cfg_now;
+  mimo_cfg_t cfg_q[1:UpdateStage];
+
+  chd_cfg_commit #(
+      .Width    (CfgWidth),
+      .OutDomain(1'b1)
+  ) u_cfg_commit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_dp_reset (ctl_dp_reset),
+      .ctl_dp_commit(ctl_dp_commit),
+      .cfg_next     (ctl_mimo_cfg),
+      .beat_valid   (tr_mimo_valid),
+      .beat_tag     (tr_mimo_tag),
+      .cfg_active   (cfg_active)
+  );
+
+  assign cfg_now = mimo_cfg_t'(cfg_active);
+
+  // Beat valid, tag and configuration pipeline
+  logic [UpdateStage:0] valid_q;
+  beat_tag_t tag_q[0:StepStage];
+  logic rde_q[ErrorStage:StepStage];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (ctl_dp_reset) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[UpdateStage-1:0], tr_mimo_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tr_mimo_valid) begin
+      tag_q[0] <= tr_mimo_tag;
+    end
+    for (int stage = 1; stage <= StepStage; stage++) begin
+      if (valid_q[stage-1]) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+    if (valid_q[0]) begin
+      cfg_q[1] <= cfg_now;
+    end
+    for (int stage = 2; stage <= UpdateStage; stage++) begin
+      if (valid_q[stage-1]) begin
+        cfg_q[stage] <= cfg_q[stage-1];
+      end
+    end
+    if (valid_q[ErrorStage-1]) begin
+      rde_q[ErrorStage] <= (cfg_q[ErrorStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+    end
+    for (int stage = ErrorStage + 1; stage <= StepStage; stage++) begin
+      if (valid_q[stage-1]) begin
+        rde_q[stage] <= rde_q[stage-1];
+      end
+    end
+  end
+
+  // Input samples with history and sample sums
+  sample_t [Pols-1:0][HistorySamples-1:0] history_q;
+  logic [Pols-1:0][HistorySamples-1:0][SampleSumWidth-1:0] history_sum_q;
+  sample_t [Pols-1:0][Samples-1:0] current_q;
+  logic [Pols-1:0][Samples-1:0][SampleSumWidth-1:0] current_sum_q;
+  sample_t [Pols-1:0][ExtSamples-1:0] ext;
+  logic [Pols-1:0][ExtSamples-1:0][SampleSumWidth-1:0] ext_sum;
+  sample_t [Pols-1:0][ExtSamples-1:0] ext_q[1:GradientStage-2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+      history_sum_q <= '0;
+    end else if (ctl_dp_reset) begin
+      history_q <= '0;
+      history_sum_q <= '0;
+    end else if (valid_q[0]) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < HistorySamples; index++) begin
+          history_q[pol][index] <= current_q[pol][Samples-HistorySamples+index];
+          history_sum_q[pol][index] <= current_sum_q[pol][Samples-HistorySamples+index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tr_mimo_valid) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < Samples; index++) begin
+          current_q[pol][index] <= tr_mimo_sample[pol][index];
+          current_sum_q[pol][index] <= SampleSumWidth'($signed(
+              tr_mimo_sample[pol][index].re
+          )) + SampleSumWidth'($signed(
+              tr_mimo_sample[pol][index].im
+          ));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      ext[pol] = {current_q[pol], history_q[pol]};
+      ext_sum[pol] = {current_sum_q[pol], history_sum_q[pol]};
+    end
+  end
+
+  // Delay the samples to the gradient
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      ext_q[1] <= ext;
+    end
+    for (int stage = 2; stage < GradientStage - 1; stage++) begin
+      if (valid_q[stage-1]) begin
+        ext_q[stage] <= ext_q[stage-1];
+      end
+    end
+  end
+
+  // Taps
+  tap_t [Filters-1:0][Taps-1:0] tap;
+  logic [Filters-1:0][Taps-1:0][TapSumWidth-1:0] tap_sum;
+  logic [Filters-1:0][Taps-1:0][TapSumWidth-1:0] tap_diff;
+
+  // Filter slices
+  for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
+    for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
+      sample_t [Pols-1:0][Taps-1:0] window;
+      logic [Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum;
+
+      always_comb begin
+        for (int pol = 0; pol < Pols; pol++) begin
+          for (int index = 0; index < Taps; index++) begin
+            window[pol][index] = ext[pol][2*symbol+index];
+            window_sum[pol][index] = ext_sum[pol][2*symbol+index];
+          end
+        end
+      end
+
+      chd_mimo_filter_slice u_filter (
+          .clk         (clk),
+          .stage_enable(valid_q[FilterLatency-2:0]),
+          .window      (window),
+          .window_sum  (window_sum),
+          .tap         (tap[2*out_pol+1:2*out_pol]),
+          .tap_sum     (tap_sum[2*out_pol+1:2*out_pol]),
+          .tap_diff    (tap_diff[2*out_pol+1:2*out_pol]),
+          .symbol      (mimo_foe_symbol[out_pol][symbol])
+      );
+    end
+  end
+
+  assign mimo_foe_valid = valid_q[FilterLatency-1];
+  assign mimo_foe_tag   = tag_q[FilterLatency-1];
+
+  // Error slices
+  logic [Pols-1:0][P-1:0][ZgWidth-1:0] reduced_re;
+  logic [Pols-1:0][P-1:0][ZgWidth-1:0] reduced_im;
+  logic [Pols-1:0][P-1:0][PowerWidth-1:0] power;
+  logic [Pols-1:0][P-1:0][ErrorWidth-1:0] error_re;
+  logic [Pols-1:0][P-1:0][ErrorWidth-1:0] error_im;
+  logic [Pols-1:0][P-1:0][ErrorSumWidth-1:0] error_sum;
+  logic [Pols-1:0][P-1:0][DgWidth-2:0] dispersion;
+  logic rde_select;
+
+  assign rde_select = (cfg_q[ErrorStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_error_pol
+    for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
+      chd_mimo_error_slice u_error (
+          .clk         (clk),
+          .stage_enable(valid_q[ErrorStage-1:FilterLatency-1]),
+          .symbol      (mimo_foe_symbol[pol][symbol]),
+          .mode        (cfg_q[FilterLatency].mode),
+          .rde         (rde_select),
+          .reduced_re  (reduced_re[pol][symbol]),
+          .reduced_im  (reduced_im[pol][symbol]),
+          .power       (power[pol][symbol]),
+          .error_re    (error_re[pol][symbol]),
+          .error_im    (error_im[pol][symbol]),
+          .error_sum   (error_sum[pol][symbol]),
+          .dispersion  (dispersion[pol][symbol])
+      );
+    end
+  end
+
+  // Reduced samples for the gradient
+  logic [Pols-1:0][ExtSamples-1:0][XgWidth-1:0] xg_re_q;
+  logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_nsum_q;
+  logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_diff_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[ErrorStage-1]) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < ExtSamples; index++) begin
+          logic signed [XgWidth-1:0] reduced_sample_re;
+          logic signed [XgWidth-1:0] reduced_sample_im;
+          reduced_sample_re = {ext_q[GradientStage-2][pol][index].re[SampleWidth-1:XgShift], 1'b1};
+          reduced_sample_im = {ext_q[GradientStage-2][pol][index].im[SampleWidth-1:XgShift], 1'b1};
+          xg_re_q[pol][index] <= reduced_sample_re;
+          xg_nsum_q[pol][index] <= -(XgWidth + 1)'(reduced_sample_re) - (XgWidth + 1)'(reduced_sample_im);
+          xg_diff_q[pol][index] <= (XgWidth + 1)'(reduced_sample_im) - (XgWidth + 1)'(reduced_sample_re);
+        end
+      end
+    end
+  end
+
+  // Gradient slices
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k1;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k2;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k3;
+
+  for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
+    logic [Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
+    logic [Pols-1:0][Taps-1:0][XgWidth:0] sample_nsum;
+    logic [Pols-1:0][Taps-1:0][XgWidth:0] sample_diff;
+    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_re;
+    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_im;
+    logic [Pols-1:0][ErrorSumWidth-1:0] symbol_error_sum;
+
+    always_comb begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        symbol_error_re[pol]  = error_re[pol][symbol];
+        symbol_error_im[pol]  = error_im[pol][symbol];
+        symbol_error_sum[pol] = error_sum[pol][symbol];
+        for (int index = 0; index < Taps; index++) begin
+          sample_re[pol][index]   = xg_re_q[pol][2*symbol+index];
+          sample_nsum[pol][index] = xg_nsum_q[pol][2*symbol+index];
+          sample_diff[pol][index] = xg_diff_q[pol][2*symbol+index];
+        end
+      end
+    end
+
+    chd_mimo_gradient_slice u_gradient (
+        .clk        (clk),
+        .enable     (valid_q[ErrorStage]),
+        .error_re   (symbol_error_re),
+        .error_im   (symbol_error_im),
+        .error_sum  (symbol_error_sum),
+        .sample_re  (sample_re),
+        .sample_nsum(sample_nsum),
+        .sample_diff(sample_diff),
+        .k1         (k1[symbol]),
+        .k2         (k2[symbol]),
+        .k3         (k3[symbol])
+    );
+  end
+
+  // Beat gradient trees and taps
+  logic [3:0] mu;
+  logic update;
+  logic reseed_busy;
+  logic reseed_load;
+  tap_t [Taps-1:0] reseed_yx;
+  tap_t [Taps-1:0] reseed_yy;
+  logic tap_clear;
+
+  assign mu = rde_q[StepStage-1] ? cfg_q[StepStage-1].mu_rde_shift : cfg_q[StepStage-1].mu_cma_shift;
+  assign update = valid_q[StepStage] && ctl_mimo_ctrl.update_enable;
+  assign tap_clear = ctl_dp_reset || ctl_mimo_ctrl.tap_reset;
+
+  for (genvar filter = 0; filter < Filters; filter++) begin : g_filter
+    for (genvar index = 0; index < Taps; index++) begin : g_tap
+      logic [GradientOperands-1:0][GradientWidth-1:0] operand_re;
+      logic [GradientOperands-1:0][GradientWidth-1:0] operand_im;
+      logic [GradientWidth-1:0] sum_re;
+      logic [GradientWidth-1:0] carry_re;
+      logic [GradientWidth-1:0] sum_im;
+      logic [GradientWidth-1:0] carry_im;
+      tap_t load_value;
+
+      always_comb begin
+        for (int symbol = 0; symbol < P; symbol++) begin
+          operand_re[2*symbol]   = GradientWidth'($signed(k1[symbol][filter][index]));
+          operand_re[2*symbol+1] = GradientWidth'($signed(k3[symbol][filter][index]));
+          operand_im[2*symbol]   = GradientWidth'($signed(k1[symbol][filter][index]));
+          operand_im[2*symbol+1] = GradientWidth'($signed(k2[symbol][filter][index]));
+        end
+      end
+
+      chd_mimo_csa_tree #(
+          .Operands(GradientOperands),
+          .Width   (GradientWidth)
+      ) u_tree_re (
+          .clk         (clk),
+          .level_enable(valid_q[GradientStage+GradientLevels-1:GradientStage]),
+          .operand     (operand_re),
+          .sum_vector  (sum_re),
+          .carry_vector(carry_re)
+      );
+
+      chd_mimo_csa_tree #(
+          .Operands(GradientOperands),
+          .Width   (GradientWidth)
+      ) u_tree_im (
+          .clk         (clk),
+          .level_enable(valid_q[GradientStage+GradientLevels-1:GradientStage]),
+          .operand     (operand_im),
+          .sum_vector  (sum_im),
+          .carry_vector(carry_im)
+      );
+
+      if (filter == FilterYx) begin : g_load_yx
+        assign load_value = reseed_yx[index];
+      end else begin : g_load_yy
+        assign load_value = reseed_yy[index];
+      end
+
+      chd_mimo_tap #(
+          .GradientWidth(GradientWidth),
+          .Log2Symbols(Log2Symbols),
+          .ResetRe      (((filter == FilterXx || filter == FilterYy) && index == CentreTap) ? SpikeTap : 0)
+      ) u_tap (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear      (tap_clear),
+          .step_enable(valid_q[StepStage-1]),
+          .sum_re     (sum_re),
+          .carry_re   (carry_re),
+          .sum_im     (sum_im),
+          .carry_im   (carry_im),
+          .mu         (mu),
+          .update     (update),
+          .load       (reseed_load && (filter == FilterYx || filter == FilterYy)),
+          .load_value (load_value),
+          .tap        (tap[filter][index]),
+          .tap_sum    (tap_sum[filter][index]),
+          .tap_diff   (tap_diff[filter][index])
+      );
+    end
+  end
+
+  // Error power
+  logic [GradientOperands-1:0][DispersionWidth-1:0] dispersion_operand;
+  logic [DispersionWidth-1:0] dispersion_sum;
+  logic [DispersionWidth-1:0] dispersion_carry;
+  logic [DispersionWidth-1:0] dispersion_total_q;
+  logic [PowerAverageWidth-1:0] error_power_q;
+  logic signed [PowerAverageWidth+1:0] power_mean;
+  logic signed [PowerAverageWidth+1:0] power_delta;
+
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      for (int symbol = 0; symbol < P; symbol++) begin
+        dispersion_operand[pol*P+symbol] = DispersionWidth'(dispersion[pol][symbol]);
+      end
+    end
+  end
+
+  chd_mimo_csa_tree #(
+      .Operands(GradientOperands),
+      .Width   (DispersionWidth)
+  ) u_dispersion_tree (
+      .clk         (clk),
+      .level_enable(valid_q[ErrorStage+GradientLevels-1:ErrorStage]),
+      .operand     (dispersion_operand),
+      .sum_vector  (dispersion_sum),
+      .carry_vector(dispersion_carry)
+  );
+
+  always_ff @(posedge clk) begin
+    if (valid_q[ErrorStage+GradientLevels]) begin
+      dispersion_total_q <= dispersion_sum + dispersion_carry;
+    end
+  end
+
+  assign power_mean  = (PowerAverageWidth + 2)'(dispersion_total_q) <<< (7 - Log2Symbols);
+  assign power_delta = power_mean - (PowerAverageWidth + 2)'(error_power_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_power_q <= '0;
+    end else if (ctl_dp_reset) begin
+      error_power_q <= '0;
+    end else if (valid_q[ErrorStage+GradientLevels+1]) begin
+      error_power_q <= PowerAverageWidth'($signed({2'b00, error_power_q}) + (power_delta >>> 4));
+    end
+  end
+
+  // Singularity detection and re-seed
+  logic singular;
+  logic reseed_start;
+  counter_t singularity_count_q;
+
+  chd_mimo_singularity #(
+      .SymbolsPerBeat(P)
+  ) u_singularity (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctl_dp_reset),
+      .restart    (reseed_load),
+      .beat_valid (valid_q[ErrorStage-1]),
+      .window_log2(cfg_q[ErrorStage-1].singularity_window_log2),
+      .threshold  (cfg_q[ErrorStage-1].singularity_threshold),
+      .reduced_re (reduced_re),
+      .reduced_im (reduced_im),
+      .power      (power),
+      .singular   (singular)
+  );
+
+  assign reseed_start = (singular || fsync_mimo_singularity) && cfg_now.reseed_enable
+      && !reseed_busy && !ctl_dp_reset;
+
+  chd_mimo_reseed u_reseed (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (ctl_dp_reset),
+      .start  (reseed_start),
+      .tap_xx (tap[FilterXx]),
+      .tap_xy (tap[FilterXy]),
+      .busy   (reseed_busy),
+      .load   (reseed_load),
+      .load_yx(reseed_yx),
+      .load_yy(reseed_yy)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      singularity_count_q <= '0;
+    end else if (ctl_dp_reset || ctl_mimo_ctrl.counter_clear) begin
+      singularity_count_q <= '0;
+    end else if (reseed_load && (singularity_count_q != '1)) begin
+      singularity_count_q <= singularity_count_q + 1'b1;
+    end
+  end
+
+  // Status
+  tap_t tap_readback_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_readback_q <= '0;
+    end else if (ctl_mimo_ctrl.tap_index < 4'(Taps)) begin
+      tap_readback_q <= tap[ctl_mimo_ctrl.tap_filter][ctl_mimo_ctrl.tap_index];
+    end else begin
+      tap_readback_q <= '0;
+    end
+  end
+
+  assign mimo_ctl_status.tap = tap_readback_q;
+  assign mimo_ctl_status.error_power = error_power_q;
+  assign mimo_ctl_status.singularity_count = singularity_count_q;
+
+endmodule
