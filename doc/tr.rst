@@ -221,6 +221,11 @@ the H multiply.
    * - Phase, slip and strobe
      - 1
 
+Synthesis of chd_tr alone at P = 16 at the slow corner (``make synth``) gave
+100,900 cells, 14,255 of them registers, and met the 1,739 ps clock with 19 ps
+to spare. The latest path is a partial product of the rotation multiplier,
+outside the timing loop.
+
 Slips
 -----
 

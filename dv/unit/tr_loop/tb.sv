@@ -163,6 +163,10 @@ module tb
   int expected_out_beat;
   int beats_out;
   int samples_out;
+  bit restart_pending;
+  bit restart_armed;
+  int restart_block;
+  int driven_block;
 
   task automatic check(input bit condition, input string message);
     checks++;
@@ -180,6 +184,14 @@ module tb
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "tr_loop: watchdog at %0d cycles", cycle);
 
+    // Note the first block taken after a soft reset
+    if (restart_pending && driven_block >= 0 && !ctl_dp_reset) begin
+      restart_block   = driven_block;
+      restart_pending = 1'b0;
+      restart_armed   = 1'b1;
+    end
+    driven_block = -1;
+
     // Take the strobe
     if (tr_cdc_valid) begin
       tau_cdc = int'(tr_cdc_tau);
@@ -188,10 +200,17 @@ module tb
       if (tr_cdc_slip == SlipRetard) retards++;
     end
 
-    // Check the output stream
+    // Check the output stream, restarting it after a soft reset
     if (tr_mimo_valid) begin
       automatic int last_value;
       automatic int owner;
+      if (restart_armed) begin
+        samples_out = block_start[restart_block];
+        expected_value = samples_out & 32'hFFFFF;
+        expected_out_beat = 0;
+        restart_armed = 1'b0;
+        driven_block = -1;
+      end
       for (int index = 0; index < S; index++) begin
         automatic int value = {tr_mimo_sample[PolX][index].im, tr_mimo_sample[PolX][index].re};
         automatic int value_y = {tr_mimo_sample[PolY][index].im, tr_mimo_sample[PolY][index].re};
@@ -234,6 +253,7 @@ module tb
     cdc_tr_window = SlipNone;
     if (cdc_tr_valid) begin
       automatic int block = block_index_pipe[SampleDelay-1];
+      driven_block = block;
       cdc_tr_tag.in_beat = 16'(block);
       cdc_tr_tag.out_beat = '0;
       cdc_tr_window = (block_length[block] == S + 1) ? SlipAdvance :
@@ -340,6 +360,8 @@ module tb
     expected_out_beat = 0;
     beats_out = 0;
     samples_out = 0;
+    restart_pending = 1'b0;
+    restart_armed = 1'b0;
     tau_cdc = 0;
     slip_held = SlipNone;
     duty_percent = 85;
@@ -405,6 +427,30 @@ module tb
       end
     end
     check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
+
+    // Soft reset in mid-traffic, then lock again on a fixed delay
+    drift = 0.0;
+    $display("tr_loop: soft reset in mid-traffic");
+    ctl_dp_reset = 1'b1;
+    tau_cdc = 0;
+    slip_held = SlipNone;
+    restart_pending = 1'b1;
+    repeat (3) cycle_step();
+    ctl_dp_reset = 1'b0;
+    cycle_step();
+    check(
+        tr_ctl_status.rate == '0 && tr_ctl_status.tau == '0 && tr_ctl_status.slip_count == '0
+          && !tr_ctl_status.metric_valid && !tr_ctl_status.locked,
+        "status not cleared by soft reset");
+    advances_before = advances + retards;
+    run_blocks(800, 200, worst, mean);
+    $display("tr_loop: after soft reset worst %f mean %f (signed %f), locked %0d", worst, mean,
+             signed_mean, tr_ctl_status.locked);
+    check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
+          "fixed delay not tracked after soft reset");
+    check(tr_ctl_status.locked, "not locked after soft reset");
+    check(int'(tr_ctl_status.slip_count) == advances + retards - advances_before,
+          "slip count after soft reset differs from strobes");
 
     // Same drift without the preload, reported only
     drift = 0.0256;
