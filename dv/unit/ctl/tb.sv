@@ -458,8 +458,10 @@ module tb
       StepIdleValue, StepCdScanValue: return outputs == OutIdle;
       StepClockValue: return outputs inside {OutIdle, 12'h70C, 12'h709};
       StepCmaValue: return outputs inside {12'h709, 12'h711};
-      StepFoeValue: return outputs inside {12'h711 | rde, 12'h651 | rde, 12'h491 | rde};
-      StepFrameValue: return outputs inside {12'h491 | rde, 12'h091 | rde};
+      StepFoeValue:
+      return (outputs == (12'h711 | rde)) || (outputs == (12'h651 | rde))
+          || (outputs == (12'h491 | rde));
+      StepFrameValue: return (outputs == (12'h491 | rde)) || (outputs == (12'h091 | rde));
       StepTrackValue: return outputs == (12'h891 | rde);
       default: return 1'b0;
     endcase
