@@ -87,7 +87,7 @@ Delay convention
 
 A positive ``τ`` delays the output of chd_cdc by ``τ`` samples. chd_cdc
 multiplies signed bin ``k`` by ``exp(−j 2π k τ / N)``, the delay convention of
-the framing page. ``τ`` is two's complement with ``TauFracBits`` = 10
+Framing and modulation, section Channel conventions. ``τ`` is two's complement with ``TauFracBits`` = 10
 fractional bits and stays within ±1 sample in normal operation.
 
 Detector
@@ -145,7 +145,7 @@ Metric
 ``tr_ctl_status.metric`` is ``A``, the averaged log magnitude of ``det M``
 (units of 2^−16 in ``log2``). It grows monotonically with the clock-tone
 strength, so the CD scan picks the largest value. ``metric_valid`` is asserted
-once 2^``metric_shift`` updates have been averaged since the last reset or
+once ``2^metric_shift`` updates have been averaged since the last reset or
 soft reset. The metric runs whether or not the loop is enabled.
 
 Loop filter
@@ -292,8 +292,8 @@ output beat. One beat at most leaves per cycle.
   it (saturating) and ``overflow`` is set until a reset or soft reset.
 
 Overflow occurs only when the symbol rate including the clock offset exceeds
-``P × f_clk``. A block reaches the gearbox one cycle after ``cdc_tr_valid``,
-and its beat leaves one cycle later at the earliest.
+``P × f_clk``. A beat that a block completes is on ``tr_mimo_valid`` two
+cycles after that block's ``cdc_tr_valid``.
 
 Every output beat gets ``out_beat`` from a counter that starts at zero after a
 reset or soft reset and wraps. ``in_beat`` is the ``in_beat`` tag of the
@@ -350,7 +350,8 @@ Controls and status
    * - ``rate_preload``
      - Loads the integrator with the preload value.
    * - ``counter_clear``
-     - Clears ``overflow_count`` and ``slip_count``.
+     - Clears ``overflow_count`` and ``slip_count``. A drop or slip in the
+       same cycle is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +412,8 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
    * - ``tr_loop``
      - Lock to a fixed delay, rate preload and tracking of ±100 ppm and of
        0.0256 sample per block, with slips in both directions, closed through
-       a behavioural chd_cdc that holds a slip until a block takes it
+       a behavioural chd_cdc that holds a slip until a block takes it, and a
+       soft reset in mid-traffic followed by a new lock
    * - ``tr_gearbox``
      - Gearbox output, tags and status against a sample-queue model under
        random slips, runs of slips, bubbles, surplus beats, overflow drops,
