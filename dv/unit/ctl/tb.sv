@@ -1432,6 +1432,9 @@ module tb
     join
     read_value(RegStatus, value);
     check(value[0] == 1'b0 && value[6:4] == 0, $sformatf("status in soft reset %h", value));
+    hist_counts[1][77] = 16'h0777;
+    read_reg(RegHistY + 16'd308, value, resp);
+    check(ctl_dp_reset && resp == Okay && value == 32'h0777, "hist read during soft reset");
     check(
         mimo_cfg == frozen_before.mimo && fsync_cfg == frozen_before.fsync
           && tr_cfg == frozen_before.tr,
