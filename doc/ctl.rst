@@ -320,7 +320,8 @@ per request and the interrupt equation in every run.
        and from the CD scan
    * - Resets
      - Soft reset in mid-traffic with a tagged commit in flight, frozen set
-       kept, release write and a read taken in the first cycle after release,
+       kept, a histogram read during the soft reset, release write and a read
+       taken in the first cycle after release,
        reacquisition, hard reset in mid-traffic with requests presented from
        the first edge and taken at edge 3
 
