@@ -325,8 +325,8 @@ per request and the interrupt equation in every run.
        reacquisition, hard reset in mid-traffic with requests presented from
        the first edge and taken at edge 3
 
-``make test TESTS="ctl ctl_p32"`` runs it at 16 and 32 symbols per beat, and
-both pass with about 9,000 checks each. Lint (Verilator ``-Wall`` and slang)
+``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
+per beat, and all three pass with about 9,000 checks each. Lint (Verilator ``-Wall`` and slang)
 is clean on chd_ctl alone at 16, 32 and 128 symbols per beat, and the
 synthesis elaboration check on chd_ctl alone at 16 symbols per beat finds no
 latch, loop, undriven net or out-of-range index.
