@@ -107,7 +107,7 @@ module chd_ctl_commit
           end
           CommitImmediate: state_q <= CommitIdle;
           CommitTagged: begin
-            // Lock lost: finish at once so no unit waits for a tag that never comes
+            // Finish at once on lock loss, so no unit waits for a tag that never comes
             if (!frame_locked) begin
               commit_q <= '{request: 1'b1, immediate: 1'b1, in_beat: '0, out_beat: '0};
               state_q  <= CommitImmediate;
