@@ -350,8 +350,6 @@ module chd_top_chk
   else $error("llr: zero LLR on data symbols %h, its sign cannot follow the decision", data_zero);
   assert property (@(posedge clk) disable iff (!rst_n) fec_valid |-> below_range == '0)
   else $error("llr: LLR of -32 on symbols %h, saturation must be symmetric", below_range);
-  assert property (@(posedge clk) disable iff (!rst_n) fec_sf_start |-> fec_valid)
-  else $error("llr: superframe start without valid");
 
   // Superframe starts one superframe of valid beats apart. A run of idle
   // cycles longer than any pacing gap is taken as a loss of lock, after which

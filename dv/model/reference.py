@@ -119,17 +119,32 @@ class TimingRecovery:
         self.slips = 0
         self.overflows = 0
         self.enabled = True
+        self.normalized = [0j, 0j]
+        self.rotation = 0j
 
     def detect(self, low, high):
         matrix = low @ high.conj().T
         determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
         magnitude = max(abs(determinant), 1e-30)
+
+        # Rotation over two band edges, whose blocks do not overlap
+        unit = determinant / magnitude
+        self.rotation += (unit * np.conj(self.normalized[0]) - self.rotation) / 256
+        self.normalized = [self.normalized[1], unit]
         level = math.log2(magnitude)
         if self.log_average is None:
             self.log_average = level
         else:
             self.log_average += self.average_shift * (level - self.log_average)
         return 1.5 * determinant.imag / 2 ** self.log_average
+
+    def preload(self):
+        """Load the integrator with the measured rotation, tan(2 dtheta) / 4 pi per beat."""
+        if self.rotation.real <= 0:
+            self.rate = 0.0
+            return
+        ratio = min(abs(self.rotation.imag) / self.rotation.real, 1.0)
+        self.rate = math.copysign(ratio / (4 * math.pi), self.rotation.imag)
 
     def update(self, low, high, window_slip):
         """One loop update per band edge; returns (tau, slip for the next block)."""
@@ -540,7 +555,8 @@ class Chain:
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
-                 cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=8, bulk_delay=0.0):
+                 cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=8, bulk_delay=0.0,
+                 clock_hold=1024):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -554,6 +570,8 @@ class Chain:
         self.known = known_points(mode)
         self.cma_threshold = cma_threshold
         self.settle = settle
+        self.clock_hold = clock_hold
+        self.timing.enabled = False
         self.step = "clock"
         self.step_beats = 0
         self.steps = []
@@ -565,7 +583,11 @@ class Chain:
     def sequence(self):
         self.step_beats += 1
         following = None
-        if self.step == "clock" and self.step_beats >= 2 * self.settle:
+        if self.step == "clock" and self.step_beats == self.clock_hold:
+            self.timing.preload()
+            self.timing.enabled = True
+            self.preload = self.timing.rate
+        elif self.step == "clock" and self.step_beats >= self.clock_hold + 2 * self.settle:
             self.equalizer.update_enable = True
             following = "cma"
         elif self.step == "cma" and self.step_beats >= self.settle \

@@ -132,10 +132,6 @@ module chd_top_harness
     if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
-  initial begin
-    if (!$value$plusargs("data_dir=%s", data_dir)) data_dir = ".";
-  end
-
   task automatic check(input bit condition, input string what);
     checks++;
     if (!condition) begin
@@ -145,6 +141,7 @@ module chd_top_harness
   endtask
 
   function automatic string data_path(input string name);
+    if (!$value$plusargs("data_dir=%s", data_dir)) data_dir = ".";
     return {data_dir, "/", name};
   endfunction
 
@@ -167,6 +164,8 @@ module chd_top_harness
 
   // Hold reset, release it and return just after edge 2
   task automatic hard_reset(input int cycles_low = 5);
+    // Fall from 1 so that an asynchronous reset sees an edge in a two-state start
+    if (rst_n !== 1'b0) rst_n = 1'b1;
     rst_n <= 1'b0;
     repeat (cycles_low) @(posedge clk);
     rst_n <= 1'b1;
@@ -221,7 +220,22 @@ module chd_top_harness
         locked = 1;
         break;
       end
+      if ($test$plusargs("trace") && (cycle / 64) % 8 == 0) trace_loops();
     end
+  endtask
+
+  // Loop states, for runs with +trace
+  task automatic trace_loops();
+    logic [31:0] tau, rate, slips, error_power, frequency, tr_status;
+    read(16'h030C, tau);
+    read(16'h0310, rate);
+    read(RegTrSlipCount, slips);
+    read(RegTrStatus, tr_status);
+    read(RegMimoErrorPower, error_power);
+    read(RegFoeNcoFreq, frequency);
+    $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d nco %0d", cycle,
+             $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power,
+             $signed(frequency[23:0]));
   endtask
 
   task automatic report_status();

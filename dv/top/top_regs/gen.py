@@ -11,8 +11,9 @@ DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
 OKAY = 0
 SLVERR = 2
 
-# Fields that the sequencer drives from the first cycle after reset
-LIVE_AFTER_RESET = {("STATUS", "step"), ("SEQ_OUTPUTS", "controls"), ("SEQ_CD", "cd_ps_nm")}
+# Fields that the sequencer and the CD scan drive from the first cycle after reset
+LIVE_AFTER_RESET = {("STATUS", "step"), ("SEQ_OUTPUTS", "controls"), ("SEQ_CD", "cd_ps_nm"),
+                    ("CDC_STATUS", "cd_active"), ("CDC_STATUS", "coef_busy")}
 
 # Legal ranges of fields whose other values are refused
 LEGAL = {

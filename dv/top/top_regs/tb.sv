@@ -11,7 +11,7 @@ module tb
   initial begin
     int file;
     int count;
-    int accesses = 0;
+    automatic int accesses = 0;
     string kind;
     string note;
     logic [15:0] address;

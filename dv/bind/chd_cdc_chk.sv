@@ -1,0 +1,60 @@
+// Dispersion compensator checker
+
+module chd_cdc_chk
+  import chd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_dp_reset,
+    input logic fe_cdc_valid,
+    input logic cdc_tr_valid,
+    input logic cdc_tr_edge_valid,
+    input slip_t cdc_tr_window,
+    input cdc_status_t cdc_ctl_status
+);
+
+  // One band edge per output block, and the edge comes first
+  int pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 0;
+    end else if (ctl_dp_reset) begin
+      pending_q <= 0;
+    end else begin
+      pending_q <= pending_q + int'(cdc_tr_edge_valid) - int'(cdc_tr_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_tr_valid |-> pending_q > 0)
+  else $error("chd_cdc: output block without a band edge before it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cdc_tr_valid |-> cdc_tr_window inside {SlipNone, SlipAdvance, SlipRetard})
+  else $error("chd_cdc: invalid window");
+
+  // No output while the soft reset is high
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_dp_reset |-> !cdc_tr_valid && !cdc_tr_edge_valid)
+  else $error("chd_cdc: output during soft reset");
+
+  // The active setting changes only when a regeneration ends
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) $changed(
+      cdc_ctl_status.cd_active
+  ) |-> $past(
+      cdc_ctl_status.coef_busy || ctl_dp_reset
+  ))
+  else $error("chd_cdc: cd_active changed without a regeneration");
+
+endmodule
+
+bind chd_cdc chd_cdc_chk u_chd_cdc_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_dp_reset     (ctl_dp_reset),
+    .fe_cdc_valid     (fe_cdc_valid),
+    .cdc_tr_valid     (cdc_tr_valid),
+    .cdc_tr_edge_valid(cdc_tr_edge_valid),
+    .cdc_tr_window    (cdc_tr_window),
+    .cdc_ctl_status   (cdc_ctl_status)
+);
