@@ -155,23 +155,30 @@ The response
 For bin ``b`` with signed index ``k``,
 ``H(k) = M(k) · exp(j 2π θ(k))``. The phase in turns is
 
-``θ(k) = φ(|k|) - k τ / N``,
+``θ(k) = φ(|k|) - k τ / N - k / 4``,
 
 where ``φ`` is the dispersion phase and ``τ = tr_cdc_tau / 1024`` in samples.
-``exp(-j 2π k τ / N)`` delays the block by ``τ`` samples.
+``exp(-j 2π k τ / N)`` delays the block by ``τ`` samples. The last term is a
+fixed delay of ``S/2`` samples. The response of the dispersion is two-sided,
+and the fixed delay centres it in the half of the block that is kept, so the
+output of a block is valid for a response of up to ``±S/2`` samples. Output
+position ``m`` of a block therefore corresponds to input position
+``m - S/2 - τ`` of the same block.
 
 The hardware forms, for every bin,
 
 * ``φ16(|k|) = floor((A · k² mod 2^32) / 2^16)``, held in the coefficient bank,
-* ``θ20 = (φ16 · 2^4 - k · tau · 2^(10 - L)) mod 2^20``, in units of
-  ``2^-20`` turn, where ``tau`` is the integer ``tr_cdc_tau``,
+* ``θ20 = (φ16 · 2^4 - k · tau · 2^(10 - L) - k · 2^18) mod 2^20``, in units
+  of ``2^-20`` turn, where ``tau`` is the integer ``tr_cdc_tau``,
 * ``q = floor(θ20 / 2^10)``, a 10-bit phase, and
 * ``c = C(q)`` and ``s = S(q)`` from the phase table.
 
-The phase table holds ``C(q) = min(2047, round(2048 cos(2π (q + 0.5) / 1024)))``
-and the same for ``S(q)`` with ``sin``. Taking the table at the middle of each
-interval makes the truncation of ``θ20`` a rounding of the phase. The table is
-stored as one quarter wave of 256 entries.
+The phase table is stored as one quarter wave,
+``T(i) = min(2047, round(2048 sin(2π (i + 0.5) / 1024)))`` for ``i = 0`` to
+255. With ``q = 256 u + i``, the pair ``(c, s)`` is ``(T(255 - i), T(i))``,
+``(-T(i), T(255 - i))``, ``(-T(255 - i), -T(i))`` or ``(T(i), -T(255 - i))``
+for ``u = 0``, 1, 2 or 3. That is the cosine and sine at the middle of each
+phase interval, which makes the truncation of ``θ20`` a rounding of the phase.
 
 The magnitude ``M(b)`` is a 12-bit unsigned constant with 11 fractional bits,
 ``M = round(2048 · R(f))``, where ``R`` is the root-raised-cosine response of
@@ -202,9 +209,13 @@ Dispersion phase
    units of ``2^-16`` of the LSB of ``A``, and
 #. ``A = sign(D) · floor(|D| · Q / 2^16)``, kept modulo ``2^32``.
 
+Each step keeps the bits named, so ``uh`` is bits 38 to 7 of ``u``, ``vh``
+bits 63 to 24 of ``uh²``, ``Q`` 36 bits from bit ``16 + 2L`` of the product,
+and ``A`` bits 47 to 16 of ``|D| · Q`` before the sign is applied.
+
 Steps 1 to 3 run only when ``wavelength_pm`` or ``sample_rate_mhz`` of the
-frozen set has changed since the last regeneration. The relative error of ``A``
-is below ``2^-20``, which is far below one phase-table step at the band edge.
+frozen set has changed since the last run. The relative error of ``A`` is
+below ``2^-20``, which is far below one phase-table step at the band edge.
 
 The coefficient engine then writes ``φ16`` for ``|k| = 0`` to ``N/2`` into the
 idle bank. It runs 32 interleaved second-difference recurrences, one per lane
@@ -233,10 +244,19 @@ every block uses one bank throughout, and the swap falls between blocks.
    * - Run
      - Cycles with ``coef_busy`` high
    * - ``cd_ps_nm`` changed only
-     - ``37 + 6 + ceil((N/2 + 1) / 32) + 1`` (46 at ``P = 16``, 53 at
-       ``P = 128``)
+     - ``49 + ceil((N/2 + 1) / 32)`` (51 at ``P = 16``, 58 at ``P = 128``)
    * - wavelength or sample rate changed
-     - the above plus ``22 + 33 + 41`` (142 at ``P = 16``, 149 at ``P = 128``)
+     - ``175 + ceil((N/2 + 1) / 32)`` (177 at ``P = 16``, 184 at ``P = 128``)
+
+The four multiplies are serial, one multiplier bit per cycle in a 32 × 40-bit
+shift-and-add unit, because the scale changes only with the settings and a
+parallel multiplier that wide would not fit the per-stage rules. A run that
+the engine starts in cycle ``c`` for a dispersion change swaps the banks at
+the end of cycle ``c + 49 + ceil((N/2 + 1) / 32)``, and ``c + 126`` more for a
+change of the optical settings. A run reads the committed wavelength and sample
+rate as they are in its first cycle, so the run that starts in the first cycle
+after a reset, before the commit register has loaded, may take a zero scale.
+The next run then follows at once.
 
 ``coef_busy`` rises in the cycle after the change is seen and falls in the
 cycle after the swap. While it is high, blocks use the old bank.

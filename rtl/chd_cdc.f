@@ -1,0 +1,7 @@
+-F chd_fft.f
+chd_cdc_table_pkg.sv
+chd_cdc_serial_mult.sv
+chd_cdc_coef.sv
+chd_cdc_mult.sv
+chd_cdc_bin.sv
+chd_cdc.sv
