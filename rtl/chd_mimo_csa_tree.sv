@@ -22,6 +22,14 @@ module chd_mimo_csa_tree
     return result;
   endfunction
 
+  function automatic logic [1:0][Width-1:0] compress_4_2(
+      logic [Width-1:0] first, logic [Width-1:0] second, logic [Width-1:0] third,
+      logic [Width-1:0] fourth);
+    logic [1:0][Width-1:0] partial;
+    partial = compress_3_2(first, second, third);
+    return compress_3_2(partial[0], partial[1], fourth);
+  endfunction
+
   for (genvar level = 0; level < Levels; level++) begin : g_level
     localparam int InCount = csa_count(Operands, level);
     localparam int OutCount = csa_count(Operands, level + 1);
@@ -39,15 +47,10 @@ module chd_mimo_csa_tree
     end
 
     // Compress groups of four
-    always_comb begin
-      logic [1:0][Width-1:0] partial;
-      logic [1:0][Width-1:0] pair;
-      for (int group = 0; group < Groups; group++) begin
-        partial = compress_3_2(level_in[4*group], level_in[4*group+1], level_in[4*group+2]);
-        pair = compress_3_2(partial[0], partial[1], level_in[4*group+3]);
-        level_d[2*group] = pair[0];
-        level_d[2*group+1] = pair[1];
-      end
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign {level_d[2*group+1], level_d[2*group]} = compress_4_2(
+          level_in[4*group], level_in[4*group+1], level_in[4*group+2], level_in[4*group+3]
+      );
     end
 
     // Compress or pass the remainder

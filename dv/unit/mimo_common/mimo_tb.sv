@@ -6,8 +6,6 @@ module tb
     parameter int SymbolsPerBeat = 16
 );
 
-  timeunit 1ns; timeprecision 100ps;
-
   localparam int P = SymbolsPerBeat;
   localparam int S = 2 * P;
   localparam int SampleBits = Pols * S * 2 * SampleWidth;
@@ -93,7 +91,7 @@ module tb
         diff_im = int'(mimo_foe_symbol[pol][symbol].im) - int'(expected_symbol[pol][symbol].im);
         if (diff_re > tolerance || diff_re < -tolerance || diff_im > tolerance || diff_im < -tolerance) begin
           if (errors < 20) begin
-            $error("beat %0d pol %0d symbol %0d: got %0d%+0dj, expected %0d%+0dj", out_beats - 1,
+            $error("beat %0d pol %0d symbol %0d: got (%0d, %0d), expected (%0d, %0d)", out_beats - 1,
                    pol, symbol, mimo_foe_symbol[pol][symbol].re, mimo_foe_symbol[pol][symbol].im,
                    expected_symbol[pol][symbol].re, expected_symbol[pol][symbol].im);
           end
@@ -283,8 +281,9 @@ module tb
       ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
       ctl_mimo_cfg.singularity_threshold = 8'(threshold);
       ctl_mimo_cfg.reseed_enable = reseed[0];
+      // Outputs of this cycle's edge are stable at the following negedge
       @(posedge clk);
-      #0.5;
+      @(negedge clk);
       if (mimo_foe_valid) compare_beat();
       check_status();
       if (cycle % 500 == 0) begin
@@ -292,7 +291,6 @@ module tb
                  cycle, out_beats, checks, errors, mimo_ctl_status.error_power,
                  mimo_ctl_status.singularity_count);
       end
-      @(negedge clk);
     end
 
     if (status_cycle.size() != 0) begin

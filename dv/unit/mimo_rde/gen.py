@@ -1,0 +1,47 @@
+#!/usr/bin/env python3
+"""16QAM acquisition by CMA, then RDE, with T/2 DGD, random SOP and AWGN."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
+from channel import qam16, quantize, transmit  # noqa: E402
+from schedule import play  # noqa: E402
+
+CMA_BEATS = 1200
+RDE_BEATS = 800
+SNR_DB = 25.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    p = args.symbols_per_beat
+    s = 2 * p
+    rng = np.random.default_rng(args.seed)
+
+    beats = CMA_BEATS + RDE_BEATS
+    symbols = qam16(rng, beats * p)
+    samples = quantize(transmit(symbols, rng, dgd_samples=1, snr_db=SNR_DB))
+    common = {"mode": 1, "mu_cma": 9, "mu_rde": 10, "reseed": 1}
+    schedule = []
+    for beat in range(beats):
+        rde = 1 if beat >= CMA_BEATS else 0
+        schedule.append(dict(common, samples=samples[:, s * beat:s * (beat + 1), :], out_beat=beat,
+                             rde_enable=rde))
+    schedule += [dict(common, rde_enable=1) for _ in range(40)]
+    print(f"gen: {CMA_BEATS} CMA and {RDE_BEATS} RDE beats of 16QAM at P={p}, SNR {SNR_DB} dB")
+    model, outputs, _, events = play(args.out, p, schedule)
+    os.makedirs(args.out, exist_ok=True)
+    np.save(os.path.join(args.out, "symbols.npy"), symbols)
+    print(f"gen: model error power {model.error_power}, re-seeds {events}")
+
+
+if __name__ == "__main__":
+    main()
