@@ -315,12 +315,42 @@ previous-beat quarter sums are zero.
 16QAM estimator
 ~~~~~~~~~~~~~~~
 
-Blind phase search is not built yet. In 16QAM mode chd_cpr runs the same
-fourth-power estimator with only the inner-ring and outer-ring symbols
-(``mag < 586`` or ``mag > 948``), whose phasors are kept, while the
-middle-ring phasors are set to zero. This estimator has more phase jitter than
-blind phase search, and a window without any inner-ring or outer-ring symbol
-gives an arbitrary estimate.
+16QAM uses a two-stage blind phase search over the same 32-symbol windows,
+separately for each polarization. Each symbol is classed by its magnitude as
+inner ring (``mag < 586``), outer ring (``mag > 948``) or middle ring, and its
+nearest point is taken on that ring. The squared distance to that point is
+``r² + |c|² - 2r|c|·cos Δ``, where ``r`` is the symbol magnitude, ``|c|`` the
+ring radius and ``Δ`` the angle to the nearest point of the ring. Because
+``r`` and ``|c|`` do not depend on the test phase, the search maximises the
+window sum of the symbol score ``min(511, (r · C_ring[i]) >>> 10)`` instead,
+which picks the same test phase as the smallest summed distance up to the
+table quantization.
+
+For a test phase ``θ`` the score is formed as follows, all angles in units of
+2π/4096:
+
+1. ``ψ = (phase - θ) mod 1024``, the angle within a quarter turn.
+2. ``Δ = |ψ - 512|`` for the inner and outer rings, whose points lie at
+   45°, and ``Δ = min(|ψ - 210|, |ψ - 814|)`` for the middle ring, whose points
+   lie at 18.43° and 71.57°.
+3. ``i = 127`` if ``Δ > 511``, otherwise ``i = Δ >>> 2``.
+4. ``C_ring[i] = round(|c| · cos(2π(4i + 2)/4096) / 4)`` with ``|c|`` equal to
+   256√2, 256√10 or 256√18 for the inner, middle and outer ring.
+
+The coarse stage scores every symbol at the 16 test phases
+``θ_i = 64i - 512`` (``i = 0 … 15``) and sums the scores over each window with
+the same quarter sums and look-ahead as the QPSK estimator. The first test
+phase with the largest sum wins (``i1``). The fine stage scores the 32 symbols
+of the window again at ``θ_j = 64·i1 + 8j - 544`` (``j = 0 … 7``), and again
+the first largest sum wins (``j1``). The sub-block estimate is
+``e_b = 16 · wrap_10(64·i1 + 8·j1 - 544)``, in the units of the QPSK estimate.
+Symbols outside a window's beat that are not available (after a reset) count
+with magnitude 0 and add nothing.
+
+Both estimators run in every mode. The committed ``mode`` of the beat that
+releases the held beat selects which estimate is unwrapped, so the latency does
+not depend on the mode. The 16QAM training word and pilots sit on the corner
+points, which the search treats like any outer-ring data symbol.
 
 Unwrapping
 ~~~~~~~~~~
@@ -369,7 +399,8 @@ from the cycle in which beat ``k+1`` is presented:
      - 2
    * - window sums
      - 3
-   * - angle CORDIC
+   * - angle CORDIC, or in 16QAM mode coarse selection (4), fine scores (4),
+       window sum (5) and fine selection (3)
      - 16
    * - wrapped differences
      - 1
@@ -455,3 +486,6 @@ this page.
      - QPSK output and slopes against the model with 500 kHz combined
        linewidth at 64 GBd, phase continuity over a long run, soft reset in
        traffic
+   * - ``cpr_qam``
+     - the same for 16QAM with blind phase search, with a corner-point
+       training word every 1,024 symbols and corner pilots every 64 symbols

@@ -35,6 +35,7 @@ module chd_cpr_pol
   localparam int PolarBits = $bits(polar_t);
   localparam int Levels = $clog2(Blocks);
   localparam int SymbolDelay = 3 + 16 + 1 + Levels + 1;
+  localparam int EstimateDelay = 14 + 3 + 16;
 
   typedef logic signed [PhasorWidth-1:0] phasor_t;
   typedef logic signed [QuarterWidth-1:0] quarter_t;
@@ -198,6 +199,33 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
+  // Blind phase search for 16QAM
+  logic [Blocks-1:0][EstimateWidth-1:0] search_estimate;
+  logic search_selected;
+
+  chd_cpr_bps #(
+      .SymbolsPerBeat(P)
+  ) u_bps (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .in_polar     (in_polar),
+      .quarter_valid(quarter_valid_q[1]),
+      .held_polar   (held_polar_q),
+      .new_head     (quarter_polar_q[11:0]),
+      .estimate     (search_estimate)
+  );
+
+  chd_cpr_delay #(
+      .Width(1),
+      .Depth(EstimateDelay)
+  ) u_mode_delay (
+      .clk     (clk),
+      .enable  (1'b1),
+      .in_data (mode == Mode16qam),
+      .out_data(search_selected)
+  );
+
   // Unwrap across sub-blocks and beats
   logic unwrap_valid;
   logic [Blocks-1:0][15:0] unwrapped;
@@ -213,7 +241,7 @@ module chd_cpr_pol
       .flush         (flush),
       .clear         (clear),
       .estimate_valid(angle_valid[0]),
-      .estimate      (estimate),
+      .estimate      (search_selected ? search_estimate : estimate),
       .unwrap_valid  (unwrap_valid),
       .unwrapped     (unwrapped),
       .rotation      (rotation),

@@ -165,6 +165,48 @@ def cpr_quarters(mag, phase, qam):
     return px.reshape(-1, 4).sum(axis=1), py.reshape(-1, 4).sum(axis=1)
 
 
+RING_RADII = (256 * math.sqrt(2), 256 * math.sqrt(10), 256 * math.sqrt(18))
+
+
+def bps_tables():
+    k = np.arange(128)
+    angle = 2 * np.pi * (4 * k + 2) / 4096
+    return np.stack([np.floor(r * np.cos(angle) / 4 + 0.5).astype(np.int64) for r in RING_RADII])
+
+
+BPS_TABLES = bps_tables()
+
+
+def bps_score(mag, phase, test):
+    """Score of symbols (mag, phase) at test phases; broadcasts."""
+    mag = np.asarray(mag, dtype=np.int64)
+    offset = (np.asarray(phase, dtype=np.int64) - test) & 0x3FF
+    ring = np.where(mag < INNER_LIMIT, 0, np.where(mag > OUTER_LIMIT, 2, 1))
+    corner = np.abs(offset - 512)
+    middle = np.minimum(np.abs(offset - 210), np.abs(offset - 814))
+    distance = np.where(ring == 1, middle, corner)
+    index = np.where(distance > 511, 127, distance >> 2)
+    weight = BPS_TABLES[ring, index]
+    return np.minimum((mag * weight) >> 10, 511)
+
+
+def bps_estimates(ext_mag, ext_phase, blocks):
+    """Sub-block estimates from the extended symbols (12 before, P, 12 after)."""
+    estimates = []
+    coarse_tests = 64 * np.arange(16) - 512
+    for b in range(blocks):
+        mag = ext_mag[8 * b:8 * b + 32]
+        phase = ext_phase[8 * b:8 * b + 32]
+        coarse = bps_score(mag[None, :], phase[None, :], coarse_tests[:, None]).sum(axis=1)
+        first = int(np.argmax(coarse))
+        fine_tests = 64 * first + 8 * np.arange(8) - 544
+        fine = bps_score(mag[None, :], phase[None, :], fine_tests[:, None]).sum(axis=1)
+        second = int(np.argmax(fine))
+        best = int(wrap(64 * first + 8 * second - 544, 10))
+        estimates.append(best * 16)
+    return np.array(estimates, dtype=np.int64)
+
+
 class CprPol:
     """chd_cpr state for one polarization."""
 
@@ -174,6 +216,8 @@ class CprPol:
 
     def reset(self):
         self.held = None
+        self.tail_mag = np.zeros(12, dtype=np.int64)
+        self.tail_phase = np.zeros(12, dtype=np.int64)
         self.tail_x = np.zeros(3, dtype=np.int64)
         self.tail_y = np.zeros(3, dtype=np.int64)
         self.last_estimate = 0
@@ -194,8 +238,13 @@ class CprPol:
             blocks = self.p // 8
             wx = np.array([ex[2 * b:2 * b + 8].sum() for b in range(blocks)])
             wy = np.array([ey[2 * b:2 * b + 8].sum() for b in range(blocks)])
-            _, _, angle = cordic(wx, wy, np.zeros_like(wx), CPR_ANGLE)
-            estimate = wrap(wrap(angle, 16) >> 2, 14)
+            if qam:
+                ext_mag = np.concatenate([self.tail_mag, hmag, np.asarray(mag)[:12]])
+                ext_phase = np.concatenate([self.tail_phase, hphase, np.asarray(phase)[:12]])
+                estimate = wrap(bps_estimates(ext_mag, ext_phase, blocks), 14)
+            else:
+                _, _, angle = cordic(wx, wy, np.zeros_like(wx), CPR_ANGLE)
+                estimate = wrap(wrap(angle, 16) >> 2, 14)
             previous = np.concatenate([[self.last_estimate], estimate[:-1]])
             difference = wrap(estimate - previous, 14)
             prefix = np.cumsum(difference)
@@ -208,9 +257,13 @@ class CprPol:
             result = (saturate(x, 12), saturate(y, 12), int(prefix[-1]), unwrapped)
             self.tail_x = hx[-3:].copy()
             self.tail_y = hy[-3:].copy()
+            self.tail_mag = np.asarray(hmag)[-12:].copy()
+            self.tail_phase = np.asarray(hphase)[-12:].copy()
         else:
             self.tail_x = np.zeros(3, dtype=np.int64)
             self.tail_y = np.zeros(3, dtype=np.int64)
+            self.tail_mag = np.zeros(12, dtype=np.int64)
+            self.tail_phase = np.zeros(12, dtype=np.int64)
         self.held = (np.asarray(mag), np.asarray(phase), qx, qy)
         return result
 

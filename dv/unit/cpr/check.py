@@ -8,11 +8,10 @@ import numpy as np
 
 SETTLE_BEATS = 4
 MAX_RMS_ERROR = 0.2
-LEVEL = 512
 LEVEL_TOLERANCE = 0.03
 
 
-def main():
+def main(max_rms=MAX_RMS_ERROR):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--symbols-per-beat", type=int, default=16)
@@ -20,7 +19,7 @@ def main():
     args = parser.parse_args()
     p = args.symbols_per_beat
 
-    quadrant = np.load(os.path.join(args.out, "quadrant.npy"))
+    points = np.load(os.path.join(args.out, "points.npy"))
     rows = []
     with open(os.path.join(args.out, args.log)) as handle:
         for line in handle:
@@ -37,6 +36,7 @@ def main():
     jumps = 0
     errors = []
     levels = []
+    targets = []
     for row in rows:
         beat = row[1]
         values = np.array(row[2:], dtype=np.int64).reshape(4, p)
@@ -47,13 +47,14 @@ def main():
         previous_beat = beat
         for pol in range(2):
             symbol = values[2 * pol] + 1j * values[2 * pol + 1]
-            sent = np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant[pol, beat * p:(beat + 1) * p]))
+            sent = points[pol, beat * p:(beat + 1) * p]
             error = np.angle(symbol * np.conj(sent))
             offset = int(np.round(np.median(np.round(error / (np.pi / 2)) % 4)))
             residual = np.angle(symbol * np.conj(sent) * np.exp(-1j * np.pi / 2 * offset))
             if run_length > SETTLE_BEATS:
                 errors.extend(residual.tolist())
                 levels.extend(np.abs(values[2 * pol]).tolist() + np.abs(values[2 * pol + 1]).tolist())
+                targets.extend(np.abs(sent.real).tolist() + np.abs(sent.imag).tolist())
             if (previous_offset[pol] is not None and run_length > SETTLE_BEATS
                     and offset != previous_offset[pol]):
                 jumps += 1
@@ -63,15 +64,16 @@ def main():
 
     rms = float(np.sqrt(np.mean(np.square(errors))))
     mean_level = float(np.mean(levels))
+    target_level = float(np.mean(targets))
     print(f"cpr check: {jumps} quadrant jumps, RMS phase error {rms:.4f} rad, "
-          f"mean |coordinate| {mean_level:.1f}")
+          f"mean |coordinate| {mean_level:.1f} against {target_level:.1f} sent")
     if jumps:
         failures += 1
-    if rms > MAX_RMS_ERROR:
-        print(f"cpr check: RMS phase error above {MAX_RMS_ERROR}")
+    if rms > max_rms:
+        print(f"cpr check: RMS phase error above {max_rms}")
         failures += 1
-    if abs(mean_level / LEVEL - 1) > LEVEL_TOLERANCE:
-        print(f"cpr check: mean coordinate not within {LEVEL_TOLERANCE:.0%} of {LEVEL}")
+    if abs(mean_level / target_level - 1) > LEVEL_TOLERANCE:
+        print(f"cpr check: mean coordinate not within {LEVEL_TOLERANCE:.0%} of the sent level")
         failures += 1
     if failures:
         raise SystemExit(1)

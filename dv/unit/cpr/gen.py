@@ -14,12 +14,30 @@ SYMBOL_RATE = 64e9
 LINEWIDTH = 500e3
 RESIDUAL_OFFSET = 20e6
 SNR_DB = 16.0
+QAM_SNR_DB = 21.0
+FRAME_SYMBOLS = 1024
+TRAINING_SYMBOLS = 64
+PILOT_SPACING = 64
 BEATS = 2400
 RESET_BEAT = 1300
 RESET_CYCLES = 3
 
 
-def main():
+def transmitted(rng, total, qam):
+    """Sent points (unit QamUnit or QPSK level) and their quadrants."""
+    quadrant = rng.integers(0, 4, (2, total))
+    if not qam:
+        return 724.0 * np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant)), quadrant
+    levels = np.array([1, 3])
+    inner = rng.choice(levels, (2, total)) + 1j * rng.choice(levels, (2, total))
+    index = np.arange(total) % FRAME_SYMBOLS
+    known = (index < TRAINING_SYMBOLS) | (index % PILOT_SPACING == 0)
+    inner[:, known] = 3 + 3j
+    points = 256.0 * inner * np.exp(1j * np.pi / 2 * quadrant)
+    return points, quadrant
+
+
+def main(qam=False):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -38,12 +56,12 @@ def main():
     walk = np.cumsum(rng.standard_normal(total)) * sigma_phase
     ramp = 2 * np.pi * RESIDUAL_OFFSET / SYMBOL_RATE * np.arange(total)
     carrier = walk + ramp
-    print(f"cpr gen: {BEATS} beats at P = {p}, phase noise {sigma_phase:.4f} rad per symbol, "
+    print(f"cpr gen: {'16QAM' if qam else 'QPSK'}, {BEATS} beats at P = {p}, phase noise {sigma_phase:.4f} rad per symbol, "
           f"carrier moves {(carrier[-1] - carrier[0]) / (2 * np.pi):+.2f} turns")
-    quadrant = rng.integers(0, 4, (2, total))
+    points, quadrant = transmitted(rng, total, qam)
     static = rng.uniform(0, 2 * np.pi, 2)
-    points = 724.0 * np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant))
-    noise_sigma = 724.0 / np.sqrt(2 * 10 ** (SNR_DB / 10))
+    snr_db = QAM_SNR_DB if qam else SNR_DB
+    noise_sigma = np.sqrt(np.mean(np.abs(points) ** 2) / (2 * 10 ** (snr_db / 10)))
     received = points * np.exp(1j * (carrier[None, :] + static[:, None]))
     received += noise_sigma * (rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total)))
     mag = np.minimum(np.rint(np.abs(received)), 4095).astype(np.int64)
@@ -77,7 +95,7 @@ def main():
         if not valid:
             continue
         beat_slice = slice(index * p, (index + 1) * p)
-        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], False) for q in range(2)]
+        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], qam) for q in range(2)]
         if results[0] is None:
             continue
         released = index - 1
@@ -105,6 +123,9 @@ def main():
         for cycle, slope in slopes:
             handle.write(f"{cycle} {slope}\n")
     np.save(os.path.join(args.out, "quadrant.npy"), quadrant)
+    np.save(os.path.join(args.out, "points.npy"), points)
+    with open(os.path.join(args.out, "config.txt"), "w") as handle:
+        handle.write(f"{1 if qam else 0}\n")
     print(f"cpr gen: {len(schedule)} cycles, {len(outputs)} expected output beats, "
           f"{len(slopes)} expected slopes")
 

@@ -59,6 +59,8 @@ module tb
   int expected_count;
   int slope_count;
   string data_dir;
+  int qam_mode;
+  bit loaded = 1'b0;
 
 
   initial begin
@@ -108,6 +110,12 @@ module tb
       slope_count++;
     end
     $fclose(handle);
+    handle = $fopen({data_dir, "/config.txt"}, "r");
+    if (handle == 0) $fatal(1, "cpr: cannot open config.txt");
+    if ($fscanf(handle, "%d", qam_mode) != 1) $fatal(1, "cpr: no mode in config.txt");
+    $fclose(handle);
+    $display("cpr: mode %s", qam_mode ? "16QAM" : "QPSK");
+    loaded = 1'b1;
     $display("cpr: %0d beats over %0d cycles, %0d expected outputs, %0d expected slopes, P = %0d",
              beats, cycles, expected_count, slope_count, P);
   end
@@ -123,10 +131,11 @@ module tb
 
   // Drive the schedule
   initial begin
-    ctl_dp_reset = 1'b0;
+    ctl_dp_reset  = 1'b0;
     ctl_dp_commit = '0;
-    ctl_cpr_cfg = '0;
-    ctl_cpr_cfg.mode = ModeQpsk;
+    ctl_cpr_cfg   = '0;
+    wait (loaded);
+    ctl_cpr_cfg.mode = qam_mode != 0 ? Mode16qam : ModeQpsk;
     ctl_cpr_ctrl = '0;
     foe_cpr_valid = 1'b0;
     foe_cpr_polar = '0;
