@@ -427,4 +427,6 @@ the preload and reports whether the loop locks, without checking it.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent
-while one is pending, and that no beat or strobe leaves during a soft reset.
+while one is pending, that every strobe other than a loop reset follows its
+band edge by exactly 14 + T cycles, and that no beat or strobe leaves during a
+soft reset.

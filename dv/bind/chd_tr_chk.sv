@@ -5,13 +5,17 @@ module chd_tr_chk
 #(
     parameter int SymbolsPerBeat = 16,
     localparam int Samples = 2 * SymbolsPerBeat,
-    localparam int WidthFill = $clog2(3 * Samples + 2)
+    localparam int WidthFill = $clog2(3 * Samples + 2),
+    localparam int Bins = 3 * SymbolsPerBeat / 8,
+    localparam int TreeLevels = (Bins <= 3) ? 1 : (Bins <= 9) ? 2 : (Bins <= 27) ? 3 : 4,
+    localparam int LoopLatency = 14 + TreeLevels
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     ctl_dp_reset,
     input tr_ctrl_t                 ctl_tr_ctrl,
     input logic                     cdc_tr_valid,
+    input logic                     cdc_tr_edge_valid,
     input slip_t                    cdc_tr_window,
     input logic                     tr_cdc_valid,
     input slip_t                    tr_cdc_slip,
@@ -89,6 +93,14 @@ module chd_tr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    slip_pending_q && tr_cdc_valid |-> tr_cdc_slip == SlipNone);
 
+  // Check the share of the timing loop: every strobe comes from a band edge
+  a_loop_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_cdc_valid && !$past(
+      ctl_tr_ctrl.loop_reset
+  ) |-> $past(
+      cdc_tr_edge_valid, LoopLatency
+  ));
+
   a_strobe_slip_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tr_cdc_valid |-> tr_cdc_slip inside {SlipNone, SlipAdvance, SlipRetard});
@@ -98,18 +110,19 @@ endmodule
 bind chd_tr chd_tr_chk #(
     .SymbolsPerBeat(SymbolsPerBeat)
 ) u_chd_tr_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ctl_dp_reset   (ctl_dp_reset),
-    .ctl_tr_ctrl    (ctl_tr_ctrl),
-    .cdc_tr_valid   (cdc_tr_valid),
-    .cdc_tr_window  (cdc_tr_window),
-    .tr_cdc_valid   (tr_cdc_valid),
-    .tr_cdc_slip    (tr_cdc_slip),
-    .tr_mimo_valid  (tr_mimo_valid),
-    .block_valid_s1 (u_gearbox.valid_s1),
-    .block_length_s1(u_gearbox.length_s1),
-    .fill           (u_gearbox.fill_q),
-    .fire           (u_gearbox.fire),
-    .drop           (u_gearbox.drop)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_dp_reset     (ctl_dp_reset),
+    .ctl_tr_ctrl      (ctl_tr_ctrl),
+    .cdc_tr_valid     (cdc_tr_valid),
+    .cdc_tr_edge_valid(cdc_tr_edge_valid),
+    .cdc_tr_window    (cdc_tr_window),
+    .tr_cdc_valid     (tr_cdc_valid),
+    .tr_cdc_slip      (tr_cdc_slip),
+    .tr_mimo_valid    (tr_mimo_valid),
+    .block_valid_s1   (u_gearbox.valid_s1),
+    .block_length_s1  (u_gearbox.length_s1),
+    .fill             (u_gearbox.fill_q),
+    .fire             (u_gearbox.fire),
+    .drop             (u_gearbox.drop)
 );
