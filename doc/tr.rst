@@ -169,7 +169,9 @@ beat) and is 24 bits wide. For every ``err`` while ``loop_enable`` is high:
    * - ``τ``
      - ``tr_cdc_tau = phase >> 18``
 
-The phase update uses ``rate`` from before the same update. The gains are
+The phase update uses ``rate`` from before the same update. ``slip`` is 2^28
+(one sample) for ``SlipAdvance``, −2^28 for ``SlipRetard`` and zero otherwise,
+as decided below. The gains are
 ``Kp = 2^−(3 + kp_shift)`` samples and ``Ki = 2^−(4 + ki_shift)`` samples per
 beat per unit of ``err``. With the detector slope of about 9.4 per sample at
 ``c = 1.5``, the register defaults (``kp_shift`` = 6, ``ki_shift`` = 12) give
