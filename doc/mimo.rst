@@ -194,7 +194,7 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - Stage (register loaded at the end of cycle)
      - Content
    * - 0
-     - Samples, history, sample sums ``a + b``, ``xg`` and its sums
+     - Samples, history and sample sums ``a + b``
    * - 1
      - Filter products
    * - 2 to 6
@@ -206,7 +206,7 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 9
      - ``d`` for CMA and for the three rings, ring thresholds
    * - 10
-     - Select and clamp ``dg``, ``e`` and ``er + ei``
+     - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
    * - 11
      - Gradient products
    * - 12 to 11 + L
@@ -243,11 +243,34 @@ around the target radius in the error actually used. For every valid beat::
 
 ``m`` is 256 times the mean ``|dg|`` of the beat, so ``error_power`` reads 256
 per unit of ``|R² − |z|²| / 2^14`` and never exceeds 7,936. It is cleared by
-reset and soft reset. On QPSK, unconverged outputs read about 6,000 and
-converged outputs about 1,600 at 15 dB SNR, so the sequencer's default
-threshold of 4,096 separates them. 16QAM under CMA keeps a dispersion of its
-own and reads about 5,700 when converged, so the CMA exit needs a higher
-threshold in 16QAM mode, or RDE.
+reset and soft reset.
+
+.. list-table:: Error power on the unit-test channels (``make test``)
+   :header-rows: 1
+
+   * - Condition
+     - ``error_power``
+     - Printed by
+   * - QPSK, 20 dB SNR, taps held at the centre spike (model)
+     - about 4,600
+     - ``mimo_cma`` generator
+   * - QPSK, 20 dB SNR, after CMA convergence
+     - about 900
+     - ``mimo_cma`` testbench
+   * - 16QAM, 25 dB SNR, taps held at the centre spike (model)
+     - about 6,200
+     - ``mimo_rde`` generator
+   * - 16QAM, 25 dB SNR, after CMA convergence
+     - about 4,700
+     - ``mimo_rde`` testbench
+   * - 16QAM, 25 dB SNR, after RDE convergence
+     - about 640
+     - ``mimo_rde`` testbench
+
+On QPSK the sequencer's default threshold of 4,096 therefore separates
+converged from unconverged outputs. 16QAM under CMA keeps a dispersion of its
+own close to that threshold, so in 16QAM mode you should raise the CMA exit
+threshold (about 5,200) or judge convergence after RDE is switched on.
 
 Singularity
 -----------
@@ -255,58 +278,72 @@ Singularity
 Correlation
 ~~~~~~~~~~~
 
-The unit compares the two outputs over consecutive windows of
-``2^w`` symbols per polarization, ``w = min(singularity_window_log2, 24)``,
-rounded up to whole beats (``max(1, 2^(w − L))`` valid beats). Over the window
-it sums::
+The unit compares the two outputs over consecutive windows of ``2^w``
+symbols per polarization, ``w = min(singularity_window_log2, 24)``, rounded
+up to whole beats (``max(1, 2^(w − L))`` valid beats). Over the window it
+sums, with ``zg`` and ``p = |z|²`` from the error path::
 
     C  = Σ zg_x · conj(zg_y)
-    Px = Σ (|z_x|² >>> 8)
-    Py = Σ (|z_y|² >>> 8)
+    Px = Σ (p_x >>> 8)
+    Py = Σ (p_y >>> 8)
 
 At the end of the window all four sums are shifted right by the same ``s``,
-the smallest value that brings ``max(Px, Py)`` below 2^12, and the outputs are
-declared singular when::
+the smallest value that brings both ``Px`` and ``Py`` below 2^11, giving
+``Cr'``, ``Ci'``, ``Px'`` and ``Py'``. The outputs are declared singular
+when::
 
-    65,536 · (Cr'² + Ci'²)  >  thr² · Px' · Py'
+    256 · (Cr'² + Ci'²)  >  thr · Px' · Py'
 
-with ``thr = singularity_threshold``. This is the normalized cross-correlation
-``|C| / sqrt(Px · Py) > thr / 256`` at zero lag. The comparison is strict, so
-a dead output never counts as singular. The first window starts with the
-first valid beat after reset or soft reset, and the windows restart after
-every re-seed.
+with ``thr = singularity_threshold``. This is the squared normalized
+cross-correlation at zero lag, ``|C|² / (Px · Py) > thr / 256``, so the
+default of 192 fires above a correlation magnitude of 0.87. The comparison is
+strict, so a dead output never counts as singular.
+
+A beat enters the correlation 10 cycles after it is on the input port and
+joins its window ``13 + L`` cycles after it. The decision for a window comes
+10 cycles after its last beat joins. The first window starts with the first
+valid beat after reset or soft reset.
 
 A pulse on ``fsync_mimo_singularity`` is a singularity as well. chd_fsync
-finds it at any lag, and the correlation finds it at zero lag within one
-window.
+finds both outputs on one word at any lag, and the correlation finds it at
+zero lag within one window.
 
 Re-seed
 ~~~~~~~
 
-When a singularity is found and ``reseed_enable`` is high, the unit computes
-the energy centroid ``c`` of the X taps and then loads the Y taps from them in
-one cycle, whether or not ``update_enable`` is high. The X taps keep
+A singularity from either source, in a cycle ``T`` in which ``reseed_enable``
+(of the active configuration) is high and no re-seed is in progress, starts a
+re-seed. The unit computes the energy centroid ``c`` of the X taps and loads
+the Y taps from them, whether or not ``update_enable`` is high. The X taps keep
 adapting. The steps are:
 
-#. For every tap ``k``, ``E_k`` is the sum over ``h_xx[k]`` and ``h_xy[k]`` and
-   over both components of ``(t >>> 2)²``, with ``t`` the 12-bit tap. ``E =
-   Σ E_k`` and ``W = Σ k · E_k``, one tap per cycle.
+#. In cycle ``T + 1 + k`` (``k = 0 .. 14``) tap ``k`` of ``h_xx`` and ``h_xy``
+   is read. ``E_k`` is the sum over both filters and both components of
+   ``(t >>> 2)²``, with ``t`` the 12-bit tap. ``E = Σ E_k`` and
+   ``W = Σ k · E_k``.
 #. ``c`` is the number of ``j`` from 1 to 14 for which ``2W ≥ (2j − 1) E``,
    one ``j`` per cycle, which is ``W / E`` rounded half up. If ``E = 0``,
    ``c = 7``. This takes the place of a divide.
-#. With ``m = 2c − k``, ``h_yy[k] = conj(h_xx[m])`` and ``h_yx[k] =
-   −conj(h_xy[m])`` for ``0 ≤ m ≤ 14``, and zero otherwise. The values are the
-   12-bit taps with zero fraction bits, and a negated −2,048 becomes 2,047.
+#. With ``m = 2c − k``, ``h_yy[k] = conj(h_xx[m])`` and
+   ``h_yx[k] = −conj(h_xy[m])`` for ``0 ≤ m ≤ 14``, and zero otherwise, from the
+   X taps as they are in cycle ``T + 34``. The values are the 12-bit taps with
+   zero fraction bits, and a negated −2,048 becomes 2,047.
+#. The Y accumulators take these values at the end of cycle ``T + 35``, in
+   place of that cycle's gradient step. ``tap_reset`` and soft reset take
+   precedence.
 
 Because ``c`` is a whole tap, the reflection moves every tap by a whole number
-of symbols and keeps it on its own sampling phase. The centroid is taken from
-the taps as they are during the 15 cycles of step 1, and the load uses the X
-taps of the load cycle. From the trigger to the load takes 34 cycles.
+of symbols and keeps it on its own sampling phase. When the channel's
+differential group delay is an odd number of samples, the Y filter still ends
+up half a symbol away from its best position, and CMA moves it there over a
+few hundred beats (see the ``mimo_reseed`` results).
+
 ``singularity_count`` counts the loads, saturates at 65,535 and is cleared by
-``counter_clear``, reset and soft reset. Singularity triggers (from either
-source) that arrive while a re-seed is in progress are dropped, and the next
-correlation window starts with the first valid beat after the load. Nothing
-happens, and nothing is counted, while ``reseed_enable`` is low.
+``counter_clear``, reset and soft reset. Singularities in cycles ``T`` to
+``T + 35`` are dropped. At the load the correlation restarts: the window sums
+are cleared, beats that entered the correlation in or before that cycle are
+dropped, and so are pending window decisions. Nothing happens, and nothing is
+counted, while ``reseed_enable`` is low.
 
 Configuration and status
 ------------------------
@@ -315,9 +352,10 @@ The unit never uses ``ctl_mimo_cfg`` directly. A ``chd_cfg_commit`` instance
 (output beat domain) loads its active copy at the input beat whose
 ``out_beat`` matches the commit, and the active copy is captured into the
 pipeline beside the beat one cycle later, so the tagged beat and every later
-beat use the new configuration at every stage (filter, error, step size,
-singularity window). Mode switches take effect inside the training word, which
-is QPSK-shaped in both modes.
+beat use the new configuration at every stage (error, step size, singularity
+window and threshold). Mode switches therefore take effect inside the training
+word, which is QPSK-shaped in both modes. ``reseed_enable`` is taken from the
+active copy directly, in the cycle of the trigger.
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +400,10 @@ configuration.
 Timing and size
 ---------------
 
-Every multiply is at most 12 × 11 or 13 × 10 bits in the filter and 14 × 9
-bits in the gradient, one stage each. Adder trees use 4:2 compressor levels,
+Every multiply takes one stage. The largest are 12 × 11 and 13 × 10 bits in
+the filter, 14 × 9 and 13 × 10 bits in the gradient, 12 × 12 bits for the
+squares of the error path and the correlation, and 22 × 8 bits for the
+correlation threshold. Adder trees use 4:2 compressor levels,
 one per stage, with the carry-propagate add in its own stage (followed only by
 saturation or a shift). The tap update adds ``ΔA`` to the accumulator and, in
 the same stage, forms the tap sums from the upper bits and the carries out of
@@ -378,7 +418,59 @@ and component.
 Verification
 ------------
 
-The unit tests are listed in ``dv/tests.list`` and use a NumPy model of this
-page (``dv/unit/mimo_common/mimo_model.py``). ``dv/bind/chd_mimo_chk.sv``
-checks the output latency and tag, and that every valid beat's gradient reaches
-the tap accumulators within 20 cycles.
+The unit tests use a bit-accurate NumPy model of this page
+(``dv/unit/mimo_common``), which runs the same cycle schedule as the
+testbench, including the tap loop delay, the correlation windows and the
+re-seed sequence. Every test compares every output beat and its tag with the
+model exactly, reads back the status where stated, and runs with the bound
+checker ``dv/bind/chd_mimo_chk.sv``. The checker asserts the output latency
+and tag, that every gradient reaches the tap accumulators exactly
+``13 + L`` cycles after its beat and never later than 20, and the re-seed
+handshake and count steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the exact output match
+   * - ``mimo_filter``
+     - 200 beats of adaptation, then frozen taps on full-scale random samples
+       with random bubbles, ``tap_reset``
+     - All 60 taps read back before and after ``tap_reset`` (and index 15),
+       saturated outputs present
+   * - ``mimo_cma``
+     - 1,500 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble every
+       seventh beat, re-seed on
+     - EVM of each output below 16 % over beats 1,200 to 1,500, outputs on
+       different polarizations, final error power
+   * - ``mimo_rde``
+     - 1,200 beats of 16QAM CMA then 800 of RDE, T/2 DGD, random SOP,
+       25 dB SNR
+     - EVM below 10 % over the last 200 RDE beats, outputs on different
+       polarizations
+   * - ``mimo_reseed``
+     - 300 beats with the same symbols on both transmitted polarizations, then
+       1,200 dual-polarization beats, then a ``fsync_mimo_singularity`` pulse
+       on frozen taps
+     - At least one re-seed in the singular phase, EVM below 16 % and
+       different polarizations over beats 1,300 to 1,500, all taps read back
+       after the frozen re-seed, final count
+   * - ``mimo_reset``
+     - QPSK traffic with soft resets of 3 and 1 cycles while beats keep
+       arriving, and a beat in the first cycle after each release
+     - Output valid low during reset, centre tap, error power and count read
+       in the first cycle after release
+
+Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``,
+and all ten passed. P = 128 is linted but not simulated. The unit is lint
+clean under Verilator ``-Wall`` and slang at P = 16 and 128. It has not been
+synthesized, so the timing statements above are by construction only.
+
+Known limitations
+-----------------
+
+* The correlation test only sees singularities at zero lag. Both outputs on
+  one polarization a whole symbol apart are left to chd_fsync.
+* After a re-seed on a channel with an odd-sample DGD, the Y output needs a
+  few hundred beats of CMA to reach its best sampling phase.

@@ -9,10 +9,20 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qpsk, quantize, transmit  # noqa: E402
+from mimo_model import MimoModel  # noqa: E402
 from schedule import play  # noqa: E402
 
 BEATS = 1500
 SNR_DB = 20.0
+
+
+def spike_error_power(samples, p, qam):
+    """Error power of the model with the taps held at the centre spike."""
+    model = MimoModel(p)
+    for beat in range(200):
+        model.end_of_cycle(beat, 0, 0)
+        model.beat(beat, samples[:, 2 * p * beat:2 * p * (beat + 1), :], qam=qam)
+    return model.error_power
 
 
 def main():
@@ -38,9 +48,10 @@ def main():
     schedule += [{} for _ in range(40)]
     print(f"gen: {BEATS} QPSK beats at P={p}, SNR {SNR_DB} dB, {len(schedule)} cycles")
     model, outputs, _, events = play(args.out, p, schedule)
+    print(f"gen: model error power with the taps held at the spike {spike_error_power(samples, p, False)}")
     os.makedirs(args.out, exist_ok=True)
     np.save(os.path.join(args.out, "symbols.npy"), symbols)
-    print(f"gen: model error power {model.error_power}, {len(outputs)} output beats, re-seeds {events}")
+    print(f"gen: model error power at the end {model.error_power}, {len(outputs)} output beats, re-seeds {events}")
 
 
 if __name__ == "__main__":

@@ -9,11 +9,21 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, quantize, transmit  # noqa: E402
+from mimo_model import MimoModel  # noqa: E402
 from schedule import play  # noqa: E402
 
 CMA_BEATS = 1200
 RDE_BEATS = 800
 SNR_DB = 25.0
+
+
+def spike_error_power(samples, p, qam):
+    """Error power of the model with the taps held at the centre spike."""
+    model = MimoModel(p)
+    for beat in range(200):
+        model.end_of_cycle(beat, 0, 0)
+        model.beat(beat, samples[:, 2 * p * beat:2 * p * (beat + 1), :], qam=qam)
+    return model.error_power
 
 
 def main():
@@ -38,9 +48,10 @@ def main():
     schedule += [dict(common, rde_enable=1) for _ in range(40)]
     print(f"gen: {CMA_BEATS} CMA and {RDE_BEATS} RDE beats of 16QAM at P={p}, SNR {SNR_DB} dB")
     model, outputs, _, events = play(args.out, p, schedule)
+    print(f"gen: model error power with the taps held at the spike {spike_error_power(samples, p, True)}")
     os.makedirs(args.out, exist_ok=True)
     np.save(os.path.join(args.out, "symbols.npy"), symbols)
-    print(f"gen: model error power {model.error_power}, re-seeds {events}")
+    print(f"gen: model error power at the end {model.error_power}, re-seeds {events}")
 
 
 if __name__ == "__main__":
