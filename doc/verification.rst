@@ -106,11 +106,19 @@ Reference model
 ---------------
 
 ``dv/model/reference.py`` is a floating-point model of each unit with one class
-per unit, a beat in and a beat out, and ``Chain`` composes them with a
-sequencer that follows the acquisition steps (CMA until the error power falls
-below the threshold, the coarse estimator, the fine loop, then the frame
-search) at a fixed dispersion. It keeps the structure and the loop gains of the
-unit pages and leaves out their rounding and saturation.
+per unit, a beat in and a beat out, and ``Chain`` composes them with the
+sequencer steps of the control unit page from the clock step on (the
+dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
+``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
+tests follow that page. It keeps the structure and the loop gains of the unit
+pages and leaves out their rounding and saturation.
+
+For the bit error rate bound the model leaves the clock step after its hold
+and settle phases without waiting for the timing lock flag. Below P = 128 the
+detector's self-noise keeps the lock average of *Timing recovery* above its
+threshold, so a model that waits never leaves the clock step, and the bound is
+meant for the datapath, not for the acquisition. The acquisition itself is
+checked in the design by the lock wait of each chain test.
 
 .. list-table::
    :header-rows: 1
@@ -131,7 +139,8 @@ unit pages and leaves out their rounding and saturation.
      - Stage scaling and saturation
    * - chd_tr
      - *Timing recovery*, the det M detector, PI loop, slips and gearbox
-     - Rate preload, lock detector and the log-magnitude arithmetic
+     - The log-magnitude arithmetic (the rate preload over non-overlapping
+       blocks and the lock detector are modelled)
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA error with its clamp,
        beat gradient, step size and re-seed about the centroid
@@ -153,8 +162,13 @@ unit pages and leaves out their rounding and saturation.
      - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
        zero rule
      - Superframe-exact timing of the noise estimate
-   * - chd_ctl, chd_mon
-     - Not modelled (no unit page for chd_ctl)
+   * - chd_ctl
+     - *Control unit*, the steps from clock to track with their hold phases
+       and exit tests
+     - CD scan, timeouts, re-entry, loss of signal and lock, the register file
+       and shadow commits
+   * - chd_mon
+     - Not modelled
      -
 
 The model's bit error rate on the very samples that a top-level test plays is
@@ -183,6 +197,10 @@ Tests
        LLR beat holding its symbols (reported)
    * - ``top_qpsk_duty87``
      - The same at 87 % beat duty with another seed
+   * - ``top_qpsk_hisnr_fixed_cd``, ``top_qpsk_hisnr_duty87``
+     - The two tests above at 20 dB Es/N0. At 10 dB the rate preload of
+       *Timing recovery* at P = 16 lands far from zero in the model as well,
+       so these two separate the datapath from that acquisition limit
    * - ``top_reset``
      - Hard reset asserted between edges with beats flowing, beats at edges 1
        and 2 ignored, a write, a read and an ADC beat in the first cycle after
@@ -206,15 +224,15 @@ Tests
        1,280 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
        build does not fit the CI time, so you run it by hand
 
-The chain tests and ``top_regs``, ``top_reset`` and ``top_random_init`` are
-listed as known issues in ``dv/tests.list`` until the top level builds and they
-pass.
+The top-level tests are listed as known issues in ``dv/tests.list`` until they
+pass. ``top_random_init`` runs with seed 2, whose start state exposes an
+interrupt that is high in reset.
 
 Use-case targets
 ----------------
 
 The targets are those of the requirements. None is measured yet, because the
-top level does not build.
+chain does not lock in the top-level tests.
 
 .. list-table::
    :header-rows: 1

@@ -121,6 +121,9 @@ class TimingRecovery:
         self.enabled = True
         self.normalized = [0j, 0j]
         self.rotation = 0j
+        self.error_average = 0.0
+        self.quiet_updates = 0
+        self.locked = False
 
     def detect(self, low, high):
         matrix = low @ high.conj().T
@@ -153,6 +156,13 @@ class TimingRecovery:
             self.slip_pending = False
         command = 0
         if self.enabled:
+            self.error_average += (abs(error) - self.error_average) / 32
+            if self.error_average >= 0.625:
+                self.quiet_updates = 0
+                self.locked = False
+            elif self.error_average < 0.375:
+                self.quiet_updates += 1
+                self.locked = self.locked or self.quiet_updates >= 64
             if not self.slip_pending and self.phase > 0.75:
                 self.phase -= 1
                 command = 1
@@ -547,16 +557,15 @@ def known_points(mode):
 
 
 class Chain:
-    """The units composed, with a sequencer that follows the acquisition steps.
+    """The units composed, with the sequencer steps from the clock step on.
 
-    The CMA step ends when the error power falls below the threshold, the
-    coarse estimator then runs, the fine loop starts when it is done, and the
-    frame search starts settle beats later. The dispersion is fixed.
+    The dispersion is fixed, so the CD scan is skipped. clock_hold is the
+    hold of the clock step before the rate preload, SETTLE_BEATS by default.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=8, bulk_delay=0.0,
-                 clock_hold=1024):
+                 clock_hold=32, wait_timing_lock=True):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -571,6 +580,7 @@ class Chain:
         self.cma_threshold = cma_threshold
         self.settle = settle
         self.clock_hold = clock_hold
+        self.wait_timing_lock = wait_timing_lock
         self.timing.enabled = False
         self.step = "clock"
         self.step_beats = 0
@@ -581,31 +591,45 @@ class Chain:
         self.superframes = []
 
     def sequence(self):
+        """Steps after the CD scan, each a hold of settle beats, then its exit test."""
         self.step_beats += 1
+        held = self.step_beats <= self.hold_beats()
+        testable = self.step_beats > self.hold_beats() + self.settle
         following = None
-        if self.step == "clock" and self.step_beats == self.clock_hold:
-            self.timing.preload()
-            self.timing.enabled = True
-            self.preload = self.timing.rate
-        elif self.step == "clock" and self.step_beats >= self.clock_hold + 2 * self.settle:
-            self.equalizer.update_enable = True
-            following = "cma"
-        elif self.step == "cma" and self.step_beats >= self.settle \
-                and self.equalizer.error_power < self.cma_threshold:
-            self.frequency.coarse_load()
-            following = "foe"
-        elif self.step == "foe" and self.frequency.coarse_done:
-            self.frequency.fine_enable = True
-            following = "settle"
-        elif self.step == "settle" and self.step_beats >= 2 * self.settle:
-            self.frame.search_enable = True
-            following = "frame"
-        elif self.step == "frame" and self.frame.lock is not None:
-            following = "track"
+        if self.step == "clock":
+            if self.step_beats == self.hold_beats() + 1:
+                self.timing.preload()
+                self.timing.enabled = True
+                self.preload = self.timing.rate
+            if testable and (self.timing.locked or not self.wait_timing_lock):
+                following = "cma"
+        elif self.step == "cma":
+            self.equalizer.update_enable = not held
+            if held:
+                self.equalizer.reset_taps()
+            if testable and self.equalizer.error_power < self.cma_threshold:
+                following = "foe"
+        elif self.step == "foe":
+            if self.step_beats == self.settle + 1:
+                self.frequency.coarse_load()
+            if self.frequency.coarse_done and not self.frequency.fine_enable:
+                self.frequency.fine_enable = True
+                self.fine_beats = 0
+            if self.frequency.fine_enable:
+                self.fine_beats += 1
+                if self.fine_beats >= self.settle:
+                    following = "frame"
+        elif self.step == "frame":
+            self.frame.search_enable = not held
+            if self.frame.lock is not None:
+                following = "track"
         if following:
             self.steps.append((self.step, self.step_beats))
             self.step = following
             self.step_beats = 0
+
+    def hold_beats(self):
+        return self.clock_hold if self.step == "clock" else self.settle
 
     def process(self, lanes):
         self.sequence()
@@ -626,8 +650,9 @@ class Chain:
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
-              bulk_delay=0.0):
-    chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay)
+              bulk_delay=0.0, wait_timing_lock=True):
+    chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
+                  wait_timing_lock=wait_timing_lock)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):
@@ -666,8 +691,11 @@ def chain_ber(out, meta):
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    # Leave the clock step without the timing lock flag. Below P = 128 the
+    # detector's self-noise keeps the lock average above its threshold, and the
+    # bound is meant for the datapath, not for the acquisition.
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
-                      int(settings.get("fe_gain", 256)), progress=print)
+                      int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=False)
     errors, bits = superframe_errors(chain, tx, meta)
     if bits == 0:
         raise RuntimeError("the reference chain locked to no superframe")
