@@ -242,7 +242,8 @@ strobe.
 The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
-budget of 64 beats. With idle cycles the delay in beats is smaller. The
+budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this delay
+for every slope at P = 16 and 32. With idle cycles the delay in beats is smaller. The
 frequency error is integrated once per beat with this delay. The recommended
 settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these the loop
 settles to within 2 % of a residual offset of 0.002 turn per symbol in about
@@ -486,6 +487,10 @@ this page.
      - QPSK output and slopes against the model with 500 kHz combined
        linewidth at 64 GBd, phase continuity over a long run, soft reset in
        traffic
+   * - ``cpr_loop``
+     - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
+       symbol with 500 kHz linewidth: loop delay of every slope, mean frequency
+       within 2 % after 1,500 beats, phase continuity
    * - ``cpr_qam``
      - the same for 16QAM with blind phase search, with a corner-point
        training word every 1,024 symbols and corner pilots every 64 symbols
