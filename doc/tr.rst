@@ -332,8 +332,10 @@ preload value and the phase is not changed. The sequencer must hold
 
 The preload must land within the proportional pull-in range of about 0.003
 sample per beat. In ``make test`` (``tr_loop`` at P = 16, 32 and 128) it came
-within 3 % of the drift at P = 32 and 128. At P = 16 the small transform leaves
-the estimate with a bias of up to 0.0022 sample per beat.
+within 0.0007 sample per beat of the drift at P = 32 and 128. At P = 16 the
+small transform leaves the estimate with a bias of 0.002 to 0.003 sample per
+beat, which depends on the data, so the loop there still pulls in but with
+little margin.
 
 Controls and status
 -------------------
@@ -423,9 +425,15 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
 
 The loop test requires a mean timing error within 0.05 sample of the model's
 lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
-the expected number and direction of slips, and a preload within 0.0025 sample
-per beat of the drift. It also runs the 0.0256 sample per block case without
-the preload and reports whether the loop locks, without checking it.
+the expected number and direction of slips and, at P = 32 and above, a preload
+within 0.0025 sample per beat of the drift. At P = 16 the preload is reported
+and not checked, because of the bias described under Rate preload. The test
+also runs the 0.0256 sample per block case without the preload and reports
+whether the loop locks, without checking it. Its ``check.py`` replays the
+logged errors, controls and returned slips through the loop model of
+``tr_model.py`` cycle by cycle and requires every strobe (``τ`` and slip), the
+integrator and ``locked`` to match bit for bit. The preload value is taken
+from the unit in that replay.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

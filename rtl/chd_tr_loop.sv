@@ -6,7 +6,8 @@ module chd_tr_loop
     localparam int WidthError = 18,
     localparam int PhaseFracBits = 28,
     localparam int WidthPhase = 31,
-    localparam int WidthLock = 20
+    localparam int WidthLock = 20,
+    localparam int WidthStep = WidthError + 11
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -58,17 +59,17 @@ module chd_tr_loop
 
   // Form proportional and integral terms
   logic signed [WidthPhase-1:0] proportional;
-  logic signed [FreqWidth+1:0] integral_step;
-  logic signed [FreqWidth+1:0] rate_sum;
+  logic signed [WidthStep-1:0] integral_step;
+  logic signed [WidthStep-1:0] rate_sum;
   freq_t rate_next;
 
   always_comb begin
     proportional = (WidthPhase'(error) <<< 11) >>> kp_shift;
-    integral_step = ((FreqWidth + 2)'(error) <<< 10) >>> ki_shift;
-    rate_sum = (FreqWidth + 2)'(rate_q) + integral_step;
-    if (rate_sum > (FreqWidth + 2)'(RateMax)) begin
+    integral_step = (WidthStep'(error) <<< 10) >>> ki_shift;
+    rate_sum = WidthStep'(rate_q) + integral_step;
+    if (rate_sum > WidthStep'(RateMax)) begin
       rate_next = RateMax;
-    end else if (rate_sum < -(FreqWidth + 2)'(RateMax)) begin
+    end else if (rate_sum < -WidthStep'(RateMax)) begin
       rate_next = -RateMax;
     end else begin
       rate_next = FreqWidth'(rate_sum);
