@@ -51,6 +51,22 @@ with its result.
    * - ``SideWidth``
      - width of the side-band word
 
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``in_valid``, ``in_x``, ``in_y``, ``in_z``, ``in_side``
+     - in
+     - operands, ``in_z`` is added to the angle
+   * - ``flush``
+     - in
+     - clears every valid bit in the pipeline (soft reset)
+   * - ``out_valid``, ``out_x``, ``out_y``, ``out_z``, ``out_side``
+     - out
+     - results, ``Stages + 2`` or ``Stages + 3`` cycles after the operands
+
 Internally ``x`` and ``y`` are ``XW = Width + 2 + Guard`` bits wide and the
 angle ``Z`` is ``ZW = PhaseWidth + AngleGuard`` bits, wrapping modulo a turn.
 The arctangent table holds ``A_i = round(2^ZW · atan(2^-i) / (2π))`` for
@@ -193,8 +209,7 @@ The coarse estimator is feed-forward and works on the polar symbols before
 derotation. For every symbol ``n`` of a polarization it forms
 ``δ = (4·(φ[n] - φ[n-1])) mod 4096``, where ``φ[-1]`` is the last symbol of
 the previous valid beat of the same polarization (phase 0 and magnitude 0
-after ``rst_n``). In QPSK mode every
-difference is used. In 16QAM mode a difference is used only if both of its
+after ``rst_n``). In QPSK mode every difference is used. In 16QAM mode a difference is used only if both of its
 symbols are classed as inner ring (``mag < 586``) or outer ring
 (``mag > 948``), because only those rings have their points at odd multiples
 of 45°. The thresholds lie halfway between the nominal ring radii 362, 809 and
@@ -211,11 +226,11 @@ A pulse on ``ctl_foe_ctrl.coarse_load`` clears the accumulators and
 ``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
 from the first beat that reaches the accumulator after the pulse. These are
 the beats presented to chd_foe from cycle ``t - 18 - log2(2P)`` onward, where
-``t`` is the cycle of the pulse. The 30-bit accumulators cannot overflow. When the
-window is full, both accumulators are shifted right by ``coarse_beats_log2``
-and truncated to 16 bits, and the 16-bit vectoring CORDIC returns the 20-bit
-angle ``a`` of this phasor, which is four times the phase advance per symbol. The
-estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
+``t`` is the cycle of the pulse. The 30-bit accumulators cannot overflow.
+When the window is full, both accumulators are shifted right by
+``coarse_beats_log2`` and truncated to 16 bits, and the 16-bit vectoring
+CORDIC returns the 20-bit angle ``a`` of this phasor, which is four times the
+phase advance per symbol. The estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
 loaded into the frequency register and the loop integrator, and ``coarse_done``
 is set. It stays set until the next ``coarse_load``, ``loop_reset`` or soft
 reset. A ``coarse_load`` during a window restarts the window.
@@ -242,12 +257,14 @@ strobe.
 The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
-budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this delay
-for every slope at P = 16 and 32. With idle cycles the delay in beats is smaller. The
-frequency error is integrated once per beat with this delay. The recommended
-settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these the loop
-settles to within 2 % of a residual offset of 0.002 turn per symbol in about
-400 beats, without overshoot. A ``ki_shift`` of 5 or less overshoots by more
+budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this
+delay for every slope at P = 16 and 32. With idle cycles the delay in beats is
+smaller. The frequency error is integrated once per beat with this delay. The
+recommended settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these and
+a noise-free slope the loop settles to within 2 % of a residual offset of
+0.002 turn per symbol in about 400 beats, without overshoot. With 500 kHz
+linewidth the slope carries the laser phase noise, and the frequency then
+wanders by a few percent of that offset (``cpr_loop``). A ``ki_shift`` of 5 or less overshoots by more
 than half the step, and 4 or less oscillates. Because ``e >>> ki_shift``
 truncates, the integrator stops moving once the error is below
 ``2^ki_shift`` units (about 0.5 MHz at 64 GBd for the recommended setting).
@@ -297,15 +314,16 @@ QPSK estimator
 
 The QPSK estimator is the polar Viterbi-Viterbi form without a magnitude term,
 run separately for each polarization. Four times the phase of each symbol
-plus half a turn (``(4·phase + 2048) mod 4096``) drives a rotation CORDIC with the constant
-``in_x = 291``, which gives a phasor of length about 479. Four phasors are
+plus half a turn (``(4·phase + 2048) mod 4096``) drives a rotation CORDIC
+with the constant ``in_x = 291``, which gives a phasor of length about 479. Four phasors are
 summed into a quarter sum. The window of sub-block ``b`` (symbols ``8b`` to
 ``8b+7``) is the 32 symbols from ``8b-12`` to ``8b+19``, the sum of eight
 quarter sums. The window sum ``(Sx, Sy)`` (15 bits each) goes to the
 vectoring CORDIC, whose 16-bit angle ``a`` is the angle of the fourth power.
 The half turn moves the fourth power of the QPSK points, which lie at odd
-multiples of 45°, to angle 0. The sub-block estimate is ``e_b = wrap_16(a) >>> 2``, in units of 2π/65536,
-inside ``[-8192, 8192)``, that is within ±π/4.
+multiples of 45°, to angle 0. The sub-block estimate is
+``e_b = wrap_16(a) >>> 2``, in units of 2π/65536, inside ``[-8192, 8192)``,
+that is within ±π/4.
 
 Windows at the ends of the beat reach 12 symbols into the previous and the
 next beat. chd_cpr therefore holds one beat. It keeps the last three quarter
@@ -324,8 +342,9 @@ nearest point is taken on that ring. The squared distance to that point is
 ring radius and ``Δ`` the angle to the nearest point of the ring. Because
 ``r`` and ``|c|`` do not depend on the test phase, the search maximises the
 window sum of the symbol score ``min(511, (r · C_ring[i]) >>> 10)`` instead,
-which picks the same test phase as the smallest summed distance up to the
-table quantization.
+which picks the same test phase as the smallest summed distance, apart from
+the table quantization and the score limit, which a symbol reaches only above
+about 1,900 in magnitude.
 
 For a test phase ``θ`` the score is formed as follows, all angles in units of
 2π/4096:
