@@ -432,8 +432,10 @@ also runs the 0.0256 sample per block case without the preload and reports
 whether the loop locks, without checking it. Its ``check.py`` replays the
 logged errors, controls and returned slips through the loop model of
 ``tr_model.py`` cycle by cycle and requires every strobe (``τ`` and slip), the
-integrator and ``locked`` to match bit for bit. The preload value is taken
-from the unit in that replay.
+integrator and ``locked`` to match bit for bit. It also replays the rotation
+average from the logged ``d(n)`` and requires every new preload value to equal
+the model's value for one of the averages of the previous 64 cycles, because
+the divider takes its snapshot at a time of its own.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

@@ -140,15 +140,21 @@ class Rotation:
         self.average_im += (cross_im >> self.shift) - (self.average_im >> self.shift)
 
     def preload(self):
-        numerator = abs(self.average_im)
-        if self.average_re <= 0:
+        return self.preload_of((self.average_re, self.average_im))
+
+    @staticmethod
+    def preload_of(average):
+        """Preload value for an average (real, imaginary)."""
+        average_re, average_im = average
+        numerator = abs(average_im)
+        if average_re <= 0:
             quotient = 0
-        elif numerator >= self.average_re:
+        elif numerator >= average_re:
             quotient = 2 ** QUOTIENT_BITS - 1
         else:
-            quotient = (numerator << QUOTIENT_BITS) // self.average_re
+            quotient = (numerator << QUOTIENT_BITS) // average_re
         value = min((quotient * RATE_SCALE) >> 8, RATE_MAX)
-        return -value if self.average_im < 0 else value
+        return -value if average_im < 0 else value
 
 
 LOCK_SHIFT = 6

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Replay the logged loop inputs through the loop model and compare every strobe."""
+"""Replay the logged loop and rotation inputs through the model and compare the outputs."""
 
 import argparse
+import collections
 import os
 import sys
 
@@ -10,7 +11,7 @@ import tr_model  # noqa: E402
 
 KP_SHIFT = 6
 KI_SHIFT = 12
-PENDING_BLOCKS = 64
+HISTORY_CYCLES = 64
 
 
 def main():
@@ -33,10 +34,31 @@ def main():
     delta = 0
     expected_strobe = None
     expected_locked = False
-    strobes = mismatches = 0
+    strobes = mismatches = preload_checks = 0
+    rotation = tr_model.Rotation()
+    history = collections.deque(maxlen=HISTORY_CYCLES)
+    history.append((0, 0))
+    last_preload = 0
     for cycle, record in enumerate(records):
         (clear, enable, loop_reset, preload, preload_value, error_valid, error, error_real,
-         slip_done, strobe, tau, slip, locked, rate) = record
+         slip_done, strobe, tau, slip, locked, rate, rotation_valid, rotation_re,
+         rotation_im) = record
+
+        # Every new preload value must come from a recent rotation average
+        if preload_value != last_preload:
+            preload_checks += 1
+            if preload_value not in {rotation.preload_of(state) for state in history}:
+                mismatches += 1
+                if mismatches <= 10:
+                    print(f"tr_loop check: cycle {cycle} preload {preload_value} "
+                          "matches no recent rotation average")
+            last_preload = preload_value
+        if clear:
+            rotation = tr_model.Rotation()
+            history.clear()
+        if rotation_valid:
+            rotation.step((rotation_re, rotation_im))
+        history.append((rotation.average_re, rotation.average_im))
 
         # Compare what the previous edge produced
         observed = (tau, slip) if strobe else None
@@ -110,10 +132,10 @@ def main():
                              tr_model.RATE_MAX)
         update_s1 = update
 
-    print(f"tr_loop check: {len(records)} cycles, {strobes} strobes, {mismatches} mismatches "
-          "against the loop model")
-    if strobes == 0:
-        print("tr_loop check: FAIL no strobe to compare")
+    print(f"tr_loop check: {len(records)} cycles, {strobes} strobes, {preload_checks} preload "
+          f"values, {mismatches} mismatches against the model")
+    if strobes == 0 or preload_checks == 0:
+        print("tr_loop check: FAIL nothing to compare")
         return 1
     return 1 if mismatches else 0
 
