@@ -352,10 +352,13 @@ The unit never uses ``ctl_mimo_cfg`` directly. A ``chd_cfg_commit`` instance
 (output beat domain) loads its active copy at the input beat whose
 ``out_beat`` matches the commit, and the active copy is captured into the
 pipeline beside the beat one cycle later, so the tagged beat and every later
-beat use the new configuration at every stage (error, step size, singularity
-window and threshold). Mode switches therefore take effect inside the training
-word, which is QPSK-shaped in both modes. ``reseed_enable`` is taken from the
-active copy directly, in the cycle of the trigger.
+beat use the new mode and step sizes at every stage. Mode switches therefore
+take effect inside the training word, which is QPSK-shaped in both modes. The
+singularity window and threshold are taken from the active copy in the cycle
+in which a beat joins its window and in the cycle in which a window ends, and
+``reseed_enable`` in the cycle of the trigger. A commit still pending at a soft
+reset is dropped, and the reset loads the configuration presented at that
+time.
 
 .. list-table::
    :header-rows: 1
@@ -455,15 +458,25 @@ handshake and count steps.
        on frozen taps
      - At least one re-seed in the singular phase, EVM below 16 % and
        different polarizations over beats 1,300 to 1,500, all taps read back
-       after the frozen re-seed, final count
+       after the frozen re-seed, count before and after ``counter_clear``
    * - ``mimo_reset``
      - QPSK traffic with soft resets of 3 and 1 cycles while beats keep
        arriving, and a beat in the first cycle after each release
      - Output valid low during reset, centre tap, error power and count read
        in the first cycle after release
+   * - ``mimo_overflow``
+     - Full-scale random samples with ``mu_cma_shift = 0``, so taps run into
+       the accumulator limits
+     - All taps read back after freezing
+   * - ``mimo_commit``
+     - QPSK traffic with a commit of the 16QAM set on a tagged beat, a commit
+       of the QPSK set at once, and a soft reset with a commit pending, with
+       bubbles
+     - The exact output match shows the switch on the tagged beat (a model
+       that switches one beat later mismatches)
 
 Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``,
-and all ten passed. P = 128 is linted but not simulated. The unit is lint
+and all fourteen passed. P = 128 is linted but not simulated. The unit is lint
 clean under Verilator ``-Wall`` and slang at P = 16 and 128. It has not been
 synthesized, so the timing statements above are by construction only.
 

@@ -91,9 +91,10 @@ module tb
         diff_im = int'(mimo_foe_symbol[pol][symbol].im) - int'(expected_symbol[pol][symbol].im);
         if (diff_re > tolerance || diff_re < -tolerance || diff_im > tolerance || diff_im < -tolerance) begin
           if (errors < 20) begin
-            $error("beat %0d pol %0d symbol %0d: got (%0d, %0d), expected (%0d, %0d)", out_beats - 1,
-                   pol, symbol, mimo_foe_symbol[pol][symbol].re, mimo_foe_symbol[pol][symbol].im,
-                   expected_symbol[pol][symbol].re, expected_symbol[pol][symbol].im);
+            $error("beat %0d pol %0d symbol %0d: got (%0d, %0d), expected (%0d, %0d)",
+                   out_beats - 1, pol, symbol, mimo_foe_symbol[pol][symbol].re,
+                   mimo_foe_symbol[pol][symbol].im, expected_symbol[pol][symbol].re,
+                   expected_symbol[pol][symbol].im);
           end
           errors++;
         end
@@ -171,6 +172,9 @@ module tb
     int reseed;
     int in_beat;
     int out_beat;
+    int commit;
+    int commit_immediate;
+    int commit_beat;
     logic [SampleBits-1:0] samples;
 
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -208,7 +212,7 @@ module tb
     // Read the first line so the configuration is in place at reset release
     code = $fscanf(
         stim_file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
         valid,
         dp_reset,
         tap_reset,
@@ -226,6 +230,9 @@ module tb
         reseed,
         in_beat,
         out_beat,
+        commit,
+        commit_immediate,
+        commit_beat,
         samples
     );
     ctl_mimo_cfg.mode = mode_t'(mode);
@@ -241,7 +248,7 @@ module tb
       if (cycle > 0) begin
         code = $fscanf(
             stim_file,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
             valid,
             dp_reset,
             tap_reset,
@@ -259,15 +266,21 @@ module tb
             reseed,
             in_beat,
             out_beat,
+            commit,
+            commit_immediate,
+            commit_beat,
             samples
         );
-        if (code != 18) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
+        if (code != 21) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
       end
       tr_mimo_valid = valid[0];
       tr_mimo_sample = samples;
       tr_mimo_tag.in_beat = beat_number_t'(in_beat);
       tr_mimo_tag.out_beat = beat_number_t'(out_beat);
       ctl_dp_reset = dp_reset[0];
+      ctl_dp_commit.request = commit[0];
+      ctl_dp_commit.immediate = commit_immediate[0];
+      ctl_dp_commit.out_beat = beat_number_t'(commit_beat);
       ctl_mimo_ctrl.tap_reset = tap_reset[0];
       ctl_mimo_ctrl.update_enable = update_enable[0];
       ctl_mimo_ctrl.rde_enable = rde_enable[0];

@@ -37,6 +37,32 @@ class Singularity:
         return self.start is not None and self.start < cycle <= self.start + LOAD_AT
 
 
+CFG_FIELDS = ("mode", "mu_cma", "mu_rde", "window_log2", "threshold", "reseed")
+
+
+def active_configuration(schedule, rows):
+    """Active configuration after each cycle, as the commit register loads it."""
+    after = []
+    active = {name: 0 for name in CFG_FIELDS}
+    loaded = False
+    pending = False
+    pending_beat = 0
+    for entry, row in zip(schedule, rows):
+        valid = entry.get("samples") is not None
+        tag_hit = valid and pending and (row["out_beat"] & 0xFFFF) == pending_beat
+        load = (not loaded) or row["dp_reset"] or tag_hit or (row["commit"] and row["commit_immediate"])
+        loaded = True
+        if row["dp_reset"] or tag_hit:
+            pending = False
+        elif row["commit"]:
+            pending = not row["commit_immediate"]
+            pending_beat = row["commit_beat"] & 0xFFFF
+        if load:
+            active = {name: row[name] for name in CFG_FIELDS}
+        after.append(dict(active))
+    return after
+
+
 def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
     """schedule: list of dicts, one per cycle, with optional 'samples' and control fields.
 
@@ -46,7 +72,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
     model = MimoModel(symbols_per_beat)
     writer = Writer(out_dir, symbols_per_beat)
     rows = [dict(DEFAULTS, **{k: v for k, v in entry.items() if k != "samples"}) for entry in schedule]
-    cfg = rows[0]
+    cfg_after = active_configuration(schedule, rows)
+    cfg_reset = {name: 0 for name in CFG_FIELDS}
     readback = set(readback)
     sing = Singularity(model.log2p)
     correlation_delay = 13 + model.log2p
@@ -54,6 +81,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
     count = 0
     for cycle, entry in enumerate(schedule):
         row = rows[cycle]
+        cfg = cfg_after[cycle - 1] if cycle > 0 else cfg_reset
+        beat_cfg = cfg_after[cycle]
         samples = entry.get("samples")
         writer.cycle(samples, **{k: v for k, v in row.items() if k != "valid"})
         if cycle in readback:
@@ -104,9 +133,9 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
 
         if samples is not None:
             rde_cycle = min(cycle + 10, len(rows) - 1)
-            z, zg, power = model.beat(cycle, samples, qam=bool(cfg["mode"]),
+            z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
-                                      mu_cma=cfg["mu_cma"], mu_rde=cfg["mu_rde"])
+                                      mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"])
             pending.append((cycle, row["out_beat"], z))
             sing.queue.append((cycle + CORRELATION_ENTRY, cycle + correlation_delay,
                                beat_correlation(zg, power)))

@@ -49,6 +49,9 @@ def main():
             readback.append(len(schedule))
             schedule.append(dict(frozen, tap_filter=tap_filter, tap_index=tap_index))
     schedule += [dict(frozen) for _ in range(5)]
+    schedule.append(dict(frozen, counter_clear=1))
+    clear_check = len(schedule)
+    schedule += [dict(frozen) for _ in range(5)]
 
     print(f"gen: {SINGULAR_BEATS} singular and {DUAL_BEATS} dual-polarization beats at P={p}, "
           f"then a re-seed request on frozen taps, {len(schedule)} cycles")
@@ -56,8 +59,10 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     np.save(os.path.join(args.out, "symbols.npy"), symbols)
     print(f"gen: re-seeds (start, load, centre) {events}")
+    writer.check(clear_check, 2, 0)
+    writer.check(clear_check - 2, 3, len(events))
+    writer.write()
 
-    # Clear the count and check it in a second pass of the last cycles
     with open(os.path.join(args.out, "events.txt"), "w") as handle:
         for start, load, centre in events:
             handle.write(f"{start} {load} {centre}\n")

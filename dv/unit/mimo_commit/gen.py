@@ -1,0 +1,63 @@
+#!/usr/bin/env python3
+"""Configuration commits on a tagged beat, at once, and across a soft reset."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
+from channel import qpsk, quantize, transmit  # noqa: E402
+from schedule import play  # noqa: E402
+
+BEATS = 700
+QPSK = {"mode": 0, "mu_cma": 8, "window_log2": 8, "threshold": 192, "reseed": 1}
+QAM = {"mode": 1, "mu_cma": 9, "window_log2": 7, "threshold": 160, "reseed": 1}
+TAGGED_BEAT = 250
+IMMEDIATE_BEAT = 420
+PENDING_BEAT = 600
+RESET_BEAT = 560
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    args = parser.parse_args()
+    p = args.symbols_per_beat
+    s = 2 * p
+    rng = np.random.default_rng(args.seed)
+
+    symbols = qpsk(rng, BEATS * p)
+    samples = quantize(transmit(symbols, rng, dgd_samples=1, snr_db=20.0))
+    schedule = []
+    cfg = dict(QPSK)
+    for beat in range(BEATS):
+        entry = dict(cfg)
+        # Request the 16QAM set for a later beat, and leave it pending across bubbles
+        if beat == TAGGED_BEAT - 30:
+            cfg = dict(QAM)
+            entry = dict(cfg, commit=1, commit_beat=TAGGED_BEAT)
+        if beat == IMMEDIATE_BEAT:
+            cfg = dict(QPSK)
+            entry = dict(cfg, commit=1, commit_immediate=1)
+        # A commit still pending at a soft reset is dropped, and the reset loads the set
+        if beat == RESET_BEAT - 10:
+            cfg = dict(QAM)
+            entry = dict(cfg, commit=1, commit_beat=PENDING_BEAT)
+        if beat == RESET_BEAT:
+            schedule.append(dict(cfg, dp_reset=1))
+        if beat % 5 == 2:
+            schedule.append(dict(cfg))
+        schedule.append(dict(entry, samples=samples[:, s * beat:s * (beat + 1), :], out_beat=beat))
+    schedule += [dict(cfg) for _ in range(40)]
+    print(f"gen: {BEATS} QPSK beats at P={p}, 16QAM set on beat {TAGGED_BEAT}, QPSK set at once on "
+          f"beat {IMMEDIATE_BEAT}, soft reset on beat {RESET_BEAT} with a commit pending")
+    model, outputs, _, events = play(args.out, p, schedule)
+    print(f"gen: {len(outputs)} expected output beats, re-seeds {events}")
+
+
+if __name__ == "__main__":
+    main()
