@@ -86,10 +86,13 @@ def main():
             tx, meta = vectors.load_truth(out)
 
             # Floating-point model on the same samples
-            model = reference.chain_ber(out, meta)
-            model_points.append((snr, model["ber"]))
-            run = {"name": name, "snr_db": snr, "differential": diff_encode,
-                   "model_ber": model["ber"], "model_bits": model["bits"]}
+            run = {"name": name, "snr_db": snr, "differential": diff_encode}
+            try:
+                model = reference.chain_ber(out, meta)
+                model_points.append((snr, model["ber"]))
+                run.update({"model_ber": model["ber"], "model_bits": model["bits"]})
+            except RuntimeError as error:
+                failures.append("%s: model: %s" % (name, error))
 
             # Design under test
             if not options.reference_only:

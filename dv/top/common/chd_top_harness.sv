@@ -226,16 +226,19 @@ module chd_top_harness
 
   // Loop states, for runs with +trace
   task automatic trace_loops();
-    logic [31:0] tau, rate, slips, error_power, frequency, tr_status;
+    logic [31:0] tau, rate, slips, error_power, frequency, tr_status, controls, foe_status;
     read(16'h030C, tau);
     read(16'h0310, rate);
     read(RegTrSlipCount, slips);
     read(RegTrStatus, tr_status);
     read(RegMimoErrorPower, error_power);
     read(RegFoeNcoFreq, frequency);
+    read(16'h0508, foe_status);
+    read(16'h002C, controls);
     $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d nco %0d", cycle,
              $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power,
              $signed(frequency[23:0]));
+    $display("[%0d] seq_outputs %h foe_status %h", cycle, controls[11:0], foe_status[0]);
   endtask
 
   task automatic report_status();
