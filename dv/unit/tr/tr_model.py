@@ -29,7 +29,7 @@ def band_bins(symbols_per_beat):
     return low, low + points // 2
 
 
-def edge_edges_from_spectrum(spectrum, symbols_per_beat):
+def band_edge(spectrum, symbols_per_beat):
     """Pick the band edge from a [pol][N] block spectrum."""
     low, high = band_bins(symbols_per_beat)
     return spectrum[:, low], spectrum[:, high]
@@ -164,7 +164,7 @@ LOCK_UPDATES = 64
 
 
 class Loop:
-    """Loop filter, slip rule and lock detector, one call per error while enabled."""
+    """Loop filter, slip rule and lock detector, split into the unit's two stages."""
 
     def __init__(self, kp_shift, ki_shift):
         self.kp_shift = kp_shift
@@ -176,24 +176,19 @@ class Loop:
         self.lock_count = 0
         self.locked = False
 
-    def slip_applied(self):
-        self.pending = False
-
-    def step(self, error, error_real=0):
+    def integrate(self, error, error_real, preload=None):
+        """First stage: phase step from the old rate, then the integrator."""
+        delta = self.rate + ((error << 11) >> self.kp_shift)
         self.lock_average += (error_real >> LOCK_SHIFT) - (self.lock_average >> LOCK_SHIFT)
-        if self.lock_average < LOCK_EXIT:
-            self.lock_count = 0
-            self.locked = False
-        elif self.lock_average > LOCK_ENTER:
-            if self.lock_count + 1 >= LOCK_UPDATES:
-                self.locked = True
-            self.lock_count = min(self.lock_count + 1, LOCK_UPDATES)
+        if preload is None:
+            self.rate = min(max(self.rate + ((error << 10) >> self.ki_shift), -RATE_MAX),
+                            RATE_MAX)
         else:
-            self.lock_count = 0
+            self.rate = preload
+        return delta
 
-        proportional = (error << 11) >> self.kp_shift
-        delta = self.rate + proportional
-        self.rate = min(max(self.rate + ((error << 10) >> self.ki_shift), -RATE_MAX), RATE_MAX)
+    def advance(self, delta):
+        """Second stage: slip decision on the old phase, phase update, strobe."""
         slip = SLIP_NONE
         if not self.pending:
             if self.phase > SLIP_THRESHOLD:
@@ -209,25 +204,24 @@ class Loop:
             self.pending = True
         return self.phase >> (PHASE_FRAC_BITS - TAU_FRAC_BITS), slip
 
+    def update_lock(self):
+        """Lock decision after an update, from the average of the real part."""
+        if self.lock_average < LOCK_EXIT:
+            self.lock_count = 0
+            self.locked = False
+        elif self.lock_average > LOCK_ENTER:
+            if self.lock_count + 1 >= LOCK_UPDATES:
+                self.locked = True
+            self.lock_count = min(self.lock_count + 1, LOCK_UPDATES)
+        else:
+            self.lock_count = 0
 
-class Gearbox:
-    """Sample queue with the drop rule, for reference."""
+    def disable(self):
+        self.lock_count = 0
+        self.locked = False
 
-    def __init__(self, samples):
-        self.samples = samples
-        self.queue = []
-        self.dropped = 0
-
-    def step(self, block):
-        self.queue.extend(block or [])
-        beat = None
-        if len(self.queue) >= self.samples:
-            beat = self.queue[:self.samples]
-            self.queue = self.queue[self.samples:]
-            if len(self.queue) > 2 * self.samples:
-                self.queue = self.queue[self.samples:]
-                self.dropped += 1
-        return beat
+    def slip_returned(self):
+        self.pending = False
 
 
 def raised_cosine_root(frequency, roll_off=0.1, symbol_rate=0.5):
@@ -279,7 +273,7 @@ def block_edges(signal, symbols_per_beat, blocks, scale):
     for block in range(blocks):
         window = signal[:, block * hop:block * hop + points]
         spectrum = np.fft.fft(window, axis=1) * matched * scale
-        low, high = edge_edges_from_spectrum(spectrum, symbols_per_beat)
+        low, high = band_edge(spectrum, symbols_per_beat)
         limit = 2 ** (SPECTRUM_BITS - 1)
         quantize = lambda values: (np.clip(np.round(values.real), -limit, limit - 1)
                                    + 1j * np.clip(np.round(values.imag), -limit, limit - 1))
