@@ -112,18 +112,22 @@ def main():
 
         # Required SNR at the target BER
         summary = {"differential": diff_encode, "model_snr_db": snr_at(model_points)}
+        if summary["model_snr_db"] is None:
+            failures.append("differential %s: the model's points do not bracket BER %.0e"
+                            % (diff_encode, TARGET_BER))
         if not options.reference_only:
             summary["design_snr_db"] = snr_at(design_points)
             design, model = summary["design_snr_db"], summary["model_snr_db"]
-            if design is None or model is None:
-                failures.append("differential %s: the SNR points do not bracket BER %.0e"
+            if design is None:
+                failures.append("differential %s: the design's points do not bracket BER %.0e"
                                 % (diff_encode, TARGET_BER))
             else:
                 summary["design_minus_closed_form_db"] = design - closed_form
-                summary["design_minus_model_db"] = design - model
                 if design - closed_form > CLOSED_FORM_MARGIN_DB:
                     failures.append("differential %s: %.2f dB from the closed form, target %.1f"
                                     % (diff_encode, design - closed_form, CLOSED_FORM_MARGIN_DB))
+            if design is not None and model is not None:
+                summary["design_minus_model_db"] = design - model
                 if design - model > MODEL_MARGIN_DB:
                     failures.append("differential %s: %.2f dB from the model, target %.1f"
                                     % (diff_encode, design - model, MODEL_MARGIN_DB))
