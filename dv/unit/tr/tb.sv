@@ -210,7 +210,10 @@ module tb
       if (cycle > WatchdogCycles) $fatal(1, "tr: watchdog, %0d of %0d outputs", received, beats);
     end
     repeat (40) @(posedge clk);
-    if (tr_mimo_valid) failures++;
+    if (tr_mimo_valid) begin
+      failures++;
+      $error("tr: output beat without blocks");
+    end
     $display("tr: %0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0 && received == beats) begin
       $display("TEST PASSED");
