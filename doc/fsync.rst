@@ -284,6 +284,6 @@ Soft reset and restart
 ----------------------
 
 While ``ctl_dp_reset`` is high every register returns to its reset value and
-``fsync_llr_valid`` is low. A ``search_restart`` drops lock and clears the
+``fsync_llr_valid`` is low, from the first cycle of the reset. A ``search_restart`` drops lock and clears the
 candidates, alignment, offsets and slot history, but the counters and the
 delay line are kept.

@@ -15,8 +15,9 @@ first stage together with the committed configuration, the metrics are formed
 in the second, the two partial products in the third, their sum in the
 fourth, and rounding, saturation and the zero rule in the fifth, whose
 registers drive the output. ``llr_fec_valid`` is the pipeline valid ANDed with
-the live ``ctl_llr_ctrl.frame_locked``, so the port is never valid while frame
-lock is low.
+the live ``ctl_llr_ctrl.frame_locked`` and with the inverse of
+``ctl_dp_reset``, so the port is never valid while frame lock is low or during
+a soft reset.
 
 .. list-table::
    :header-rows: 1

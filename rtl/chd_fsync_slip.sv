@@ -35,13 +35,15 @@ module chd_fsync_slip
   typedef logic signed [SoftWidth-1:0] soft_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [PrefixWidth-1:0] prefix_t;
+  typedef logic signed [SoftWidth:0] pair_t;
+  typedef logic signed [SoftWidth+1:0] quad_t;
 
   soft_t [Window-1:0] train_u_p1;
   soft_t [Window-1:0] train_v_p1;
-  logic signed [Window/2-1:0][SoftWidth:0] train_u_p2;
-  logic signed [Window/2-1:0][SoftWidth:0] train_v_p2;
-  logic signed [Window/4-1:0][SoftWidth+1:0] train_u_p3;
-  logic signed [Window/4-1:0][SoftWidth+1:0] train_v_p3;
+  pair_t [Window/2-1:0] train_u_p2;
+  pair_t [Window/2-1:0] train_v_p2;
+  quad_t [Window/4-1:0] train_u_p3;
+  quad_t [Window/4-1:0] train_v_p3;
   soft_t [3:1][SlotLanes-1:0] pilot_u_q;
   soft_t [3:1][SlotLanes-1:0] pilot_v_q;
   logic [4:1][SlotLanes-1:0] lane_valid_q;

@@ -29,14 +29,19 @@ module chd_llr_noise
   localparam int TreeLevels = $clog2(Terms);
   localparam int BeatSumWidth = SquareWidth + TreeLevels;
   localparam int EnergyWidth = 32;
-  localparam int Delay = 2 + TreeLevels;
+  localparam int Delay = 3 + TreeLevels;
   localparam logic [37:0] ScaleNumerator = 38'd764 << 28;
   localparam logic [12:0] VarianceDivisorQpsk = 13'd3056;
   localparam logic [12:0] VarianceDivisor16qam = 13'd6876;
   localparam logic signed [EqWidth:0] ErrorMax = (EqWidth + 1)'((1 << ErrorWidth) - 1);
 
-  logic [Terms-1:0][ErrorWidth-1:0] error_n1;
-  logic [Terms-1:0][SquareWidth-1:0] square_n2;
+
+  typedef logic signed [EqWidth:0] error_t;
+
+  error_t [Terms-1:0] error_n1;
+  logic [2*P-1:0] known_n1;
+  logic [Terms-1:0][ErrorWidth-1:0] magnitude_n2;
+  logic [Terms-1:0][SquareWidth-1:0] square_n3;
   logic [BeatSumWidth-1:0] beat_sum;
   logic [Delay-1:0] valid_q;
   logic [Delay-1:0] sf_start_q;
@@ -55,26 +60,34 @@ module chd_llr_noise
   logic tree_valid;
   logic tree_sf_start;
 
-  // Form saturated error magnitudes of the known points
+  // Form the errors of the known points
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int index = 0; index < P; index++) begin
         logic signed [EqWidth:0] level;
-        logic signed [EqWidth:0] error_re;
-        logic signed [EqWidth:0] error_im;
         logic [1:0] quadrant;
         level = (beat_mode == Mode16qam) ? (EqWidth + 1)'(3 * QamUnit) : (EqWidth + 1)'(QpskLevel);
         quadrant = beat_reference[pol][index];
-        error_re = (EqWidth + 1)'(beat_symbol[pol][index].re)
+        error_n1[2*(pol*P+index)] <= (EqWidth + 1)'(beat_symbol[pol][index].re)
             - ((quadrant == 2'd0 || quadrant == 2'd3) ? level : -level);
-        error_im = (EqWidth + 1)'(beat_symbol[pol][index].im)
+        error_n1[2*(pol*P+index)+1] <= (EqWidth + 1)'(beat_symbol[pol][index].im)
             - ((quadrant == 2'd0 || quadrant == 2'd1) ? level : -level);
-        if (error_re < 0) error_re = -error_re;
-        if (error_im < 0) error_im = -error_im;
-        if (error_re > ErrorMax) error_re = ErrorMax;
-        if (error_im > ErrorMax) error_im = ErrorMax;
-        error_n1[4*index+2*pol]   <= beat_pilot[index] ? ErrorWidth'(error_re) : '0;
-        error_n1[4*index+2*pol+1] <= beat_pilot[index] ? ErrorWidth'(error_im) : '0;
+        known_n1[pol*P+index] <= beat_pilot[index];
+      end
+    end
+  end
+
+  // Take saturated magnitudes
+  always_ff @(posedge clk) begin
+    for (int term = 0; term < Terms; term++) begin
+      error_t error;
+      error = error_n1[term];
+      if (!known_n1[term/2]) begin
+        magnitude_n2[term] <= '0;
+      end else if (error > ErrorMax || error < -ErrorMax) begin
+        magnitude_n2[term] <= ErrorWidth'(ErrorMax);
+      end else begin
+        magnitude_n2[term] <= ErrorWidth'(error < 0 ? -error : error);
       end
     end
   end
@@ -82,7 +95,7 @@ module chd_llr_noise
   // Square every component
   always_ff @(posedge clk) begin
     for (int term = 0; term < Terms; term++) begin
-      square_n2[term] <= error_n1[term] * error_n1[term];
+      square_n3[term] <= magnitude_n2[term] * magnitude_n2[term];
     end
   end
 
@@ -91,7 +104,7 @@ module chd_llr_noise
       .InWidth(SquareWidth)
   ) u_tree (
       .clk    (clk),
-      .operand(square_n2),
+      .operand(square_n3),
       .sum    (beat_sum)
   );
 

@@ -21,13 +21,22 @@ module chd_llr_slice
   localparam int LlrMax = (1 << (LlrWidth - 1)) - 1;
   localparam logic signed [MetricBits-1:0] TwoUnits = MetricBits'(2 * QamUnit);
 
-  logic signed [Pols-1:0][3:0][MetricBits-1:0] metric_s2;
+  typedef logic signed [MetricBits-1:0] bit_metric_t;
+  typedef logic signed [PartialWidth-1:0] partial_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+
+  bit_metric_t [Pols-1:0][3:0] metric_s2;
   logic mask_s2;
   logic mask_s3;
   logic mask_s4;
-  logic signed [Pols-1:0][3:0][PartialWidth-1:0] low_s3;
-  logic signed [Pols-1:0][3:0][PartialWidth-1:0] high_s3;
-  logic signed [Pols-1:0][3:0][ProductWidth-1:0] product_s4;
+  logic signed [HalfScale:0] low_scale;
+  logic signed [HalfScale:0] high_scale;
+  partial_t [Pols-1:0][3:0] low_s3;
+  partial_t [Pols-1:0][3:0] high_s3;
+  product_t [Pols-1:0][3:0] product_s4;
+
+  assign low_scale  = {1'b0, scale_s2[HalfScale-1:0]};
+  assign high_scale = {1'b0, scale_s2[ScaleWidth-1:HalfScale]};
 
   // Compute the max-log metric of each bit position
   function automatic logic signed [MetricBits-1:0] sign_metric(input logic signed [EqWidth-1:0] x);
@@ -38,10 +47,11 @@ module chd_llr_slice
     return wide;
   endfunction
 
+  // Fold the negation of a negative component into the one subtraction
   function automatic logic signed [MetricBits-1:0] level_metric(input logic signed [EqWidth-1:0] x);
     logic signed [MetricBits-1:0] wide;
     wide = MetricBits'(x);
-    if (wide < 0) wide = -wide;
+    if (wide < 0) return ~wide - (TwoUnits - 1'b1);
     return wide - TwoUnits;
   endfunction
 
@@ -62,21 +72,13 @@ module chd_llr_slice
     end
   end
 
-  // Multiply by the two halves of the scale, with casts because element selects are unsigned
+  // Multiply by the two halves of the scale
   always_ff @(posedge clk) begin
     mask_s3 <= mask_s2;
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
-        low_s3[pol][position] <= $signed(
-            metric_s2[pol][position]
-        ) * $signed(
-            {1'b0, scale_s2[HalfScale-1:0]}
-        );
-        high_s3[pol][position] <= $signed(
-            metric_s2[pol][position]
-        ) * $signed(
-            {1'b0, scale_s2[ScaleWidth-1:HalfScale]}
-        );
+        low_s3[pol][position]  <= metric_s2[pol][position] * low_scale;
+        high_s3[pol][position] <= metric_s2[pol][position] * high_scale;
       end
     end
   end
@@ -86,27 +88,26 @@ module chd_llr_slice
     mask_s4 <= mask_s3;
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
-        product_s4[pol][position] <= (ProductWidth'($signed(high_s3[pol][position])) <<<
-                                      HalfScale) + ProductWidth'($signed(low_s3[pol][position]));
+        product_s4[pol][position] <= (product_t'(high_s3[pol][position]) <<< HalfScale)
+            + product_t'(low_s3[pol][position]);
       end
     end
   end
 
-  // Round, saturate and keep the hard-decision sign
+  // Round the magnitude in one addition, saturate and keep the hard-decision sign
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
         logic signed [ProductWidth-1:0] product;
-        logic [ProductWidth-1:0] magnitude;
+        logic [ProductWidth-1:0] operand;
+        logic [ProductWidth-1:0] half;
         logic [ProductWidth-1:0] rounded;
         logic [LlrWidth-2:0] clipped;
-        product   = product_s4[pol][position];
-        magnitude = product < 0 ? ProductWidth'(-product) : ProductWidth'(product);
-        if (mode_s4 == Mode16qam) begin
-          rounded = (magnitude + (ProductWidth'(1) << 17)) >> 18;
-        end else begin
-          rounded = (magnitude + (ProductWidth'(1) << 16)) >> 17;
-        end
+        product = product_s4[pol][position];
+        half = (mode_s4 == Mode16qam) ? ProductWidth'(1) << 17 : ProductWidth'(1) << 16;
+        operand = product < 0 ? ~product : product;
+        rounded = operand + half + ProductWidth'(product < 0);
+        rounded = (mode_s4 == Mode16qam) ? rounded >> 18 : rounded >> 17;
         if (rounded > ProductWidth'(LlrMax)) begin
           clipped = (LlrWidth - 1)'(LlrMax);
         end else if (rounded == '0) begin

@@ -29,6 +29,7 @@ def defaults():
         "missing_limit": 3,
         "expect_lock": 1,
         "start": None,
+        "blank_from": -1,
     }
 
 
@@ -42,6 +43,13 @@ def build(scenario, out, seed, symbols_per_beat):
 
     tx_re, tx_im, data_q = fm.transmit(frames, mode, rng, scenario["diff"])
     length = frames * sf
+    if scenario["blank_from"] >= 0:
+        # Replace the training words by random QPSK from one superframe on
+        for frame in range(scenario["blank_from"], frames):
+            for pol in range(2):
+                q = rng.integers(0, 4, fm.WORD)
+                tx_re[pol, frame * sf:frame * sf + fm.WORD] = fm.SIGN_RE[q] * fm.QPSK_LEVEL
+                tx_im[pol, frame * sf:frame * sf + fm.WORD] = fm.SIGN_IM[q] * fm.QPSK_LEVEL
     rotation = np.zeros((2, length), dtype=np.int64)
     slip_total = 0
     for pol in range(2):
@@ -111,7 +119,16 @@ def build(scenario, out, seed, symbols_per_beat):
     with open(os.path.join(out, "stimulus.hex"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
+    # Lock is due after the second sighting of both words
+    last = max(((offsets[i] + sf - 1) // sf + 1) * sf - offsets[i] + 63 for i in range(2))
+    drop_beat = -1
+    if scenario["blank_from"] >= 0:
+        missing = max(1, scenario["missing_limit"])
+        frame = scenario["blank_from"] + missing - 1
+        drop_beat = max(frame * sf - offsets[i] + 63 for i in range(2)) // p
     params = {
+        "lock_beat": last // p,
+        "drop_beat": drop_beat,
         "cycles": len(lines),
         "threshold": scenario["threshold"],
         "missing_limit": scenario["missing_limit"],

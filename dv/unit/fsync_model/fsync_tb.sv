@@ -63,6 +63,13 @@ module tb
   int dump_handle;
   int beats_out = 0;
   logic ever_locked = 1'b0;
+  int beats_in = 0;
+  int lock_checks = 0;
+  int drop_checks = 0;
+  logic dropped = 1'b0;
+
+  // Detector pipeline and tracker register behind the beat that completes the second word
+  localparam int LockSlack = 16;
 
   task automatic check(input bit condition, input string message);
     checks++;
@@ -86,12 +93,29 @@ module tb
   always @(posedge clk) begin
     if (rst_n) begin
       if (fsync_mimo_singularity) singularity_pulses++;
+      if (cpr_fsync_valid && !ctl_dp_reset) beats_in++;
+      if (!fsync_ctl_status.locked && ever_locked && !dropped && params["drop_beat"] >= 0) begin
+        dropped <= 1'b1;
+        $display("tb: lock dropped after %0d input beats", beats_in);
+        drop_checks++;
+        if (beats_in < params["drop_beat"] || beats_in > params["drop_beat"] + LockSlack) begin
+          errors++;
+          $error("lock dropped after %0d input beats, due from beat %0d", beats_in,
+                 params["drop_beat"]);
+        end
+      end
       if (fsync_ctl_status.locked && !ever_locked) begin
         ever_locked <= 1'b1;
         lock_cycle  <= cycle;
-        $display("tb: lock at cycle %0d, swapped %0d, quadrants %0d %0d", cycle,
-                 fsync_ctl_status.swapped, fsync_ctl_status.quadrant_x,
+        $display("tb: lock at cycle %0d after %0d input beats, swapped %0d, quadrants %0d %0d",
+                 cycle, beats_in, fsync_ctl_status.swapped, fsync_ctl_status.quadrant_x,
                  fsync_ctl_status.quadrant_y);
+        lock_checks++;
+        if (beats_in < params["lock_beat"] || beats_in > params["lock_beat"] + LockSlack) begin
+          errors++;
+          $error("lock after %0d input beats, due from beat %0d of the second superframe",
+                 beats_in, params["lock_beat"]);
+        end
       end
       if (fsync_llr_valid) begin
         $fdisplay(dump_handle, "%0d %h %h %h %h %h", fsync_llr_sf_start, fsync_llr_tag.out_beat,
@@ -155,6 +179,11 @@ module tb
         "tb: %0d output beats, %0d singularity pulses, slip count %0d, pilots %0d, pilot errors %0d",
         beats_out, singularity_pulses, fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
         fsync_ctl_status.pilot_error_count);
+    if (params["drop_beat"] >= 0) begin
+      check(drop_checks == 1 && !fsync_ctl_status.locked,
+            "lock not dropped after the missing words");
+      check(lock_checks == 1, "lock time not checked");
+    end
     if (params["expect_lock"] != 0) begin
       check(fsync_ctl_status.locked, "not locked at the end");
       check(fsync_ctl_status.word_found, "word not found at the end");
@@ -167,6 +196,7 @@ module tb
       check(!fsync_ctl_status.singularity, "singularity reported");
       check(singularity_pulses == 0, "singularity pulse while both words differ");
       check(fsync_ctl_status.pilot_count > 0, "no pilots counted");
+      check(lock_checks > 0, "lock time not checked");
     end
     if (params["expect_singularity"] != 0) begin
       check(!ever_locked, "locked on one word");

@@ -76,7 +76,8 @@ def build(scenario, out, seed, p):
                 "pilot": (~mask_sf[n]).astype(int), "reference": reference, "sf_start": int(beat == 0),
                 "mode": mode, "frame": frame,
             })
-    beats = beats[scenario["offset"]:]
+    offset = scenario["offset"] % beats_per_frame
+    beats = beats[offset:]
 
     lines = []
     cycle = 0
@@ -119,8 +120,8 @@ def build(scenario, out, seed, p):
     commit_mode = 0
     if scenario["commit"] is not None:
         frame, commit_mode = scenario["commit"]
-        commit_beat = frame * beats_per_frame - scenario["offset"]
-        commit_cycle = lines.index(commit_beat) - 200
+        commit_beat = frame * beats_per_frame - offset
+        commit_cycle = max(1, lines.index(commit_beat) - 200)
     np.savez(os.path.join(out, "stimulus.npz"), controls=controls,
              lines=np.array([-1 if v is None else v for v in lines]),
              re=np.array([b["re"] for b in beats]), im=np.array([b["im"] for b in beats]),
