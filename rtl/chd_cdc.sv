@@ -42,7 +42,7 @@ module chd_cdc
   localparam logic [31:0] ForwardSchedule = 32'h5555_5555;
   localparam logic [31:0] InverseSchedule = 32'hAAAA_AAAA;
 
-  // Committed settings
+  // Take the committed settings
   cdc_cfg_t cfg;
 
   chd_cfg_commit #(
@@ -111,7 +111,7 @@ module chd_cdc
     end
   end
 
-  // Forward transforms
+  // Transform forward
   logic [Pols-1:0] forward_valid;
   beat_tag_t [Pols-1:0] forward_tag;
   logic signed [Pols-1:0][Points-1:0][Width-1:0] forward_re;
@@ -168,7 +168,7 @@ module chd_cdc
     end
   end
 
-  // Stage valid bits of the response multiply
+  // Track stage valid bits of the response multiply
   logic [7:1] valid_h_q;
   logic [7:0] valid_h;
 
@@ -197,7 +197,7 @@ module chd_cdc
     end
   end
 
-  // Coefficient engine
+  // Generate the coefficients
   logic [Entries-1:0][15:0] coef_phase;
   cd_t cd_active;
   logic coef_busy;
@@ -216,7 +216,7 @@ module chd_cdc
       .coef_busy      (coef_busy)
   );
 
-  // Response multiply per bin
+  // Multiply every bin by the response
   spectrum_t [Points-1:0][Pols-1:0] spectrum_h7;
 
   for (genvar bin = 0; bin < Points; bin++) begin : g_bin
@@ -241,7 +241,7 @@ module chd_cdc
     );
   end
 
-  // Band edges
+  // Pick the band edges
   for (genvar pol = 0; pol < Pols; pol++) begin : g_edge_pol
     for (genvar bin = 0; bin < BandBins; bin++) begin : g_edge
       assign cdc_tr_edge_low[pol][bin]  = spectrum_h7[EdgeStart+bin][pol];
@@ -251,7 +251,7 @@ module chd_cdc
 
   assign cdc_tr_edge_valid = valid_h[7] && !ctl_dp_reset;
 
-  // Inverse transforms
+  // Transform back
   logic [Pols-1:0] inverse_valid;
   logic [Pols-1:0][TagWidth+1:0] inverse_tag;
   logic signed [Pols-1:0][Points-1:0][Width-1:0] inverse_in_re;
@@ -288,7 +288,7 @@ module chd_cdc
     );
   end
 
-  // Output window
+  // Select the output window
   slip_t window;
   logic  out_valid_q;
 
@@ -339,7 +339,7 @@ module chd_cdc
 
   assign cdc_tr_valid = out_valid_q && !ctl_dp_reset;
 
-  // Status
+  // Report status
   logic [3:0] saturated;
 
   for (genvar unit_index = 0; unit_index < 4; unit_index++) begin : g_saturated

@@ -36,7 +36,7 @@ module chd_cdc_bin
     return Width'(rounded);
   endfunction
 
-  // Linear phase of the delay
+  // Form the delay phase
   logic signed [22:0] linear_h1;
 
   always_ff @(posedge clk) begin
@@ -45,7 +45,6 @@ module chd_cdc_bin
     end
   end
 
-  // Total phase, kept to ten bits
   // The phase is truncated to the table's ten bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [19:0] theta;
@@ -64,7 +63,7 @@ module chd_cdc_bin
     end
   end
 
-  // Cosine and sine from the quarter-wave table
+  // Look up cosine and sine in the quarter-wave table
   logic [7:0] table_index;
   logic signed [11:0] sine;
   logic signed [11:0] cosine;
@@ -98,7 +97,7 @@ module chd_cdc_bin
     end
   end
 
-  // Pre-adds of the three-multiply complex product
+  // Pre-add for the three-multiply complex product
   logic signed [11:0] cos_h4;
   logic signed [12:0] sin_minus_cos_h4;
   logic signed [12:0] cos_plus_sin_h4;
@@ -112,7 +111,7 @@ module chd_cdc_bin
   end
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
-    // Magnitude
+    // Apply the magnitude
     logic signed [Width+12:0] real_scaled_h2;
     logic signed [Width+12:0] imag_scaled_h2;
     value_t real_h3;
@@ -161,7 +160,7 @@ module chd_cdc_bin
       end
     end
 
-    // Three real products over two stages
+    // Form three real products over two stages
     logic signed [Width+12:0] k1_h6;
     logic signed [Width+12:0] k2_h6;
     logic signed [Width+12:0] k3_h6;

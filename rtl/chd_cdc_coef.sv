@@ -55,7 +55,7 @@ module chd_cdc_coef
   logic [35:0] scale_q;
   logic [31:0] step_q;
 
-  // Shared serial multiplier
+  // Share one serial multiplier
   logic [McandWidth-1:0] mcand;
   logic [MplierWidth-1:0] mplier;
   logic product_done;
@@ -212,7 +212,7 @@ module chd_cdc_coef
     end
   end
 
-  // Lane start values by doubling, then the second-difference recurrences
+  // Seed the lanes by doubling, then run the second-difference recurrences
   logic [EngineLanes-1:0][31:0] phase_q;
   logic [EngineLanes-1:0][31:0] linear_q;
   logic [EngineLanes-1:0][31:0] delta_q;
@@ -243,7 +243,7 @@ module chd_cdc_coef
     end
   end
 
-  // Two banks, the idle one is written
+  // Write the idle bank of two
   logic [Entries-1:0][15:0] bank0_q;
   logic [Entries-1:0][15:0] bank1_q;
 

@@ -27,7 +27,7 @@ module chd_fe
   localparam int Stages = 9;
   localparam int PowerWidth = 2 * AdcWidth + SamplesLog2 + 2;
 
-  // Committed settings
+  // Take the committed settings
   fe_cfg_t cfg;
   beat_number_t in_beat_q;
 
@@ -67,7 +67,7 @@ module chd_fe
     end
   end
 
-  // Stage valid bits
+  // Track stage valid bits
   logic [Stages:1] valid_q;
   logic [Stages:0] valid;
 
@@ -114,7 +114,7 @@ module chd_fe
     end
   end
 
-  // Lanes
+  // Correct each lane
   fe_data_t [Lanes-1:0][Samples-1:0] filter_s7;
   logic [Lanes-1:0] clip_count_valid;
   logic [Lanes-1:0][SamplesLog2:0] clip_count;
@@ -141,7 +141,7 @@ module chd_fe
     );
   end
 
-  // Orthogonalizers
+  // Orthogonalize each polarization
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
     chd_fe_gsop #(
         .Samples(Samples)
@@ -182,7 +182,7 @@ module chd_fe
     end
   end
 
-  // Beat power
+  // Measure the beat power
   logic signed [Lanes*Samples-1:0][PowerWidth-1:0] square_s2;
   logic power_valid;
   logic signed [PowerWidth-1:0] power_sum;

@@ -43,7 +43,7 @@ module chd_fe_gsop
   assign a_coef = enable_s7 ? 12'(a_q >>> 10) : 12'sd1024;
   assign b_coef = enable_s7 ? 12'(b_q >>> 10) : 12'sd0;
 
-  // Products
+  // Multiply by the coefficients
   mul_t [Samples-1:0] aq_s8;
   mul_t [Samples-1:0] bi_s8;
   fe_data_t [Samples-1:0] i_s8;
@@ -95,7 +95,7 @@ module chd_fe_gsop
     end
   end
 
-  // Beat statistics
+  // Sum the beat statistics
   stat_t [Samples-1:0] ii_s10;
   stat_t [Samples-1:0] iq_s10;
   stat_t [Samples-1:0] qq_s10;

@@ -35,7 +35,7 @@ module chd_fe_lane
     output logic [SamplesLog2:0] clip_count
 );
 
-  // DC estimate
+  // Track the DC level
   logic signed [DcWidth-1:0] dc_q;
   logic signed [DcWidth-1:0] dc_mean;
   logic signed [DcWidth-1:0] dc_step;
