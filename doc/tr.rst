@@ -223,10 +223,27 @@ the H multiply.
    * - Phase, slip and strobe
      - 1
 
-Synthesis of chd_tr alone at P = 16 at the slow corner (``make synth``) gave
-100,900 cells, 14,255 of them registers, and met the 1,739 ps clock with 19 ps
-to spare. The latest path is a partial product of the rotation multiplier,
-outside the timing loop.
+Synthesis of chd_tr alone at the slow corner (the unit step of ``make synth``)
+met the 1,739 ps clock at both sizes tried. P = 128 has not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Cells
+     - Registers
+     - Slack
+     - Latest path
+   * - 16
+     - 100,900
+     - 14,255
+     - 19 ps
+     - Partial product of the rotation multiplier
+   * - 32
+     - 182,723
+     - 26,252
+     - 15 ps
+     - Components of M after the adder tree
 
 Slips
 -----
