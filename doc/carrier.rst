@@ -350,10 +350,13 @@ For a test phase ``θ`` the score is formed as follows, all angles in units of
 2π/4096:
 
 1. ``ψ = (phase - θ) mod 1024``, the angle within a quarter turn.
-2. ``Δ = |ψ - 512|`` for the inner and outer rings, whose points lie at
-   45°, and ``Δ = min(|ψ - 210|, |ψ - 814|)`` for the middle ring, whose points
-   lie at 18.43° and 71.57°.
-3. ``i = 127`` if ``Δ > 511``, otherwise ``i = Δ >>> 2``.
+2. ``s = ψ - p``, the signed step to the nearest point ``p`` of the ring. For
+   the inner and outer rings, whose points lie at 45°, ``p = 512``. For the
+   middle ring, whose points lie at 18.43° and 71.57°, ``p = 210`` if
+   ``ψ < 512`` and ``p = 814`` otherwise.
+3. ``i = s >>> 2`` if ``s ≥ 0``, otherwise ``i = (-s - 1) >>> 2``. The
+   hardware forms the second case by inverting the bits of ``s``, which needs
+   no carry.
 4. ``C_ring[i] = round(|c| · cos(2π(4i + 2)/4096) / 4)`` with ``|c|`` equal to
    256√2, 256√10 or 256√18 for the inner, middle and outer ring.
 
@@ -419,8 +422,8 @@ from the cycle in which beat ``k+1`` is presented:
      - 2
    * - window sums
      - 3
-   * - angle CORDIC, or in 16QAM mode coarse selection (4), fine scores (4),
-       window sum (5) and fine selection (3)
+   * - angle CORDIC, or in 16QAM mode coarse selection (4), fine scores (5),
+       window sum (3), fine selection (3) and a register (1)
      - 16
    * - wrapped differences
      - 1

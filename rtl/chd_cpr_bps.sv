@@ -28,10 +28,11 @@ module chd_cpr_bps
   localparam int ScoreWidth = 9;
   localparam int QuarterWidth = 12;
   localparam int WindowWidth = 15;
-  localparam int InputDelay = 8;
+  localparam int InputDelay = 7;
   localparam int ExtendedDelay = 6;
-  localparam int CoarseIndexDelay = 12;
-  localparam int SumLevels = 5;
+  localparam int CoarseIndexDelay = 11;
+  localparam int SumLevels = 3;
+  localparam int SumRadix = 4;
   localparam int PolarBits = $bits(polar_t);
 
   typedef logic signed [QuarterWidth-1:0] quarter_t;
@@ -204,14 +205,21 @@ module chd_cpr_bps
         assign sum_q[0][s] = WindowWidth'(score);
       end
 
-      // Sum the window
+      // Sum the window four terms per stage
       for (genvar level = 1; level <= SumLevels; level++) begin : g_level
-        for (genvar s = 0; s < (WindowSymbols >> level); s++) begin : g_node
+        localparam int Inputs = WindowSymbols >> (2 * (level - 1));
+        localparam int Radix = (Inputs >= SumRadix) ? SumRadix : Inputs;
+        for (genvar s = 0; s < Inputs / Radix; s++) begin : g_node
           always_ff @(posedge clk) begin
-            sum_q[level][s] <= sum_q[level-1][2*s] + sum_q[level-1][2*s+1];
+            if (Radix == SumRadix) begin
+              sum_q[level][s] <= sum_q[level-1][4*s] + sum_q[level-1][4*s+1]
+                  + sum_q[level-1][4*s+2] + sum_q[level-1][4*s+3];
+            end else begin
+              sum_q[level][s] <= sum_q[level-1][2*s] + sum_q[level-1][2*s+1];
+            end
           end
         end
-        for (genvar s = WindowSymbols >> level; s < WindowSymbols; s++) begin : g_unused
+        for (genvar s = Inputs / Radix; s < WindowSymbols; s++) begin : g_unused
           assign sum_q[level][s] = '0;
         end
       end
@@ -229,8 +237,10 @@ module chd_cpr_bps
     );
 
     // Winning phase within a quarter turn, scaled to the unwrap units
-    assign best_phase  = 10'(CoarseStep * coarse_index_late[b] + FineStep * fine_index - 544);
-    assign estimate[b] = {best_phase, 4'b0000};
+    assign best_phase = 10'(CoarseStep * coarse_index_late[b] + FineStep * fine_index - 544);
+    always_ff @(posedge clk) begin
+      estimate[b] <= {best_phase, 4'b0000};
+    end
   end
 
 endmodule

@@ -25,26 +25,11 @@ module chd_cpr_bps_score
     RingOuter  = 2'd2
   } ring_t;
 
-  // Angle to the nearest point of the ring
-  logic [9:0] offset;
-  logic signed [10:0] corner_step;
-  logic signed [10:0] low_step;
-  logic signed [10:0] high_step;
-  logic [9:0] corner_distance;
-  logic [9:0] low_distance;
-  logic [9:0] high_distance;
+  // Angle within a quarter turn and ring
+  logic [9:0] offset_q;
   ring_t ring;
   ring_t ring_q;
-  logic [9:0] distance_q;
   logic [MagWidth-1:0] mag_q;
-
-  assign offset = 10'(phase - test_phase);
-  assign corner_step = $signed({1'b0, offset}) - 11'(CornerAngle);
-  assign low_step = $signed({1'b0, offset}) - 11'(MiddleLow);
-  assign high_step = $signed({1'b0, offset}) - 11'(MiddleHigh);
-  assign corner_distance = 10'(corner_step < 0 ? -corner_step : corner_step);
-  assign low_distance = 10'(low_step < 0 ? -low_step : low_step);
-  assign high_distance = 10'(high_step < 0 ? -high_step : high_step);
 
   always_comb begin
     if (mag < MagWidth'(InnerLimit)) begin
@@ -57,25 +42,49 @@ module chd_cpr_bps_score
   end
 
   always_ff @(posedge clk) begin
+    offset_q <= 10'(phase - test_phase);
     ring_q <= ring;
-    mag_q  <= mag;
-    if (ring == RingMiddle) begin
-      distance_q <= (low_distance < high_distance) ? low_distance : high_distance;
+    mag_q <= mag;
+  end
+
+  // Signed step to the nearest point of the ring
+  logic [9:0] nearest;
+  logic signed [9:0] step_q;
+  ring_t ring_s_q;
+  logic [MagWidth-1:0] mag_s_q;
+
+  always_comb begin
+    if (ring_q != RingMiddle) begin
+      nearest = 10'(CornerAngle);
+    end else if (offset_q[9]) begin
+      nearest = 10'(MiddleHigh);
     end else begin
-      distance_q <= corner_distance;
+      nearest = 10'(MiddleLow);
     end
   end
 
-  // Look up the ring table
+  always_ff @(posedge clk) begin
+    step_q   <= 10'($signed({1'b0, offset_q}) - $signed({1'b0, nearest}));
+    ring_s_q <= ring_q;
+    mag_s_q  <= mag_q;
+  end
+
+  // Look up the ring table, folding negative steps without a carry
   logic [RingTableBits-1:0] index;
   ring_weight_t weight_q;
   logic [MagWidth-1:0] mag_w_q;
 
-  assign index = (distance_q > 10'd511) ? '1 : RingTableBits'(distance_q >> 2);
+  assign index = step_q[9] ? ~step_q[8:2] : step_q[8:2];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The two low bits of the step fall inside one table entry
+  logic unused_step;
+  assign unused_step = ^step_q[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    mag_w_q <= mag_q;
-    case (ring_q)
+    mag_w_q <= mag_s_q;
+    case (ring_s_q)
       RingInner: weight_q <= InnerTable[index];
       RingOuter: weight_q <= OuterTable[index];
       default:   weight_q <= MiddleTable[index];

@@ -182,10 +182,9 @@ def bps_score(mag, phase, test):
     mag = np.asarray(mag, dtype=np.int64)
     offset = (np.asarray(phase, dtype=np.int64) - test) & 0x3FF
     ring = np.where(mag < INNER_LIMIT, 0, np.where(mag > OUTER_LIMIT, 2, 1))
-    corner = np.abs(offset - 512)
-    middle = np.minimum(np.abs(offset - 210), np.abs(offset - 814))
-    distance = np.where(ring == 1, middle, corner)
-    index = np.where(distance > 511, 127, distance >> 2)
+    nearest = np.where(ring != 1, 512, np.where(offset >= 512, 814, 210))
+    step = offset - nearest
+    index = np.where(step >= 0, step >> 2, (-step - 1) >> 2)
     weight = BPS_TABLES[ring, index]
     return np.minimum((mag * weight) >> 10, 511)
 
