@@ -74,10 +74,14 @@ def build(name, rng, samples):
         other = dict(config)
         other["gain"] = np.array([700, 128, 1023, 256])
         other["skew_tap"] = rng.integers(-512, 512, (model.LANES, model.TAPS))
+        retuned = dict(other, gain=np.array([400, 256, 600, 333]))
         for number in range(300):
             scenario.beat(quantize(noise(35)))
             if number == 150:
                 scenario.cycles[-1]["config"] = other
+            # Tagged commit, taking effect at the beat numbered 260
+            if number == 240:
+                scenario.cycles[-1]["tagged"] = (retuned, 260)
             if rng.random() < 0.2:
                 scenario.idle(int(rng.integers(1, 4)))
     elif name == "fe_gsop":
@@ -139,26 +143,35 @@ def run(name, out, seed, symbols_per_beat):
     config = scenario.configs[0]
     commits = []
     clip_checks = []
+    waiting = None
     for number, cycle in enumerate(scenario.cycles):
         if cycle["config"] is not None:
             config = cycle["config"]
-            commits.append(config)
+            commits.append((-1, config))
+        if waiting is not None and cycle["valid"] and not cycle["reset"] \
+                and front.in_beat == waiting[1]:
+            config = waiting[0]
+            waiting = None
         front.step(cycle["valid"], cycle["x"], cycle["reset"], cycle["clear"], config)
+        if cycle.get("tagged") is not None:
+            waiting = cycle["tagged"]
+            commits.append((waiting[1], waiting[0]))
         if number % 17 == 0 or number == len(scenario.cycles) - 1:
             clip_checks.append((number + 1, front.clip.copy()))
     clip_checks = [c for c in clip_checks if c[0] < len(scenario.cycles)]
 
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "cfg.txt"), "w") as handle:
-        for entry in [scenario.configs[0]] + commits:
-            fields = [entry["dc_enable"], entry["dc_leak_shift"], *entry["gain"],
+        for tag, entry in [(-1, scenario.configs[0])] + commits:
+            fields = [tag, entry["dc_enable"], entry["dc_leak_shift"], *entry["gain"],
                       *np.asarray(entry["skew_tap"]).reshape(-1), entry["gsop_enable"]]
             handle.write(" ".join(str(int(v)) for v in fields) + "\n")
     with open(os.path.join(out, "stim.txt"), "w") as handle:
         handle.write(f"{len(scenario.cycles)}\n")
         for cycle in scenario.cycles:
-            head = [int(cycle["valid"]), int(cycle["reset"]), int(cycle["clear"]),
-                    int(cycle["config"] is not None)]
+            commit = 1 if cycle["config"] is not None else 0
+            commit = 2 if cycle.get("tagged") is not None else commit
+            head = [int(cycle["valid"]), int(cycle["reset"]), int(cycle["clear"]), commit]
             handle.write(" ".join(str(v) for v in head + list(cycle["x"].reshape(-1))) + "\n")
     outputs = [o for o in front.outputs if o[0] < len(scenario.cycles)]
     with open(os.path.join(out, "expect_out.txt"), "w") as handle:

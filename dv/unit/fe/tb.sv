@@ -58,9 +58,14 @@ module tb #(
   int next_clip_cycle;
   int next_clip[Lanes];
 
+  int commit_tag;
+
   task automatic read_config();
     int value;
     int fields;
+    if ($fscanf(cfg_file, "%d", commit_tag) != 1) begin
+      $fatal(1, "cfg.txt: no commit tag");
+    end
     fields = $fscanf(cfg_file, "%d", value);
     ctl_fe_cfg.dc_enable = value[0];
     fields += $fscanf(cfg_file, "%d", value);
@@ -218,7 +223,8 @@ module tb #(
       if (commit != 0) begin
         read_config();
         ctl_dp_commit.request   = 1'b1;
-        ctl_dp_commit.immediate = 1'b1;
+        ctl_dp_commit.immediate = commit == 1;
+        ctl_dp_commit.in_beat   = beat_number_t'(commit_tag);
       end
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int n = 0; n < Samples; n++) begin
