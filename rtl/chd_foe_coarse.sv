@@ -60,7 +60,7 @@ module chd_foe_coarse
     assign sin_table[index] = table_sin(index);
   end
 
-  // Differences of consecutive phases
+  // Differences of consecutive phases, rounded to the table step
   phase_t [Pols-1:0] last_phase_q;
   logic [Pols-1:0] last_usable_q;
   phase_t [Terms-1:0] delta_q;
@@ -85,7 +85,7 @@ module chd_foe_coarse
 
       always_ff @(posedge clk) begin
         if (polar_valid) begin
-          delta_q[pol*P+n]  <= (polar[pol][n].phase - previous_phase) << 2;
+          delta_q[pol*P+n]  <= ((polar[pol][n].phase - previous_phase) << 2) + phase_t'(8);
           usable_q[pol*P+n] <= usable;
         end
       end
@@ -110,7 +110,7 @@ module chd_foe_coarse
   for (genvar term = 0; term < Terms; term++) begin : g_phasor
     logic [TableBits-1:0] index;
 
-    assign index = TableBits'((delta_q[term] + phase_t'(8)) >> (PhaseWidth - TableBits));
+    assign index = delta_q[term][PhaseWidth-1-:TableBits];
 
     always_ff @(posedge clk) begin
       tree_x_q[0][term] <= usable_q[term] ? sum_t'(cos_table[index]) : '0;
