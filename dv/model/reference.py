@@ -314,40 +314,67 @@ class FrequencyOffset:
 
 
 class CarrierPhase:
-    """chd_cpr: polar Viterbi-Viterbi over 32-symbol windows, unwrapped."""
+    """chd_cpr: Viterbi-Viterbi (QPSK) or blind phase search (16QAM), unwrapped."""
 
     def __init__(self, symbols, mode="qpsk"):
         self.symbols = symbols
         self.mode = mode
         self.held = None
         self.previous_tail = np.zeros((2, 12), dtype=complex)
+        self.held = None
         self.last_estimate = np.zeros(2)
         self.carry = np.zeros(2)
         self.slope = 0.0
 
     def phasors(self, beat):
-        unit = np.exp(4j * np.angle(beat))
-        if self.mode != "qpsk":
-            magnitude = np.abs(beat)
-            unit = unit * ((magnitude < 586) | (magnitude > 948))
-        return unit
+        return np.exp(4j * np.angle(beat))
+
+    RING_RADII = np.array([256 * math.sqrt(2), 256 * math.sqrt(10), 256 * math.sqrt(18)])
+    COARSE_PHASES = (np.arange(16) * 64 - 512) * 2 * np.pi / 4096
+
+    def ring_scores(self, symbols, phases):
+        """Blind phase search scores r |c| cos(delta), (phases, pols, symbols)."""
+        magnitude = np.abs(symbols)
+        ring = np.where(magnitude < 586, 0, np.where(magnitude > 948, 2, 1))
+        radius = self.RING_RADII[ring]
+        angle = (np.angle(symbols)[None] - phases[:, None, None]) % (np.pi / 2)
+        middle_point = np.where(angle < np.pi / 4, math.atan(1 / 3), math.atan(3))
+        point = np.where(ring == 1, middle_point, np.pi / 4)
+        return magnitude * radius * np.cos(angle - point)
+
+    def search(self, window):
+        """Two-stage blind phase search on one window (pols, 32)."""
+        coarse = self.ring_scores(window, self.COARSE_PHASES).sum(axis=2)
+        best = np.argmax(coarse, axis=0)
+        estimates = np.empty(2)
+        for pol in range(2):
+            fine_phases = self.COARSE_PHASES[best[pol]] + (np.arange(8) * 8 - 32) * 2 * np.pi / 4096
+            fine = self.ring_scores(window[pol:pol + 1], fine_phases).sum(axis=2)[:, 0]
+            estimates[pol] = wrap(fine_phases[np.argmax(fine)], np.pi / 2)
+        return estimates
 
     def process(self, beat):
         """Takes beat k + 1 and returns beat k corrected, or None for the first."""
         if self.held is None:
             self.held = beat
-            self.held_phasors = self.phasors(beat)
             return None
         current = self.held
-        current_phasors = self.held_phasors
-        following = self.phasors(beat)
-        extended = np.concatenate((self.previous_tail, current_phasors, following[:, :20]), axis=1)
         blocks = self.symbols // 8
         estimates = np.empty((2, blocks))
+        if self.mode == "qpsk":
+            source = self.phasors
+        else:
+            source = np.asarray
+        extended = np.concatenate((self.previous_tail, source(current), source(beat)[:, :20]),
+                                  axis=1)
+
         # The fourth power of a point at an odd multiple of 45 degrees lies at pi
         for block in range(blocks):
-            total = extended[:, 8 * block:8 * block + 32].sum(axis=1)
-            estimates[:, block] = np.angle(-total) / 4
+            window = extended[:, 8 * block:8 * block + 32]
+            if self.mode == "qpsk":
+                estimates[:, block] = np.angle(-window.sum(axis=1)) / 4
+            else:
+                estimates[:, block] = self.search(window)
 
         # Unwrap across sub-blocks and beats
         steps = wrap(np.diff(np.concatenate((self.last_estimate[:, None], estimates), axis=1),
@@ -359,9 +386,8 @@ class CarrierPhase:
         self.slope = float(np.mean(cumulative[:, -1]))
 
         corrected = current * np.exp(-1j * np.repeat(unwrapped, 8, axis=1))
-        self.previous_tail = current_phasors[:, -12:]
+        self.previous_tail = source(current)[:, -12:]
         self.held = beat
-        self.held_phasors = following
         return corrected
 
 
