@@ -150,9 +150,11 @@ checked in the design by the lock wait of each chain test.
      - *Carrier recovery*, coarse fourth-power estimator, NCO and fine loop
      - CORDIC precision
    * - chd_cpr
-     - *Carrier recovery*, polar Viterbi-Viterbi over 32-symbol windows and
-       the unwrap across sub-blocks and beats
-     - Blind phase search, which the unit page does not specify yet
+     - *Carrier recovery*, polar Viterbi-Viterbi over 32-symbol windows with
+       the half-turn offset, two-stage blind phase search for 16QAM, and the
+       unwrap across sub-blocks and beats
+     - The score tables. The 16QAM chain has not yet been run to lock in the
+       model
    * - chd_fsync
      - *Frame synchronizer*, differential detection, rotation at the peak,
        per-polarization alignment, the eight-slot pilot decision and
