@@ -222,7 +222,7 @@ of the beat (both polarizations) are summed by a registered adder tree, the
 beat sum is shifted right by ``max(0, log2(2P) - 4)`` and accumulated in two
 30-bit registers.
 
-A pulse on ``ctl_foe_ctrl.coarse_load`` clears the accumulators and
+When you pulse ``ctl_foe_ctrl.coarse_load``, chd_foe clears the accumulators and
 ``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
 from the first beat that reaches the accumulator after the pulse. These are
 the beats presented to chd_foe from cycle ``t - 18 - log2(2P)`` onward, where
@@ -259,9 +259,9 @@ beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
 budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this
 delay for every slope at P = 16 and 32. With idle cycles the delay in beats is
-smaller. The frequency error is integrated once per beat with this delay. The
-recommended settings are ``kp_shift = 4`` and ``ki_shift = 7``. With these and
-a noise-free slope the loop settles to within 2 % of a residual offset of
+smaller. The frequency error is integrated once per beat with this delay, and
+you should set ``kp_shift = 4`` and ``ki_shift = 7`` for it. With these and a
+noise-free slope the loop settles to within 2 % of a residual offset of
 0.002 turn per symbol in about 400 beats, without overshoot. With 500 kHz
 linewidth the slope carries the laser phase noise, and the frequency then
 wanders by a few percent of that offset (``cpr_loop``). A ``ki_shift`` of 5 or less overshoots by more
@@ -461,8 +461,8 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
      - out
      - last phase slope, same value as ``cpr_foe_slope``
 
-``ctl_cpr_cfg.mode`` is taken through the committed copy, switched by the
-tag of the input beat. ``ctl_cpr_ctrl.loop_reset`` clears the carry ``C`` and
+You select the estimator with ``ctl_cpr_cfg.mode``, which is taken through the
+committed copy and switches with the tag of the input beat. ``ctl_cpr_ctrl.loop_reset`` clears the carry ``C`` and
 the last estimate ``e_(-1)`` but keeps the held beat. A soft reset clears the
 held beat, the quarter sums of the previous beat, the carry, the last estimate
 and every valid bit. The tag of each beat leaves with its own symbols.
