@@ -433,7 +433,8 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
    * - ``tr_loop``
      - Lock to a fixed delay, rate preload and tracking of ±100 ppm and of
        0.0256 sample per block, with slips in both directions, closed through
-       a behavioural chd_cdc that holds a slip until a block takes it, and a
+       a behavioural chd_cdc that holds a slip until a block takes it, one
+       slip lost on the way (slips resume after the 64-block expiry), and a
        soft reset in mid-traffic followed by a new lock
    * - ``tr_gearbox``
      - Gearbox output, tags and status against a sample-queue model under

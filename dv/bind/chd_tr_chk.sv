@@ -74,18 +74,25 @@ module chd_tr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctl_dp_reset |=> !tr_mimo_valid && !tr_cdc_valid);
 
-  // Allow one slip outstanding towards chd_cdc
+  // Allow one slip outstanding towards chd_cdc, until its block returns or 64 blocks pass
   logic slip_pending_q;
+  logic [6:0] slip_blocks_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_pending_q <= 1'b0;
+      slip_blocks_q  <= '0;
     end else if (ctl_dp_reset || ctl_tr_ctrl.loop_reset) begin
       slip_pending_q <= 1'b0;
+      slip_blocks_q  <= '0;
     end else if (tr_cdc_valid && tr_cdc_slip != SlipNone) begin
       slip_pending_q <= 1'b1;
-    end else if (cdc_tr_valid && cdc_tr_window != SlipNone) begin
+      slip_blocks_q  <= cdc_tr_valid ? 7'd1 : 7'd0;
+    end else if (cdc_tr_valid && (cdc_tr_window != SlipNone || slip_blocks_q == 7'd63)) begin
       slip_pending_q <= 1'b0;
+      slip_blocks_q  <= '0;
+    end else if (slip_pending_q && cdc_tr_valid) begin
+      slip_blocks_q <= slip_blocks_q + 7'd1;
     end
   end
 

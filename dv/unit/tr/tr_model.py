@@ -161,6 +161,7 @@ LOCK_SHIFT = 6
 LOCK_ENTER = 8192
 LOCK_EXIT = 4096
 LOCK_UPDATES = 64
+PENDING_BLOCKS = 64
 
 
 class Loop:
@@ -172,6 +173,7 @@ class Loop:
         self.phase = 0
         self.rate = 0
         self.pending = False
+        self.pending_blocks = 0
         self.lock_average = 0
         self.lock_count = 0
         self.locked = False
@@ -220,8 +222,16 @@ class Loop:
         self.lock_count = 0
         self.locked = False
 
-    def slip_returned(self):
-        self.pending = False
+    def track_pending(self, slip_commanded, block_valid, slip_returned):
+        """Pending slip after an edge: set by a slip, cleared by its block or 64 blocks."""
+        if slip_commanded:
+            self.pending = True
+            self.pending_blocks = 0
+        elif slip_returned or (block_valid and self.pending_blocks == PENDING_BLOCKS - 1):
+            self.pending = False
+            self.pending_blocks = 0
+        elif self.pending and block_valid:
+            self.pending_blocks += 1
 
 
 def raised_cosine_root(frequency, roll_off=0.1, symbol_rate=0.5):

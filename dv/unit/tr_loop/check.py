@@ -48,7 +48,7 @@ def main():
     for cycle, record in enumerate(records):
         (clear, enable, loop_reset, preload, preload_value, error_valid, error, error_real,
          slip_done, strobe, tau, slip, locked, rate, rotation_valid, rotation_re,
-         rotation_im) = record
+         rotation_im, block_valid) = record
 
         # Compare what the previous edge produced
         observed = (tau, slip) if strobe else None
@@ -89,8 +89,7 @@ def main():
                 model.update_lock()
         if not enable:
             model.disable()
-        if slip_done and not set_pending:
-            model.slip_returned()
+        model.track_pending(set_pending, block_valid, slip_done)
         update = bool(error_valid and enable)
         if update:
             delta = model.integrate(error, error_real, preload_value if preload else None)

@@ -164,7 +164,7 @@ module tb
 
   always @(posedge clk) begin
     if (rst_n && loop_log != 0) begin
-      $fdisplay(loop_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+      $fdisplay(loop_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                 ctl_dp_reset, ctl_tr_ctrl.loop_enable, ctl_tr_ctrl.loop_reset,
                 ctl_tr_ctrl.rate_preload, dut.u_rotation.preload_rate, dut.u_detect.error_valid,
                 dut.u_detect.error_valid ? int'(dut.u_detect.error) : 0,
@@ -172,7 +172,7 @@ module tb
                 cdc_tr_valid && cdc_tr_window != SlipNone, tr_cdc_valid, tr_cdc_tau, tr_cdc_slip,
                 tr_ctl_status.locked, tr_ctl_status.rate, dut.u_detect.rotation_valid,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_re) : 0,
-                dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_im) : 0);
+                dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_im) : 0, cdc_tr_valid);
     end
   end
 
@@ -187,6 +187,8 @@ module tb
   int beats_out;
   int samples_out;
   bit restart_pending;
+  bit lose_next_slip;
+  int slips_lost;
   bit restart_armed;
   int restart_block;
   int driven_block;
@@ -209,16 +211,23 @@ module tb
 
     // Note the first block taken after a soft reset
     if (restart_pending && driven_block >= 0 && !ctl_dp_reset) begin
-      restart_block   = driven_block;
+      restart_block = driven_block;
       restart_pending = 1'b0;
-      restart_armed   = 1'b1;
+      lose_next_slip = 1'b0;
+      slips_lost = 0;
+      restart_armed = 1'b1;
     end
     driven_block = -1;
 
     // Take the strobe
     if (tr_cdc_valid) begin
       tau_cdc = int'(tr_cdc_tau);
-      if (tr_cdc_slip != SlipNone) slip_held = tr_cdc_slip;
+      if (tr_cdc_slip != SlipNone && lose_next_slip) begin
+        lose_next_slip = 1'b0;
+        slips_lost++;
+      end else if (tr_cdc_slip != SlipNone) begin
+        slip_held = tr_cdc_slip;
+      end
       if (tr_cdc_slip == SlipAdvance) advances++;
       if (tr_cdc_slip == SlipRetard) retards++;
     end
@@ -452,6 +461,17 @@ module tb
         check(retards == retards_before, "retard slip with a negative drift");
       end
     end
+    // Lose one slip on the way: later slips resume once the pending slip expires
+    $display("tr_loop: one slip lost by the behavioural chd_cdc");
+    lose_next_slip = 1'b1;
+    retards_before = retards;
+    run_blocks(600, 300, worst, mean);
+    $display("tr_loop: tracking error worst %f mean %f (signed %f), retards %0d, lost %0d", worst,
+             mean, signed_mean, retards - retards_before, slips_lost);
+    check(slips_lost == 1, "no slip was lost");
+    check(real'(retards - retards_before) > 600.0 * drift - 4.0, "slips did not resume");
+    check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
+          "clock offset not tracked after a lost slip");
     check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
 
     // Soft reset in mid-traffic, then lock again on a fixed delay
