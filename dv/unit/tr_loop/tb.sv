@@ -166,11 +166,12 @@ module tb
     if (rst_n && loop_log != 0) begin
       $fdisplay(loop_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                 ctl_dp_reset, ctl_tr_ctrl.loop_enable, ctl_tr_ctrl.loop_reset,
-                ctl_tr_ctrl.rate_preload, dut.u_rotation.preload_rate, dut.u_detect.error_valid,
-                dut.u_detect.error_valid ? int'(dut.u_detect.error) : 0,
+                ctl_tr_ctrl.rate_preload, int'($signed(dut.u_rotation.preload_rate)),
+                dut.u_detect.error_valid, dut.u_detect.error_valid ? int'(dut.u_detect.error) : 0,
                 dut.u_detect.error_valid ? int'(dut.u_detect.error_real) : 0,
-                cdc_tr_valid && cdc_tr_window != SlipNone, tr_cdc_valid, tr_cdc_tau, tr_cdc_slip,
-                tr_ctl_status.locked, tr_ctl_status.rate, dut.u_detect.rotation_valid,
+                cdc_tr_valid && cdc_tr_window != SlipNone, tr_cdc_valid, int'($signed(tr_cdc_tau)),
+                tr_cdc_slip, tr_ctl_status.locked, int'($signed(tr_ctl_status.rate)),
+                dut.u_detect.rotation_valid,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_re) : 0,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_im) : 0, cdc_tr_valid);
     end
