@@ -177,7 +177,11 @@ direction. Under the rule above a false change needs the window sum of eight
 ``D`` values, each of mean ``-2A`` and deviation ``2σ``, to be positive, so
 its probability per slot is at most ``2 Q(√8 × 2.054) = 6.2×10^-9`` (a half
 turn is below 10\ :sup:`-15`). That is below one false slip in 10\ :sup:`8`
-pilots.
+pilots. These figures are computed, not measured. The unit test
+``fsync_false_slip`` (``make test``) runs 40 superframes of QPSK at this bit
+error rate and requires a slip count of zero. Its generator also applies a
+rule that confirms a change at the next pilot to the same pilots, which
+counts 22 false slips there (``P = 16``, seed 1).
 
 A real slip between pilots ``p - 1`` and ``p`` is applied at pilot ``p``
 unless pilot ``p`` itself reads against it, which has a probability of about

@@ -54,7 +54,7 @@ def data_mask():
     return mask
 
 
-def transmit(superframes, mode, rng, diff=False):
+def transmit(superframes, mode, rng, diff_from=-1):
     """Transmitted symbols per polarization as integer re, im arrays."""
     mask = data_mask()
     length = superframes * SUPERFRAME
@@ -75,7 +75,7 @@ def transmit(superframes, mode, rng, diff=False):
             if mode == 0:
                 d = rng.integers(0, 4, count)
                 data_q[pol, base:base + SUPERFRAME][mask] = d
-                if diff:
+                if 0 <= diff_from <= frame:
                     q = np.cumsum(d) % 4
                 else:
                     q = d
@@ -197,12 +197,13 @@ def two_pilot_rule(u, v, initial):
     return slips
 
 
-def fsync_output(rx_re, rx_im, pol, offsets, diff, mode):
+def fsync_output(rx_re, rx_im, pol, offsets, diff_from, mode):
     """Expected output symbols of one polarization from aligned received symbols."""
     slot = np.arange(len(rx_re)) // SLOT
     re, im = turn_back(rx_re, rx_im, offsets[slot])
-    if diff and mode == 0:
+    if diff_from >= 0 and mode == 0:
         mask = np.tile(data_mask(), len(rx_re) // SUPERFRAME)
+        mask &= np.arange(len(rx_re)) // SUPERFRAME >= diff_from
         q = quadrant(re, im)
         previous = np.zeros(len(re), dtype=np.int64)
         last = 0

@@ -25,7 +25,7 @@ def main():
     data_q = expected["data_q"]
     start = int(expected["start"])
     slips = expected["slips"]
-    diff = int(expected["diff"])
+    diff_from = int(expected["diff_from"])
     mode = int(expected["mode"])
     length = exp_re.shape[1]
     mask_sf = fm.data_mask()
@@ -102,10 +102,11 @@ def main():
                      f"got {re[pol, bad[0]]},{im[pol, bad[0]]} expected {exp_re[pol, position + bad[0]]},"
                      f"{exp_im[pol, position + bad[0]]}")
             # Corrupted data symbols against the transmitted data
-            if diff:
-                wrong = fm.quadrant(re[pol], im[pol]) != data_q[pol, window]
-            elif mode == 0:
-                wrong = fm.quadrant(re[pol], im[pol]) != fm.quadrant(tx_re[pol, window], tx_im[pol, window])
+            decoded = (diff_from >= 0) & (np.arange(position, position + p) // sf >= diff_from)
+            if mode == 0:
+                wrong = np.where(decoded, fm.quadrant(re[pol], im[pol]) != data_q[pol, window],
+                                 fm.quadrant(re[pol], im[pol]) != fm.quadrant(tx_re[pol, window],
+                                                                               tx_im[pol, window]))
             else:
                 wrong = (np.abs(re[pol] - tx_re[pol, window]) > 256) | (np.abs(im[pol] - tx_im[pol, window]) > 256)
             corrupted[pol, window] = wrong & exp_mask
@@ -122,6 +123,19 @@ def main():
             fail(f"slip at {at} fell outside the compared output")
         if count > 128:
             fail(f"slip at {at} corrupted {count} data symbols")
+    # The reported commit tag names a coming superframe start of output X
+    with open(os.path.join(args.out, "status.txt")) as handle:
+        sf_out_beat, sf_in_beat, sf_tag_valid, last_tag = [int(v) for v in handle.read().split()]
+    if int(expected["expect_lock"]):
+        target = (sf_out_beat - int(expected["ahead"]) * int(expected["beats_per_frame"])) % 65536
+        frames = [k for k in range(length // sf + 8) if ((k * sf - start) // p) % 65536 == target]
+        print(f"check: reported superframe tag {sf_out_beat} (valid {sf_tag_valid}) is "
+              f"{int(expected['ahead'])} superframes after the start at beat {target}, "
+              f"last output start at beat {last_tag}", flush=True)
+        if not sf_tag_valid or not frames or sf_in_beat != sf_out_beat:
+            fail("reported superframe tag")
+        elif not 0 <= target - last_tag <= int(expected["beats_per_frame"]):
+            fail("reported superframe tag is not the start after the last output start")
     if len(slips) == 0:
         print(f"check: corrupted data symbols with no slip: {int(corrupted.sum())}", flush=True)
     if checked == 0 and int(expected["expect_lock"]):

@@ -30,6 +30,7 @@ def defaults():
         "expect_lock": 1,
         "start": None,
         "blank_from": -1,
+        "diff_from": None,
     }
 
 
@@ -41,7 +42,11 @@ def build(scenario, out, seed, symbols_per_beat):
     mode = scenario["mode"]
     print(f"gen: {frames} superframes, P = {p}, mode {mode}, seed {seed}", flush=True)
 
-    tx_re, tx_im, data_q = fm.transmit(frames, mode, rng, scenario["diff"])
+    if scenario["diff_from"] is not None:
+        diff_from = scenario["diff_from"]
+    else:
+        diff_from = 0 if scenario["diff"] else -1
+    tx_re, tx_im, data_q = fm.transmit(frames, mode, rng, diff_from)
     length = frames * sf
     if scenario["blank_from"] >= 0:
         # Replace the training words by random QPSK from one superframe on
@@ -90,12 +95,19 @@ def build(scenario, out, seed, symbols_per_beat):
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
         print(f"gen: pol {pol} model changes {changes}, two-pilot rule would count {old}", flush=True)
         expected_re[pol], expected_im[pol] = fm.fsync_output(
-            rx_re[pol], rx_im[pol], pol, slot_offsets, scenario["diff"], mode)
+            rx_re[pol], rx_im[pol], pol, slot_offsets, diff_from, mode)
 
     os.makedirs(out, exist_ok=True)
     np.savez(os.path.join(out, "expected.npz"), expected_re=expected_re, expected_im=expected_im,
              tx_re=tx_re, tx_im=tx_im, data_q=data_q, start=start, slips=np.array(scenario["slips"]).reshape(-1, 3),
-             diff=scenario["diff"], mode=mode, expect_lock=scenario["expect_lock"])
+             diff_from=diff_from, mode=mode, expect_lock=scenario["expect_lock"], ahead=max(1, p // 32),
+             beats_per_frame=sf // p)
+
+    # Commit differential decoding at the tag of a superframe start
+    commit_beat = -1
+    commit_cycle = -1
+    if scenario["diff_from"] is not None:
+        commit_beat = (scenario["diff_from"] * sf - offsets[source.index(0)]) // p
 
     # Cycle stimulus with optional idle cycles
     lines = []
@@ -116,6 +128,9 @@ def build(scenario, out, seed, symbols_per_beat):
             lines.append(f"1 {beat & 0xFFFF:04x} {beat & 0xFFFF:04x} {value:0{12 * p}x}")
             beat += 1
         cycle += 1
+    if commit_beat >= 0:
+        valid_cycles = [i for i, line in enumerate(lines) if line.startswith("1 ")]
+        commit_cycle = valid_cycles[max(0, commit_beat - 100)]
     with open(os.path.join(out, "stimulus.hex"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -127,6 +142,8 @@ def build(scenario, out, seed, symbols_per_beat):
         frame = scenario["blank_from"] + missing - 1
         drop_beat = max(frame * sf - offsets[i] + 63 for i in range(2)) // p
     params = {
+        "commit_beat": commit_beat,
+        "commit_cycle": commit_cycle,
         "lock_beat": last // p,
         "drop_beat": drop_beat,
         "cycles": len(lines),

@@ -65,6 +65,7 @@ module tb
   logic ever_locked = 1'b0;
   int beats_in = 0;
   int lock_checks = 0;
+  int last_sf_tag = -1;
   int drop_checks = 0;
   logic dropped = 1'b0;
 
@@ -118,6 +119,7 @@ module tb
         end
       end
       if (fsync_llr_valid) begin
+        if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
         $fdisplay(dump_handle, "%0d %h %h %h %h %h", fsync_llr_sf_start, fsync_llr_tag.out_beat,
                   fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference, fsync_llr_symbol);
         beats_out++;
@@ -136,6 +138,7 @@ module tb
     int out_beat;
     logic [SymbolBits-1:0] value;
     int total;
+    int status_handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
     read_params();
     total = params["cycles"];
@@ -157,6 +160,14 @@ module tb
       ctl_dp_reset <= (params["reset_cycle"] >= 0) && (cycle >= params["reset_cycle"])
           && (cycle < params["reset_cycle"] + params["reset_cycles"]);
       ctl_fsync_ctrl.search_restart <= (cycle == params["restart_cycle"]);
+      ctl_dp_commit <= '0;
+      if (cycle == params["commit_cycle"]) begin
+        ctl_dp_commit.request <= 1'b1;
+        ctl_dp_commit.out_beat <= 16'(params["commit_beat"]);
+        ctl_fsync_cfg.diff_decode <= 1'b1;
+        $display("tb: commit of differential decoding for beat %0d in cycle %0d",
+                 params["commit_beat"], cycle);
+      end
       cpr_fsync_valid <= valid[0];
       cpr_fsync_tag.in_beat <= 16'(in_beat);
       cpr_fsync_tag.out_beat <= 16'(out_beat);
@@ -174,6 +185,10 @@ module tb
     cpr_fsync_valid <= 1'b0;
     repeat (4) @(posedge clk);
     $fclose(dump_handle);
+    status_handle = $fopen({data_dir, "/status.txt"}, "w");
+    $fdisplay(status_handle, "%0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
+              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag);
+    $fclose(status_handle);
 
     $display(
         "tb: %0d output beats, %0d singularity pulses, slip count %0d, pilots %0d, pilot errors %0d",
