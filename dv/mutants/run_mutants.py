@@ -30,9 +30,12 @@ def prepare_copy(row, build):
                         ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+
+    # Follow the line if edits above it moved it, taking the nearest copy of its text
+    places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return None
+    index = min(places, key=lambda n: abs(n - (int(row["line"]) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -45,26 +48,29 @@ def run_row(row, build, tests):
         return row, "line gone"
     sys.path.insert(0, str(copy / "dv"))
     import run_tests  # noqa: E402  (the copy's runner, loaded once per process)
-    test = next((t for t in tests if t["name"] == row["test"]), None)
-    if test is None:
-        return row, f"test {row['test']} not in the list"
-    test = dict(test, folder=copy / test["folder"].relative_to(ROOT))
     simulator = os.environ["CHD_SIM_RUN"]
+    outcome = "survived"
+    for name in row["test"].split(","):
+        test = next((t for t in tests if t["name"] == name), None)
+        if test is None:
+            return row, f"test {name} not in the list"
+        test = dict(test, folder=copy / test["folder"].relative_to(ROOT))
 
-    # Build first, so that a build error is never counted as a kill
-    scratch = build / row["id"] / "build_check"
-    scratch.mkdir(parents=True, exist_ok=True)
-    built = subprocess.run([simulator, str(test["folder"] / "test.f"), str(test["symbols"]),
-                            str(scratch), str(test["seed"]), "build_only"], cwd=scratch,
-                           capture_output=True)
-    if built.returncode != 0:
-        return row, "no build"
-    _, failure, _ = run_tests.run_test(test, build / row["id"] / "run", simulator, 900)
-    if failure is None:
-        return row, "survived"
-    if failure.startswith(KILLING):
-        return row, "killed"
-    return row, failure
+        # Build first, so that a build error is never counted as a kill
+        scratch = build / row["id"] / f"build_{name}"
+        scratch.mkdir(parents=True, exist_ok=True)
+        built = subprocess.run([simulator, str(test["folder"] / "test.f"), str(test["symbols"]),
+                                str(scratch), str(test["seed"]), "build_only"], cwd=scratch,
+                               capture_output=True)
+        if built.returncode != 0:
+            return row, "no build"
+        _, failure, _ = run_tests.run_test(test, build / row["id"] / "run", simulator, 900)
+        if failure is None:
+            continue
+        if failure.startswith(KILLING):
+            return row, f"killed by {name}"
+        outcome = failure
+    return row, outcome
 
 
 def main():
@@ -95,9 +101,9 @@ def main():
             row, outcome = job.result()
             waived = bool(row.get("waiver", "").strip())
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> {outcome}"
-                  f"{' (waived: ' + row['waiver'] + ')' if waived and outcome != 'killed' else ''}",
+                  f"{' (waived: ' + row['waiver'] + ')' if waived and not outcome.startswith('killed') else ''}",
                   flush=True)
-            if outcome != "killed" and not waived:
+            if not outcome.startswith("killed") and not waived:
                 bad.append(row["id"])
     print(f"mutants: {len(rows) - len(bad)} killed or waived, {len(bad)} not")
     sys.exit(1 if bad else 0)
