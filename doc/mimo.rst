@@ -475,8 +475,10 @@ handshake and count steps.
      - The exact output match shows the switch on the tagged beat (a model
        that switches one beat later mismatches)
 
-Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``,
-and all fourteen passed. P = 128 is linted but not simulated. The unit is lint
+Each test runs at P = 16 (seed 1), P = 32 (seed 2) and P = 128 (seed 3)
+from ``make test``, and all 21 runs passed. At P = 128 the tap loop is 20
+cycles, exactly the budget, and the checker and the exact match confirm it.
+The unit is lint
 clean under Verilator ``-Wall`` and slang at P = 16 and 128. It has not been
 synthesized, so the timing statements above are by construction only.
 

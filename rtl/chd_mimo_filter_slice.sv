@@ -18,7 +18,7 @@ module chd_mimo_filter_slice
   localparam int TreeLevels = csa_levels(FilterOperands);
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
 
-  // One rounding constant per tree, with the +1 of every negated k3 on the real side
+  // Fold the +1 of every negated k3 into the real rounding constant
   localparam logic [FilterSumWidth-1:0] RoundRe = FilterSumWidth'((1 << (FilterRoundBit - 1)) + Products);
   localparam logic [FilterSumWidth-1:0] RoundIm = FilterSumWidth'(1 << (FilterRoundBit - 1));
 

@@ -195,7 +195,7 @@ module chd_mimo_singularity
     end
   end
 
-  // Evaluate the window: resolve in two halves, normalize, multiply, compare
+  // Resolve the window sums in two halves, normalize, multiply and compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_valid_q <= '0;

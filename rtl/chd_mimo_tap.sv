@@ -75,7 +75,8 @@ module chd_mimo_tap
   assign overflow = (next_re[NextWidth-1:AccWidth-1] != {(NextWidth - AccWidth + 1){next_re[NextWidth-1]}})
       || (next_im[NextWidth-1:AccWidth-1] != {(NextWidth - AccWidth + 1){next_im[NextWidth-1]}});
 
-  // Tap sums from the upper bits and the fraction carries, valid when nothing overflows
+  // Form the tap sums from the upper bits and the fraction carries, which is exact unless the
+  // accumulator overflows, and then the tap holds anyway
   assign fraction_re = {1'b0, acc_re_q[AccFracBits-1:0]} + {1'b0, step_re_q[AccFracBits-1:0]};
   assign fraction_im = {1'b0, acc_im_q[AccFracBits-1:0]} + {1'b0, step_im_q[AccFracBits-1:0]};
   assign carry_frac_re = fraction_re[AccFracBits];
