@@ -131,7 +131,13 @@ def main():
         coarse_expected.append({"mode": mode, "offset": offset, "estimate": estimate})
         idle(80)
         cycle(check=1, value=estimate)
-        traffic(30, gaps=True)
+        if offset == 0.0123:
+            # Clear the loop in mid-traffic
+            traffic(15, gaps=True)
+            cycle(valid=1, loop_reset=1)
+            traffic(14, gaps=True)
+        else:
+            traffic(30, gaps=True)
         last_before = len(beats)
 
     # Fine loop from a behavioural slope source
