@@ -204,7 +204,9 @@ module chd_llr_noise
       .quotient   (variance_quotient)
   );
 
-  // Hold the results until the next superframe takes them
+  // Hold the results until the next superframe takes them. The tree and the
+  // 38-step divider take about 55 cycles, which is inside the 64-beat
+  // superframe at P = 128, so a scale is always ready one superframe later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_ready <= 1'b0;

@@ -17,7 +17,8 @@ def main():
     args = parser.parse_args()
     p = args.symbols_per_beat
     sf = fm.SUPERFRAME
-    expected = np.load(os.path.join(args.out, "expected.npz"))
+    with np.load(os.path.join(args.out, "expected.npz")) as archive:
+        expected = {key: archive[key] for key in archive.files}
     exp_re = expected["expected_re"]
     exp_im = expected["expected_im"]
     tx_re = expected["tx_re"]

@@ -14,13 +14,11 @@ LATENCY = 5
 
 
 def unpack_llr(value, p):
-    out = np.zeros((p, 2, 4), dtype=np.int64)
-    for i in range(p):
-        for pol in range(2):
-            for position in range(4):
-                field = (value >> (6 * ((i * 2 + pol) * 4 + position))) & 0x3F
-                out[i, pol, position] = field - 64 if field >= 32 else field
-    return out
+    count = p * 2 * 4
+    raw = np.frombuffer(value.to_bytes((6 * count + 7) // 8, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[:6 * count].reshape(count, 6).astype(np.int64)
+    field = bits @ (1 << np.arange(6))
+    return np.where(field >= 32, field - 64, field).reshape(p, 2, 4)
 
 
 def main():
@@ -29,7 +27,8 @@ def main():
     parser.add_argument("--symbols-per-beat", type=int, default=16)
     args = parser.parse_args()
     p = args.symbols_per_beat
-    stim = np.load(os.path.join(args.out, "stimulus.npz"))
+    with np.load(os.path.join(args.out, "stimulus.npz")) as archive:
+        stim = {key: archive[key] for key in archive.files}
     controls = stim["controls"]
     lines = stim["lines"]
     cycles = len(lines)
