@@ -462,10 +462,21 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
      - last phase slope, same value as ``cpr_foe_slope``
 
 You select the estimator with ``ctl_cpr_cfg.mode``, which is taken through the
-committed copy and switches with the tag of the input beat. ``ctl_cpr_ctrl.loop_reset`` clears the carry ``C`` and
-the last estimate ``e_(-1)`` but keeps the held beat. A soft reset clears the
-held beat, the quarter sums of the previous beat, the carry, the last estimate
-and every valid bit. The tag of each beat leaves with its own symbols.
+committed copy and switches with the tag of the input beat. The tag of each
+beat leaves with its own symbols.
+
+``ctl_cpr_ctrl.loop_reset`` clears the last estimate ``e_(-1)`` and the carry
+``C`` but keeps the held beat and the beats in the pipeline. The wrapped
+differences of a released beat are formed 33 cycles, and its carry is added
+``34 + log2(P/8)`` cycles, after the releasing beat is presented. A
+``loop_reset`` in cycle ``r`` makes the first released beat whose differences
+are formed after cycle ``r`` use ``e_(-1) = 0``, and the first released beat
+whose carry is added after cycle ``r`` use ``C = 0``. A beat whose stage falls
+in cycle ``r`` itself still reads the old value, but its update is lost. The
+unwrapped phase then restarts near zero, which you will see as a jump by a
+multiple of π/2 at the output. A soft reset clears the held beat, the quarter
+sums and symbols of the previous beat, the carry, the last estimate and every
+valid bit.
 
 Errors and limits
 -----------------
@@ -507,8 +518,8 @@ this page.
        convergence with a behavioural slope source, soft reset in traffic
    * - ``cpr``
      - QPSK output and slopes against the model with 500 kHz combined
-       linewidth at 64 GBd, phase continuity over a long run, soft reset in
-       traffic
+       linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
+       and soft reset in traffic
    * - ``cpr_loop``
      - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
        symbol with 500 kHz linewidth: loop delay of every slope, mean frequency

@@ -103,7 +103,7 @@ module chd_cpr_chk
     // The carry is the last unwrapped phase of the beat
     a_carry :
     assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
-                     unwrap_valid[pol] && !loop_reset
+                     unwrap_valid[pol] && !$past(loop_reset)
                      |-> carry[pol] == unwrapped[pol][Blocks-1]);
   end
 

@@ -226,8 +226,12 @@ class CprPol:
         self.last_estimate = 0
         self.carry = 0
 
-    def push(self, mag, phase, qam):
-        """Present one beat; returns (symbols, advance) of the released beat or None."""
+    def push(self, mag, phase, qam, clear_estimate=False, clear_carry=False):
+        """Present one beat; returns (symbols, advance) of the released beat or None.
+
+        clear_estimate and clear_carry apply a loop reset that reaches the
+        difference or the carry stage of the released beat first.
+        """
         qx, qy = cpr_quarters(mag, phase, qam)
         result = None
         if self.held is not None:
@@ -244,6 +248,10 @@ class CprPol:
             else:
                 _, _, angle = cordic(wx, wy, np.zeros_like(wx), CPR_ANGLE)
                 estimate = wrap(wrap(angle, 16) >> 2, 14)
+            if clear_estimate:
+                self.last_estimate = 0
+            if clear_carry:
+                self.carry = 0
             previous = np.concatenate([[self.last_estimate], estimate[:-1]])
             difference = wrap(estimate - previous, 14)
             prefix = np.cumsum(difference)

@@ -20,6 +20,7 @@ def main(max_rms=MAX_RMS_ERROR):
     p = args.symbols_per_beat
 
     points = np.load(os.path.join(args.out, "points.npy"))
+    breaks = set(np.load(os.path.join(args.out, "breaks.npy")).tolist())
     rows = []
     with open(os.path.join(args.out, args.log)) as handle:
         for line in handle:
@@ -40,7 +41,8 @@ def main(max_rms=MAX_RMS_ERROR):
     for row in rows:
         beat = row[1]
         values = np.array(row[2:], dtype=np.int64).reshape(4, p)
-        if previous_beat is None or beat != previous_beat + 1:
+        # A reset of the loop or the datapath restarts the unwrapped phase
+        if previous_beat is None or beat != previous_beat + 1 or beat in breaks:
             run_length = 0
             previous_offset = [None, None]
         run_length += 1

@@ -20,6 +20,7 @@ TRAINING_SYMBOLS = 64
 PILOT_SPACING = 64
 BEATS = 2400
 RESET_BEAT = 1300
+LOOP_RESET_BEAT = 600
 RESET_CYCLES = 3
 
 
@@ -47,6 +48,8 @@ def main(qam=False):
     levels = int(np.log2(p // 8))
     slope_latency = 36 + levels
     output_latency = 54 + levels
+    difference_cycle = 33
+    carry_cycle = 34 + levels
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
@@ -73,32 +76,49 @@ def main(qam=False):
     while beat < BEATS:
         if beat == RESET_BEAT:
             for _ in range(RESET_CYCLES):
-                schedule.append((1, beat, 1))
+                schedule.append((1, beat, 1, 0))
                 beat += 1
             continue
         if rng.random() < 0.25:
-            schedule.append((0, -1, 0))
-        schedule.append((1, beat, 0))
+            schedule.append((0, -1, 0, 0))
+        schedule.append((1, beat, 0, 1 if beat == LOOP_RESET_BEAT else 0))
         beat += 1
-    schedule += [(0, -1, 0)] * (output_latency + 10)
+    schedule += [(0, -1, 0, 0)] * (output_latency + 10)
 
     # Run the model cycle by cycle
     pols = [model.CprPol(p), model.CprPol(p)]
     outputs = []
     slopes = []
     reset_cycles = [c for c, row in enumerate(schedule) if row[2]]
-    for cycle, (valid, index, reset) in enumerate(schedule):
+    loop_cycles = [c for c, row in enumerate(schedule) if row[3]]
+    breaks = []
+    last_difference = -1
+    last_carry = -1
+    for cycle, (valid, index, reset, _) in enumerate(schedule):
         if reset:
             for pol in pols:
                 pol.reset()
+            last_difference = -1
+            last_carry = -1
             continue
         if not valid:
             continue
+
+        # A loop reset clears what the next difference and carry stages would read
+        releasing = pols[0].held is not None
+        clear_estimate = releasing and any(
+            last_difference <= r < cycle + difference_cycle for r in loop_cycles)
+        clear_carry = releasing and any(last_carry <= r < cycle + carry_cycle for r in loop_cycles)
         beat_slice = slice(index * p, (index + 1) * p)
-        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], qam) for q in range(2)]
+        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], qam, clear_estimate,
+                                clear_carry) for q in range(2)]
         if results[0] is None:
             continue
+        last_difference = cycle + difference_cycle
+        last_carry = cycle + carry_cycle
         released = index - 1
+        if clear_estimate or clear_carry:
+            breaks.append(released)
         flushed_out = any(cycle < r <= cycle + output_latency for r in reset_cycles)
         flushed_slope = any(cycle < r <= cycle + slope_latency for r in reset_cycles)
         if not flushed_slope:
@@ -108,8 +128,8 @@ def main(qam=False):
                             results[1][0], results[1][1]))
 
     with open(os.path.join(args.out, "schedule.txt"), "w") as handle:
-        for valid, index, reset in schedule:
-            handle.write(f"{valid} {index} {reset}\n")
+        for valid, index, reset, loop_reset in schedule:
+            handle.write(f"{valid} {index} {reset} {loop_reset}\n")
     with open(os.path.join(args.out, "beats.txt"), "w") as handle:
         for index in range(BEATS):
             s = slice(index * p, (index + 1) * p)
@@ -124,6 +144,7 @@ def main(qam=False):
             handle.write(f"{cycle} {slope}\n")
     np.save(os.path.join(args.out, "quadrant.npy"), quadrant)
     np.save(os.path.join(args.out, "points.npy"), points)
+    np.save(os.path.join(args.out, "breaks.npy"), np.array(breaks, dtype=np.int64))
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
         handle.write(f"{1 if qam else 0}\n")
     print(f"cpr gen: {len(schedule)} cycles, {len(outputs)} expected output beats, "

@@ -51,7 +51,7 @@ module tb
 
   // Stimulus and expected values
   int beat_data[MaxBeats][4*P];
-  int schedule[MaxCycles][3];
+  int schedule[MaxCycles][4];
   int expected[MaxBeats][2+4*P];
   int slopes[MaxBeats][2];
   int beats;
@@ -83,7 +83,9 @@ module tb
     while (cycles < MaxCycles && $fscanf(
         handle, "%d", schedule[cycles][0]
     ) == 1) begin
-      if ($fscanf(handle, "%d %d", schedule[cycles][1], schedule[cycles][2]) != 2)
+      if ($fscanf(
+              handle, "%d %d %d", schedule[cycles][1], schedule[cycles][2], schedule[cycles][3]
+          ) != 3)
         $fatal(1, "cpr: short schedule line");
       cycles++;
     end
@@ -152,7 +154,8 @@ module tb
         running = 1'b1;
       end
       foe_cpr_valid = schedule[c][0] != 0;
-      ctl_dp_reset  = schedule[c][2] != 0;
+      ctl_dp_reset = schedule[c][2] != 0;
+      ctl_cpr_ctrl.loop_reset = schedule[c][3] != 0;
       if (foe_cpr_valid) begin
         automatic int b = schedule[c][1];
         for (int pol = 0; pol < Pols; pol++) begin

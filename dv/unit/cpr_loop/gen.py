@@ -45,6 +45,7 @@ def main():
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
         handle.write(f"{BEATS} {int(round(OFFSET * (1 << 24)))}\n")
     np.save(os.path.join(args.out, "points.npy"), points)
+    np.save(os.path.join(args.out, "breaks.npy"), np.zeros(0, dtype=np.int64))
     print(f"cpr_loop gen: {BEATS} beats at P = {p}, offset {OFFSET} turn per symbol")
 
 
