@@ -163,7 +163,7 @@ module chd_cpr
   assign cpr_fsync_tag   = released_tag_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Both polarizations run in step, so polarization 0 paces the unit
+  // Polarization 0 paces the unit because both run in step
   logic unused_pol;
   assign unused_pol = ^{release_beat, slope_valid[1], out_valid[1]};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -114,7 +114,7 @@ module chd_cpr_bps
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The phasor path paces the unit, so these strobes are not needed
+    // These strobes duplicate those of the phasor path
     logic unused_strobe;
     assign unused_strobe = ^{release_beat, window_valid};
     /* verilator lint_on UNUSEDSIGNAL */

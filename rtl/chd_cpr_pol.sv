@@ -360,7 +360,7 @@ module chd_cpr_pol
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Every CORDIC of a kind runs in step, so one valid stands for all
+  // One valid stands for each kind of CORDIC because they run in step
   logic unused_valid;
   assign unused_valid = ^{phasor_valid, angle_valid, cartesian_valid};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -88,7 +88,7 @@ module chd_foe
           .out_side (side)
       );
 
-      // The magnitude is never negative, so its sign bit is dropped
+      // Drop the sign bit, which vectoring always leaves clear
       assign polar[pol][n].mag = magnitude[MagWidth-1:0];
 
       /* verilator lint_off UNUSEDSIGNAL */
@@ -179,7 +179,7 @@ module chd_foe
   assign foe_ctl_status.coarse_done = coarse_done_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Every polar CORDIC runs in step, so one valid stands for all
+  // One valid stands for all polar CORDICs because they run in step
   logic unused_valid;
   assign unused_valid = ^polar_valid;
   /* verilator lint_on UNUSEDSIGNAL */
