@@ -28,7 +28,7 @@ module chd_fsync_detect
   localparam int Window = P + WordSymbols;
   localparam int CountSteps = 3;
   localparam int HitStep = 1 + CountSteps + 1;
-  localparam int Steps = HitStep + 1 + 1 + CountSteps + 1;
+  localparam int Steps = HitStep + 1 + 1 + CountSteps + 2;
 
   logic [WordSymbols-1:0][1:0] history_q;
   logic [Window-1:0][1:0] window;
@@ -48,6 +48,8 @@ module chd_fsync_detect
   logic [3:0][63:0] offset_d7;
   logic [3:0][6:0] offset_count;
   logic [1:0] rotation;
+  logic [1:0][1:0] pair_index_q;
+  logic [1:0][6:0] pair_count_q;
 
   // Slice quadrants into the window after the last 64 symbols
   always_comb begin
@@ -144,12 +146,17 @@ module chd_fsync_detect
     );
   end
 
-  always_comb begin
-    rotation = 2'd0;
-    for (int value = 1; value < 4; value++) begin
-      if (offset_count[value] > offset_count[rotation]) rotation = 2'(value);
+  // Pick the most frequent offset in two compare levels, lower offset on a tie
+  always_ff @(posedge clk) begin
+    if (step) begin
+      pair_index_q[0] <= (offset_count[1] > offset_count[0]) ? 2'd1 : 2'd0;
+      pair_count_q[0] <= (offset_count[1] > offset_count[0]) ? offset_count[1] : offset_count[0];
+      pair_index_q[1] <= (offset_count[3] > offset_count[2]) ? 2'd3 : 2'd2;
+      pair_count_q[1] <= (offset_count[3] > offset_count[2]) ? offset_count[3] : offset_count[2];
     end
   end
+
+  assign rotation = (pair_count_q[1] > pair_count_q[0]) ? pair_index_q[1] : pair_index_q[0];
 
   // Carry beat index, window and hits along the pipeline
   always_ff @(posedge clk or negedge rst_n) begin

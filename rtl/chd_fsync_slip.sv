@@ -35,6 +35,7 @@ module chd_fsync_slip
   typedef logic signed [SoftWidth-1:0] soft_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [PrefixWidth-1:0] prefix_t;
+  typedef logic signed [PrefixWidth+1:0] compare_t;
   typedef logic signed [SoftWidth:0] pair_t;
   typedef logic signed [SoftWidth+1:0] quad_t;
 
@@ -67,7 +68,7 @@ module chd_fsync_slip
   prefix_t [SlotLanes-1:0][Window:1] prefix_a_d2;
   prefix_t [SlotLanes-1:0][Window:1] prefix_b_d2;
   logic [SlotLanes-1:0][7:0] pass_d3;
-  prefix_t [SlotLanes-1:0][3:0] total_d3;
+  logic [SlotLanes-1:0][3:0][2:0] at_least_d3;
   logic [SlotLanes-1:0][3:0][1:0] next_d4;
   logic [5:1][SlotLanes-1:0] decide_q;
   logic [5:1][SlotLanes-1:0][3:0] slot_q;
@@ -278,66 +279,69 @@ module chd_fsync_slip
           if (prefix_b_d2[lane][m] >= 0) pass[7] = 1'b0;
         end
         pass_d3[lane] <= pass;
-        total_d3[lane] <= {
-          prefix_b_d2[lane][Window],
-          prefix_a_d2[lane][Window],
-          prefix_v_d2[lane][Window],
-          prefix_u_d2[lane][Window]
-        };
       end
     end
   end
 
-  // Choose the next offset for each current offset
+  // Compare the full sums of the candidates in pairs, one addition each
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        compare_t twice_u;
+        compare_t twice_v;
+        compare_t total_a;
+        compare_t total_b;
+        compare_t a_plus_b;
+        compare_t a_plus_2u;
+        compare_t twice_u_minus_b;
+        compare_t a_minus_b;
+        compare_t twice_v_minus_b;
+        compare_t twice_v_minus_a;
+        twice_u = compare_t'(prefix_u_d2[lane][Window]) <<< 1;
+        twice_v = compare_t'(prefix_v_d2[lane][Window]) <<< 1;
+        total_a = compare_t'(prefix_a_d2[lane][Window]);
+        total_b = compare_t'(prefix_b_d2[lane][Window]);
+        a_plus_b = total_a + total_b;
+        a_plus_2u = total_a + twice_u;
+        twice_u_minus_b = twice_u - total_b;
+        a_minus_b = total_a - total_b;
+        twice_v_minus_b = twice_v - total_b;
+        twice_v_minus_a = twice_v - total_a;
+        at_least_d3[lane][0] <= {twice_u_minus_b >= 0, a_plus_2u >= 0, a_plus_b >= 0};
+        at_least_d3[lane][1] <= {twice_v_minus_a >= 0, twice_v_minus_b >= 0, a_minus_b >= 0};
+        at_least_d3[lane][2] <= {twice_u_minus_b <= 0, a_plus_2u <= 0, a_plus_b <= 0};
+        at_least_d3[lane][3] <= {twice_v_minus_a <= 0, twice_v_minus_b <= 0, a_minus_b <= 0};
+      end
+    end
+  end
+
+  // Choose the next offset for each current offset, the lowest candidate on a tie
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
         logic [7:0] pass;
-        prefix_t total_u;
-        prefix_t total_v;
-        prefix_t total_a;
-        prefix_t total_b;
         pass = pass_d3[lane];
-        total_u = total_d3[lane][0];
-        total_v = total_d3[lane][1];
-        total_a = total_d3[lane][2];
-        total_b = total_d3[lane][3];
         for (int current = 0; current < 4; current++) begin
           logic [2:0] candidate_pass;
-          prefix_t [2:0] candidate_metric;
-          logic [1:0] best;
-          logic found_one;
+          logic [2:0] at_least;
+          logic [2:0] wins;
           case (current)
-            0: begin
-              candidate_pass   = {pass[1], pass[7], pass[4]};
-              candidate_metric = {-(total_u <<< 1), -total_b, total_a};
-            end
-            1: begin
-              candidate_pass   = {pass[3], pass[5], pass[7]};
-              candidate_metric = {-(total_v <<< 1), -total_a, -total_b};
-            end
-            2: begin
-              candidate_pass   = {pass[0], pass[6], pass[5]};
-              candidate_metric = {total_u <<< 1, total_b, -total_a};
-            end
-            default: begin
-              candidate_pass   = {pass[2], pass[4], pass[6]};
-              candidate_metric = {total_v <<< 1, total_a, total_b};
-            end
+            0: candidate_pass = {pass[1], pass[7], pass[4]};
+            1: candidate_pass = {pass[3], pass[5], pass[7]};
+            2: candidate_pass = {pass[0], pass[6], pass[5]};
+            default: candidate_pass = {pass[2], pass[4], pass[6]};
           endcase
-          next_d4[lane][current] <= 2'(current);
-          found_one = 1'b0;
-          best = 2'd0;
-          for (int candidate = 0; candidate < 3; candidate++) begin
-            if (candidate_pass[candidate]
-                && (!found_one || candidate_metric[candidate] > candidate_metric[best])) begin
-              found_one = 1'b1;
-              best = 2'(candidate);
-            end
-          end
-          if (found_one) begin
-            next_d4[lane][current] <= 2'(current) + (best == 2'd0 ? 2'd1 : best == 2'd1 ? 2'd3 : 2'd2);
-          end
+          at_least = at_least_d3[lane][current];
+          wins[0] = candidate_pass[0] && (!candidate_pass[1] || at_least[0])
+              && (!candidate_pass[2] || at_least[1]);
+          wins[1] = candidate_pass[1] && (!candidate_pass[0] || !at_least[0])
+              && (!candidate_pass[2] || at_least[2]);
+          wins[2] = candidate_pass[2] && (!candidate_pass[0] || !at_least[1])
+              && (!candidate_pass[1] || !at_least[2]);
+          if (wins[0]) next_d4[lane][current] <= 2'(current) + 2'd1;
+          else if (wins[1]) next_d4[lane][current] <= 2'(current) + 2'd3;
+          else if (wins[2]) next_d4[lane][current] <= 2'(current) + 2'd2;
+          else next_d4[lane][current] <= 2'(current);
         end
       end
     end
