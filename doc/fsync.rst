@@ -24,7 +24,7 @@ therefore ``LookAhead`` beats plus one cycle. ``fsync_llr_valid`` stays low
 for the first ``LookAhead`` steps after reset or soft reset, while the delay
 line fills.
 
-".. list-table::
+.. list-table::
    :header-rows: 1
 
    * - ``P``
@@ -75,9 +75,8 @@ popcounts of 63 two-bit compares per step.
 A count of at least ``detect_threshold`` is a hit. ``detect_threshold`` is in
 agreements out of 63. The framing page bounds the off-peak count at 22 and
 random data gives about 16, while the aligned word at a symbol error rate of
-4 % still gives about 58. You should program 48, which the register file
-holds as the reset value. A value of 22 or less gives false hits on the
-sidelobes.
+4 % still gives about 58. The register resets to 48, which you should keep.
+A value of 22 or less gives false hits on the sidelobes.
 
 When several positions of a beat hit, the lowest position wins, and the X
 word wins over the Y word at the same position.
@@ -142,9 +141,9 @@ Soft value
 
 Each known symbol ``z`` on the aligned, not yet rotated stream is turned back
 by its known quadrant ``k`` (``z' = z × j^(-k)``). Its soft value is the pair
-``u = Re z' + Im z'`` and ``v = Im z' - Re z'``, formed exactly at 13 bits. The four
-offset scores of the slot are ``s(0) = u``, ``s(1) = v``, ``s(2) = -u`` and
-``s(3) = -v``. A pilot slot uses its pilot. Slot 0 uses the sums of ``u`` and
+``u = Re z' + Im z'`` and ``v = Im z' - Re z'``, formed exactly at 13 bits.
+The four offset scores of the slot are ``s(0) = u``, ``s(1) = v``,
+``s(2) = -u`` and ``s(3) = -v``. A pilot slot uses its pilot. Slot 0 uses the sums of ``u`` and
 ``v`` over training symbols 56 to 63, shifted right by 3 (arithmetic, so
 rounded toward minus infinity).
 
@@ -190,7 +189,9 @@ data symbols keep the old offset, in the second at most 126. Only two
 successive misread pilots, with a probability of about 4×10\ :sup:`-4` per
 slip, push a slip past 128 corrupted symbols. Every applied change is counted
 with its full size. A slip inside the training word makes slot 0 or slot 1
-the first disagreeing slot, and no data symbol is corrupted.
+the first disagreeing slot, and no data symbol is corrupted. These counts
+leave out the symbols that carrier recovery itself turns while it follows the
+phase jump.
 
 In 16QAM mode the pilots sit on the corners, so ``A / σ`` is about three
 times larger at the same bit error rate and these figures are negligible.
@@ -200,10 +201,10 @@ Output
 
 Each output symbol is the aligned symbol turned back by the offset of its
 slot (a swap and negation of components, with -2048 negated to 2047). In QPSK
-mode with ``diff_decode`` set, each data symbol is then turned
-back by the quadrant of the previous data symbol of the same superframe (0
-before the first data symbol, ``n = 65``), so that its quadrant is the data
-quadrant ``d`` of the framing page. Pilots and training symbols are not
+mode with ``diff_decode`` set, each data symbol is then turned back by the
+quadrant of the previous data symbol of the same superframe (0 before the
+first data symbol, ``n = 65``), so that its quadrant is the data quadrant
+``d`` of the framing page. Pilots and training symbols are not
 decoded. ``mode`` and ``diff_decode`` come from the committed configuration of
 the superframe.
 
@@ -288,6 +289,6 @@ Soft reset and restart
 ----------------------
 
 While ``ctl_dp_reset`` is high every register returns to its reset value and
-``fsync_llr_valid`` is low, from the first cycle of the reset. A ``search_restart`` drops lock and clears the
-candidates, alignment, offsets and slot history, but the counters and the
-delay line are kept.
+``fsync_llr_valid`` is low, from the first cycle of the reset. A
+``search_restart`` drops lock and clears the candidates, alignment, offsets
+and slot history, but the counters and the delay line are kept.
