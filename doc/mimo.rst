@@ -400,6 +400,29 @@ re-seed sequence and the count, and ``mimo_foe_valid`` stays low. In the first
 cycle after it falls the unit accepts a beat and uses the committed
 configuration.
 
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Behaviour
+   * - Filter sum outside the 12-bit output range
+     - Output component saturates at −2,048 or 2,047
+   * - ``R² − |z|²`` beyond ±31 · 2^14
+     - ``dg`` clamps at ±31, which limits the step of a far-off symbol
+   * - Tap accumulator would leave the 28-bit range
+     - That tap holds its value for the beat (both components)
+   * - ``singularity_window_log2`` above 24
+     - Treated as 24
+   * - ``mu_cma_shift`` or ``mu_rde_shift`` at 6 or below
+     - Loop unstable at the design delay, not for use
+   * - ``singularity_count`` at 65,535
+     - Saturates
+   * - ``tap_index`` of 15
+     - ``status.tap`` reads zero
+
 Timing and size
 ---------------
 
@@ -489,3 +512,5 @@ Known limitations
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
   few hundred beats of CMA to reach its best sampling phase.
+* After a re-seed the Y output can settle one symbol away from X (seen in
+  ``mimo_reseed`` at P = 32 and 128), which chd_fsync deskews.
