@@ -150,7 +150,7 @@ DC removal
 Every lane keeps a DC estimate ``d`` in 25-bit signed format with 16
 fractional bits. For every beat, ``Σx`` is the sum of the lane's ``S`` raw
 samples and ``m = Σx · 2^(16 - L2)``. Once per beat the estimate is updated as
-``d ← d + floor((m - d) / 2^k)`` with ``k = dc_leak_shift``. The estimate that
+``d ← d - floor(d / 2^k) + floor(m / 2^k)`` with ``k = dc_leak_shift``. The estimate that
 is subtracted is ``dq = round(d / 2^14)``, and ``y = 4x - dq``. The estimate is
 fed from the raw input, so the DC path is a first-order average and is stable
 for every ``k``.
@@ -193,7 +193,7 @@ normalized by a power of two taken from a running average ``R`` of ``PI``, with
 where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. The average is updated in
 the same step. The first such update after a reset, or after
 ``gsop_enable`` was 0, sets ``R = PI``, and every later one sets
-``R ← R + floor((PI - R) / 8)``. Until the first update, ``e`` is taken from
+``R ← R - floor(R / 8) + floor(PI / 8)``. Until the first update, ``e`` is taken from
 the beat's own ``PI``. A beat taken in cycle ``x`` uses ``R`` as updated by the
 beats taken up to cycle ``x - 2``, so when beats come in consecutive cycles the
 beat just before it is not yet included.
@@ -243,7 +243,7 @@ If an ADC beat is taken in cycle ``t``, the following happen at fixed cycles.
    * - Event
      - Cycle
    * - ``fe_cdc_valid`` with that beat
-     - ``t + 9``
+     - ``t + 12``
    * - Clip counters include that beat
      - ``t + L2 + 2``
    * - ``power_valid`` with that beat's power
@@ -251,10 +251,10 @@ If an ADC beat is taken in cycle ``t``, the following happen at fixed cycles.
    * - DC estimate updated by that beat, used from the beat taken in
      - ``t + L2 + 1``
    * - Orthogonalizer updated by that beat, used from the beat taken in
-     - ``t + L2 + 6``
+     - ``t + L2 + 7``
 
 The orthogonalizer loop, from the beat whose statistics drive an update to the
-first beat processed with it, is ``L2 + 6`` cycles (11 at ``P = 16``, 14 at
+first beat processed with it, is ``L2 + 7`` cycles (12 at ``P = 16``, 15 at
 ``P = 128``). With idle cycles between beats it is fewer beats, so it meets the
 front-end loop budget of 16 beats at every ``P``. The loop gain of at most
 ``2^-5`` with that delay keeps the loop well damped.

@@ -24,7 +24,7 @@ module chd_fe
 );
 
   localparam int SamplesLog2 = $clog2(Samples);
-  localparam int Stages = 9;
+  localparam int Stages = 12;
   localparam int PowerWidth = 2 * AdcWidth + SamplesLog2 + 2;
 
   // Take the committed settings
@@ -115,7 +115,7 @@ module chd_fe
   end
 
   // Correct each lane
-  fe_data_t [Lanes-1:0][Samples-1:0] filter_s7;
+  fe_data_t [Lanes-1:0][Samples-1:0] filter_s9;
   logic [Lanes-1:0] clip_count_valid;
   logic [Lanes-1:0][SamplesLog2:0] clip_count;
 
@@ -133,9 +133,9 @@ module chd_fe
         .dc_leak_shift_s1(cfg.dc_leak_shift),
         .gain_s1         (cfg.gain[lane]),
         .skew_tap_s1     (cfg.skew_tap[lane]),
-        .valid_stage     (valid[6:2]),
+        .valid_stage     (valid[8:2]),
         .rail_s1         (lane_clip_s1[lane]),
-        .filter_s7       (filter_s7[lane]),
+        .filter_s9       (filter_s9[lane]),
         .clip_count_valid(clip_count_valid[lane]),
         .clip_count      (clip_count[lane])
     );
@@ -149,13 +149,14 @@ module chd_fe
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (ctl_dp_reset),
-        .valid_s7 (valid[7]),
-        .valid_s8 (valid[8]),
-        .in_i_s7  (filter_s7[2*pol]),
-        .in_q_s7  (filter_s7[2*pol+1]),
-        .enable_s7(gsop_q[7]),
-        .clip_s8  (clip_q[8]),
-        .out_s9   (fe_cdc_sample[pol])
+        .valid_s9 (valid[9]),
+        .valid_s10(valid[10]),
+        .valid_s11(valid[11]),
+        .in_i_s9  (filter_s9[2*pol]),
+        .in_q_s9  (filter_s9[2*pol+1]),
+        .enable_s9(gsop_q[9]),
+        .clip_s11 (clip_q[11]),
+        .out_s12  (fe_cdc_sample[pol])
     );
   end
 

@@ -14,20 +14,23 @@ module chd_fe_gsop
     input logic rst_n,
     input logic clear,
 
-    // Skew filter output at stage 7
-    input logic                   valid_s7,
-    input logic                   valid_s8,
-    input fe_data_t [Samples-1:0] in_i_s7,
-    input fe_data_t [Samples-1:0] in_q_s7,
-    input logic                   enable_s7,
-    input logic                   clip_s8,
+    // Skew filter output at stage 9
+    input logic                   valid_s9,
+    input logic                   valid_s10,
+    input logic                   valid_s11,
+    input fe_data_t [Samples-1:0] in_i_s9,
+    input fe_data_t [Samples-1:0] in_q_s9,
+    input logic                   enable_s9,
+    input logic                   clip_s11,
 
-    // Output at stage 9
-    output sample_t [Samples-1:0] out_s9
+    // Output at stage 12
+    output sample_t [Samples-1:0] out_s12
 );
 
   typedef logic signed [StateWidth-1:0] state_t;
   typedef logic signed [23:0] mul_t;
+  typedef logic signed [17:0] high_t;
+  typedef logic signed [18:0] low_t;
   typedef logic signed [SampleWidth-1:0] out_t;
   typedef logic signed [StatWidth-1:0] stat_t;
   typedef logic signed [StepWidth-1:0] step_t;
@@ -40,23 +43,43 @@ module chd_fe_gsop
   logic signed [11:0] a_coef;
   logic signed [11:0] b_coef;
 
-  assign a_coef = enable_s7 ? 12'(a_q >>> 10) : 12'sd1024;
-  assign b_coef = enable_s7 ? 12'(b_q >>> 10) : 12'sd0;
+  assign a_coef = enable_s9 ? 12'(a_q >>> 10) : 12'sd1024;
+  assign b_coef = enable_s9 ? 12'(b_q >>> 10) : 12'sd0;
 
-  // Multiply by the coefficients
-  mul_t [Samples-1:0] aq_s8;
-  mul_t [Samples-1:0] bi_s8;
-  fe_data_t [Samples-1:0] i_s8;
-  logic enable_s8;
+  // Split the coefficient products over two stages
+  high_t [Samples-1:0] aq_high_s10;
+  low_t [Samples-1:0] aq_low_s10;
+  high_t [Samples-1:0] bi_high_s10;
+  low_t [Samples-1:0] bi_low_s10;
+  fe_data_t [Samples-1:0] i_s10;
+  logic enable_s10;
 
   always_ff @(posedge clk) begin
-    if (valid_s7) begin
+    if (valid_s9) begin
       for (int n = 0; n < Samples; n++) begin
-        aq_s8[n] <= in_q_s7[n] * a_coef;
-        bi_s8[n] <= in_i_s7[n] * b_coef;
-        i_s8[n]  <= in_i_s7[n];
+        aq_high_s10[n] <= $signed(in_q_s9[n][FeDataWidth-1:FeLowBits]) * a_coef;
+        aq_low_s10[n]  <= $signed({1'b0, in_q_s9[n][FeLowBits-1:0]}) * a_coef;
+        bi_high_s10[n] <= $signed(in_i_s9[n][FeDataWidth-1:FeLowBits]) * b_coef;
+        bi_low_s10[n]  <= $signed({1'b0, in_i_s9[n][FeLowBits-1:0]}) * b_coef;
+        i_s10[n]       <= in_i_s9[n];
       end
-      enable_s8 <= enable_s7;
+      enable_s10 <= enable_s9;
+    end
+  end
+
+  mul_t [Samples-1:0] aq_s11;
+  mul_t [Samples-1:0] bi_s11;
+  fe_data_t [Samples-1:0] i_s11;
+  logic enable_s11;
+
+  always_ff @(posedge clk) begin
+    if (valid_s10) begin
+      for (int n = 0; n < Samples; n++) begin
+        aq_s11[n] <= (mul_t'(aq_high_s10[n]) <<< FeLowBits) + mul_t'(aq_low_s10[n]);
+        bi_s11[n] <= (mul_t'(bi_high_s10[n]) <<< FeLowBits) + mul_t'(bi_low_s10[n]);
+        i_s11[n]  <= i_s10[n];
+      end
+      enable_s11 <= enable_s10;
     end
   end
 
@@ -70,63 +93,63 @@ module chd_fe_gsop
     return SampleWidth'(value);
   endfunction
 
-  logic valid_s9;
-  logic clip_s9;
-  logic enable_s9;
+  logic valid_s12;
+  logic clip_s12;
+  logic enable_s12;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s9 <= 1'b0;
+      valid_s12 <= 1'b0;
     end else if (clear) begin
-      valid_s9 <= 1'b0;
+      valid_s12 <= 1'b0;
     end else begin
-      valid_s9 <= valid_s8;
+      valid_s12 <= valid_s11;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s8) begin
+    if (valid_s11) begin
       for (int n = 0; n < Samples; n++) begin
-        out_s9[n].re <= clamp_out((32'(i_s8[n]) + 32'sd1) >>> 1);
-        out_s9[n].im <= clamp_out((32'(aq_s8[n]) + 32'(bi_s8[n]) + 32'sd1024) >>> 11);
+        out_s12[n].re <= clamp_out((32'(i_s11[n]) + 32'sd1) >>> 1);
+        out_s12[n].im <= clamp_out((32'(aq_s11[n]) + 32'(bi_s11[n]) + 32'sd1024) >>> 11);
       end
-      clip_s9   <= clip_s8;
-      enable_s9 <= enable_s8;
+      clip_s12   <= clip_s11;
+      enable_s12 <= enable_s11;
     end
   end
 
   // Sum the beat statistics
-  stat_t [Samples-1:0] ii_s10;
-  stat_t [Samples-1:0] iq_s10;
-  stat_t [Samples-1:0] qq_s10;
+  stat_t [Samples-1:0] ii_s13;
+  stat_t [Samples-1:0] iq_s13;
+  stat_t [Samples-1:0] qq_s13;
 
   always_ff @(posedge clk) begin
-    if (valid_s9) begin
+    if (valid_s12) begin
       for (int n = 0; n < Samples; n++) begin
-        ii_s10[n] <= stat_t'($signed(out_s9[n].re)) * stat_t'($signed(out_s9[n].re));
-        iq_s10[n] <= stat_t'($signed(out_s9[n].re)) * stat_t'($signed(out_s9[n].im));
-        qq_s10[n] <= stat_t'($signed(out_s9[n].im)) * stat_t'($signed(out_s9[n].im));
+        ii_s13[n] <= stat_t'($signed(out_s12[n].re)) * stat_t'($signed(out_s12[n].re));
+        iq_s13[n] <= stat_t'($signed(out_s12[n].re)) * stat_t'($signed(out_s12[n].im));
+        qq_s13[n] <= stat_t'($signed(out_s12[n].im)) * stat_t'($signed(out_s12[n].im));
       end
     end
   end
 
-  logic valid_s10;
+  logic valid_s13;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s10 <= 1'b0;
+      valid_s13 <= 1'b0;
     end else if (clear) begin
-      valid_s10 <= 1'b0;
+      valid_s13 <= 1'b0;
     end else begin
-      valid_s10 <= valid_s9;
+      valid_s13 <= valid_s12;
     end
   end
 
-  logic [1:0] side_s10;
+  logic [1:0] side_s13;
 
   always_ff @(posedge clk) begin
-    if (valid_s9) begin
-      side_s10 <= {clip_s9, enable_s9};
+    if (valid_s12) begin
+      side_s13 <= {clip_s12, enable_s12};
     end
   end
 
@@ -144,9 +167,9 @@ module chd_fe_gsop
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (valid_s10),
-      .in_value (ii_s10),
-      .in_side  (side_s10),
+      .in_valid (valid_s13),
+      .in_value (ii_s13),
+      .in_side  (side_s13),
       .out_valid(sum_valid),
       .out_sum  (power_i),
       .out_side (sum_side)
@@ -162,8 +185,8 @@ module chd_fe_gsop
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (valid_s10),
-      .in_value (iq_s10),
+      .in_valid (valid_s13),
+      .in_value (iq_s13),
       .in_side  (1'b0),
       .out_valid(),
       .out_sum  (cross_sum),
@@ -181,8 +204,8 @@ module chd_fe_gsop
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (valid_s10),
-      .in_value (qq_s10),
+      .in_valid (valid_s13),
+      .in_value (qq_s13),
       .in_side  (1'b0),
       .out_valid(),
       .out_sum  (power_q),
@@ -275,7 +298,7 @@ module chd_fe_gsop
         average_q <= '0;
         primed_q  <= 1'b0;
       end else if (!step_side[1] && step_nonzero) begin
-        average_q <= primed_q ? average_q + ((step_power - average_q) >>> 3) : step_power;
+        average_q <= primed_q ? average_q - (average_q >>> 3) + (step_power >>> 3) : step_power;
         primed_q  <= 1'b1;
       end
     end

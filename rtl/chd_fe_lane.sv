@@ -24,10 +24,10 @@ module chd_fe_lane
     input logic        [          3:0]                dc_leak_shift_s1,
     input logic        [CoefWidth-1:0]                gain_s1,
     input logic        [ SkewTaps-1:0][CoefWidth-1:0] skew_tap_s1,
-    input logic        [          6:2]                valid_stage,
+    input logic        [          8:2]                valid_stage,
 
-    // Skew filter output at stage 7
-    output fe_data_t [Samples-1:0] filter_s7,
+    // Skew filter output at stage 9
+    output fe_data_t [Samples-1:0] filter_s9,
 
     // Rail samples of the beat
     output logic                 rail_s1,
@@ -66,7 +66,8 @@ module chd_fe_lane
   );
 
   assign dc_mean = DcWidth'(sample_sum) <<< (DcFracBits - SamplesLog2);
-  assign dc_step = (dc_mean - dc_q) >>> sum_side[3:0];
+  // Leak with two shifts and one three-input add, to keep a single carry chain
+  assign dc_step = (dc_mean >>> sum_side[3:0]) - (dc_q >>> sum_side[3:0]);
 
   // Update once per beat, frozen on a clipped beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,17 +101,29 @@ module chd_fe_lane
     end
   end
 
-  // Apply gain
-  fe_data_t [Samples-1:0] gained_s3;
+  // Multiply by the gain
+  logic signed [Samples-1:0][21:0] scaled_s3;
   logic [SkewTaps-1:0][CoefWidth-1:0] tap_s3;
 
   always_ff @(posedge clk) begin
     if (valid_stage[2]) begin
       for (int n = 0; n < Samples; n++) begin
-        gained_s3[n] <=
-            fe_saturate((32'(level_s2[n]) * $signed({22'd0, gain_s2}) + 32'sd128) >>> 8);
+        scaled_s3[n] <= level_s2[n] * $signed({1'b0, gain_s2});
       end
       tap_s3 <= tap_s2;
+    end
+  end
+
+  // Round and clamp the gained sample
+  fe_data_t [Samples-1:0] gained_s4;
+  logic [SkewTaps-1:0][CoefWidth-1:0] tap_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[3]) begin
+      for (int n = 0; n < Samples; n++) begin
+        gained_s4[n] <= fe_saturate((32'($signed(scaled_s3[n])) + 32'sd128) >>> 8);
+      end
+      tap_s4 <= tap_s3;
     end
   end
 
@@ -122,57 +135,76 @@ module chd_fe_lane
       history_q <= '0;
     end else if (clear) begin
       history_q <= '0;
-    end else if (valid_stage[3]) begin
+    end else if (valid_stage[4]) begin
       for (int m = 0; m < History; m++) begin
-        history_q[m] <= gained_s3[Samples-History+m];
+        history_q[m] <= gained_s4[Samples-History+m];
       end
     end
   end
 
-  // Skew filter products
+  // Split each filter product over two stages
   fe_data_t [Samples+History-1:0] window;
-  fe_product_t [Samples-1:0][SkewTaps-1:0] product_s4;
+  fe_high_t [Samples-1:0][SkewTaps-1:0] high_s5;
+  fe_low_t [Samples-1:0][SkewTaps-1:0] low_s5;
 
-  assign window = {gained_s3, history_q};
+  assign window = {gained_s4, history_q};
 
   always_ff @(posedge clk) begin
-    if (valid_stage[3]) begin
+    if (valid_stage[4]) begin
       for (int n = 0; n < Samples; n++) begin
         for (int m = 0; m < SkewTaps; m++) begin
-          product_s4[n][m] <= window[n+History-m] * $signed(tap_s3[m]);
+          high_s5[n][m] <= $signed(
+              window[n+History-m][FeDataWidth-1:FeLowBits]
+          ) * $signed(
+              tap_s4[m]
+          );
+          low_s5[n][m] <= $signed({1'b0, window[n+History-m][FeLowBits-1:0]}) * $signed(tap_s4[m]);
+        end
+      end
+    end
+  end
+
+  fe_product_t [Samples-1:0][SkewTaps-1:0] product_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[5]) begin
+      for (int n = 0; n < Samples; n++) begin
+        for (int m = 0; m < SkewTaps; m++) begin
+          product_s6[n][m] <= (fe_product_t'(high_s5[n][m]) <<< FeLowBits)
+              + fe_product_t'(low_s5[n][m]);
         end
       end
     end
   end
 
   // Sum products over three levels
-  fe_pair_t [Samples-1:0][3:0] pair_s5;
-  fe_quad_t [Samples-1:0][1:0] quad_s6;
-
-  always_ff @(posedge clk) begin
-    if (valid_stage[4]) begin
-      for (int n = 0; n < Samples; n++) begin
-        for (int m = 0; m < 4; m++) begin
-          pair_s5[n][m] <= fe_pair_t'(product_s4[n][2*m]) + fe_pair_t'(product_s4[n][2*m+1]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_stage[5]) begin
-      for (int n = 0; n < Samples; n++) begin
-        for (int m = 0; m < 2; m++) begin
-          quad_s6[n][m] <= fe_quad_t'(pair_s5[n][2*m]) + fe_quad_t'(pair_s5[n][2*m+1]);
-        end
-      end
-    end
-  end
+  fe_pair_t [Samples-1:0][3:0] pair_s7;
+  fe_quad_t [Samples-1:0][1:0] quad_s8;
 
   always_ff @(posedge clk) begin
     if (valid_stage[6]) begin
       for (int n = 0; n < Samples; n++) begin
-        filter_s7[n] <= fe_saturate((32'(quad_s6[n][0]) + 32'(quad_s6[n][1]) + 32'sd128) >>> 8);
+        for (int m = 0; m < 4; m++) begin
+          pair_s7[n][m] <= fe_pair_t'(product_s6[n][2*m]) + fe_pair_t'(product_s6[n][2*m+1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[7]) begin
+      for (int n = 0; n < Samples; n++) begin
+        for (int m = 0; m < 2; m++) begin
+          quad_s8[n][m] <= fe_quad_t'(pair_s7[n][2*m]) + fe_quad_t'(pair_s7[n][2*m+1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[8]) begin
+      for (int n = 0; n < Samples; n++) begin
+        filter_s9[n] <= fe_saturate((32'(quad_s8[n][0]) + 32'(quad_s8[n][1]) + 32'sd128) >>> 8);
       end
     end
   end

@@ -5,10 +5,13 @@ package chd_fe_pkg;
   localparam int FeDataWidth = 12;
   localparam int FeCoefWidth = 10;
   localparam int FeProductWidth = FeDataWidth + FeCoefWidth;
+  localparam int FeLowBits = 6;
 
   typedef logic signed [FeDataWidth-1:0] fe_data_t;
   typedef logic signed [10:0] fe_level_t;
   typedef logic signed [FeProductWidth-1:0] fe_product_t;
+  typedef logic signed [FeDataWidth-FeLowBits+FeCoefWidth-1:0] fe_high_t;
+  typedef logic signed [FeLowBits+FeCoefWidth:0] fe_low_t;
   typedef logic signed [FeProductWidth:0] fe_pair_t;
   typedef logic signed [FeProductWidth+1:0] fe_quad_t;
 

@@ -14,7 +14,7 @@ module chd_fe_chk
     input fe_status_t fe_ctl_status
 );
 
-  localparam int Latency = 9;
+  localparam int Latency = 12;
 
   // Every beat taken leaves after the fixed latency unless a soft reset intervenes
   property beat_leaves;

@@ -4,7 +4,7 @@ import numpy as np
 
 LANES = 4
 TAPS = 8
-OUTPUT_DELAY = 9
+OUTPUT_DELAY = 12
 
 
 def round_shift(value, shift):
@@ -80,13 +80,14 @@ class FrontEnd:
     def step(self, valid, x=None, reset=False, clear=False, config=None):
         c = self.cycle
 
-        # Orthogonalizer stage of the beat taken seven cycles ago
-        beat = self.in_flight.get(c - 7)
+        # Orthogonalizer stage of the beat taken nine cycles ago
+        beat = self.in_flight.get(c - 9)
         if beat is not None:
+            taken = c - 9
             beat["out"] = self.gsop(beat["filtered"], beat["config"]["gsop_enable"])
-            self.events.append((c - 7 + 8, "output", beat))
-            self.events.append((c - 7 + 11 + self.log2, "reference", beat))
-            self.events.append((c - 7 + 12 + self.log2, "gsop", beat))
+            self.events.append((taken + OUTPUT_DELAY - 1, "output", beat))
+            self.events.append((taken + 14 + self.log2, "reference", beat))
+            self.events.append((taken + 15 + self.log2, "gsop", beat))
 
         # Front stages of the beat taken in the previous cycle
         beat = self.in_flight.get(c - 1)
@@ -124,7 +125,7 @@ class FrontEnd:
                 self.apply(kind, beat)
         if clear:
             self.clip[:] = 0
-        self.in_flight = {k: v for k, v in self.in_flight.items() if k > c - 8}
+        self.in_flight = {k: v for k, v in self.in_flight.items() if k > c - 10}
         self.cycle += 1
 
     def apply(self, kind, beat):
@@ -143,7 +144,8 @@ class FrontEnd:
                     self.dc[lane] = 0
                 elif not beat["clipped"]:
                     mean = int(beat["x"][lane].sum()) << (16 - self.log2)
-                    self.dc[lane] += (mean - int(self.dc[lane])) >> config["dc_leak_shift"]
+                    shift = config["dc_leak_shift"]
+                    self.dc[lane] += (mean >> shift) - (int(self.dc[lane]) >> shift)
         elif kind == "reference":
             beat["reference"] = [int(self.average[pol]) if self.primed[pol] else None
                                  for pol in range(2)]
@@ -174,7 +176,7 @@ class FrontEnd:
                 self.a[pol] = min(limit, max(-limit - 1, int(self.a[pol])
                                              + (((power_i - power_q) << 13) >> exponent)))
                 if self.primed[pol]:
-                    self.average[pol] += (power_i - int(self.average[pol])) >> 3
+                    self.average[pol] += (power_i >> 3) - (int(self.average[pol]) >> 3)
                 else:
                     self.average[pol] = power_i
                     self.primed[pol] = True
