@@ -499,6 +499,34 @@ Errors and limits
    * - corrected coordinate beyond 12 bits
      - saturates
 
+Size and timing
+---------------
+
+The figures below come from the synthesis step of ``make synth`` at the slow
+corner, run for these two units alone at P = 16. They are estimates before
+layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack at 1,739 ps
+   * - chd_foe
+     - 126,883
+     - 31,457
+     - 4 ps
+   * - chd_cpr
+     - 1,058,876
+     - 162,557
+     - 25 ps
+
+Blind phase search takes most of chd_cpr. Every symbol is scored 48 times per
+beat (16 coarse test phases, and 8 fine ones in each of the four windows it
+belongs to), and each score holds a 12 × 9 multiply. The size grows linearly
+with P, so you should expect about eight times these figures at P = 128.
+
 Verification
 ------------
 
