@@ -120,10 +120,20 @@ module chd_mimo_reseed
 
   // Reduce and square the X taps of one index
   always_comb begin
-    reduced[0] = ReducedWidth'(tap_xx[index_q].re >>> 2);
-    reduced[1] = ReducedWidth'(tap_xx[index_q].im >>> 2);
-    reduced[2] = ReducedWidth'(tap_xy[index_q].re >>> 2);
-    reduced[3] = ReducedWidth'(tap_xy[index_q].im >>> 2);
+    tap_t energy_xx;
+    tap_t energy_xy;
+    energy_xx = '0;
+    energy_xy = '0;
+    for (int index = 0; index < Taps; index++) begin
+      if (index_q == IndexWidth'(index)) begin
+        energy_xx = tap_xx[index];
+        energy_xy = tap_xy[index];
+      end
+    end
+    reduced[0] = ReducedWidth'(energy_xx.re >>> 2);
+    reduced[1] = ReducedWidth'(energy_xx.im >>> 2);
+    reduced[2] = ReducedWidth'(energy_xy.re >>> 2);
+    reduced[3] = ReducedWidth'(energy_xy.im >>> 2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
