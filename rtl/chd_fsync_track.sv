@@ -38,50 +38,54 @@ module chd_fsync_track
   logic [Pols-1:0] candidate_q;
   logic [Pols-1:0] confirmed_q;
   logic [Pols-1:0] word_q;
-  logic [Pols-1:0][PositionWidth-1:0] phase_q;
+  logic [Pols-1:0][PositionWidth-1:0] last_q;
   logic [Pols-1:0][1:0] rotation_q;
   logic [Pols-1:0][3:0] miss_q;
   logic [Pols-1:0] seen_q;
   logic singularity_q;
   logic [Pols-1:0] expected;
   logic [Pols-1:0] present;
-  logic [Pols-1:0][PositionWidth-1:0] found_phase;
   logic [Pols-1:0] drop;
   logic [3:0] limit;
   logic x_stream;
-  logic [PositionWidth-1:0] phase_x;
-  logic signed [PositionWidth-1:0] skew;
+  logic signed [PositionWidth-1:0] skew_q;
+  logic [IndexWidth-1:0] barrel_q;
   logic lock_ready;
-  logic [IndexWidth-1:0] barrel;
   logic [PositionWidth-1:0] sf_position;
 
   assign limit = (missing_limit == 4'd0) ? 4'd1 : missing_limit;
 
-  // Check each candidate at its expected position
+  // Check each candidate at the position of its last word symbol
   always_comb begin
     for (int pol = 0; pol < Pols; pol++) begin
-      logic [PositionWidth-1:0] last;
-      last = phase_q[pol] + PositionWidth'(WordSymbols - 1);
-      expected[pol] = candidate_q[pol] && (detect_beat == last[PositionWidth-1:IndexWidth]);
-      present[pol] = detect_hit[pol][word_q[pol]][last[IndexWidth-1:0]];
-      found_phase[pol] = {detect_beat, found_index[pol]} - PositionWidth'(WordSymbols - 1);
+      expected[pol] = candidate_q[pol] && (detect_beat == last_q[pol][PositionWidth-1:IndexWidth]);
+      present[pol] = detect_hit[pol][word_q[pol]][last_q[pol][IndexWidth-1:0]];
       drop[pol] = locked && expected[pol] && !present[pol] && (miss_q[pol] + 4'd1 >= limit);
     end
   end
 
   // Lock on two confirmed candidates with different words
   assign x_stream = word_q[0];
-  assign phase_x = phase_q[x_stream];
-  assign skew = $signed(phase_q[!x_stream] - phase_q[x_stream]);
   assign lock_ready = &confirmed_q && (word_q[0] != word_q[1])
-      && (skew <= PositionWidth'(MaxSkew)) && (skew >= -PositionWidth'(MaxSkew));
+      && (skew_q <= PositionWidth'(MaxSkew)) && (skew_q >= -PositionWidth'(MaxSkew));
+
+  // Register the skew and the barrel shift, because a candidate is stable long before its lock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_q   <= '0;
+      barrel_q <= '0;
+    end else begin
+      skew_q   <= $signed(last_q[!x_stream] - last_q[x_stream]);
+      barrel_q <= IndexWidth'(PositionWidth'(WordSymbols - 1 - MaxSkew) - last_q[x_stream]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_q <= '0;
       confirmed_q <= '0;
       word_q <= '0;
-      phase_q <= '0;
+      last_q <= '0;
       rotation_q <= '0;
       miss_q <= '0;
       seen_q <= '0;
@@ -91,7 +95,7 @@ module chd_fsync_track
       candidate_q <= '0;
       confirmed_q <= '0;
       word_q <= '0;
-      phase_q <= '0;
+      last_q <= '0;
       rotation_q <= '0;
       miss_q <= '0;
       seen_q <= '0;
@@ -108,7 +112,7 @@ module chd_fsync_track
           confirmed_q[pol] <= 1'b1;
           seen_q[pol] <= 1'b1;
           if (found[pol] && found_word[pol] == word_q[pol]
-              && found_index[pol] == IndexWidth'(phase_q[pol] + PositionWidth'(WordSymbols - 1))) begin
+              && found_index[pol] == last_q[pol][IndexWidth-1:0]) begin
             rotation_q[pol] <= found_rotation[pol];
           end
         end else if (expected[pol] || !candidate_q[pol]) begin
@@ -116,7 +120,7 @@ module chd_fsync_track
           confirmed_q[pol] <= 1'b0;
           seen_q[pol] <= 1'b0;
           word_q[pol] <= found_word[pol];
-          phase_q[pol] <= found_phase[pol];
+          last_q[pol] <= {detect_beat, found_index[pol]};
           rotation_q[pol] <= found_rotation[pol];
         end
       end
@@ -128,8 +132,8 @@ module chd_fsync_track
   end
 
   // Align both superframe starts to a beat boundary
-  assign barrel = IndexWidth'(-(phase_x + PositionWidth'(MaxSkew)));
-  assign sf_position = phase_x + PositionWidth'(MaxSkew) + PositionWidth'(barrel);
+  assign sf_position = last_q[x_stream] + PositionWidth'(barrel_q)
+      - PositionWidth'(WordSymbols - 1 - MaxSkew);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,8 +145,8 @@ module chd_fsync_track
       delay_y <= '0;
       sf_beat <= '0;
       if (!clear && step && detect_valid && !locked && lock_ready) begin
-        delay_x <= DelayWidth'(MaxSkew) + DelayWidth'(barrel);
-        delay_y <= DelayWidth'(MaxSkew) + DelayWidth'(barrel) - DelayWidth'(skew);
+        delay_x <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q);
+        delay_y <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q) - DelayWidth'(skew_q);
         sf_beat <= BeatWidth'(sf_position >> IndexWidth);
       end
     end
