@@ -17,3 +17,6 @@ TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -versi
 
 # Synthesis of one unit: top module, symbols per beat, output folder
 SYNTH_UNIT = bash tools/synth.sh
+
+# Layout of one unit: unit name, symbols per beat, build folder
+PNR_UNIT = NUM_CORES=4 bash tools/pnr.sh
