@@ -184,27 +184,27 @@ coefficients in use (10 fractional bits). The coefficient states ``a`` and
 
 Once per beat chd_fe forms, from the output samples of that beat,
 ``PI = Σ I_o²``, ``C = Σ I_o · Q_o`` and ``PQ = Σ Q_o²``. The steps are
-normalized by a power of two taken from a running average ``R`` of ``PI``, with
-``e = floor(log2(R))``. If ``PI`` is not zero, the states become
+normalized by a power of two, ``2^e`` with ``e = floor(log2(R))``, where ``R``
+is the ``PI`` of an earlier beat. If ``PI`` is not zero, the states become
 
 * ``b ← clamp(b - floor(C · 2^14 / 2^e))``,
 * ``a ← clamp(a + floor((PI - PQ) · 2^13 / 2^e))``,
 
-where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. The average is updated in
-the same step. The first such update after a reset, or after
-``gsop_enable`` was 0, sets ``R = PI``, and every later one sets
-``R ← R - floor(R / 8) + floor(PI / 8)``. Until the first update, ``e`` is taken from
-the beat's own ``PI``. A beat taken in cycle ``x`` uses ``R`` as updated by the
-beats taken up to cycle ``x - 2``, so when beats come in consecutive cycles the
-beat just before it is not yet included.
+where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. Every beat that updates
+the states also sets ``R = PI``. A beat taken in cycle ``x`` uses ``R`` as set
+by the latest updating beat taken up to cycle ``x - 2``, so when beats come in
+consecutive cycles the beat just before it is not yet included. Until the first
+update after a reset, or after ``gsop_enable`` was 0, ``e`` is taken from the
+beat's own ``PI``.
 
 The loop drives ``C`` to zero and ``PQ`` to ``PI``, which is Gram-Schmidt
-orthogonalization with the Q branch scaled to the power of the I branch. The
-average keeps the normalization unbiased, because a power of two taken from
-each beat's own ``PI`` would weight the beats unevenly. The loop gain for
-``b`` is between ``2^-6`` and ``2^-5``, and about the same for ``a``, whatever
-the input level. That gain is chosen for the loop delay below and for the
-noise of a single beat's estimate at ``P = 16``.
+orthogonalization with the Q branch scaled to the power of the I branch.
+Taking ``e`` from an earlier beat keeps the normalization independent of the
+beat's own noise, because a power of two taken from the beat's own ``PI``
+weights the beats unevenly and biases the power ratio by several percent. The
+loop gain for ``b`` is between ``2^-6`` and ``2^-5``, and about the same for
+``a``, whatever the input level. That gain is chosen for the loop delay below
+and for the noise of a single beat's estimate at ``P = 16``.
 
 Beat statistics
 ~~~~~~~~~~~~~~~

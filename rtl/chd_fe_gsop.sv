@@ -241,7 +241,7 @@ module chd_fe_gsop
     end
   end
 
-  // Normalize by the exponent of the averaged I power
+  // Normalize by the exponent of an earlier beat's I power
   stat_t average_q;
   logic primed_q;
   stat_t reference;
@@ -285,7 +285,7 @@ module chd_fe_gsop
     end
   end
 
-  // Track the I power over beats
+  // Keep the I power of the latest beat that updated
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       average_q <= '0;
@@ -298,7 +298,7 @@ module chd_fe_gsop
         average_q <= '0;
         primed_q  <= 1'b0;
       end else if (!step_side[1] && step_nonzero) begin
-        average_q <= primed_q ? average_q - (average_q >>> 3) + (step_power >>> 3) : step_power;
+        average_q <= step_power;
         primed_q  <= 1'b1;
       end
     end

@@ -175,8 +175,5 @@ class FrontEnd:
                                              int(self.b[pol]) - ((cross << 14) >> exponent)))
                 self.a[pol] = min(limit, max(-limit - 1, int(self.a[pol])
                                              + (((power_i - power_q) << 13) >> exponent)))
-                if self.primed[pol]:
-                    self.average[pol] += (power_i >> 3) - (int(self.average[pol]) >> 3)
-                else:
-                    self.average[pol] = power_i
-                    self.primed[pol] = True
+                self.average[pol] = power_i
+                self.primed[pol] = True
