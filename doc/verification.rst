@@ -6,7 +6,9 @@ testbench that plays sample files from a NumPy channel emulator into the ADC
 lanes, collects every LLR beat and compares the decoded bits with the
 transmitted ones. The expected values come from the framing specification and
 from a floating-point reference model of the chain, never from the design. The
-same testbench builds in Verilator for coverage.
+testbench avoids what Verilator lacks, so that it can also run there for
+coverage. The BFM self-test builds and passes in Verilator. A top-level test
+passes Verilator's front end, and its complete build has not been timed yet.
 
 Testbench
 ---------
