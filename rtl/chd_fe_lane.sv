@@ -101,27 +101,34 @@ module chd_fe_lane
     end
   end
 
-  // Multiply by the gain
-  logic signed [Samples-1:0][21:0] scaled_s3;
+  // Multiply by the gain in two partial products
+  logic signed [Samples-1:0][15:0] scaled_high_s3;
+  logic signed [Samples-1:0][17:0] scaled_low_s3;
   logic [SkewTaps-1:0][CoefWidth-1:0] tap_s3;
 
   always_ff @(posedge clk) begin
     if (valid_stage[2]) begin
       for (int n = 0; n < Samples; n++) begin
-        scaled_s3[n] <= level_s2[n] * $signed({1'b0, gain_s2});
+        scaled_high_s3[n] <= $signed(level_s2[n][10:FeLowBits]) * $signed({1'b0, gain_s2});
+        scaled_low_s3[n]  <= $signed({1'b0, level_s2[n][FeLowBits-1:0]}) * $signed({1'b0, gain_s2});
       end
       tap_s3 <= tap_s2;
     end
   end
 
-  // Round and clamp the gained sample
+  // Add, round and clamp the gained sample
   fe_data_t [Samples-1:0] gained_s4;
   logic [SkewTaps-1:0][CoefWidth-1:0] tap_s4;
 
   always_ff @(posedge clk) begin
     if (valid_stage[3]) begin
       for (int n = 0; n < Samples; n++) begin
-        gained_s4[n] <= fe_saturate((32'($signed(scaled_s3[n])) + 32'sd128) >>> 8);
+        gained_s4[n] <= fe_saturate(
+            ((32'($signed(
+                scaled_high_s3[n]
+            )) <<< FeLowBits) + 32'($signed(
+                scaled_low_s3[n])) + 32'sd128) >>> 8
+        );
       end
       tap_s4 <= tap_s3;
     end
