@@ -197,6 +197,12 @@ module tb #(
       $fatal(1, "expect_status.txt: record for cycle %0d unreadable", cycle);
     end
     checks++;
+    // The stimulus stays well inside the transforms' range
+    if (cdc_ctl_status.fft_saturated != '0) begin
+      $error("cycle %0d: fft_saturated %b on traffic that fits", cycle,
+             cdc_ctl_status.fft_saturated);
+      failures++;
+    end
     if (cdc_ctl_status.coef_busy != busy[0] || cdc_ctl_status.cd_active != cd_t'(cd_active)) begin
       $error("cycle %0d: coef_busy %0b cd_active %0d, expected %0d %0d", cycle,
              cdc_ctl_status.coef_busy, $signed(cdc_ctl_status.cd_active), busy, cd_active);
