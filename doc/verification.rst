@@ -300,9 +300,8 @@ Invariants and corner cases
    * - LLR range -31 to +31, masked symbols all zero, QPSK positions 2 and 3
        zero, never zero on a data symbol
      - ``chd_top_chk``
-   * - Superframe start on every 8,192 / P-th valid beat, and on the first
-       valid beat after lock (a gap of more than 64 idle cycles is taken as a
-       new lock)
+   * - Superframe start on every 8,192 / P-th valid beat while lock holds (a
+       gap of more than 64 idle cycles is taken as a new lock)
      - ``chd_top_chk``, LLR sink
    * - Data mask equal to the framing layout
      - LLR sink

@@ -8,11 +8,11 @@ module chd_cpr_chk
     input logic clk,
     input logic rst_n,
     input logic ctl_dp_reset,
-    input logic loop_reset,
     input logic foe_cpr_valid,
     input logic cpr_foe_valid,
     input logic cpr_fsync_valid,
     input logic [Pols-1:0] unwrap_valid,
+    input logic [Pols-1:0] restarted,
     input logic [Pols-1:0][SymbolsPerBeat/8-1:0][15:0] unwrapped,
     input logic [Pols-1:0][15:0] carry
 );
@@ -88,9 +88,8 @@ module chd_cpr_chk
     // Phase continuity across beats and sub-blocks
     a_beat_continuity :
     assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
-                     unwrap_valid[pol] && !$past(
-        loop_reset
-    ) |-> within_quarter(
+                     unwrap_valid[pol] && !restarted[pol]
+                     |-> within_quarter(
         unwrapped[pol][0], $past(carry[pol])
     ));
 
@@ -103,8 +102,7 @@ module chd_cpr_chk
     // The carry is the last unwrapped phase of the beat
     a_carry :
     assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
-                     unwrap_valid[pol] && !$past(loop_reset)
-                     |-> carry[pol] == unwrapped[pol][Blocks-1]);
+                     unwrap_valid[pol] |-> carry[pol] == unwrapped[pol][Blocks-1]);
   end
 
 endmodule
@@ -115,11 +113,11 @@ bind chd_cpr chd_cpr_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .ctl_dp_reset   (ctl_dp_reset),
-    .loop_reset     (ctl_cpr_ctrl.loop_reset),
     .foe_cpr_valid  (foe_cpr_valid),
     .cpr_foe_valid  (cpr_foe_valid),
     .cpr_fsync_valid(cpr_fsync_valid),
     .unwrap_valid   ({g_pol[1].u_pol.u_unwrap.unwrap_valid, g_pol[0].u_pol.u_unwrap.unwrap_valid}),
+    .restarted      ({g_pol[1].u_pol.u_unwrap.restarted, g_pol[0].u_pol.u_unwrap.restarted}),
     .unwrapped      ({g_pol[1].u_pol.u_unwrap.unwrapped, g_pol[0].u_pol.u_unwrap.unwrapped}),
     .carry          ({g_pol[1].u_pol.u_unwrap.carry_q, g_pol[0].u_pol.u_unwrap.carry_q})
 );

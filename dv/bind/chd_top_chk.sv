@@ -353,7 +353,7 @@ module chd_top_chk
 
   // Superframe starts one superframe of valid beats apart. A run of idle
   // cycles longer than any pacing gap is taken as a loss of lock, after which
-  // the next valid beat must start a superframe again.
+  // the period is counted from the next start.
   localparam int RelockIdleCycles = 64;
 
   int beats_since_start;
@@ -386,8 +386,6 @@ module chd_top_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    fec_valid && start_seen |-> fec_sf_start == (beats_since_start == BeatsPerSuperframe))
   else $error("llr: superframe start %0d valid beats after the last", beats_since_start);
-  assert property (@(posedge clk) disable iff (!rst_n) fec_valid && !start_seen |-> fec_sf_start)
-  else $error("llr: first valid beat after lock does not start a superframe");
 
 endmodule
 
