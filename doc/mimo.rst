@@ -156,8 +156,9 @@ For every output symbol ``z`` the unit forms, per polarization:
 #. ``zg = 2·(z >>> 5) + 1`` per component (8-bit signed, odd, ``z / 16``).
 #. ``e = zg · dg`` per component (13-bit signed, ``z·d / 2^18``).
 
-``rde_enable`` is live and is sampled when the beat reaches stage 10. The mode
-is the committed one and travels with the beat (see Configuration).
+``rde_enable`` is live and is sampled in cycle 9 of the beat (the cycle that
+loads stage 9 in the stage table below). The mode is the committed one and
+travels with the beat (see Configuration).
 
 Gradient and update
 ~~~~~~~~~~~~~~~~~~~

@@ -59,7 +59,7 @@ module chd_mimo
   // Beat valid, tag and configuration pipeline
   logic [UpdateStage:0] valid_q;
   beat_tag_t tag_q[0:StepStage];
-  logic rde_q[ErrorStage:StepStage];
+  logic rde_q[ErrorStage-1:StepStage];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,10 +88,10 @@ module chd_mimo
         cfg_q[stage] <= cfg_q[stage-1];
       end
     end
-    if (valid_q[ErrorStage-1]) begin
-      rde_q[ErrorStage] <= (cfg_q[ErrorStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+    if (valid_q[ErrorStage-2]) begin
+      rde_q[ErrorStage-1] <= (cfg_q[ErrorStage-2].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
     end
-    for (int stage = ErrorStage + 1; stage <= StepStage; stage++) begin
+    for (int stage = ErrorStage; stage <= StepStage; stage++) begin
       if (valid_q[stage-1]) begin
         rde_q[stage] <= rde_q[stage-1];
       end
@@ -202,9 +202,6 @@ module chd_mimo
   logic [Pols-1:0][P-1:0][ErrorWidth-1:0] error_im;
   logic [Pols-1:0][P-1:0][ErrorSumWidth-1:0] error_sum;
   logic [Pols-1:0][P-1:0][DgWidth-2:0] dispersion;
-  logic rde_select;
-
-  assign rde_select = (cfg_q[ErrorStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_error_pol
     for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
@@ -213,7 +210,7 @@ module chd_mimo
           .stage_enable(valid_q[ErrorStage-1:FilterLatency-1]),
           .symbol      (mimo_foe_symbol[pol][symbol]),
           .mode        (cfg_q[FilterLatency].mode),
-          .rde         (rde_select),
+          .rde         (rde_q[ErrorStage-1]),
           .reduced_re  (reduced_re[pol][symbol]),
           .reduced_im  (reduced_im[pol][symbol]),
           .power       (power[pol][symbol]),

@@ -132,7 +132,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
             sing.decisions = []
 
         if samples is not None:
-            rde_cycle = min(cycle + 10, len(rows) - 1)
+            rde_cycle = min(cycle + 9, len(rows) - 1)
             z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
                                       mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"])
