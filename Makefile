@@ -69,8 +69,22 @@ synth:
 	  done; \
 	done
 
-coverage formal pnr:
+coverage formal:
 	@echo "make $@: not built yet, see the known issues in README.md"; exit 1
+
+# Lay out each unit at P = 16, largest first, then check every result
+PNR_SIZE := 16
+PNR_ORDER := mimo cdc cpr fe tr llr fsync foe mon ctl
+PNR_UNITS = $(filter $(UNITS),$(PNR_ORDER))
+
+pnr:
+	@mkdir -p $(BUILD)/layout
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_UNIT) $$unit $(PNR_SIZE) $(BUILD)/layout || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_report.py --build $(BUILD)/layout $(PNR_UNITS) || status=1; \
+	exit $$status
 
 perf:
 	@$(PYTHON) dv/perf/run_perf.py --build $(BUILD)/perf

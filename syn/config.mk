@@ -1,0 +1,38 @@
+# Layout of one unit on ASAP7
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = chd_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Take the synthesized netlist instead of running synthesis in the flow
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export VERILOG_FILES = $(NETLIST)
+export SDC_FILE = $(SYN_DIR)chd.sdc
+
+# Time both corners, the slow one for the optimization steps
+export CORNER = WC
+export CORNERS = WC BC
+
+# Macros of the RAM wrapper
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
+  $(LIB_DIR)/fakeram_256x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# Repair hold past zero, so that the routed wires do not undo it
+export HOLD_SLACK_MARGIN ?= 20
+
+# Routing and per-corner slack report after the final extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
