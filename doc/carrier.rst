@@ -465,18 +465,16 @@ You select the estimator with ``ctl_cpr_cfg.mode``, which is taken through the
 committed copy and switches with the tag of the input beat. The tag of each
 beat leaves with its own symbols.
 
-``ctl_cpr_ctrl.loop_reset`` clears the last estimate ``e_(-1)`` and the carry
-``C`` but keeps the held beat and the beats in the pipeline. The wrapped
-differences of a released beat are formed 33 cycles, and its carry is added
-``34 + log2(P/8)`` cycles, after the releasing beat is presented. A
-``loop_reset`` in cycle ``r`` makes the first released beat whose differences
-are formed after cycle ``r`` use ``e_(-1) = 0``, and the first released beat
-whose carry is added after cycle ``r`` use ``C = 0``. A beat whose stage falls
-in cycle ``r`` itself still reads the old value, but its update is lost. The
-unwrapped phase then restarts near zero, which you will see as a jump by a
-multiple of π/2 at the output. A soft reset clears the held beat, the quarter
-sums and symbols of the previous beat, the carry, the last estimate and every
-valid bit.
+``ctl_cpr_ctrl.loop_reset`` restarts the unwrap but keeps the held beat and
+the beats in the pipeline. The wrapped differences of a released beat are
+formed 33 cycles after the releasing beat is presented. A ``loop_reset`` in
+cycle ``r`` restarts the first released beat whose differences are formed
+after cycle ``r``. That beat uses ``e_(-1) = 0`` and ``C = 0``, so its
+unwrapped phase equals its own estimates, and it reports the advance
+``D_(P/8-1) - D_0`` because the step from the previous beat is unknown. You
+will see the output turn by a multiple of π/2 at a restart. A soft reset
+clears the held beat, the quarter sums and symbols of the previous beat, the
+carry, the last estimate, a pending restart and every valid bit.
 
 Errors and limits
 -----------------
@@ -548,6 +546,8 @@ this page.
      - QPSK output and slopes against the model with 500 kHz combined
        linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
        and soft reset in traffic
+   * - ``cpr_p128``, ``cpr_qam_p128``
+     - the ``cpr`` and ``cpr_qam`` runs at P = 128
    * - ``cpr_loop``
      - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
        symbol with 500 kHz linewidth: loop delay of every slope, mean frequency

@@ -228,6 +228,7 @@ module chd_cpr_pol
 
   // Unwrap across sub-blocks and beats
   logic unwrap_valid;
+  logic unwrap_restarted;
   logic [Blocks-1:0][15:0] unwrapped;
   phase_t [Blocks-1:0] rotation;
 
@@ -243,6 +244,7 @@ module chd_cpr_pol
       .estimate_valid(angle_valid[0]),
       .estimate      (search_selected ? search_estimate : estimate),
       .unwrap_valid  (unwrap_valid),
+      .restarted     (unwrap_restarted),
       .unwrapped     (unwrapped),
       .rotation      (rotation),
       .advance       (advance)
@@ -286,9 +288,9 @@ module chd_cpr_pol
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The full unwrapped phase is kept for the bound checker
+  // The full unwrapped phase and the restart flag are kept for the bound checker
   logic unused_unwrapped;
-  assign unused_unwrapped = ^unwrapped;
+  assign unused_unwrapped = ^{unwrapped, unwrap_restarted};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Back to Cartesian form

@@ -15,6 +15,7 @@ module chd_cpr_unwrap #(
     input  logic                                              estimate_valid,
     input  logic        [      Blocks-1:0][EstimateWidth-1:0] estimate,
     output logic                                              unwrap_valid,
+    output logic                                              restarted,
     output logic        [      Blocks-1:0][   PhaseWidth-1:0] unwrapped,
     output logic        [      Blocks-1:0][RotationWidth-1:0] rotation,
     output logic signed [AdvanceWidth-1:0]                    advance
@@ -26,15 +27,34 @@ module chd_cpr_unwrap #(
 
   localparam phase_t RoundHalf = phase_t'(1 << (PhaseWidth - RotationWidth - 1));
 
+  // A loop reset restarts the unwrap at the next beat to reach the differences
+  logic restart_pending_q;
+  logic restart;
+
+  assign restart = estimate_valid && restart_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+    end else if (flush) begin
+      restart_pending_q <= 1'b0;
+    end else if (clear) begin
+      restart_pending_q <= 1'b1;
+    end else if (estimate_valid) begin
+      restart_pending_q <= 1'b0;
+    end
+  end
+
   // Wrapped differences, the last estimate carried from the previous beat
   estimate_t last_estimate_q;
   advance_t [Levels:0][Blocks-1:0] prefix_q;
   logic [Levels:0] valid_q;
+  logic [Levels:0] restart_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_estimate_q <= '0;
-    end else if (flush || clear) begin
+    end else if (flush) begin
       last_estimate_q <= '0;
     end else if (estimate_valid) begin
       last_estimate_q <= estimate[Blocks-1];
@@ -46,7 +66,7 @@ module chd_cpr_unwrap #(
     estimate_t difference;
 
     if (b == 0) begin : g_first
-      assign previous = last_estimate_q;
+      assign previous = restart ? '0 : last_estimate_q;
     end else begin : g_next
       assign previous = estimate[b-1];
     end
@@ -77,30 +97,38 @@ module chd_cpr_unwrap #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      restart_q <= '0;
     end else if (flush) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      restart_q <= '0;
     end else begin
-      valid_q <= {valid_q[Levels-1:0], estimate_valid};
+      valid_q   <= {valid_q[Levels-1:0], estimate_valid};
+      restart_q <= {restart_q[Levels-1:0], restart};
     end
   end
 
-  // Add the carry from the previous beat
+  // Add the carry from the previous beat, or zero on a restart. A restarted beat
+  // reports its advance without the step from the previous beat, which is unknown.
   phase_t carry_q;
+  phase_t base;
+
+  assign base = restart_q[Levels] ? '0 : carry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_q <= '0;
       unwrap_valid <= 1'b0;
+      restarted <= 1'b0;
     end else if (flush) begin
       carry_q <= '0;
       unwrap_valid <= 1'b0;
+      restarted <= 1'b0;
     end else begin
       unwrap_valid <= valid_q[Levels];
-      if (clear) begin
-        carry_q <= '0;
-      end else if (valid_q[Levels]) begin
-        carry_q <= carry_q + phase_t'(prefix_q[Levels][Blocks-1]);
+      restarted <= valid_q[Levels] && restart_q[Levels];
+      if (valid_q[Levels]) begin
+        carry_q <= base + phase_t'(prefix_q[Levels][Blocks-1]);
       end
     end
   end
@@ -108,11 +136,12 @@ module chd_cpr_unwrap #(
   always_ff @(posedge clk) begin
     if (valid_q[Levels]) begin
       for (int b = 0; b < Blocks; b++) begin
-        unwrapped[b] <= carry_q + phase_t'(prefix_q[Levels][b]);
-        rotation[b] <= RotationWidth'((carry_q + phase_t'(prefix_q[Levels][b]) + RoundHalf)
+        unwrapped[b] <= base + phase_t'(prefix_q[Levels][b]);
+        rotation[b] <= RotationWidth'((base + phase_t'(prefix_q[Levels][b]) + RoundHalf)
             >> (PhaseWidth - RotationWidth));
       end
-      advance <= prefix_q[Levels][Blocks-1];
+      advance <= restart_q[Levels] ? prefix_q[Levels][Blocks-1] - prefix_q[Levels][0]
+          : prefix_q[Levels][Blocks-1];
     end
   end
 

@@ -226,11 +226,11 @@ class CprPol:
         self.last_estimate = 0
         self.carry = 0
 
-    def push(self, mag, phase, qam, clear_estimate=False, clear_carry=False):
+    def push(self, mag, phase, qam, restart=False):
         """Present one beat; returns (symbols, advance) of the released beat or None.
 
-        clear_estimate and clear_carry apply a loop reset that reaches the
-        difference or the carry stage of the released beat first.
+        restart applies a loop reset to the released beat: it unwraps from
+        e(-1) = 0 and C = 0 and reports its advance without the first step.
         """
         qx, qy = cpr_quarters(mag, phase, qam)
         result = None
@@ -248,9 +248,8 @@ class CprPol:
             else:
                 _, _, angle = cordic(wx, wy, np.zeros_like(wx), CPR_ANGLE)
                 estimate = wrap(wrap(angle, 16) >> 2, 14)
-            if clear_estimate:
+            if restart:
                 self.last_estimate = 0
-            if clear_carry:
                 self.carry = 0
             previous = np.concatenate([[self.last_estimate], estimate[:-1]])
             difference = wrap(estimate - previous, 14)
@@ -261,7 +260,8 @@ class CprPol:
             rotation = (((unwrapped + 8) & 0xFFFF) >> 4).repeat(8)
             corrected = (hphase - rotation) & 0xFFF
             x, y, _ = cordic(hmag, np.zeros_like(hmag), corrected, CPR_OUTPUT)
-            result = (saturate(x, 12), saturate(y, 12), int(prefix[-1]), unwrapped)
+            advance = int(prefix[-1] - prefix[0]) if restart else int(prefix[-1])
+            result = (saturate(x, 12), saturate(y, 12), advance, unwrapped)
             self.tail_x = hx[-3:].copy()
             self.tail_y = hy[-3:].copy()
             self.tail_mag = np.asarray(hmag)[-12:].copy()

@@ -49,7 +49,6 @@ def main(qam=False):
     slope_latency = 36 + levels
     output_latency = 54 + levels
     difference_cycle = 33
-    carry_cycle = 34 + levels
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
@@ -93,31 +92,28 @@ def main(qam=False):
     loop_cycles = [c for c, row in enumerate(schedule) if row[3]]
     breaks = []
     last_difference = -1
-    last_carry = -1
     for cycle, (valid, index, reset, _) in enumerate(schedule):
         if reset:
             for pol in pols:
                 pol.reset()
-            last_difference = -1
-            last_carry = -1
+            # A soft reset also drops a loop reset that is still pending
+            last_difference = cycle
             continue
         if not valid:
             continue
 
         # A loop reset clears what the next difference and carry stages would read
         releasing = pols[0].held is not None
-        clear_estimate = releasing and any(
+        restart = releasing and any(
             last_difference <= r < cycle + difference_cycle for r in loop_cycles)
-        clear_carry = releasing and any(last_carry <= r < cycle + carry_cycle for r in loop_cycles)
         beat_slice = slice(index * p, (index + 1) * p)
-        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], qam, clear_estimate,
-                                clear_carry) for q in range(2)]
+        results = [pols[q].push(mag[q, beat_slice], phase[q, beat_slice], qam, restart)
+                   for q in range(2)]
         if results[0] is None:
             continue
         last_difference = cycle + difference_cycle
-        last_carry = cycle + carry_cycle
         released = index - 1
-        if clear_estimate or clear_carry:
+        if restart:
             breaks.append(released)
         flushed_out = any(cycle < r <= cycle + output_latency for r in reset_cycles)
         flushed_slope = any(cycle < r <= cycle + slope_latency for r in reset_cycles)
