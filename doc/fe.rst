@@ -182,8 +182,9 @@ coefficients in use (10 fractional bits). The coefficient states ``a`` and
 ``b`` are 22-bit signed with 20 fractional bits and reset to ``a = 2^20``
 (unity) and ``b = 0``.
 
-Once per beat chd_fe forms, from the output samples of that beat,
-``PI = Σ I_o²``, ``C = Σ I_o · Q_o`` and ``PQ = Σ Q_o²``. The steps are
+Once per beat chd_fe forms, from the top eight bits of the output samples of
+that beat (``I_s = floor(I_o / 4)`` and ``Q_s = floor(Q_o / 4)``),
+``PI = Σ I_s²``, ``C = Σ I_s · Q_s`` and ``PQ = Σ Q_s²``. The steps are
 normalized by a power of two, ``2^e`` with ``e = floor(log2(R))``, where ``R``
 is the ``PI`` of an earlier beat. If ``PI`` is not zero, the states become
 

@@ -118,7 +118,7 @@ module chd_fe_gsop
     end
   end
 
-  // Sum the beat statistics
+  // Sum the beat statistics on the top eight bits, to keep the products short
   stat_t [Samples-1:0] ii_s13;
   stat_t [Samples-1:0] iq_s13;
   stat_t [Samples-1:0] qq_s13;
@@ -126,9 +126,9 @@ module chd_fe_gsop
   always_ff @(posedge clk) begin
     if (valid_s12) begin
       for (int n = 0; n < Samples; n++) begin
-        ii_s13[n] <= stat_t'($signed(out_s12[n].re)) * stat_t'($signed(out_s12[n].re));
-        iq_s13[n] <= stat_t'($signed(out_s12[n].re)) * stat_t'($signed(out_s12[n].im));
-        qq_s13[n] <= stat_t'($signed(out_s12[n].im)) * stat_t'($signed(out_s12[n].im));
+        ii_s13[n] <= stat_t'($signed(out_s12[n].re[9:2])) * stat_t'($signed(out_s12[n].re[9:2]));
+        iq_s13[n] <= stat_t'($signed(out_s12[n].re[9:2])) * stat_t'($signed(out_s12[n].im[9:2]));
+        qq_s13[n] <= stat_t'($signed(out_s12[n].im[9:2])) * stat_t'($signed(out_s12[n].im[9:2]));
       end
     end
   end

@@ -159,8 +159,8 @@ class FrontEnd:
                     continue
                 if beat["clipped"]:
                     continue
-                i_out = beat["out"][pol, :, 0]
-                q_out = beat["out"][pol, :, 1]
+                i_out = beat["out"][pol, :, 0] >> 2
+                q_out = beat["out"][pol, :, 1] >> 2
                 power_i = int((i_out * i_out).sum())
                 cross = int((i_out * q_out).sum())
                 power_q = int((q_out * q_out).sum())
