@@ -258,7 +258,7 @@ The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
 budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this
-delay for every slope at P = 16 and 32. With idle cycles the delay in beats is
+delay for every slope at P = 16, 32 and 128. With idle cycles the delay in beats is
 smaller. The frequency error is integrated once per beat with this delay, and
 you should set ``kp_shift = 4`` and ``ki_shift = 7`` for it. With these and a
 noise-free slope the loop settles to within 2 % of a residual offset of
@@ -546,8 +546,8 @@ this page.
      - QPSK output and slopes against the model with 500 kHz combined
        linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
        and soft reset in traffic
-   * - ``cpr_p128``, ``cpr_qam_p128``
-     - the ``cpr`` and ``cpr_qam`` runs at P = 128
+   * - ``foe_p128``, ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``
+     - the same runs at P = 128
    * - ``cpr_loop``
      - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
        symbol with 500 kHz linewidth: loop delay of every slope, mean frequency
