@@ -8,7 +8,8 @@ module chd_fe_gsop
     localparam int SamplesLog2 = $clog2(Samples),
     localparam int StateWidth = 22,
     localparam int StatWidth = 20 + SamplesLog2,
-    localparam int StepWidth = StatWidth + 16
+    localparam int StepWidth = StatWidth + 16,
+    localparam int ShortWidth = StateWidth + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,8 @@ module chd_fe_gsop
   typedef logic signed [SampleWidth-1:0] out_t;
   typedef logic signed [StatWidth-1:0] stat_t;
   typedef logic signed [StepWidth-1:0] step_t;
+  typedef logic signed [ShortWidth-1:0] short_t;
+  typedef logic signed [ShortWidth:0] sum_t;
 
   localparam state_t StateOne = state_t'(1) <<< 20;
   localparam state_t StateMax = (state_t'(1) <<< (StateWidth - 1)) - 1;
@@ -258,12 +261,26 @@ module chd_fe_gsop
     end
   end
 
+  // A step too large for the short form saturates the state whatever its value
+  function automatic logic fits(input step_t value);
+    return value == step_t'(short_t'(value));
+  endfunction
+
+  assign shifted_b = (step_t'(norm_cross) <<< 14) >>> exponent;
+  assign shifted_a = (step_t'(norm_difference) <<< 13) >>> exponent;
+
   logic step_valid;
   logic [1:0] step_side;
   logic step_nonzero;
   stat_t step_power;
-  step_t step_b;
-  step_t step_a;
+  step_t shifted_b;
+  step_t shifted_a;
+  short_t step_b;
+  short_t step_a;
+  logic step_b_big;
+  logic step_a_big;
+  logic step_b_negative;
+  logic step_a_negative;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,11 +294,15 @@ module chd_fe_gsop
 
   always_ff @(posedge clk) begin
     if (norm_valid) begin
-      step_side    <= norm_side;
-      step_nonzero <= norm_nonzero;
-      step_power   <= norm_power;
-      step_b       <= (step_t'(norm_cross) <<< 14) >>> exponent;
-      step_a       <= (step_t'(norm_difference) <<< 13) >>> exponent;
+      step_side       <= norm_side;
+      step_nonzero    <= norm_nonzero;
+      step_power      <= norm_power;
+      step_b          <= short_t'(shifted_b);
+      step_a          <= short_t'(shifted_a);
+      step_b_big      <= !fits(shifted_b);
+      step_a_big      <= !fits(shifted_a);
+      step_b_negative <= shifted_b[StepWidth-1];
+      step_a_negative <= shifted_a[StepWidth-1];
     end
   end
 
@@ -305,14 +326,24 @@ module chd_fe_gsop
   end
 
   // Update the coefficients once per beat
-  function automatic state_t clamp_state(input logic signed [StepWidth:0] value);
-    if (value > (StepWidth + 1)'(StateMax)) begin
+  function automatic state_t clamp_state(input sum_t value);
+    if (value > sum_t'(StateMax)) begin
       return StateMax;
-    end else if (value < -(StepWidth + 1)'(StateMax) - 1) begin
+    end else if (value < -sum_t'(StateMax) - 1) begin
       return -StateMax - 1;
     end
     return StateWidth'(value);
   endfunction
+
+  state_t next_a;
+  state_t next_b;
+
+  assign next_a = step_a_big ? (step_a_negative ? -StateMax - 1 : StateMax) : clamp_state(
+      sum_t'(a_q) + sum_t'(step_a)
+  );
+  assign next_b = step_b_big ? (step_b_negative ? StateMax : -StateMax - 1) : clamp_state(
+      sum_t'(b_q) - sum_t'(step_b)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,8 +357,8 @@ module chd_fe_gsop
         a_q <= StateOne;
         b_q <= '0;
       end else if (!step_side[1] && step_nonzero) begin
-        a_q <= clamp_state((StepWidth + 1)'(a_q) + (StepWidth + 1)'(step_a));
-        b_q <= clamp_state((StepWidth + 1)'(b_q) - (StepWidth + 1)'(step_b));
+        a_q <= next_a;
+        b_q <= next_b;
       end
     end
   end
