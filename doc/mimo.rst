@@ -302,7 +302,7 @@ strict, so a dead output never counts as singular.
 
 A beat enters the correlation 10 cycles after it is on the input port and
 joins its window ``13 + L`` cycles after it. The decision for a window comes
-10 cycles after its last beat joins. The first window starts with the first
+12 cycles after its last beat joins. The first window starts with the first
 valid beat after reset or soft reset.
 
 A pulse on ``fsync_mimo_singularity`` is a singularity as well. chd_fsync

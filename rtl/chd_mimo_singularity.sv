@@ -69,7 +69,7 @@ module chd_mimo_singularity
   logic [CrossWidth-1:0] next_carry[Quantities];
 
   // Evaluation
-  logic [NormSteps+4:0] eval_valid_q;
+  logic [NormSteps+5:0] eval_valid_q;
   logic [7:0] eval_threshold_q[NormSteps+5];
   logic [CrossWidth-1:0] final_sum_q[Quantities];
   logic [CrossWidth-1:0] final_carry_q[Quantities];
@@ -82,7 +82,11 @@ module chd_mimo_singularity
   logic [CrossSquareWidth-1:0] square_im_q;
   logic [PairWidth-1:0] pair_q;
   logic [CrossSquareWidth:0] cross_power_q;
+  logic [CrossSquareWidth:0] cross_power_s2;
+  logic [CompareWidth-1:0] limit_low_q;
+  logic [CompareWidth-1:0] limit_high_q;
   logic [CompareWidth-1:0] limit_q;
+  logic singular_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +206,7 @@ module chd_mimo_singularity
     end else if (clear || restart) begin
       eval_valid_q <= '0;
     end else begin
-      eval_valid_q <= {eval_valid_q[NormSteps+3:0], window_end};
+      eval_valid_q <= {eval_valid_q[NormSteps+4:0], window_end};
     end
   end
 
@@ -240,7 +244,11 @@ module chd_mimo_singularity
     square_im_q <= CrossSquareWidth'(norm[CrossIm]) * CrossSquareWidth'(norm[CrossIm]);
     pair_q <= PairWidth'(norm[PowerX][NormWidth-1:0]) * PairWidth'(norm[PowerY][NormWidth-1:0]);
     cross_power_q <= (CrossSquareWidth + 1)'(square_re_q) + (CrossSquareWidth + 1)'(square_im_q);
-    limit_q <= CompareWidth'(pair_q) * CompareWidth'(eval_threshold_q[NormSteps+3]);
+    limit_low_q <= CompareWidth'(pair_q[NormWidth-1:0]) * CompareWidth'(eval_threshold_q[NormSteps+3]);
+    limit_high_q <= CompareWidth'(pair_q[PairWidth-1:NormWidth])
+        * CompareWidth'(eval_threshold_q[NormSteps+3]);
+    limit_q <= (limit_high_q << NormWidth) + limit_low_q;
+    cross_power_s2 <= cross_power_q;
   end
 
   always_comb begin
@@ -249,6 +257,17 @@ module chd_mimo_singularity
     end
   end
 
-  assign singular = eval_valid_q[NormSteps+4] && ({cross_power_q, 8'd0} > (CrossSquareWidth + 9)'(limit_q));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      singular_q <= 1'b0;
+    end else if (clear || restart) begin
+      singular_q <= 1'b0;
+    end else begin
+      singular_q <= eval_valid_q[NormSteps+5]
+          && ({cross_power_s2, 8'd0} > (CrossSquareWidth + 9)'(limit_q));
+    end
+  end
+
+  assign singular = singular_q;
 
 endmodule
