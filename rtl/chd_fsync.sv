@@ -67,7 +67,8 @@ module chd_fsync
   logic singularity;
   logic [Pols-1:0][1:0] rotation;
   logic [DelayWidth-1:0] delay_x;
-  logic [DelayWidth-1:0] delay_y;
+  logic [P+16:0] select_x;
+  logic [P+16:0] select_y;
   logic [BeatWidth-1:0] sf_beat;
 
   beat_tag_t tag_next;
@@ -161,7 +162,8 @@ module chd_fsync
       .singularity_pulse(fsync_mimo_singularity),
       .rotation         (rotation),
       .delay_x          (delay_x),
-      .delay_y          (delay_y),
+      .select_x         (select_x),
+      .select_y         (select_y),
       .sf_beat          (sf_beat)
   );
 
@@ -174,7 +176,8 @@ module chd_fsync
       .tag_s1   (tag_s1),
       .swapped  (swapped),
       .delay_x  (delay_x),
-      .delay_y  (delay_y),
+      .select_x (select_x),
+      .select_y (select_y),
       .tag_next (tag_next),
       .symbol_a0(symbol_a0),
       .tag_a0   (tag_a0)

@@ -4,7 +4,8 @@ module chd_fsync_align
   import chd_pkg::*;
 #(
     parameter int SymbolsPerBeat = 128,
-    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17)
+    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17),
+    localparam int Delays = SymbolsPerBeat + 17
 ) (
     input  logic                                           clk,
     input  logic                                           step,
@@ -12,7 +13,8 @@ module chd_fsync_align
     input  beat_tag_t                                      tag_s1,
     input  logic                                           swapped,
     input  logic      [DelayWidth-1:0]                     delay_x,
-    input  logic      [DelayWidth-1:0]                     delay_y,
+    input  logic      [    Delays-1:0]                     select_x,
+    input  logic      [    Delays-1:0]                     select_y,
     output beat_tag_t                                      tag_next,
     output symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_a0,
     output beat_tag_t                                      tag_a0
@@ -53,13 +55,20 @@ module chd_fsync_align
     end
   end
 
-  // Select each output symbol from its delayed position
+  // Select each output symbol from its delayed position. The delay arrives
+  // decoded one-hot, so the wide multiplexer is one AND-OR level.
   always_ff @(posedge clk) begin
     if (step) begin
       for (int pol = 0; pol < Pols; pol++) begin
         for (int index = 0; index < P; index++) begin
-          symbol_a0[pol][index] <= history[pol^int'(swapped)][2*P+index
-              -(pol == PolX ? int'(delay_x) : int'(delay_y))];
+          symbol_t picked;
+          picked = '0;
+          for (int delay = 0; delay < Delays; delay++) begin
+            if (pol == PolX ? select_x[delay] : select_y[delay]) begin
+              picked = picked | history[pol^int'(swapped)][2*P+index-delay];
+            end
+          end
+          symbol_a0[pol][index] <= picked;
         end
       end
       tag_a0 <= tag_next;

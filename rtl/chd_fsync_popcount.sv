@@ -7,32 +7,51 @@ module chd_fsync_popcount (
     output logic [ 6:0] count
 );
 
-  logic [15:0][2:0] quad_q;
-  logic [ 3:0][4:0] group_q;
+  localparam int Groups = 9;
+  localparam int Triples = 3;
 
-  // Count groups of four bits
+  logic [Groups-1:0][2:0] group_q;
+  logic spare_q;
+  logic [Triples-1:0][4:0] triple_q;
+
+  // Add three values in one carry-save level and one carry-propagate add
+  function automatic logic [6:0] add_three(input logic [6:0] first, input logic [6:0] second,
+                                           input logic [6:0] third, input logic carry_in);
+    logic [6:0] sum;
+    logic [6:0] carry;
+    sum   = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return sum + carry + 7'(carry_in);
+  endfunction
+
+  // Count groups of seven bits, the seventh as carry-in
   always_ff @(posedge clk) begin
     if (step) begin
-      for (int group = 0; group < 16; group++) begin
-        quad_q[group] <= 3'(bits[4*group]) + 3'(bits[4*group+1])
-            + 3'(bits[4*group+2]) + 3'(bits[4*group+3]);
+      for (int group = 0; group < Groups; group++) begin
+        logic [2:0] first;
+        logic [2:0] second;
+        first = 3'(add_three(7'(bits[7*group]), 7'(bits[7*group+1]), 7'(bits[7*group+2]), 1'b0));
+        second = 3'(add_three(7'(bits[7*group+3]), 7'(bits[7*group+4]), 7'(bits[7*group+5]),
+                              1'b0));
+        group_q[group] <= first + second + 3'(bits[7*group+6]);
+      end
+      spare_q <= bits[63];
+    end
+  end
+
+  // Add the group counts in threes
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int triple = 0; triple < Triples; triple++) begin
+        triple_q[triple] <= 5'(add_three(7'(group_q[3*triple]), 7'(group_q[3*triple+1]),
+                                         7'(group_q[3*triple+2]), triple == 0 && spare_q));
       end
     end
   end
 
-  // Add groups of four counts
   always_ff @(posedge clk) begin
     if (step) begin
-      for (int group = 0; group < 4; group++) begin
-        group_q[group] <= 5'(quad_q[4*group]) + 5'(quad_q[4*group+1])
-            + 5'(quad_q[4*group+2]) + 5'(quad_q[4*group+3]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step) begin
-      count <= 7'(group_q[0]) + 7'(group_q[1]) + 7'(group_q[2]) + 7'(group_q[3]);
+      count <= add_three(7'(triple_q[0]), 7'(triple_q[1]), 7'(triple_q[2]), 1'b0);
     end
   end
 

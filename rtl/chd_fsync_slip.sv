@@ -31,27 +31,28 @@ module chd_fsync_slip
   localparam int TrainingBeat = (WordSymbols - 1) / P;
   localparam int TrainingFirst = (WordSymbols - Window) % P;
   localparam int PrefixWidth = SumWidth + 1;
+  localparam int TrainParts = 3;
 
   typedef logic signed [SoftWidth-1:0] soft_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [PrefixWidth-1:0] prefix_t;
   typedef logic signed [PrefixWidth+1:0] compare_t;
-  typedef logic signed [SoftWidth:0] pair_t;
-  typedef logic signed [SoftWidth+1:0] quad_t;
+  typedef logic signed [SoftWidth+1:0] part_t;
+  typedef logic signed [SoftWidth+2:0] total_t;
 
   soft_t [Window-1:0] train_u_p1;
   soft_t [Window-1:0] train_v_p1;
-  pair_t [Window/2-1:0] train_u_p2;
-  pair_t [Window/2-1:0] train_v_p2;
-  quad_t [Window/4-1:0] train_u_p3;
-  quad_t [Window/4-1:0] train_v_p3;
+  part_t [TrainParts-1:0] train_u_p2;
+  part_t [TrainParts-1:0] train_v_p2;
+  total_t train_u_p3;
+  total_t train_v_p3;
   soft_t [3:1][SlotLanes-1:0] pilot_u_q;
   soft_t [3:1][SlotLanes-1:0] pilot_v_q;
   logic [4:1][SlotLanes-1:0] lane_valid_q;
   logic [3:1][SlotLanes-1:0] lane_training_q;
   logic [4:1] start_q;
-  soft_t [SlotLanes-1:0] slot_u;
-  soft_t [SlotLanes-1:0] slot_v;
+  sum_t [SlotLanes-1:0] lane_u;
+  sum_t [SlotLanes-1:0] lane_v;
 
   sum_t running_u_q;
   sum_t running_v_q;
@@ -151,31 +152,45 @@ module chd_fsync_slip
     end
   end
 
-  // Average the training tail
+  // Sum the training tail in two levels of three
   always_ff @(posedge clk) begin
     if (step) begin
-      for (int pair = 0; pair < Window / 2; pair++) begin
-        train_u_p2[pair] <= (SoftWidth + 1)'(train_u_p1[2*pair]) + (SoftWidth + 1)'(train_u_p1[2*pair+1]);
-        train_v_p2[pair] <= (SoftWidth + 1)'(train_v_p1[2*pair]) + (SoftWidth + 1)'(train_v_p1[2*pair+1]);
+      for (int part = 0; part < TrainParts; part++) begin
+        part_t sum_u;
+        part_t sum_v;
+        sum_u = '0;
+        sum_v = '0;
+        for (int symbol = 3 * part; symbol < 3 * part + 3 && symbol < Window; symbol++) begin
+          sum_u = sum_u + part_t'(train_u_p1[symbol]);
+          sum_v = sum_v + part_t'(train_v_p1[symbol]);
+        end
+        train_u_p2[part] <= sum_u;
+        train_v_p2[part] <= sum_v;
       end
-      for (int pair = 0; pair < Window / 4; pair++) begin
-        train_u_p3[pair] <= (SoftWidth + 2)'(train_u_p2[2*pair]) + (SoftWidth + 2)'(train_u_p2[2*pair+1]);
-        train_v_p3[pair] <= (SoftWidth + 2)'(train_v_p2[2*pair]) + (SoftWidth + 2)'(train_v_p2[2*pair+1]);
-      end
+      train_u_p3 <= total_t'(train_u_p2[0]) + total_t'(train_u_p2[1]) + total_t'(train_u_p2[2]);
+      train_v_p3 <= total_t'(train_v_p2[0]) + total_t'(train_v_p2[1]) + total_t'(train_v_p2[2]);
       pilot_u_q[3:2] <= pilot_u_q[2:1];
       pilot_v_q[3:2] <= pilot_v_q[2:1];
     end
   end
 
+  // Add up the slot values of the beat lane by lane, so that the ring update
+  // below needs one two-operand add per lane
   always_ff @(posedge clk) begin
     if (step) begin
-      logic signed [SoftWidth+2:0] total_u;
-      logic signed [SoftWidth+2:0] total_v;
-      total_u = (SoftWidth + 3)'(train_u_p3[0]) + (SoftWidth + 3)'(train_u_p3[1]);
-      total_v = (SoftWidth + 3)'(train_v_p3[0]) + (SoftWidth + 3)'(train_v_p3[1]);
+      sum_t sum_u;
+      sum_t sum_v;
+      sum_u = '0;
+      sum_v = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        slot_u[lane] <= lane_training_q[3][lane] ? SoftWidth'(total_u >>> 3) : pilot_u_q[3][lane];
-        slot_v[lane] <= lane_training_q[3][lane] ? SoftWidth'(total_v >>> 3) : pilot_v_q[3][lane];
+        if (lane_valid_q[3][lane]) begin
+          sum_u = sum_u + SumWidth'(lane_training_q[3][lane] ? SoftWidth'(train_u_p3 >>> 3)
+              : pilot_u_q[3][lane]);
+          sum_v = sum_v + SumWidth'(lane_training_q[3][lane] ? SoftWidth'(train_v_p3 >>> 3)
+              : pilot_v_q[3][lane]);
+        end
+        lane_u[lane] <= sum_u;
+        lane_v[lane] <= sum_v;
       end
     end
   end
@@ -201,12 +216,12 @@ module chd_fsync_slip
       decide_q[1] <= '0;
       slot_q[1] <= '0;
     end else if (step) begin
-      sum_t sum_u;
-      sum_t sum_v;
+      sum_t base_u;
+      sum_t base_v;
       logic [3:0] index;
       logic [3:0] count;
-      sum_u = start_q[4] ? '0 : running_u_q;
-      sum_v = start_q[4] ? '0 : running_v_q;
+      base_u = start_q[4] ? '0 : running_u_q;
+      base_v = start_q[4] ? '0 : running_v_q;
       index = start_q[4] ? 4'd0 : write_index_q;
       count = start_q[4] ? 4'd0 : written_q;
       if (start_q[4]) begin
@@ -217,17 +232,15 @@ module chd_fsync_slip
         decide_q[1][lane] <= 1'b0;
         slot_q[1][lane]   <= index - 4'd7;
         if (lane_valid_q[4][lane]) begin
-          sum_u = sum_u + SumWidth'(slot_u[lane]);
-          sum_v = sum_v + SumWidth'(slot_v[lane]);
-          ring_u_q[index+4'd1] <= sum_u;
-          ring_v_q[index+4'd1] <= sum_v;
+          ring_u_q[index+4'd1] <= base_u + lane_u[lane];
+          ring_v_q[index+4'd1] <= base_v + lane_v[lane];
           decide_q[1][lane] <= count >= 4'd7;
           index = index + 4'd1;
           if (count < 4'd8) count = count + 4'd1;
         end
       end
-      running_u_q <= sum_u;
-      running_v_q <= sum_v;
+      running_u_q <= base_u + lane_u[SlotLanes-1];
+      running_v_q <= base_v + lane_v[SlotLanes-1];
       write_index_q <= index;
       written_q <= count;
     end

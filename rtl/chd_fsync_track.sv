@@ -8,7 +8,8 @@ module chd_fsync_track
     localparam int BeatWidth = $clog2(SuperframeSymbols / SymbolsPerBeat),
     localparam int IndexWidth = $clog2(SymbolsPerBeat),
     localparam int PositionWidth = $clog2(SuperframeSymbols),
-    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17)
+    localparam int DelayWidth = $clog2(SymbolsPerBeat + 17),
+    localparam int Delays = SymbolsPerBeat + 17
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
@@ -29,7 +30,8 @@ module chd_fsync_track
     output logic                                                         singularity_pulse,
     output logic [      Pols-1:0][              1:0]                     rotation,
     output logic [DelayWidth-1:0]                                        delay_x,
-    output logic [DelayWidth-1:0]                                        delay_y,
+    output logic [    Delays-1:0]                                        select_x,
+    output logic [    Delays-1:0]                                        select_y,
     output logic [ BeatWidth-1:0]                                        sf_beat
 );
 
@@ -50,6 +52,8 @@ module chd_fsync_track
   logic x_stream;
   logic signed [PositionWidth-1:0] skew_q;
   logic [IndexWidth-1:0] barrel_q;
+  logic [DelayWidth-1:0] target_x_q;
+  logic [DelayWidth-1:0] target_y_q;
   logic lock_ready;
   logic [PositionWidth-1:0] sf_position;
 
@@ -77,6 +81,17 @@ module chd_fsync_track
     end else begin
       skew_q   <= $signed(last_q[!x_stream] - last_q[x_stream]);
       barrel_q <= IndexWidth'(PositionWidth'(WordSymbols - 1 - MaxSkew) - last_q[x_stream]);
+    end
+  end
+
+  // Form both delays ahead of the lock, so the lock step only decodes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_x_q <= '0;
+      target_y_q <= '0;
+    end else begin
+      target_x_q <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q);
+      target_y_q <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q) - DelayWidth'(skew_q);
     end
   end
 
@@ -137,17 +152,20 @@ module chd_fsync_track
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_x <= '0;
-      delay_y <= '0;
-      sf_beat <= '0;
+      delay_x  <= '0;
+      select_x <= Delays'(1);
+      select_y <= Delays'(1);
+      sf_beat  <= '0;
     end else if (clear || !locked) begin
-      delay_x <= '0;
-      delay_y <= '0;
-      sf_beat <= '0;
+      delay_x  <= '0;
+      select_x <= Delays'(1);
+      select_y <= Delays'(1);
+      sf_beat  <= '0;
       if (!clear && step && detect_valid && !locked && lock_ready) begin
-        delay_x <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q);
-        delay_y <= DelayWidth'(MaxSkew) + DelayWidth'(barrel_q) - DelayWidth'(skew_q);
-        sf_beat <= BeatWidth'(sf_position >> IndexWidth);
+        delay_x  <= target_x_q;
+        select_x <= Delays'(1) << target_x_q;
+        select_y <= Delays'(1) << target_y_q;
+        sf_beat  <= BeatWidth'(sf_position >> IndexWidth);
       end
     end
   end

@@ -50,7 +50,6 @@ module chd_llr
   logic [ScaleWidth-1:0] scale_next;
   logic scale_ready;
   logic scale_taken;
-  logic [ScaleWidth-1:0] scale_s2;
   logic [Latency:2] valid_q;
   logic [Latency:2] sf_start_q;
   mode_t [Latency:2] mode_q;
@@ -138,7 +137,6 @@ module chd_llr
     sf_start_q <= {sf_start_q[Latency-1:2], sf_start_s1};
     mode_q <= {mode_q[Latency-1:2], cfg_active.mode};
     mask_q <= {mask_q[Latency-1:2], mask_s1};
-    scale_s2 <= scale_q;
   end
 
   for (genvar index = 0; index < P; index++) begin : g_slice
@@ -152,7 +150,8 @@ module chd_llr
         .symbol_s1(slice_symbol),
         .mask_s1  (mask_s1[index]),
         .mode_s1  (cfg_active.mode),
-        .scale_s2 (scale_s2),
+        .scale_s1 (scale_q),
+        .mode_s3  (mode_q[3]),
         .mode_s4  (mode_q[4]),
         .llr_s5   (llr_fec_llr[index])
     );

@@ -30,7 +30,9 @@ module chd_llr_noise
   localparam int BeatSumWidth = SquareWidth + TreeLevels;
   localparam int EnergyWidth = 32;
   localparam int Delay = 3 + TreeLevels;
-  localparam logic [37:0] ScaleNumerator = 38'd764 << 28;
+  localparam int HalfEnergy = EnergyWidth / 2;
+  localparam int ScaleSteps = ScaleWidth;
+  localparam logic [EnergyWidth-1:0] ScaleRemainder = EnergyWidth'(764) << (28 - ScaleSteps);
   localparam logic [12:0] VarianceDivisorQpsk = 13'd3056;
   localparam logic [12:0] VarianceDivisor16qam = 13'd6876;
   localparam logic signed [EqWidth:0] ErrorMax = (EqWidth + 1)'((1 << ErrorWidth) - 1);
@@ -46,12 +48,19 @@ module chd_llr_noise
   logic [Delay-1:0] valid_q;
   logic [Delay-1:0] sf_start_q;
   logic [Delay-1:0] mode_q;
-  logic [EnergyWidth-1:0] energy_q;
-  logic [EnergyWidth:0] energy_sum;
+  logic [HalfEnergy-1:0] energy_low_q;
+  logic [HalfEnergy-1:0] energy_high_q;
+  logic energy_carry_q;
+  logic energy_full_q;
+  logic [HalfEnergy:0] low_sum;
+  logic [HalfEnergy:0] high_sum;
   logic started_q;
   mode_t energy_mode_q;
   logic divide_start;
+  logic [HalfEnergy:0] closed_high;
+  logic [EnergyWidth-1:0] divide_energy;
   logic [EnergyWidth-1:0] divide_energy_q;
+  logic small_energy_q;
   mode_t divide_mode_q;
   logic scale_done;
   logic variance_done;
@@ -127,66 +136,98 @@ module chd_llr_noise
 
   assign tree_valid = valid_q[Delay-1];
   assign tree_sf_start = sf_start_q[Delay-1];
-  assign energy_sum = {1'b0, energy_q} + (EnergyWidth + 1)'(beat_sum);
+
+  // Accumulate in two halves with the carry between them registered, so that
+  // each cycle holds a carry chain of half the sum's width. The last carry and
+  // the saturation are resolved when the sum is closed.
+  assign low_sum = {1'b0, energy_low_q} + (HalfEnergy + 1)'(beat_sum[HalfEnergy-1:0]);
+  assign high_sum = {1'b0, energy_high_q} + (HalfEnergy + 1)'(beat_sum >> HalfEnergy)
+      + (HalfEnergy + 1)'(energy_carry_q);
 
   // Close the superframe sum at each superframe start
   assign divide_start = tree_valid && tree_sf_start && started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_q <= '0;
+      energy_low_q <= '0;
+      energy_high_q <= '0;
+      energy_carry_q <= 1'b0;
+      energy_full_q <= 1'b0;
       started_q <= 1'b0;
       energy_mode_q <= ModeQpsk;
-      divide_energy_q <= '0;
       divide_mode_q <= ModeQpsk;
     end else if (clear) begin
-      energy_q <= '0;
+      energy_low_q <= '0;
+      energy_high_q <= '0;
+      energy_carry_q <= 1'b0;
+      energy_full_q <= 1'b0;
       started_q <= 1'b0;
       energy_mode_q <= ModeQpsk;
-      divide_energy_q <= '0;
       divide_mode_q <= ModeQpsk;
     end else if (tree_valid) begin
       if (tree_sf_start) begin
-        energy_q <= EnergyWidth'(beat_sum);
+        energy_low_q <= beat_sum[HalfEnergy-1:0];
+        energy_high_q <= HalfEnergy'(beat_sum >> HalfEnergy);
+        energy_carry_q <= 1'b0;
+        energy_full_q <= 1'b0;
         started_q <= 1'b1;
         energy_mode_q <= mode_t'(mode_q[Delay-1]);
         if (started_q) begin
-          divide_energy_q <= energy_q;
-          divide_mode_q   <= energy_mode_q;
+          divide_mode_q <= energy_mode_q;
         end
-      end else if (energy_sum[EnergyWidth]) begin
-        energy_q <= '1;
       end else begin
-        energy_q <= energy_sum[EnergyWidth-1:0];
+        energy_low_q <= low_sum[HalfEnergy-1:0];
+        energy_carry_q <= low_sum[HalfEnergy];
+        energy_high_q <= high_sum[HalfEnergy-1:0];
+        energy_full_q <= energy_full_q || high_sum[HalfEnergy];
       end
     end
   end
+
+  // Add the last carry of the closed sum and saturate it
+  assign closed_high = {1'b0, energy_high_q} + (HalfEnergy + 1)'(energy_carry_q);
+  assign divide_energy = (energy_full_q || closed_high[HalfEnergy]) ? '1
+      : {closed_high[HalfEnergy-1:0], energy_low_q};
 
   logic divide_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       divide_start_q <= 1'b0;
+      divide_energy_q <= '0;
+      small_energy_q <= 1'b0;
     end else if (clear) begin
       divide_start_q <= 1'b0;
+      divide_energy_q <= '0;
+      small_energy_q <= 1'b0;
     end else begin
       divide_start_q <= divide_start;
+      if (divide_start) begin
+        divide_energy_q <= divide_energy;
+      end
+      if (divide_start_q) begin
+        small_energy_q <= divide_energy_q <= ScaleRemainder;
+      end
     end
   end
 
+  // Start the scale division after the first steps, whose quotient bits are
+  // zero once the energy exceeds the seeded remainder. A smaller energy gives
+  // the largest scale.
   chd_llr_divider #(
-      .NumeratorWidth  (38),
+      .NumeratorWidth  (ScaleSteps),
       .DenominatorWidth(EnergyWidth),
       .QuotientWidth   (ScaleWidth)
   ) u_scale_divider (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .start      (divide_start_q),
-      .numerator  (ScaleNumerator),
-      .denominator(divide_energy_q),
-      .done       (scale_done),
-      .quotient   (scale_quotient)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .start          (divide_start_q),
+      .numerator      ('0),
+      .denominator    (divide_energy_q),
+      .remainder_start(ScaleRemainder),
+      .done           (scale_done),
+      .quotient       (scale_quotient)
   );
 
   chd_llr_divider #(
@@ -194,19 +235,21 @@ module chd_llr_noise
       .DenominatorWidth(13),
       .QuotientWidth   (16)
   ) u_variance_divider (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .start      (divide_start_q),
-      .numerator  (divide_energy_q),
-      .denominator(divide_mode_q == Mode16qam ? VarianceDivisor16qam : VarianceDivisorQpsk),
-      .done       (variance_done),
-      .quotient   (variance_quotient)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .start          (divide_start_q),
+      .numerator      (divide_energy_q),
+      .denominator    (divide_mode_q == Mode16qam ? VarianceDivisor16qam : VarianceDivisorQpsk),
+      .remainder_start('0),
+      .done           (variance_done),
+      .quotient       (variance_quotient)
   );
 
   // Hold the results until the next superframe takes them. The tree and the
-  // 38-step divider take about 55 cycles, which is inside the 64-beat
-  // superframe at P = 128, so a scale is always ready one superframe later.
+  // 40 cycles of the scale divider take about 55 cycles, which is inside the
+  // 64-beat superframe at P = 128, so a scale is always ready one superframe
+  // later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_ready <= 1'b0;
@@ -221,7 +264,7 @@ module chd_llr_noise
     end else begin
       if (scale_done) begin
         scale_ready <= 1'b1;
-        scale <= scale_quotient;
+        scale <= small_energy_q ? '1 : scale_quotient;
       end else if (scale_taken) begin
         scale_ready <= 1'b0;
       end

@@ -9,54 +9,72 @@ module chd_llr_slice
     input  symbol_t [      Pols-1:0]      symbol_s1,
     input  logic                          mask_s1,
     input  mode_t                         mode_s1,
-    input  logic    [ScaleWidth-1:0]      scale_s2,
+    input  logic    [ScaleWidth-1:0]      scale_s1,
+    input  mode_t                         mode_s3,
     input  mode_t                         mode_s4,
     output llr_t    [      Pols-1:0][3:0] llr_s5
 );
 
-  localparam int MetricBits = EqWidth + 1;
+  localparam int MagnitudeBits = EqWidth;
   localparam int HalfScale = ScaleWidth / 2;
-  localparam int PartialWidth = MetricBits + HalfScale + 1;
-  localparam int ProductWidth = MetricBits + ScaleWidth + 1;
+  localparam int PartialWidth = MagnitudeBits + HalfScale;
+  localparam int UpperWidth = PartialWidth + 2;
   localparam int LlrMax = (1 << (LlrWidth - 1)) - 1;
-  localparam logic signed [MetricBits-1:0] TwoUnits = MetricBits'(2 * QamUnit);
+  localparam int ShiftQpsk = 17;
+  localparam int Shift16qam = 18;
+  localparam int TwoUnits = 2 * QamUnit;
 
-  typedef logic signed [MetricBits-1:0] bit_metric_t;
-  typedef logic signed [PartialWidth-1:0] partial_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic [MagnitudeBits-1:0] magnitude_t;
+  typedef logic [PartialWidth-1:0] partial_t;
+  typedef logic signed [UpperWidth-1:0] upper_t;
 
-  bit_metric_t [Pols-1:0][3:0] metric_s2;
+  typedef struct packed {
+    logic negative;
+    magnitude_t magnitude;
+  } metric_t;
+
+  metric_t [Pols-1:0][3:0] metric_s2;
   logic mask_s2;
   logic mask_s3;
   logic mask_s4;
-  logic signed [HalfScale:0] low_scale;
-  logic signed [HalfScale:0] high_scale;
+  logic [ScaleWidth-1:0] scale_s2;
+  logic [Pols-1:0][3:0] negative_s3;
+  logic [Pols-1:0][3:0] negative_s4;
   partial_t [Pols-1:0][3:0] low_s3;
   partial_t [Pols-1:0][3:0] high_s3;
-  product_t [Pols-1:0][3:0] product_s4;
+  upper_t [Pols-1:0][3:0] rounded_s4;
 
-  assign low_scale  = {1'b0, scale_s2[HalfScale-1:0]};
-  assign high_scale = {1'b0, scale_s2[ScaleWidth-1:HalfScale]};
-
-  // Compute the max-log metric of each bit position
-  function automatic logic signed [MetricBits-1:0] sign_metric(input logic signed [EqWidth-1:0] x);
-    logic signed [MetricBits-1:0] wide;
-    wide = MetricBits'(x);
-    if (wide > TwoUnits) return (wide <<< 1) - TwoUnits;
-    if (wide < -TwoUnits) return (wide <<< 1) + TwoUnits;
-    return wide;
+  // Form each metric as sign and magnitude. The magnitude of a negative
+  // component comes from its complement (~x = -x - 1), so that every case is
+  // one add of a constant.
+  function automatic metric_t sign_metric(input logic signed [EqWidth-1:0] x);
+    magnitude_t flipped;
+    flipped = magnitude_t'(~x);
+    if (x > EqWidth'(TwoUnits)) return '{1'b0, (magnitude_t'(x) << 1) - magnitude_t'(TwoUnits)};
+    if (x >= 0) return '{1'b0, magnitude_t'(x)};
+    if (x < -EqWidth'(TwoUnits)) return '{1'b1, (flipped << 1) - magnitude_t'(TwoUnits - 2)};
+    return '{1'b1, flipped + 1'b1};
   endfunction
 
-  // Fold the negation of a negative component into the one subtraction
-  function automatic logic signed [MetricBits-1:0] level_metric(input logic signed [EqWidth-1:0] x);
-    logic signed [MetricBits-1:0] wide;
-    wide = MetricBits'(x);
-    if (wide < 0) return ~wide - (TwoUnits - 1'b1);
-    return wide - TwoUnits;
+  function automatic metric_t level_metric(input logic signed [EqWidth-1:0] x);
+    magnitude_t flipped;
+    flipped = magnitude_t'(~x);
+    if (x >= EqWidth'(TwoUnits)) return '{1'b0, magnitude_t'(x) - magnitude_t'(TwoUnits)};
+    if (x >= 0) return '{1'b1, magnitude_t'(TwoUnits) - magnitude_t'(x)};
+    if (x <= -EqWidth'(TwoUnits)) return '{1'b0, flipped - magnitude_t'(TwoUnits - 1)};
+    return '{1'b1, magnitude_t'(TwoUnits - 1) - flipped};
   endfunction
 
+  function automatic metric_t plain_metric(input logic signed [EqWidth-1:0] x);
+    if (x >= 0) return '{1'b0, magnitude_t'(x)};
+    return '{1'b1, magnitude_t'(~x) + 1'b1};
+  endfunction
+
+  // Register the metrics with a copy of the scale in every slice, because one
+  // shared register would drive all multipliers of the beat
   always_ff @(posedge clk) begin
     mask_s2 <= mask_s1;
+    scale_s2 <= scale_s1;
     for (int pol = 0; pol < Pols; pol++) begin
       if (mode_s1 == Mode16qam) begin
         metric_s2[pol][0] <= sign_metric(symbol_s1[pol].re);
@@ -64,63 +82,74 @@ module chd_llr_slice
         metric_s2[pol][2] <= level_metric(symbol_s1[pol].re);
         metric_s2[pol][3] <= level_metric(symbol_s1[pol].im);
       end else begin
-        metric_s2[pol][0] <= MetricBits'(symbol_s1[pol].re);
-        metric_s2[pol][1] <= MetricBits'(symbol_s1[pol].im);
+        metric_s2[pol][0] <= plain_metric(symbol_s1[pol].re);
+        metric_s2[pol][1] <= plain_metric(symbol_s1[pol].im);
         metric_s2[pol][2] <= '0;
         metric_s2[pol][3] <= '0;
       end
     end
   end
 
-  // Multiply by the two halves of the scale
+  // Multiply the magnitude by the two halves of the scale
   always_ff @(posedge clk) begin
     mask_s3 <= mask_s2;
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
-        low_s3[pol][position]  <= metric_s2[pol][position] * low_scale;
-        high_s3[pol][position] <= metric_s2[pol][position] * high_scale;
+        low_s3[pol][position] <= metric_s2[pol][position].magnitude * scale_s2[HalfScale-1:0];
+        high_s3[pol][position] <= metric_s2[pol][position].magnitude
+            * scale_s2[ScaleWidth-1:HalfScale];
+        negative_s3[pol][position] <= metric_s2[pol][position].negative;
       end
     end
   end
 
-  // Add the partial products
+  // Add the partial products and half an LSB above the low half of the
+  // product. A negative metric adds the complements of both parts plus one
+  // more, which yields the rounded result already negated.
   always_ff @(posedge clk) begin
     mask_s4 <= mask_s3;
+    negative_s4 <= negative_s3;
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
-        product_s4[pol][position] <= (product_t'(high_s3[pol][position]) <<< HalfScale)
-            + product_t'(low_s3[pol][position]);
+        upper_t high;
+        upper_t low;
+        upper_t half;
+        high = upper_t'(high_s3[pol][position]);
+        low = upper_t'(low_s3[pol][position][PartialWidth-1:HalfScale]);
+        half = (mode_s3 == Mode16qam) ? upper_t'(1) << (Shift16qam - 1 - HalfScale)
+            : upper_t'(1) << (ShiftQpsk - 1 - HalfScale);
+        if (negative_s3[pol][position]) begin
+          high = ~high;
+          low  = ~low;
+        end
+        rounded_s4[pol][position] <= high + low + half + upper_t'(negative_s3[pol][position]);
       end
     end
   end
 
-  // Round the magnitude in one addition, saturate and keep the hard-decision sign
+  // Shift, saturate at the code range and apply the zero rule
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
-        logic signed [ProductWidth-1:0] product;
-        logic [ProductWidth-1:0] operand;
-        logic [ProductWidth-1:0] half;
-        logic [ProductWidth-1:0] rounded;
-        logic [LlrWidth-2:0] clipped;
-        product = product_s4[pol][position];
-        half = (mode_s4 == Mode16qam) ? ProductWidth'(1) << 17 : ProductWidth'(1) << 16;
-        operand = product < 0 ? ~product : product;
-        rounded = operand + half + ProductWidth'(product < 0);
-        rounded = (mode_s4 == Mode16qam) ? rounded >> 18 : rounded >> 17;
-        if (rounded > ProductWidth'(LlrMax)) begin
-          clipped = (LlrWidth - 1)'(LlrMax);
-        end else if (rounded == '0) begin
-          clipped = (LlrWidth - 1)'(1);
-        end else begin
-          clipped = rounded[LlrWidth-2:0];
-        end
+        upper_t shifted;
+        logic negative;
+        logic high_ones;
+        logic high_zeros;
+        negative = negative_s4[pol][position];
+        shifted = (mode_s4 == Mode16qam) ? rounded_s4[pol][position] >>> (Shift16qam - HalfScale)
+            : rounded_s4[pol][position] >>> (ShiftQpsk - HalfScale);
+        high_ones = &shifted[UpperWidth-1:LlrWidth-1];
+        high_zeros = ~|shifted[UpperWidth-1:LlrWidth-1];
         if (!mask_s4 || (mode_s4 != Mode16qam && position >= 2)) begin
           llr_s5[pol][position] <= '0;
-        end else if (product < 0) begin
-          llr_s5[pol][position] <= -$signed({1'b0, clipped});
+        end else if (shifted == '0) begin
+          llr_s5[pol][position] <= negative ? '1 : LlrWidth'(1);
+        end else if (negative && (!high_ones || shifted[LlrWidth-2:0] == '0)) begin
+          llr_s5[pol][position] <= LlrWidth'(-LlrMax);
+        end else if (!negative && !high_zeros) begin
+          llr_s5[pol][position] <= LlrWidth'(LlrMax);
         end else begin
-          llr_s5[pol][position] <= $signed({1'b0, clipped});
+          llr_s5[pol][position] <= LlrWidth'(shifted);
         end
       end
     end
