@@ -252,10 +252,10 @@ If an ADC beat is taken in cycle ``t``, the following happen at fixed cycles.
    * - DC estimate updated by that beat, used from the beat taken in
      - ``t + L2 + 1``
    * - Orthogonalizer updated by that beat, used from the beat taken in
-     - ``t + L2 + 7``
+     - ``t + L2 + 8``
 
 The orthogonalizer loop, from the beat whose statistics drive an update to the
-first beat processed with it, is ``L2 + 7`` cycles (12 at ``P = 16``, 15 at
+first beat processed with it, is ``L2 + 8`` cycles (13 at ``P = 16``, 16 at
 ``P = 128``). With idle cycles between beats it is fewer beats, so it meets the
 front-end loop budget of 16 beats at every ``P``. The loop gain of at most
 ``2^-5`` with that delay keeps the loop well damped.

@@ -149,12 +149,13 @@ module chd_fe
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (ctl_dp_reset),
+        .valid_s8 (valid[8]),
+        .enable_s8(gsop_q[8]),
         .valid_s9 (valid[9]),
         .valid_s10(valid[10]),
         .valid_s11(valid[11]),
         .in_i_s9  (filter_s9[2*pol]),
         .in_q_s9  (filter_s9[2*pol+1]),
-        .enable_s9(gsop_q[9]),
         .clip_s11 (clip_q[11]),
         .out_s12  (fe_cdc_sample[pol])
     );

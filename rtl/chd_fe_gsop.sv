@@ -16,12 +16,13 @@ module chd_fe_gsop
     input logic clear,
 
     // Skew filter output at stage 9
+    input logic                   valid_s8,
+    input logic                   enable_s8,
     input logic                   valid_s9,
     input logic                   valid_s10,
     input logic                   valid_s11,
     input fe_data_t [Samples-1:0] in_i_s9,
     input fe_data_t [Samples-1:0] in_q_s9,
-    input logic                   enable_s9,
     input logic                   clip_s11,
 
     // Output at stage 12
@@ -45,9 +46,16 @@ module chd_fe_gsop
   state_t b_q;
   logic signed [11:0] a_coef;
   logic signed [11:0] b_coef;
+  logic enable_s9;
 
-  assign a_coef = enable_s9 ? 12'(a_q >>> 10) : 12'sd1024;
-  assign b_coef = enable_s9 ? 12'(b_q >>> 10) : 12'sd0;
+  // Pick the coefficients one stage ahead, so they reach the multipliers from a register
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      a_coef <= enable_s8 ? 12'(a_q >>> 10) : 12'sd1024;
+      b_coef <= enable_s8 ? 12'(b_q >>> 10) : 12'sd0;
+      enable_s9 <= enable_s8;
+    end
+  end
 
   // Split the coefficient products over two stages
   high_t [Samples-1:0] aq_high_s10;

@@ -66,13 +66,13 @@ class FrontEnd:
             filtered[lane] = clamp(round_shift(total, 8), 12)
         return filtered
 
-    def gsop(self, filtered, enable):
+    def gsop(self, filtered, enable, coef):
         out = np.zeros((2, self.samples, 2), dtype=np.int64)
         for pol in range(2):
             i_in = filtered[2 * pol]
             q_in = filtered[2 * pol + 1]
-            a_coef = (int(self.a[pol]) >> 10) if enable else 1024
-            b_coef = (int(self.b[pol]) >> 10) if enable else 0
+            a_coef = (int(coef[0][pol]) >> 10) if enable else 1024
+            b_coef = (int(coef[1][pol]) >> 10) if enable else 0
             out[pol, :, 0] = clamp(round_shift(i_in, 1), 10)
             out[pol, :, 1] = clamp(round_shift(a_coef * q_in + b_coef * i_in, 11), 10)
         return out
@@ -80,11 +80,17 @@ class FrontEnd:
     def step(self, valid, x=None, reset=False, clear=False, config=None):
         c = self.cycle
 
+        # Coefficients of the beat taken eight cycles ago
+        beat = self.in_flight.get(c - 8)
+        if beat is not None:
+            beat["coef"] = (self.a.copy(), self.b.copy())
+
         # Orthogonalizer stage of the beat taken nine cycles ago
         beat = self.in_flight.get(c - 9)
         if beat is not None:
             taken = c - 9
-            beat["out"] = self.gsop(beat["filtered"], beat["config"]["gsop_enable"])
+            beat["out"] = self.gsop(beat["filtered"], beat["config"]["gsop_enable"],
+                                    beat["coef"])
             self.events.append((taken + OUTPUT_DELAY - 1, "output", beat))
             self.events.append((taken + 14 + self.log2, "reference", beat))
             self.events.append((taken + 15 + self.log2, "gsop", beat))
