@@ -7,8 +7,10 @@ lanes, collects every LLR beat and compares the decoded bits with the
 transmitted ones. The expected values come from the framing specification and
 from a floating-point reference model of the chain, never from the design. The
 testbench avoids what Verilator lacks, so that it can also run there for
-coverage. The BFM self-test builds and passes in Verilator. A top-level test
-passes Verilator's front end, and its complete build has not been timed yet.
+coverage. The BFM self-test and ``top_reset`` build with ``verilator --binary
+--timing --assert`` and give the same results there as in the simulator. Run
+the Verilator binary with ``+verilator+error+limit+N``, because by default the
+first failed assertion stops it.
 
 Testbench
 ---------
