@@ -29,7 +29,8 @@ module chd_llr_noise
   localparam int TreeLevels = $clog2(Terms);
   localparam int BeatSumWidth = SquareWidth + TreeLevels;
   localparam int EnergyWidth = 32;
-  localparam int Delay = 3 + TreeLevels;
+  localparam int TreeSumWidth = ErrorWidth + TreeLevels;
+  localparam int Delay = 4 + TreeLevels;
   localparam int HalfEnergy = EnergyWidth / 2;
   localparam int ScaleSteps = ScaleWidth;
   localparam logic [EnergyWidth-1:0] ScaleRemainder = EnergyWidth'(764) << (28 - ScaleSteps);
@@ -44,6 +45,10 @@ module chd_llr_noise
   logic [2*P-1:0] known_n1;
   logic [Terms-1:0][ErrorWidth-1:0] magnitude_n2;
   logic [Terms-1:0][SquareWidth-1:0] square_n3;
+  logic [Terms-1:0][ErrorWidth-1:0] square_low_n3;
+  logic [Terms-1:0][ErrorWidth-1:0] square_high_n3;
+  logic [TreeSumWidth-1:0] tree_low;
+  logic [TreeSumWidth-1:0] tree_high;
   logic [BeatSumWidth-1:0] beat_sum;
   logic [Delay-1:0] valid_q;
   logic [Delay-1:0] sf_start_q;
@@ -108,14 +113,36 @@ module chd_llr_noise
     end
   end
 
+  // Sum the low and high halves of the squares in two trees, so that every
+  // level adds half as many bits, and join them in a stage of their own
+  always_comb begin
+    for (int term = 0; term < Terms; term++) begin
+      square_low_n3[term]  = square_n3[term][ErrorWidth-1:0];
+      square_high_n3[term] = square_n3[term][SquareWidth-1:ErrorWidth];
+    end
+  end
+
   chd_llr_sum_tree #(
       .Count  (Terms),
-      .InWidth(SquareWidth)
-  ) u_tree (
+      .InWidth(ErrorWidth)
+  ) u_tree_low (
       .clk    (clk),
-      .operand(square_n3),
-      .sum    (beat_sum)
+      .operand(square_low_n3),
+      .sum    (tree_low)
   );
+
+  chd_llr_sum_tree #(
+      .Count  (Terms),
+      .InWidth(ErrorWidth)
+  ) u_tree_high (
+      .clk    (clk),
+      .operand(square_high_n3),
+      .sum    (tree_high)
+  );
+
+  always_ff @(posedge clk) begin
+    beat_sum <= (BeatSumWidth'(tree_high) << ErrorWidth) + BeatSumWidth'(tree_low);
+  end
 
   // Carry beat flags beside the tree
   always_ff @(posedge clk or negedge rst_n) begin

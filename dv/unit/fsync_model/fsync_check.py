@@ -45,6 +45,15 @@ def main():
         if errors <= 20:
             print(f"check: MISMATCH {message}", flush=True)
 
+    params = {}
+    with open(os.path.join(args.out, "params.txt")) as handle:
+        for line in handle:
+            key, value = line.split()
+            params[key] = int(value)
+    pilot_slot = np.zeros(sf, dtype=bool)
+    pilot_slot[fm.SLOT::fm.SLOT] = True
+    counted = []
+
     with open(os.path.join(args.out, "dump.txt")) as handle:
         lines = handle.read().split("\n")
     print(f"check: {len(lines)} output beats in the dump", flush=True)
@@ -58,11 +67,13 @@ def main():
         pilot = int(fields[3], 16)
         reference = int(fields[4], 16)
         re, im = fm.from_hex_symbols(int(fields[5], 16), p)
+        after_clear = int(fields[6])
         tracked = (mask | pilot) != 0
         if not tracked:
             if sf_start:
                 fail(f"sf_start on an untracked beat, tag {tag}")
             position = None
+            counted.append((after_clear, 0, 0))
             continue
         if (mask | pilot) != (1 << p) - 1 or (mask & pilot) != 0:
             fail(f"mask {mask:x} and pilot {pilot:x} do not partition tag {tag}")
@@ -81,6 +92,7 @@ def main():
             fail(f"tracked beat before any superframe start, tag {tag}")
             continue
         if position + p > length:
+            counted.append((after_clear, None, None))
             break
         tracked_beats += 1
         covered[position:position + p] = True
@@ -111,6 +123,15 @@ def main():
             else:
                 wrong = (np.abs(re[pol] - tx_re[pol, window]) > 256) | (np.abs(im[pol] - tx_im[pol, window]) > 256)
             corrupted[pol, window] = wrong & exp_mask
+        # Pilots of the beat and the model's pilot errors
+        beat_pilots = 0
+        beat_errors = 0
+        for pol in range(2):
+            window = slice(position, position + p)
+            at = pilot_slot[n]
+            beat_pilots += int(at.sum())
+            beat_errors += int((fm.quadrant(exp_re[pol, window], exp_im[pol, window]) != known[pol][n])[at].sum())
+        counted.append((after_clear, beat_pilots, beat_errors))
         position += p
 
     print(f"check: {tracked_beats} tracked beats compared, {checked} checks", flush=True)
@@ -126,7 +147,8 @@ def main():
             fail(f"slip at {at} corrupted {count} data symbols")
     # The reported commit tag names a coming superframe start of output X
     with open(os.path.join(args.out, "status.txt")) as handle:
-        sf_out_beat, sf_in_beat, sf_tag_valid, last_tag = [int(v) for v in handle.read().split()]
+        sf_out_beat, sf_in_beat, sf_tag_valid, last_tag, slip_count, pilot_count, error_count = [
+            int(v) for v in handle.read().split()]
     if int(expected["expect_lock"]):
         target = (sf_out_beat - int(expected["ahead"]) * int(expected["beats_per_frame"])) % 65536
         frames = [k for k in range(length // sf + 8) if ((k * sf - start) // p) % 65536 == target]
@@ -137,6 +159,20 @@ def main():
             fail("reported superframe tag")
         elif not 0 <= target - last_tag <= int(expected["beats_per_frame"]):
             fail("reported superframe tag is not the start after the last output start")
+    # Counters after a clear: every beat output after it except the last one,
+    # which no later step adds
+    if params["clear_cycle"] >= 0:
+        after = [entry for entry in counted[:-1] if entry[0]]
+        if any(entry[1] is None for entry in after):
+            fail("a counted beat lies outside the model's stream")
+        want_pilots = sum(entry[1] for entry in after if entry[1] is not None)
+        want_errors = sum(entry[2] for entry in after if entry[2] is not None)
+        print(f"check: after the counter clear, pilots {pilot_count} (model {want_pilots}), pilot errors "
+              f"{error_count} (model {want_errors}), slips {slip_count}", flush=True)
+        if not after:
+            fail("no output beat after the counter clear")
+        if pilot_count != want_pilots or error_count != want_errors:
+            fail("pilot counters after the clear")
     if len(slips) == 0:
         print(f"check: corrupted data symbols with no slip: {int(corrupted.sum())}", flush=True)
     if checked == 0 and int(expected["expect_lock"]):

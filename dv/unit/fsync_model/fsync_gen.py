@@ -31,6 +31,8 @@ def defaults():
         "start": None,
         "blank_from": -1,
         "diff_from": None,
+        "clear_frame": -1,
+        "mode_from": None,
     }
 
 
@@ -48,6 +50,13 @@ def build(scenario, out, seed, symbols_per_beat):
         diff_from = 0 if scenario["diff"] else -1
     tx_re, tx_im, data_q = fm.transmit(frames, mode, rng, diff_from)
     length = frames * sf
+    if scenario["mode_from"] is not None:
+        # Switch to 16QAM from one superframe on
+        new_re, new_im, new_q = fm.transmit(frames, 1, rng)
+        switch = scenario["mode_from"] * sf
+        tx_re[:, switch:] = new_re[:, switch:]
+        tx_im[:, switch:] = new_im[:, switch:]
+        data_q[:, switch:] = new_q[:, switch:]
     if scenario["blank_from"] >= 0:
         # Replace the training words by random QPSK from one superframe on
         for frame in range(scenario["blank_from"], frames):
@@ -100,14 +109,30 @@ def build(scenario, out, seed, symbols_per_beat):
     os.makedirs(out, exist_ok=True)
     np.savez(os.path.join(out, "expected.npz"), expected_re=expected_re, expected_im=expected_im,
              tx_re=tx_re, tx_im=tx_im, data_q=data_q, start=start, slips=np.array(scenario["slips"]).reshape(-1, 3),
-             diff_from=diff_from, mode=mode, expect_lock=scenario["expect_lock"], ahead=max(1, p // 32),
+             diff_from=diff_from, mode=mode,
+             mode_from=-1 if scenario["mode_from"] is None else scenario["mode_from"], expect_lock=scenario["expect_lock"], ahead=max(1, p // 32),
              beats_per_frame=sf // p)
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
     commit_cycle = -1
-    if scenario["diff_from"] is not None:
-        commit_beat = (scenario["diff_from"] * sf - offsets[source.index(0)]) // p
+    commit_from = scenario["diff_from"] if scenario["mode_from"] is None else scenario["mode_from"]
+    if commit_from is not None:
+        commit_beat = (commit_from * sf - offsets[source.index(0)]) // p
+
+    # Clear the counters at the input beat that starts a superframe of output X
+    clear_beat = -1
+    slips_after_clear = slip_total
+    if scenario["clear_frame"] >= 0:
+        clear_at = scenario["clear_frame"] * sf
+        clear_beat = (clear_at - offsets[source.index(0)]) // p
+        slips_after_clear = 0
+        for _, position, quarters in scenario["slips"]:
+            if abs(position - clear_at) < sf // 2:
+                print("gen: a slip lies too close to the counter clear", flush=True)
+                sys.exit(1)
+            if position > clear_at:
+                slips_after_clear += 2 if quarters % 4 == 2 else 1
 
     # Cycle stimulus with optional idle cycles
     lines = []
@@ -115,6 +140,7 @@ def build(scenario, out, seed, symbols_per_beat):
     cycle = 0
     reset_cycle = -1
     restart_cycle = -1
+    clear_cycle = -1
     while beat < beats:
         if scenario["bubbles"] > 0 and rng.random() < scenario["bubbles"]:
             lines.append(f"0 0000 0000 {0:0{12 * p}x}")
@@ -123,6 +149,8 @@ def build(scenario, out, seed, symbols_per_beat):
                 reset_cycle = cycle
             if beat == scenario["restart_beat"]:
                 restart_cycle = cycle
+            if beat == clear_beat:
+                clear_cycle = cycle
             chunk = slice(beat * p, (beat + 1) * p)
             value = fm.to_hex_symbols(in_re[:, chunk], in_im[:, chunk])
             lines.append(f"1 {beat & 0xFFFF:04x} {beat & 0xFFFF:04x} {value:0{12 * p}x}")
@@ -153,13 +181,15 @@ def build(scenario, out, seed, symbols_per_beat):
         "diff": scenario["diff"],
         "expect_lock": scenario["expect_lock"],
         "expect_swapped": scenario["swap"],
-        "expect_slips": slip_total,
+        "expect_slips": slips_after_clear,
         "expect_singularity": scenario["singular"],
         "expect_quadrant_x": int(rotation[0, -1]),
         "expect_quadrant_y": int(rotation[1, -1]),
         "reset_cycle": reset_cycle,
         "reset_cycles": scenario["reset_cycles"],
         "restart_cycle": restart_cycle,
+        "clear_cycle": clear_cycle,
+        "commit_mode": 1 if scenario["mode_from"] is not None else -1,
     }
     with open(os.path.join(out, "params.txt"), "w") as handle:
         for key, value in params.items():

@@ -68,6 +68,9 @@ module tb
   int last_sf_tag = -1;
   int drop_checks = 0;
   logic dropped = 1'b0;
+  logic clear_edge = 1'b0;
+  logic clear_checked = 1'b0;
+  int clear_checks = 0;
 
   // Detector pipeline and tracker register behind the beat that completes the second word
   localparam int LockSlack = 16;
@@ -118,10 +121,26 @@ module tb
                  beats_in, params["lock_beat"]);
         end
       end
+      if (ctl_fsync_ctrl.counter_clear) begin
+        clear_edge <= 1'b1;
+        $display("tb: counter clear with slips %0d, pilots %0d, pilot errors %0d",
+                 fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
+                 fsync_ctl_status.pilot_error_count);
+        check(fsync_ctl_status.slip_count > 0 && fsync_ctl_status.pilot_count > 0
+              && fsync_ctl_status.pilot_error_count > 0, "nothing counted before the clear");
+      end
+      if (clear_edge && !clear_checked) begin
+        clear_checked <= 1'b1;
+        clear_checks++;
+        check(fsync_ctl_status.slip_count == 0 && fsync_ctl_status.pilot_count == 0
+              && fsync_ctl_status.pilot_error_count == 0, "counters not zero after the clear");
+      end
+      // Mark the beats whose pilots count after the clear
       if (fsync_llr_valid) begin
         if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
-        $fdisplay(dump_handle, "%0d %h %h %h %h %h", fsync_llr_sf_start, fsync_llr_tag.out_beat,
-                  fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference, fsync_llr_symbol);
+        $fdisplay(dump_handle, "%0d %h %h %h %h %h %0d", fsync_llr_sf_start,
+                  fsync_llr_tag.out_beat, fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference,
+                  fsync_llr_symbol, clear_edge);
         beats_out++;
       end
       if (ctl_dp_reset && fsync_llr_valid) begin
@@ -160,6 +179,7 @@ module tb
       ctl_dp_reset <= (params["reset_cycle"] >= 0) && (cycle >= params["reset_cycle"])
           && (cycle < params["reset_cycle"] + params["reset_cycles"]);
       ctl_fsync_ctrl.search_restart <= (cycle == params["restart_cycle"]);
+      ctl_fsync_ctrl.counter_clear <= (cycle == params["clear_cycle"]);
       ctl_dp_commit <= '0;
       if (cycle == params["commit_cycle"]) begin
         ctl_dp_commit.request <= 1'b1;
@@ -186,8 +206,10 @@ module tb
     repeat (4) @(posedge clk);
     $fclose(dump_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
-              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag);
+    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
+              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag,
+              fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
+              fsync_ctl_status.pilot_error_count);
     $fclose(status_handle);
 
     $display(
@@ -198,6 +220,9 @@ module tb
       check(drop_checks == 1 && !fsync_ctl_status.locked,
             "lock not dropped after the missing words");
       check(lock_checks == 1, "lock time not checked");
+    end
+    if (params["clear_cycle"] >= 0) begin
+      check(clear_checks == 1, "counters not checked after the clear");
     end
     if (params["expect_lock"] != 0) begin
       check(fsync_ctl_status.locked, "not locked at the end");
