@@ -260,7 +260,8 @@ module chd_mon_capture
   assign m_axi_wdata = row_padded[word_q*WordWidth+:WordWidth];
   assign m_axi_wstrb = strobe_zero_q ? '0 : '1;
   assign m_axi_wlast = (burst_left_q == BurstWidth'(1));
-  assign m_axi_bready = (state_q == StateResponse);
+  // Accept write responses whenever out of reset, from the synchronizer's own flop
+  assign m_axi_bready = rst_n;
   assign capture_busy = (state_q != StateIdle);
 
 endmodule
