@@ -1,0 +1,236 @@
+// Frame synchronizer and demapper testbench
+
+module tb
+  import chd_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 16
+);
+
+  localparam int P = SymbolsPerBeat;
+  localparam int SymbolBits = Pols * P * $bits(symbol_t);
+  localparam int LlrLatency = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctl_dp_reset = 1'b0;
+  commit_t ctl_dp_commit = '0;
+  fsync_cfg_t ctl_fsync_cfg = '0;
+  fsync_ctrl_t ctl_fsync_ctrl = '0;
+  llr_cfg_t ctl_llr_cfg = '0;
+  llr_ctrl_t ctl_llr_ctrl;
+  logic cpr_fsync_valid = 1'b0;
+  symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol = '0;
+  beat_tag_t cpr_fsync_tag = '0;
+  logic fsync_mimo_singularity;
+  logic fsync_llr_valid;
+  symbol_t [Pols-1:0][P-1:0] fsync_llr_symbol;
+  logic [P-1:0] fsync_llr_mask;
+  logic [P-1:0] fsync_llr_pilot;
+  logic [Pols-1:0][P-1:0][1:0] fsync_llr_reference;
+  logic fsync_llr_sf_start;
+  beat_tag_t fsync_llr_tag;
+  fsync_status_t fsync_ctl_status;
+  logic llr_fec_valid;
+  llr_t [P-1:0][Pols-1:0][3:0] llr_fec_llr;
+  logic [P-1:0] llr_fec_mask;
+  logic llr_fec_sf_start;
+  mode_t llr_fec_mode;
+  llr_status_t llr_ctl_status;
+
+  chd_fsync #(
+      .SymbolsPerBeat(P)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_dp_reset          (ctl_dp_reset),
+      .ctl_dp_commit         (ctl_dp_commit),
+      .ctl_fsync_cfg         (ctl_fsync_cfg),
+      .ctl_fsync_ctrl        (ctl_fsync_ctrl),
+      .cpr_fsync_valid       (cpr_fsync_valid),
+      .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_tag         (cpr_fsync_tag),
+      .fsync_mimo_singularity(fsync_mimo_singularity),
+      .fsync_llr_valid       (fsync_llr_valid),
+      .fsync_llr_symbol      (fsync_llr_symbol),
+      .fsync_llr_mask        (fsync_llr_mask),
+      .fsync_llr_pilot       (fsync_llr_pilot),
+      .fsync_llr_reference   (fsync_llr_reference),
+      .fsync_llr_sf_start    (fsync_llr_sf_start),
+      .fsync_llr_tag         (fsync_llr_tag),
+      .fsync_ctl_status      (fsync_ctl_status)
+  );
+
+  chd_llr #(
+      .SymbolsPerBeat(P)
+  ) dut_llr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_dp_reset       (ctl_dp_reset),
+      .ctl_dp_commit      (ctl_dp_commit),
+      .ctl_llr_cfg        (ctl_llr_cfg),
+      .ctl_llr_ctrl       (ctl_llr_ctrl),
+      .fsync_llr_valid    (fsync_llr_valid),
+      .fsync_llr_symbol   (fsync_llr_symbol),
+      .fsync_llr_mask     (fsync_llr_mask),
+      .fsync_llr_pilot    (fsync_llr_pilot),
+      .fsync_llr_reference(fsync_llr_reference),
+      .fsync_llr_sf_start (fsync_llr_sf_start),
+      .fsync_llr_tag      (fsync_llr_tag),
+      .llr_fec_valid      (llr_fec_valid),
+      .llr_fec_llr        (llr_fec_llr),
+      .llr_fec_mask       (llr_fec_mask),
+      .llr_fec_sf_start   (llr_fec_sf_start),
+      .llr_fec_mode       (llr_fec_mode),
+      .llr_ctl_status     (llr_ctl_status)
+  );
+
+  assign ctl_llr_ctrl.frame_locked = fsync_ctl_status.locked;
+  assign ctl_llr_ctrl.counter_clear = 1'b0;
+
+  always #1 clk = !clk;
+
+  string data_dir;
+  int params[string];
+  int errors = 0;
+  int checks = 0;
+  int fsync_handle;
+  int llr_handle;
+  int fsync_beats = 0;
+  int llr_beats = 0;
+  int new_mode_beats = 0;
+  int lock_changes = 0;
+  int last_sf_tag = -1;
+  logic locked_q = 1'b0;
+  logic [LlrLatency-1:0][15:0] tag_pipe = '0;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  task automatic read_params();
+    int handle;
+    string key;
+    int value;
+    handle = $fopen({data_dir, "/params.txt"}, "r");
+    if (handle == 0) $fatal(1, "cannot open params.txt in %s", data_dir);
+    while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
+    $fclose(handle);
+  endtask
+
+  // Log both output ports, the demapper's beats with the tag they entered with
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tag_pipe <= {tag_pipe[LlrLatency-2:0], fsync_llr_tag.out_beat};
+      locked_q <= fsync_ctl_status.locked;
+      if (fsync_ctl_status.locked != locked_q) begin
+        lock_changes++;
+        $display("tb: lock %0d after %0d output beats", fsync_ctl_status.locked, fsync_beats);
+      end
+      if (fsync_llr_valid) begin
+        if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
+        $fdisplay(fsync_handle, "%0d %h %h %h %h %h 0", fsync_llr_sf_start,
+                  fsync_llr_tag.out_beat, fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference,
+                  fsync_llr_symbol);
+        fsync_beats++;
+      end
+      if (llr_fec_valid) begin
+        $fdisplay(llr_handle, "%h %0d %0d %h %h", tag_pipe[LlrLatency-1], llr_fec_sf_start,
+                  llr_fec_mode, llr_fec_mask, llr_fec_llr);
+        llr_beats++;
+        if (llr_fec_mode == Mode16qam) new_mode_beats++;
+      end
+    end
+  end
+
+  initial begin
+    int stimulus;
+    int valid;
+    int in_beat;
+    int out_beat;
+    logic [SymbolBits-1:0] value;
+    int total;
+    int status_handle;
+    if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
+    read_params();
+    total = params["cycles"];
+    ctl_fsync_cfg.mode = ModeQpsk;
+    ctl_fsync_cfg.diff_decode = 1'b0;
+    ctl_fsync_cfg.detect_threshold = 6'(params["threshold"]);
+    ctl_fsync_cfg.missing_limit = 4'(params["missing_limit"]);
+    ctl_llr_cfg.mode = ModeQpsk;
+    ctl_llr_cfg.diff_decode = 1'b0;
+    stimulus = $fopen({data_dir, "/stimulus.hex"}, "r");
+    fsync_handle = $fopen({data_dir, "/dump.txt"}, "w");
+    llr_handle = $fopen({data_dir, "/llr_dump.txt"}, "w");
+    if (stimulus == 0 || fsync_handle == 0 || llr_handle == 0) begin
+      $fatal(1, "cannot open the data files in %s", data_dir);
+    end
+    $display("tb: P = %0d, %0d cycles of stimulus", P, total);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (int cycle = 0; cycle < total; cycle++) begin
+      if ($fscanf(stimulus, "%h %h %h %h\n", valid, in_beat, out_beat, value) != 4) begin
+        $fatal(1, "stimulus line %0d unreadable", cycle);
+      end
+      ctl_dp_commit <= '0;
+      if (cycle == params["commit_cycle"]) begin
+        ctl_dp_commit.request <= 1'b1;
+        ctl_dp_commit.out_beat <= 16'(params["commit_beat"]);
+        ctl_fsync_cfg.mode <= Mode16qam;
+        ctl_llr_cfg.mode <= Mode16qam;
+        check(fsync_ctl_status.locked, "commit issued before lock");
+        $display("tb: commit of 16QAM for beat %0d in cycle %0d", params["commit_beat"], cycle);
+      end
+      cpr_fsync_valid <= valid[0];
+      cpr_fsync_tag.in_beat <= 16'(in_beat);
+      cpr_fsync_tag.out_beat <= 16'(out_beat);
+      cpr_fsync_symbol <= value;
+      if (cycle % 2000 == 0) begin
+        $display("tb: cycle %0d of %0d, locked %0d, %0d demapper beats, %0d in 16QAM", cycle,
+                 total, fsync_ctl_status.locked, llr_beats, new_mode_beats);
+      end
+      @(posedge clk);
+    end
+    cpr_fsync_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    $fclose(fsync_handle);
+    $fclose(llr_handle);
+    status_handle = $fopen({data_dir, "/status.txt"}, "w");
+    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
+              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag,
+              fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
+              fsync_ctl_status.pilot_error_count);
+    $fclose(status_handle);
+
+    $display("tb: %0d frame beats, %0d demapper beats, %0d in 16QAM, slip count %0d", fsync_beats,
+             llr_beats, new_mode_beats, fsync_ctl_status.slip_count);
+    check(fsync_ctl_status.locked && lock_changes == 1, "lock not held through the mode change");
+    check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], "slip count differs");
+    check(!fsync_ctl_status.singularity, "singularity reported");
+    check(llr_beats > 0 && new_mode_beats > 0, "no demapper output in one of the modes");
+    if (dut.u_fsync_chk.failures > 0 || dut_llr.u_llr_chk.failures > 0) begin
+      errors += dut.u_fsync_chk.failures + dut_llr.u_llr_chk.failures;
+      $display("tb: %0d assertion failures in the bound checkers",
+               dut.u_fsync_chk.failures + dut_llr.u_llr_chk.failures);
+    end
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    int limit;
+    #1;
+    wait (params.exists("cycles"));
+    limit = params["cycles"] + 1000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles passed", limit);
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+-F ../../../rtl/chd_common.f
+-F ../../../rtl/chd_fsync.f
+-F ../../../rtl/chd_llr.f
+../../bind/chd_fsync_chk.sv
+../../bind/chd_llr_chk.sv
+fsync_llr_tb.sv
