@@ -269,6 +269,9 @@ module chd_fe_gsop
     end
   end
 
+  step_t shifted_b;
+  step_t shifted_a;
+
   // A step too large for the short form saturates the state whatever its value
   function automatic logic fits(input step_t value);
     return value == step_t'(short_t'(value));
@@ -281,8 +284,6 @@ module chd_fe_gsop
   logic [1:0] step_side;
   logic step_nonzero;
   stat_t step_power;
-  step_t shifted_b;
-  step_t shifted_a;
   short_t step_b;
   short_t step_a;
   logic step_b_big;
