@@ -175,7 +175,7 @@ For polarization ``p``, ``I = f`` of lane ``2p`` and ``Q = f`` of lane
 ``2p + 1``. The outputs are
 
 * ``I_o = sat_10(round(I / 2))``,
-* ``Q_o = sat_10(round((a' · Q + b' · I) / 2^11)))``,
+* ``Q_o = sat_10(round((a' · Q + b' · I) / 2^11))``,
 
 where ``a' = floor(a / 2^10)`` and ``b' = floor(b / 2^10)`` are the 12-bit
 coefficients in use (10 fractional bits). The coefficient states ``a`` and
