@@ -232,7 +232,7 @@ Regeneration
 
 The engine starts when it is idle and ``cd_ps_nm``, ``wavelength_pm`` or
 ``sample_rate_mhz`` differs from the values of its last run. It takes the
-values as they are in its first cycle. When it finishes, the banks swap, and
+values as they are in the cycle in which it sees the difference. When it finishes, the banks swap, and
 ``cd_active`` takes the dispersion of the new bank. A setting that changes
 during a run is taken up by the next run, which starts in the cycle after the
 swap. The phase of a block is read from the active bank in a single cycle, so
@@ -252,11 +252,10 @@ The four multiplies are serial, one multiplier bit per cycle in a 32 × 40-bit
 shift-and-add unit, because the scale changes only with the settings and a
 parallel multiplier that wide would not fit the per-stage rules. A run that
 the engine starts in cycle ``c`` for a dispersion change swaps the banks at
-the end of cycle ``c + 49 + ceil((N/2 + 1) / 32)``, and ``c + 126`` more for a
-change of the optical settings. A run reads the committed wavelength and sample
-rate as they are in its first cycle, so the run that starts in the first cycle
-after a reset, before the commit register has loaded, may take a zero scale.
-The next run then follows at once.
+the end of cycle ``c + 49 + ceil((N/2 + 1) / 32)``, and 126 cycles later for a
+change of the optical settings. The run that starts in the first cycle after a
+reset, before the commit register has loaded, may take a zero scale, and the
+next run then follows at once.
 
 ``coef_busy`` rises in the cycle after the change is seen and falls in the
 cycle after the swap. While it is high, blocks use the old bank.
