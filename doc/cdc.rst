@@ -269,7 +269,8 @@ block is cycle ``h0 = t + 1 + Lf``, where ``Lf`` is the forward chd_fft's
 latency. The H multiply takes seven stages, so the band-edge bins are valid in
 cycle ``h0 + 7`` and enter the inverse transforms in that cycle. The output
 block is valid in cycle ``h0 + 8 + Li``, where ``Li`` is the inverse
-chd_fft's latency.
+chd_fft's latency. With ``Lf = Li = L + 3 · floor((L - 1) / 2)`` that is cycle
+``t + 33`` at ``P = 16`` and ``t + 51`` at ``P = 128``.
 
 ``tr_cdc_valid`` in cycle ``t_s`` latches ``tr_cdc_tau`` and ``tr_cdc_slip``
 at the end of that cycle. The first block with ``h0 ≥ t_s + 1`` uses the new
@@ -316,11 +317,13 @@ Band centring
 -------------
 
 ``centre_enable`` and ``foe_cdc_freq`` are not used. The static delay
-``D λ² Δf / c`` that they would add to ``τ`` is below one sample for the
-dispersion that fits the overlap at ``P = 16`` and ``P = 32``, where it is
-absorbed by chd_tr's ``τ``. At ``P = 128`` with the full dispersion it would
-move the band by up to about 7 samples, which the 256-sample overlap still
-holds for roll-off 0.1.
+``D λ² Δf / c`` that they would add is a shift of the whole block, which
+chd_tr's ``τ`` and slips follow in any case. What matters is whether the
+shifted response still fits the kept half. At 2.5 GHz of carrier offset the
+shift is about 0.8 sample at 300 ps/nm and 128 GS/s, and about 7 samples at
+2,400 ps/nm and 147.2 GS/s, where the response spans about ±104 samples against
+the ±128 that the fixed ``S/2`` delay leaves at ``P = 128``. The term is
+therefore left out.
 
 Errors and resets
 -----------------
@@ -336,4 +339,6 @@ the previous-beat samples (zero), the transforms' pipelines and flags, ``τ``
 (zero), the pending slip (none), both coefficient banks (zero phase),
 ``cd_active`` (zero) and the engine, which then regenerates if the settings
 differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
-ignored. The first block after either reset uses zeros for its previous half.
+ignored, and ``cdc_tr_valid`` and ``cdc_tr_edge_valid`` are low in every cycle
+in which it is high. The first block after either reset uses zeros for its
+previous half.
