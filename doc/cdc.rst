@@ -320,10 +320,11 @@ Band centring
 ``D λ² Δf / c`` that they would add is a shift of the whole block, which
 chd_tr's ``τ`` and slips follow in any case. What matters is whether the
 shifted response still fits the kept half. At 2.5 GHz of carrier offset the
-shift is about 0.8 sample at 300 ps/nm and 128 GS/s, and about 7 samples at
-2,400 ps/nm and 147.2 GS/s, where the response spans about ±104 samples against
-the ±128 that the fixed ``S/2`` delay leaves at ``P = 128``. The term is
-therefore left out.
+shift is about 0.8 sample at 300 ps/nm and 128 GS/s, which the sizes tested
+here hold easily. At 2,400 ps/nm and 147.2 GS/s the band of ±40.5 GHz spans
+about ±115 samples, ±122 with the offset, against the ±128 that the fixed
+``S/2`` delay leaves at ``P = 128``. The term is left out, so that margin is
+all there is at the dispersion limit.
 
 Errors and resets
 -----------------
