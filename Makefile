@@ -21,13 +21,18 @@ all: lint test elab
 
 lint: lint-verilator lint-slang lint-header
 
-# Lint every shipped build
+# Lint every shipped build: the whole top at the layout size, and each unit at
+# the product size, where a whole-top run needs more memory than the machine has
+LINT_JOBS ?= 4
+VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS) -F $(MACRO_MODELS)
+
 lint-verilator:
-	@for size in $(LINT_SIZES); do \
-	  echo "lint: Verilator, SymbolsPerBeat=$$size"; \
-	  verilator --lint-only -Wall --top-module chd_top -GSymbolsPerBeat=$$size \
-	    $(LINT_WAIVERS) -F $(MACRO_MODELS) -F $(TOP_LIST); \
-	done
+	@echo "lint: Verilator, chd_top at SymbolsPerBeat=16"
+	@$(VERILATOR_LINT) --top-module chd_top -GSymbolsPerBeat=16 -F $(TOP_LIST)
+	@echo "lint: Verilator, each unit at SymbolsPerBeat=128"
+	@echo $(UNITS) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c \
+	  '$(VERILATOR_LINT) --top-module chd_{} -GSymbolsPerBeat=128 -F rtl/chd_common.f \
+	  -F rtl/chd_{}.f && echo "lint: chd_{} clean"'
 
 lint-slang:
 	@for size in $(LINT_SIZES); do \
