@@ -12,8 +12,8 @@ Throughout this page ``P`` is ``SymbolsPerBeat``, ``NB = 8192 / P`` is the
 number of beats in a superframe and ``n`` is the symbol index inside a
 superframe.
 
-Beat steps
-----------
+Beat steps and look-ahead
+-------------------------
 
 Every register of chd_fsync advances only in a cycle in which
 ``cpr_fsync_valid`` is high (a step), so all latencies below are counted in
@@ -28,27 +28,68 @@ line fills.
    :header-rows: 1
 
    * - ``P``
+     - ``Span`` (beats)
      - ``LookAhead`` (beats)
-     - Symbols held
+     - Hold line (flops)
    * - 16
+     - 31
      - 44
-     - 704
+     - 33,292
    * - 32
+     - 15
      - 28
-     - 896
+     - 39,475
    * - 64
+     - 7
      - 20
-     - 1,280
+     - 52,938
    * - 128
+     - 4
      - 17
-     - 2,176
+     - 86,590
 
-``LookAhead = Span + 13``. ``Span`` is the largest number of beats from the
-beat holding the first symbol of a pilot slot to the beat that completes the
-last slot of that slot's decision window (see Offset decision), which is
-``512 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``. The other 13 steps
-are the alignment stage (1), the soft-value pipeline (4), the write of the
-running sums (1), the decision pipeline (5) and the two output stages.
+``LookAhead = Span + 13`` at every ``P``. ``Span`` is the largest number of
+beats from the beat holding the first symbol of a pilot slot to the beat that
+completes the last slot of that slot's decision window (see Offset
+decision), which is ``512 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``.
+The other 13 steps are fixed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Steps
+     - Reason
+   * - alignment
+     - 1
+     - swap, deskew and barrel shift of the input beat
+   * - soft values
+     - 4
+     - the training-tail average takes three adder stages before its slot
+       value joins the pilots of the beat
+   * - running sums
+     - 1
+     - each slot is written as a running sum, so that every prefix of a
+       window is one difference
+   * - decision
+     - 5
+     - ring read and difference, candidate sums, prefix tests, choice of
+       the next offset, application in slot order
+   * - output
+     - 2
+     - offset correction, then differential decoding and the pilot check
+
+The aligned beats wait for their decisions in a hold line of
+``Span + 10`` beats, which the alignment and output stages complete. Each
+beat of it holds both polarizations (``48 P`` bits) with the beat number,
+tag, mode, ``diff_decode`` and tracking flag, which is the flop count in the
+table. At ``P = 128`` the ten fixed beats of the hold line cost 61,850 flops
+and the window's four beats 24,740. Each stage keeps to the timing rule of
+one carry-propagate add, or one compare-and-select level, per cycle at
+575 MHz. Running sums of ``v - u`` and ``v + u`` kept beside those of ``u``
+and ``v`` would remove one decision step at the cost of two more rings per
+output, which the design does not do. You should therefore count on 17
+beats of look-ahead at ``P = 128``, not the two pilot spacings alone.
 
 Acquisition
 -----------
@@ -262,7 +303,12 @@ Status
    * - ``sf_tag_valid``
      - lock is held and the tag fields are current
 
-The three counters clear on ``counter_clear``, on soft reset and on reset.
+The three counters clear on ``counter_clear``, on soft reset and on reset. A
+clear takes priority over a count in the same cycle, so the counters read
+zero in the cycle after the clear and count again from the next step. An
+output beat adds its pilots in the first step after it has appeared on the
+port, so the pilots of the beat on the port when the clear arrives are not
+counted.
 
 Commit tag
 ^^^^^^^^^^
@@ -284,6 +330,34 @@ chd_fsync takes ``ctl_fsync_cfg`` through its commit register, fed by the
 aligned beat's valid and tag, so a commit at a reported tag takes effect at
 that superframe's symbol 0. ``detect_threshold`` and ``missing_limit`` apply
 from the step after the load.
+
+Size and timing
+---------------
+
+The figures below come from ``make synth`` at the slow corner with
+``SYNTH_SIZES`` set to 16 and 32, run for this unit and chd_llr alone. They are
+estimates before layout, which the synthesis step rates as accurate to about
+3 %, so the small margins below are not a guarantee of closure after layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Cells
+     - Registers
+     - Slack at 1,739 ps
+   * - 16
+     - 198,262
+     - 49,981
+     - 8 ps
+   * - 32
+     - 287,007
+     - 64,206
+     - 2 ps
+
+The latest path at both sizes runs from the registered slot index of a
+decision through the read of the running-sum ring to the first prefix
+difference. ``P = 128`` was not synthesized.
 
 Soft reset and restart
 ----------------------

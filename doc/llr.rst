@@ -11,10 +11,11 @@ Pipeline
 --------
 
 chd_llr is a plain pipeline of 5 cycles. The input beat is registered in the
-first stage together with the committed configuration, the metrics are formed
-in the second, the two partial products in the third, their sum in the
-fourth, and rounding, saturation and the zero rule in the fifth, whose
-registers drive the output. ``llr_fec_valid`` is the pipeline valid ANDed with
+first stage together with the committed configuration. The second stage forms
+each metric as a sign and a magnitude, the third multiplies the magnitude by
+the two halves of the scale, the fourth adds the partial products with the
+rounding constant, and the fifth shifts, saturates and applies the zero rule
+in the registers that drive the output. ``llr_fec_valid`` is the pipeline valid ANDed with
 the live ``ctl_llr_ctrl.frame_locked`` and with the inverse of
 ``ctl_dp_reset``, so the port is never valid while frame lock is low or during
 a soft reset.
@@ -79,8 +80,11 @@ level). The sign of every LLR therefore equals the hard decision. QPSK
 positions 2 and 3 and every position of a symbol whose mask bit is 0 are set
 to 0 and are the only exemptions.
 
-The multiply is split as ``m × R[9:0]`` and ``m × R[19:10]`` in the third
-stage and added in the fourth.
+The multiply is split as ``|m| × R[9:0]`` and ``|m| × R[19:10]``, two
+12 × 10 bit products, in the third stage. The fourth stage adds them with
+the rounding constant. For a negative metric it adds the complements of both
+products instead, which gives ``-mag`` before saturation without a
+negation after the add. ``|m|`` is at most 3,584.
 
 Noise estimate
 --------------
@@ -96,7 +100,7 @@ per-component variance is ``σ² = E / 764``.
 The sum is closed at each ``fsync_llr_sf_start``. It is used only when the
 sum began at the previous ``fsync_llr_sf_start``, so a partial superframe
 after reset, soft reset or a lock change is discarded. From a closed sum two
-sequential restoring dividers, one quotient bit per cycle, compute:
+sequential restoring dividers compute:
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +117,12 @@ sequential restoring dividers, one quotient bit per cycle, compute:
      - scale of the metrics
 
 ``R`` is ``2^28 / σ²``, so ``m × R >> 18`` is ``4 × 256 × m / σ²`` and
-``x × R >> 17`` is ``4 × 512 × x / σ²``. Both dividers finish in 40 cycles.
+``x × R >> 17`` is ``4 × 512 × x / σ²``. The ``ν`` divider takes one quotient
+bit per cycle and finishes in 32 cycles. Because ``R`` saturates for every
+``E`` up to ``764 × 2^8 = 195,584``, the ``R`` divider starts from that
+partial remainder and forms only the last 20 quotient bits, two cycles per
+bit, with the 32-bit trial subtraction split into halves. It finishes in 40
+cycles.
 The new ``R`` is taken at the next ``fsync_llr_sf_start``, so superframe
 ``k + 2`` is demapped with the estimate of superframe ``k``. Until the first
 estimate is taken ``R`` is 16,384, which is ``ν = 1/16`` in QPSK. The
@@ -128,6 +137,33 @@ output tag domain, fed by the input beat's valid and tag). A commit tagged
 with the out-beat number of a superframe start changes the mode exactly at
 symbol 0 of that superframe, and ``llr_fec_mode`` reports it from that beat
 on. ``diff_decode`` is applied by chd_fsync and is not used here.
+
+Size and timing
+---------------
+
+The figures below come from ``make synth`` at the slow corner with
+``SYNTH_SIZES`` set to 16 and 32, run for this unit and chd_fsync alone. They
+are estimates before layout, which the synthesis step rates as accurate to
+about 3 %, so the margins below are not a guarantee of closure after layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Cells
+     - Registers
+     - Slack at 1,739 ps
+   * - 16
+     - 105,175
+     - 15,125
+     - 8 ps
+   * - 32
+     - 209,223
+     - 29,879
+     - 0 ps
+
+The latest path at both sizes is the 12 × 10 bit partial product of the third
+stage. ``P = 128`` was not synthesized.
 
 Soft reset
 ----------
