@@ -502,13 +502,17 @@ handshake and count steps.
 Each test runs at P = 16 (seed 1), P = 32 (seed 2) and P = 128 (seed 3)
 from ``make test``, and all 21 runs passed. At P = 128 the tap loop is 20
 cycles, exactly the budget, and the checker and the exact match confirm it.
-The unit is lint
-clean under Verilator ``-Wall`` and slang at P = 16 and 128. It has not been
-synthesized, so the timing statements above are by construction only.
+The unit is lint clean under Verilator ``-Wall`` and slang at P = 16 and 128.
+
+``make synth`` (``UNITS=mimo``, P = 16) gives about 2.7 million cells and
+misses the 1,739 ps clock by an estimated 166 ps at the slow corner. The
+worst path is the three-operand distance add of stage 9 in the error slice,
+so the stage rules above are not yet met there.
 
 Known limitations
 -----------------
 
+* Timing at the slow corner is not met yet (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
