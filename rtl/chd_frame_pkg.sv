@@ -58,9 +58,25 @@ package chd_frame_pkg;
     return lfsr_quadrants(pol ? SeedPilotY : SeedPilotX, PilotSymbols);
   endfunction
 
+  localparam int SlotCount = PilotSymbols + 1;
+
+  typedef quadrant_t [SlotCount-1:0] slot_pilots_t;
+
+  // Index the pilots by slot, slot 0 being the training word
+  function automatic slot_pilots_t slot_pilots(input logic pol);
+    pilots_t pilots;
+    slot_pilots_t by_slot;
+    pilots = pilot_sequence(pol);
+    by_slot  = '0;
+    for (int slot = 1; slot < SlotCount; slot++) begin
+      by_slot[slot] = pilots[slot-1];
+    end
+    return by_slot;
+  endfunction
+
   localparam word_t WordX = training_word(1'b0);
   localparam word_t WordY = training_word(1'b1);
-  localparam pilots_t PilotsX = pilot_sequence(1'b0);
-  localparam pilots_t PilotsY = pilot_sequence(1'b1);
+  localparam slot_pilots_t SlotPilotsX = slot_pilots(1'b0);
+  localparam slot_pilots_t SlotPilotsY = slot_pilots(1'b1);
 
 endpackage

@@ -32,6 +32,10 @@ module chd_fsync_output
 );
 
   localparam int P = SymbolsPerBeat;
+  localparam int IndexWidth = $clog2(P);
+  localparam int SymbolWidth = $clog2(SlotSymbols);
+  localparam int SlotWidth = $clog2(SlotCount);
+  localparam int RingWidth = $clog2(RingSlots);
 
   symbol_t [Pols-1:0][P-1:0] symbol_o1;
   logic [P-1:0] mask_o1;
@@ -80,22 +84,22 @@ module chd_fsync_output
   always_ff @(posedge clk) begin
     if (step) begin
       for (int index = 0; index < P; index++) begin
-        int   position;
-        int   slot;
+        logic [SlotWidth-1:0] slot;
+        logic [RingWidth-1:0] ring_slot;
+        logic [SymbolWidth-1:0] symbol;
         logic training;
         logic pilot;
-        position = int'(beat_dl) * P + index;
-        slot = (position / SlotSymbols) % RingSlots;
-        training = position < WordSymbols;
-        pilot = (position % SlotSymbols == 0) && !training;
+        {slot, symbol} = {beat_dl, IndexWidth'(index)};
+        ring_slot = slot[RingWidth-1:0];
+        training = slot == '0;
+        pilot = (symbol == '0) && !training;
         for (int pol = 0; pol < Pols; pol++) begin
-          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], offset_table[pol][slot]);
+          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], offset_table[pol][ring_slot]);
           reference_o1[pol][index] <= '0;
           if (tracked_dl && training) begin
-            reference_o1[pol][index] <= pol == PolX ? WordX[position] : WordY[position];
+            reference_o1[pol][index] <= pol == PolX ? WordX[symbol] : WordY[symbol];
           end else if (tracked_dl && pilot) begin
-            reference_o1[pol][index] <= pol == PolX ? PilotsX[position/SlotSymbols-1]
-                : PilotsY[position/SlotSymbols-1];
+            reference_o1[pol][index] <= pol == PolX ? SlotPilotsX[slot] : SlotPilotsY[slot];
           end
         end
         mask_o1[index]  <= tracked_dl && !training && !pilot;

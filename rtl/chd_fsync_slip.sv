@@ -91,8 +91,8 @@ module chd_fsync_slip
     return value;
   endfunction
 
-  function automatic logic [1:0] known_pilot(input int index);
-    return Pol ? PilotsY[index] : PilotsX[index];
+  function automatic logic [1:0] known_pilot(input logic [$clog2(SlotCount)-1:0] slot);
+    return Pol ? SlotPilotsY[slot] : SlotPilotsX[slot];
   endfunction
 
   function automatic logic [1:0] known_word(input int index);
@@ -111,12 +111,10 @@ module chd_fsync_slip
       end
       for (int lane = 0; lane < SlotLanes; lane++) begin
         int position;
-        int pilot;
         soft_t [1:0] value;
         position = int'(beat_a0) * P + lane * SlotSymbols;
-        pilot = position / SlotSymbols - 1;
-        if (pilot < 0) pilot = 0;
-        value = soft_value(symbol_a0[lane*SlotSymbols%P], known_pilot(pilot));
+        value = soft_value(symbol_a0[lane*SlotSymbols%P],
+                           known_pilot($clog2(SlotCount)'(position / SlotSymbols)));
         pilot_u_q[1][lane] <= value[0];
         pilot_v_q[1][lane] <= value[1];
       end
