@@ -74,8 +74,23 @@ synth:
 	  done; \
 	done
 
-coverage formal:
-	@echo "make $@: not built yet, see the known issues in README.md"; exit 1
+# Prove the small-size properties, then run their twins in the simulator
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS := 3
+
+formal:
+	@$(PYTHON) dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
+
+# Line and branch coverage of every test, built in Verilator
+COVERAGE_BUILD := $(BUILD)/formal/coverage
+COVERAGE_JOBS := 3
+
+coverage:
+	@status=0; \
+	CHD_SIM_RUN=$(abspath dv/coverage/verilator_run.sh) $(PYTHON) dv/run_tests.py \
+	  --build $(COVERAGE_BUILD)/tests --jobs $(COVERAGE_JOBS) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) || status=1; \
+	exit $$status
 
 # Lay out each unit at P = 16, largest first, then check every result
 PNR_SIZE := 16
