@@ -6,14 +6,18 @@ import os
 
 import numpy as np
 
+import framing
+
 SYMBOL_RATE = 64e9
 LINEWIDTH = 500e3
 OFFSET = 0.002
 SNR_DB = 16.0
+QAM_SNR_DB = 21.0
+QAM_UNIT = 256.0
 BEATS = 2000
 
 
-def main():
+def main(qam=False):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -23,15 +27,24 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
-    # QPSK with a carrier offset, laser phase noise and noise
+    # Carrier offset and laser phase noise
     total = BEATS * p
     sigma_phase = np.sqrt(2 * np.pi * LINEWIDTH / SYMBOL_RATE)
     carrier = np.cumsum(rng.standard_normal(total)) * sigma_phase
     carrier += 2 * np.pi * OFFSET * np.arange(total)
+
+    # Draw QPSK points, or 16QAM superframes with corner training words and pilots
     quadrant = rng.integers(0, 4, (2, total))
-    points = 724.0 * np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant))
+    if qam:
+        superframes = -(-total // framing.SUPERFRAME)
+        points = QAM_UNIT * framing.stream(superframes, "16qam", args.seed)["points"][:, :total]
+        noise_sigma = np.sqrt(np.mean(np.abs(points) ** 2) / (2 * 10 ** (QAM_SNR_DB / 10)))
+    else:
+        points = 724.0 * np.exp(1j * (np.pi / 4 + np.pi / 2 * quadrant))
+        noise_sigma = 724.0 / np.sqrt(2 * 10 ** (SNR_DB / 10))
     static = rng.uniform(0, 2 * np.pi, 2)
-    noise_sigma = 724.0 / np.sqrt(2 * 10 ** (SNR_DB / 10))
+
+    # Received symbols with noise
     received = points * np.exp(1j * (carrier[None, :] + static[:, None]))
     received += noise_sigma * (rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total)))
     re = np.clip(np.rint(received.real), -2048, 2047).astype(np.int64)
@@ -43,10 +56,11 @@ def main():
             values = np.concatenate([re[0, s], im[0, s], re[1, s], im[1, s]])
             handle.write(" ".join(str(int(v)) for v in values) + "\n")
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
-        handle.write(f"{BEATS} {int(round(OFFSET * (1 << 24)))}\n")
+        handle.write(f"{BEATS} {int(round(OFFSET * (1 << 24)))} {1 if qam else 0}\n")
     np.save(os.path.join(args.out, "points.npy"), points)
     np.save(os.path.join(args.out, "breaks.npy"), np.zeros(0, dtype=np.int64))
-    print(f"cpr_loop gen: {BEATS} beats at P = {p}, offset {OFFSET} turn per symbol")
+    print(f"cpr_loop gen: {'16QAM' if qam else 'QPSK'}, {BEATS} beats at P = {p}, "
+          f"offset {OFFSET} turn per symbol")
 
 
 if __name__ == "__main__":

@@ -84,6 +84,7 @@ module tb
   int beat_data[MaxBeats][4*P];
   int beats;
   int target;
+  int qam;
   string data_dir;
   bit loaded = 1'b0;
 
@@ -92,7 +93,7 @@ module tb
     int handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "cpr_loop: no +data_dir");
     handle = $fopen({data_dir, "/config.txt"}, "r");
-    if (handle == 0 || $fscanf(handle, "%d %d", beats, target) != 2)
+    if (handle == 0 || $fscanf(handle, "%d %d %d", beats, target, qam) != 3)
       $fatal(1, "cpr_loop: cannot read config.txt");
     $fclose(handle);
     if (beats > MaxBeats) $fatal(1, "cpr_loop: too many beats");
@@ -103,7 +104,8 @@ module tb
       if ($fscanf(handle, "%d", beat_data[b][i]) != 1) $fatal(1, "cpr_loop: short beats.txt");
     end
     $fclose(handle);
-    $display("cpr_loop: %0d beats, target frequency %0d, P = %0d", beats, target, P);
+    $display("cpr_loop: %0s, %0d beats, target frequency %0d, P = %0d", qam ? "16QAM" : "QPSK",
+             beats, target, P);
     loaded = 1'b1;
   end
 
@@ -131,11 +133,11 @@ module tb
     mimo_foe_symbol = '0;
     mimo_foe_tag = '0;
     wait (loaded);
-    ctl_foe_cfg.mode = ModeQpsk;
+    ctl_foe_cfg.mode = qam ? Mode16qam : ModeQpsk;
     ctl_foe_cfg.kp_shift = 4'd4;
     ctl_foe_cfg.ki_shift = 4'd7;
     ctl_foe_cfg.coarse_beats_log2 = 4'd5;
-    ctl_cpr_cfg.mode = ModeQpsk;
+    ctl_cpr_cfg.mode = qam ? Mode16qam : ModeQpsk;
     out_log = $fopen({data_dir, "/out.txt"}, "w");
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
