@@ -27,6 +27,12 @@ module chd_cpr_chk
   localparam int LoopBudget = 64;
   localparam int LoopBeats = FoeLatency + 1 + SlopeLatency + FoeUpdate - FoeNcoOffset;
 
+  // Read the reset through a net of its own. Lint takes rst_n in a disable iff as a
+  // synchronous use beside its asynchronous use in the unit (SYNCASYNCNET).
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
   // Fine frequency loop fits its budget with beats on every cycle
   initial begin
     a_loop_budget :
@@ -60,15 +66,15 @@ module chd_cpr_chk
 
   // Slope and output follow the releasing beat at fixed delays
   a_slope_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    cpr_foe_valid == (expect_slope_q[SlopeLatency-1] && !ctl_dp_reset));
 
   a_output_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    cpr_fsync_valid == (expect_output_q[OutputLatency-1] && !ctl_dp_reset));
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    ctl_dp_reset |-> !cpr_foe_valid && !cpr_fsync_valid);
 
   function automatic logic within_quarter(logic [15:0] later, logic [15:0] earlier);
@@ -87,21 +93,21 @@ module chd_cpr_chk
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
     // Phase continuity across beats and sub-blocks
     a_beat_continuity :
-    assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
+    assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                      unwrap_valid[pol] && !restarted[pol]
                      |-> within_quarter(
         unwrapped[pol][0], $past(carry[pol])
     ));
 
     a_block_continuity :
-    assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
+    assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                      unwrap_valid[pol] |-> blocks_continuous(
         unwrapped[pol]
     ));
 
     // The carry is the last unwrapped phase of the beat
     a_carry :
-    assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
+    assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                      unwrap_valid[pol] |-> carry[pol] == unwrapped[pol][Blocks-1]);
   end
 

@@ -20,6 +20,12 @@ module chd_foe_chk
     input beat_tag_t foe_cpr_tag
 );
 
+  // Read the reset through a net of its own. Lint takes rst_n in a disable iff as a
+  // synchronous use beside its asynchronous use in the unit (SYNCASYNCNET).
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
   logic [Latency-1:0] expect_valid_q;
   beat_tag_t expect_tag_q[Latency];
   logic flushing;
@@ -44,20 +50,20 @@ module chd_foe_chk
 
   // Output beats follow input beats at a fixed latency with their tags
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    foe_cpr_valid == (expect_valid_q[Latency-1] && !ctl_dp_reset));
 
   a_tag_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    foe_cpr_valid |-> foe_cpr_tag == expect_tag_q[Latency-1]);
 
   // Nothing leaves while the datapath is held in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |-> !foe_cpr_valid);
+  assert property (@(posedge clk) disable iff (in_reset) ctl_dp_reset |-> !foe_cpr_valid);
 
   // Loop delay: a slope reaches the NCO within UpdateCycles cycles
   a_loop_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    (cpr_foe_valid && fine_enable && !loop_reset
                     && !ctl_dp_reset && !coarse_valid)
                    ##1 (!loop_reset && !ctl_dp_reset && !coarse_valid) [* 3]
@@ -66,7 +72,7 @@ module chd_foe_chk
   ));
 
   a_loop_reset_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
                    (loop_reset || ctl_dp_reset) && !coarse_valid
                    |=> foe_cdc_freq == '0);
 
