@@ -23,6 +23,7 @@ module chd_llr_sink
   int superframes = 0;
   int mismatches = 0;
   int checks = 0;
+  int lock_gaps = 0;
   longint unsigned first_valid_cycle = 0;
   longint unsigned last_valid_cycle = 0;
 
@@ -70,6 +71,11 @@ module chd_llr_sink
 
   always @(posedge clk) begin
     if (fec_valid) begin
+      // Take a gap of more than 64 idle cycles as a new lock, as the port checker does
+      if (beats > 0 && cycle - last_valid_cycle > 64 && position >= 0) begin
+        position = -1;
+        lock_gaps++;
+      end
       if (beats == 0) first_valid_cycle = cycle;
       last_valid_cycle = cycle;
       beats++;

@@ -33,6 +33,9 @@ class Channel:
     iq_skew_ps: tuple = (0.0, 0.0)
     adc_rms: float = 28.0
     start_symbol: int = None
+    phase_jumps: tuple = ()
+    signal_loss: tuple = ()
+    saturation: tuple = ()
 
     def to_json(self):
         return json.dumps(dataclasses.asdict(self), indent=1)
@@ -159,10 +162,16 @@ def emulate(channel, points, seed):
     steps = rng.normal(scale=np.sqrt(2 * np.pi * channel.linewidth_hz / sample_rate), size=received)
     phase_noise = np.cumsum(steps) if channel.linewidth_hz else np.zeros(received)
     carrier = 2 * np.pi * channel.freq_offset_hz * seconds + phase_noise
+
+    # Add phase jumps, each (stream symbol, radians) and held to the end
+    for symbol, radians in channel.phase_jumps:
+        carrier[2 * symbol:] += radians
     field = field * np.exp(1j * carrier)
 
-    # Add noise at Es/N0 per polarization
+    # Add noise at Es/N0 per polarization, then cut the signal in each loss window
     signal_power = np.mean(np.abs(field) ** 2)
+    for symbol, length in channel.signal_loss:
+        field[:, 2 * symbol:2 * (symbol + length)] = 0
     if channel.snr_db is not None:
         variance = 2 * signal_power / 10 ** (channel.snr_db / 10)
         noise = rng.normal(size=field.shape) + 1j * rng.normal(size=field.shape)
@@ -182,8 +191,10 @@ def emulate(channel, points, seed):
             delay = channel.iq_skew_ps[pol] * 1e-12 * sample_rate
             lanes[2 * pol + 1] = fractional_delay_real(lanes[2 * pol + 1], delay)
 
-    # Quantize
+    # Quantize, with the gain set before any saturation burst
     gain = channel.adc_rms / np.sqrt(np.mean(lanes ** 2))
+    for symbol, length, factor in channel.saturation:
+        lanes[:, 2 * symbol:2 * (symbol + length)] *= factor
     limit = 2 ** (ADC_BITS - 1)
     codes = np.clip(np.round(lanes * gain), -limit, limit - 1).astype(np.int8)
 

@@ -30,6 +30,7 @@ class FrontEnd:
         self.history = np.zeros((4, 7))
         self.a = np.ones(2)
         self.b = np.zeros(2)
+        self.reference = [[0.0, 0.0], [0.0, 0.0]]
         self.power = 0.0
 
     def process(self, lanes):
@@ -60,20 +61,23 @@ class FrontEnd:
             out[pol] = in_phase + 1j * quadrature
             power_i = np.sum(in_phase ** 2)
             if self.gsop and not clipped and power_i > 0:
-                scale = 2.0 ** math.floor(math.log2(power_i))
+                # Normalize by the power of the updating beat before the previous one
+                reference = self.reference[pol][0] or power_i
+                scale = 2.0 ** math.floor(math.log2(reference))
                 cross = np.sum(in_phase * quadrature)
                 power_q = np.sum(quadrature ** 2)
-                self.b[pol] = np.clip(self.b[pol] - cross * 2 ** -5 / scale, -2, 2)
-                self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -6 / scale, -2, 2)
+                self.b[pol] = np.clip(self.b[pol] - cross * 2 ** -6 / scale, -2, 2)
+                self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -7 / scale, -2, 2)
+                self.reference[pol] = [self.reference[pol][1], power_i]
         self.power = float(np.sum(raw ** 2) / (4 * self.samples))
         return out
 
 
 class Dispersion:
-    """chd_cdc: overlap-save with H = M exp(j 2 pi (phi(|k|) - k tau / N))."""
+    """chd_cdc: overlap-save with H = M exp(j 2 pi (phi(|k|) - k tau / N - k / 4))."""
 
     def __init__(self, samples, cd_ps_nm, sample_rate_hz=128e9, wavelength_nm=1550.0,
-                 bulk_delay=0.0):
+                 bulk_delay=None):
         self.samples = samples
         self.points = 2 * samples
         bins = np.fft.fftfreq(self.points) * self.points
@@ -83,6 +87,10 @@ class Dispersion:
         dispersion = cd_ps_nm * 1e-3
         wavelength = wavelength_nm * 1e-9
         turns = dispersion * wavelength ** 2 * frequency ** 2 / (2 * SPEED_OF_LIGHT)
+
+        # Centre the two-sided response in the kept half with a fixed delay of S/2
+        if bulk_delay is None:
+            bulk_delay = samples / 2
         self.static = magnitude * np.exp(2j * np.pi * (turns - bins * bulk_delay / self.points))
         self.previous = np.zeros((2, samples), dtype=complex)
         band = 3 * samples // 16
@@ -590,7 +598,7 @@ class Chain:
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
-                 cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=8, bulk_delay=0.0,
+                 cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
                  clock_hold=32, wait_timing_lock=True):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
@@ -676,9 +684,9 @@ class Chain:
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
-              bulk_delay=0.0, wait_timing_lock=True):
+              bulk_delay=None, wait_timing_lock=True, cma_threshold=4096):
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
-                  wait_timing_lock=wait_timing_lock)
+                  wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):
@@ -721,7 +729,8 @@ def chain_ber(out, meta):
     # detector's self-noise keeps the lock average above its threshold, and the
     # bound is meant for the datapath, not for the acquisition.
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
-                      int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=False)
+                      int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=False,
+                      cma_threshold=int(settings.get("cma_threshold", 4096)))
     errors, bits = superframe_errors(chain, tx, meta)
     if bits == 0:
         raise RuntimeError("the reference chain locked to no superframe")

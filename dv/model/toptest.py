@@ -32,8 +32,10 @@ def generate(argv, link, superframes, settings):
     args = options(argv)
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    for stale in ("llr.txt", "adc_log.txt", "adc.hex", "tx.npz", "run.json"):
-        (out / stale).unlink(missing_ok=True)
+    for pattern in ("*llr.txt", "*adc_log.txt", "*notes.txt", "*capture_*.txt", "adc.hex",
+                    "tx.npz", "run.json"):
+        for stale in out.glob(pattern):
+            stale.unlink()
 
     print("gen: %d superframes, %s, seed %d" % (superframes, link.to_json().replace("\n", ""),
                                                 args.seed), flush=True)
@@ -50,20 +52,57 @@ def generate(argv, link, superframes, settings):
     return out, adc, tx
 
 
+def read_notes(out, prefix=""):
+    """Values the testbench noted, as name: list of integers."""
+    notes = {}
+    path = out / (prefix + "notes.txt")
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, value = line.split()
+            notes.setdefault(name, []).append(int(value))
+    return notes
+
+
+def note(notes, name, failures):
+    """The last value noted under name, or None with a failure."""
+    if name not in notes:
+        failures.append("the testbench noted no %s" % name)
+        return None
+    return notes[name][-1]
+
+
 def qpsk_ber(snr_db):
     """Gray QPSK bit error rate at Es/N0 in dB."""
     return 0.5 * math.erfc(math.sqrt(10 ** (snr_db / 10) / 2))
 
 
-def qpsk_snr_of_ber(ber):
-    low, high = -10.0, 30.0
+def qam16_ber(snr_db):
+    """Gray 16QAM bit error rate at Es/N0 in dB."""
+    sigma = math.sqrt(5 / 10 ** (snr_db / 10))
+
+    def tail(x):
+        return 0.5 * math.erfc(x / math.sqrt(2))
+
+    return (3 * tail(1 / sigma) + 2 * tail(3 / sigma) - tail(5 / sigma)) / 4
+
+
+def gray_ber(mode, snr_db):
+    return qpsk_ber(snr_db) if mode == "qpsk" else qam16_ber(snr_db)
+
+
+def snr_of_ber(mode, ber):
+    low, high = -10.0, 40.0
     for _ in range(80):
         middle = (low + high) / 2
-        if qpsk_ber(middle) > ber:
+        if gray_ber(mode, middle) > ber:
             low = middle
         else:
             high = middle
     return (low + high) / 2
+
+
+def qpsk_snr_of_ber(ber):
+    return snr_of_ber("qpsk", ber)
 
 
 def poisson_upper(mean, tail=1e-3):
@@ -77,72 +116,105 @@ def poisson_upper(mean, tail=1e-3):
         term *= mean / count
 
 
+def lock_segments(record, gap=64):
+    """Segment number of every LLR beat; a gap of more than gap cycles starts a new one."""
+    if len(record["cycle"]) == 0:
+        return np.zeros(0, dtype=int)
+    steps = np.diff(record["cycle"].astype(np.int64))
+    return np.concatenate(([0], np.cumsum(steps > gap)))
+
+
 def received_superframes(record, symbols_per_beat):
-    """Slices of complete superframes in the LLR record, by start beat."""
+    """Start beats of the complete superframes in the LLR record."""
     beats = framing.SUPERFRAME // symbols_per_beat
+    segments = lock_segments(record)
     starts = np.flatnonzero(record["sf_start"])
-    return [start for start in starts if start + beats <= len(record["sf_start"])]
+    return [start for start in starts if start + beats <= len(record["sf_start"])
+            and segments[start] == segments[start + beats - 1]]
 
 
-def decoded_bits(record, start, symbols_per_beat):
-    """Hard bits of positions 0 and 1 of one received superframe, (2, 8192, 2)."""
+def decoded_bits(record, start, symbols_per_beat, width=2):
+    """Hard bits of the first width positions of one received superframe, (2, 8192, width)."""
     beats = framing.SUPERFRAME // symbols_per_beat
     llr = record["llr"][start:start + beats]
     llr = llr.reshape(framing.SUPERFRAME, 2, 4).transpose(1, 0, 2)
-    return (llr[:, :, :2] < 0).astype(np.int8)
+    return (llr[:, :, :width] < 0).astype(np.int8)
 
 
-def match_superframes(out, symbols):
+def transmitted_superframes(tx, meta, field=None):
+    """Transmitted bits unrolled into superframes, (2, superframes, 8192, 4)."""
+    field = field or ("bits" if meta["diff_encode"] else "sent")
+    sent = np.roll(tx[field], meta["start_symbol"], axis=1)
+    return sent.reshape(2, meta["superframes"], framing.SUPERFRAME, 4)
+
+
+def match_superframes(out, symbols, expected=None):
     """Align the received superframes with the transmitted ones.
 
-    Returns (matched, errors, bits, failures, record, meta); matched holds
-    (LLR beat of the start, transmitted superframe, bit errors) per superframe.
+    expected maps a name to transmitted bits shaped (2, superframes, 8192, 4),
+    one entry per way the receiver may decode them. Returns (matched, errors,
+    bits, failures, record, meta); matched holds (LLR beat of the start,
+    transmitted superframe, bit errors, name) per superframe.
     """
     tx, meta = vectors.load_truth(out)
     failures = []
     record = vectors.read_llr(out / "llr.txt", symbols)
     print("check: %d LLR beats recorded" % len(record["cycle"]), flush=True)
     superframes = meta["superframes"]
-
-    # Unroll the transmitted stream back into superframes
-    bits_field = "bits" if meta["diff_encode"] else "sent"
-    sent = np.roll(tx[bits_field], meta["start_symbol"], axis=1)
-    sent = sent.reshape(2, superframes, framing.SUPERFRAME, 4)
+    width = 2 if meta["mode"] == "qpsk" else 4
+    if expected is None:
+        expected = {"sent": transmitted_superframes(tx, meta)}
     data = framing.symbol_kinds() == framing.KIND_DATA
+    segments = lock_segments(record)
 
     # Match every complete received superframe
     matched = []
     errors = 0
     bits = 0
     for start in received_superframes(record, symbols):
-        got = decoded_bits(record, start, symbols)
-        rates = [np.mean(got[:, data] != sent[:, index, data, :2]) for index in range(superframes)]
-        best = int(np.argmin(rates))
-        if rates[best] > 0.25:
+        got = decoded_bits(record, start, symbols, width)[:, data]
+        rates = {(name, index): np.mean(got != sent[:, index, data, :width])
+                 for name, sent in expected.items() for index in range(superframes)}
+        name, best = min(rates, key=rates.get)
+        if rates[(name, best)] > 0.25:
             failures.append("superframe at LLR beat %d matches no transmitted superframe "
-                            "(best bit error rate %.3f)" % (start, rates[best]))
+                            "(best bit error rate %.3f)" % (start, rates[(name, best)]))
             continue
-        wrong = int(np.sum(got[:, data] != sent[:, best, data, :2]))
+        wrong = int(np.sum(got != expected[name][:, best, data, :width]))
         errors += wrong
-        bits += got[:, data].size
-        matched.append((start, best, wrong))
-        print("check: LLR beat %d holds superframe %d, %d bit errors" % (start, best, wrong))
+        bits += got.size
+        matched.append((start, best, wrong, name))
+        print("check: LLR beat %d holds superframe %d (%s), %d bit errors"
+              % (start, best, name, wrong))
 
-    # Conserve symbols from superframe to superframe
-    for (_, index, _), (_, following, _) in zip(matched, matched[1:]):
-        if following != (index + 1) % superframes:
-            failures.append("superframe %d follows superframe %d" % (following, index))
+    # Conserve symbols from superframe to superframe within each lock
+    for first, second in zip(matched, matched[1:]):
+        if segments[first[0]] != segments[second[0]]:
+            continue
+        if second[1] != (first[1] + 1) % superframes:
+            failures.append("superframe %d follows superframe %d" % (second[1], first[1]))
     if not matched:
         failures.append("no complete superframe received")
     return matched, errors, bits, failures, record, meta
 
 
-def check_chain(argv, reference=None, ber_margin_db=0.3):
-    """Align the received superframes with the transmitted ones and bound the BER."""
+def bound_errors(mode, reference_ber, bits, margin_db=0.3):
+    """Errors allowed against the reference: Gray BER at margin_db less SNR, plus a Poisson tail."""
+    snr = snr_of_ber(mode, max(reference_ber, 1e-7))
+    bound = gray_ber(mode, snr - margin_db)
+    return snr, bound, poisson_upper(bound * bits)
+
+
+def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None):
+    """Align the received superframes with the transmitted ones and bound the BER.
+
+    extra, if given, is called with (out, matched, record, meta) and returns
+    further failures.
+    """
     args = options(argv, check=True)
     out = pathlib.Path(args.out)
     symbols = args.symbols_per_beat
-    matched, errors, bits, failures, record, meta = match_superframes(out, symbols)
+    matched, errors, bits, failures, record, meta = match_superframes(out, symbols, expected)
     superframes = meta["superframes"]
     start_symbol = meta["start_symbol"]
 
@@ -154,9 +226,7 @@ def check_chain(argv, reference=None, ber_margin_db=0.3):
         print("check: bit error rate %.3e over %d bits" % (ber, bits))
         if reference is not None:
             ref = reference(out, meta)
-            snr = qpsk_snr_of_ber(max(ref["ber"], 1e-7))
-            bound = qpsk_ber(snr - ber_margin_db)
-            allowed = poisson_upper(bound * bits)
+            snr, bound, allowed = bound_errors(meta["mode"], ref["ber"], bits, ber_margin_db)
             result.update({"reference_ber": ref["ber"], "reference_snr_db": snr,
                            "ber_bound": bound, "errors_allowed": allowed})
             print("check: reference bit error rate %.3e (%.2f dB effective), bound %.3e at %.1f dB"
@@ -171,7 +241,7 @@ def check_chain(argv, reference=None, ber_margin_db=0.3):
         latencies = []
         total = superframes * framing.SUPERFRAME
         beats = framing.SUPERFRAME // symbols
-        for start, index, _ in matched:
+        for start, index, _, _ in matched:
             for offset in range(beats):
                 last_symbol = index * framing.SUPERFRAME + (offset + 1) * symbols - 1
                 stream_index = (last_symbol - start_symbol) % total
@@ -185,9 +255,40 @@ def check_chain(argv, reference=None, ber_margin_db=0.3):
             print("check: latency from ADC beat to LLR beat %d to %d cycles, mean %.1f"
                   % (latencies.min(), latencies.max(), latencies.mean()))
 
+    if extra is not None:
+        failures += extra(out, matched, record, meta)
+
     (out / "result.json").write_text(json.dumps(result, indent=1))
     for failure in failures:
         print("check: FAIL %s" % failure)
     if failures:
         raise SystemExit(1)
     print("check: passed")
+
+
+def clock_offset_checks(out, matched, record, meta, errors_per_superframe=16, slip_margin=2):
+    """Clean superframes and a timing slip count that follows the clock offset."""
+    failures = []
+    for _, index, wrong, _ in matched:
+        if wrong > errors_per_superframe:
+            failures.append("superframe %d has %d bit errors, a lost or repeated symbol"
+                            % (index, wrong))
+
+    # Slips needed between lock and the end, and over the whole file
+    notes = read_notes(out)
+    ppm = abs(meta["clock_ppm"])
+    samples = 2 * meta["symbols_per_beat"]
+    played = note(notes, "beats_played", failures)
+    locked = note(notes, "lock_beat", failures)
+    slips = note(notes, "tr_slip_count", failures)
+    overflows = note(notes, "tr_overflow_count", failures)
+    if None in (played, locked, slips, overflows):
+        return failures
+    low = math.floor(ppm * 1e-6 * samples * (played - locked)) - slip_margin
+    high = math.ceil(ppm * 1e-6 * samples * played) + slip_margin
+    print("check: TR_SLIP_COUNT %d, %d to %d expected for %.0f ppm" % (slips, low, high, ppm))
+    if not low <= slips <= high:
+        failures.append("TR_SLIP_COUNT %d outside %d to %d" % (slips, low, high))
+    if overflows:
+        failures.append("TR_OVERFLOW_COUNT %d" % overflows)
+    return failures

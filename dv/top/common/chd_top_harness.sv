@@ -3,7 +3,8 @@
 module chd_top_harness
   import chd_pkg::*;
 #(
-    parameter int SymbolsPerBeat = 16
+    parameter int SymbolsPerBeat = 16,
+    parameter string FilePrefix = ""
 );
 
   localparam int Samples = 2 * SymbolsPerBeat;
@@ -18,7 +19,12 @@ module chd_top_harness
   localparam logic [15:0] RegSeqControl = 16'h0018;
   localparam logic [15:0] RegStatus = 16'h001C;
   localparam logic [15:0] RegIrqStatus = 16'h0020;
+  localparam logic [15:0] RegCommitHold = 16'h0028;
+  localparam logic [15:0] RegCmaThreshold = 16'h005C;
+  localparam logic [15:0] RegLosThreshold = 16'h0060;
+  localparam logic [15:0] RegLosBeats = 16'h0064;
   localparam logic [15:0] RegAcqBeats = 16'h0098;
+  localparam logic [15:0] RegFeClipCountXi = 16'h01A0;
   localparam logic [15:0] RegFeGainXi = 16'h0104;
   localparam logic [15:0] RegFePower = 16'h01B0;
   localparam logic [15:0] RegFoeControl = 16'h0500;
@@ -33,6 +39,10 @@ module chd_top_harness
   localparam logic [15:0] RegFsyncPilotErrors = 16'h070C;
   localparam logic [15:0] RegFsyncPilots = 16'h0710;
   localparam logic [15:0] RegLlrNoise = 16'h0800;
+  localparam logic [15:0] RegMonCapture = 16'h0900;
+  localparam logic [15:0] RegMonCaptureAddress = 16'h0904;
+  localparam logic [15:0] RegMonCommand = 16'h090C;
+  localparam logic [15:0] RegMonStatus = 16'h0910;
   localparam logic [15:0] RegMonSnr = 16'h0914;
 
   localparam int StepTrack = 6;
@@ -145,6 +155,11 @@ module chd_top_harness
     return {data_dir, "/", name};
   endfunction
 
+  // Output files of this harness instance
+  function automatic string own_path(input string name);
+    return data_path({FilePrefix, name});
+  endfunction
+
   // Read an integer setting written by the test's generator
   function automatic longint setting(input string key, input longint fallback);
     int file;
@@ -193,11 +208,13 @@ module chd_top_harness
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
     int fe_gain = int'(setting("fe_gain", 256));
 
-    // The fine frequency loop runs with the shifts its design page recommends
+    // Run the fine frequency loop with kp_shift 4 and ki_shift 7, as the carrier page asks
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
     write(RegMode, {30'b0, diff_decode, mode});
     for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
-    write(RegFoeControl, 32'(setting("foe_control", 32'h0884)));
+    write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
+    if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
+    if (setting("cma_threshold", -1) >= 0) write(RegCmaThreshold, 32'(setting("cma_threshold", 0)));
     write(RegCommand, 32'h1);
     write(RegSeqControl, 32'h0000_0033);
     write(RegCommand, 32'h2);
@@ -273,19 +290,17 @@ module chd_top_harness
     $display("  CDC_STATUS %h", value);
   endtask
 
-  // Play the sample file, wait for lock and collect every LLR beat
-  task automatic run_chain(input chd_tb_pkg::pace_t pace);
-    bit locked;
+  // Reset, start the sample file and wait for frame lock; the file keeps playing
+  task automatic start_chain(input chd_tb_pkg::pace_t pace, output bit locked);
     logic [31:0] status;
-    longint unsigned lock_cycle;
     int cd_ps_nm = int'(setting("cd_ps_nm", 0));
     int lock_beats = int'(setting("lock_beats", 4000));
     mode_t mode = mode_t'(setting("mode", 0));
     bit diff_decode = setting("diff_decode", 0) != 0;
 
     watchdog_limit = setting("watchdog_cycles", 400000);
-    u_adc.open_files(data_path("adc.hex"), data_path("adc_log.txt"));
-    u_llr.open_file(data_path("llr.txt"));
+    u_adc.open_files(data_path("adc.hex"), own_path("adc_log.txt"));
+    u_llr.open_file(own_path("llr.txt"));
     u_llr.expect_mode(mode);
     u_adc.set_pace(pace, pace == chd_tb_pkg::PaceDuty ? 87 : 10);
 
@@ -295,22 +310,24 @@ module chd_top_harness
              mode, diff_decode);
     fork
       u_adc.play(1 << 30);
-      begin
-        setup_fixed_cd(cd_ps_nm, mode, diff_decode);
-        wait_lock(lock_beats, locked);
-        lock_cycle = cycle;
-        check(locked, $sformatf("no frame lock within %0d ADC beats", lock_beats));
-        if (locked) $display("[%0d] frame lock after %0d ADC beats", cycle, u_adc.beats_played);
+    join_none
+    setup_fixed_cd(cd_ps_nm, mode, diff_decode);
+    wait_lock(lock_beats, locked);
+    check(locked, $sformatf("no frame lock within %0d ADC beats", lock_beats));
+    if (!locked) return;
+    $display("[%0d] frame lock after %0d ADC beats", cycle, u_adc.beats_played);
+    note("lock_beat", u_adc.beats_played);
 
-        // Valid only in the track step
-        if (locked) begin
-          while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
-          read(RegStatus, status);
-          check(status[2] && status[6:4] == StepTrack,
-                $sformatf("LLR port valid with STATUS %h", status));
-        end
-      end
-    join
+    // Valid only in the track step
+    while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
+    read(RegStatus, status);
+    check(status[2] && status[6:4] == StepTrack,
+          $sformatf("LLR port valid with STATUS %h", status));
+  endtask
+
+  // Wait for the end of the file, drain the chain and check the LLR framing
+  task automatic end_chain();
+    while (!u_adc.file_ended) @(posedge clk);
     u_adc.stop();
     repeat (4 * SymbolsPerBeat + 600) @(posedge clk);
     u_llr.close_file();
@@ -319,10 +336,46 @@ module chd_top_harness
     $display("[%0d] %0d ADC beats played, %0d LLR beats and %0d superframes received", cycle,
              u_adc.beats_played, u_llr.beats, u_llr.superframes);
     report_status();
+    note("beats_played", u_adc.beats_played);
     check(u_llr.superframes >= 2, $sformatf("%0d superframes received, at least 2 needed",
                                             u_llr.superframes));
     check(u_llr.mismatches == 0, $sformatf("%0d LLR framing mismatches", u_llr.mismatches));
     check(u_llr.checks > 0, "no LLR beat checked against the framing");
+  endtask
+
+  // Play the sample file, wait for lock and collect every LLR beat
+  task automatic run_chain(input chd_tb_pkg::pace_t pace);
+    bit locked;
+    start_chain(pace, locked);
+    end_chain();
+  endtask
+
+  // Wait for a number of superframe starts at the LLR port, or the end of the file
+  task automatic wait_superframes(input int count);
+    int target = u_llr.superframes + count;
+    while (u_llr.superframes < target && !u_adc.file_ended) @(posedge clk);
+  endtask
+
+  // Record a named value for the checker
+  task automatic note(input string name, input longint value);
+    int file = $fopen(own_path("notes.txt"), "a");
+    $fwrite(file, "%s %0d\n", name, value);
+    $fclose(file);
+  endtask
+
+  // Record a register's value for the checker
+  task automatic note_register(input string name, input logic [15:0] address);
+    logic [31:0] value;
+    read(address, value);
+    note(name, value);
+  endtask
+
+  // Hold the datapath in soft reset and release it
+  task automatic soft_reset(input int cycles_held);
+    write(RegControl, 32'h1);
+    repeat (cycles_held) @(posedge clk);
+    write(RegControl, 32'h0);
+    u_llr.restart();
   endtask
 
   task automatic finish();
