@@ -129,11 +129,12 @@ rounds towards minus infinity (floor).
    ``s = metric_shift``.
 #. The timing error is ``Im det'`` normalized by the integer part of the
    average, ``err = sat((Im det' · 2^14) >> max(0, (A >> 16) − 2e))``,
-   saturated to ±(2^17 − 1). ``err_re`` is formed from ``Re det'`` in the same
-   way and drives the lock detector. Beat ``n`` uses ``A`` as it stood after
-   beat ``n − 1``. Both have 14 fractional bits, so one unit is
+   saturated to ±(2^17 − 1). Beat ``n`` uses ``A`` as it stood after beat
+   ``n − 1``. ``err`` has 14 fractional bits, so one unit is
    ``|det M| ≈ 2^(A >> 16)``, and near lock ``err ≈ −2π c (D − D0)``. Because
    the magnitude is taken as the larger part, ``c`` lies between about 1 and 3.
+#. ``err_re`` is ``Re d(n)``, the real part of the determinant normalized to
+   16 bits (step 1 of Rate preload). It drives the lock detector.
 
 The normalization is a shift by the integer part of the log average. It needs
 no divide and no CORDIC in the loop, and leaves a detector gain that varies by
@@ -235,14 +236,14 @@ met the 1,739 ps clock at both sizes tried. P = 128 has not been synthesized.
      - Slack
      - Latest path
    * - 16
-     - 100,900
-     - 14,255
-     - 19 ps
-     - Partial product of the rotation multiplier
+     - 99,751
+     - 14,488
+     - 6 ps
+     - Adder tree of the clock-tone sums
    * - 32
-     - 182,723
-     - 26,252
-     - 15 ps
+     - 183,388
+     - 26,485
+     - 7 ps
      - Components of M after the adder tree
 
 Slips
@@ -327,32 +328,46 @@ proportional gain pulls this in, and the integrator alone cannot either. The
 unit therefore measures the rotation while the loop is held and loads the
 integrator with it.
 
+At small P a single determinant is mostly noise (at P = 16 and 10 dB the
+mean of ``d`` was 0.1 to 0.2 of its magnitude in the chain tests), so the unit averages ``d``
+coherently over a window of ``W = 512/P`` band edges before it measures the
+turn between windows. At ±100 ppm the determinant then turns by 0.64 rad from
+one window to the next at every P.
+
 #. Each ``det'`` is normalized to 16 bits by a shift of ``l − 14`` (right for
    a positive amount, left otherwise), giving ``d(n)``. ``d`` is zero for a
    zero magnitude.
-#. ``c(n) = d(n) · conj(d(n − 2)) >> 4``, with ``d`` zero before the first
-   band edge. Blocks ``n`` and ``n − 2`` do not overlap. Consecutive blocks
-   share half their samples, which biases their cross product towards a
-   rotation of its own.
-#. ``R ← R + (c >> 8) − (R >> 8)`` for the real and imaginary parts.
+#. Every ``W`` band edges since the last reset, the window average
+   ``a(k) = (Σ d) >> log2(W)`` over those edges is formed, and
+   ``c(k) = a(k) · conj(a(k − 1)) >> 4``, with ``a`` zero before the first
+   window.
+#. ``R ← R + (c >> 4) − (R >> 4)`` for the real and imaginary parts, once per
+   window, which is a time constant of 16 windows or 8,192/P band edges.
 #. An iterative divider forms ``q = floor(|Im R| · 2^20 / Re R)``, one bit per
    cycle, restarting as soon as it finishes. ``q`` is zero when ``Re R ≤ 0``
    and is limited to 2^20 − 1.
-#. The preload value is ``sign(Im R) · ((q · 5215) >> 8)``, saturated like
-   the integrator. It is ``tan(2Δθ) / 4π`` in integrator units, within 4 %
-   of the rotation ``Δθ`` per beat while ``Δθ`` stays below 0.17 rad.
+#. The tangent is turned into an angle as ``φ = q − (t³ >> 6)``, where
+   ``t = q >> 8`` and ``t³ = ((t · t) >> 12) · t``. That is
+   ``atan(x) ≈ x − x³/4``, within 1.2 % for angles up to 0.65 rad.
+#. The preload value is ``sign(Im R) · min((φ · 5215) >> (16 − log2 P), L)``
+   with the limit ``L = min(80,531 P, 2^23 − 1)``, which is a drift of 150 ppm
+   or the integrator rail, whichever is lower.
 
 In every cycle in which ``rate_preload`` is high the integrator takes the
 preload value and the phase is not changed. The sequencer must hold
 ``loop_enable`` low for at least 1,024 band edges of the clock step, assert
-``rate_preload`` for one cycle and then raise ``loop_enable``.
+``rate_preload`` for one cycle and then raise ``loop_enable``. A shorter hold
+leaves the average partly filled with the rotation seen before the hold, or
+with zero after a reset, and the limit ``L`` keeps such a preload off the
+rail. Note that ``L`` is 0.0048 sample per beat at P = 16, so a preload at the
+limit against the drift is outside the pull-in range. In ``tr_chain_short``
+the hold is 32 band edges after a reset, the preload is zero because only one
+window has been seen, and the loop pulls in at +100 ppm without it.
 
 The preload must land within the proportional pull-in range of about 0.003
-sample per beat. In ``make test`` (``tr_loop`` at P = 16, 32 and 128) it came
-within 0.0007 sample per beat of the drift at P = 32 and 128. At P = 16 the
-small transform leaves the estimate with a bias of 0.002 to 0.003 sample per
-beat, which depends on the data, so the loop there still pulls in but with
-little margin.
+sample per beat. In ``make test`` it came within 0.0004 sample per beat of
+the drift in ``tr_loop`` at P = 16, 32 and 128 and in the ``tr_chain`` tests
+at 20 dB, and within 0.001 sample per beat at 10 dB and P = 16.
 
 Controls and status
 -------------------
@@ -394,15 +409,23 @@ Controls and status
    * - ``slip_count``
      - Commanded slips, saturating
 
-The lock detector averages the real part as
-``E ← E + (err_re >> 6) − (E >> 6)`` on every update while the loop is
-enabled. After each update, ``locked`` is set once ``E`` has been above 0.5
-(8192) for 64 consecutive updates, and cleared as soon as ``E`` falls below
-0.25 (4096), when the loop is disabled, or on a loop reset. In lock the
-determinant points along the real axis and ``E`` settles near ``c`` times the
-mean cosine of its noise. Out of lock the determinant turns and ``E`` averages
-towards zero. ``|err|`` cannot serve here, because at small P its noise in lock
-is as large as its mean out of lock.
+The lock detector averages the real part of the normalized determinant as
+``E ← E + err_re − (E >> 9)`` on every update while the loop is enabled, so
+``E`` is 512 times the mean of ``Re d``. After each update, ``locked`` is set
+once ``E`` has been above 1,024 · 512 for 64 consecutive updates, and cleared
+as soon as ``E`` falls below 512 · 512, when the loop is disabled, or on a loop
+reset.
+
+In lock the determinant points along the real axis and ``E`` settles at the
+coherent part of ``d``, which depends on the SNR and P but not on the signal
+level. A full-scale ``d`` is 16,384 to 23,170. In the chain tests at P = 16,
+``E/512`` in lock was 8,600 to 15,500 at 20 dB, 7,800 at 10 dB, and 1,900 at
+10 dB with a carrier offset of 2.5 GHz. Out of lock the determinant turns
+and ``E`` averages towards zero, with a noise of about 11,500/32 = 360 in
+units of ``Re d``, so the entry threshold is about three times the noise. The
+long average also filters the turn of an unlocked loop that slips slowly. At
+P = 16 and 10 dB the margin is small, and ``locked`` can drop for some
+hundreds of updates while the loop wanders (``tr_chain_cd``).
 
 Resets
 ------
@@ -431,11 +454,11 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
        and at a DGD of T/2 with 45° SOP, bit exact for ``err``, ``err_re``,
        ``metric`` and ``metric_valid``, with random gaps between band edges
    * - ``tr_loop``
-     - Lock to a fixed delay, rate preload and tracking of ±100 ppm and of
-       0.0256 sample per block, with slips in both directions, closed through
-       a behavioural chd_cdc that holds a slip until a block takes it, one
-       slip lost on the way (slips resume after the 64-block expiry), and a
-       soft reset in mid-traffic followed by a new lock
+     - Lock to a fixed delay, rate preload and tracking of ±100 ppm, with
+       slips in both directions, closed through a behavioural chd_cdc that
+       holds a slip until a block takes it, one slip lost on the way (slips
+       resume after the 64-block expiry), and a soft reset in mid-traffic
+       followed by a new lock
    * - ``tr_gearbox``
      - Gearbox output, tags and status against a sample-queue model under
        random slips, runs of slips, bubbles, surplus beats, overflow drops,
@@ -443,17 +466,82 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
 
 The loop test requires a mean timing error within 0.05 sample of the model's
 lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
-the expected number and direction of slips and, at P = 32 and above, a preload
-within 0.0025 sample per beat of the drift. At P = 16 the preload is reported
-and not checked, because of the bias described under Rate preload. The test
-also runs the 0.0256 sample per block case without the preload and reports
-whether the loop locks, without checking it. Its ``check.py`` replays the
-logged errors, controls and returned slips through the loop model of
-``tr_model.py`` cycle by cycle and requires every strobe (``τ`` and slip), the
-integrator and ``locked`` to match bit for bit. It also replays the rotation
-average from the logged ``d(n)`` and requires every new preload value to equal
-the model's value for one of the averages of the previous 64 cycles, because
-the divider takes its snapshot at a time of its own.
+the expected number and direction of slips and a preload within 0.0025 sample
+per beat of the drift. After the lost slip it runs 2,400 blocks at +100 ppm
+and requires the slips to resume. It also runs 0.0256 sample per block
+without the preload (beyond 100 ppm below P = 128) and reports whether the
+loop locks, without checking it. Its ``check.py`` replays the logged errors,
+controls and returned slips through the loop model of ``tr_model.py`` cycle
+by cycle and requires every strobe (``τ`` and slip), the integrator and
+``locked`` to match bit for bit. It also replays the rotation average from the
+logged ``d(n)`` and requires every new preload value to equal the model's
+value for one of the averages of the previous 64 cycles, because the divider
+takes its snapshot at a time of its own.
+
+Chain tests
+~~~~~~~~~~~
+
+The ``tr_chain`` tests run the real chd_fe, chd_cdc and chd_tr on DP-QPSK
+from the channel emulator of ``dv/model/channel.py`` (root-raised cosine 0.1,
+random SOP), about 5,000 beats at 87 % beat duty. The testbench holds the loop
+for 1,024 band edges, pulses ``rate_preload`` and then raises
+``loop_enable``, with the configuration committed at once (``kp_shift`` 6,
+``ki_shift`` 12, ``metric_shift`` 6). Its ``check.py`` requires:
+
+* a preload within the 150 ppm limit and, after a full hold, within 0.003
+  sample per beat of the drift,
+* ``locked`` within 1,000 band edges of ``loop_enable``, and held to the end,
+* from 512 band edges after lock, ``τ`` (unwrapped over the slips) on a line
+  whose slope is the drift within 10 % (or 0.0002 sample per beat), with a
+  residual below 0.1 sample rms and 0.35 sample peak, and the integrator on
+  the drift within the same bound,
+* no slip after ``loop_enable`` at zero offset, otherwise slips in lock within
+  two of the drift times the band edges, all in the direction of the drift,
+* no gearbox overflow and every block sample in the output beats, and
+* no lost or repeated sample in the output stream, seen as a sign change of
+  the clock tone of ``|x|²`` between windows of 4,096 samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Link
+     - P = 16
+     - P = 32
+   * - ``tr_chain_zero``
+     - 0 ppm, 20 dB, +2.5 GHz, 5 ps DGD
+     - locked after 117 edges, no slip
+     - locked after 95 edges, no slip
+   * - ``tr_chain_cd``
+     - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
+     - fails, see below
+     - locked after 457 edges, no slip
+   * - ``tr_chain_cd_slow``
+     - −100 ppm, 20 dB, 200 ps/nm, +2 GHz, 6 ps DGD
+     - locked after 106 edges, 13 slips for 12.8
+     - locked after 107 edges, 25 slips for 25.5
+   * - ``tr_chain_fast``
+     - +100 ppm, 20 dB, +1 GHz, 5 ps DGD
+     - locked after 172 edges, 12 slips for 12.6
+     - locked after 249 edges, 25 slips for 24.6
+   * - ``tr_chain_slow``
+     - −100 ppm, 10 dB, −1.5 GHz, 3 ps DGD
+     - locked after 224 edges, 12 slips for 12.4
+     - locked after 246 edges, 25 slips for 24.6
+   * - ``tr_chain_short``
+     - as ``tr_chain_fast`` at +2.5 GHz, held for 32 edges only
+     - preload 0, locked after 181 edges, 16 slips for 15.7
+     - not run
+
+No run overflowed the gearbox or lost a sample. ``tr_chain_cd`` at P = 16 is
+a known failure. ``locked`` comes after 1,510 band edges and drops for 637 of
+them, ``τ`` wanders by 0.19 sample, and one slip is taken during the pull-in,
+because the lock point lies near half a sample. The same link without the
+carrier offset passes with a lock after 158 band edges. The matched filter of
+chd_cdc is not centred on the carrier (Dispersion compensation, section Band
+centring), so a 2.5 GHz offset moves the signal's roll-off band away from the
+filter's and weakens the clock tone, which lowers ``E/512`` in lock from
+8,400 to 1,900 in this case.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

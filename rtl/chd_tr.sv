@@ -82,7 +82,9 @@ module chd_tr
   // Measure the rotation for the preload
   freq_t preload_rate;
 
-  chd_tr_rotation u_rotation (
+  chd_tr_rotation #(
+      .SymbolsPerBeat(SymbolsPerBeat)
+  ) u_rotation (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (ctl_dp_reset),

@@ -326,13 +326,11 @@ module chd_tr_detect
 
   logic [MetricWidth-1:0] log_magnitude_s7;
   logic signed [WidthDet-1:0] det_im_s7;
-  logic signed [WidthDet-1:0] det_re_s7;
 
   always_ff @(posedge clk) begin
     if (valid_magnitude_s6) begin
       log_magnitude_s7 <= log_magnitude;
       det_im_s7 <= det_im_s6;
-      det_re_s7 <= det_re_s6;
       rotation_re <= (magnitude_s6 != '0) ? WidthRotation'(scaled_re) : '0;
       rotation_im <= (magnitude_s6 != '0) ? WidthRotation'(scaled_im) : '0;
     end
@@ -416,7 +414,7 @@ module chd_tr_detect
   always_ff @(posedge clk) begin
     if (valid_log_s7) begin
       error <= normalize(det_im_s7, error_shift);
-      error_real <= normalize(det_re_s7, error_shift);
+      error_real <= WidthError'(rotation_re);
     end
   end
 

@@ -6,7 +6,7 @@ module chd_tr_loop
     localparam int WidthError = 18,
     localparam int PhaseFracBits = 28,
     localparam int WidthPhase = 31,
-    localparam int WidthLock = 20,
+    localparam int WidthLock = 26,
     localparam int WidthStep = WidthError + 11
 ) (
     input  logic                         clk,
@@ -35,9 +35,10 @@ module chd_tr_loop
   localparam logic signed [WidthPhase-1:0] SlipThreshold = WidthPhase'(3 * 2 ** (PhaseFracBits - 2));
   localparam logic signed [WidthPhase-1:0] OneSample = WidthPhase'(2 ** PhaseFracBits);
   localparam logic signed [FreqWidth-1:0] RateMax = FreqWidth'(2 ** (FreqWidth - 1) - 1);
-  localparam logic signed [WidthLock-1:0] LockEnter = WidthLock'(8192);
-  localparam logic signed [WidthLock-1:0] LockExit = WidthLock'(4096);
-  localparam int LockShift = 6;
+  // The average is 512 times the mean real part of the normalized determinant
+  localparam int LockShift = 9;
+  localparam logic signed [WidthLock-1:0] LockEnter = WidthLock'(1024 * 2 ** LockShift);
+  localparam logic signed [WidthLock-1:0] LockExit = WidthLock'(512 * 2 ** LockShift);
   localparam logic [6:0] LockUpdates = 7'd64;
   localparam int TauShift = PhaseFracBits - TauFracBits;
   localparam logic [6:0] PendingBlocks = 7'd64;
@@ -94,8 +95,7 @@ module chd_tr_loop
         rate_q <= rate_next;
       end
       if (update) begin
-        lock_average_q <= lock_average_q + (WidthLock'(error_real) >>> LockShift)
-            - (lock_average_q >>> LockShift);
+        lock_average_q <= lock_average_q + WidthLock'(error_real) - (lock_average_q >>> LockShift);
       end
     end
   end

@@ -3,6 +3,10 @@
 module chd_tr_rotation
   import chd_pkg::*;
 #(
+    parameter int SymbolsPerBeat = 128,
+    localparam int WindowEdges = 512 / SymbolsPerBeat,
+    localparam int WindowLog2 = $clog2(WindowEdges),
+    localparam int WidthSum = 16 + WindowLog2,
     localparam int WidthSample = 16,
     localparam int WidthPre = WidthSample + 1,
     localparam int WidthProduct = WidthPre + WidthSample,
@@ -11,8 +15,10 @@ module chd_tr_rotation
     localparam int WidthAverage = 32,
     localparam int QuotientBits = 20,
     localparam int WidthScale = 15,
-    localparam int ScaleShift = 8,
-    localparam int AverageShift = 8
+    localparam int ScaleShift = 16 - $clog2(SymbolsPerBeat),
+    localparam int AverageShift = 4,
+    localparam int WidthCoarse = 12,
+    localparam int WidthCoarseProduct = 2 * WidthCoarse + 2
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -23,20 +29,66 @@ module chd_tr_rotation
     output freq_t                         preload_rate
 );
 
-  // 2^16 / (4 pi), scaled by 2^8 below, for a rotation over two band edges
+  // 2^20 / (64 pi), for a rotation over 32 band edges at P = 16
   localparam logic signed [WidthScale-1:0] RateScale = WidthScale'(5215);
-  localparam int WidthRateProduct = QuotientBits + 1 + WidthScale;
+  localparam int WidthRateProduct = QuotientBits + 2 + WidthScale;
+  // Clamp at 150 ppm of drift, 2P * 150e-6 * 2^28 per beat, or at the integrator rail
+  localparam longint RateLimitDrift = longint'(SymbolsPerBeat) * 80531;
+  localparam longint RateRail = 2 ** (FreqWidth - 1) - 1;
   localparam logic signed [WidthRateProduct-1:0] RateMax =
-      WidthRateProduct'(2 ** (FreqWidth - 1) - 1);
+      WidthRateProduct'(RateLimitDrift < RateRail ? RateLimitDrift : RateRail);
 
   logic valid_s1;
   logic valid_s2;
   logic valid_s3;
   logic valid_s4;
+  logic window_valid;
+  logic [WindowLog2-1:0] window_count_q;
+  logic signed [WidthSum-1:0] sum_re_q;
+  logic signed [WidthSum-1:0] sum_im_q;
+  logic signed [WidthSum-1:0] sum_re_next;
+  logic signed [WidthSum-1:0] sum_im_next;
+  logic signed [WidthSample-1:0] window_re_q;
+  logic signed [WidthSample-1:0] window_im_q;
   logic signed [WidthSample-1:0] previous_re_q;
   logic signed [WidthSample-1:0] previous_im_q;
-  logic signed [WidthSample-1:0] earlier_re_q;
-  logic signed [WidthSample-1:0] earlier_im_q;
+
+  assign sum_re_next = sum_re_q + WidthSum'(sample_re);
+  assign sum_im_next = sum_im_q + WidthSum'(sample_im);
+
+  // Average d over windows of 512 / P band edges
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid <= 1'b0;
+      window_count_q <= '0;
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+      window_re_q <= '0;
+      window_im_q <= '0;
+    end else if (clear) begin
+      window_valid <= 1'b0;
+      window_count_q <= '0;
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+      window_re_q <= '0;
+      window_im_q <= '0;
+    end else begin
+      window_valid <= 1'b0;
+      if (sample_valid) begin
+        window_count_q <= window_count_q + 1'b1;
+        if (window_count_q == WindowLog2'(WindowEdges - 1)) begin
+          window_valid <= 1'b1;
+          window_re_q <= WidthSample'(sum_re_next >>> WindowLog2);
+          window_im_q <= WidthSample'(sum_im_next >>> WindowLog2);
+          sum_re_q <= '0;
+          sum_im_q <= '0;
+        end else begin
+          sum_re_q <= sum_re_next;
+          sum_im_q <= sum_im_next;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,8 +98,6 @@ module chd_tr_rotation
       valid_s4 <= 1'b0;
       previous_re_q <= '0;
       previous_im_q <= '0;
-      earlier_re_q <= '0;
-      earlier_im_q <= '0;
     end else if (clear) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
@@ -55,23 +105,19 @@ module chd_tr_rotation
       valid_s4 <= 1'b0;
       previous_re_q <= '0;
       previous_im_q <= '0;
-      earlier_re_q <= '0;
-      earlier_im_q <= '0;
     end else begin
-      valid_s1 <= sample_valid;
+      valid_s1 <= window_valid;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
-      if (sample_valid) begin
-        previous_re_q <= sample_re;
-        previous_im_q <= sample_im;
-        earlier_re_q  <= previous_re_q;
-        earlier_im_q  <= previous_im_q;
+      if (window_valid) begin
+        previous_re_q <= window_re_q;
+        previous_im_q <= window_im_q;
       end
     end
   end
 
-  // Pre-add d(n) * conj(d(n-2)), whose blocks do not overlap
+  // Pre-add the window average times the conjugate of the one before
   logic signed [WidthPre-1:0] pre_first_s1;
   logic signed [WidthPre-1:0] pre_second_s1;
   logic signed [WidthPre-1:0] pre_third_s1;
@@ -80,13 +126,13 @@ module chd_tr_rotation
   logic signed [WidthSample-1:0] factor_third_s1;
 
   always_ff @(posedge clk) begin
-    if (sample_valid) begin
-      pre_first_s1 <= WidthPre'(sample_re) + WidthPre'(sample_im);
-      pre_second_s1 <= -WidthPre'(earlier_im_q) - WidthPre'(earlier_re_q);
-      pre_third_s1 <= WidthPre'(earlier_re_q) - WidthPre'(earlier_im_q);
-      factor_first_s1 <= earlier_re_q;
-      factor_second_s1 <= sample_re;
-      factor_third_s1 <= sample_im;
+    if (window_valid) begin
+      pre_first_s1 <= WidthPre'(window_re_q) + WidthPre'(window_im_q);
+      pre_second_s1 <= -WidthPre'(previous_im_q) - WidthPre'(previous_re_q);
+      pre_third_s1 <= WidthPre'(previous_re_q) - WidthPre'(previous_im_q);
+      factor_first_s1 <= previous_re_q;
+      factor_second_s1 <= window_re_q;
+      factor_third_s1 <= window_im_q;
     end
   end
 
@@ -237,56 +283,129 @@ module chd_tr_rotation
     end
   end
 
-  // Scale to integrator units
+  // Correct the tangent to the angle, atan(t) ~ t - t^3 / 4 for t below 0.75
+  logic [6:1] done_q;
+  logic [6:1] negative_q_s;
+  logic [QuotientBits-1:0] quotient_s[1:4];
+  // Only the upper twelve fraction bits of t^2 are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [WidthCoarseProduct-1:0] square_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [WidthCoarseProduct-1:0] cube_s4;
+  logic signed [QuotientBits+1:0] angle_s5;
+  logic signed [WidthCoarse:0] coarse_s2;
+  logic signed [WidthCoarse:0] square_coarse_s2;
   logic done;
-  logic done_s1;
-  logic done_s2;
-  logic negative_s1;
-  logic negative_s2;
-  logic signed [WidthRateProduct-1:0] rate_product_s2;
-  logic signed [WidthRateProduct-1:0] rate_scaled;
 
   assign done = divide_state_q == DivideDone;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_s1 <= 1'b0;
-      done_s2 <= 1'b0;
+      done_q <= '0;
+    end else if (clear) begin
+      done_q <= '0;
     end else begin
-      done_s1 <= done && !clear;
-      done_s2 <= done_s1 && !clear;
+      done_q <= {done_q[5:1], done};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (done) negative_s1 <= negative_q;
-    if (done_s1) negative_s2 <= negative_s1;
+    if (done) begin
+      quotient_s[1]   <= quotient_q;
+      negative_q_s[1] <= negative_q;
+    end
+    for (int stage = 2; stage <= 4; stage++) begin
+      if (done_q[stage-1]) begin
+        quotient_s[stage] <= quotient_s[stage-1];
+      end
+    end
+    for (int stage = 2; stage <= 6; stage++) begin
+      if (done_q[stage-1]) begin
+        negative_q_s[stage] <= negative_q_s[stage-1];
+      end
+    end
   end
 
   chd_tr_mul #(
-      .WidthA(QuotientBits + 1),
+      .WidthA(WidthCoarse + 1),
+      .WidthB(WidthCoarse + 1)
+  ) u_mul_square (
+      .clk       (clk),
+      .enable_s1 (done),
+      .enable_s2 (done_q[1]),
+      .operand_a ($signed({1'b0, quotient_q[QuotientBits-1-:WidthCoarse]})),
+      .operand_b ($signed({1'b0, quotient_q[QuotientBits-1-:WidthCoarse]})),
+      .product_s2(square_s2)
+  );
+
+  assign coarse_s2 = $signed({1'b0, quotient_s[2][QuotientBits-1-:WidthCoarse]});
+  assign square_coarse_s2 = $signed({1'b0, square_s2[2*WidthCoarse-1-:WidthCoarse]});
+
+  chd_tr_mul #(
+      .WidthA(WidthCoarse + 1),
+      .WidthB(WidthCoarse + 1)
+  ) u_mul_cube (
+      .clk       (clk),
+      .enable_s1 (done_q[2]),
+      .enable_s2 (done_q[3]),
+      .operand_a (square_coarse_s2),
+      .operand_b (coarse_s2),
+      .product_s2(cube_s4)
+  );
+
+  // t^3 carries 24 fractional bits, the quotient 20, and a quarter of it is taken
+  always_ff @(posedge clk) begin
+    if (done_q[4]) begin
+      angle_s5 <= $signed({2'b00, quotient_s[4]}) -
+          (QuotientBits + 2)'(cube_s4 >>> (2 * WidthCoarse - QuotientBits + 2));
+    end
+  end
+
+  // Scale to integrator units and clamp
+  logic signed [WidthRateProduct-1:0] rate_product_s7;
+  logic signed [WidthRateProduct-1:0] rate_scaled;
+
+  chd_tr_mul #(
+      .WidthA(QuotientBits + 2),
       .WidthB(WidthScale)
   ) u_mul_scale (
       .clk       (clk),
-      .enable_s1 (done),
-      .enable_s2 (done_s1),
-      .operand_a ($signed({1'b0, quotient_q})),
+      .enable_s1 (done_q[5]),
+      .enable_s2 (done_q[6]),
+      .operand_a (angle_s5),
       .operand_b (RateScale),
-      .product_s2(rate_product_s2)
+      .product_s2(rate_product_s7)
   );
 
-  assign rate_scaled = rate_product_s2 >>> ScaleShift;
+  assign rate_scaled = rate_product_s7 >>> ScaleShift;
+
+  logic done_s7;
+  logic negative_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_s7 <= 1'b0;
+    end else begin
+      done_s7 <= done_q[6] && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_q[6]) begin
+      negative_s7 <= negative_q_s[6];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       preload_rate <= '0;
     end else if (clear) begin
       preload_rate <= '0;
-    end else if (done_s2) begin
+    end else if (done_s7) begin
       if (rate_scaled > RateMax) begin
-        preload_rate <= negative_s2 ? -FreqWidth'(RateMax) : FreqWidth'(RateMax);
+        preload_rate <= negative_s7 ? -FreqWidth'(RateMax) : FreqWidth'(RateMax);
       end else begin
-        preload_rate <= negative_s2 ? -FreqWidth'(rate_scaled) : FreqWidth'(rate_scaled);
+        preload_rate <= negative_s7 ? -FreqWidth'(rate_scaled) : FreqWidth'(rate_scaled);
       end
     end
   end

@@ -15,6 +15,8 @@ SLIP_THRESHOLD = 3 * 2 ** (PHASE_FRAC_BITS - 2)
 ONE_SAMPLE = 2 ** PHASE_FRAC_BITS
 QUOTIENT_BITS = 20
 RATE_SCALE = 5215
+COARSE_BITS = 12
+RATE_LIMIT_PER_SYMBOL = 80531
 SLIP_NONE, SLIP_ADVANCE, SLIP_RETARD = 0, 1, 2
 
 
@@ -95,7 +97,7 @@ class Detector:
             return min(max((value << ERROR_FRAC_BITS) >> shift, -ERROR_MAX), ERROR_MAX)
 
         error = normalize(det_im)
-        error_real = normalize(det_re)
+        error_real = rotation[0]
 
         if self.loaded:
             self.average = (self.average + (log_magnitude >> self.shift)
@@ -116,34 +118,43 @@ class Detector:
         }
 
 
-ROTATION_SHIFT = 8
+ROTATION_SHIFT = 4
 
 
 class Rotation:
-    """Rotation average and the preload value it gives."""
+    """Window averages of d, their rotation average and the preload value it gives."""
 
-    def __init__(self):
+    def __init__(self, symbols_per_beat):
+        self.symbols_per_beat = symbols_per_beat
+        self.window = 512 // symbols_per_beat
+        self.window_log2 = self.window.bit_length() - 1
+        self.scale_shift = 16 - (symbols_per_beat.bit_length() - 1)
         self.shift = ROTATION_SHIFT
+        self.count = 0
+        self.sum = (0, 0)
         self.previous = (0, 0)
-        self.earlier = (0, 0)
         self.average_re = 0
         self.average_im = 0
 
     def step(self, sample):
-        a_re, a_im = sample
-        p_re, p_im = self.earlier
+        self.sum = (self.sum[0] + sample[0], self.sum[1] + sample[1])
+        self.count += 1
+        if self.count < self.window:
+            return
+        a_re, a_im = self.sum[0] >> self.window_log2, self.sum[1] >> self.window_log2
+        self.count = 0
+        self.sum = (0, 0)
+        p_re, p_im = self.previous
         cross_re = (a_re * p_re + a_im * p_im) >> 4
         cross_im = (a_im * p_re - a_re * p_im) >> 4
-        self.earlier = self.previous
-        self.previous = sample
+        self.previous = (a_re, a_im)
         self.average_re += (cross_re >> self.shift) - (self.average_re >> self.shift)
         self.average_im += (cross_im >> self.shift) - (self.average_im >> self.shift)
 
     def preload(self):
         return self.preload_of((self.average_re, self.average_im))
 
-    @staticmethod
-    def preload_of(average):
+    def preload_of(self, average):
         """Preload value for an average (real, imaginary)."""
         average_re, average_im = average
         numerator = abs(average_im)
@@ -153,13 +164,18 @@ class Rotation:
             quotient = 2 ** QUOTIENT_BITS - 1
         else:
             quotient = (numerator << QUOTIENT_BITS) // average_re
-        value = min((quotient * RATE_SCALE) >> 8, RATE_MAX)
+        coarse = quotient >> (QUOTIENT_BITS - COARSE_BITS)
+        square = (coarse * coarse) >> COARSE_BITS
+        cube = square * coarse
+        angle = quotient - (cube >> (2 * COARSE_BITS - QUOTIENT_BITS + 2))
+        limit = min(self.symbols_per_beat * RATE_LIMIT_PER_SYMBOL, RATE_MAX)
+        value = min((angle * RATE_SCALE) >> self.scale_shift, limit)
         return -value if average_im < 0 else value
 
 
-LOCK_SHIFT = 6
-LOCK_ENTER = 8192
-LOCK_EXIT = 4096
+LOCK_SHIFT = 9
+LOCK_ENTER = 1024 << LOCK_SHIFT
+LOCK_EXIT = 512 << LOCK_SHIFT
 LOCK_UPDATES = 64
 PENDING_BLOCKS = 64
 
@@ -181,7 +197,7 @@ class Loop:
     def integrate(self, error, error_real, preload=None):
         """First stage: phase step from the old rate, then the integrator."""
         delta = self.rate + ((error << 11) >> self.kp_shift)
-        self.lock_average += (error_real >> LOCK_SHIFT) - (self.lock_average >> LOCK_SHIFT)
+        self.lock_average += error_real - (self.lock_average >> LOCK_SHIFT)
         if preload is None:
             self.rate = min(max(self.rate + ((error << 10) >> self.ki_shift), -RATE_MAX),
                             RATE_MAX)

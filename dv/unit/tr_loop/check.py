@@ -31,7 +31,7 @@ def main():
     print(f"tr_loop check: replaying {len(records)} cycles")
 
     model = tr_model.Loop(KP_SHIFT, KI_SHIFT)
-    rotation = tr_model.Rotation()
+    rotation = tr_model.Rotation(args.symbols_per_beat)
     history = collections.deque([(0, 0)], maxlen=HISTORY_CYCLES)
     update_s1 = False
     delta = 0
@@ -67,7 +67,7 @@ def main():
                 report(cycle, f"preload {preload_value} matches no recent rotation average")
             last_preload = preload_value
         if clear:
-            rotation = tr_model.Rotation()
+            rotation = tr_model.Rotation(args.symbols_per_beat)
             history.clear()
         if rotation_valid:
             rotation.step((rotation_re, rotation_im))

@@ -423,7 +423,8 @@ module tb
       automatic longint preloaded;
       automatic int slips_seen;
       automatic real expected_slips;
-      drift = (step == 0) ? 2.0 * P * 1.0e-4 : (step == 1) ? -2.0 * P * 1.0e-4 : 0.0256;
+      // The third step repeats +100 ppm and carries on into the lost slip below
+      drift = (step == 1) ? -2.0 * P * 1.0e-4 : 2.0 * P * 1.0e-4;
       $display("tr_loop: drift %f sample per block, hold and preload", drift);
       ctl_tr_ctrl.loop_enable = 1'b0;
       pulse(0);
@@ -434,13 +435,10 @@ module tb
       expected_rate = -longint'(drift * 268435456.0);
       $display("tr_loop: preloaded rate %0d, expected %0d", preloaded, expected_rate);
       check((preloaded < 0) == (expected_rate < 0), "preloaded rate has the wrong sign");
-      // At P = 16 the estimate carries a bias of its own, so it is reported there, not checked
-      if (P >= 32) begin
-        check(
-            preloaded - expected_rate < PreloadTolerance
-              && preloaded - expected_rate > -PreloadTolerance,
-            "preloaded rate off by more than 0.0025 sample per block");
-      end
+      check(
+          preloaded - expected_rate < PreloadTolerance
+            && preloaded - expected_rate > -PreloadTolerance,
+          "preloaded rate off by more than 0.0025 sample per block");
       ctl_tr_ctrl.loop_enable = 1'b1;
       slips_before = advances + retards;
       advances_before = advances;
@@ -466,11 +464,11 @@ module tb
     $display("tr_loop: one slip lost by the behavioural chd_cdc");
     lose_next_slip = 1'b1;
     retards_before = retards;
-    run_blocks(600, 300, worst, mean);
+    run_blocks(2400, 300, worst, mean);
     $display("tr_loop: tracking error worst %f mean %f (signed %f), retards %0d, lost %0d", worst,
              mean, signed_mean, retards - retards_before, slips_lost);
     check(slips_lost == 1, "no slip was lost");
-    check(real'(retards - retards_before) > 600.0 * drift - 4.0, "slips did not resume");
+    check(real'(retards - retards_before) > 2400.0 * drift - 4.0, "slips did not resume");
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "clock offset not tracked after a lost slip");
     check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
