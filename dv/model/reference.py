@@ -127,10 +127,13 @@ class TimingRecovery:
         self.slips = 0
         self.overflows = 0
         self.enabled = True
-        self.normalized = [0j, 0j]
+        self.window = max(1, 512 // (samples // 2))
+        self.window_sum = 0j
+        self.window_edges = 0
+        self.window_previous = 0j
         self.rotation = 0j
-        self.error_average = 0.0
-        self.quiet_updates = 0
+        self.coherence = 0.0
+        self.coherent_updates = 0
         self.locked = False
 
     def detect(self, low, high):
@@ -138,24 +141,38 @@ class TimingRecovery:
         determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
         magnitude = max(abs(determinant), 1e-30)
 
-        # Rotation over two band edges, whose blocks do not overlap
-        unit = determinant / magnitude
-        self.rotation += (unit * np.conj(self.normalized[0]) - self.rotation) / 256
-        self.normalized = [self.normalized[1], unit]
+        # Normalize so that the larger part has 14 integer bits
+        larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
+        normalized = determinant * 2.0 ** (14 - math.floor(math.log2(larger)))
+
+        # Turn between window averages, smoothed over 16 windows
+        self.window_sum += normalized
+        self.window_edges += 1
+        if self.window_edges == self.window:
+            average = self.window_sum / self.window
+            turn = average * np.conj(self.window_previous)
+            self.rotation += (turn - self.rotation) / 16
+            self.window_previous = average
+            self.window_sum = 0j
+            self.window_edges = 0
+
         level = math.log2(magnitude)
         if self.log_average is None:
             self.log_average = level
         else:
             self.log_average += self.average_shift * (level - self.log_average)
+        self.coherent_part = normalized.real
         return 1.5 * determinant.imag / 2 ** self.log_average
 
     def preload(self):
-        """Load the integrator with the measured rotation, tan(2 dtheta) / 4 pi per beat."""
+        """Load the integrator with the turn between windows, limited to a 150 ppm drift."""
         if self.rotation.real <= 0:
             self.rate = 0.0
             return
-        ratio = min(abs(self.rotation.imag) / self.rotation.real, 1.0)
-        self.rate = math.copysign(ratio / (4 * math.pi), self.rotation.imag)
+        angle = math.atan(abs(self.rotation.imag) / self.rotation.real)
+        limit = 150e-6 * self.samples
+        self.rate = math.copysign(min(angle / (2 * math.pi * self.window), limit),
+                                  self.rotation.imag)
 
     def update(self, low, high, window_slip):
         """One loop update per band edge; returns (tau, slip for the next block)."""
@@ -164,13 +181,14 @@ class TimingRecovery:
             self.slip_pending = False
         command = 0
         if self.enabled:
-            self.error_average += (abs(error) - self.error_average) / 32
-            if self.error_average >= 0.625:
-                self.quiet_updates = 0
+            # Lock on the coherent real part of the normalized determinant
+            self.coherence += self.coherent_part - self.coherence / 512
+            if self.coherence < 512 * 512:
                 self.locked = False
-            elif self.error_average < 0.375:
-                self.quiet_updates += 1
-                self.locked = self.locked or self.quiet_updates >= 64
+                self.coherent_updates = 0
+            elif self.coherence > 1024 * 512:
+                self.coherent_updates += 1
+                self.locked = self.locked or self.coherent_updates >= 64
             if not self.slip_pending and self.phase > 0.75:
                 self.phase -= 1
                 command = 1
@@ -179,6 +197,10 @@ class TimingRecovery:
                 command = 2
             self.phase += self.rate + self.kp * error
             self.rate += self.ki * error
+        else:
+            self.coherence = 0.0
+            self.coherent_updates = 0
+            self.locked = False
         if command:
             self.slip_pending = True
             self.slips += 1
@@ -725,11 +747,8 @@ def chain_ber(out, meta):
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
-    # Leave the clock step without the timing lock flag. Below P = 128 the
-    # detector's self-noise keeps the lock average above its threshold, and the
-    # bound is meant for the datapath, not for the acquisition.
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
-                      int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=False,
+                      int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
                       cma_threshold=int(settings.get("cma_threshold", 4096)))
     errors, bits = superframe_errors(chain, tx, meta)
     if bits == 0:
