@@ -347,17 +347,17 @@ estimates before layout, which the synthesis step rates as accurate to about
      - Registers
      - Slack at 1,739 ps
    * - 16
-     - 198,262
+     - 197,778
      - 49,981
-     - 8 ps
+     - 17 ps
    * - 32
-     - 287,007
+     - 287,251
      - 64,206
-     - 2 ps
+     - 1 ps
 
-The latest path at both sizes runs from the registered slot index of a
-decision through the read of the running-sum ring to the first prefix
-difference. ``P = 128`` was not synthesized.
+The latest path at both sizes starts at ``cpr_fsync_valid`` or
+``ctl_dp_reset``, whose step enable reaches every register, and ends at the
+first prefix difference of a decision. ``P = 128`` was not synthesized.
 
 Soft reset and restart
 ----------------------
