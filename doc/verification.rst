@@ -37,7 +37,8 @@ and runs in every top-level test.
      - ``dv/bfm/chd_llr_sink.sv``
      - Takes every valid beat, checks the data mask against the superframe
        layout, the superframe start period and the mode, and writes each beat
-       to a file for the Python checker.
+       to a file for the Python checker. A gap of more than 64 idle cycles
+       is taken as a new lock.
    * - AXI4-Lite master
      - ``dv/bfm/chd_axil_master.sv``
      - ``read`` and ``write`` tasks with independent random delays on the AW,
@@ -51,6 +52,13 @@ and runs in every top-level test.
      - ``dv/bind/chd_top_chk.sv``
      - Concurrent assertions on the AXI4-Lite slave, the AXI4 master, the
        LLR port and the reset rules (see Invariants and corner cases).
+
+A test can place two harnesses side by side. The parameter ``FilePrefix``
+names the output files of the second one, so that both can write into one
+data folder. The harness task ``note`` appends a named value to
+``notes.txt``, which the Python checker reads, and ``start_chain`` and
+``end_chain`` split a chain run so that a test can act in the middle of the
+traffic.
 
 The BFMs and the checker have a self-test of their own,
 ``dv/bfm/selftest``, that connects them to small behavioural peers inside the
@@ -88,7 +96,11 @@ first-order PMD (DGD about a random axis), PDL, a static random SOP, the clock
 offset (by band-limited resampling), SOP rotation at a rate, carrier offset
 and Wiener laser phase noise common to both polarizations, AWGN at a given
 Es/N0 per polarization, the hybrid's phase and amplitude imbalance, I/Q skew
-and 8-bit quantization. Every draw comes from the seed.
+and 8-bit quantization. Every draw comes from the seed. For the corner cases
+it can also add carrier phase jumps held to the end of the file, cut the
+signal in a window (the noise stays) and scale the lanes by a factor in a
+window ahead of quantization, each placed by its symbol in the transmitted
+stream.
 
 The emulator works at 64 GBd and 128 GS/s, which matches the reset value of
 ``CDC_SAMPLE_RATE``. The beat duty only spaces the beats in simulation time.
@@ -115,14 +127,18 @@ sequencer steps of the control unit page from the clock step on (the
 dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
 ``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
 tests follow that page. It keeps the structure and the loop gains of the unit
-pages and leaves out their rounding and saturation.
+pages and leaves out their rounding and saturation. It takes the fine
+frequency loop shifts that *Carrier recovery* asks for (``kp_shift`` 4,
+``ki_shift`` 7), which the harness also writes to ``FOE_CONTROL``, and the
+CMA exit threshold from the test's settings (5,200 for 16QAM, as
+*Adaptive equalizer* asks).
 
-For the bit error rate bound the model leaves the clock step after its hold
-and settle phases without waiting for the timing lock flag. Below P = 128 the
-detector's self-noise keeps the lock average of *Timing recovery* above its
-threshold, so a model that waits never leaves the clock step, and the bound is
-meant for the datapath, not for the acquisition. The acquisition itself is
-checked in the design by the lock wait of each chain test.
+The clock step ends on the timing lock flag, as in the control unit. The
+model's rate preload averages the normalized determinant over windows of
+``512/P`` band edges and its lock detector averages the real part, both as
+*Timing recovery* gives them. With the control unit's hold of
+``SETTLE_BEATS`` (32) band edges the preload has seen one window at P = 16 and
+is zero, and the loop pulls in without it.
 
 .. list-table::
    :header-rows: 1
@@ -132,19 +148,22 @@ checked in the design by the lock wait of each chain test.
      - Left out
    * - chd_fe
      - *Front end*, DC removal, gain, skew filter and the per-beat
-       Gram-Schmidt loop
+       Gram-Schmidt loop, normalized by the power of the updating beat
+       before the previous one
      - Fixed-point formats and clip counters
    * - chd_cdc
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
-       delay term and the root-raised-cosine magnitude
+       delay term, the fixed delay of ``S/2`` samples and the
+       root-raised-cosine magnitude
      - The coefficient engine and the phase table
    * - chd_fft
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
    * - chd_tr
-     - *Timing recovery*, the det M detector, PI loop, slips and gearbox
-     - The log-magnitude arithmetic (the rate preload over non-overlapping
-       blocks and the lock detector are modelled)
+     - *Timing recovery*, the det M detector, PI loop, slips, gearbox, the
+       windowed rate preload and the lock detector
+     - The log-magnitude arithmetic, the divider and the arctangent
+       approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA error with its clamp,
        beat gradient, step size and re-seed about the centroid
@@ -157,8 +176,7 @@ checked in the design by the lock wait of each chain test.
      - *Carrier recovery*, polar Viterbi-Viterbi over 32-symbol windows with
        the half-turn offset, two-stage blind phase search for 16QAM, and the
        unwrap across sub-blocks and beats
-     - The score tables. The 16QAM chain has not yet been run to lock in the
-       model
+     - The score tables
    * - chd_fsync
      - *Frame synchronizer*, differential detection, rotation at the peak,
        per-polarization alignment, the eight-slot pilot decision and
@@ -182,6 +200,52 @@ the bound for that test. Its effective SNR is the Es/N0 at which Gray QPSK has
 the model's bit error rate, and the design may have at most the bit error rate
 of Gray QPSK at 0.3 dB less, plus a Poisson allowance with a tail of 10\
 :sup:`-3`.
+
+Reference results
+~~~~~~~~~~~~~~~~~
+
+The model's own figures on the sample files of the chain tests at P = 16
+(seed as in ``dv/tests.list``) are below. They come from
+``reference.chain_ber``, which the check of each chain test calls, run on the
+files that the test's generator writes. The first superframe after frame
+lock is left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sample file
+     - Channel
+     - Bit errors
+     - Timing slips
+   * - ``top_qpsk_fixed_cd``
+     - DP-QPSK, 10 dB
+     - 198 in 192,024 (1.0×10\ :sup:`-3`)
+     - 0
+   * - ``top_qpsk_duty87``
+     - DP-QPSK, 10 dB
+     - 168 in 160,020 (1.0×10\ :sup:`-3`)
+     - 0
+   * - ``top_qpsk_hisnr_fixed_cd``
+     - DP-QPSK, 20 dB
+     - 0 in 192,024
+     - 0
+   * - ``top_16qam_fixed_cd``
+     - DP-16QAM, 20 dB
+     - 144 in 384,048 (3.7×10\ :sup:`-4`)
+     - 0
+   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
+     - DP-QPSK, 20 dB, ±100 ppm
+     - 0 in 160,020 and 0 in 192,024
+     - 19 and 19
+   * - ``top_soft_reset_traffic``
+     - DP-16QAM, 20 dB, -300 ps/nm, no reset in the model
+     - 233 in 576,072 (4.0×10\ :sup:`-4`)
+     - 0
+
+At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
+model's loss there is about 0.2 dB. The 16QAM model runs CMA only, because
+it leaves out RDE, and reaches the bit error rate of Gray 16QAM at 17.3 dB
+on the 20 dB file.
 
 Tests
 -----
@@ -225,20 +289,75 @@ Tests
        reserved bits reading 0, byte strobes, SLVERR with no side effect for
        RO registers, refused values and unmapped addresses, W1C and WO
        behaviour, and histogram clear and read
+   * - ``top_16qam_fixed_cd``
+     - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
+       ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
+       taken from Gray 16QAM
+   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
+     - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
+       Consecutive superframes in order with at most 16 bit errors each, so
+       that no symbol is lost or repeated at the LLR port, ``TR_SLIP_COUNT``
+       within two of the slips that the offset needs between lock and the
+       end of the file, and ``TR_OVERFLOW_COUNT`` zero
+   * - ``top_qpsk_cycle_slip``
+     - Carrier phase jumps of +1, -1, +2 and +1 quarter turns at 20 dB, one
+       of them inside a training word. At most 128 corrupted data symbols per
+       slip and polarization, none for the slip in the training word, at most
+       four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
+       quarter turns applied and ``IRQ_STATUS.cycle_slip`` set
+   * - ``top_capture_backpressure``
+     - Two chains on one sample file, one of them taking a capture of 64
+       beats from every tap into a memory that stalls 60 % of AW and W
+       cycles. Every capture starts 64 bytes short of a 4 KB boundary and
+       must end with ``capture_done`` in ``MON_STATUS`` and ``IRQ_STATUS``,
+       every byte written and no error. The two LLR files must be identical
+       cycle for cycle, and each ADC capture must be a run of consecutive
+       beats of the file
+   * - ``top_commit_locked``
+     - In lock, in the middle of a superframe, ``MODE.diff_decode`` set and
+       committed on plain DP-QPSK. Every superframe is decoded wholly plain or
+       wholly differential, with at most 16 bit errors, plain before the
+       switch and differential after it, and the switch falls on the first or
+       second superframe to start after the commit. ``commit_busy`` clears and
+       lock holds
+   * - ``top_soft_reset_traffic``
+     - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
+       cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
+       back, the LLR mode port equal to the read mode on every later beat,
+       lock again within 5,000 beats, superframes before and after the reset
+       in order and the bit error rate against the reference bound
+   * - ``top_los``
+     - The signal cut for 600 beats from the middle of superframe 8, with
+       ``LOS_THRESHOLD`` 10 dB under the signal's power. ``signal_lost`` and
+       ``IRQ_STATUS.loss_of_signal`` set, frame lock low and the LLR port
+       idle while it lasts, lock again within 5,000 beats of its return and
+       superframes in order before and after
+   * - ``top_adc_saturation``
+     - The lanes at eight times their level for 2,000 symbols. Each
+       ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
+       end, at least two superframes after the burst and at most 16 bit
+       errors in every superframe away from it
    * - ``top_qpsk_p128_short``
      - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
        1,280 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
        build does not fit the CI time, so you run it by hand
 
-The top-level tests are listed as known issues in ``dv/tests.list`` until they
-pass. ``top_random_init`` runs with seed 2, whose start state exposes an
-interrupt that is high in reset.
+The chain tests at 20 dB separate the datapath from the acquisition limit at
+10 dB, and the corner-case tests use 20 dB so that a lost symbol or a slip
+stands out against the noise. Each is self-checking in the simulator (lock,
+framing, counters) and in its ``check.py`` (decoded bits).
+
+``top_regs`` and ``top_reset`` pass. The other top-level tests are listed as
+known issues in ``dv/tests.list`` until they pass, because the chain does not
+reach frame lock in any of them (see Known issues). ``top_random_init`` runs
+with seed 2, whose start state exposes an interrupt that is high in reset.
 
 Use-case targets
 ----------------
 
 The targets are those of the requirements. None is measured yet, because the
-chain does not lock in the top-level tests.
+chain does not reach frame lock in any top-level test. Each row names the
+make target and the test that will measure it.
 
 .. list-table::
    :header-rows: 1
@@ -250,31 +369,44 @@ chain does not lock in the top-level tests.
      - 2M symbols with no overflow, output symbols equal to input samples / 2
        after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
        and 0.3 dB of the model
-     - Not yet measured (16QAM chain test and 16QAM in ``make perf`` not
-       written)
+     - ``make test``, ``top_16qam_fixed_cd`` (P = 16, bound at one SNR
+       point). Not yet measured. ``make perf`` has no 16QAM sweep yet
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
-     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion),
-       not yet run against the design
+     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
+       Not yet measured against the design (see Performance runs)
    * - 3, cold acquisition
      - Lock and case 1's BER within 20,000 beats from reset with random CD,
        SOP and offset, and again after loss of signal with a new CD
-     - Not yet measured
+     - Not yet measured. ``top_los`` covers the loss and return with the
+       same fixed dispersion only
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - Not yet measured (the emulator has the rotation)
+     - Not yet measured (the emulator has the rotation, no test uses it)
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
-     - Not yet measured (the emulator has the offset; the chain tests check
-       superframe order)
+     - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
+       (P = 16, 87 % duty). Not yet measured
    * - 6, cycle slips from phase-noise bursts
      - At most 128 corrupted symbols per slip, every slip counted
-     - Not yet measured
+     - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
+       than noise bursts). Not yet measured
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - Not yet measured (the memory slave has the backpressure)
+     - ``make test``, ``top_capture_backpressure`` for the capture half. Not
+       yet measured. The SNR and CD figures have no test yet
+
+Performance runs
+~~~~~~~~~~~~~~~~
+
+``make perf`` sweeps DP-QPSK at use case 2's channel (2,400 ps/nm, 50 ps
+DGD, 1.5 dB PDL, 2.5 GHz offset, 500 kHz linewidth) over 5 to 8 dB at
+P = 128, with and without differential encoding, and interpolates the SNR at
+BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
+half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
+exits non-zero because the design targets were not measured.
 
 Invariants and corner cases
 ---------------------------
@@ -308,22 +440,83 @@ Invariants and corner cases
    * - Data mask equal to the framing layout
      - LLR sink
    * - Symbol conservation through slips and the gearbox
-     - In part: the chain tests require consecutive received superframes to be
-       consecutive transmitted ones. A count per symbol is not yet written
+     - The chain tests require consecutive received superframes to be
+       consecutive transmitted ones, ``top_qpsk_ppm_plus`` and
+       ``top_qpsk_ppm_minus`` also at most 16 bit errors in each, which a
+       lost or repeated symbol far exceeds, and a timing slip count that
+       matches the clock offset
    * - LLR sign equals the hard decision
      - In part: nonzero on data symbols at the port. The decision is internal,
        so the sign rule itself is left to a bound unit checker
    * - Phase continuous across beats
      - Not yet written at the top level
    * - A slip in the same block as the training word
-     - Not yet written
+     - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word).
+       A timing slip placed there is not yet written
    * - A pilot straddling a beat edge after a slip
      - Not yet written
    * - Both equalizer outputs locking to one polarization
      - Not yet written
    * - An ADC saturation burst
-     - Not yet written
+     - ``top_adc_saturation``
    * - Loss of signal mid-superframe
-     - Not yet written
+     - ``top_los``
+   * - A shadow commit in lock switching exactly at a superframe
+     - ``top_commit_locked``
+   * - Configuration and mode port after a soft reset in traffic
+     - ``top_soft_reset_traffic``
    * - Reset and an access in the first cycle after it ends, for each reset
      - ``top_reset``
+
+Known issues
+------------
+
+Every top-level chain test stops at the same point. The clock step now locks
+(``TR_STATUS.locked`` set, no timing slip at zero offset, 20 slips in about
+5,000 beats at +100 ppm) and the CMA step ends, but the FOE step never does,
+so no test reaches frame lock and nothing downstream of chd_foe is checked at
+the top level yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Observed
+     - Unit and section
+   * - Every chain test, for example ``top_qpsk_hisnr_fixed_cd``
+     - DP-QPSK at 20 dB, 100 ps/nm fixed, 1 GHz offset, seed 1
+     - The FOE step ends once ``coarse_done`` is set and the fine loop has
+       settled
+     - ``STATUS.step`` stays 4 until the 4,096-beat FOE timeout and the
+       sequencer returns to the clock step, twice per run
+     - chd_ctl and chd_foe, *Control unit* (Sequencer) and *Carrier
+       recovery* (Coarse estimator)
+   * - ``top_random_init``
+     - Random start state, seed 2
+     - ``irq`` low while ``rst_n`` is low
+     - ``irq`` high in reset (port checker)
+     - chd_ctl, *Ports and registers* (Interrupt)
+   * - ``top_capture_backpressure``
+     - Captures of 64 beats of taps 0 to 3 with AW and W stalled 60 % of
+       cycles
+     - ``MON_STATUS.capture_done`` set after the capture until the next
+       ``capture_start``
+     - Every byte written and ``IRQ_STATUS.capture_done`` set, but
+       ``MON_STATUS`` reads 0
+     - chd_ctl or chd_mon, *Ports and registers* (Monitor and capture). The
+       monitor page says the unit's ``capture_done`` pulses, so the register
+       must hold it
+   * - ``make perf``, model only
+     - Use case 2's channel at 8 dB, P = 128, no clock offset
+     - Timing lock and a preload near zero
+     - The model of *Timing recovery* preloads 0.011 sample per beat, never
+       sets lock and slips 20 times in 2,560 beats, and no superframe decodes
+     - chd_tr, *Timing recovery* (Rate preload, Lock detector)
+
+The FOE step's gains are written by the harness as ``kp_shift`` 4 and
+``ki_shift`` 7, which *Carrier recovery* asks for, because the reset value of
+``FOE_CONTROL`` in *Ports and registers* is 6 and 12. The clock step holds the
+loop for ``SETTLE_BEATS`` (32) band edges, while *Timing recovery* asks for at
+least 1,024 before the preload. At P = 16 the preload is then zero by design.
