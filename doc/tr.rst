@@ -236,14 +236,14 @@ met the 1,739 ps clock at both sizes tried. P = 128 has not been synthesized.
      - Slack
      - Latest path
    * - 16
-     - 99,751
+     - 100,832
      - 14,488
-     - 6 ps
+     - 3 ps
      - Adder tree of the clock-tone sums
    * - 32
-     - 183,388
+     - 183,992
      - 26,485
-     - 7 ps
+     - 18 ps
      - Components of M after the adder tree
 
 Slips
@@ -412,20 +412,23 @@ Controls and status
 The lock detector averages the real part of the normalized determinant as
 ``E ← E + err_re − (E >> 9)`` on every update while the loop is enabled, so
 ``E`` is 512 times the mean of ``Re d``. After each update, ``locked`` is set
-once ``E`` has been above 1,024 · 512 for 64 consecutive updates, and cleared
-as soon as ``E`` falls below 512 · 512, when the loop is disabled, or on a loop
-reset.
+once ``E`` has been above 2,048 · 512 for 64 consecutive updates, and cleared
+as soon as ``E`` falls below 1,024 · 512, when the loop is disabled, or on a
+loop reset.
 
 In lock the determinant points along the real axis and ``E`` settles at the
 coherent part of ``d``, which depends on the SNR and P but not on the signal
 level. A full-scale ``d`` is 16,384 to 23,170. In the chain tests at P = 16,
 ``E/512`` in lock was 8,600 to 15,500 at 20 dB, 7,800 at 10 dB, and 1,900 at
 10 dB with a carrier offset of 2.5 GHz. Out of lock the determinant turns
-and ``E`` averages towards zero, with a noise of about 11,500/32 = 360 in
-units of ``Re d``, so the entry threshold is about three times the noise. The
-long average also filters the turn of an unlocked loop that slips slowly. At
-P = 16 and 10 dB the margin is small, and ``locked`` can drop for some
-hundreds of updates while the loop wanders (``tr_chain_cd``).
+and ``E`` averages towards zero. Because ``Re d`` stays within about
+±23,000, the noise of ``E/512`` over its 512-update memory stays below about
+23,000/32 = 720. A loop that slips cycles does not turn evenly, because it
+dwells near the lock point between slips. At P = 16 and 20 dB such a loop
+(``tr_loop``, 0.0256 sample per beat without the preload) held ``E/512`` at
+1,000 to 1,650 for some hundreds of updates, so the entry threshold is set
+above that. At P = 16 and 10 dB with a 2.5 GHz carrier offset the margin is
+gone, and the loop of ``tr_chain_cd`` is reported locked only late.
 
 Resets
 ------
@@ -469,8 +472,9 @@ lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
 the expected number and direction of slips and a preload within 0.0025 sample
 per beat of the drift. After the lost slip it runs 2,400 blocks at +100 ppm
 and requires the slips to resume. It also runs 0.0256 sample per block
-without the preload (beyond 100 ppm below P = 128) and reports whether the
-loop locks, without checking it. Its ``check.py`` replays the logged errors,
+without the preload (beyond 100 ppm below P = 128), reports whether the loop
+locks, and requires ``locked`` to stay low throughout if the loop slips
+cycles. Its ``check.py`` replays the logged errors,
 controls and returned slips through the loop model of ``tr_model.py`` cycle
 by cycle and requires every strobe (``τ`` and slip), the integrator and
 ``locked`` to match bit for bit. It also replays the rotation average from the
@@ -510,38 +514,46 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
      - P = 32
    * - ``tr_chain_zero``
      - 0 ppm, 20 dB, +2.5 GHz, 5 ps DGD
-     - locked after 117 edges, no slip
-     - locked after 95 edges, no slip
+     - locked after 177 edges, no slip
+     - locked after 129 edges, no slip
    * - ``tr_chain_cd``
      - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
      - fails, see below
-     - locked after 457 edges, no slip
+     - locked after 545 edges, no slip
    * - ``tr_chain_cd_slow``
      - −100 ppm, 20 dB, 200 ps/nm, +2 GHz, 6 ps DGD
-     - locked after 106 edges, 13 slips for 12.8
-     - locked after 107 edges, 25 slips for 25.5
+     - locked after 172 edges, 13 slips for 12.6
+     - locked after 142 edges, 25 slips for 25.3
    * - ``tr_chain_fast``
      - +100 ppm, 20 dB, +1 GHz, 5 ps DGD
-     - locked after 172 edges, 12 slips for 12.6
-     - locked after 249 edges, 25 slips for 24.6
+     - locked after 223 edges, 12 slips for 12.4
+     - locked after 276 edges, 25 slips for 24.4
    * - ``tr_chain_slow``
      - −100 ppm, 10 dB, −1.5 GHz, 3 ps DGD
-     - locked after 224 edges, 12 slips for 12.4
-     - locked after 246 edges, 25 slips for 24.6
+     - locked after 397 edges, 12 slips for 11.8
+     - locked after 285 edges, 25 slips for 24.4
    * - ``tr_chain_short``
      - as ``tr_chain_fast`` at +2.5 GHz, held for 32 edges only
-     - preload 0, locked after 181 edges, 16 slips for 15.7
+     - preload 0, locked after 262 edges, 15 slips for 15.4
      - not run
 
+The slips are counted from the lock to the end of the run, against the drift
+times the band edges in that span. The drift is ``2P`` times the clock offset
+of the emulator, with its sign, so these tests also check the delay convention
+and the band-edge pairing between chd_cdc and chd_tr end to end. A positive
+offset, for which the receiver takes fewer samples than were sent, raises
+``τ`` and is answered with ``SlipAdvance``, whose blocks deliver S + 1
+samples.
+
 No run overflowed the gearbox or lost a sample. ``tr_chain_cd`` at P = 16 is
-a known failure. ``locked`` comes after 1,510 band edges and drops for 637 of
-them, ``τ`` wanders by 0.19 sample, and one slip is taken during the pull-in,
-because the lock point lies near half a sample. The same link without the
-carrier offset passes with a lock after 158 band edges. The matched filter of
-chd_cdc is not centred on the carrier (Dispersion compensation, section Band
-centring), so a 2.5 GHz offset moves the signal's roll-off band away from the
-filter's and weakens the clock tone, which lowers ``E/512`` in lock from
-8,400 to 1,900 in this case.
+a known failure. ``locked`` comes only after 3,006 band edges, ``τ`` wanders
+by 0.19 sample, and one slip is taken during the pull-in, because the lock
+point lies near half a sample. The same link without the carrier offset,
+run by hand outside ``make test``, passes every check with a lock after 236
+band edges. The matched filter of chd_cdc is not centred on the carrier
+(Dispersion compensation, section Band centring), so a 2.5 GHz offset moves
+the signal's roll-off band away from the filter's and weakens the clock tone,
+which lowers ``E/512`` in lock from 8,400 to 1,900 in this case.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

@@ -37,8 +37,8 @@ module chd_tr_loop
   localparam logic signed [FreqWidth-1:0] RateMax = FreqWidth'(2 ** (FreqWidth - 1) - 1);
   // The average is 512 times the mean real part of the normalized determinant
   localparam int LockShift = 9;
-  localparam logic signed [WidthLock-1:0] LockEnter = WidthLock'(1024 * 2 ** LockShift);
-  localparam logic signed [WidthLock-1:0] LockExit = WidthLock'(512 * 2 ** LockShift);
+  localparam logic signed [WidthLock-1:0] LockEnter = WidthLock'(2048 * 2 ** LockShift);
+  localparam logic signed [WidthLock-1:0] LockExit = WidthLock'(1024 * 2 ** LockShift);
   localparam logic [6:0] LockUpdates = 7'd64;
   localparam int TauShift = PhaseFracBits - TauFracBits;
   localparam logic [6:0] PendingBlocks = 7'd64;

@@ -179,6 +179,7 @@ module tb
 
   // Checks and counts
   int checks;
+  int locked_cycles = 0;
   int failures;
   int cycle;
   int advances;
@@ -209,6 +210,7 @@ module tb
     @(negedge clk);
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "tr_loop: watchdog at %0d cycles", cycle);
+    if (tr_ctl_status.locked) locked_cycles++;
 
     // Note the first block taken after a soft reset
     if (restart_pending && driven_block >= 0 && !ctl_dp_reset) begin
@@ -502,9 +504,11 @@ module tb
     ctl_tr_ctrl.loop_enable = 1'b0;
     pulse(0);
     ctl_tr_ctrl.loop_enable = 1'b1;
+    locked_cycles = 0;
     run_blocks(1500, 300, worst, mean);
-    $display("tr_loop: without preload worst %f mean %f, locked %0d (not checked)", worst, mean,
-             tr_ctl_status.locked);
+    $display("tr_loop: without preload worst %f mean %f, locked in %0d cycles", worst, mean,
+             locked_cycles);
+    check(worst < 0.4 || locked_cycles == 0, "locked while the loop slips cycles");
 
     // Drain and conclude
     duty_percent = 0;
