@@ -90,8 +90,11 @@ The pipeline works as follows, one register per step:
    ``out_y`` (no rounding term when ``Guard`` is 0). With compensation the
    gain is removed by the constant ``KInv = 39797`` (``2^16 / 1.64676``),
    ``out_x = sat_Width((X · KInv + 2^(15+Guard)) >>> (16+Guard))``, and the
-   same for ``out_y``. This takes two stages (partial products, then sum,
-   rounding and saturation). ``out_z = (Z + 2^(AngleGuard-1)) >>> AngleGuard``
+   same for ``out_y``. This takes two stages. The first forms three parts
+   from the signed digits of ``KInv = 2^10 · (32 + 8 - 1) + (4 - 16 - 128) + 1``,
+   which are ``39X``, ``-140X`` and ``X``. The second adds ``2^10`` times the
+   first part, the other two and the rounding term, and saturates.
+   ``out_z = (Z + 2^(AngleGuard-1)) >>> AngleGuard``
    modulo ``2^PhaseWidth`` (no rounding term when ``AngleGuard`` is 0).
 
 Note that in vectoring mode ``d = +1`` when ``Y < 0``, which turns the vector
@@ -101,8 +104,8 @@ compensation. Without compensation the outputs carry the gain
 ``K = Π sqrt(1 + 2^(-2i))``, which is 1.64676 for ten or more stages.
 
 The instances are listed below. The error bounds hold against floating point
-for every input vector of at least 64 LSB magnitude (1,024 LSB for the
-sub-block angle) and are checked by the ``cordic`` test, which also compares
+for every input vector of at least 64 LSB magnitude (1,024 LSB for the coarse
+and sub-block angles) and are checked by the ``cordic`` test, which also compares
 the RTL bit for bit with the rules above.
 
 .. list-table:: CORDIC instances
@@ -130,14 +133,14 @@ the RTL bit for bit with the rules above.
      - angle 1 LSB, magnitude 1 LSB
    * - chd_foe coarse angle
      - vectoring
-     - 16
-     - 20
-     - 20
      - 14
+     - 20
+     - 20
+     - 8
      - 4
      - not compensated
      - 22
-     - angle 2 LSB
+     - angle 3 LSB
    * - chd_cpr phasor
      - rotation
      - 10
@@ -196,7 +199,9 @@ same ``θn``. The magnitude is not changed and the output stays polar.
 
 The products ``n·ω`` are registered from the frequency register one cycle
 before use, together with the frequency that ``θ0`` advances by, so the phase
-stays continuous when the frequency changes. A frequency that appears on
+stays continuous when the frequency changes. Each product is kept as two
+parts, ``8·⌊n/8⌋·ω`` and ``(n mod 8)·ω + 2^11``, which the NCO stage adds to
+``θ0``. The sum is the same modulo ``2^24``. A frequency that appears on
 ``foe_cdc_freq`` in cycle ``t`` is first used for the beat presented at the
 input in cycle ``t - 16``. A ``loop_reset`` or soft reset asserted in cycle ``r``
 clears ``θ0`` and ``ω``, and the beats presented from cycle ``r - 16`` onward
@@ -216,8 +221,14 @@ of 45°. The thresholds lie halfway between the nominal ring radii 362, 809 and
 1,086.
 
 Each used ``δ`` becomes a unit phasor from a 256-entry table indexed by
-``((δ + 8) >>> 4) mod 256``, holding ``round(511·cos(2πk/256))`` and
-``round(511·sin(2πk/256))``. Unused differences give zero. The ``2P`` phasors
+``k = δ >>> 4``, holding ``round(511·cos(2π(16k+6)/4096))`` and
+``round(511·sin(2π(16k+6)/4096))``. Unused differences give zero. Because
+``δ`` is a multiple of four, entry ``k`` stands for the four values ``16k`` to
+``16k+12``, and the table angle sits at their centre. The quantization error
+is then ``±2`` or ``±6`` in units of 2π/4096 and has no mean, so it adds no
+bias to the estimate. Note that rounding ``δ`` to the nearest multiple of 16
+instead breaks the ties at ``16k+8`` upward and biases the estimate by about
+1.2·10^-4 turn per symbol (7.8 MHz at 64 GBd). The ``2P`` phasors
 of the beat (both polarizations) are summed by a registered adder tree, the
 beat sum is shifted right by ``max(0, log2(2P) - 4)`` and accumulated in two
 30-bit registers.
@@ -228,7 +239,8 @@ from the first beat that reaches the accumulator after the pulse. These are
 the beats presented to chd_foe from cycle ``t - 18 - log2(2P)`` onward, where
 ``t`` is the cycle of the pulse. The 30-bit accumulators cannot overflow.
 When the window is full, both accumulators are shifted right by
-``coarse_beats_log2`` and truncated to 16 bits, and the 16-bit vectoring
+``coarse_beats_log2`` and truncated to 14 bits, which always hold them
+because a shifted beat sum is at most 16 · 511 = 8,176. The 14-bit vectoring
 CORDIC returns the 20-bit angle ``a`` of this phasor, which is four times the
 phase advance per symbol. The estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
 loaded into the frequency register and the loop integrator, and ``coarse_done``
@@ -244,7 +256,8 @@ the unwrapped carrier-phase advance over one beat (LSB 2π/65536), so the
 frequency error per symbol is ``e = s · 2^(8 - log2 P)`` in ``freq_t`` units.
 The loop computes, on successive cycles:
 
-1. ``e`` from the slope,
+1. ``e`` from the slope, and the steps ``e >>> ki_shift`` and
+   ``e >>> kp_shift``,
 2. integrator ``I = sat_24(I + (e >>> ki_shift))`` and proportional term
    ``Pr = e >>> kp_shift``,
 3. frequency ``ω = sat_24(I + Pr)``.
@@ -257,15 +270,17 @@ strobe.
 The loop runs through chd_cpr. With beats on every cycle, the delay from the
 beat whose data drives a slope to the first beat derotated with the updated
 frequency is ``43 + log2(P/8)`` beats (44 at P = 16, 47 at P = 128), against a
-budget of 64 beats. The ``cpr_loop`` test of ``make test`` measures this
-delay for every slope at P = 16, 32 and 128. With idle cycles the delay in beats is
-smaller. The frequency error is integrated once per beat with this delay, and
-you should set ``kp_shift = 4`` and ``ki_shift = 7`` for it. With these and a
+budget of 64 beats. The ``cpr_loop`` and ``cpr_loop_qam`` tests of
+``make test`` measure this delay for every slope at P = 16, 32 and 128, in
+QPSK mode and in 16QAM mode, where the slope comes from blind phase search.
+With idle cycles the delay in beats is smaller. The frequency error is
+integrated once per beat with this delay, and you should set ``kp_shift = 4`` and ``ki_shift = 7`` for it. With these and a
 noise-free slope the loop settles to within 2 % of a residual offset of
 0.002 turn per symbol in about 400 beats, without overshoot. With 500 kHz
 linewidth the slope carries the laser phase noise, and the frequency then
-wanders by a few percent of that offset (``cpr_loop``). A ``ki_shift`` of 5 or less overshoots by more
-than half the step, and 4 or less oscillates. Because ``e >>> ki_shift``
+wanders by a few percent of that offset (``cpr_loop``). The loop behaves the
+same in 16QAM mode (``cpr_loop_qam``). A ``ki_shift`` of 5 or less overshoots
+by more than half the step, and 4 or less oscillates. Because ``e >>> ki_shift``
 truncates, the integrator stops moving once the error is below
 ``2^ki_shift`` units (about 0.5 MHz at 64 GBd for the recommended setting).
 chd_cpr tracks what is left.
@@ -341,10 +356,11 @@ nearest point is taken on that ring. The squared distance to that point is
 ``r² + |c|² - 2r|c|·cos Δ``, where ``r`` is the symbol magnitude, ``|c|`` the
 ring radius and ``Δ`` the angle to the nearest point of the ring. Because
 ``r`` and ``|c|`` do not depend on the test phase, the search maximises the
-window sum of the symbol score ``min(511, (r · C_ring[i]) >>> 10)`` instead,
-which picks the same test phase as the smallest summed distance, apart from
-the table quantization and the score limit, which a symbol reaches only above
-about 1,900 in magnitude.
+window sum of the symbol score ``min(511, (m · C_ring[i]) >>> 7)`` instead,
+where ``m = min(r, 2047) >>> 3``. This picks the same test phase as the
+smallest summed distance, apart from the quantization of the table and of
+``m`` and the score limit, which a symbol reaches only above about 1,900 in
+magnitude. The eight bits of ``m`` keep the weight multiply at 8 × 9 bits.
 
 For a test phase ``θ`` the score is formed as follows, all angles in units of
 2π/4096:
@@ -512,18 +528,26 @@ layout.
      - Registers
      - Slack at 1,739 ps
    * - chd_foe
-     - 126,883
-     - 31,457
-     - 4 ps
+     - 124,126
+     - 31,852
+     - -10 ps
    * - chd_cpr
-     - 1,058,876
-     - 162,557
-     - 25 ps
+     - 964,697
+     - 163,392
+     - 2 ps
+
+Synthesis trades spare time for area, and it builds most adders as ripple
+chains until the period is used up. The slack is therefore small on many paths
+and does not show how deep a stage is. Note that chd_foe misses the period by
+10 ps on the 30-bit accumulator of the coarse estimator, which is within the
+spread between this estimate and layout but is not yet closed.
 
 Blind phase search takes most of chd_cpr. Every symbol is scored 48 times per
 beat (16 coarse test phases, and 8 fine ones in each of the four windows it
-belongs to), and each score holds a 12 × 9 multiply. The size grows linearly
-with P, so you should expect about eight times these figures at P = 128.
+belongs to), and each score holds an 8 × 9 multiply. chd_cpr therefore costs
+about 30,100 cells per symbol (964,697 cells for the 32 symbols of a beat at
+P = 16). The size grows linearly with P, so you should expect about eight
+times these figures at P = 128.
 
 Verification
 ------------
@@ -541,12 +565,19 @@ this page.
    * - ``foe``
      - polar conversion and derotation against the model, coarse estimates for
        QPSK and 16QAM at offsets up to ±0.039 turn per symbol, fine loop
-       convergence with a behavioural slope source, soft reset in traffic
+       convergence with a behavioural slope source, soft reset in traffic.
+       Its stimulus generator also checks that the mean error of the model's
+       coarse estimate over 32 QPSK windows at random offsets stays within
+       2·10^-5 turn per symbol
    * - ``cpr``
      - QPSK output and slopes against the model with 500 kHz combined
        linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
        and soft reset in traffic
-   * - ``foe_p128``, ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``
+   * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
+       ``cpr_loop_qam_p32``
+     - the same runs at P = 32
+   * - ``foe_p128``, ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``,
+       ``cpr_loop_qam_p128``
      - the same runs at P = 128
    * - ``cpr_loop``
      - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
@@ -555,3 +586,9 @@ this page.
    * - ``cpr_qam``
      - the same for 16QAM with blind phase search, with a corner-point
        training word every 1,024 symbols and corner pilots every 64 symbols
+   * - ``cpr_loop_qam``
+     - the fine loop closed in 16QAM mode, with the blind phase search slope:
+       16QAM superframes with their corner-point training words and pilots,
+       0.002 turn per symbol with 500 kHz linewidth and 21 dB SNR. It checks
+       the loop delay of every slope, the mean frequency within 2 % after
+       1,500 beats, phase continuity and the RMS phase error

@@ -29,9 +29,8 @@ module chd_cordic #(
   localparam int XWidth = Width + 2 + Guard;
   localparam int ZWidth = PhaseWidth + AngleGuard;
   localparam int GainShift = 16;
-  localparam int GainHalf = GainShift / 2;
-  localparam logic [GainShift-1:0] GainInverse = 16'd39797;
-  localparam int ProductWidth = XWidth + GainHalf + 1;
+  localparam int HighWidth = XWidth + 6;
+  localparam int MiddleWidth = XWidth + 8;
 
   typedef logic signed [XWidth-1:0] coord_t;
   typedef logic signed [ZWidth-1:0] angle_t;
@@ -110,7 +109,7 @@ module chd_cordic #(
     assign z_rounded = z_q[Stages];
   end
 
-  localparam int WideWidth = XWidth + 2 * GainHalf + 2;
+  localparam int WideWidth = XWidth + GainShift + 2;
 
   typedef logic signed [WideWidth-1:0] wide_t;
 
@@ -134,30 +133,38 @@ module chd_cordic #(
   if (Compensate) begin : g_compensate
     localparam wide_t ProductHalf = wide_t'(1) <<< (GainShift + Guard - 1);
 
-    typedef logic signed [ProductWidth-1:0] partial_t;
+    typedef logic signed [HighWidth-1:0] high_t;
+    typedef logic signed [MiddleWidth-1:0] middle_t;
 
-    partial_t x_high_q;
-    partial_t x_low_q;
-    partial_t y_high_q;
-    partial_t y_low_q;
+    high_t x_high_q;
+    high_t y_high_q;
+    middle_t x_middle_q;
+    middle_t y_middle_q;
+    coord_t x_low_q;
+    coord_t y_low_q;
     logic [PhaseWidth-1:0] z_rounded_q;
     logic [SideWidth-1:0] side_q_c;
 
-    // Form partial products of the gain constant
+    // Split the gain constant 39797 into 2^10 (32 + 8 - 1) + (4 - 16 - 128) + 1 so that
+    // each stage adds at most three terms. A plain multiply by 39797 is too slow for one stage.
     always_ff @(posedge clk) begin
-      x_high_q <= x_q[Stages] * $signed({1'b0, GainInverse[GainShift-1:GainHalf]});
-      x_low_q <= x_q[Stages] * $signed({1'b0, GainInverse[GainHalf-1:0]});
-      y_high_q <= y_q[Stages] * $signed({1'b0, GainInverse[GainShift-1:GainHalf]});
-      y_low_q <= y_q[Stages] * $signed({1'b0, GainInverse[GainHalf-1:0]});
+      x_high_q <= (high_t'(x_q[Stages]) <<< 5) + (high_t'(x_q[Stages]) <<< 3) - high_t'(x_q[Stages]);
+      y_high_q <= (high_t'(y_q[Stages]) <<< 5) + (high_t'(y_q[Stages]) <<< 3) - high_t'(y_q[Stages]);
+      x_middle_q <= (middle_t'(x_q[Stages]) <<< 2) - (middle_t'(x_q[Stages]) <<< 4)
+          - (middle_t'(x_q[Stages]) <<< 7);
+      y_middle_q <= (middle_t'(y_q[Stages]) <<< 2) - (middle_t'(y_q[Stages]) <<< 4)
+          - (middle_t'(y_q[Stages]) <<< 7);
+      x_low_q <= x_q[Stages];
+      y_low_q <= y_q[Stages];
       z_rounded_q <= z_rounded;
       side_q_c <= side_q[Stages];
     end
 
-    // Sum and round
-    assign x_final = ((wide_t'(x_high_q) <<< GainHalf) + wide_t'(x_low_q) + ProductHalf)
-        >>> (GainShift + Guard);
-    assign y_final = ((wide_t'(y_high_q) <<< GainHalf) + wide_t'(y_low_q) + ProductHalf)
-        >>> (GainShift + Guard);
+    // Sum the three parts and round
+    assign x_final = ((wide_t'(x_high_q) <<< 10) + wide_t'(x_middle_q) + wide_t'(x_low_q)
+        + ProductHalf) >>> (GainShift + Guard);
+    assign y_final = ((wide_t'(y_high_q) <<< 10) + wide_t'(y_middle_q) + wide_t'(y_low_q)
+        + ProductHalf) >>> (GainShift + Guard);
     assign z_final = z_rounded_q;
     assign side_final = side_q_c;
   end else begin : g_plain

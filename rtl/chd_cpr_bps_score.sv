@@ -16,7 +16,9 @@ module chd_cpr_bps_score
   localparam int CornerAngle = 512;
   localparam int MiddleLow = 210;
   localparam int MiddleHigh = 814;
-  localparam int ScoreShift = 10;
+  localparam int ScaledWidth = 8;
+  localparam int ScaleShift = 3;
+  localparam int ScoreShift = 10 - ScaleShift;
   localparam int ScoreMaximum = 511;
 
   typedef enum logic [1:0] {
@@ -25,11 +27,12 @@ module chd_cpr_bps_score
     RingOuter  = 2'd2
   } ring_t;
 
-  // Angle within a quarter turn and ring
+  // Angle within a quarter turn, ring and scaled magnitude
   logic [9:0] offset_q;
   ring_t ring;
   ring_t ring_q;
-  logic [MagWidth-1:0] mag_q;
+  logic [ScaledWidth-1:0] scaled_mag;
+  logic [ScaledWidth-1:0] mag_q;
 
   always_comb begin
     if (mag < MagWidth'(InnerLimit)) begin
@@ -41,17 +44,26 @@ module chd_cpr_bps_score
     end
   end
 
+  // Keep eight bits of the magnitude, clamped at 2,047, for an 8 x 9 weight multiply
+  assign scaled_mag = mag[MagWidth-1] ? '1 : mag[MagWidth-2-:ScaledWidth];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low magnitude bits lie below the score resolution
+  logic unused_mag;
+  assign unused_mag = ^mag[ScaleShift-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk) begin
     offset_q <= 10'(phase - test_phase);
     ring_q <= ring;
-    mag_q <= mag;
+    mag_q <= scaled_mag;
   end
 
   // Signed step to the nearest point of the ring
   logic [9:0] nearest;
   logic signed [9:0] step_q;
   ring_t ring_s_q;
-  logic [MagWidth-1:0] mag_s_q;
+  logic [ScaledWidth-1:0] mag_s_q;
 
   always_comb begin
     if (ring_q != RingMiddle) begin
@@ -72,7 +84,7 @@ module chd_cpr_bps_score
   // Look up the ring table, folding negative steps without a carry
   logic [RingTableBits-1:0] index;
   ring_weight_t weight_q;
-  logic [MagWidth-1:0] mag_w_q;
+  logic [ScaledWidth-1:0] mag_w_q;
 
   assign index = step_q[9] ? ~step_q[8:2] : step_q[8:2];
 
@@ -92,19 +104,19 @@ module chd_cpr_bps_score
   end
 
   // Weight by the magnitude
-  logic [MagWidth+8:0] product_q;
+  logic [ScaledWidth+8:0] product_q;
 
   always_ff @(posedge clk) begin
     product_q <= mag_w_q * weight_q;
   end
 
   // Scale and saturate
-  logic [MagWidth+8:0] scaled;
+  logic [ScaledWidth+8:0] scaled;
 
   assign scaled = product_q >> ScoreShift;
 
   always_ff @(posedge clk) begin
-    if (scaled > (MagWidth + 9)'(ScoreMaximum)) begin
+    if (scaled > (ScaledWidth + 9)'(ScoreMaximum)) begin
       score <= 9'(ScoreMaximum);
     end else begin
       score <= 9'(scaled);

@@ -26,7 +26,7 @@ module chd_foe_coarse
   localparam int SumWidth = PhasorWidth + Levels;
   localparam int SumShift = (Levels > 4) ? Levels - 4 : 0;
   localparam int AccWidth = 30;
-  localparam int AngleInputWidth = 16;
+  localparam int AngleInputWidth = 14;
   localparam int AngleWidth = 20;
   localparam int InnerLimit = 586;
   localparam int OuterLimit = 948;
@@ -35,15 +35,17 @@ module chd_foe_coarse
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [AccWidth-1:0] acc_t;
 
+  // Entry k stands for the differences 16k to 16k + 12, which are multiples of four, and
+  // sits at their centre 16k + 6 so that the table adds no bias to the estimate
   function automatic phasor_t table_cos(int index);
     real angle;
-    angle = 2.0 * 3.14159265358979323846 * index / (2.0 ** TableBits);
+    angle = 2.0 * 3.14159265358979323846 * (index + 0.375) / (2.0 ** TableBits);
     return phasor_t'($rtoi($floor(PhasorAmplitude * $cos(angle) + 0.5)));
   endfunction
 
   function automatic phasor_t table_sin(int index);
     real angle;
-    angle = 2.0 * 3.14159265358979323846 * index / (2.0 ** TableBits);
+    angle = 2.0 * 3.14159265358979323846 * (index + 0.375) / (2.0 ** TableBits);
     return phasor_t'($rtoi($floor(PhasorAmplitude * $sin(angle) + 0.5)));
   endfunction
 
@@ -60,7 +62,7 @@ module chd_foe_coarse
     assign sin_table[index] = table_sin(index);
   end
 
-  // Differences of consecutive phases, rounded to the table step
+  // Differences of consecutive phases
   phase_t [Pols-1:0] last_phase_q;
   logic [Pols-1:0] last_usable_q;
   phase_t [Terms-1:0] delta_q;
@@ -85,7 +87,7 @@ module chd_foe_coarse
 
       always_ff @(posedge clk) begin
         if (polar_valid) begin
-          delta_q[pol*P+n]  <= ((polar[pol][n].phase - previous_phase) << 2) + phase_t'(8);
+          delta_q[pol*P+n]  <= (polar[pol][n].phase - previous_phase) << 2;
           usable_q[pol*P+n] <= usable;
         end
       end
@@ -222,7 +224,7 @@ module chd_foe_coarse
       .Width     (AngleInputWidth),
       .Stages    (20),
       .PhaseWidth(AngleWidth),
-      .Guard     (14),
+      .Guard     (8),
       .AngleGuard(4),
       .Compensate(1'b0),
       .SideWidth (1)

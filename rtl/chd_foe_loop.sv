@@ -35,21 +35,28 @@ module chd_foe_loop
     return value[FreqWidth-1:0];
   endfunction
 
-  // Scale the slope to a frequency error
-  freq_t error_q;
+  // Scale the slope to a frequency error and shift it for both paths
+  freq_t error;
+  freq_t integral_step_q;
+  freq_t proportional_step_q;
   logic  error_valid_q;
+
+  assign error = freq_t'(slope) <<< ErrorShift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q <= '0;
+      integral_step_q <= '0;
+      proportional_step_q <= '0;
       error_valid_q <= 1'b0;
     end else if (clear) begin
-      error_q <= '0;
+      integral_step_q <= '0;
+      proportional_step_q <= '0;
       error_valid_q <= 1'b0;
     end else begin
       error_valid_q <= slope_valid && enable;
       if (slope_valid) begin
-        error_q <= freq_t'(slope) <<< ErrorShift;
+        integral_step_q <= error >>> ki_shift;
+        proportional_step_q <= error >>> kp_shift;
       end
     end
   end
@@ -57,9 +64,6 @@ module chd_foe_loop
   // Integral and proportional paths
   freq_t integral_q;
   freq_t proportional_q;
-  freq_t integral_step;
-
-  assign integral_step = error_q >>> ki_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,8 +79,8 @@ module chd_foe_loop
       if (!enable) begin
         proportional_q <= '0;
       end else if (error_valid_q) begin
-        integral_q <= saturate(wide_t'(integral_q) + wide_t'(integral_step));
-        proportional_q <= error_q >>> kp_shift;
+        integral_q <= saturate(wide_t'(integral_q) + wide_t'(integral_step_q));
+        proportional_q <= proportional_step_q;
       end
     end
   end

@@ -22,18 +22,36 @@ module chd_foe_nco
 
   typedef logic [FreqWidth-1:0] nco_phase_t;
 
-  // Register the symbol offsets of the frequency
-  nco_phase_t [P-1:0] offset_q;
+  // Register n * freq in two parts, n = 8 * high + low, so that each product and the
+  // phase sum below add at most three terms
+  localparam int LowCount = 8;
+  localparam int HighCount = P / LowCount;
+
+  nco_phase_t [HighCount-1:0] offset_high_q;
+  nco_phase_t [LowCount-1:0] offset_low_q;
   freq_t applied_q;
 
-  for (genvar n = 0; n < P; n++) begin : g_offset
+  for (genvar high = 0; high < HighCount; high++) begin : g_offset_high
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        offset_q[n] <= '0;
+        offset_high_q[high] <= '0;
       end else if (clear) begin
-        offset_q[n] <= '0;
+        offset_high_q[high] <= '0;
       end else begin
-        offset_q[n] <= nco_phase_t'(freq * n);
+        offset_high_q[high] <= nco_phase_t'(freq * (LowCount * high));
+      end
+    end
+  end
+
+  // The low part carries the rounding half of the phase LSB
+  for (genvar low = 0; low < LowCount; low++) begin : g_offset_low
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offset_low_q[low] <= nco_phase_t'(1 << (RoundBits - 1));
+      end else if (clear) begin
+        offset_low_q[low] <= nco_phase_t'(1 << (RoundBits - 1));
+      end else begin
+        offset_low_q[low] <= nco_phase_t'(freq * low) + nco_phase_t'(1 << (RoundBits - 1));
       end
     end
   end
@@ -69,8 +87,8 @@ module chd_foe_nco
   for (genvar n = 0; n < P; n++) begin : g_phase
     phase_t symbol_phase;
 
-    assign symbol_phase = PhaseWidth'((start_q + offset_q[n] + nco_phase_t'(1 << (RoundBits - 1)))
-        >> RoundBits);
+    assign symbol_phase = PhaseWidth'(
+        (start_q + offset_high_q[n/LowCount] + offset_low_q[n%LowCount]) >> RoundBits);
 
     always_ff @(posedge clk) begin
       if (polar_valid) begin

@@ -8,7 +8,7 @@ GAIN_INVERSE = 39797
 
 # Instance settings: vectoring, width, stages, phase width, guard, angle guard, compensate
 FOE_POLAR = (True, 13, 14, 12, 5, 4, True)
-FOE_COARSE = (True, 16, 20, 20, 14, 4, False)
+FOE_COARSE = (True, 14, 20, 20, 8, 4, False)
 CPR_PHASOR = (False, 10, 10, 12, 2, 3, False)
 CPR_ANGLE = (True, 15, 14, 16, 4, 2, False)
 CPR_OUTPUT = (False, 13, 14, 12, 5, 4, True)
@@ -101,9 +101,9 @@ def ring_usable(mag):
 
 
 def phasor_table():
-    index = np.arange(256)
-    cos = np.floor(511 * np.cos(2 * np.pi * index / 256) + 0.5).astype(np.int64)
-    sin = np.floor(511 * np.sin(2 * np.pi * index / 256) + 0.5).astype(np.int64)
+    angle = 2 * np.pi * (np.arange(256) + 0.375) / 256
+    cos = np.floor(511 * np.cos(angle) + 0.5).astype(np.int64)
+    sin = np.floor(511 * np.sin(angle) + 0.5).astype(np.int64)
     return cos, sin
 
 
@@ -128,15 +128,15 @@ def coarse_estimate(mag, phase, previous_mag, previous_phase, qam, beats_log2):
         delta = ((phase[beat] - prev_phase) * 4) & 0xFFF
         usable = np.ones_like(delta, dtype=bool) if not qam else \
             ring_usable(mag[beat]) & prev_usable
-        index = ((delta + 8) & 0xFFF) >> 4
+        index = delta >> 4
         sum_x = int(np.where(usable, cos[index], 0).sum())
         sum_y = int(np.where(usable, sin[index], 0).sum())
         acc_x += sum_x >> shift
         acc_y += sum_y >> shift
         last_phase = phase[beat, :, -1]
         last_usable = ring_usable(mag[beat, :, -1])
-    norm_x = int(wrap(acc_x >> beats_log2, 16))
-    norm_y = int(wrap(acc_y >> beats_log2, 16))
+    norm_x = int(wrap(acc_x >> beats_log2, 14))
+    norm_y = int(wrap(acc_y >> beats_log2, 14))
     _, _, angle = cordic([norm_x], [norm_y], [0], FOE_COARSE)
     return int(wrap(angle[0], 20)) * 4
 
@@ -186,7 +186,8 @@ def bps_score(mag, phase, test):
     step = offset - nearest
     index = np.where(step >= 0, step >> 2, (-step - 1) >> 2)
     weight = BPS_TABLES[ring, index]
-    return np.minimum((mag * weight) >> 10, 511)
+    scaled = np.minimum(mag, 2047) >> 3
+    return np.minimum((scaled * weight) >> 7, 511)
 
 
 def bps_estimates(ext_mag, ext_phase, blocks):

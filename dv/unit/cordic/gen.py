@@ -12,7 +12,7 @@ VECTORS = 2000
 
 CASES = [
     ("foe_polar", model.FOE_POLAR, 64, 1.0, 1.0),
-    ("foe_coarse", model.FOE_COARSE, 64, 2.0, None),
+    ("foe_coarse", model.FOE_COARSE, 1024, 3.0, None),
     ("cpr_phasor", model.CPR_PHASOR, 64, None, 3.0),
     ("cpr_angle", model.CPR_ANGLE, 1024, 4.0, None),
     ("cpr_output", model.CPR_OUTPUT, 64, None, 2.0),

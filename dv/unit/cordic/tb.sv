@@ -189,7 +189,7 @@ module tb #(
       .checks  (checks[0]),
       .failures(failures[0])
   );
-  tb_cordic_case #("foe_coarse", 1'b1, 16, 20, 20, 14, 4, 1'b0, 3, 0) u_foe_coarse (
+  tb_cordic_case #("foe_coarse", 1'b1, 14, 20, 20, 8, 4, 1'b0, 4, 0) u_foe_coarse (
       .clk     (clk),
       .rst_n   (rst_n),
       .done    (done[1]),

@@ -25,6 +25,8 @@ COARSE_CASES = [
     ("16qam", 0.0),
 ]
 FINE_OFFSET = 0.002
+BIAS_WINDOWS = 32
+BIAS_LIMIT = 2e-5
 
 
 class Stream:
@@ -55,6 +57,25 @@ class Stream:
         re = np.clip(np.rint(value.real), -2048, 2047).astype(np.int64)
         im = np.clip(np.rint(value.imag), -2048, 2047).astype(np.int64)
         return re, im
+
+
+def coarse_bias(rng, p):
+    """Mean error of the model coarse estimate over QPSK windows at random offsets."""
+    stream = Stream(rng, p)
+    errors = []
+    for _ in range(BIAS_WINDOWS):
+        stream.offset = rng.uniform(-0.04, 0.04)
+        previous = stream.beat()
+        window = [stream.beat() for _ in range(1 << BEATS_LOG2)]
+        mag = np.zeros((len(window), 2, p), dtype=np.int64)
+        phase = np.zeros_like(mag)
+        for i, (re, im) in enumerate(window):
+            mag[i], phase[i] = model.foe_polar(re, im)
+        prev_mag, prev_phase = model.foe_polar(previous[0], previous[1])
+        estimate = model.coarse_estimate(mag, phase, prev_mag[:, -1], prev_phase[:, -1], False,
+                                         BEATS_LOG2)
+        errors.append(estimate / FREQ_SCALE - stream.offset)
+    return float(np.mean(errors)), float(np.std(errors))
 
 
 def main():
@@ -169,6 +190,13 @@ def main():
     traffic(40, gaps=True)
     idle(60)
     del last_before
+
+    # The coarse estimate must have no bias beyond its noise
+    bias, spread = coarse_bias(np.random.default_rng(args.seed + 1000), p)
+    print(f"foe gen: coarse estimate over {BIAS_WINDOWS} model windows, mean error {bias:+.2e}, "
+          f"spread {spread:.2e} turn per symbol, limit {BIAS_LIMIT:.0e}")
+    if abs(bias) > BIAS_LIMIT:
+        raise SystemExit("foe gen: model coarse estimate is biased")
 
     with open(os.path.join(args.out, "beats.txt"), "w") as handle:
         for re, im in beats:
