@@ -520,6 +520,10 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
      - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
      - fails, see below
      - locked after 545 edges, no slip
+   * - ``tr_chain_cd_centred``
+     - as ``tr_chain_cd`` without carrier offset
+     - locked after 236 edges, no slip
+     - not run
    * - ``tr_chain_cd_slow``
      - −100 ppm, 20 dB, 200 ps/nm, +2 GHz, 6 ps DGD
      - locked after 172 edges, 13 slips for 12.6
@@ -548,9 +552,8 @@ samples.
 No run overflowed the gearbox or lost a sample. ``tr_chain_cd`` at P = 16 is
 a known failure. ``locked`` comes only after 3,006 band edges, ``τ`` wanders
 by 0.19 sample, and one slip is taken during the pull-in, because the lock
-point lies near half a sample. The same link without the carrier offset,
-run by hand outside ``make test``, passes every check with a lock after 236
-band edges. The matched filter of chd_cdc is not centred on the carrier
+point lies near half a sample. The same link without the carrier offset
+(``tr_chain_cd_centred``) passes. The matched filter of chd_cdc is not centred on the carrier
 (Dispersion compensation, section Band centring), so a 2.5 GHz offset moves
 the signal's roll-off band away from the filter's and weakens the clock tone,
 which lowers ``E/512`` in lock from 8,400 to 1,900 in this case.

@@ -18,6 +18,8 @@ CASES = {
                           dgd_ps=5.0),
     "tr_chain_cd": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0, freq_offset_hz=-2.5e9,
                         dgd_ps=4.0),
+    "tr_chain_cd_centred": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.0,
+                                dgd_ps=4.0),
     "tr_chain_cd_slow": dict(clock_ppm=-100.0, snr_db=20.0, cd_ps_nm=200.0, freq_offset_hz=2.0e9,
                              dgd_ps=6.0),
     "tr_chain_short": dict(clock_ppm=100.0, snr_db=20.0, cd_ps_nm=0.0, freq_offset_hz=2.5e9,
