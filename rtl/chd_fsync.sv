@@ -39,8 +39,8 @@ module chd_fsync
   localparam int SlotLanes = (P > SlotSymbols) ? P / SlotSymbols : 1;
   localparam int PilotCountWidth = $clog2(2 * SlotLanes + 1);
   localparam int Span = (P > SlotSymbols) ? (P - SlotSymbols + 511) / P : 512 / P - 1;
-  localparam int Hold = Span + 10;
-  localparam int LookAhead = Span + 13;
+  localparam int Hold = Span + 9;
+  localparam int LookAhead = Span + 12;
   localparam int Ahead = (P >= 64) ? P / 32 : 1;
   localparam int FillWidth = $clog2(LookAhead + 1);
 

@@ -34,6 +34,7 @@ module chd_fsync_slip
   localparam int TrainParts = 3;
 
   typedef logic signed [SoftWidth-1:0] soft_t;
+  typedef logic signed [SoftWidth:0] cross_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [PrefixWidth-1:0] prefix_t;
   typedef logic signed [PrefixWidth+1:0] compare_t;
@@ -48,31 +49,37 @@ module chd_fsync_slip
   total_t train_v_p3;
   soft_t [3:1][SlotLanes-1:0] pilot_u_q;
   soft_t [3:1][SlotLanes-1:0] pilot_v_q;
+  cross_t [3:1][SlotLanes-1:0] pilot_a_q;
+  cross_t [3:1][SlotLanes-1:0] pilot_b_q;
   logic [4:1][SlotLanes-1:0] lane_valid_q;
   logic [3:1][SlotLanes-1:0] lane_training_q;
   logic [4:1] start_q;
   sum_t [SlotLanes-1:0] lane_u;
   sum_t [SlotLanes-1:0] lane_v;
+  sum_t [SlotLanes-1:0] lane_a;
+  sum_t [SlotLanes-1:0] lane_b;
 
   sum_t running_u_q;
   sum_t running_v_q;
+  sum_t running_a_q;
+  sum_t running_b_q;
   sum_t [RingSlots-1:0] ring_u_q;
   sum_t [RingSlots-1:0] ring_v_q;
+  sum_t [RingSlots-1:0] ring_a_q;
+  sum_t [RingSlots-1:0] ring_b_q;
   logic [3:0] write_index_q;
   logic [3:0] written_q;
   logic [SlotLanes-1:0][3:0] decide_slot_w;
 
   prefix_t [SlotLanes-1:0][Window:1] prefix_u_d1;
   prefix_t [SlotLanes-1:0][Window:1] prefix_v_d1;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_u_d2;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_v_d2;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_a_d2;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_b_d2;
-  logic [SlotLanes-1:0][7:0] pass_d3;
-  logic [SlotLanes-1:0][3:0][2:0] at_least_d3;
-  logic [SlotLanes-1:0][3:0][1:0] next_d4;
-  logic [5:1][SlotLanes-1:0] decide_q;
-  logic [5:1][SlotLanes-1:0][3:0] slot_q;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_a_d1;
+  prefix_t [SlotLanes-1:0][Window:1] prefix_b_d1;
+  logic [SlotLanes-1:0][7:0] pass_d2;
+  logic [SlotLanes-1:0][3:0][2:0] at_least_d2;
+  logic [SlotLanes-1:0][3:0][1:0] next_d3;
+  logic [4:1][SlotLanes-1:0] decide_q;
+  logic [4:1][SlotLanes-1:0][3:0] slot_q;
   logic [1:0] offset_q;
 
   // Turn a known symbol back by its known quadrant
@@ -87,6 +94,22 @@ module chd_fsync_slip
       2'd1: value = {-re - im, im - re};
       2'd2: value = {re - im, -re - im};
       default: value = {re + im, re - im};
+    endcase
+    return value;
+  endfunction
+
+  // Form the candidate combinations v - u and v + u of a known symbol
+  function automatic cross_t [1:0] cross_value(input symbol_t symbol, input logic [1:0] known);
+    cross_t re;
+    cross_t im;
+    cross_t [1:0] value;
+    re = (SoftWidth + 1)'(symbol.re) <<< 1;
+    im = (SoftWidth + 1)'(symbol.im) <<< 1;
+    case (known)
+      2'd0: value = {im, -re};
+      2'd1: value = {-re, -im};
+      2'd2: value = {-im, re};
+      default: value = {re, im};
     endcase
     return value;
   endfunction
@@ -111,12 +134,17 @@ module chd_fsync_slip
       end
       for (int lane = 0; lane < SlotLanes; lane++) begin
         int position;
+        logic [1:0] known;
         soft_t [1:0] value;
+        cross_t [1:0] combined;
         position = int'(beat_a0) * P + lane * SlotSymbols;
-        value = soft_value(symbol_a0[lane*SlotSymbols%P],
-                           known_pilot($clog2(SlotCount)'(position / SlotSymbols)));
+        known = known_pilot($clog2(SlotCount)'(position / SlotSymbols));
+        value = soft_value(symbol_a0[lane*SlotSymbols%P], known);
+        combined = cross_value(symbol_a0[lane*SlotSymbols%P], known);
         pilot_u_q[1][lane] <= value[0];
         pilot_v_q[1][lane] <= value[1];
+        pilot_a_q[1][lane] <= combined[0];
+        pilot_b_q[1][lane] <= combined[1];
       end
     end
   end
@@ -169,6 +197,8 @@ module chd_fsync_slip
       train_v_p3 <= total_t'(train_v_p2[0]) + total_t'(train_v_p2[1]) + total_t'(train_v_p2[2]);
       pilot_u_q[3:2] <= pilot_u_q[2:1];
       pilot_v_q[3:2] <= pilot_v_q[2:1];
+      pilot_a_q[3:2] <= pilot_a_q[2:1];
+      pilot_b_q[3:2] <= pilot_b_q[2:1];
     end
   end
 
@@ -176,19 +206,34 @@ module chd_fsync_slip
   // below needs one two-operand add per lane
   always_ff @(posedge clk) begin
     if (step) begin
+      soft_t train_u;
+      soft_t train_v;
       sum_t sum_u;
       sum_t sum_v;
+      sum_t sum_a;
+      sum_t sum_b;
+      train_u = SoftWidth'(train_u_p3 >>> 3);
+      train_v = SoftWidth'(train_v_p3 >>> 3);
       sum_u = '0;
       sum_v = '0;
+      sum_a = '0;
+      sum_b = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        if (lane_valid_q[3][lane]) begin
-          sum_u = sum_u + SumWidth'(lane_training_q[3][lane] ? SoftWidth'(train_u_p3 >>> 3)
-              : pilot_u_q[3][lane]);
-          sum_v = sum_v + SumWidth'(lane_training_q[3][lane] ? SoftWidth'(train_v_p3 >>> 3)
-              : pilot_v_q[3][lane]);
+        if (lane_valid_q[3][lane] && lane_training_q[3][lane]) begin
+          sum_u = sum_u + SumWidth'(train_u);
+          sum_v = sum_v + SumWidth'(train_v);
+          sum_a = sum_a + SumWidth'(train_v) - SumWidth'(train_u);
+          sum_b = sum_b + SumWidth'(train_v) + SumWidth'(train_u);
+        end else if (lane_valid_q[3][lane]) begin
+          sum_u = sum_u + SumWidth'(pilot_u_q[3][lane]);
+          sum_v = sum_v + SumWidth'(pilot_v_q[3][lane]);
+          sum_a = sum_a + SumWidth'(pilot_a_q[3][lane]);
+          sum_b = sum_b + SumWidth'(pilot_b_q[3][lane]);
         end
         lane_u[lane] <= sum_u;
         lane_v[lane] <= sum_v;
+        lane_a[lane] <= sum_a;
+        lane_b[lane] <= sum_b;
       end
     end
   end
@@ -198,8 +243,12 @@ module chd_fsync_slip
     if (!rst_n) begin
       running_u_q <= '0;
       running_v_q <= '0;
+      running_a_q <= '0;
+      running_b_q <= '0;
       ring_u_q <= '0;
       ring_v_q <= '0;
+      ring_a_q <= '0;
+      ring_b_q <= '0;
       write_index_q <= '0;
       written_q <= '0;
       decide_q[1] <= '0;
@@ -207,8 +256,12 @@ module chd_fsync_slip
     end else if (clear) begin
       running_u_q <= '0;
       running_v_q <= '0;
+      running_a_q <= '0;
+      running_b_q <= '0;
       ring_u_q <= '0;
       ring_v_q <= '0;
+      ring_a_q <= '0;
+      ring_b_q <= '0;
       write_index_q <= '0;
       written_q <= '0;
       decide_q[1] <= '0;
@@ -216,15 +269,21 @@ module chd_fsync_slip
     end else if (step) begin
       sum_t base_u;
       sum_t base_v;
+      sum_t base_a;
+      sum_t base_b;
       logic [3:0] index;
       logic [3:0] count;
       base_u = start_q[4] ? '0 : running_u_q;
       base_v = start_q[4] ? '0 : running_v_q;
+      base_a = start_q[4] ? '0 : running_a_q;
+      base_b = start_q[4] ? '0 : running_b_q;
       index = start_q[4] ? 4'd0 : write_index_q;
       count = start_q[4] ? 4'd0 : written_q;
       if (start_q[4]) begin
         ring_u_q[0] <= '0;
         ring_v_q[0] <= '0;
+        ring_a_q[0] <= '0;
+        ring_b_q[0] <= '0;
       end
       for (int lane = 0; lane < SlotLanes; lane++) begin
         decide_q[1][lane] <= 1'b0;
@@ -232,6 +291,8 @@ module chd_fsync_slip
         if (lane_valid_q[4][lane]) begin
           ring_u_q[index+4'd1] <= base_u + lane_u[lane];
           ring_v_q[index+4'd1] <= base_v + lane_v[lane];
+          ring_a_q[index+4'd1] <= base_a + lane_a[lane];
+          ring_b_q[index+4'd1] <= base_b + lane_b[lane];
           decide_q[1][lane] <= count >= 4'd7;
           index = index + 4'd1;
           if (count < 4'd8) count = count + 4'd1;
@@ -239,6 +300,8 @@ module chd_fsync_slip
       end
       running_u_q <= base_u + lane_u[SlotLanes-1];
       running_v_q <= base_v + lane_v[SlotLanes-1];
+      running_a_q <= base_a + lane_a[SlotLanes-1];
+      running_b_q <= base_b + lane_b[SlotLanes-1];
       write_index_q <= index;
       written_q <= count;
     end
@@ -255,19 +318,10 @@ module chd_fsync_slip
               - ring_u_q[decide_slot_w[lane]]));
           prefix_v_d1[lane][m] <= PrefixWidth'(sum_t'(ring_v_q[decide_slot_w[lane]+4'(m)]
               - ring_v_q[decide_slot_w[lane]]));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int lane = 0; lane < SlotLanes; lane++) begin
-        for (int m = 1; m <= Window; m++) begin
-          prefix_u_d2[lane][m] <= prefix_u_d1[lane][m];
-          prefix_v_d2[lane][m] <= prefix_v_d1[lane][m];
-          prefix_a_d2[lane][m] <= prefix_v_d1[lane][m] - prefix_u_d1[lane][m];
-          prefix_b_d2[lane][m] <= prefix_v_d1[lane][m] + prefix_u_d1[lane][m];
+          prefix_a_d1[lane][m] <= PrefixWidth'(sum_t'(ring_a_q[decide_slot_w[lane]+4'(m)]
+              - ring_a_q[decide_slot_w[lane]]));
+          prefix_b_d1[lane][m] <= PrefixWidth'(sum_t'(ring_b_q[decide_slot_w[lane]+4'(m)]
+              - ring_b_q[decide_slot_w[lane]]));
         end
       end
     end
@@ -280,16 +334,16 @@ module chd_fsync_slip
         logic [7:0] pass;
         pass = '1;
         for (int m = 1; m <= Window; m++) begin
-          if (prefix_u_d2[lane][m] <= 0) pass[0] = 1'b0;
-          if (prefix_u_d2[lane][m] >= 0) pass[1] = 1'b0;
-          if (prefix_v_d2[lane][m] <= 0) pass[2] = 1'b0;
-          if (prefix_v_d2[lane][m] >= 0) pass[3] = 1'b0;
-          if (prefix_a_d2[lane][m] <= 0) pass[4] = 1'b0;
-          if (prefix_a_d2[lane][m] >= 0) pass[5] = 1'b0;
-          if (prefix_b_d2[lane][m] <= 0) pass[6] = 1'b0;
-          if (prefix_b_d2[lane][m] >= 0) pass[7] = 1'b0;
+          if (prefix_u_d1[lane][m] <= 0) pass[0] = 1'b0;
+          if (prefix_u_d1[lane][m] >= 0) pass[1] = 1'b0;
+          if (prefix_v_d1[lane][m] <= 0) pass[2] = 1'b0;
+          if (prefix_v_d1[lane][m] >= 0) pass[3] = 1'b0;
+          if (prefix_a_d1[lane][m] <= 0) pass[4] = 1'b0;
+          if (prefix_a_d1[lane][m] >= 0) pass[5] = 1'b0;
+          if (prefix_b_d1[lane][m] <= 0) pass[6] = 1'b0;
+          if (prefix_b_d1[lane][m] >= 0) pass[7] = 1'b0;
         end
-        pass_d3[lane] <= pass;
+        pass_d2[lane] <= pass;
       end
     end
   end
@@ -308,20 +362,20 @@ module chd_fsync_slip
         compare_t a_minus_b;
         compare_t twice_v_minus_b;
         compare_t twice_v_minus_a;
-        twice_u = compare_t'(prefix_u_d2[lane][Window]) <<< 1;
-        twice_v = compare_t'(prefix_v_d2[lane][Window]) <<< 1;
-        total_a = compare_t'(prefix_a_d2[lane][Window]);
-        total_b = compare_t'(prefix_b_d2[lane][Window]);
+        twice_u = compare_t'(prefix_u_d1[lane][Window]) <<< 1;
+        twice_v = compare_t'(prefix_v_d1[lane][Window]) <<< 1;
+        total_a = compare_t'(prefix_a_d1[lane][Window]);
+        total_b = compare_t'(prefix_b_d1[lane][Window]);
         a_plus_b = total_a + total_b;
         a_plus_2u = total_a + twice_u;
         twice_u_minus_b = twice_u - total_b;
         a_minus_b = total_a - total_b;
         twice_v_minus_b = twice_v - total_b;
         twice_v_minus_a = twice_v - total_a;
-        at_least_d3[lane][0] <= {twice_u_minus_b >= 0, a_plus_2u >= 0, a_plus_b >= 0};
-        at_least_d3[lane][1] <= {twice_v_minus_a >= 0, twice_v_minus_b >= 0, a_minus_b >= 0};
-        at_least_d3[lane][2] <= {twice_u_minus_b <= 0, a_plus_2u <= 0, a_plus_b <= 0};
-        at_least_d3[lane][3] <= {twice_v_minus_a <= 0, twice_v_minus_b <= 0, a_minus_b <= 0};
+        at_least_d2[lane][0] <= {twice_u_minus_b >= 0, a_plus_2u >= 0, a_plus_b >= 0};
+        at_least_d2[lane][1] <= {twice_v_minus_a >= 0, twice_v_minus_b >= 0, a_minus_b >= 0};
+        at_least_d2[lane][2] <= {twice_u_minus_b <= 0, a_plus_2u <= 0, a_plus_b <= 0};
+        at_least_d2[lane][3] <= {twice_v_minus_a <= 0, twice_v_minus_b <= 0, a_minus_b <= 0};
       end
     end
   end
@@ -331,7 +385,7 @@ module chd_fsync_slip
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
         logic [7:0] pass;
-        pass = pass_d3[lane];
+        pass = pass_d2[lane];
         for (int current = 0; current < 4; current++) begin
           logic [2:0] candidate_pass;
           logic [2:0] at_least;
@@ -342,17 +396,17 @@ module chd_fsync_slip
             2: candidate_pass = {pass[0], pass[6], pass[5]};
             default: candidate_pass = {pass[2], pass[4], pass[6]};
           endcase
-          at_least = at_least_d3[lane][current];
+          at_least = at_least_d2[lane][current];
           wins[0] = candidate_pass[0] && (!candidate_pass[1] || at_least[0])
               && (!candidate_pass[2] || at_least[1]);
           wins[1] = candidate_pass[1] && (!candidate_pass[0] || !at_least[0])
               && (!candidate_pass[2] || at_least[2]);
           wins[2] = candidate_pass[2] && (!candidate_pass[0] || !at_least[1])
               && (!candidate_pass[1] || !at_least[2]);
-          if (wins[0]) next_d4[lane][current] <= 2'(current) + 2'd1;
-          else if (wins[1]) next_d4[lane][current] <= 2'(current) + 2'd3;
-          else if (wins[2]) next_d4[lane][current] <= 2'(current) + 2'd2;
-          else next_d4[lane][current] <= 2'(current);
+          if (wins[0]) next_d3[lane][current] <= 2'(current) + 2'd1;
+          else if (wins[1]) next_d3[lane][current] <= 2'(current) + 2'd3;
+          else if (wins[2]) next_d3[lane][current] <= 2'(current) + 2'd2;
+          else next_d3[lane][current] <= 2'(current);
         end
       end
     end
@@ -360,14 +414,14 @@ module chd_fsync_slip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decide_q[5:2] <= '0;
-      slot_q[5:2]   <= '0;
+      decide_q[4:2] <= '0;
+      slot_q[4:2]   <= '0;
     end else if (clear) begin
-      decide_q[5:2] <= '0;
-      slot_q[5:2]   <= '0;
+      decide_q[4:2] <= '0;
+      slot_q[4:2]   <= '0;
     end else if (step) begin
-      decide_q[5:2] <= decide_q[4:1];
-      slot_q[5:2]   <= slot_q[4:1];
+      decide_q[4:2] <= decide_q[3:1];
+      slot_q[4:2]   <= slot_q[3:1];
     end
   end
 
@@ -389,11 +443,11 @@ module chd_fsync_slip
       current = start_q[4] ? initial_offset : offset_q;
       total   = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        if (decide_q[5][lane]) begin
-          next   = next_d4[lane][current];
+        if (decide_q[4][lane]) begin
+          next   = next_d3[lane][current];
           change = next - current;
           total  = total + (change == 2'd2 ? 3'd2 : change == 2'd0 ? 3'd0 : 3'd1);
-          offset_table[slot_q[5][lane]] <= next;
+          offset_table[slot_q[4][lane]] <= next;
           current = next;
         end
       end
