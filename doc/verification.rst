@@ -304,7 +304,8 @@ Tests
        of them inside a training word. At most 128 corrupted data symbols per
        slip and polarization, none for the slip in the training word, at most
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
-       quarter turns applied and ``IRQ_STATUS.cycle_slip`` set
+       quarter turns applied on each of the two outputs (10) and
+       ``IRQ_STATUS.cycle_slip`` set
    * - ``top_capture_backpressure``
      - Two chains on one sample file, one of them taking a capture of 64
        beats from every tap into a memory that stalls 60 % of AW and W
@@ -408,6 +409,34 @@ BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
 half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
 exits non-zero because the design targets were not measured.
 
+The model half has been run with seed 1 and 40 superframes per point. The
+design half has not, because the chain does not lock at P = 16 yet and a
+P = 128 point takes far longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Model BER, differential
+     - Model BER, plain
+   * - 5 dB
+     - 9.0×10\ :sup:`-2`
+     - no timing lock
+   * - 6 dB
+     - 5.7×10\ :sup:`-2`
+     - no timing lock
+   * - 7 dB
+     - 3.3×10\ :sup:`-2`
+     - no timing lock
+   * - 8 dB
+     - 1.7×10\ :sup:`-2`
+     - no timing lock
+
+With differential encoding the model reaches BER 2×10\ :sup:`-2` at 7.75 dB,
+where Gray QPSK needs 6.25 dB. Without it, on the same channel and noise with
+other data, the model's timing lock detector never sets and the loop slips
+about 20 times per 2,560 beats, so there is no figure (see Known issues).
+
 Invariants and corner cases
 ---------------------------
 
@@ -509,10 +538,13 @@ the top level yet.
        monitor page says the unit's ``capture_done`` pulses, so the register
        must hold it
    * - ``make perf``, model only
-     - Use case 2's channel at 8 dB, P = 128, no clock offset
+     - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
+       at 5 to 8 dB, P = 128, no clock offset, no differential encoding
      - Timing lock and a preload near zero
-     - The model of *Timing recovery* preloads 0.011 sample per beat, never
-       sets lock and slips 20 times in 2,560 beats, and no superframe decodes
+     - At 8 dB the model of *Timing recovery* preloads 0.011 sample per beat,
+       its lock average stays negative, it slips 20 times in 2,560 beats and
+       the clock step never ends. The same channel locks with 1 GHz offset,
+       or with 2.5 GHz and no DGD or PDL
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
 
 The FOE step's gains are written by the harness as ``kp_shift`` 4 and

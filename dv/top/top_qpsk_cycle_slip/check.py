@@ -55,13 +55,13 @@ def slip_checks(out, matched, record, meta):
     if stray > 4 * len(corrupted):
         failures.append("%d corrupted symbols away from the slips" % stray)
 
-    # Count every slip with its size
+    # Count every slip with its size on each output, since the jumps turn both polarizations
     notes = toptest.read_notes(out)
-    expected = sum(abs(quarters) for _, _, quarters in JUMPS)
+    expected = 2 * sum(abs(quarters) for _, _, quarters in JUMPS)
     slips = toptest.note(notes, "fsync_slip_count", failures)
     irq = toptest.note(notes, "irq_status", failures)
     if slips is not None:
-        print("check: FSYNC_SLIP_COUNT %d, %d quarter turns applied" % (slips, expected))
+        print("check: FSYNC_SLIP_COUNT %d, %d quarter turns over both outputs" % (slips, expected))
         if slips != expected:
             failures.append("FSYNC_SLIP_COUNT %d, expected %d" % (slips, expected))
     if irq is not None and not irq >> 5 & 1:
