@@ -183,10 +183,10 @@ class TimingRecovery:
         if self.enabled:
             # Lock on the coherent real part of the normalized determinant
             self.coherence += self.coherent_part - self.coherence / 512
-            if self.coherence < 512 * 512:
+            if self.coherence < 1024 * 512:
                 self.locked = False
                 self.coherent_updates = 0
-            elif self.coherence > 1024 * 512:
+            elif self.coherence > 2048 * 512:
                 self.coherent_updates += 1
                 self.locked = self.locked or self.coherent_updates >= 64
             if not self.slip_pending and self.phase > 0.75:
