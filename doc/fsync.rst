@@ -33,26 +33,26 @@ line fills.
      - Hold line (flops)
    * - 16
      - 31
-     - 44
-     - 33,292
+     - 43
+     - 32,480
    * - 32
      - 15
-     - 28
-     - 39,475
+     - 27
+     - 37,896
    * - 64
      - 7
-     - 20
-     - 52,938
+     - 19
+     - 49,824
    * - 128
      - 4
-     - 17
-     - 86,590
+     - 16
+     - 80,405
 
-``LookAhead = Span + 13`` at every ``P``. ``Span`` is the largest number of
+``LookAhead = Span + 12`` at every ``P``. ``Span`` is the largest number of
 beats from the beat holding the first symbol of a pilot slot to the beat that
 completes the last slot of that slot's decision window (see Offset
 decision), which is ``512 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``.
-The other 13 steps are fixed:
+The other 12 steps are fixed:
 
 .. list-table::
    :header-rows: 1
@@ -69,27 +69,27 @@ The other 13 steps are fixed:
        value joins the pilots of the beat
    * - running sums
      - 1
-     - each slot is written as a running sum, so that every prefix of a
-       window is one difference
+     - each slot is written as running sums of ``u``, ``v``, ``v - u`` and
+       ``v + u``, so that every prefix of a window is one difference
    * - decision
-     - 5
-     - ring read and difference, candidate sums, prefix tests, choice of
-       the next offset, application in slot order
+     - 4
+     - ring read and prefix differences, prefix and candidate tests, choice
+       of the next offset, application in slot order
    * - output
      - 2
      - offset correction, then differential decoding and the pilot check
 
 The aligned beats wait for their decisions in a hold line of
-``Span + 10`` beats, which the alignment and output stages complete. Each
+``Span + 9`` beats, which the alignment and output stages complete. Each
 beat of it holds both polarizations (``48 P`` bits) with the beat number,
 tag, mode, ``diff_decode`` and tracking flag, which is the flop count in the
-table. At ``P = 128`` the ten fixed beats of the hold line cost 61,850 flops
+table. At ``P = 128`` the nine fixed beats of the hold line cost 55,665 flops
 and the window's four beats 24,740. Each stage keeps to the timing rule of
 one carry-propagate add, or one compare-and-select level, per cycle at
-575 MHz. Running sums of ``v - u`` and ``v + u`` kept beside those of ``u``
-and ``v`` would remove one decision step at the cost of two more rings per
-output, which the design does not do. You should therefore count on 17
-beats of look-ahead at ``P = 128``, not the two pilot spacings alone.
+575 MHz. The training-tail average alone needs three adder stages, and the
+pilots of a beat wait for it because the running sums are written in slot
+order. You should therefore count on 16 beats of look-ahead at ``P = 128``,
+not the two pilot spacings alone.
 
 Acquisition
 -----------
@@ -335,7 +335,7 @@ Size and timing
 ---------------
 
 The figures below come from ``make synth`` at the slow corner with
-``SYNTH_SIZES`` set to 16 and 32, run for this unit and chd_llr alone. They are
+``SYNTH_SIZES`` set to 16 and 32, run for this unit alone. They are
 estimates before layout, which the synthesis step rates as accurate to about
 3 %, so the small margins below are not a guarantee of closure after layout.
 
@@ -347,17 +347,17 @@ estimates before layout, which the synthesis step rates as accurate to about
      - Registers
      - Slack at 1,739 ps
    * - 16
-     - 197,778
-     - 49,981
-     - 17 ps
+     - 201,368
+     - 49,947
+     - 10 ps
    * - 32
-     - 287,251
-     - 64,206
-     - 1 ps
+     - 289,619
+     - 63,405
+     - 18 ps
 
-The latest path at both sizes starts at ``cpr_fsync_valid`` or
-``ctl_dp_reset``, whose step enable reaches every register, and ends at the
-first prefix difference of a decision. ``P = 128`` was not synthesized.
+The latest path at both sizes runs from the registered slot index of a
+decision through the read of the running-sum ring to a prefix difference.
+``P = 128`` was not synthesized.
 
 Soft reset and restart
 ----------------------
