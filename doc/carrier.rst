@@ -231,7 +231,9 @@ instead breaks the ties at ``16k+8`` upward and biases the estimate by about
 1.2·10^-4 turn per symbol (7.8 MHz at 64 GBd). The ``2P`` phasors
 of the beat (both polarizations) are summed by a registered adder tree, the
 beat sum is shifted right by ``max(0, log2(2P) - 4)`` and accumulated in two
-30-bit registers.
+30-bit registers. Each register is kept as two 15-bit halves, and the carry out
+of the low half reaches the high half one cycle later. The normalization
+below adds a carry that is still pending, so the result is the plain sum.
 
 When you pulse ``ctl_foe_ctrl.coarse_load``, chd_foe clears the accumulators and
 ``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
@@ -528,9 +530,9 @@ layout.
      - Registers
      - Slack at 1,739 ps
    * - chd_foe
-     - 124,126
-     - 31,852
-     - -10 ps
+     - 124,144
+     - 31,854
+     - 2 ps
    * - chd_cpr
      - 964,697
      - 163,392
@@ -538,9 +540,7 @@ layout.
 
 Synthesis trades spare time for area, and it builds most adders as ripple
 chains until the period is used up. The slack is therefore small on many paths
-and does not show how deep a stage is. Note that chd_foe misses the period by
-10 ps on the 30-bit accumulator of the coarse estimator, which is within the
-spread between this estimate and layout but is not yet closed.
+and does not show how deep a stage is.
 
 Blind phase search takes most of chd_cpr. Every symbol is scored 48 times per
 beat (16 coarse test phases, and 8 fine ones in each of the four windows it

@@ -26,6 +26,7 @@ module chd_foe_coarse
   localparam int SumWidth = PhasorWidth + Levels;
   localparam int SumShift = (Levels > 4) ? Levels - 4 : 0;
   localparam int AccWidth = 30;
+  localparam int LowWidth = 15;
   localparam int AngleInputWidth = 14;
   localparam int AngleWidth = 20;
   localparam int InnerLimit = 586;
@@ -147,44 +148,72 @@ module chd_foe_coarse
     end
   end
 
-  // Accumulate over the window
-  acc_t acc_x_q;
-  acc_t acc_y_q;
+  // Accumulate over the window in two halves. The carry out of the low half is
+  // added to the high half one cycle later to keep each carry chain at 15 bits.
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic signed [AccWidth-LowWidth-1:0] high_t;
+
+  low_t acc_x_low_q;
+  low_t acc_y_low_q;
+  high_t acc_x_high_q;
+  high_t acc_y_high_q;
+  logic carry_x_q;
+  logic carry_y_q;
   logic collecting_q;
   logic [15:0] beat_count_q;
   logic window_full_q;
-  logic [15:0] window_beats;
+  logic [15:0] last_count;
+  logic adding;
   acc_t beat_x;
   acc_t beat_y;
   sum_t beat_x_scaled;
   sum_t beat_y_scaled;
+  logic [LowWidth:0] low_x_sum;
+  logic [LowWidth:0] low_y_sum;
 
-  assign window_beats = 16'(1) << beats_log2;
+  assign last_count = ~(16'hFFFF << beats_log2);
   assign beat_x_scaled = tree_x_q[Levels][0] >>> SumShift;
   assign beat_y_scaled = tree_y_q[Levels][0] >>> SumShift;
   assign beat_x = acc_t'(beat_x_scaled);
   assign beat_y = acc_t'(beat_y_scaled);
+  assign adding = collecting_q && tree_valid_q[Levels];
+  assign low_x_sum = {1'b0, acc_x_low_q} + {1'b0, beat_x[LowWidth-1:0]};
+  assign low_y_sum = {1'b0, acc_y_low_q} + {1'b0, beat_y[LowWidth-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_x_q <= '0;
-      acc_y_q <= '0;
+      acc_x_low_q <= '0;
+      acc_y_low_q <= '0;
+      acc_x_high_q <= '0;
+      acc_y_high_q <= '0;
+      carry_x_q <= 1'b0;
+      carry_y_q <= 1'b0;
       collecting_q <= 1'b0;
       beat_count_q <= '0;
       window_full_q <= 1'b0;
     end else if (clear || start) begin
-      acc_x_q <= '0;
-      acc_y_q <= '0;
+      acc_x_low_q <= '0;
+      acc_y_low_q <= '0;
+      acc_x_high_q <= '0;
+      acc_y_high_q <= '0;
+      carry_x_q <= 1'b0;
+      carry_y_q <= 1'b0;
       collecting_q <= start && !clear;
       beat_count_q <= '0;
       window_full_q <= 1'b0;
     end else begin
       window_full_q <= 1'b0;
-      if (collecting_q && tree_valid_q[Levels]) begin
-        acc_x_q <= acc_x_q + beat_x;
-        acc_y_q <= acc_y_q + beat_y;
+      acc_x_high_q <= acc_x_high_q + (adding ? high_t'(beat_x >>> LowWidth) : '0)
+          + high_t'(carry_x_q);
+      acc_y_high_q <= acc_y_high_q + (adding ? high_t'(beat_y >>> LowWidth) : '0)
+          + high_t'(carry_y_q);
+      carry_x_q <= adding && low_x_sum[LowWidth];
+      carry_y_q <= adding && low_y_sum[LowWidth];
+      if (adding) begin
+        acc_x_low_q <= low_x_sum[LowWidth-1:0];
+        acc_y_low_q <= low_y_sum[LowWidth-1:0];
         beat_count_q <= beat_count_q + 16'd1;
-        if (beat_count_q + 16'd1 == window_beats) begin
+        if (beat_count_q == last_count) begin
           collecting_q  <= 1'b0;
           window_full_q <= 1'b1;
         end
@@ -192,10 +221,15 @@ module chd_foe_coarse
     end
   end
 
-  // Normalize by the window length
+  // Normalize by the window length, taking in the last carry
   logic norm_valid_q;
   logic signed [AngleInputWidth-1:0] norm_x_q;
   logic signed [AngleInputWidth-1:0] norm_y_q;
+  acc_t acc_x;
+  acc_t acc_y;
+
+  assign acc_x = {acc_x_high_q + high_t'(carry_x_q), acc_x_low_q};
+  assign acc_y = {acc_y_high_q + high_t'(carry_y_q), acc_y_low_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,8 +241,8 @@ module chd_foe_coarse
 
   always_ff @(posedge clk) begin
     if (window_full_q) begin
-      norm_x_q <= AngleInputWidth'(acc_x_q >>> beats_log2);
-      norm_y_q <= AngleInputWidth'(acc_y_q >>> beats_log2);
+      norm_x_q <= AngleInputWidth'(acc_x >>> beats_log2);
+      norm_y_q <= AngleInputWidth'(acc_y >>> beats_log2);
     end
   end
 
