@@ -208,14 +208,26 @@ def emulate(channel, points, seed):
     return codes, truth
 
 
-def build(channel, superframes, seed):
+def build(channel, superframes, seed, switch=None):
     """Framing and channel for a whole run.
 
     The symbol stream starts at channel.start_symbol of the first superframe
-    (drawn from the seed when None). Returns (adc, tx), tx holding the
-    transmitted stream in the order it was sent.
+    (drawn from the seed when None). switch, if given, is (superframe, mode):
+    from that superframe on the transmitter sends the other modulation.
+    Returns (adc, tx), tx holding the transmitted stream in the order it was
+    sent.
     """
     tx = framing.stream(superframes, channel.mode, seed, channel.diff_encode)
+
+    # Switch the modulation at a superframe, keeping unit power
+    if switch is not None:
+        first, mode = switch
+        later = framing.stream(superframes, mode, seed + 1)
+        later["points"] = later["points"] * (framing.unit_power_scale(mode)
+                                             / framing.unit_power_scale(channel.mode))
+        cut = first * framing.SUPERFRAME
+        for name in ("points", "bits", "sent", "kinds"):
+            tx[name][:, cut:] = later[name][:, cut:]
     rng = np.random.default_rng(seed + 104729)
     start = channel.start_symbol
     if start is None:

@@ -27,7 +27,7 @@ def write_settings(out, settings):
             handle.write("%s %d\n" % (key, int(value)))
 
 
-def generate(argv, link, superframes, settings):
+def generate(argv, link, superframes, settings, switch=None):
     """Build the sample file and the truth for one chain run."""
     args = options(argv)
     out = pathlib.Path(args.out)
@@ -39,7 +39,7 @@ def generate(argv, link, superframes, settings):
 
     print("gen: %d superframes, %s, seed %d" % (superframes, link.to_json().replace("\n", ""),
                                                 args.seed), flush=True)
-    adc, tx = channel.build(link, superframes, args.seed)
+    adc, tx = channel.build(link, superframes, args.seed, switch)
     beats = vectors.write_adc(out / "adc.hex", adc, 2 * args.symbols_per_beat)
     vectors.save_truth(out, tx, link, {"seed": args.seed, "superframes": superframes,
                                        "symbols_per_beat": args.symbols_per_beat, "beats": beats})
