@@ -158,11 +158,11 @@ module tb
     read_params();
     total = params["cycles"];
     ctl_fsync_cfg.mode = ModeQpsk;
-    ctl_fsync_cfg.diff_decode = 1'b0;
+    ctl_fsync_cfg.diff_decode = params["diff"][0];
     ctl_fsync_cfg.detect_threshold = 6'(params["threshold"]);
     ctl_fsync_cfg.missing_limit = 4'(params["missing_limit"]);
     ctl_llr_cfg.mode = ModeQpsk;
-    ctl_llr_cfg.diff_decode = 1'b0;
+    ctl_llr_cfg.diff_decode = params["diff"][0];
     stimulus = $fopen({data_dir, "/stimulus.hex"}, "r");
     fsync_handle = $fopen({data_dir, "/dump.txt"}, "w");
     llr_handle = $fopen({data_dir, "/llr_dump.txt"}, "w");

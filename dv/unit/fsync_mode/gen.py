@@ -1,4 +1,5 @@
-"""QPSK to 16QAM by a commit tagged with a superframe start, through the frame synchronizer and the demapper."""
+"""QPSK with differential decoding to 16QAM by a commit tagged with a superframe start, through the frame
+synchronizer and the demapper."""
 
 import os
 import sys
@@ -13,6 +14,7 @@ scenario.update({
     "rotation": (1, 2),
     "skew": -4,
     "sigma": 100.0,
+    "diff": 1,
     "bubbles": 0.05,
     "mode_from": 5,
 })

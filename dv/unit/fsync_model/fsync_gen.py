@@ -105,6 +105,12 @@ def build(scenario, out, seed, symbols_per_beat):
         print(f"gen: pol {pol} model changes {changes}, two-pilot rule would count {old}", flush=True)
         expected_re[pol], expected_im[pol] = fm.fsync_output(
             rx_re[pol], rx_im[pol], pol, slot_offsets, diff_from, mode)
+        if scenario["mode_from"] is not None:
+            # No differential decoding from the 16QAM superframes on
+            switch = scenario["mode_from"] * sf
+            plain_re, plain_im = fm.fsync_output(rx_re[pol], rx_im[pol], pol, slot_offsets, -1, 1)
+            expected_re[pol, switch:] = plain_re[switch:]
+            expected_im[pol, switch:] = plain_im[switch:]
 
     os.makedirs(out, exist_ok=True)
     np.savez(os.path.join(out, "expected.npz"), expected_re=expected_re, expected_im=expected_im,
