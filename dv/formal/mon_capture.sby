@@ -3,12 +3,14 @@ safety
 progress
 
 [options]
-mode prove
+safety: mode prove
 safety: depth 12
+progress: mode bmc
+progress: depth 120
 
 [engines]
 safety: smtbmc yices
-progress: abc pdr
+progress: smtbmc yices
 
 [script]
 safety: read_slang chd_pkg.sv free_ram.sv chd_mon_capture.sv mon_capture_formal.sv --top mon_capture_formal -G MaxBeats=8

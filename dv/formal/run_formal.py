@@ -16,6 +16,7 @@ ROOT = HERE.parent.parent
 PROOFS = [
     ("tr_gearbox.sby", "p2", "pass"),
     ("tr_gearbox.sby", "p4", "pass"),
+    ("tr_gearbox.sby", "p16", "pass"),
     ("cfg_commit.sby", "in_domain", "pass"),
     ("cfg_commit.sby", "out_domain", "pass"),
     ("cfg_commit.sby", "any_order", "known"),
@@ -49,9 +50,12 @@ def run_proof(sby, task, build, timeout):
     if failed:
         detail = "failed: " + ", ".join(sorted(set(failed)))
     elif "successful proof by k-induction" in text:
-        detail = "k-induction"
+        detail = "unbounded, k-induction"
+    elif status == "PASS" and "engine_0 (abc pdr)" in text:
+        detail = "unbounded, pdr"
     elif status == "PASS":
-        detail = "pdr"
+        steps = re.findall(r"Checking assertions in step (\d+)", text)
+        detail = f"bounded, depth {int(steps[-1]) + 1}" if steps else "bounded"
     return name, status, detail
 
 
