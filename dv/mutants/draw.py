@@ -18,7 +18,11 @@ TITLE = ("# Deliberate test bugs (mutants). Each row is applied to a copy of the
 def candidates(unit, wanted):
     rows = []
     for path in sorted((ROOT / "rtl").glob(f"chd_{unit}*.sv")):
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        lines = path.read_text().splitlines()
+        # Skip generated constant tables
+        if any("generated" in line.lower() for line in lines[:3]):
+            continue
+        for number, text in enumerate(lines, 1):
             if is_candidate(text) and line_class(text) == wanted:
                 rows.append(f"{path.relative_to(ROOT)}:{number}")
     return rows

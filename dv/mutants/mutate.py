@@ -41,9 +41,15 @@ def line_class(text):
     return "control" if CONTROL_WORDS.search(text) else "datapath"
 
 
+# Reset and clear values, and loop headers, which only restructure the build
+CONSTANT_LOAD = re.compile(r"^[\w.\[\]]+\s*<=\s*(\d*'[bdh]?[0-9a-fA-F]+|'[01])\s*;$")
+
+
 def is_candidate(text):
     code = text.split("//", 1)[0].strip()
     if not code or code.startswith(("import", "module", "endmodule", "parameter",
-                                     "localparam", "typedef", "`")):
+                                     "localparam", "typedef", "`", "for ", "for(")):
+        return False
+    if CONSTANT_LOAD.match(code):
         return False
     return mutate(text) is not None
