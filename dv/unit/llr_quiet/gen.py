@@ -1,4 +1,4 @@
-"""Quiet superframes whose noise energy saturates the scale, between noisy ones."""
+"""Quiet superframes whose noise energy saturates the scale, between noisy ones, with no idle cycles."""
 
 import os
 import sys
@@ -11,6 +11,7 @@ scenario.update({
     "modes": [1, 1, 1, 1, 1],
     "sigma": [130.0, 8.0, 130.0, 8.0, 60.0],
     "special": True,
+    "bubbles": 0.0,
 })
 
 if __name__ == "__main__":
