@@ -42,8 +42,9 @@ fills on its handshake and empties when its request completes, and its ready
 is high when the slot is empty or empties in the same cycle. A register
 access completes in one cycle once its slots are full and its response slot
 is free, so the write and read paths each sustain one access per cycle. All
-three readies are gated by ``rst_n``, which is the synchronized reset, so no
-request is taken before the synchronizer releases.
+three readies and both response valids are gated by ``rst_n``, which is the
+synchronized reset, so no request is taken and no response is shown before
+the synchronizer releases, whatever state the flops powered up in.
 
 Histogram accesses share one request port to chd_mon. Only one is
 outstanding. A read waiting in its slot takes the port ahead of a write. The
@@ -101,9 +102,12 @@ Acquisition sequencer
 
 The sequencer counts beats from ``power_valid`` of chd_fe and samples every
 status input it uses through one register. Each step begins with a hold
-phase of ``SETTLE_BEATS`` beats in which its own loop is held in reset, and
-its exit condition is tested only after a further ``SETTLE_BEATS`` beats, so
-a stale status from before the reset cannot end the step.
+phase in which its own loop is held in reset. The hold lasts ``SETTLE_BEATS``
+beats, except in the clock step, where it lasts ``CLOCK_HOLD`` beats. The
+CMA, FOE and frame steps test their exit condition only after a further
+``SETTLE_BEATS`` beats, so a stale status from before the reset cannot end
+the step. The clock step needs no such delay, because chd_tr clears
+``locked`` on a loop reset and while the loop is disabled.
 
 .. list-table::
    :header-rows: 1
@@ -127,16 +131,19 @@ a stale status from before the reset cannot end the step.
      - Last fine point done, the setting stays at the best fine point
      - Clock
    * - 2 clock
-     - Hold (loop reset), one cycle of ``rate_preload``, then ``loop_enable``
+     - Hold (loop reset, ``loop_enable`` low) for ``CLOCK_HOLD`` beats counted
+       while ``coef_busy`` is low, one cycle of ``rate_preload``, then
+       ``loop_enable``
      - ``tr.locked``
      - CMA
    * - 3 CMA
      - Hold (``tap_reset``), then ``update_enable``
-     - ``error_power`` below ``CMA_THRESHOLD`` on a beat
+     - ``error_power`` below ``CMA_THRESHOLD.error_power`` in QPSK mode, or
+       below ``error_power_16qam`` in 16QAM mode, on a beat
      - FOE
    * - 4 FOE
-     - Hold (FOE loop reset), then ``coarse_load`` until ``coarse_done``, then
-       ``fine_enable`` for ``SETTLE_BEATS`` beats
+     - Hold (FOE loop reset), one cycle of ``coarse_load``, a wait for
+       ``coarse_done``, then ``fine_enable`` for ``SETTLE_BEATS`` beats
      - Fine phase settled
      - Frame
    * - 5 frame
@@ -151,6 +158,23 @@ a stale status from before the reset cannot end the step.
 The best point is the first one with the largest integrated metric. The first
 step is the CD scan, or the clock step while ``SEQ_CONTROL.cd_fixed`` is set.
 While ``cd_fixed`` is set, ``CD_FIXED`` is sent to chd_cdc in every step.
+
+The clock hold fills chd_tr's rotation average before the rate preload,
+which needs the loop held for at least 1,024 band edges (Timing recovery,
+section Rate preload). chd_cdc sends one band edge per beat, and it reaches
+chd_tr less than 64 cycles after the sequencer has counted that beat. The
+reset value of ``CLOCK_HOLD``, 1,088 beats, therefore covers at least 1,024
+band edges at any beat rate. Beats with ``coef_busy`` high are not counted,
+because the coefficients change when the clock step follows a CD scan.
+``TIMEOUT_CLOCK`` must exceed the hold plus the time chd_tr takes to lock,
+which was up to 3,006 band edges in its chain tests, so it resets to 8,192
+beats.
+
+``coarse_load`` is a pulse, because chd_foe restarts its coarse window on
+every ``coarse_load`` (Carrier recovery, section Coarse estimator). The
+``CMA_THRESHOLD`` reset values follow the error power that chd_mimo reads
+after CMA convergence (Adaptive equalizer, section Error power). That is
+about 900 on QPSK, and about 4,700 on 16QAM, which CMA cannot bring lower.
 
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
 (``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise):
@@ -170,8 +194,10 @@ The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
      - 0x711
    * - FOE hold
      - 0x711 + rde
-   * - FOE coarse load
+   * - FOE coarse load (one cycle)
      - 0x651 + rde
+   * - FOE wait for ``coarse_done``
+     - 0x611 + rde
    * - FOE fine, frame hold
      - 0x491 + rde
    * - Frame search
@@ -234,7 +260,9 @@ The event inputs are sampled twice. A flag event is a 0 to 1 change between
 the two samples and a counter event is an increase, so a counter clear or a
 soft reset raises nothing. Each sticky bit is set by its event and cleared by
 a write of 1, and the set wins when both happen at one edge. ``irq`` is the OR
-of the sticky bits that are enabled.
+of the sticky bits that are enabled, gated by ``rst_n``. The gate keeps
+``irq`` low from the moment the reset asserts, even when the flops power up
+set and the reset reaches them without an edge.
 
 Timing
 ------
@@ -255,13 +283,13 @@ bits, and the compare of two 32-bit sums has its own cycle
      - Registers
      - Slow-corner timing at 1,739 ps
    * - 16
-     - 9,622
-     - 2,155
-     - met
+     - 9,819
+     - 2,187
+     - met, 18 ps slack
    * - 128
-     - 9,650
-     - 2,155
-     - met
+     - 9,797
+     - 2,187
+     - met, 6 ps slack
 
 These figures come from the unit synthesis that ``make synth`` runs (with
 ``SYNTH_SIZES=128`` for the second row), here for chd_ctl alone. The timing
@@ -276,18 +304,31 @@ register specification, builds its own register model from it, and drives
 chd_ctl through an AXI4-Lite master that stalls every channel at random. A
 port monitor finds the edge at which each access was performed and applies
 the model in that order, with a read seen before a write at the same edge.
-A behavioural model of the units' status (a coefficient engine that is busy
-for four cycles, a synthetic clock-tone metric that peaks at a chosen
-dispersion, loops that lock after a fixed number of beats, superframe tags
-four superframes ahead) stands around the unit. The bound checker
-``dv/bind/chd_ctl_chk.sv`` checks the AXI4-Lite handshake rules, one response
-per request and the interrupt equation in every run.
+A behavioural model of the units' status stands around the unit. It has a
+coefficient engine that is busy for four cycles, a synthetic clock-tone
+metric that peaks at a chosen dispersion, loops that lock after a fixed
+number of cycles, a coarse frequency window of ten beats that restarts on
+every ``coarse_load`` as chd_foe's does, and superframe tags four
+superframes ahead. Beats arrive in every cycle or at a set duty. A port
+monitor checks in every run that ``rate_preload`` lasts one cycle with the
+loop held, that it follows at least ``CLOCK_HOLD`` beats of loop reset, and
+that ``loop_enable`` rises only in the cycle after it, and that
+``coarse_load`` lasts one cycle and ``fine_enable`` rises only after
+``coarse_done``. The bound checker ``dv/bind/chd_ctl_chk.sv`` checks the
+AXI4-Lite handshake rules, one response per request, the interrupt equation,
+a low ``irq`` in reset and the same pulse and order rules for
+``coarse_load``, ``rate_preload`` and ``loop_enable``.
 
 .. list-table::
    :header-rows: 1
 
    * - Scenario
      - What is checked
+   * - Random start
+     - ``irq``, the response valids and the readies stay low in reset while
+       the interrupt status, the live registers and the response flops are
+       forced to random set values (the simulator's random start is applied
+       only to chd_top, in ``top_random_init``)
    * - Reset values
      - Every register after a hard reset, including the 32 skew taps
    * - Random traffic
@@ -318,6 +359,15 @@ per request and the interrupt equation in every run.
        return with a new dispersion, loss of lock by training word and by
        pilot error rate, gearbox overflow, step timeout from the clock step
        and from the CD scan
+   * - Clock hold
+     - The reset value of ``CLOCK_HOLD`` at 70 % beat duty: at least 1,024,
+       ``rate_preload`` after ``CLOCK_HOLD`` ± 1 held beats counted at the
+       ports, ``loop_enable`` in the next cycle, one ``coarse_load`` in the
+       FOE step and the clock step left at lock. Without lock the clock step
+       is held until ``TIMEOUT_CLOCK`` and then times out.
+   * - CMA threshold
+     - A converged error power of 4,700 ends the CMA step in 16QAM mode and
+       holds it until its timeout in QPSK mode
    * - Resets
      - Soft reset in mid-traffic with a tagged commit in flight, frozen set
        kept, a histogram read during the soft reset, release write and a read
@@ -326,10 +376,10 @@ per request and the interrupt equation in every run.
        the first edge and taken at edge 3
 
 ``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
-per beat, and all three pass with about 9,000 checks each. Lint (Verilator ``-Wall`` and slang)
-is clean on chd_ctl alone at 16, 32 and 128 symbols per beat, and the
-synthesis elaboration check on chd_ctl alone at 16 symbols per beat finds no
-latch, loop, undriven net or out-of-range index.
+per beat, and all three pass with about 11,100 checks each. Lint (Verilator
+``-Wall`` and slang) is clean on chd_ctl alone at 16 and 128 symbols per
+beat, and the synthesis elaboration check on chd_ctl alone at both sizes
+finds no latch, loop, or undriven or multiply driven net.
 
 Limitations
 -----------
@@ -340,5 +390,7 @@ Limitations
   software clears the counters.
 * A histogram response later than 64 cycles after its request would be
   taken as the answer to the next histogram access.
-* The chd_cdc wavelength field is 16 bits wide, so ``CDC_WAVELENGTH`` holds
-  the wavelength less 1,500 nm in pm, and chd_cdc must add the offset.
+* ``COMMIT_HOLD`` below its minimum of ``A + 1`` (Ports and registers,
+  section Shadow commit) and ``CLOCK_HOLD`` below 1,088 are accepted,
+  although they can let the frozen set change before the last unit has taken
+  it, or preload chd_tr from a partly filled average.

@@ -232,7 +232,7 @@ AXI4 capture master
    * - ``m_axi_wdata``, ``m_axi_wstrb``
      - out
      - 128, 16
-     - Data and byte strobes, all strobes high except in an aborted burst
+     - Data and byte strobes, all strobes high except in a burst cut short by a soft reset
    * - ``m_axi_wlast``
      - out
      - 1
@@ -246,8 +246,8 @@ AXI4 capture master
      - 4, 2
      - Response ID (ignored) and response
 
-The master writes only. A burst never crosses a 4 KB boundary, and at most four
-bursts are outstanding. A capture of ``B`` beats of a tap whose beat is ``W``
+The master writes only. A burst never crosses a 4 KB boundary, and one burst
+is outstanding at a time. A capture of ``B`` beats of a tap whose beat is ``W``
 bits wide writes ``B × W / 128`` consecutive 128-bit words starting at
 ``MON_CAPTURE_ADDRESS`` (with its four low bits taken as zero). Each beat is
 the unit's packed output vector as declared at its port, bit 0 in bit 0 of the
@@ -281,10 +281,9 @@ beat's first word, and beat ``k`` follows beat ``k - 1`` with no gap.
      - 48 P
      - 6
 
-A write response other than ``OKAY`` aborts the capture. Bursts already
-announced on the address channel are completed with their remaining beats
-written with all strobes low, so the protocol is never broken, and then
-``capture_error`` is set.
+A write response other than ``OKAY`` ends the capture and pulses
+``capture_error``. Because the response comes after the burst's last beat, no
+further burst is issued and the protocol is never broken.
 
 Reset
 -----
@@ -332,8 +331,9 @@ just after ``E``, and an ADC beat valid at edge ``E + 1`` is taken.
    * - The acquisition sequencer, which restarts from its first step after
        release
      - The AXI4-Lite slave, so accesses continue during a soft reset
-   * - chd_mon's statistics and capture sequencing (a capture in progress is
-       aborted after its announced bursts complete with strobes low)
+   * - chd_mon's statistics and capture sequencing (a capture that is still
+       filling is abandoned, and a burst being drained completes with strobes
+       low)
      - The AXI4 master's channel logic, and chd_mon's histogram access path and
        histogram contents
    * - A tagged commit in flight (``commit_busy`` clears)
@@ -576,7 +576,7 @@ Block control and acquisition, 0x0000
      - 31:0
      - beats
      - RW
-     - 4096
+     - 8192
      - Clock step timeout in beats, 0 for none
    * - 0x0048
      - TIMEOUT_CMA
@@ -619,7 +619,14 @@ Block control and acquisition, 0x0000
      - error_power
      - RW
      - 4096
-     - CMA step ends when chd_mimo's error power is below this
+     - CMA step ends when chd_mimo's error power is below this in QPSK mode
+   * - 0x005C
+     - CMA_THRESHOLD
+     - 31:16
+     - error_power_16qam
+     - RW
+     - 5200
+     - The same threshold in 16QAM mode
    * - 0x0060
      - LOS_THRESHOLD
      - 23:0
@@ -648,6 +655,13 @@ Block control and acquisition, 0x0000
      - RW
      - 128
      - Loss of lock when a window holds more pilot errors than this
+   * - 0x0070
+     - CLOCK_HOLD
+     - 15:0
+     - beats
+     - RW
+     - 1088
+     - Beats for which the clock step holds the timing loop before the rate preload
    * - 0x0080
      - STEP_BEATS_CD_SCAN
      - 31:0
@@ -852,7 +866,7 @@ Dispersion compensation (chd_cdc), 0x0200
      - centre_enable
      - RW-S
      - 0
-     - Add the band-centring delay from the frequency estimate
+     - Band centring, ignored by chd_cdc
    * - 0x0204
      - CDC_SAMPLE_RATE
      - 17:0
@@ -1027,7 +1041,7 @@ Equalizer (chd_mimo), 0x0400
      - threshold
      - RW-S
      - 192
-     - Normalized cross-correlation threshold, 256 is 1.0
+     - Threshold on the squared normalized cross-correlation of the two outputs, 256 is 1.0
    * - 0x0408
      - MIMO_TAP_SELECT
      - 1:0
@@ -1089,14 +1103,14 @@ Frequency offset (chd_foe), 0x0500
      - 3:0
      - kp_shift
      - RW-S
-     - 6
+     - 4
      - Fine loop proportional gain as a right shift
    * - 0x0500
      - FOE_CONTROL
      - 7:4
      - ki_shift
      - RW-S
-     - 12
+     - 7
      - Fine loop integral gain as a right shift
    * - 0x0500
      - FOE_CONTROL
@@ -1361,14 +1375,14 @@ Monitor and capture (chd_mon), 0x0900
      - capture_done
      - RO
      - 0
-     - The latest capture completed
+     - One-cycle pulse when a capture completes
    * - 0x0910
      - MON_STATUS
      - 2
      - capture_error
      - RO
      - 0
-     - The latest capture was aborted by a write error
+     - One-cycle pulse when a write error ends a capture
    * - 0x0914
      - MON_SNR
      - 15:0
@@ -1389,8 +1403,9 @@ datapath. A capture takes the capture registers when it starts, so a write
 while ``capture_busy`` is set applies to the next capture. A
 ``capture_start`` while ``capture_busy`` is set is ignored. Capture into the
 buffer always ends before its drain to memory begins, so the two never meet.
-``capture_done`` and ``capture_error`` stay set until the next
-``capture_start``.
+``capture_done`` and ``capture_error`` are one-cycle pulses, which a read of
+``MON_STATUS`` rarely sees. Poll the sticky ``IRQ_STATUS`` bits 6 and 7
+instead, or wait for ``capture_busy`` to fall.
 
 Histogram window, 0x1000 to 0x2FFF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1406,18 +1421,18 @@ performed as a write to the other registers, with no effect.
 A histogram access leaves chd_ctl as a one-cycle request to chd_mon and
 completes when chd_mon answers with a one-cycle response. Only one histogram
 access is outstanding at a time. When a read and a write both wait for the
-histogram in one cycle, the read is sent first. chd_mon answers within 8
-cycles, because the access takes the next update slot of the RAM and the
-symbol that would have used the slot is not counted. Accesses from software
-and updates are therefore never lost, but counts read while updates are
-enabled and not frozen move during the read. Freeze the histogram before you
-read it. If no response arrives within 32 cycles of the request, the access
-completes with ``SLVERR`` (and read data 0), so the slave never waits
-longer. The next histogram access then waits until the late response
-arrives, or for at most 32 more cycles, so a late response is never taken as
-the answer to a later access. The histogram access path in chd_mon is not reset by the datapath
-soft reset, so an access accepted before or during a soft reset still
-completes normally.
+histogram in one cycle, the read is sent first. chd_mon answers two or three
+cycles after the request, because the access takes the next update slot of
+the RAM and the symbol that would have used the slot is not counted.
+Accesses from software and updates are therefore never lost, but counts
+read while updates are enabled and not frozen move during the read. Freeze
+the histogram before you read it. If no response arrives within 32 cycles of
+the request, the access completes with ``SLVERR`` (and read data 0), so the
+slave never waits longer. The next histogram access then waits until the
+late response arrives, or for at most 32 more cycles, so a late response is
+never taken as the answer to a later access. The histogram access path in
+chd_mon is not reset by the datapath soft reset, so an access accepted
+before or during a soft reset still completes normally.
 
 Shadow commit
 -------------
@@ -1446,11 +1461,21 @@ The frozen set never changes while ``commit_busy`` is set. An immediate
 commit clears ``commit_busy`` one cycle after its request. A tagged commit
 holds it until chd_fsync reports a superframe whose output beat number is at
 least ``COMMIT_HOLD × 8192 / P`` beats (at most 32,767) after the committed
-one, which is after the committed superframe has left the output. If frame lock is lost while a
-tagged commit is in flight, the same frozen set is sent at once as an
-immediate commit and ``commit_busy`` then clears, so no unit is left waiting
-for a superframe that will not come. A datapath soft reset also clears
+one. If frame lock is lost while a tagged commit is in flight, the same
+frozen set is sent at once as an immediate commit and ``commit_busy`` then
+clears, so no unit is left waiting for a superframe that will not come. A datapath soft reset also clears
 ``commit_busy``, and every unit reloads the frozen set on release.
+
+chd_fsync reports the tag of a superframe ``A`` superframes before that
+superframe reaches its alignment stage, with ``A`` = 4 at ``P = 128``, 2 at
+``P = 64`` and 1 below (Frame synchronizer, section Commit tag). The
+committed superframe then needs the frame synchronizer's look-ahead and the
+demapper's five cycles to reach the LLR port, which is 23 to 50 beats and
+less than one superframe at every ``P``. ``COMMIT_HOLD`` must therefore be at
+least ``A + 1`` (2 at ``P`` = 16 and 32, 3 at ``P = 64`` and 5 at
+``P = 128``), so that the frozen set stays in place until the last unit has
+taken it. The reset value of 6 leaves one superframe of margin at
+``P = 128``.
 
 A commit is never made on its own. Settings that span several registers are
 applied together only when you commit them together.
@@ -1492,7 +1517,7 @@ Requests that meet
    * - Capture into the buffer and its drain to memory
      - Never at the same time, because the drain starts after the capture.
    * - Soft reset set while a capture drains
-     - Announced bursts complete with strobes low, then the capture stops.
+     - The burst in progress completes with strobes low, then the capture stops.
    * - Two writes or two reads in a row
      - Performed in order, one per cycle at most.
 

@@ -122,9 +122,9 @@ module chd_ctl_axil
   assign s_axil_wready = rst_n && (!w_full_q || write_done);
   assign s_axil_arready = rst_n && (!ar_full_q || read_done);
 
-  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bvalid = rst_n && b_valid_q;
   assign s_axil_bresp = b_resp_q;
-  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rvalid = rst_n && r_valid_q;
   assign s_axil_rdata = r_data_q;
   assign s_axil_rresp = r_resp_q;
 

@@ -92,6 +92,7 @@ module chd_ctl_irq
 
   assign irq_status = status_q;
   assign gearbox_event = events[IrqGearboxOverflow];
-  assign irq = |(status_q & irq_enable);
+  // Gate with the reset, because the flops may power up set and see no reset edge
+  assign irq = rst_n && |(status_q & irq_enable);
 
 endmodule

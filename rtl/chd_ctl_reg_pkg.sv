@@ -30,6 +30,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrLosBeats = 16'h0064;
   localparam logic [RegAddressWidth-1:0] AddrLolWindow = 16'h0068;
   localparam logic [RegAddressWidth-1:0] AddrLolErrors = 16'h006C;
+  localparam logic [RegAddressWidth-1:0] AddrClockHold = 16'h0070;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsCdScan = 16'h0080;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsClock = 16'h0084;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsCma = 16'h0088;

@@ -115,7 +115,8 @@ module chd_ctl_regfile
         AddrTimeoutFrame[15:2]: write_old = live_q.timeout[4];
         AddrSettleBeats[15:2]: write_old = {16'd0, live_q.settle_beats};
         AddrIntegrateBeats[15:2]: write_old = {16'd0, live_q.integrate_beats};
-        AddrCmaThreshold[15:2]: write_old = {16'd0, live_q.cma_threshold};
+        AddrCmaThreshold[15:2]: write_old = {live_q.cma_threshold_16qam, live_q.cma_threshold};
+        AddrClockHold[15:2]: write_old = {16'd0, live_q.clock_hold};
         AddrLosThreshold[15:2]: write_old = {8'd0, live_q.los_threshold};
         AddrLosBeats[15:2]: write_old = {16'd0, live_q.los_beats};
         AddrLolWindow[15:2]: write_old = {16'd0, live_q.lol_window};
@@ -249,7 +250,11 @@ module chd_ctl_regfile
           AddrTimeoutFrame[15:2]: live_q.timeout[4] <= write_value;
           AddrSettleBeats[15:2]: live_q.settle_beats <= write_value[15:0];
           AddrIntegrateBeats[15:2]: live_q.integrate_beats <= write_value[15:0];
-          AddrCmaThreshold[15:2]: live_q.cma_threshold <= write_value[15:0];
+          AddrCmaThreshold[15:2]: begin
+            live_q.cma_threshold <= write_value[15:0];
+            live_q.cma_threshold_16qam <= write_value[31:16];
+          end
+          AddrClockHold[15:2]: live_q.clock_hold <= write_value[15:0];
           AddrLosThreshold[15:2]: live_q.los_threshold <= write_value[23:0];
           AddrLosBeats[15:2]: live_q.los_beats <= write_value[15:0];
           AddrLolWindow[15:2]: live_q.lol_window <= write_value[15:0];
@@ -344,7 +349,8 @@ module chd_ctl_regfile
         AddrTimeoutFrame[15:2]: reg_read_data = live_q.timeout[4];
         AddrSettleBeats[15:2]: reg_read_data = {16'd0, live_q.settle_beats};
         AddrIntegrateBeats[15:2]: reg_read_data = {16'd0, live_q.integrate_beats};
-        AddrCmaThreshold[15:2]: reg_read_data = {16'd0, live_q.cma_threshold};
+        AddrCmaThreshold[15:2]: reg_read_data = {live_q.cma_threshold_16qam, live_q.cma_threshold};
+        AddrClockHold[15:2]: reg_read_data = {16'd0, live_q.clock_hold};
         AddrLosThreshold[15:2]: reg_read_data = {8'd0, live_q.los_threshold};
         AddrLosBeats[15:2]: reg_read_data = {16'd0, live_q.los_beats};
         AddrLolWindow[15:2]: reg_read_data = {16'd0, live_q.lol_window};

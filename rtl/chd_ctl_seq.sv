@@ -44,7 +44,8 @@ module chd_ctl_seq
     PhaseRun = 3'd3,
     PhaseIntegrate = 3'd4,
     PhaseDecide = 3'd5,
-    PhaseNext = 3'd6
+    PhaseNext = 3'd6,
+    PhaseWait = 3'd7
   } phase_t;
 
   // Sampled status
@@ -119,6 +120,9 @@ module chd_ctl_seq
   logic [31:0] step_timeout;
   logic timeout_hit;
   logic settled;
+  logic held;
+  logic phase_beat;
+  logic [15:0] cma_threshold;
   logic low_beat;
   logic signal_count_done;
   logic loss_detect;
@@ -141,6 +145,12 @@ module chd_ctl_seq
 
   assign timeout_hit = in_acquisition && timeout_reached_q;
   assign settled = (phase_beats_q >= live_set.settle_beats);
+  assign held = (phase_beats_q >= live_set.clock_hold);
+
+  // Skip beats of stale coefficients in the scan settle and the clock hold
+  assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
+  assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
+      : live_set.cma_threshold;
 
   // Signal presence counts consecutive beats on one side of the threshold
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
@@ -243,10 +253,11 @@ module chd_ctl_seq
             end
           endcase
         end
+        // Leave on lock alone, because the hold clears any stale lock in chd_tr
         StepClock: begin
           unique case (phase_q)
             PhaseHold: begin
-              if (settled) begin
+              if (held) begin
                 phase_go   = 1'b1;
                 phase_next = PhasePreload;
               end
@@ -256,7 +267,7 @@ module chd_ctl_seq
               phase_next = PhaseRun;
             end
             default: begin
-              if (settled && tr_locked_q) begin
+              if (tr_locked_q) begin
                 go = 1'b1;
                 go_step = StepCma;
               end
@@ -269,7 +280,7 @@ module chd_ctl_seq
               phase_go   = 1'b1;
               phase_next = PhaseRun;
             end
-          end else if (settled && beat_q && (error_power_q < live_set.cma_threshold)) begin
+          end else if (settled && beat_q && (error_power_q < cma_threshold)) begin
             go = 1'b1;
             go_step = StepFoe;
           end
@@ -282,7 +293,12 @@ module chd_ctl_seq
                 phase_next = PhaseLoad;
               end
             end
+            // Pulse the load once, because chd_foe restarts its window on every load
             PhaseLoad: begin
+              phase_go   = 1'b1;
+              phase_next = PhaseWait;
+            end
+            PhaseWait: begin
               if (coarse_done_q) begin
                 phase_go   = 1'b1;
                 phase_next = PhaseRun;
@@ -369,7 +385,7 @@ module chd_ctl_seq
       if (beat_q && (step_beats_q != '1)) begin
         step_beats_q <= step_beats_q + 1'b1;
       end
-      if (beat_q && (phase_beats_q != '1) && !((step_q == StepCdScan) && coef_busy_q)) begin
+      if (phase_beat && (phase_beats_q != '1)) begin
         phase_beats_q <= phase_beats_q + 1'b1;
       end
       if (beat_q && (step_q != StepIdle) && (step_q != StepTrack) && (acq_beats_q != '1)) begin

@@ -1,6 +1,7 @@
 // Control unit checker
 
 module chd_ctl_chk
+  import chd_pkg::*;
   import chd_ctl_pkg::*;
 (
     input logic clk,
@@ -26,7 +27,10 @@ module chd_ctl_chk
 
     input logic        irq,
     input irq_vector_t irq_status,
-    input irq_vector_t irq_enable
+    input irq_vector_t irq_enable,
+
+    input tr_ctrl_t  ctl_tr_ctrl,
+    input foe_ctrl_t ctl_foe_ctrl
 );
 
   // Count requests that still owe a response
@@ -109,9 +113,30 @@ module chd_ctl_chk
   a_read_depth :
   assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 2);
 
-  // Interrupt equation
+  // Interrupt equation, and no interrupt in reset
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  a_irq_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // Coarse load and rate preload last one cycle
+  a_coarse_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_foe_ctrl.coarse_load |=> !ctl_foe_ctrl.coarse_load);
+  a_preload_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_tr_ctrl.rate_preload |=> !ctl_tr_ctrl.rate_preload);
+
+  // Preload with the loop held, and the loop enabled only after a preload
+  a_preload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_tr_ctrl.rate_preload |-> !ctl_tr_ctrl.loop_enable && !ctl_tr_ctrl.loop_reset);
+  a_enable_after_preload :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctl_tr_ctrl.loop_enable
+  ) |-> $past(
+      ctl_tr_ctrl.rate_preload
+  ));
 
 endmodule
 
@@ -137,5 +162,7 @@ bind chd_ctl chd_ctl_chk u_chd_ctl_chk (
     .s_axil_rresp  (s_axil_rresp),
     .irq           (irq),
     .irq_status    (irq_status),
-    .irq_enable    (live_set.irq_enable)
+    .irq_enable    (live_set.irq_enable),
+    .ctl_tr_ctrl   (ctl_tr_ctrl),
+    .ctl_foe_ctrl  (ctl_foe_ctrl)
 );

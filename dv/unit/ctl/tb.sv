@@ -28,12 +28,16 @@ module tb
   localparam logic [15:0] RegSeqOutputs = 16'h002C;
   localparam logic [15:0] RegSeqCd = 16'h0030;
   localparam logic [15:0] RegTimeoutCdScan = 16'h0040;
+  localparam logic [15:0] RegTimeoutClock = 16'h0044;
   localparam logic [15:0] RegTimeoutCma = 16'h0048;
   localparam logic [15:0] RegSettleBeats = 16'h0054;
   localparam logic [15:0] RegIntegrateBeats = 16'h0058;
+  localparam logic [15:0] RegCmaThreshold = 16'h005C;
   localparam logic [15:0] RegLosBeats = 16'h0064;
   localparam logic [15:0] RegLolWindow = 16'h0068;
   localparam logic [15:0] RegLolErrors = 16'h006C;
+  localparam logic [15:0] RegClockHold = 16'h0070;
+  localparam logic [15:0] RegStepBeatsClock = 16'h0084;
   localparam logic [15:0] RegStepBeatsCma = 16'h0088;
   localparam logic [15:0] RegTrLoop = 16'h0300;
   localparam logic [15:0] RegFsyncControl = 16'h0700;
@@ -52,6 +56,12 @@ module tb
   localparam int StepTrackValue = 6;
   localparam logic [11:0] OutIdle = 12'h70A;
   localparam logic [11:0] OutRde = 12'h020;
+
+  // Timing recovery needs this many band edges of hold before the rate preload
+  localparam int MinClockHold = 1024;
+  localparam int SlowestLockEdges = 3006;
+  localparam int CoarseWindowBeats = 10;
+  localparam int TestCommitHold = (SuperframeBeats >= 512) ? 1 : 512 / SuperframeBeats;
 
   logic clk = 1'b0;
   logic rst_n_raw = 1'b0;
@@ -460,7 +470,7 @@ module tb
       StepCmaValue: return outputs inside {12'h709, 12'h711};
       StepFoeValue:
       return (outputs == (12'h711 | rde)) || (outputs == (12'h651 | rde))
-          || (outputs == (12'h491 | rde));
+          || (outputs == (12'h611 | rde)) || (outputs == (12'h491 | rde));
       StepFrameValue: return (outputs == (12'h491 | rde)) || (outputs == (12'h091 | rde));
       StepTrackValue: return outputs == (12'h891 | rde);
       default: return 1'b0;
@@ -630,20 +640,22 @@ module tb
   // ---------------------------------------------------------------------------
   // Behavioural model of the units' status
 
-  bit  plant_enable = 1'b0;
-  bit  signal_on = 1'b1;
-  bit  tr_allow = 1'b1;
-  bit  mimo_allow = 1'b1;
-  bit  fsync_allow = 1'b1;
-  bit  pilot_errors_on = 1'b0;
-  int  cd_true = 1234;
+  bit plant_enable = 1'b0;
+  bit signal_on = 1'b1;
+  bit tr_allow = 1'b1;
+  bit mimo_allow = 1'b1;
+  bit fsync_allow = 1'b1;
+  bit pilot_errors_on = 1'b0;
+  int beat_percent = 100;
+  logic [15:0] mimo_converged_power = 16'h0100;
+  int cd_true = 1234;
   cd_t plant_cd = '0;
-  int  coef_timer = 0;
-  int  tr_count = 0;
-  int  mimo_count = 0;
-  int  foe_count = 0;
-  int  fsync_count = 0;
-  int  out_beat = 0;
+  int coef_timer = 0;
+  int tr_count = 0;
+  int mimo_count = 0;
+  int foe_count = -1;
+  int fsync_count = 0;
+  int out_beat = 0;
 
   function automatic metric_t metric_of(input int cd);
     int distance = (cd > cd_true) ? cd - cd_true : cd_true - cd;
@@ -652,7 +664,7 @@ module tb
 
   always @(negedge clk) begin
     if (plant_enable) begin
-      fe_status.power_valid = 1'b1;
+      fe_status.power_valid = ($urandom_range(99) < beat_percent);
       fe_status.power = signal_on ? 24'h01_0000 : 24'h00_0010;
 
       if (cdc_ctrl.cd_ps_nm != plant_cd) begin
@@ -672,11 +684,14 @@ module tb
       if (mimo_ctrl.tap_reset) mimo_count = 0;
       else if (mimo_ctrl.update_enable) mimo_count++;
       mimo_status.error_power = mimo_ctrl.tap_reset ? 16'hFFFF
-          : ((mimo_allow && mimo_count >= 20) ? 16'h0100 : 16'h8000);
+          : ((mimo_allow && mimo_count >= 20) ? mimo_converged_power : 16'h8000);
 
-      if (foe_ctrl.loop_reset) foe_count = 0;
-      else if (foe_ctrl.coarse_load) foe_count++;
-      foe_status.coarse_done = (foe_count >= 10);
+      // Restart the coarse window on every load, as chd_foe does
+      if (foe_ctrl.loop_reset) foe_count = -1;
+      else if (foe_ctrl.coarse_load) foe_count = 0;
+      else if ((foe_count >= 0) && (foe_count < CoarseWindowBeats) && fe_status.power_valid)
+        foe_count++;
+      foe_status.coarse_done = (foe_count >= CoarseWindowBeats);
 
       if (fsync_ctrl.search_restart) fsync_count = 0;
       else fsync_count++;
@@ -690,6 +705,78 @@ module tb
         if (pilot_errors_on) fsync_status.pilot_error_count++;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clock step and coarse load monitor
+
+  int hold_beats = 0;
+  bit hold_from_rise = 1'b0;
+  int preload_hold_beats = -1;
+  bit preload_hold_from_rise = 1'b0;
+  int preload_count = 0;
+  longint unsigned preload_cycle = 0;
+  longint unsigned enable_cycle = 0;
+  int coarse_load_count = 0;
+  bit coarse_done_seen = 1'b0;
+  bit reset_before = 1'b0;
+  bit enable_before = 1'b0;
+  bit preload_before = 1'b0;
+  bit coarse_load_before = 1'b0;
+  bit fine_before = 1'b0;
+
+  always @(posedge clk) begin
+    int hold_now;
+    if (rst_n && plant_enable && !ctl_dp_reset) begin
+      hold_now = int'(model[RegClockHold[15:2]][15:0]);
+
+      // Beats held in loop reset with the coefficients in place
+      if (tr_ctrl.loop_reset && !reset_before) begin
+        hold_beats = 0;
+        hold_from_rise = 1'b1;
+      end
+      if (tr_ctrl.loop_reset && fe_status.power_valid && !cdc_status.coef_busy) hold_beats++;
+
+      // Check the preload pulse against the hold
+      if (tr_ctrl.rate_preload) begin
+        check(!preload_before, "rate_preload high for two cycles");
+        check(!tr_ctrl.loop_enable && !tr_ctrl.loop_reset, $sformatf(
+              "rate_preload with loop_enable %0d loop_reset %0d",
+              tr_ctrl.loop_enable,
+              tr_ctrl.loop_reset
+              ));
+        check(reset_before, "rate_preload without a hold before it");
+        if (model_enable) begin
+          check(hold_beats >= hold_now - 1, $sformatf(
+                "rate_preload after %0d held beats, CLOCK_HOLD is %0d", hold_beats, hold_now));
+        end
+        preload_hold_beats = hold_beats;
+        preload_hold_from_rise = hold_from_rise;
+        preload_count++;
+        preload_cycle = cycle;
+      end
+      if (tr_ctrl.loop_enable && !enable_before) begin
+        check(preload_before, "loop_enable rose without a rate_preload in the cycle before");
+        enable_cycle = cycle;
+      end
+
+      // Check the coarse load pulse and the start of the fine loop
+      if (foe_ctrl.coarse_load) begin
+        check(!coarse_load_before, "coarse_load high for two cycles");
+        coarse_load_count++;
+        coarse_done_seen = 1'b0;
+      end
+      if (foe_status.coarse_done) coarse_done_seen = 1'b1;
+      if (foe_ctrl.fine_enable && !fine_before) begin
+        check(coarse_done_seen, "fine loop enabled before coarse_done");
+      end
+    end
+    if (!tr_ctrl.loop_reset) hold_from_rise = 1'b0;
+    reset_before = tr_ctrl.loop_reset;
+    enable_before = tr_ctrl.loop_enable;
+    preload_before = tr_ctrl.rate_preload;
+    coarse_load_before = foe_ctrl.coarse_load;
+    fine_before = foe_ctrl.fine_enable;
   end
 
   // ---------------------------------------------------------------------------
@@ -1167,6 +1254,7 @@ module tb
     mimo_allow = 1'b1;
     fsync_allow = 1'b1;
     write_ok(RegSettleBeats, 32'd8);
+    write_ok(RegClockHold, 32'd24);
     write_ok(RegIntegrateBeats, 32'd16);
     write_ok(RegCdFixed, 32'd300);
     write_ok(RegSeqControl, 32'h33);
@@ -1211,7 +1299,8 @@ module tb
     check(value[1:0] == 2'b00, $sformatf("busy after an immediate commit: %h", value));
 
     $display("tb: tagged commit in lock, writes and a second request while busy");
-    write_ok(RegCommitHold, 32'd1);
+    // Hold for at least 512 beats, so the second request finds the first in flight
+    write_ok(RegCommitHold, 32'(TestCommitHold));
     bring_to_track();
     write_ok(RegMode, 32'h0);
     count = commit_count;
@@ -1237,8 +1326,9 @@ module tb
     check(value[1:0] == 2'b11, $sformatf("second request not waiting: %h", value));
     wait (commit_count > count);
     distance = longint'(16'(seen_commit.out_beat - 16'(tag)));
-    check(distance >= SuperframeBeats, $sformatf(
-          "second commit after %0d beats, hold is %0d", distance, SuperframeBeats));
+    check(distance >= TestCommitHold * SuperframeBeats, $sformatf(
+          "second commit after %0d beats, hold is %0d", distance, TestCommitHold * SuperframeBeats
+          ));
     check(seen_fsync.detect_threshold == 6'h20 && seen_mimo.mode == Mode16qam,
           "second commit missed the writes made while busy");
 
@@ -1274,6 +1364,7 @@ module tb
     write_ok(RegCommand, 32'h1);
     plant_enable = 1'b1;
     write_ok(RegSettleBeats, 32'd8);
+    write_ok(RegClockHold, 32'd24);
     write_ok(RegIntegrateBeats, 32'd16);
     write_ok(RegCdFixed, 32'hFFFF_FF38);
     write_ok(RegSeqControl, 32'h33);
@@ -1400,6 +1491,146 @@ module tb
     check_step_outputs = 1'b0;
     stall_percent = 30;
     $display("tb: sequencer %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_clock_hold();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    int hold;
+    int loads;
+    $display("tb: clock step holds the timing loop for CLOCK_HOLD beats at 70 %% beat duty");
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    hold = int'(reset_value[RegClockHold[15:2]][15:0]);
+    check(hold >= MinClockHold, $sformatf("CLOCK_HOLD resets to %0d, below %0d", hold, MinClockHold
+          ));
+    check(int'(reset_value[RegTimeoutClock[15:2]]) > hold + SlowestLockEdges, $sformatf(
+          "TIMEOUT_CLOCK resets to %0d, too close to the hold", reset_value[RegTimeoutClock[15:2]]
+          ));
+    write_ok(RegClockHold, 32'(hold));
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegIrqStatus, 32'h1FF);
+    beat_percent = 70;
+    loads = coarse_load_count;
+    preload_hold_beats = -1;
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 3000, trace);
+    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "6 2 3 4 5 6 ", $sformatf(
+          "clock hold path %s", trace_text(trace)));
+    $display("tb: preload after %0d held beats (CLOCK_HOLD %0d), loop enabled %0d cycle later",
+             preload_hold_beats, hold, enable_cycle - preload_cycle);
+    check(
+        preload_hold_from_rise && preload_hold_beats >= hold - 1 && preload_hold_beats <= hold + 1,
+        $sformatf("preload after %0d held beats, CLOCK_HOLD is %0d", preload_hold_beats, hold));
+    check(enable_cycle == preload_cycle + 1,
+          "loop_enable not raised in the cycle after the preload");
+    check(coarse_load_count == loads + 1, $sformatf(
+          "%0d coarse_load pulses in one FOE step", coarse_load_count - loads));
+    read_value(RegStepBeatsClock, value);
+    check(value >= hold && value <= hold + 30, $sformatf(
+          "clock step took %0d beats, not left at lock", value));
+
+    $display("tb: clock step without lock ends at its time-out");
+    write_ok(RegClockHold, 32'd40);
+    write_ok(RegTimeoutClock, 32'd300);
+    @(negedge clk);
+    tr_allow = 1'b0;
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepClockValue, 200, trace);
+    repeat (250) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[6:4] == 3'(StepClockValue), $sformatf("clock step left without lock: %h", value));
+    read_value(RegIrqStatus, value);
+    check(!value[8], "time-out raised before TIMEOUT_CLOCK beats");
+    repeat (300) @(posedge clk);
+    read_value(RegIrqStatus, value);
+    check(value[8], "no time-out from the clock step without lock");
+    tr_allow = 1'b1;
+    beat_percent = 100;
+    write_ok(RegTimeoutClock, reset_value[RegTimeoutClock[15:2]]);
+    write_ok(RegClockHold, 32'd24);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace[$] == StepTrackValue, $sformatf("no lock after the time-out: %s", trace_text(trace)
+          ));
+    check_step_outputs = 1'b0;
+    $display("tb: clock hold %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  task automatic scenario_cma_threshold();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    $display("tb: CMA exit threshold per mode");
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    mimo_converged_power = 16'd4700;
+    write_ok(RegTimeoutCma, 32'd400);
+    write_ok(RegIrqStatus, 32'h1FF);
+
+    // 16QAM under CMA settles near 4,700, above the QPSK threshold
+    write_ok(RegSeqControl, 32'h32);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+    write_ok(RegMode, 32'h1);
+    write_ok(RegCommand, 32'h1);
+    write_ok(RegSeqControl, 32'h33);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "0 2 3 4 5 6 ", $sformatf(
+          "16QAM path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(!value[8], "16QAM CMA step timed out");
+
+    // The same error power in QPSK mode keeps the CMA step until its time-out
+    write_ok(RegSeqControl, 32'h32);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+    write_ok(RegMode, 32'h0);
+    write_ok(RegCommand, 32'h1);
+    write_ok(RegSeqControl, 32'h33);
+    trace_steps(StepCmaValue, 400, trace);
+    trace_steps(StepClockValue, 400, trace);
+    check(trace_text(trace) == "3 2 ", $sformatf("QPSK path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(value[8], "QPSK CMA step at 4,700 did not time out");
+    read_value(RegStepBeatsCma, value);
+    check(value >= 400 && value <= 402, $sformatf("CMA beats at time-out %0d", value));
+
+    mimo_converged_power = 16'h0100;
+    write_ok(RegTimeoutCma, 32'd4096);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace[$] == StepTrackValue, $sformatf("QPSK track not reached: %s", trace_text(trace)));
+    write_ok(RegIrqStatus, 32'h1FF);
+    check_step_outputs = 1'b0;
+    $display("tb: CMA threshold %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
+  // Force power-up values into the flops, because the simulator's random start covers chd_top only
+  task automatic scenario_random_start();
+    chd_ctl_pkg::live_set_t live;
+    chd_ctl_pkg::irq_vector_t status;
+    int failures = errors;
+    $display("tb: outputs quiet in reset whatever the flops power up with");
+    live = chd_ctl_pkg::live_reset_value();
+    live.irq_enable = chd_ctl_pkg::irq_vector_t'($urandom) | 1'b1;
+    status = chd_ctl_pkg::irq_vector_t'($urandom) | 1'b1;
+    force rst_n = 1'b0;
+    force dut.u_regfile.live_q = live;
+    force dut.u_irq.status_q = status;
+    force dut.u_axil.b_valid_q = 1'b1;
+    force dut.u_axil.r_valid_q = 1'b1;
+    for (int edge_number = 0; edge_number < 4; edge_number++) begin
+      @(posedge clk);
+      check(irq === 1'b0, $sformatf(
+            "irq %b in reset with status %h enabled %h", irq, status, live.irq_enable));
+      check(bvalid === 1'b0 && rvalid === 1'b0, "response valid in reset");
+      check(awready === 1'b0 && wready === 1'b0 && arready === 1'b0, "ready in reset");
+    end
+    release dut.u_regfile.live_q;
+    release dut.u_irq.status_q;
+    release dut.u_axil.b_valid_q;
+    release dut.u_axil.r_valid_q;
+    release rst_n;
+    $display("tb: random start %s", (errors == failures) ? "passed" : "FAILED");
   endtask
 
   task automatic scenario_resets();
@@ -1552,6 +1783,7 @@ module tb
   initial begin
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
     $display("tb: control unit at SymbolsPerBeat=%0d", P);
+    scenario_random_start();
     load_registers();
     random_status();
     hard_reset();
@@ -1565,6 +1797,8 @@ module tb
     scenario_interrupt();
     scenario_commit();
     scenario_sequencer();
+    scenario_clock_hold();
+    scenario_cma_threshold();
     scenario_resets();
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
