@@ -127,18 +127,15 @@ sequencer steps of the control unit page from the clock step on (the
 dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
 ``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
 tests follow that page. It keeps the structure and the loop gains of the unit
-pages and leaves out their rounding and saturation. It takes the fine
-frequency loop shifts that *Carrier recovery* asks for (``kp_shift`` 4,
-``ki_shift`` 7), which the harness also writes to ``FOE_CONTROL``, and the
-CMA exit threshold from the test's settings (5,200 for 16QAM, as
-*Adaptive equalizer* asks).
+pages and leaves out their rounding and saturation. It takes the reset values of the
+control registers that drive the steps: the fine frequency loop shifts
+``kp_shift`` 4 and ``ki_shift`` 7, the CMA exit threshold of the mode (4,096
+for QPSK, 5,200 for 16QAM) and the clock hold of 1,088 beats.
 
 The clock step ends on the timing lock flag, as in the control unit. The
 model's rate preload averages the normalized determinant over windows of
 ``512/P`` band edges and its lock detector averages the real part, both as
-*Timing recovery* gives them. With the control unit's hold of
-``SETTLE_BEATS`` (32) band edges the preload has seen one window at P = 16 and
-is zero, and the loop pulls in without it.
+*Timing recovery* gives them.
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +318,12 @@ Tests
        switch and differential after it, and the switch falls on the first or
        second superframe to start after the commit. ``commit_busy`` clears and
        lock holds
+   * - ``top_commit_mode``
+     - DP-QPSK that the emulator turns into DP-16QAM from superframe 10.
+       ``MODE.mode`` set and committed when the ADC player is half-way
+       through superframe 9, so the tag takes superframe 10. Every superframe
+       reaches the port with one mode, the one it was sent in, and decodes in
+       that mode with a bit error rate of at most 1 %
    * - ``top_soft_reset_traffic``
      - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
        cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
@@ -491,7 +494,8 @@ Invariants and corner cases
    * - Loss of signal mid-superframe
      - ``top_los``
    * - A shadow commit in lock switching exactly at a superframe
-     - ``top_commit_locked``
+     - ``top_commit_locked`` (differential decoding), ``top_commit_mode``
+       (modulation)
    * - Configuration and mode port after a soft reset in traffic
      - ``top_soft_reset_traffic``
    * - Reset and an access in the first cycle after it ends, for each reset
@@ -547,8 +551,3 @@ the top level yet.
        or with 2.5 GHz and no DGD or PDL
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
 
-The FOE step's gains are written by the harness as ``kp_shift`` 4 and
-``ki_shift`` 7, which *Carrier recovery* asks for, because the reset value of
-``FOE_CONTROL`` in *Ports and registers* is 6 and 12. The clock step holds the
-loop for ``SETTLE_BEATS`` (32) band edges, while *Timing recovery* asks for at
-least 1,024 before the preload. At P = 16 the preload is then zero by design.

@@ -616,12 +616,13 @@ class Chain:
     """The units composed, with the sequencer steps from the clock step on.
 
     The dispersion is fixed, so the CD scan is skipped. clock_hold is the
-    hold of the clock step before the rate preload, SETTLE_BEATS by default.
+    hold of the clock step before the rate preload, the reset value of
+    CLOCK_HOLD by default.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
-                 clock_hold=32, wait_timing_lock=True):
+                 clock_hold=1088, wait_timing_lock=True):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -706,7 +707,9 @@ class Chain:
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
-              bulk_delay=None, wait_timing_lock=True, cma_threshold=4096):
+              bulk_delay=None, wait_timing_lock=True, cma_threshold=None):
+    if cma_threshold is None:
+        cma_threshold = 4096 if mode == "qpsk" else 5200
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
                   wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold)
     samples = 2 * symbols
@@ -749,7 +752,8 @@ def chain_ber(out, meta):
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
-                      cma_threshold=int(settings.get("cma_threshold", 4096)))
+                      cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
+                      else None)
     errors, bits = superframe_errors(chain, tx, meta)
     if bits == 0:
         raise RuntimeError("the reference chain locked to no superframe")

@@ -148,11 +148,13 @@ def transmitted_superframes(tx, meta, field=None):
     return sent.reshape(2, meta["superframes"], framing.SUPERFRAME, 4)
 
 
-def match_superframes(out, symbols, expected=None):
+def match_superframes(out, symbols, expected=None, may_fail=None):
     """Align the received superframes with the transmitted ones.
 
     expected maps a name to transmitted bits shaped (2, superframes, 8192, 4),
-    one entry per way the receiver may decode them. Returns (matched, errors,
+    one entry per way the receiver may decode them. may_fail(record, start)
+    tells whether a superframe may match none, for a stretch of traffic that
+    the test corrupts on purpose. Returns (matched, errors,
     bits, failures, record, meta); matched holds (LLR beat of the start,
     transmitted superframe, bit errors, name) per superframe.
     """
@@ -177,6 +179,9 @@ def match_superframes(out, symbols, expected=None):
                  for name, sent in expected.items() for index in range(superframes)}
         name, best = min(rates, key=rates.get)
         if rates[(name, best)] > 0.25:
+            if may_fail is not None and may_fail(record, start):
+                print("check: LLR beat %d matches no transmitted superframe, allowed here" % start)
+                continue
             failures.append("superframe at LLR beat %d matches no transmitted superframe "
                             "(best bit error rate %.3f)" % (start, rates[(name, best)]))
             continue
@@ -205,7 +210,8 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
-def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None):
+def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
+                may_fail=None):
     """Align the received superframes with the transmitted ones and bound the BER.
 
     extra, if given, is called with (out, matched, record, meta) and returns
@@ -214,7 +220,8 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
     args = options(argv, check=True)
     out = pathlib.Path(args.out)
     symbols = args.symbols_per_beat
-    matched, errors, bits, failures, record, meta = match_superframes(out, symbols, expected)
+    matched, errors, bits, failures, record, meta = match_superframes(out, symbols, expected,
+                                                                      may_fail)
     superframes = meta["superframes"]
     start_symbol = meta["start_symbol"]
 

@@ -207,6 +207,7 @@ module chd_top_harness
   // Fix the dispersion, skip the scan and restart acquisition
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
     int fe_gain = int'(setting("fe_gain", 256));
+    logic [31:0] thresholds;
 
     // Run the fine frequency loop with kp_shift 4 and ki_shift 7, as the carrier page asks
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
@@ -214,7 +215,13 @@ module chd_top_harness
     for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
-    if (setting("cma_threshold", -1) >= 0) write(RegCmaThreshold, 32'(setting("cma_threshold", 0)));
+    // Replace only the CMA exit threshold of the test's mode
+    if (setting("cma_threshold", -1) >= 0) begin
+      read(RegCmaThreshold, thresholds);
+      if (mode == Mode16qam) thresholds[31:16] = 16'(setting("cma_threshold", 0));
+      else thresholds[15:0] = 16'(setting("cma_threshold", 0));
+      write(RegCmaThreshold, thresholds);
+    end
     write(RegCommand, 32'h1);
     write(RegSeqControl, 32'h0000_0033);
     write(RegCommand, 32'h2);

@@ -22,5 +22,4 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512,
-                      "cma_threshold": 5200})
+                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512})

@@ -32,23 +32,42 @@ def saturation_checks(out, matched, record, meta):
                                 % (name.upper(), count, rails[lane]))
         print("check: rail samples per lane %s" % rails.tolist())
 
-    # Locked at the end, with clean superframes after the burst
+    # Locked at the end, with clean superframes in the lock after the burst
     status = toptest.note(notes, "status", failures)
     if status is not None and not status >> 2 & 1:
         failures.append("no frame lock at the end, STATUS %08x" % status)
-    burst_superframe = (BURST_FIRST + START_SYMBOL) // framing.SUPERFRAME
-    last_burst = (BURST_FIRST + BURST_SYMBOLS + START_SYMBOL) // framing.SUPERFRAME
-    after = [entry for entry in matched if entry[1] > last_burst]
-    print("check: burst in superframes %d to %d, %d clean superframes received after it"
-          % (burst_superframe, last_burst, len(after)))
-    if len(after) < 2:
-        failures.append("%d superframes received after the burst, at least 2 needed" % len(after))
-    for _, index, wrong, _ in matched:
-        if not burst_superframe <= index <= last_burst and wrong > 16:
+    burst_segment = corrupted_segment(out, record, meta)
+    segments = toptest.lock_segments(record)
+    clean = [entry for entry in matched if segments[entry[0]] > burst_segment]
+    print("check: %d superframes received in a lock after the burst" % len(clean))
+    if len(clean) < 2:
+        failures.append("%d superframes received in a lock after the burst, at least 2 needed"
+                        % len(clean))
+    for start, index, wrong, _ in matched:
+        if segments[start] != burst_segment and wrong > 16:
             failures.append("superframe %d away from the burst has %d bit errors"
                             % (index, wrong))
     return failures
 
 
+def corrupted_segment(out, record, meta):
+    """Lock segment of the first LLR beat after the burst reached the ADC port."""
+    symbols = meta["symbols_per_beat"]
+    beat_index, beat_cycle = vectors.read_beat_log(out / "adc_log.txt")
+    burst_cycles = beat_cycle[beat_index == BURST_FIRST // symbols]
+    if len(burst_cycles) == 0 or len(record["cycle"]) == 0:
+        return -1
+    later = np.flatnonzero(record["cycle"] >= burst_cycles[0])
+    return int(toptest.lock_segments(record)[later[0]]) if len(later) else -1
+
+
+def may_fail(record, start):
+    """Superframes from the burst to the loss of lock that follows it may be corrupted."""
+    return toptest.lock_segments(record)[start] == corrupted_segment(OUT, record, META)
+
+
 if __name__ == "__main__":
-    toptest.check_chain(sys.argv[1:], extra=saturation_checks)
+    argv = sys.argv[1:]
+    OUT = pathlib.Path(toptest.options(argv, check=True).out)
+    META = vectors.load_truth(OUT)[1]
+    toptest.check_chain(argv, extra=saturation_checks, may_fail=may_fail)

@@ -10,7 +10,7 @@ import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 16
+SUPERFRAMES = 24
 START_SYMBOL = 1000
 
 # Eight times the level for 2,000 symbols, from symbol 2,000 of superframe 8
@@ -33,7 +33,7 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     out, adc, tx = toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                                    {"lock_beats": 5000, "watchdog_cycles": 70000,
+                                    {"lock_beats": 5000, "watchdog_cycles": 100000,
                                      "fe_gain": 512})
     rails = np.sum((adc == -128) | (adc == 127), axis=1)
     print("gen: samples at a rail per lane %s" % rails.tolist())

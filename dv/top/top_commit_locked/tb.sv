@@ -11,7 +11,6 @@ module tb #(
   initial begin
     bit locked;
     logic [31:0] status;
-    int waited = 0;
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
@@ -27,8 +26,7 @@ module tb #(
       do begin
         repeat (64) @(posedge h.clk);
         h.read(h.RegStatus, status);
-        waited += 64;
-      end while (status[0] && waited < 16 * 8192);
+      end while (status[0] && !h.u_adc.file_ended);
       h.check(!status[0], "commit_busy still set");
       h.check(status[2], $sformatf("lock lost across the commit, STATUS %h", status));
       $display("[%0d] commit finished", h.cycle);

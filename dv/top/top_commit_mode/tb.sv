@@ -11,9 +11,9 @@ module tb #(
   initial begin
     bit locked;
     logic [31:0] status;
-    int switch_beat = int'(h.setting("switch_beat", 0));
-    int waited = 0;
+    int switch_beat;
 
+    switch_beat = int'(h.setting("switch_beat", 0));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
       // Commit in the middle of the superframe ahead of the switch, at the ADC port
@@ -30,8 +30,7 @@ module tb #(
       do begin
         repeat (64) @(posedge h.clk);
         h.read(h.RegStatus, status);
-        waited += 64;
-      end while (status[0] && waited < 16 * 8192);
+      end while (status[0] && !h.u_adc.file_ended);
       h.check(!status[0], "commit_busy still set");
       h.check(status[2], $sformatf("lock lost across the mode change, STATUS %h", status));
       $display("[%0d] commit finished", h.cycle);

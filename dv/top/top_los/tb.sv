@@ -10,8 +10,9 @@ module tb #(
     bit locked;
     logic [31:0] status, irq;
     int llr_beats;
-    int relock_beats = int'(h.setting("relock_beats", 5000));
+    int relock_beats;
 
+    relock_beats = int'(h.setting("relock_beats", 5000));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
       // Wait for the loss to be seen
