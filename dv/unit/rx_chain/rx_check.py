@@ -12,13 +12,17 @@ import toptest  # noqa: E402
 import vectors  # noqa: E402
 
 FREQ_ONE_TURN = 2 ** 24
-CMA_THRESHOLD = 4096
-QPSK_POWER = 2 * 512 ** 2
+CMA_THRESHOLD = {"qpsk": 4096, "16qam": 5200}
+# Equalizer output per unit of the odd-integer grid, and its mean power
+LEVEL = {"qpsk": 512, "16qam": 256}
+TARGET_POWER = {"qpsk": 2 * 512 ** 2, "16qam": 10 * 256 ** 2}
 
 # Limits, from the unit pages and from theory at the link's Es/N0
 POWER_TOLERANCE = 0.2
 MODULUS_SPREAD = 0.3
-COARSE_TURNS = 1e-4
+# 16QAM uses only inner and outer ring pairs, about a quarter of the differences, so
+# its coarse estimate is held only to the fine loop's pull-in range of the carrier page
+COARSE_TURNS = {"qpsk": 1e-4, "16qam": 2e-3}
 FINE_TURNS = 2e-5
 SNR_ALLOWANCE_DB = 3.0
 TAIL_BEATS = 1000
@@ -76,6 +80,8 @@ def main():
     symbols = args.symbols_per_beat
     checks = Checks()
     tx, meta = vectors.load_truth(out)
+    mode = meta["mode"]
+    width = 2 if mode == "qpsk" else 4
     notes = toptest.read_notes(out)
     status = np.loadtxt(out / "status.txt", dtype=np.int64, ndmin=2)
     print("check: %d status lines, offset %.2f GHz, linewidth %.0f kHz, %.0f dB"
@@ -88,18 +94,20 @@ def main():
     cma = notes["cma_done_beat"][-1] - notes["cma_beat"][-1]
     power = status[-TAIL_BEATS:, 2]
     print("check: CMA below %d after %d beats, final error power %d to %d"
-          % (CMA_THRESHOLD, cma, power.min(), power.max()))
-    checks.expect(power.max() < CMA_THRESHOLD, "error power stays below %d" % CMA_THRESHOLD)
+          % (CMA_THRESHOLD[mode], cma, power.min(), power.max()))
+    checks.expect(power.max() < CMA_THRESHOLD[mode],
+                  "error power stays below %d" % CMA_THRESHOLD[mode])
     _, equalized = read_symbols(out / "mimo.txt", symbols)
     tail = equalized[:, -TAIL_BEATS * symbols:]
     mean_power = np.mean(np.abs(tail) ** 2, axis=1)
     spread = np.std(np.abs(tail) ** 2, axis=1) / mean_power
     print("check: equalizer output power %s of %d, modulus spread %s"
-          % (np.round(mean_power).astype(int), QPSK_POWER, np.round(spread, 3)))
-    checks.expect(np.all(np.abs(mean_power / QPSK_POWER - 1) < POWER_TOLERANCE),
-                  "equalizer output at QPSK level 512 per axis within %.0f %%"
-                  % (100 * POWER_TOLERANCE))
-    checks.expect(np.all(spread < MODULUS_SPREAD), "equalizer output on one ring")
+          % (np.round(mean_power).astype(int), TARGET_POWER[mode], np.round(spread, 3)))
+    checks.expect(np.all(np.abs(mean_power / TARGET_POWER[mode] - 1) < POWER_TOLERANCE),
+                  "equalizer output at the %s level within %.0f %%"
+                  % (mode, 100 * POWER_TOLERANCE))
+    if mode == "qpsk":
+        checks.expect(np.all(spread < MODULUS_SPREAD), "equalizer output on one ring")
 
     # NCO frequency against the true offset
     truth = meta["freq_offset_hz"] / meta["symbol_rate"] * FREQ_ONE_TURN
@@ -111,8 +119,8 @@ def main():
     fine_limit = (FINE_TURNS + wander) * FREQ_ONE_TURN
     print("check: true offset %.0f, coarse %d, fine mean %.0f, fine limit %.0f (freq_t LSB)"
           % (truth, coarse, fine, fine_limit))
-    checks.expect(abs(coarse - truth) < COARSE_TURNS * FREQ_ONE_TURN,
-                  "coarse estimate within %.0e turn per symbol" % COARSE_TURNS)
+    checks.expect(abs(coarse - truth) < COARSE_TURNS[mode] * FREQ_ONE_TURN,
+                  "coarse estimate within %.0e turn per symbol" % COARSE_TURNS[mode])
     checks.expect(abs(fine - truth) < fine_limit, "fine loop frequency within the limit")
 
     # Carrier phase: constellation, ambiguity and continuity after the phase recovery
@@ -126,7 +134,7 @@ def main():
     sent = np.zeros_like(recovered)
     for pol in range(2):
         source = np.roll(tx["points"][pol ^ swap], delay)
-        sent[pol] = source[:recovered.shape[1]] * (1j ** offsets[pol]) * 512
+        sent[pol] = source[:recovered.shape[1]] * (1j ** offsets[pol]) * LEVEL[mode]
     error = recovered[:, first:] - sent[:, first:]
     snr = 10 * np.log10(np.mean(np.abs(sent[:, first:]) ** 2) / np.mean(np.abs(error) ** 2))
     print("check: phase recovery output SNR %.2f dB from frame search on" % snr)
@@ -167,8 +175,8 @@ def main():
         if start + superframe_beats > len(fsync):
             continue
         points = framed[:, start * symbols:(start + superframe_beats) * symbols]
-        bits = framing.gray_demap_bits(points, "qpsk")[:, data, :2]
-        errors = [int(np.sum(bits != transmitted[:, index, data, :2]))
+        bits = framing.gray_demap_bits(points / LEVEL[mode], mode)[:, data, :width]
+        errors = [int(np.sum(bits != transmitted[:, index, data, :width]))
                   for index in range(meta["superframes"])]
         best = int(np.argmin(errors))
         print("check: frame-sync beat %d holds superframe %d, %d bit errors"
@@ -181,7 +189,7 @@ def main():
     matched, errors, bits, failures, record, _ = toptest.match_superframes(out, symbols)
     for failure in failures:
         checks.expect(False, failure)
-    bound = toptest.qpsk_ber(meta["snr_db"] - SNR_ALLOWANCE_DB)
+    bound = toptest.gray_ber(mode, meta["snr_db"] - SNR_ALLOWANCE_DB)
     allowed = toptest.poisson_upper(bound * bits)
     print("check: LLR bit errors %d of %d, frame-sync hard errors %d of %d, bound %.2e,"
           " %d allowed" % (errors, bits, fsync_errors, fsync_bits, bound, allowed))

@@ -9,6 +9,7 @@ module tb #(
   localparam int Samples = 2 * P;
   localparam int SettleBeats = 32;
   localparam int CmaThreshold = 4096;
+  localparam int CmaThreshold16qam = 5200;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -231,6 +232,9 @@ module tb #(
   int beats = 0;
   int watchdog_cycles;
   int lock_timeout_beats;
+  mode_t mode;
+  int cma_threshold;
+  int foe_hold_beats = SettleBeats;
 
   always @(posedge clk) cycle <= cycle + 1;
   always @(posedge clk) if (tr_mimo_valid) beats <= beats + 1;
@@ -309,13 +313,14 @@ module tb #(
     ctl_mimo_ctrl.tap_reset <= 1'b0;
     ctl_mimo_ctrl.update_enable <= 1'b1;
     wait_beats(SettleBeats);
-    while (mimo_ctl_status.error_power >= CmaThreshold) @(posedge clk);
+    while (mimo_ctl_status.error_power >= cma_threshold) @(posedge clk);
     $display("[%0d] CMA converged at beat %0d, error power %0d", cycle, beats,
              mimo_ctl_status.error_power);
     note("cma_done_beat", beats);
+    ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
 
     // Hold the FOE loop, load the coarse estimate once, wait for it
-    wait_beats(SettleBeats);
+    wait_beats(foe_hold_beats);
     @(posedge clk);
     ctl_foe_ctrl.loop_reset  <= 1'b0;
     ctl_foe_ctrl.coarse_load <= 1'b1;
@@ -366,30 +371,38 @@ module tb #(
     notes_file = $fopen({data_dir, "/notes.txt"}, "w");
     watchdog_cycles = setting("watchdog_cycles");
     lock_timeout_beats = setting("lock_timeout_beats");
+    mode = mode_t'(setting("mode"));
+    cma_threshold = (mode == Mode16qam) ? CmaThreshold16qam : CmaThreshold;
+    if ($value$plusargs("foe_hold_beats=%d", foe_hold_beats)) begin
+      $display("[%0d] FOE hold set to %0d beats", cycle, foe_hold_beats);
+    end
+    if ($value$plusargs("cma_threshold=%d", cma_threshold)) begin
+      $display("[%0d] CMA exit threshold set to %0d", cycle, cma_threshold);
+    end
     u_adc.open_files({data_dir, "/adc.hex"}, {data_dir, "/adc_log.txt"});
     u_sink.open_file({data_dir, "/llr.txt"});
-    u_sink.expect_mode(ModeQpsk);
+    u_sink.expect_mode(mode);
 
     // Set the registers at their reset values
     ctl_mimo_cfg = '0;
-    ctl_mimo_cfg.mode = ModeQpsk;
+    ctl_mimo_cfg.mode = mode;
     ctl_mimo_cfg.mu_cma_shift = 4'd8;
     ctl_mimo_cfg.mu_rde_shift = 4'd10;
     ctl_mimo_cfg.singularity_window_log2 = 5'd8;
     ctl_mimo_cfg.singularity_threshold = 8'd192;
     ctl_mimo_cfg.reseed_enable = 1'b1;
-    ctl_foe_cfg.mode = ModeQpsk;
+    ctl_foe_cfg.mode = mode;
     ctl_foe_cfg.kp_shift = 4'd4;
     ctl_foe_cfg.ki_shift = 4'd7;
     ctl_foe_cfg.coarse_beats_log2 = 4'd8;
-    ctl_cpr_cfg.mode = ModeQpsk;
-    ctl_fsync_cfg.mode = ModeQpsk;
+    ctl_cpr_cfg.mode = mode;
+    ctl_fsync_cfg.mode = mode;
     ctl_fsync_cfg.diff_decode = 1'b0;
     ctl_fsync_cfg.detect_threshold = 6'd48;
     ctl_fsync_cfg.missing_limit = 4'd3;
-    ctl_llr_cfg.mode = ModeQpsk;
+    ctl_llr_cfg.mode = mode;
     ctl_llr_cfg.diff_decode = 1'b0;
-    $display("[%0d] P %0d, watchdog %0d cycles", cycle, P, watchdog_cycles);
+    $display("[%0d] P %0d, mode %0d, watchdog %0d cycles", cycle, P, mode, watchdog_cycles);
 
     // Reset, then commit at once
     repeat (4) @(posedge clk);
