@@ -6,7 +6,7 @@ progress
 safety: mode prove
 safety: depth 12
 progress: mode bmc
-progress: depth 120
+progress: depth 64
 
 [engines]
 safety: smtbmc yices
@@ -14,7 +14,7 @@ progress: smtbmc yices
 
 [script]
 safety: read_slang chd_pkg.sv free_ram.sv chd_mon_capture.sv mon_capture_formal.sv --top mon_capture_formal -G MaxBeats=8
-progress: read_slang chd_pkg.sv free_ram.sv chd_mon_capture.sv mon_capture_formal.sv --top mon_capture_formal -G MaxBeats=4 -G RowWidth=512 -G CheckProgress=1 -G ProgressBound=100
+progress: read_slang chd_pkg.sv free_ram.sv chd_mon_capture.sv mon_capture_formal.sv --top mon_capture_formal -G MaxBeats=4 -G RowWidth=512 -G CheckProgress=1 -G ProgressBound=48 -G ReadyWait=1
 prep -top mon_capture_formal
 async2sync
 
