@@ -37,11 +37,15 @@ module chd_cfg_commit
       pending_beat_q <= '0;
     end else begin
       loaded_q <= 1'b1;
-      if (ctl_dp_reset || tag_hit) begin
+
+      // A request in the cycle of a tag hit arms the next commit
+      if (ctl_dp_reset) begin
         pending_q <= 1'b0;
       end else if (ctl_dp_commit.request) begin
         pending_q <= !ctl_dp_commit.immediate;
         pending_beat_q <= OutDomain ? ctl_dp_commit.out_beat : ctl_dp_commit.in_beat;
+      end else if (tag_hit) begin
+        pending_q <= 1'b0;
       end
     end
   end
