@@ -244,7 +244,9 @@ module tb #(
     string key;
     int value;
     void'($rewind(settings_file));
-    while (!$feof(settings_file)) begin
+    while (!$feof(
+        settings_file
+    )) begin
       if ($fscanf(settings_file, "%s %d\n", key, value) == 2 && key == name) return value;
     end
     $fatal(1, "tb: setting %s missing", name);
@@ -290,8 +292,13 @@ module tb #(
               fsync_llr_pilot);
       for (int pol = 0; pol < Pols; pol++)
       for (int n = 0; n < P; n++)
-      $fwrite(fsync_file, " %0d %0d %0d", fsync_llr_symbol[pol][n].re,
-              fsync_llr_symbol[pol][n].im, fsync_llr_reference[pol][n]);
+      $fwrite(
+          fsync_file,
+          " %0d %0d %0d",
+          fsync_llr_symbol[pol][n].re,
+          fsync_llr_symbol[pol][n].im,
+          fsync_llr_reference[pol][n]
+      );
       $fwrite(fsync_file, "\n");
     end
   end
