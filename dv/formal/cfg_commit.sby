@@ -1,7 +1,6 @@
 [tasks]
 in_domain
 out_domain
-any_order
 
 [options]
 mode prove
@@ -10,9 +9,8 @@ mode prove
 abc pdr
 
 [script]
-in_domain: read_slang chd_pkg.sv chd_cfg_commit.sv cfg_commit_formal.sv --top cfg_commit_formal -G OutDomain=0 -G CommitDuringHit=0
-out_domain: read_slang chd_pkg.sv chd_cfg_commit.sv cfg_commit_formal.sv --top cfg_commit_formal -G OutDomain=1 -G CommitDuringHit=0
-any_order: read_slang chd_pkg.sv chd_cfg_commit.sv cfg_commit_formal.sv --top cfg_commit_formal -G OutDomain=0 -G CommitDuringHit=1
+in_domain: read_slang chd_pkg.sv chd_cfg_commit.sv cfg_commit_formal.sv --top cfg_commit_formal -G OutDomain=0
+out_domain: read_slang chd_pkg.sv chd_cfg_commit.sv cfg_commit_formal.sv --top cfg_commit_formal -G OutDomain=1
 prep -top cfg_commit_formal
 async2sync
 

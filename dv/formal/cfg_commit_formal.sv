@@ -4,7 +4,6 @@ module cfg_commit_formal
   import chd_pkg::*;
 #(
     parameter bit OutDomain = 1'b0,
-    parameter bit CommitDuringHit = 1'b1,
     localparam int Width = 4
 ) (
     input logic                  clk,
@@ -71,13 +70,6 @@ module cfg_commit_formal
       end else if (model_hit) begin
         model_pending_q <= 1'b0;
       end
-    end
-  end
-
-  // Keep a new tagged request off the cycle of the previous tag, where allowed
-  always_comb begin
-    if (!CommitDuringHit) begin
-      assume (!(model_hit && ctl_dp_commit.request && !ctl_dp_commit.immediate));
     end
   end
 

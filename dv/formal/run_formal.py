@@ -19,7 +19,6 @@ PROOFS = [
     ("tr_gearbox.sby", "p16", "pass"),
     ("cfg_commit.sby", "in_domain", "pass"),
     ("cfg_commit.sby", "out_domain", "pass"),
-    ("cfg_commit.sby", "any_order", "known"),
     ("mon_hist.sby", "prove", "pass"),
     ("mon_capture.sby", "safety", "pass"),
     ("mon_capture.sby", "progress", "pass"),
