@@ -216,33 +216,30 @@ lock is left out.
      - Timing slips
    * - ``top_qpsk_fixed_cd``
      - DP-QPSK, 10 dB
-     - 198 in 192,024 (1.0×10\ :sup:`-3`)
+     - 132 in 128,016 (1.0×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_duty87``
      - DP-QPSK, 10 dB
-     - 168 in 160,020 (1.0×10\ :sup:`-3`)
+     - 104 in 96,012 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_hisnr_fixed_cd``
      - DP-QPSK, 20 dB
-     - 0 in 192,024
+     - 0 in 128,016
      - 0
    * - ``top_16qam_fixed_cd``
      - DP-16QAM, 20 dB
-     - 144 in 384,048 (3.7×10\ :sup:`-4`)
+     - 108 in 256,032 (4.2×10\ :sup:`-4`)
      - 0
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK, 20 dB, ±100 ppm
-     - 0 in 160,020 and 0 in 192,024
-     - 19 and 19
-   * - ``top_soft_reset_traffic``
-     - DP-16QAM, 20 dB, -300 ps/nm, no reset in the model
-     - 233 in 576,072 (4.0×10\ :sup:`-4`)
-     - 0
+     - 0 in 96,012 and 0 in 128,016
+     - 15 and 16
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
-model's loss there is about 0.2 dB. The 16QAM model runs CMA only, because
-it leaves out RDE, and reaches the bit error rate of Gray 16QAM at 17.3 dB
-on the 20 dB file.
+model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
+and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
+CMA only, because it leaves out RDE, and reaches the bit error rate of Gray
+16QAM at 17.2 dB on the 20 dB file.
 
 Tests
 -----
@@ -351,112 +348,44 @@ The chain tests at 20 dB separate the datapath from the acquisition limit at
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-``top_regs`` and ``top_reset`` pass. The other top-level tests are listed as
-known issues in ``dv/tests.list`` until they pass, because the chain does not
-reach frame lock in any of them (see Known issues). ``top_random_init`` runs
-with seed 2, whose start state exposes an interrupt that is high in reset.
+Every top-level test passes except ``top_capture_backpressure`` and
+``top_soft_reset_traffic``, which are listed as known issues in
+``dv/tests.list`` (see Known issues). ``top_random_init`` runs with seed 2,
+whose start state once exposed an interrupt that was high in reset.
 
-Equalizer to LLR chain
-~~~~~~~~~~~~~~~~~~~~~~
-
-The ``rx_chain`` tests in ``dv/unit/rx_chain/`` run chd_mimo, chd_foe,
-chd_cpr, chd_fsync and chd_llr together on samples from the channel emulator,
-so that you can tell a fault between these units from one in the control unit
-or in front of the equalizer. The link has no dispersion and no clock offset,
-so the emulator samples every symbol centre on an even sample and the
-testbench feeds the ADC codes straight to chd_mimo, shifted left by two bits.
-With the lane RMS at 32 this is the equalizer's nominal input level of ±128
-per axis. The configuration is committed at once after reset, at the
-registers' reset values.
-
-The testbench drives the live controls in the order of the acquisition
-sequencer (*Control unit*, section Acquisition sequencer): taps held for 32
-beats, CMA until ``error_power`` is below 4,096 (5,200 in 16QAM), a 32-beat
-FOE hold, one cycle of ``coarse_load``, a wait for ``coarse_done``, then the
-fine loop and chd_cpr released for 32 beats before the frame search. In 16QAM
-``rde_enable`` is set when the CMA step ends. chd_llr gets ``frame_locked``
-once chd_fsync reports lock.
-
-.. list-table::
+.. list-table:: Chain test results at P = 16
    :header-rows: 1
 
    * - Test
-     - Link (20 dB Es/N0, random SOP, 10 superframes at P = 16)
-   * - ``rx_chain_plus``
-     - QPSK, +2.0 GHz offset, 100 kHz linewidth, 3 ps DGD
-   * - ``rx_chain_minus``
-     - QPSK, -1.5 GHz offset, 500 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_qam``
-     - 16QAM, +1.0 GHz offset, 300 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_plus_p32``
-     - the link of ``rx_chain_plus`` at P = 32
-
-Each test checks the following at the unit boundaries:
-
-* the equalizer output power within 20 % of the mode's target, on one ring
-  in QPSK, with ``error_power`` below the CMA threshold over the last 1,000
-  beats,
-* the coarse estimate within 10\ :sup:`-4` turn per symbol of the true offset
-  in QPSK, and in 16QAM within the fine loop's pull-in range of
-  2·10\ :sup:`-3` turn, because the ring-classified estimator uses only about
-  a quarter of the differences,
-* the mean NCO frequency over the last 1,000 beats within
-  2·10\ :sup:`-5` turn per symbol plus three standard deviations of the
-  laser's frequency wander over that span,
-* the phase recovery output, aligned with the sent symbols, with an SNR of at
-  least 3 dB under the link's and no change of its quadrant offset from the
-  frame search on,
-* frame lock to the end, no frame slip and no pilot error,
-* the decisions at the frame synchronizer output and the signs of the LLRs
-  against the sent bits, with at most the errors of Gray coding at 3 dB under
-  the link's Es/N0 and a Poisson tail of 10\ :sup:`-3`.
-
-.. list-table:: Results (``make test TESTS="rx_chain_plus rx_chain_minus rx_chain_qam rx_chain_plus_p32"``)
-   :header-rows: 1
-
-   * - Test
-     - Frame lock, beats from reset
-     - Coarse error, turn per symbol
-     - Phase recovery SNR
-     - Bit errors
-   * - ``rx_chain_plus``
-     - 1,025
-     - 2.2·10\ :sup:`-5`
-     - 18.8 dB
-     - 0 of 224,028
-   * - ``rx_chain_minus``
-     - 1,292
-     - 9.8·10\ :sup:`-5`
-     - 18.7 dB
-     - 0 of 192,024
-   * - ``rx_chain_qam``
-     - 1,025
-     - 1.3·10\ :sup:`-4`
-     - 17.7 dB
-     - 127 of 448,056
-   * - ``rx_chain_plus_p32``
-     - 874
-     - 4.3·10\ :sup:`-6`
-     - 18.8 dB
-     - 0 of 480,060
-
-Note that at the QPSK nominal level ``error_power`` rises from zero after
-reset and is still below 4,096 when the CMA step first tests it, so the CMA
-step can end after 32 beats of adaptation, well before the equalizer has
-converged. The coarse window then overlaps the rest of the convergence, in
-which the common phase of the taps still drifts, and this drift enters the
-coarse estimate as frequency. A floating-point estimate on the logged
-equalizer output of ``rx_chain_minus`` moves by about 10\ :sup:`-4` turn per
-symbol when the window is shifted by 10 beats, which is why that test's coarse
-error is close to its limit. The fine loop pulls such an error in, so lock and
-bit errors are not affected.
+     - Frame lock after
+     - Result
+   * - ``top_qpsk_fixed_cd``
+     - 3,182 beats
+     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
+       180 cycles
+   * - ``top_16qam_fixed_cd``
+     - 3,182 beats
+     - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
+   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
+     - 2,760 and 2,660 beats
+     - no bit error, 16 and 15 timing slips
+   * - ``top_qpsk_cycle_slip``
+     - 3,042 beats
+     - 8, 0, 32 and 15 corrupted symbols for the four slips,
+       ``FSYNC_SLIP_COUNT`` 10
+   * - ``top_commit_locked``, ``top_commit_mode``
+     - 3,182 beats
+     - the new configuration from the first superframe after the commit
+   * - ``top_adc_saturation``
+     - 3,182 beats
+     - two corrupted superframes after the burst, then loss of lock and
+       lock again, clip counts exact
 
 Use-case targets
 ----------------
 
-The targets are those of the requirements. None is measured yet, because the
-chain does not reach frame lock in any top-level test. Each row names the
-make target and the test that will measure it.
+The targets are those of the requirements. Each row names the make target
+and the test that measures it, and what it has shown at P = 16 so far.
 
 .. list-table::
    :header-rows: 1
@@ -468,8 +397,9 @@ make target and the test that will measure it.
      - 2M symbols with no overflow, output symbols equal to input samples / 2
        after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
        and 0.3 dB of the model
-     - ``make test``, ``top_16qam_fixed_cd`` (P = 16, bound at one SNR
-       point). Not yet measured. ``make perf`` has no 16QAM sweep yet
+     - ``make test``, ``top_16qam_fixed_cd`` checks the model bound at
+       20 dB only. The SNR at the target BER is not yet measured, because
+       ``make perf`` has no 16QAM sweep yet
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
      - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
@@ -486,16 +416,20 @@ make target and the test that will measure it.
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
      - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
-       (P = 16, 87 % duty). Not yet measured
+       (P = 16, 87 % duty): no lost or repeated symbol, 16 and 15 slips. Not
+       yet measured at P = 128
    * - 6, cycle slips from phase-noise bursts
      - At most 128 corrupted symbols per slip, every slip counted
      - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
-       than noise bursts). Not yet measured
+       than noise bursts): at most 32 corrupted symbols per slip, every slip
+       counted. Noise bursts and P = 128 are not yet measured
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - ``make test``, ``top_capture_backpressure`` for the capture half. Not
-       yet measured. The SNR and CD figures have no test yet
+     - ``make test``, ``top_capture_backpressure`` for the capture half:
+       captures complete and the LLR output is identical, but the test fails
+       on ``MON_STATUS`` (see Known issues). The SNR and CD figures have no
+       test yet
 
 Performance runs
 ~~~~~~~~~~~~~~~~
@@ -508,32 +442,37 @@ half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
 exits non-zero because the design targets were not measured.
 
 The model half has been run with seed 1 and 40 superframes per point. The
-design half has not, because the chain does not lock at P = 16 yet and a
-P = 128 point takes far longer.
+design half has not been run. A top-level run at P = 128 takes about four
+minutes for 1,280 beats (``top_qpsk_p128_short``), and the model half has
+first to lock at every point.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - Model BER, differential
      - Model BER, plain
+     - Model BER, differential
    * - 5 dB
-     - 9.0×10\ :sup:`-2`
+     - no timing lock
      - no timing lock
    * - 6 dB
-     - 5.7×10\ :sup:`-2`
      - no timing lock
+     - 5.8×10\ :sup:`-2`
    * - 7 dB
-     - 3.3×10\ :sup:`-2`
-     - no timing lock
-   * - 8 dB
      - 1.7×10\ :sup:`-2`
      - no timing lock
+   * - 8 dB
+     - 8.4×10\ :sup:`-3`
+     - 1.6×10\ :sup:`-2`
 
-With differential encoding the model reaches BER 2×10\ :sup:`-2` at 7.75 dB,
-where Gray QPSK needs 6.25 dB. Without it, on the same channel and noise with
-other data, the model's timing lock detector never sets and the loop slips
-about 20 times per 2,560 beats, so there is no figure (see Known issues).
+The clock hold of 1,088 beats leaves 1,472 of the 2,560 beats of a point
+for the other steps and the measurement, so each figure rests on only 160,000
+to 224,000 bits. At four points the model's timing lock detector never sets.
+The plain sweep does not bracket BER 2×10\ :sup:`-2`, because no point below
+7 dB locks. The differential sweep brackets it between 6 and 8 dB and
+interpolates 7.67 dB from those two points alone, where Gray QPSK needs
+6.25 dB. The model figure for use case 2 therefore waits for the timing
+issue below (see Known issues).
 
 Invariants and corner cases
 ---------------------------
@@ -599,12 +538,6 @@ Invariants and corner cases
 Known issues
 ------------
 
-Every top-level chain test stops at the same point. The clock step now locks
-(``TR_STATUS.locked`` set, no timing slip at zero offset, 20 slips in about
-5,000 beats at +100 ppm) and the CMA step ends, but the FOE step never does,
-so no test reaches frame lock and nothing downstream of chd_foe is checked at
-the top level yet.
-
 .. list-table::
    :header-rows: 1
 
@@ -613,36 +546,39 @@ the top level yet.
      - Expected
      - Observed
      - Unit and section
-   * - Every chain test, for example ``top_qpsk_hisnr_fixed_cd``
-     - DP-QPSK at 20 dB, 100 ps/nm fixed, 1 GHz offset, seed 1
-     - The FOE step ends once ``coarse_done`` is set and the fine loop has
-       settled
-     - ``STATUS.step`` stays 4 until the 4,096-beat FOE timeout and the
-       sequencer returns to the clock step, twice per run
-     - chd_ctl and chd_foe, *Control unit* (Sequencer) and *Carrier
-       recovery* (Coarse estimator)
-   * - ``top_random_init``
-     - Random start state, seed 2
-     - ``irq`` low while ``rst_n`` is low
-     - ``irq`` high in reset (port checker)
-     - chd_ctl, *Ports and registers* (Interrupt)
    * - ``top_capture_backpressure``
-     - Captures of 64 beats of taps 0 to 3 with AW and W stalled 60 % of
+     - Captures of 64 beats of every tap in lock, AW and W stalled 60 % of
        cycles
      - ``MON_STATUS.capture_done`` set after the capture until the next
        ``capture_start``
-     - Every byte written and ``IRQ_STATUS.capture_done`` set, but
-       ``MON_STATUS`` reads 0
+     - Every byte written, the ADC capture equal to consecutive ADC beats and
+       ``IRQ_STATUS.capture_done`` set, but ``MON_STATUS`` reads 0. The LLR
+       output is identical to the chain without capture
      - chd_ctl or chd_mon, *Ports and registers* (Monitor and capture). The
        monitor page says the unit's ``capture_done`` pulses, so the register
        must hold it
+   * - ``top_soft_reset_traffic``
+     - DP-16QAM at 20 dB, -300 ps/nm fixed, soft reset of 20 cycles in lock
+     - After lock returns, the bit error rate of the first lock (the
+       reference bound is 6.2×10\ :sup:`-4`)
+     - Lock returns after 3,360 beats with the mode port at 16QAM, but every
+       later superframe has 3,200 to 4,100 bit errors in about 64,000 bits,
+       against 22 before the reset. A commit written after the release
+       changes nothing
+     - Not isolated. *Ports and registers* (Soft reset) and the soft-reset
+       lists of the unit pages
    * - ``make perf``, model only
      - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
-       at 5 to 8 dB, P = 128, no clock offset, no differential encoding
-     - Timing lock and a preload near zero
-     - At 8 dB the model of *Timing recovery* preloads 0.011 sample per beat,
-       its lock average stays negative, it slips 20 times in 2,560 beats and
-       the clock step never ends. The same channel locks with 1 GHz offset,
-       or with 2.5 GHz and no DGD or PDL
+       at 5 to 8 dB, P = 128, no clock offset
+     - Timing lock at every point
+     - The model of *Timing recovery* never sets lock at four of the eight
+       points. With a clock hold of 32 beats, at 8 dB without differential
+       encoding, it preloaded 0.011 sample per beat, its lock average stayed
+       negative and it slipped 20 times in 2,560 beats. With 1 GHz offset, or
+       2.5 GHz without DGD and PDL, the same channel locks
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
 
+After an ADC saturation burst the chain keeps frame lock and delivers two
+superframes at bit error rates of 0.32 and 0.49 before the pilot error
+window of *Control unit* ends the lock. The test allows this stretch, since
+no page bounds it.
