@@ -381,6 +381,101 @@ whose start state once exposed an interrupt that was high in reset.
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
 
+Equalizer to LLR chain
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``rx_chain`` tests in ``dv/unit/rx_chain/`` run chd_mimo, chd_foe,
+chd_cpr, chd_fsync and chd_llr together on samples from the channel emulator,
+so that you can tell a fault between these units from one in the control unit
+or in front of the equalizer. The link has no dispersion and no clock offset,
+so the emulator samples every symbol centre on an even sample and the
+testbench feeds the ADC codes straight to chd_mimo, shifted left by two bits.
+With the lane RMS at 32 this is the equalizer's nominal input level of ±128
+per axis. The configuration is committed at once after reset, at the
+registers' reset values.
+
+The testbench drives the live controls in the order of the acquisition
+sequencer (*Control unit*, section Acquisition sequencer): taps held for 32
+beats, CMA until ``error_power`` is below 4,096 (5,200 in 16QAM), a 32-beat
+FOE hold, one cycle of ``coarse_load``, a wait for ``coarse_done``, then the
+fine loop and chd_cpr released for 32 beats before the frame search. In 16QAM
+``rde_enable`` is set when the CMA step ends. chd_llr gets ``frame_locked``
+once chd_fsync reports lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Link (20 dB Es/N0, random SOP, 10 superframes at P = 16)
+   * - ``rx_chain_plus``
+     - QPSK, +2.0 GHz offset, 100 kHz linewidth, 3 ps DGD
+   * - ``rx_chain_minus``
+     - QPSK, -1.5 GHz offset, 500 kHz linewidth, 2 ps DGD
+   * - ``rx_chain_qam``
+     - 16QAM, +1.0 GHz offset, 300 kHz linewidth, 2 ps DGD
+   * - ``rx_chain_plus_p32``
+     - the link of ``rx_chain_plus`` at P = 32
+
+Each test checks the following at the unit boundaries:
+
+* the equalizer output power within 20 % of the mode's target, on one ring
+  in QPSK, with ``error_power`` below the CMA threshold over the last 1,000
+  beats,
+* the coarse estimate within 10\ :sup:`-4` turn per symbol of the true offset
+  in QPSK, and in 16QAM within the fine loop's pull-in range of
+  2·10\ :sup:`-3` turn, because the ring-classified estimator uses only about
+  a quarter of the differences,
+* the mean NCO frequency over the last 1,000 beats within
+  2·10\ :sup:`-5` turn per symbol plus three standard deviations of the
+  laser's frequency wander over that span,
+* the phase recovery output, aligned with the sent symbols, with an SNR of at
+  least 3 dB under the link's and no change of its quadrant offset from the
+  frame search on,
+* frame lock to the end, no frame slip and no pilot error,
+* the decisions at the frame synchronizer output and the signs of the LLRs
+  against the sent bits, with at most the errors of Gray coding at 3 dB under
+  the link's Es/N0 and a Poisson tail of 10\ :sup:`-3`.
+
+.. list-table:: Results (``make test TESTS="rx_chain_plus rx_chain_minus rx_chain_qam rx_chain_plus_p32"``)
+   :header-rows: 1
+
+   * - Test
+     - Frame lock, beats from reset
+     - Coarse error, turn per symbol
+     - Phase recovery SNR
+     - Bit errors
+   * - ``rx_chain_plus``
+     - 1,025
+     - 2.2·10\ :sup:`-5`
+     - 18.8 dB
+     - 0 of 224,028
+   * - ``rx_chain_minus``
+     - 1,292
+     - 9.8·10\ :sup:`-5`
+     - 18.7 dB
+     - 0 of 192,024
+   * - ``rx_chain_qam``
+     - 1,025
+     - 1.3·10\ :sup:`-4`
+     - 17.7 dB
+     - 127 of 448,056
+   * - ``rx_chain_plus_p32``
+     - 874
+     - 4.3·10\ :sup:`-6`
+     - 18.8 dB
+     - 0 of 480,060
+
+Note that at the QPSK nominal level ``error_power`` rises from zero after
+reset and is still below 4,096 when the CMA step first tests it, so the CMA
+step can end after 32 beats of adaptation, well before the equalizer has
+converged. The coarse window then overlaps the rest of the convergence, in
+which the common phase of the taps still drifts, and this drift enters the
+coarse estimate as frequency. A floating-point estimate on the logged
+equalizer output of ``rx_chain_minus`` moves by about 10\ :sup:`-4` turn per
+symbol when the window is shifted by 10 beats, which is why that test's coarse
+error is close to its limit. The fine loop pulls such an error in, so lock and
+bit errors are not affected.
+
 Use-case targets
 ----------------
 
