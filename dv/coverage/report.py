@@ -110,6 +110,9 @@ def main():
     tests = run_tests.read_list(run_tests.TEST_LIST)
     found = []
     for test in tests:
+        if "build_only" in test["features"]:
+            print(f"coverage: {test['name']} is built only, so it gives no data")
+            continue
         data = build / "tests" / test["name"] / "coverage.dat"
         if data.is_file():
             found.append(data)
