@@ -35,7 +35,7 @@ SymbiYosys in ``dv/formal`` with a work folder of your own:
        and the properties as immediate assertions
    * - ``<block>_props.sv``
      - The same properties as concurrent SVA, bound to the block in
-       simulation
+       simulation (``mon_props.sv`` holds both monitor blocks)
    * - ``free_ram.sv``
      - A RAM with free read data that replaces ``chd_ram_sp`` in proofs that
        depend on access timing only
@@ -222,6 +222,11 @@ stage; in the capture master, the burst model agrees with the state, the
 sizes are in range and the address is 16-byte aligned; in the register slave,
 the request counts agree with the holding slots, the slots keep their
 contents and a histogram access keeps its slots until it completes.
+
+Two twins differ in form from their proofs, because simulation has no free
+constant. ``order_kept`` compares every output sample of polarization X with
+a queue of the input samples, and ``read_data_in_order`` compares each read
+response with the register file's data in the cycle the read completed.
 
 The simulation twins ran in the simulator in the eight unit tests of the table
 (``tr_gearbox``, ``tr_gearbox_p32``, ``mon``, ``mon_p32``, ``ctl``,
