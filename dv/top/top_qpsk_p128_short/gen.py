@@ -7,8 +7,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-# Twenty superframes are 1,280 beats at P = 128, enough for lock and a few hundred beats after it
-SUPERFRAMES = 20
+# Forty-eight superframes are 3,072 beats at P = 128, enough for the clock hold, lock and a few
+# hundred beats after it
+SUPERFRAMES = 48
 
 LINK = channel.Channel(
     mode="qpsk",
@@ -23,4 +24,4 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 1000, "watchdog_cycles": 12000, "fe_gain": 512})
+                     {"lock_beats": 2600, "watchdog_cycles": 30000, "fe_gain": 512})
