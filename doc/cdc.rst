@@ -62,7 +62,7 @@ Ports
    * - ``foe_cdc_freq``
      - in
      - ``freq_t``
-     - Frequency estimate (not used, see Band centring)
+     - Carrier frequency from chd_foe's NCO, used when ``centre_enable`` is set
    * - ``cdc_tr_valid``
      - out
      - logic
@@ -113,7 +113,7 @@ Registers
        ``λ_pm = 1,500,000 + wavelength_pm``
    * - ``centre_enable``
      - frozen set
-     - Ignored (see Band centring)
+     - Centres the matched-filter magnitude on the carrier (see Band centring)
 
 Datapath
 --------
@@ -316,15 +316,124 @@ path from the strobe to the band-edge output of the first block that uses it,
 Band centring
 -------------
 
-``centre_enable`` and ``foe_cdc_freq`` are not used. The static delay
-``D λ² Δf / c`` that they would add is a shift of the whole block, which
-chd_tr's ``τ`` and slips follow in any case. What matters is whether the
-shifted response still fits the kept half. At 2.5 GHz of carrier offset the
-shift is about 0.8 sample at 300 ps/nm and 128 GS/s, which the sizes tested
-here hold easily. At 2,400 ps/nm and 147.2 GS/s the band of ±40.5 GHz spans
-about ±115 samples, ±122 with the offset, against the ±128 that the fixed
-``S/2`` delay leaves at ``P = 128``. The term is left out, so that margin is
-all there is at the dispersion limit.
+A carrier offset moves the received spectrum off zero frequency, and a
+magnitude centred on zero then cuts one band edge of the signal and passes
+noise on the other. With ``centre_enable`` set, chd_cdc moves the magnitude to
+the carrier by rotating it a whole number of bins, ``M'(b) = M((b - s) mod N)``.
+The phase terms of ``H`` are not moved.
+
+The shift ``s`` comes from ``foe_cdc_freq``, the NCO frequency ``ω`` of chd_foe
+(a ``freq_t``, the phase advance per symbol with an LSB of 2^-24 turn). At two
+samples per symbol a bin is ``fs/N``, so the carrier sits ``ω · N / 2^25`` bins
+from zero. The hardware rounds this and limits it to the shifter's range,
+
+``s = min(max(floor((ω + 2^(24 - L)) / 2^(25 - L)), -N/16), N/16 - 1)``.
+
+The range of ``±N/16`` bins is ``±fs/16`` (±8 GHz at 128 GS/s) at every size,
+which holds the ±2.5 GHz of carrier offset the receiver must accept. Because
+the shift is whole bins, the magnitude can sit up to half a bin (``fs / 2N``)
+from the carrier. That is 1 GHz at ``P = 16`` and 125 MHz at ``P = 128``. With
+``centre_enable`` clear, or while ``foe_cdc_freq`` is zero, ``s = 0`` and the
+response is the centred one of the previous sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - ``N``
+     - Shift range (bins)
+     - Shifter stages ``G = L - 3``
+     - ``s`` at +2.5 GHz, 64 GBd
+   * - 16
+     - 64
+     - -4 to 3
+     - 3
+     - 1
+   * - 32
+     - 128
+     - -8 to 7
+     - 4
+     - 3
+   * - 128
+     - 512
+     - -32 to 31
+     - 6
+     - 10
+
+Note that chd_foe gives its frequency only after its own acquisition step.
+Until then ``ω`` is zero, the magnitude stays centred, and the acquisition up
+to and including the clock step runs as it does without centring.
+
+Shifter and timing
+~~~~~~~~~~~~~~~~~~
+
+``foe_cdc_freq`` is sampled in every cycle that takes an input beat, so the
+table moves at most once per block. The sampled value passes a rounding stage,
+a limit stage that also adds ``N/16`` to form an offset of ``G`` bits, and a
+barrel shifter of ``G`` stages. Stage ``i`` rotates the magnitude table by
+``2^i`` bins where bit ``i`` of the offset is set, and its input table is the
+magnitude rotated by ``-N/16``. The shifter output is registered into the
+applied table, which every bin reads in the block's first H multiply stage
+(cycle ``h0``). A block reads the whole table in that one cycle, so a change
+falls between two blocks.
+
+A block whose first H multiply stage is cycle ``h0`` uses the frequency sampled
+with the last input beat taken in or before cycle ``h0 - G - 4``. That is
+``h0 - 7`` at ``P = 16`` and ``h0 - 10`` at ``P = 128``. The latency of the
+data path is unchanged.
+
+Only bins whose magnitude differs over the shift range need a shifter register
+and a variable magnitude multiply. The other bins keep the constant magnitude
+of the centred table. The table and the test for a flat run of bins come from
+``chd_cdc_table_pkg``.
+
+Band edge
+~~~~~~~~~
+
+The band-edge window stays at the bins given in Band edge and does not follow
+the shift, which keeps the ports and their meaning for chd_tr as they are. The
+clock tone is the product of bins one symbol rate apart. A carrier offset
+moves both band edges of the signal by the same number of bins, so the pairs
+in the window still straddle the two edges with the same spacing, and the
+tone's phase does not depend on the carrier. The offset moves the signal's
+roll-off by ``Δf · N / fs`` bins within the ``B``-bin window (1.25 of 6 bins at
+``P = 16`` and 2.5 GHz, 10 of 48 at ``P = 128``), so part of the window sees
+less of the excess band. Centring removes the noise and the cut edge that the
+centred magnitude caused, and the window keeps the rest.
+
+Static delay
+~~~~~~~~~~~~
+
+A carrier offset also delays the whole block by ``D λ² Δf / c`` after
+compensation. chd_cdc does not add this term to the linear phase. chd_tr's
+``τ`` and slips follow it in any case, so what matters is whether the shifted
+response still fits the kept half. At 2.5 GHz the shift is about 0.8 sample at
+300 ps/nm and 128 GS/s, which the sizes tested here hold easily. At
+2,400 ps/nm and 147.2 GS/s the band of ±40.5 GHz spans about ±115 samples,
+±122 with the offset, against the ±128 that the fixed ``S/2`` delay leaves at
+``P = 128``, so that margin is all there is at the dispersion limit.
+
+Verification
+~~~~~~~~~~~~
+
+The unit test ``cdc_centre`` (``make test``, at ``P = 16`` and 32) runs a
+centred band and bands at +2.5 and -2.5 GHz with centring on and off,
+frequencies beyond the range in both directions, a soft reset in traffic and a
+frequency that changes with every beat, and compares every output sample and
+band-edge bin with the NumPy model. The chain tests ``tr_chain_cd_centre`` and
+``tr_chain_cd_centre_late`` run the ``tr_chain_cd`` link (10 dB, 200 ps/nm,
+-2.5 GHz) at ``P = 16`` with centring on and the true offset given from the
+first band edge, or from band edge 2,600.
+
+With the offset from the first band edge, the timing loop locks 625 band edges
+after it is enabled, with no slip and 0.038 sample rms of ``τ`` residual
+(``make test``). The late case is a known failure. Up to band edge 2,600 it
+runs exactly as ``tr_chain_cd`` and has not locked, and it slips once on the
+way. It locks 168 band edges after the frequency arrives, 1,742 after the loop
+is enabled against the limit of 1,000, and then holds lock to the end with
+0.037 sample rms. ``tr_chain_cd`` itself locks only after 3,006 band edges.
+Centring therefore mends the timing loop at -2.5 GHz, but not a clock step
+that must lock before chd_foe has its estimate.
 
 Errors and resets
 -----------------
@@ -338,7 +447,8 @@ output rounding saturate without a flag.
 During ``rst_n`` or ``ctl_dp_reset`` every state returns to its reset value:
 the previous-beat samples (zero), the transforms' pipelines and flags, ``τ``
 (zero), the pending slip (none), both coefficient banks (zero phase),
-``cd_active`` (zero) and the engine, which then regenerates if the settings
+``cd_active`` (zero), the sampled frequency and the applied magnitude
+(centred) and the engine, which then regenerates if the settings
 differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
 ignored, and ``cdc_tr_valid`` and ``cdc_tr_edge_valid`` are low in every cycle
 in which it is high. The first block after either reset uses zeros for its

@@ -2,6 +2,7 @@
 
 module chd_cdc
   import chd_pkg::*;
+  import chd_cdc_table_pkg::*;
 #(
     parameter int SymbolsPerBeat = 128,
     localparam int Samples = 2 * SymbolsPerBeat,
@@ -58,15 +59,6 @@ module chd_cdc
       .beat_tag     (fe_cdc_tag),
       .cfg_active   (cfg)
   );
-
-  // Band centring is not implemented
-  /* verilator lint_off UNUSEDSIGNAL */
-  freq_t unused_freq;
-  logic  unused_centre;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_freq   = foe_cdc_freq;
-  assign unused_centre = cfg.centre_enable;
 
   // Form the block from the previous and the current beat
   logic accept;
@@ -216,6 +208,23 @@ module chd_cdc
       .coef_busy      (coef_busy)
   );
 
+  // Centre the matched filter on the carrier
+  localparam int CentreRange = Points / 16;
+  localparam int CentreBits = PointsLog2 - 3;
+  logic [Points-1:0][11:0] magnitude;
+
+  chd_cdc_centre #(
+      .Points(Points)
+  ) u_centre (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl_dp_reset),
+      .centre_enable(cfg.centre_enable),
+      .beat_valid   (accept),
+      .freq         (foe_cdc_freq),
+      .magnitude    (magnitude)
+  );
+
   // Multiply every bin by the response
   spectrum_t [Points-1:0][Pols-1:0] spectrum_h7;
 
@@ -229,15 +238,17 @@ module chd_cdc
     end
 
     chd_cdc_bin #(
-        .Points(Points),
-        .Bin   (bin)
+        .Points  (Points),
+        .Bin     (bin),
+        .Centring(!cdc_magnitude_flat(Points, bin + CentreRange, 1 << CentreBits))
     ) u_bin (
-        .clk        (clk),
-        .valid_stage(valid_h[6:0]),
-        .spectrum_h0(spectrum_h0),
-        .tau_h0     (tau_q),
-        .phase_h1   (coef_phase[Index]),
-        .spectrum_h7(spectrum_h7[bin])
+        .clk         (clk),
+        .valid_stage (valid_h[6:0]),
+        .spectrum_h0 (spectrum_h0),
+        .tau_h0      (tau_q),
+        .phase_h1    (coef_phase[Index]),
+        .magnitude_h0(magnitude[bin]),
+        .spectrum_h7 (spectrum_h7[bin])
     );
   end
 

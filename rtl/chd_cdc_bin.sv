@@ -4,8 +4,9 @@ module chd_cdc_bin
   import chd_pkg::*;
   import chd_cdc_table_pkg::*;
 #(
-    parameter int Points = 64,
-    parameter int Bin = 0
+    parameter int Points   = 64,
+    parameter int Bin      = 0,
+    parameter bit Centring = 1'b0
 ) (
     input logic clk,
 
@@ -13,6 +14,7 @@ module chd_cdc_bin
     input spectrum_t [Pols-1:0] spectrum_h0,
     input tau_t                 tau_h0,
     input logic      [    15:0] phase_h1,
+    input logic      [    11:0] magnitude_h0,
 
     output spectrum_t [Pols-1:0] spectrum_h7
 );
@@ -110,6 +112,20 @@ module chd_cdc_bin
     end
   end
 
+  // Bins that no centring shift reaches keep a constant magnitude
+  logic signed [12:0] gain_h0;
+
+  if (Centring) begin : g_centring
+    assign gain_h0 = $signed({1'b0, magnitude_h0});
+  end else begin : g_fixed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [11:0] unused_magnitude;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_magnitude = magnitude_h0;
+    assign gain_h0 = $signed({1'b0, Magnitude});
+  end
+
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
     // Apply the magnitude
     logic signed [Width+12:0] real_scaled_h2;
@@ -125,7 +141,7 @@ module chd_cdc_bin
         .enable_s1 (valid_stage[0]),
         .enable_s2 (valid_stage[1]),
         .a         (spectrum_h0[pol].re),
-        .b         ($signed({1'b0, Magnitude})),
+        .b         (gain_h0),
         .product_s2(real_scaled_h2)
     );
 
@@ -137,7 +153,7 @@ module chd_cdc_bin
         .enable_s1 (valid_stage[0]),
         .enable_s2 (valid_stage[1]),
         .a         (spectrum_h0[pol].im),
-        .b         ($signed({1'b0, Magnitude})),
+        .b         (gain_h0),
         .product_s2(imag_scaled_h2)
     );
 

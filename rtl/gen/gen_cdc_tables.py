@@ -4,8 +4,9 @@
 Usage: gen_cdc_tables.py [OUTPUT]
 
 The package holds the quarter-wave phase table, the root-raised-cosine
-magnitude of every bin for each transform size, and the constant of the
-dispersion scale sequence. The formats are those of doc/cdc.rst.
+magnitude of every bin for each transform size, the constant of the
+dispersion scale sequence, and the functions that read the magnitude by DFT
+bin for the band-centring shifter. The formats are those of doc/cdc.rst.
 """
 
 import math
@@ -86,6 +87,23 @@ def main():
         "    endcase",
         "  endfunction",
         "  /* verilator lint_on UNUSEDSIGNAL */",
+        "",
+        "  // Magnitude of DFT bin b, taken modulo the transform size",
+        "  function automatic logic [11:0] cdc_bin_magnitude(input int points, input int bin);",
+        "    int wrapped;",
+        "    wrapped = ((bin % points) + points) % points;",
+        "    return cdc_magnitude(points, wrapped < points / 2 ? wrapped : points - wrapped);",
+        "  endfunction",
+        "",
+        "  // True when bins bin - span + 1 to bin all have the same magnitude",
+        "  function automatic bit cdc_magnitude_flat(input int points, input int bin, input int span);",
+        "    for (int step = 1; step < span; step++) begin",
+        "      if (cdc_bin_magnitude(points, bin - step) != cdc_bin_magnitude(points, bin)) begin",
+        "        return 1'b0;",
+        "      end",
+        "    end",
+        "    return 1'b1;",
+        "  endfunction",
         "",
         "endpackage",
         "",

@@ -18,11 +18,12 @@ TOLERANCE_OUT = 40
 TOLERANCE_EDGE = 160
 
 
-def rrc_signal(rng, count, cd_ps_nm, wavelength_pm, rate_mhz, level=LEVEL):
+def rrc_signal(rng, count, cd_ps_nm, wavelength_pm, rate_mhz, level=LEVEL, offset_hz=0.0):
     """Dual-polarization QPSK at two samples per symbol, RRC shaped, after fibre CD.
 
     Returns the quantized received samples and the noiseless reference after a
-    matched filter and ideal compensation, both (2, count).
+    matched filter and ideal compensation, both (2, count), with the carrier
+    offset applied to both.
     """
     symbols = (rng.choice([-1, 1], (2, count // 2)) + 1j * rng.choice([-1, 1], (2, count // 2)))
     upsampled = np.zeros((2, count), dtype=complex)
@@ -38,6 +39,9 @@ def rrc_signal(rng, count, cd_ps_nm, wavelength_pm, rate_mhz, level=LEVEL):
     scale = level / np.sqrt(np.mean(np.abs(transmitted) ** 2))
     received = np.fft.ifft(spectrum * fibre, axis=1) * scale
     reference = np.fft.ifft(spectrum * shape, axis=1) * scale
+    carrier = np.exp(2j * np.pi * offset_hz / (rate_mhz * 1e6) * np.arange(count))
+    received = received * carrier
+    reference = reference * carrier
     quantized = (np.clip(np.round(received.real), -512, 511)
                  + 1j * np.clip(np.round(received.imag), -512, 511))
     return quantized, reference
@@ -49,6 +53,7 @@ class Scenario:
         self.cycles = []
         self.configs = [(DEFAULT_WAVELENGTH_PM, DEFAULT_RATE_MHZ, 0)]
         self.cd = 0
+        self.freq = 0
         self.stream = []
 
     def cycle(self, valid, samples=None, reset=False, config=None, strobe=None):
@@ -57,7 +62,7 @@ class Scenario:
         tau, slip = strobe if strobe is not None else (0, model.SLIP_NONE)
         self.cycles.append({"valid": valid, "x": samples, "reset": reset, "config": config,
                             "cd": self.cd, "strobe": strobe is not None, "tau": tau,
-                            "slip": slip})
+                            "slip": slip, "freq": self.freq})
 
 
 def build(name, rng, symbols_per_beat):
@@ -65,9 +70,9 @@ def build(name, rng, symbols_per_beat):
     scenario = Scenario(samples)
     references = []
 
-    def segment(cd, beats, bubbles=0.0, strobes=None):
+    def segment(cd, beats, bubbles=0.0, strobes=None, offset_hz=0.0):
         signal, reference = rrc_signal(rng, beats * samples, cd, DEFAULT_WAVELENGTH_PM,
-                                       DEFAULT_RATE_MHZ)
+                                       DEFAULT_RATE_MHZ, offset_hz=offset_hz)
         references.append((cd, len(scenario.cycles), signal, reference))
         for beat in range(beats):
             strobe = strobes(beat) if strobes else None
@@ -125,6 +130,37 @@ def build(name, rng, symbols_per_beat):
                 return (state["tau"], model.SLIP_NONE)
             return None
         segment(80, 150, bubbles=0.15, strobes=strobes)
+    elif name == "cdc_centre":
+        # Frequency per symbol of the FOE, 2^24 to a turn, at 64 GBd
+        def freq(offset_hz):
+            return int(round(offset_hz / (DEFAULT_RATE_MHZ * 1e6 / 2) * 2 ** 24))
+        scenario.cd = 150
+        for _ in range(200):
+            scenario.cycle(False)
+        # Centring off, so the frequency is ignored
+        scenario.freq = freq(2.5e9)
+        segment(150, 40, offset_hz=2.5e9)
+        # Centring on, at both signs of the offset and with bubbles
+        scenario.cycles[-1]["config"] = (DEFAULT_WAVELENGTH_PM, DEFAULT_RATE_MHZ, 1)
+        segment(150, 60, offset_hz=2.5e9, bubbles=0.2)
+        scenario.freq = freq(-2.5e9)
+        segment(150, 60, offset_hz=-2.5e9)
+        # Centred band with centring on
+        scenario.freq = 0
+        segment(150, 40)
+        # Beyond the shifter's range the shift holds at its limit
+        for limit in (freq(9e9), freq(-9e9), freq(-30e9)):
+            scenario.freq = limit
+            segment(150, 12)
+        # A reset in traffic centres the table again
+        scenario.freq = freq(-2.5e9)
+        segment(150, 30, offset_hz=-2.5e9)
+        scenario.cycles[-12]["reset"] = True
+        segment(150, 30, offset_hz=-2.5e9, bubbles=0.1)
+        # Change the frequency with every beat
+        def wander(beat):
+            scenario.freq = freq(float(rng.uniform(-3e9, 3e9)))
+        segment(150, 40, offset_hz=2.5e9, strobes=wander)
     elif name == "cdc_reset":
         scenario.cd = 120
         for _ in range(200):
@@ -168,7 +204,8 @@ def run(name, out, seed, symbols_per_beat):
             tag = (tag + 1) & 0xFFFF
             tags[number] = tag
         compensator.step(cycle["valid"], cycle["x"], cycle["reset"], cycle["cd"], active[0],
-                         active[1], cycle["strobe"], cycle["tau"], cycle["slip"])
+                         active[1], cycle["strobe"], cycle["tau"], cycle["slip"],
+                         centre=active[2], freq=cycle["freq"])
         # Committed settings reach the engine from the next cycle
         if cycle["config"] is not None:
             config = cycle["config"]
@@ -183,7 +220,7 @@ def run(name, out, seed, symbols_per_beat):
         handle.write(f"{len(scenario.cycles)} {TOLERANCE_OUT} {TOLERANCE_EDGE}\n")
         for cycle in scenario.cycles:
             head = [int(cycle["valid"]), int(cycle["reset"]), int(cycle["config"] is not None),
-                    cycle["cd"], int(cycle["strobe"]), cycle["tau"], cycle["slip"]]
+                    cycle["cd"], int(cycle["strobe"]), cycle["tau"], cycle["slip"], cycle["freq"]]
             pairs = np.stack([cycle["x"].real, cycle["x"].imag], axis=-1).astype(np.int64)
             handle.write(" ".join(str(v) for v in head + list(pairs.reshape(-1))) + "\n")
     outputs = [o for o in compensator.outputs if o[0] < len(scenario.cycles)]

@@ -72,10 +72,20 @@ def cos_sin(q):
     return [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
 
 
-def response(phase, tau, points):
-    """H(k) per bin from the bank phase and the delay, as complex floats."""
+def centre_offset(freq, points):
+    """Offset of the centring shifter, the shift in bins plus N/16."""
+    log2 = int(math.log2(points))
+    span = points // 16
+    shift = (freq + (1 << (24 - log2))) >> (25 - log2)
+    return min(max(shift, -span), span - 1) + span
+
+
+def response(phase, tau, points, offset=None):
+    """H(k) per bin from the bank phase, the delay and the centring offset."""
     log2 = int(math.log2(points))
     mags = magnitude(points)
+    if offset is not None:
+        mags = np.roll(mags, offset - points // 16)
     h = np.zeros(points, dtype=complex)
     for b in range(points):
         k = b if b < points // 2 else b - points
@@ -136,6 +146,7 @@ class Compensator:
         self.band = 3 * symbols_per_beat // 8
         self.latency = fft_latency(self.points)
         self.engine = Engine(self.points)
+        self.centre_stages = self.log2 - 3
         self.cycle = 0
         self.outputs = []
         self.edges = []
@@ -147,12 +158,17 @@ class Compensator:
         self.previous = np.zeros((2, self.samples), dtype=complex)
         self.tau = 0
         self.slip = SLIP_NONE
+        self.freq = 0
+        self.bins = 0
+        self.offsets = {}
+        self.offset = self.points // 16
         self.blocks = {}
         self.outputs = [o for o in self.outputs if o[0] < self.cycle]
         self.edges = [e for e in self.edges if e[0] < self.cycle]
         self.engine.reset()
 
-    def step(self, valid, samples, reset, cd, wavelength, rate, strobe, tau, slip):
+    def step(self, valid, samples, reset, cd, wavelength, rate, strobe, tau, slip,
+             centre=0, freq=0):
         """One cycle. samples is (2, S) complex integers."""
         c = self.cycle
         if reset:
@@ -169,6 +185,8 @@ class Compensator:
         if block is not None:
             block["tau"] = self.tau
             block["slip"] = self.slip
+            # The applied table trails the offset register by the shifter stages
+            block["offset"] = self.offsets.get(c - 1 - self.centre_stages, self.points // 16)
             self.slip = SLIP_NONE
         # Bank read one cycle later
         block_h1 = self.blocks.pop(("h1", c), None)
@@ -186,6 +204,13 @@ class Compensator:
             self.tau = tau
             if slip != SLIP_NONE:
                 self.slip = slip
+        # Centring registers: offset, rounded bins, sampled frequency
+        self.offsets[c] = self.offset
+        span = self.points // 16
+        self.offset = min(max(self.bins, -span), span - 1) + span
+        self.bins = (self.freq + (1 << (24 - self.log2))) >> (25 - self.log2)
+        if valid:
+            self.freq = freq if centre else 0
         if valid:
             x = np.concatenate([self.previous, samples], axis=1)
             self.previous = samples.copy()
@@ -194,7 +219,7 @@ class Compensator:
 
     def finish(self, block, phase):
         h0 = block["taken"] + 1 + self.latency
-        h = response(phase, block["tau"], self.points)
+        h = response(phase, block["tau"], self.points, block["offset"])
         spectrum = np.fft.fft(8 * block["x"], axis=1) / 2 ** ((self.log2 + 1) // 2)
         compensated = spectrum * h[None, :]
         low = [self.points // 4 - self.band // 2 + i for i in range(self.band)]

@@ -23,6 +23,7 @@ module tb #(
   logic tr_cdc_valid;
   tau_t tr_cdc_tau;
   slip_t tr_cdc_slip;
+  freq_t foe_cdc_freq;
   logic cdc_tr_valid;
   sample_t [Pols-1:0][Samples:0] cdc_tr_sample;
   slip_t cdc_tr_window;
@@ -47,7 +48,7 @@ module tb #(
       .tr_cdc_valid     (tr_cdc_valid),
       .tr_cdc_tau       (tr_cdc_tau),
       .tr_cdc_slip      (tr_cdc_slip),
-      .foe_cdc_freq     ('0),
+      .foe_cdc_freq     (foe_cdc_freq),
       .cdc_tr_valid     (cdc_tr_valid),
       .cdc_tr_sample    (cdc_tr_sample),
       .cdc_tr_window    (cdc_tr_window),
@@ -230,6 +231,7 @@ module tb #(
     int strobe;
     int tau;
     int slip;
+    int freq;
     int re;
     int im;
 
@@ -263,6 +265,7 @@ module tb #(
     tr_cdc_valid = 1'b0;
     tr_cdc_tau = '0;
     tr_cdc_slip = SlipNone;
+    foe_cdc_freq = '0;
 
     repeat (3) @(negedge clk);
     $display("cdc: %0d cycles at P = %0d, tolerance %0d/16 and %0d/16 LSB", cycles, SymbolsPerBeat,
@@ -272,8 +275,17 @@ module tb #(
     rst_n = 1'b1;
     for (cycle = 0; cycle < cycles; cycle++) begin
       if ($fscanf(
-              stim_file, "%d %d %d %d %d %d %d", valid, reset, commit, cd, strobe, tau, slip
-          ) != 7) begin
+              stim_file,
+              "%d %d %d %d %d %d %d %d",
+              valid,
+              reset,
+              commit,
+              cd,
+              strobe,
+              tau,
+              slip,
+              freq
+          ) != 8) begin
         $fatal(1, "stim.txt: cycle %0d unreadable", cycle);
       end
       fe_cdc_valid = valid[0];
@@ -282,6 +294,7 @@ module tb #(
       tr_cdc_valid = strobe[0];
       tr_cdc_tau = tau_t'(tau);
       tr_cdc_slip = slip_t'(slip);
+      foe_cdc_freq = freq_t'(freq);
       ctl_dp_commit = '0;
       if (commit != 0) begin
         read_config();

@@ -18,6 +18,10 @@ CASES = {
                           dgd_ps=5.0),
     "tr_chain_cd": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0, freq_offset_hz=-2.5e9,
                         dgd_ps=4.0),
+    "tr_chain_cd_centre": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0, freq_offset_hz=-2.5e9,
+                               dgd_ps=4.0),
+    "tr_chain_cd_centre_late": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0,
+                                    freq_offset_hz=-2.5e9, dgd_ps=4.0),
     "tr_chain_cd_centred": dict(clock_ppm=0.0, snr_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.0,
                                 dgd_ps=4.0),
     "tr_chain_cd_slow": dict(clock_ppm=-100.0, snr_db=20.0, cd_ps_nm=200.0, freq_offset_hz=2.0e9,
@@ -42,6 +46,12 @@ def options(argv, check=False):
 
 # Band edges of loop hold before the preload, where a case departs from HOLD_EDGES
 SHORT_HOLDS = {"tr_chain_short": 32}
+
+# Cases that centre the compensator's matched filter on the true carrier offset,
+# and the band edge from which the frequency is given. The late case gives it
+# only after the timing loop has had time to lock, as the acquisition sequence
+# does after its frequency step.
+CENTRED_FROM_EDGE = {"tr_chain_cd_centre": 1, "tr_chain_cd_centre_late": 2600}
 
 
 def superframes_for(symbols_per_beat):
@@ -75,6 +85,11 @@ def main(name):
     settings = settings_for(args.symbols_per_beat)
     settings["hold_edges"] = SHORT_HOLDS.get(name, HOLD_EDGES)
     settings["cd_ps_nm"] = round(link.cd_ps_nm)
+    # Frequency per symbol as chd_foe's NCO holds it, 2^24 to a turn
+    centred = name in CENTRED_FROM_EDGE
+    settings["centre_enable"] = int(centred)
+    settings["foe_freq"] = round(link.freq_offset_hz / link.symbol_rate * 2 ** 24) if centred else 0
+    settings["foe_freq_edge"] = CENTRED_FROM_EDGE.get(name, 0)
     with open(out / "settings.txt", "w") as handle:
         for key, value in settings.items():
             handle.write("%s %d\n" % (key, value))

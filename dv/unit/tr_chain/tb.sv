@@ -75,7 +75,7 @@ module tb #(
       .tr_cdc_valid     (tr_cdc_valid),
       .tr_cdc_tau       (tr_cdc_tau),
       .tr_cdc_slip      (tr_cdc_slip),
-      .foe_cdc_freq     ('0),
+      .foe_cdc_freq     (foe_cdc_freq),
       .cdc_tr_valid     (cdc_tr_valid),
       .cdc_tr_sample    (cdc_tr_sample),
       .cdc_tr_window    (cdc_tr_window),
@@ -134,6 +134,10 @@ module tb #(
   int fe_gain;
   int preload_edge = -1;
   int preload_enable;
+  int centre_enable;
+  int foe_freq;
+  int foe_freq_edge;
+  freq_t foe_cdc_freq = '0;
 
   logic [8*Samples-1:0] lane_word[Lanes];
 
@@ -208,6 +212,10 @@ module tb #(
       if (edges == hold_edges + 1) begin
         ctl_tr_ctrl.loop_enable <= 1'b1;
       end
+      if (edges == foe_freq_edge) begin
+        foe_cdc_freq <= freq_t'(foe_freq);
+        $display("tb: frequency %0d to the compensator after %0d band edges", foe_freq, edges);
+      end
     end
   end
 
@@ -265,6 +273,9 @@ module tb #(
     cd_ps_nm = setting("cd_ps_nm");
     fe_gain = setting("fe_gain");
     preload_enable = setting("preload");
+    centre_enable = setting("centre_enable");
+    foe_freq = setting("foe_freq");
+    foe_freq_edge = setting("foe_freq_edge");
     $display("tb: P %0d, hold %0d band edges, duty %0d %%, cd %0d ps/nm", SymbolsPerBeat,
              hold_edges, duty_percent, cd_ps_nm);
 
@@ -279,7 +290,7 @@ module tb #(
     end
     ctl_cdc_cfg.sample_rate_mhz = 18'd128000;
     ctl_cdc_cfg.wavelength_pm = 16'd50000;
-    ctl_cdc_cfg.centre_enable = 1'b0;
+    ctl_cdc_cfg.centre_enable = centre_enable[0];
     ctl_cdc_ctrl.cd_ps_nm = cd_t'(cd_ps_nm);
     ctl_tr_cfg.kp_shift = 4'(kp_shift);
     ctl_tr_cfg.ki_shift = 4'(ki_shift);
