@@ -235,6 +235,7 @@ module tb #(
   mode_t mode;
   int cma_threshold;
   int foe_hold_beats = SettleBeats;
+  int soft_reset_beat = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
   always @(posedge clk) if (tr_mimo_valid) beats <= beats + 1;
@@ -309,6 +310,10 @@ module tb #(
 
     // Hold every loop in reset
     ctl_mimo_ctrl.tap_reset <= 1'b1;
+    ctl_mimo_ctrl.update_enable <= 1'b0;
+    ctl_mimo_ctrl.rde_enable <= 1'b0;
+    ctl_foe_ctrl.fine_enable <= 1'b0;
+    ctl_llr_ctrl.frame_locked <= 1'b0;
     ctl_foe_ctrl.loop_reset <= 1'b1;
     ctl_cpr_ctrl.loop_reset <= 1'b1;
     ctl_fsync_ctrl.search_restart <= 1'b1;
@@ -367,6 +372,16 @@ module tb #(
     ctl_llr_ctrl.frame_locked <= 1'b1;
   endtask
 
+  // Pulse the soft reset in traffic, then acquire again
+  task automatic soft_reset();
+    while (beats < soft_reset_beat) @(posedge clk);
+    $display("[%0d] soft reset in traffic at beat %0d", cycle, beats);
+    ctl_dp_reset <= 1'b1;
+    repeat (20) @(posedge clk);
+    ctl_dp_reset <= 1'b0;
+    acquire();
+  endtask
+
   initial begin
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "tb: +data_dir missing");
     settings_file = $fopen({data_dir, "/settings.txt"}, "r");
@@ -380,6 +395,9 @@ module tb #(
     lock_timeout_beats = setting("lock_timeout_beats");
     mode = mode_t'(setting("mode"));
     cma_threshold = (mode == Mode16qam) ? CmaThreshold16qam : CmaThreshold;
+    if ($value$plusargs("soft_reset_beat=%d", soft_reset_beat)) begin
+      $display("[%0d] soft reset at beat %0d", cycle, soft_reset_beat);
+    end
     if ($value$plusargs("foe_hold_beats=%d", foe_hold_beats)) begin
       $display("[%0d] FOE hold set to %0d beats", cycle, foe_hold_beats);
     end
@@ -422,7 +440,10 @@ module tb #(
 
     fork
       u_adc.play(1 << 30);
-      acquire();
+      begin
+        acquire();
+        if (soft_reset_beat > 0) soft_reset();
+      end
     join_any
     wait (u_adc.file_ended);
     repeat (400) @(posedge clk);
