@@ -31,8 +31,9 @@ Structure
    * - ``chd_ctl_pkg``
      - Register set types and reset values
    * - ``chd_ctl_reg_pkg``
-     - Register addresses, generated from the specification table by
-       ``sw/gen_regs_header.py``, which also writes ``sw/chd_regs.h``
+     - Register addresses, select bits and write access, generated from the
+       specification table by ``sw/gen_regs_header.py``, which also writes
+       ``sw/chd_regs.h``
 
 AXI4-Lite slave
 ---------------
@@ -59,14 +60,22 @@ Register file
 The shadow set holds one copy of every unit's ``*_cfg_t``. A write to
 ``MODE`` updates the mode field of chd_mimo, chd_foe, chd_cpr, chd_fsync and
 chd_llr and the differential-decoding field of chd_fsync and chd_llr
-together, so the copies never disagree. The refusal checks work on the
-register's old value with the strobed bytes replaced, in the same cycle as
-the decode. Command bits are decoded as one-cycle pulses in the cycle the
-write completes. ``counter_clear`` and ``capture_start`` leave the unit
-through a register, one cycle later.
+together, so the copies never disagree.
 
-The read multiplexer takes status straight from the status ports, so a read
-returns the status as it stood in the cycle before the read was performed.
+Each address is decoded into one select bit per register in the cycle its
+handshake completes, alongside the slot that holds it, so the cycle that
+performs the access starts from registered selects. A write also registers
+whether its register is writable. In the cycle that performs a write, every
+register forms its own old value with the strobed bytes replaced, and each
+refusal check reads only its own register's value. The error, the accept and
+the register enables then follow from the selects without an address compare
+or a wide multiplexer. Command bits are decoded as one-cycle pulses in the
+cycle the write completes. ``counter_clear`` and ``capture_start`` leave the
+unit through a register, one cycle later.
+
+The read multiplexer is an AND-OR of the register words under the registered
+selects. It takes status straight from the status ports, so a read returns
+the status as it stood in the cycle before the read was performed.
 
 Commit control
 --------------
@@ -90,8 +99,14 @@ Commit control
    * - Tagged
      - The frozen set is held. When frame lock falls, the same set is sent
        again as an immediate request.
-     - Idle once chd_fsync reports a superframe ``COMMIT_HOLD`` superframes
-       past the committed one, Immediate on loss of lock, Idle on soft reset
+     - Idle one cycle after chd_fsync reports a superframe ``COMMIT_HOLD``
+       superframes past the committed one, Immediate on loss of lock, Idle on
+       soft reset
+
+The hold in beats and the distance from the committed tag to chd_fsync's
+current tag are registered before they are compared, which is why the
+tagged state ends one cycle after the tag is reported. The distance of the
+first tagged cycle still belongs to the previous tag and is not used.
 
 Each unit's ``chd_cfg_commit`` holds the active copy and reloads the frozen
 set after any reset, so the frozen set is the one place where a
@@ -249,9 +264,16 @@ The conditions are tested in this order, and the first that holds decides.
 A step timeout never retries the step it timed out in, because a dispersion
 change under a short dark gap would make every retry fail in the same way.
 
-The pilot window is restarted when the track step is entered, at the end of
-each window, and whenever a pilot counter reads below its value at the start
-of the window (after a counter clear).
+The pilot window counts the pilots and pilot errors that chd_fsync reports
+for each of its count steps (``pilot_increment`` and
+``pilot_error_increment``), not its saturating counters, so a counter clear
+or saturation does not affect it. The window is cleared outside the track
+step and while ``LOL_WINDOW`` is 0. The cycle in which it holds at least
+``LOL_WINDOW`` pilots ends it, and the next window starts with that cycle's
+pilots.
+
+The loss-of-signal compare uses ``LOS_BEATS`` − 1 (0 for 0) from a register,
+so a new ``LOS_BEATS`` applies one cycle after its write.
 
 Interrupt
 ---------
@@ -260,20 +282,28 @@ The event inputs are sampled twice. A flag event is a 0 to 1 change between
 the two samples and a counter event is an increase, so a counter clear or a
 soft reset raises nothing. Each sticky bit is set by its event and cleared by
 a write of 1, and the set wins when both happen at one edge. ``irq`` is the OR
-of the sticky bits that are enabled, gated by ``rst_n``. The gate keeps
-``irq`` low from the moment the reset asserts, even when the flops power up
-set and the reset reaches them without an edge.
+of the sticky bits that are enabled, gated by ``rst_n``. The gate is needed
+when the synchronized reset is already low at power-up. It then has no
+falling edge, and the flops keep their power-up values until the first clock
+edge.
 
 Timing
 ------
 
-The widest logic is the read multiplexer (about 110 words into one). The
-32-bit compare of the step beats against the selected timeout, the pilot
-error compare and the restart command are registered before they reach the
-next-step decision, so each of these conditions acts one cycle after it
-becomes true. The CD scan accumulator adds a 16-bit metric slice into 32
-bits, and the compare of two 32-bit sums has its own cycle
-(``PhaseDecide``).
+Addresses are decoded into select bits when they are taken, so neither the
+write path nor the read multiplexer compares an address in the cycle that
+performs the access. Each stage holds at most one carry chain:
+
+* The 32-bit compare of the step beats against the selected timeout, the
+  pilot error compares and the restart command are registered before they
+  reach the next-step decision, so each of these conditions acts one cycle
+  after it becomes true.
+* The pilot window adds each beat's increments in one stage and compares the
+  registered sums against ``LOL_WINDOW`` and ``LOL_ERRORS`` in the next.
+* The loss-of-signal compare reads ``LOS_BEATS`` − 1 from a register.
+* The commit hold and the tag distance are registered ahead of their compare.
+* The CD scan accumulator adds a 16-bit metric slice into 32 bits, and the
+  compare of two 32-bit sums has its own cycle (``PhaseDecide``).
 
 .. list-table::
    :header-rows: 1
@@ -283,18 +313,19 @@ bits, and the compare of two 32-bit sums has its own cycle
      - Registers
      - Slow-corner timing at 1,739 ps
    * - 16
-     - 9,819
-     - 2,187
-     - met, 18 ps slack
+     - 10,815
+     - 2,334
+     - met, 14 ps slack
    * - 128
-     - 9,797
-     - 2,187
-     - met, 6 ps slack
+     - 10,739
+     - 2,326
+     - met, 1 ps slack
 
 These figures come from the unit synthesis that ``make synth`` runs (with
 ``SYNTH_SIZES=128`` for the second row), here for chd_ctl alone. The timing
 is the synthesis estimate with wires, clock tree and port buffers, not a
-routed result.
+routed result. The synthesis spends any spare time on area, so the small
+slack is not the depth of the logic.
 
 Verification
 ------------
@@ -308,9 +339,10 @@ A behavioural model of the units' status stands around the unit. It has a
 coefficient engine that is busy for four cycles, a synthetic clock-tone
 metric that peaks at a chosen dispersion, loops that lock after a fixed
 number of cycles, a coarse frequency window of ten beats that restarts on
-every ``coarse_load`` as chd_foe's does, and superframe tags four
-superframes ahead. Beats arrive in every cycle or at a set duty. A port
-monitor checks in every run that ``rate_preload`` lasts one cycle with the
+every ``coarse_load`` as chd_foe's does, superframe tags four superframes
+ahead, and pilot counters that saturate as chd_fsync's do, with the per-beat
+pilot and error increments of the same edge. Beats arrive in every cycle or
+at a set duty. A port monitor checks in every run that ``rate_preload`` lasts one cycle with the
 loop held, that it follows at least ``CLOCK_HOLD`` beats of loop reset, and
 that ``loop_enable`` rises only in the cycle after it, and that
 ``coarse_load`` lasts one cycle and ``fine_enable`` rises only after
@@ -357,12 +389,18 @@ a low ``irq`` in reset and the same pulse and order rules for
        dispersion against the model's), live controls against the step table,
        short dips that must not count as loss of signal, loss of signal and
        return with a new dispersion, loss of lock by training word and by
-       pilot error rate, gearbox overflow, step timeout from the clock step
-       and from the CD scan
+       pilot error rate, the pilot error rate once chd_fsync's pilot counters
+       have saturated (no loss at ``LOL_WINDOW`` errors among ``LOL_WINDOW``
+       pilots with ``LOL_ERRORS`` at 16, loss at 15), a dip of
+       ``LOS_BEATS`` − 1 beats that is not a loss of signal and one of
+       ``LOS_BEATS`` that is, gearbox overflow, step timeout from the clock
+       step and from the CD scan
    * - Clock hold
      - The reset value of ``CLOCK_HOLD`` at 70 % beat duty: at least 1,024,
-       ``rate_preload`` after ``CLOCK_HOLD`` ± 1 held beats counted at the
-       ports, ``loop_enable`` in the next cycle, one ``coarse_load`` in the
+       ``rate_preload`` after ``CLOCK_HOLD`` − 1 to ``CLOCK_HOLD`` + 2 held
+       beats counted at the ports (the sequencer counts a beat one cycle
+       after the ports and leaves the hold one cycle after its count is
+       reached), ``loop_enable`` in the next cycle, one ``coarse_load`` in the
        FOE step and the clock step left at lock. Without lock the clock step
        is held until ``TIMEOUT_CLOCK`` and then times out.
    * - CMA threshold
@@ -376,7 +414,7 @@ a low ``irq`` in reset and the same pulse and order rules for
        the first edge and taken at edge 3
 
 ``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
-per beat, and all three pass with about 11,100 checks each. Lint (Verilator
+per beat, and all three pass with about 11,300 checks each. Lint (Verilator
 ``-Wall`` and slang) is clean on chd_ctl alone at 16 and 128 symbols per
 beat, and the synthesis elaboration check on chd_ctl alone at both sizes
 finds no latch, loop, or undriven or multiply driven net.
@@ -384,10 +422,6 @@ finds no latch, loop, or undriven or multiply driven net.
 Limitations
 -----------
 
-* The pilot error rate check needs the chd_fsync pilot counters below
-  saturation. Once ``FSYNC_PILOT_COUNT`` saturates the window never
-  completes, and only the training-word check detects loss of lock until
-  software clears the counters.
 * A histogram response later than 64 cycles after its request would be
   taken as the answer to the next histogram access.
 * ``COMMIT_HOLD`` below its minimum of ``A + 1`` (Ports and registers,

@@ -298,6 +298,9 @@ Status
        from the reference, both polarizations, saturating
    * - ``pilot_count``
      - output pilots checked, both polarizations, saturating
+   * - ``pilot_error_increment``, ``pilot_increment``
+     - pilot errors and pilots of the beat counted at the same edge, 0 when
+       no beat is counted, and reported even in a cycle of ``counter_clear``
    * - ``sf_out_beat``, ``sf_in_beat``
      - tag of a coming superframe start
    * - ``sf_tag_valid``

@@ -1083,7 +1083,8 @@ Equalizer (chd_mimo), 0x0400
      - count
      - RO
      - 0
-     - Singularities detected
+     - Re-seed loads of the Y taps after a singularity, saturating (nothing is counted while
+       ``reseed_enable`` is 0)
 
 Frequency offset (chd_foe), 0x0500
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1396,7 +1397,7 @@ Monitor and capture (chd_mon), 0x0900
      - count
      - RO
      - 0
-     - Pilot bit errors
+     - Pilot symbols received in error, the same count as ``FSYNC_PILOT_ERROR_COUNT``
 
 The chd_mon registers are live because capture and histograms only read the
 datapath. A capture takes the capture registers when it starts, so a write
@@ -1424,8 +1425,9 @@ access is outstanding at a time. When a read and a write both wait for the
 histogram in one cycle, the read is sent first. chd_mon answers two or three
 cycles after the request, because the access takes the next update slot of
 the RAM and the symbol that would have used the slot is not counted.
-Accesses from software and updates are therefore never lost, but counts
-read while updates are enabled and not frozen move during the read. Freeze
+Software accesses are therefore never lost, but one symbol is left out of
+the histogram for each access made while updates are enabled and not frozen,
+and counts read in that state move during the read. Freeze
 the histogram before you read it. If no response arrives within 32 cycles of
 the request, the access completes with ``SLVERR`` (and read data 0), so the
 slave never waits longer. The next histogram access then waits until the
@@ -1549,7 +1551,8 @@ at most two cycles after the status change reaches chd_ctl.
      - The sequencer detects loss of lock in its track step
    * - 4
      - singularity
-     - chd_mimo's singularity count increases or chd_fsync's ``singularity`` rises
+     - chd_mimo re-seeds its Y taps (``MIMO_SINGULARITY_COUNT`` increases) or chd_fsync's
+       ``singularity`` rises
    * - 5
      - cycle_slip
      - chd_fsync's slip count increases
@@ -1562,6 +1565,9 @@ at most two cycles after the status change reaches chd_ctl.
    * - 8
      - acq_timeout
      - An acquisition step times out
+
+chd_mimo counts a singularity only when it re-seeds, so while
+``MIMO_CONTROL.reseed_enable`` is 0 its singularities raise no interrupt.
 
 Acquisition
 -----------

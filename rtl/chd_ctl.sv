@@ -94,7 +94,7 @@ module chd_ctl
   logic event_loss_of_signal;
   logic event_loss_of_lock;
   logic event_timeout;
-  logic [SeqOutputBits-1:0] seq_outputs;
+  seq_outputs_t seq_outputs;
   cd_t seq_cd;
   seq_report_t seq_report;
 
@@ -141,6 +141,10 @@ module chd_ctl
   ) u_regfile (
       .clk              (clk),
       .rst_n            (rst_n),
+      .aw_take          (s_axil_awvalid && s_axil_awready),
+      .aw_address       (s_axil_awaddr[15:2]),
+      .ar_take          (s_axil_arvalid && s_axil_arready),
+      .ar_address       (s_axil_araddr[15:2]),
       .reg_write_valid  (reg_write_valid),
       .reg_write_address(reg_write_address),
       .reg_write_data   (reg_write_data),
@@ -245,27 +249,33 @@ module chd_ctl
   assign ctl_fe_ctrl = '{counter_clear: counter_clear};
   assign ctl_cdc_ctrl = '{cd_ps_nm: seq_cd};
   assign ctl_tr_ctrl = '{
-          loop_enable: seq_outputs[0],
-          loop_reset: seq_outputs[1],
-          rate_preload: seq_outputs[2],
+          loop_enable: seq_outputs.tr_loop_enable,
+          loop_reset: seq_outputs.tr_loop_reset,
+          rate_preload: seq_outputs.tr_rate_preload,
           counter_clear: counter_clear
       };
   assign ctl_mimo_ctrl = '{
-          tap_reset: seq_outputs[3],
-          update_enable: seq_outputs[4],
-          rde_enable: seq_outputs[5],
+          tap_reset: seq_outputs.mimo_tap_reset,
+          update_enable: seq_outputs.mimo_update_enable,
+          rde_enable: seq_outputs.mimo_rde_enable,
           tap_filter: live_set.tap_filter,
           tap_index: live_set.tap_index,
           counter_clear: counter_clear
       };
   assign ctl_foe_ctrl = '{
-          coarse_load: seq_outputs[6],
-          fine_enable: seq_outputs[7],
-          loop_reset: seq_outputs[8]
+          coarse_load: seq_outputs.foe_coarse_load,
+          fine_enable: seq_outputs.foe_fine_enable,
+          loop_reset: seq_outputs.foe_loop_reset
       };
-  assign ctl_cpr_ctrl = '{loop_reset: seq_outputs[9]};
-  assign ctl_fsync_ctrl = '{search_restart: seq_outputs[10], counter_clear: counter_clear};
-  assign ctl_llr_ctrl = '{frame_locked: seq_outputs[11], counter_clear: counter_clear};
+  assign ctl_cpr_ctrl = '{loop_reset: seq_outputs.cpr_loop_reset};
+  assign ctl_fsync_ctrl = '{
+          search_restart: seq_outputs.fsync_search_restart,
+          counter_clear: counter_clear
+      };
+  assign ctl_llr_ctrl = '{
+          frame_locked: seq_outputs.llr_frame_locked,
+          counter_clear: counter_clear
+      };
   assign ctl_mon_ctrl = '{capture_start: capture_start, counter_clear: counter_clear};
 
 endmodule

@@ -41,10 +41,11 @@ module chd_ctl_commit
   cfg_set_t frozen_q;
   commit_t commit_q;
   beat_number_t tag_out_q;
+  beat_number_t hold_beats_q;
+  beat_number_t tag_distance_q;
+  logic distance_ready_q;
 
   logic [ProductWidth-1:0] hold_product;
-  beat_number_t hold_beats;
-  beat_number_t tag_distance;
   logic tag_passed;
   logic issue;
   logic issue_immediate;
@@ -52,11 +53,24 @@ module chd_ctl_commit
 
   // Hold distance, capped below half the beat number range
   assign hold_product = ProductWidth'(commit_hold) << SuperframeShift;
-  assign hold_beats = (hold_product > ProductWidth'(HoldLimit))
-      ? beat_number_t'(HoldLimit) : beat_number_t'(hold_product);
-  assign tag_distance = fsync_ctl_status.sf_out_beat - tag_out_q;
-  assign tag_passed = fsync_ctl_status.sf_tag_valid && !tag_distance[BeatNumberWidth-1]
-      && (tag_distance >= hold_beats);
+
+  // Register the hold and the tag distance, so each has a cycle before the compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_beats_q <= '0;
+      tag_distance_q <= '0;
+      distance_ready_q <= 1'b0;
+    end else begin
+      hold_beats_q <= (hold_product > ProductWidth'(HoldLimit))
+          ? beat_number_t'(HoldLimit) : beat_number_t'(hold_product);
+      tag_distance_q <= fsync_ctl_status.sf_out_beat - tag_out_q;
+      distance_ready_q <= (state_q == CommitTagged) && fsync_ctl_status.sf_tag_valid;
+    end
+  end
+
+  // The distance of the first tagged cycle still refers to the previous tag
+  assign tag_passed = distance_ready_q && !tag_distance_q[BeatNumberWidth-1]
+      && (tag_distance_q >= hold_beats_q);
 
   assign issue = waiting_q && (state_q == CommitIdle) && !ctl_dp_reset;
   assign issue_immediate = issue && !frame_locked;

@@ -92,7 +92,8 @@ module chd_ctl_irq
 
   assign irq_status = status_q;
   assign gearbox_event = events[IrqGearboxOverflow];
-  // Gate with the reset, because the flops may power up set and see no reset edge
+  // Gate with the reset for a start with the synchronized reset already low. It then has no
+  // falling edge, and the flops keep their power-up values until the first clock edge.
   assign irq = rst_n && |(status_q & irq_enable);
 
 endmodule

@@ -5,7 +5,6 @@ package chd_ctl_pkg;
   import chd_pkg::*;
 
   localparam int IrqSources = 9;
-  localparam int SeqOutputBits = 12;
   localparam int StepCount = 6;
   localparam int HistTimeoutCycles = 32;
 
@@ -21,6 +20,22 @@ package chd_ctl_pkg;
   localparam int IrqAcqTimeout = 8;
 
   typedef logic [IrqSources-1:0] irq_vector_t;
+
+  // Sequencer live controls in SEQ_OUTPUTS bit order, bit 0 last
+  typedef struct packed {
+    logic llr_frame_locked;
+    logic fsync_search_restart;
+    logic cpr_loop_reset;
+    logic foe_loop_reset;
+    logic foe_fine_enable;
+    logic foe_coarse_load;
+    logic mimo_rde_enable;
+    logic mimo_update_enable;
+    logic mimo_tap_reset;
+    logic tr_rate_preload;
+    logic tr_loop_reset;
+    logic tr_loop_enable;
+  } seq_outputs_t;
 
   // Shadow and frozen register set
   typedef struct packed {
@@ -63,7 +78,7 @@ package chd_ctl_pkg;
     acq_step_t step;
     logic signal_lost;
     logic frame_locked;
-    logic [SeqOutputBits-1:0] outputs;
+    seq_outputs_t outputs;
     cd_t cd;
     logic [StepCount-1:0][31:0] step_beats;
     logic [31:0] acq_beats;

@@ -4,6 +4,7 @@
 package chd_ctl_reg_pkg;
 
   localparam int RegAddressWidth = 16;
+  localparam int RegCount = 79;
 
   localparam logic [RegAddressWidth-1:0] AddrId = 16'h0000;
   localparam logic [RegAddressWidth-1:0] AddrVersion = 16'h0004;
@@ -84,6 +85,251 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrMonStatus = 16'h0910;
   localparam logic [RegAddressWidth-1:0] AddrMonSnr = 16'h0914;
   localparam logic [RegAddressWidth-1:0] AddrMonPilotBitErrors = 16'h0918;
+
+  // Select bit of each register
+  localparam int SelId = 0;
+  localparam int SelVersion = 1;
+  localparam int SelControl = 2;
+  localparam int SelMode = 3;
+  localparam int SelCommand = 4;
+  localparam int SelCdFixed = 5;
+  localparam int SelSeqControl = 6;
+  localparam int SelStatus = 7;
+  localparam int SelIrqStatus = 8;
+  localparam int SelIrqEnable = 9;
+  localparam int SelCommitHold = 10;
+  localparam int SelSeqOutputs = 11;
+  localparam int SelSeqCd = 12;
+  localparam int SelTimeoutCdScan = 13;
+  localparam int SelTimeoutClock = 14;
+  localparam int SelTimeoutCma = 15;
+  localparam int SelTimeoutFoe = 16;
+  localparam int SelTimeoutFrame = 17;
+  localparam int SelSettleBeats = 18;
+  localparam int SelIntegrateBeats = 19;
+  localparam int SelCmaThreshold = 20;
+  localparam int SelLosThreshold = 21;
+  localparam int SelLosBeats = 22;
+  localparam int SelLolWindow = 23;
+  localparam int SelLolErrors = 24;
+  localparam int SelClockHold = 25;
+  localparam int SelStepBeatsCdScan = 26;
+  localparam int SelStepBeatsClock = 27;
+  localparam int SelStepBeatsCma = 28;
+  localparam int SelStepBeatsFoe = 29;
+  localparam int SelStepBeatsFrame = 30;
+  localparam int SelStepBeatsTrack = 31;
+  localparam int SelAcqBeats = 32;
+  localparam int SelFeControl = 33;
+  localparam int SelFeGainXi = 34;
+  localparam int SelFeGainXq = 35;
+  localparam int SelFeGainYi = 36;
+  localparam int SelFeGainYq = 37;
+  localparam int SelFeSkewTap = 38;
+  localparam int SelFeClipCountXi = 39;
+  localparam int SelFeClipCountXq = 40;
+  localparam int SelFeClipCountYi = 41;
+  localparam int SelFeClipCountYq = 42;
+  localparam int SelFePower = 43;
+  localparam int SelCdcControl = 44;
+  localparam int SelCdcSampleRate = 45;
+  localparam int SelCdcWavelength = 46;
+  localparam int SelCdcStatus = 47;
+  localparam int SelTrLoop = 48;
+  localparam int SelTrMetric = 49;
+  localparam int SelTrStatus = 50;
+  localparam int SelTrTau = 51;
+  localparam int SelTrRate = 52;
+  localparam int SelTrOverflowCount = 53;
+  localparam int SelTrSlipCount = 54;
+  localparam int SelMimoControl = 55;
+  localparam int SelMimoSingularity = 56;
+  localparam int SelMimoTapSelect = 57;
+  localparam int SelMimoTap = 58;
+  localparam int SelMimoErrorPower = 59;
+  localparam int SelMimoSingularityCount = 60;
+  localparam int SelFoeControl = 61;
+  localparam int SelFoeNcoFreq = 62;
+  localparam int SelFoeStatus = 63;
+  localparam int SelCprPhaseSlope = 64;
+  localparam int SelFsyncControl = 65;
+  localparam int SelFsyncStatus = 66;
+  localparam int SelFsyncSlipCount = 67;
+  localparam int SelFsyncPilotErrorCount = 68;
+  localparam int SelFsyncPilotCount = 69;
+  localparam int SelFsyncSfTag = 70;
+  localparam int SelLlrNoise = 71;
+  localparam int SelMonCapture = 72;
+  localparam int SelMonCaptureAddress = 73;
+  localparam int SelMonHistControl = 74;
+  localparam int SelMonCommand = 75;
+  localparam int SelMonStatus = 76;
+  localparam int SelMonSnr = 77;
+  localparam int SelMonPilotBitErrors = 78;
+
+  // Address and write access by select bit
+  localparam logic [RegCount-1:0][RegAddressWidth-1:0] RegAddresses = {
+    AddrMonPilotBitErrors,
+    AddrMonSnr,
+    AddrMonStatus,
+    AddrMonCommand,
+    AddrMonHistControl,
+    AddrMonCaptureAddress,
+    AddrMonCapture,
+    AddrLlrNoise,
+    AddrFsyncSfTag,
+    AddrFsyncPilotCount,
+    AddrFsyncPilotErrorCount,
+    AddrFsyncSlipCount,
+    AddrFsyncStatus,
+    AddrFsyncControl,
+    AddrCprPhaseSlope,
+    AddrFoeStatus,
+    AddrFoeNcoFreq,
+    AddrFoeControl,
+    AddrMimoSingularityCount,
+    AddrMimoErrorPower,
+    AddrMimoTap,
+    AddrMimoTapSelect,
+    AddrMimoSingularity,
+    AddrMimoControl,
+    AddrTrSlipCount,
+    AddrTrOverflowCount,
+    AddrTrRate,
+    AddrTrTau,
+    AddrTrStatus,
+    AddrTrMetric,
+    AddrTrLoop,
+    AddrCdcStatus,
+    AddrCdcWavelength,
+    AddrCdcSampleRate,
+    AddrCdcControl,
+    AddrFePower,
+    AddrFeClipCountYq,
+    AddrFeClipCountYi,
+    AddrFeClipCountXq,
+    AddrFeClipCountXi,
+    AddrFeSkewTap,
+    AddrFeGainYq,
+    AddrFeGainYi,
+    AddrFeGainXq,
+    AddrFeGainXi,
+    AddrFeControl,
+    AddrAcqBeats,
+    AddrStepBeatsTrack,
+    AddrStepBeatsFrame,
+    AddrStepBeatsFoe,
+    AddrStepBeatsCma,
+    AddrStepBeatsClock,
+    AddrStepBeatsCdScan,
+    AddrClockHold,
+    AddrLolErrors,
+    AddrLolWindow,
+    AddrLosBeats,
+    AddrLosThreshold,
+    AddrCmaThreshold,
+    AddrIntegrateBeats,
+    AddrSettleBeats,
+    AddrTimeoutFrame,
+    AddrTimeoutFoe,
+    AddrTimeoutCma,
+    AddrTimeoutClock,
+    AddrTimeoutCdScan,
+    AddrSeqCd,
+    AddrSeqOutputs,
+    AddrCommitHold,
+    AddrIrqEnable,
+    AddrIrqStatus,
+    AddrStatus,
+    AddrSeqControl,
+    AddrCdFixed,
+    AddrCommand,
+    AddrMode,
+    AddrControl,
+    AddrVersion,
+    AddrId
+  };
+  localparam logic [RegCount-1:0] RegWritable = {
+    1'b0,  // MON_PILOT_BIT_ERRORS
+    1'b0,  // MON_SNR
+    1'b0,  // MON_STATUS
+    1'b1,  // MON_COMMAND
+    1'b1,  // MON_HIST_CONTROL
+    1'b1,  // MON_CAPTURE_ADDRESS
+    1'b1,  // MON_CAPTURE
+    1'b0,  // LLR_NOISE
+    1'b0,  // FSYNC_SF_TAG
+    1'b0,  // FSYNC_PILOT_COUNT
+    1'b0,  // FSYNC_PILOT_ERROR_COUNT
+    1'b0,  // FSYNC_SLIP_COUNT
+    1'b0,  // FSYNC_STATUS
+    1'b1,  // FSYNC_CONTROL
+    1'b0,  // CPR_PHASE_SLOPE
+    1'b0,  // FOE_STATUS
+    1'b0,  // FOE_NCO_FREQ
+    1'b1,  // FOE_CONTROL
+    1'b0,  // MIMO_SINGULARITY_COUNT
+    1'b0,  // MIMO_ERROR_POWER
+    1'b0,  // MIMO_TAP
+    1'b1,  // MIMO_TAP_SELECT
+    1'b1,  // MIMO_SINGULARITY
+    1'b1,  // MIMO_CONTROL
+    1'b0,  // TR_SLIP_COUNT
+    1'b0,  // TR_OVERFLOW_COUNT
+    1'b0,  // TR_RATE
+    1'b0,  // TR_TAU
+    1'b0,  // TR_STATUS
+    1'b0,  // TR_METRIC
+    1'b1,  // TR_LOOP
+    1'b0,  // CDC_STATUS
+    1'b1,  // CDC_WAVELENGTH
+    1'b1,  // CDC_SAMPLE_RATE
+    1'b1,  // CDC_CONTROL
+    1'b0,  // FE_POWER
+    1'b0,  // FE_CLIP_COUNT_YQ
+    1'b0,  // FE_CLIP_COUNT_YI
+    1'b0,  // FE_CLIP_COUNT_XQ
+    1'b0,  // FE_CLIP_COUNT_XI
+    1'b1,  // FE_SKEW_TAP
+    1'b1,  // FE_GAIN_YQ
+    1'b1,  // FE_GAIN_YI
+    1'b1,  // FE_GAIN_XQ
+    1'b1,  // FE_GAIN_XI
+    1'b1,  // FE_CONTROL
+    1'b0,  // ACQ_BEATS
+    1'b0,  // STEP_BEATS_TRACK
+    1'b0,  // STEP_BEATS_FRAME
+    1'b0,  // STEP_BEATS_FOE
+    1'b0,  // STEP_BEATS_CMA
+    1'b0,  // STEP_BEATS_CLOCK
+    1'b0,  // STEP_BEATS_CD_SCAN
+    1'b1,  // CLOCK_HOLD
+    1'b1,  // LOL_ERRORS
+    1'b1,  // LOL_WINDOW
+    1'b1,  // LOS_BEATS
+    1'b1,  // LOS_THRESHOLD
+    1'b1,  // CMA_THRESHOLD
+    1'b1,  // INTEGRATE_BEATS
+    1'b1,  // SETTLE_BEATS
+    1'b1,  // TIMEOUT_FRAME
+    1'b1,  // TIMEOUT_FOE
+    1'b1,  // TIMEOUT_CMA
+    1'b1,  // TIMEOUT_CLOCK
+    1'b1,  // TIMEOUT_CD_SCAN
+    1'b0,  // SEQ_CD
+    1'b0,  // SEQ_OUTPUTS
+    1'b1,  // COMMIT_HOLD
+    1'b1,  // IRQ_ENABLE
+    1'b1,  // IRQ_STATUS
+    1'b0,  // STATUS
+    1'b1,  // SEQ_CONTROL
+    1'b1,  // CD_FIXED
+    1'b1,  // COMMAND
+    1'b1,  // MODE
+    1'b1,  // CONTROL
+    1'b0,  // VERSION
+    1'b0  // ID
+  };
 
   localparam logic [RegAddressWidth-1:0] AddrHistX = 16'h1000;
   localparam logic [RegAddressWidth-1:0] AddrHistY = 16'h2000;

@@ -10,13 +10,23 @@ module chd_ctl_regfile
     input logic clk,
     input logic rst_n,
 
-    // Register access
+    // Addresses as the slave takes them
+    input logic        aw_take,
+    input logic [15:2] aw_address,
+    input logic        ar_take,
+    input logic [15:2] ar_address,
+
+    // Register access, whose addresses only pick the skew tap here
     input  logic        reg_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:2] reg_write_address,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [31:0] reg_write_data,
     input  logic [ 3:0] reg_write_strobe,
     output logic        reg_write_error,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:2] reg_read_address,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [31:0] reg_read_data,
     output logic        reg_read_error,
 
@@ -40,7 +50,10 @@ module chd_ctl_regfile
     input mimo_status_t  mimo_ctl_status,
     input foe_status_t   foe_ctl_status,
     input cpr_status_t   cpr_ctl_status,
+    // The per-step pilot increments serve the sequencer alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input fsync_status_t fsync_ctl_status,
+    /* verilator lint_on UNUSEDSIGNAL */
     input llr_status_t   llr_ctl_status,
     input mon_status_t   mon_ctl_status
 );
@@ -51,156 +64,249 @@ module chd_ctl_regfile
   localparam logic [15:0] SkewFirst = AddrFeSkewTap;
   localparam logic [15:0] SkewLast = AddrFeSkewTap + 16'h007C;
 
-  cfg_set_t shadow_q;
+  typedef logic [RegCount-1:0] reg_select_t;
+
+  function automatic reg_select_t decode(input logic [15:2] address);
+    reg_select_t select;
+    for (int index = 0; index < RegCount; index++) begin
+      select[index] = (address == RegAddresses[index][15:2]);
+    end
+    select[SelFeSkewTap] = (address >= SkewFirst[15:2]) && (address <= SkewLast[15:2]);
+    return select;
+  endfunction
+
+  cfg_set_t  shadow_q;
   live_set_t live_q;
 
-  logic [31:0] write_mask;
-  logic [31:0] write_old;
-  logic [31:0] write_value;
-  logic write_allowed;
-  logic write_refused;
-  logic signed [15:0] write_cd;
+  assign shadow_set = shadow_q;
+  assign live_set   = live_q;
+
+  // Decode each address when the slave takes it, a cycle ahead of the access
+  reg_select_t write_select_q;
+  reg_select_t read_select_q;
+  logic write_allowed_q;
+  logic read_mapped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q  <= '0;
+      write_allowed_q <= 1'b0;
+      read_select_q   <= '0;
+      read_mapped_q   <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        write_select_q  <= decode(aw_address);
+        write_allowed_q <= |(decode(aw_address) & RegWritable);
+      end
+      if (ar_take) begin
+        read_select_q <= decode(ar_address);
+        read_mapped_q <= |decode(ar_address);
+      end
+    end
+  end
+
+  // Skew tap of each access
   logic [4:0] skew_write_offset;
   logic [4:0] skew_read_offset;
   logic [1:0] skew_write_lane;
   logic [2:0] skew_write_tap;
   logic [1:0] skew_read_lane;
   logic [2:0] skew_read_tap;
-  logic skew_write_hit;
-  logic skew_read_hit;
 
-  assign shadow_set = shadow_q;
-  assign live_set   = live_q;
+  assign skew_write_offset = reg_write_address[6:2] - SkewFirst[6:2];
+  assign skew_write_lane = skew_write_offset[4:3];
+  assign skew_write_tap = skew_write_offset[2:0];
+  assign skew_read_offset = reg_read_address[6:2] - SkewFirst[6:2];
+  assign skew_read_lane = skew_read_offset[4:3];
+  assign skew_read_tap = skew_read_offset[2:0];
 
-  // Expand byte strobes
+  // Register words as software reads them
+  logic [RegCount-1:0][31:0] reg_word;
+
+  always_comb begin
+    reg_word = '0;
+    reg_word[SelFeSkewTap] = {22'd0, shadow_q.fe.skew_tap[skew_read_lane][skew_read_tap]};
+    reg_word[SelId] = BlockId;
+    reg_word[SelVersion] = {VersionMajor, VersionMinor, 16'(SymbolsPerBeat)};
+    reg_word[SelControl] = {31'd0, live_q.soft_reset};
+    reg_word[SelMode] = {30'd0, shadow_q.fsync.diff_decode, shadow_q.mimo.mode};
+    reg_word[SelCommand] = '0;
+    reg_word[SelCdFixed] = {16'd0, live_q.cd_fixed_value};
+    reg_word[SelSeqControl] = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
+    reg_word[SelStatus] = {
+      25'd0,
+      seq_report.step,
+      seq_report.signal_lost,
+      seq_report.frame_locked,
+      commit_waiting,
+      commit_busy
+    };
+    reg_word[SelIrqStatus] = 32'(irq_status);
+    reg_word[SelIrqEnable] = 32'(live_q.irq_enable);
+    reg_word[SelCommitHold] = {24'd0, live_q.commit_hold};
+    reg_word[SelSeqOutputs] = 32'(seq_report.outputs);
+    reg_word[SelSeqCd] = {16'd0, seq_report.cd};
+    reg_word[SelTimeoutCdScan] = live_q.timeout[0];
+    reg_word[SelTimeoutClock] = live_q.timeout[1];
+    reg_word[SelTimeoutCma] = live_q.timeout[2];
+    reg_word[SelTimeoutFoe] = live_q.timeout[3];
+    reg_word[SelTimeoutFrame] = live_q.timeout[4];
+    reg_word[SelSettleBeats] = {16'd0, live_q.settle_beats};
+    reg_word[SelIntegrateBeats] = {16'd0, live_q.integrate_beats};
+    reg_word[SelCmaThreshold] = {live_q.cma_threshold_16qam, live_q.cma_threshold};
+    reg_word[SelClockHold] = {16'd0, live_q.clock_hold};
+    reg_word[SelLosThreshold] = {8'd0, live_q.los_threshold};
+    reg_word[SelLosBeats] = {16'd0, live_q.los_beats};
+    reg_word[SelLolWindow] = {16'd0, live_q.lol_window};
+    reg_word[SelLolErrors] = {16'd0, live_q.lol_errors};
+    reg_word[SelStepBeatsCdScan] = seq_report.step_beats[0];
+    reg_word[SelStepBeatsClock] = seq_report.step_beats[1];
+    reg_word[SelStepBeatsCma] = seq_report.step_beats[2];
+    reg_word[SelStepBeatsFoe] = seq_report.step_beats[3];
+    reg_word[SelStepBeatsFrame] = seq_report.step_beats[4];
+    reg_word[SelStepBeatsTrack] = seq_report.step_beats[5];
+    reg_word[SelAcqBeats] = seq_report.acq_beats;
+    reg_word[SelFeControl] = {
+      23'd0, shadow_q.fe.gsop_enable, shadow_q.fe.dc_leak_shift, 3'd0, shadow_q.fe.dc_enable
+    };
+    reg_word[SelFeGainXi] = {22'd0, shadow_q.fe.gain[LaneXi]};
+    reg_word[SelFeGainXq] = {22'd0, shadow_q.fe.gain[LaneXq]};
+    reg_word[SelFeGainYi] = {22'd0, shadow_q.fe.gain[LaneYi]};
+    reg_word[SelFeGainYq] = {22'd0, shadow_q.fe.gain[LaneYq]};
+    reg_word[SelFeClipCountXi] = {16'd0, fe_ctl_status.clip_count[LaneXi]};
+    reg_word[SelFeClipCountXq] = {16'd0, fe_ctl_status.clip_count[LaneXq]};
+    reg_word[SelFeClipCountYi] = {16'd0, fe_ctl_status.clip_count[LaneYi]};
+    reg_word[SelFeClipCountYq] = {16'd0, fe_ctl_status.clip_count[LaneYq]};
+    reg_word[SelFePower] = {fe_ctl_status.power_valid, 7'd0, fe_ctl_status.power};
+    reg_word[SelCdcControl] = {31'd0, shadow_q.cdc.centre_enable};
+    reg_word[SelCdcSampleRate] = {14'd0, shadow_q.cdc.sample_rate_mhz};
+    reg_word[SelCdcWavelength] = {16'd0, shadow_q.cdc.wavelength_pm};
+    reg_word[SelCdcStatus] = {
+      8'd0, cdc_ctl_status.fft_saturated, 3'd0, cdc_ctl_status.coef_busy, cdc_ctl_status.cd_active
+    };
+    reg_word[SelTrLoop] = {
+      20'd0, shadow_q.tr.metric_shift, shadow_q.tr.ki_shift, shadow_q.tr.kp_shift
+    };
+    reg_word[SelTrMetric] = {tr_ctl_status.metric_valid, 7'd0, tr_ctl_status.metric};
+    reg_word[SelTrStatus] = {30'd0, tr_ctl_status.overflow, tr_ctl_status.locked};
+    reg_word[SelTrTau] = {20'd0, tr_ctl_status.tau};
+    reg_word[SelTrRate] = {8'd0, tr_ctl_status.rate};
+    reg_word[SelTrOverflowCount] = {16'd0, tr_ctl_status.overflow_count};
+    reg_word[SelTrSlipCount] = {16'd0, tr_ctl_status.slip_count};
+    reg_word[SelMimoControl] = {
+      15'd0,
+      shadow_q.mimo.reseed_enable,
+      3'd0,
+      shadow_q.mimo.singularity_window_log2,
+      shadow_q.mimo.mu_rde_shift,
+      shadow_q.mimo.mu_cma_shift
+    };
+    reg_word[SelMimoSingularity] = {24'd0, shadow_q.mimo.singularity_threshold};
+    reg_word[SelMimoTapSelect] = {20'd0, live_q.tap_index, 6'd0, live_q.tap_filter};
+    reg_word[SelMimoTap] = {4'd0, mimo_ctl_status.tap.im, 4'd0, mimo_ctl_status.tap.re};
+    reg_word[SelMimoErrorPower] = {16'd0, mimo_ctl_status.error_power};
+    reg_word[SelMimoSingularityCount] = {16'd0, mimo_ctl_status.singularity_count};
+    reg_word[SelFoeControl] = {
+      20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
+    };
+    reg_word[SelFoeNcoFreq] = {8'd0, foe_ctl_status.nco_freq};
+    reg_word[SelFoeStatus] = {31'd0, foe_ctl_status.coarse_done};
+    reg_word[SelCprPhaseSlope] = {16'd0, cpr_ctl_status.phase_slope};
+    reg_word[SelFsyncControl] = {
+      20'd0, shadow_q.fsync.missing_limit, 2'd0, shadow_q.fsync.detect_threshold
+    };
+    reg_word[SelFsyncStatus] = {
+      22'd0,
+      fsync_ctl_status.sf_tag_valid,
+      fsync_ctl_status.singularity,
+      fsync_ctl_status.quadrant_y,
+      fsync_ctl_status.quadrant_x,
+      1'b0,
+      fsync_ctl_status.swapped,
+      fsync_ctl_status.word_found,
+      fsync_ctl_status.locked
+    };
+    reg_word[SelFsyncSlipCount] = {16'd0, fsync_ctl_status.slip_count};
+    reg_word[SelFsyncPilotErrorCount] = {16'd0, fsync_ctl_status.pilot_error_count};
+    reg_word[SelFsyncPilotCount] = {16'd0, fsync_ctl_status.pilot_count};
+    reg_word[SelFsyncSfTag] = {fsync_ctl_status.sf_out_beat, fsync_ctl_status.sf_in_beat};
+    reg_word[SelLlrNoise] = {15'd0, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance};
+    reg_word[SelMonCapture] = {17'd0, live_q.mon.capture_beats, 5'd0, live_q.mon.capture_tap};
+    reg_word[SelMonCaptureAddress] = live_q.mon.capture_address;
+    reg_word[SelMonHistControl] = {
+      26'd0, live_q.mon.hist_source, 2'd0, live_q.mon.hist_freeze, live_q.mon.hist_enable
+    };
+    reg_word[SelMonCommand] = '0;
+    reg_word[SelMonStatus] = {
+      29'd0, mon_ctl_status.capture_error, mon_ctl_status.capture_done, mon_ctl_status.capture_busy
+    };
+    reg_word[SelMonSnr] = {16'd0, mon_ctl_status.snr_db_q8};
+    reg_word[SelMonPilotBitErrors] = {16'd0, mon_ctl_status.pilot_bit_errors};
+  end
+
+  // Read multiplexer
+  always_comb begin
+    reg_read_data = '0;
+    for (int index = 0; index < RegCount; index++) begin
+      if (read_select_q[index]) reg_read_data |= reg_word[index];
+    end
+  end
+
+  assign reg_read_error = !read_mapped_q;
+
+  // Old value of each register with the strobed bytes replaced
+  logic [31:0] write_mask;
+  logic [RegCount-1:0][31:0] write_value;
+
   always_comb begin
     for (int byte_index = 0; byte_index < 4; byte_index++) begin
       write_mask[8*byte_index+:8] = {8{reg_write_strobe[byte_index]}};
     end
-  end
-
-  // Skew tap array decode
-  assign skew_write_offset = reg_write_address[6:2] - SkewFirst[6:2];
-  assign skew_write_hit = (reg_write_address[15:2] >= SkewFirst[15:2])
-      && (reg_write_address[15:2] <= SkewLast[15:2]);
-  assign skew_write_lane = skew_write_offset[4:3];
-  assign skew_write_tap = skew_write_offset[2:0];
-  assign skew_read_offset = reg_read_address[6:2] - SkewFirst[6:2];
-  assign skew_read_hit = (reg_read_address[15:2] >= SkewFirst[15:2])
-      && (reg_read_address[15:2] <= SkewLast[15:2]);
-  assign skew_read_lane = skew_read_offset[4:3];
-  assign skew_read_tap = skew_read_offset[2:0];
-
-  // Current value of the written register
-  always_comb begin
-    write_old = '0;
-    write_allowed = 1'b1;
-    if (skew_write_hit) begin
-      write_old = {22'd0, shadow_q.fe.skew_tap[skew_write_lane][skew_write_tap]};
-    end else begin
-      unique case (reg_write_address[15:2])
-        AddrControl[15:2]: write_old = {31'd0, live_q.soft_reset};
-        AddrMode[15:2]: write_old = {30'd0, shadow_q.fsync.diff_decode, shadow_q.mimo.mode};
-        AddrCommand[15:2]: write_old = '0;
-        AddrCdFixed[15:2]: write_old = {16'd0, live_q.cd_fixed_value};
-        AddrSeqControl[15:2]:
-        write_old = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
-        AddrIrqStatus[15:2]: write_old = '0;
-        AddrIrqEnable[15:2]: write_old = 32'(live_q.irq_enable);
-        AddrCommitHold[15:2]: write_old = {24'd0, live_q.commit_hold};
-        AddrTimeoutCdScan[15:2]: write_old = live_q.timeout[0];
-        AddrTimeoutClock[15:2]: write_old = live_q.timeout[1];
-        AddrTimeoutCma[15:2]: write_old = live_q.timeout[2];
-        AddrTimeoutFoe[15:2]: write_old = live_q.timeout[3];
-        AddrTimeoutFrame[15:2]: write_old = live_q.timeout[4];
-        AddrSettleBeats[15:2]: write_old = {16'd0, live_q.settle_beats};
-        AddrIntegrateBeats[15:2]: write_old = {16'd0, live_q.integrate_beats};
-        AddrCmaThreshold[15:2]: write_old = {live_q.cma_threshold_16qam, live_q.cma_threshold};
-        AddrClockHold[15:2]: write_old = {16'd0, live_q.clock_hold};
-        AddrLosThreshold[15:2]: write_old = {8'd0, live_q.los_threshold};
-        AddrLosBeats[15:2]: write_old = {16'd0, live_q.los_beats};
-        AddrLolWindow[15:2]: write_old = {16'd0, live_q.lol_window};
-        AddrLolErrors[15:2]: write_old = {16'd0, live_q.lol_errors};
-        AddrFeControl[15:2]:
-        write_old = {
-          23'd0, shadow_q.fe.gsop_enable, shadow_q.fe.dc_leak_shift, 3'd0, shadow_q.fe.dc_enable
-        };
-        AddrFeGainXi[15:2]: write_old = {22'd0, shadow_q.fe.gain[LaneXi]};
-        AddrFeGainXq[15:2]: write_old = {22'd0, shadow_q.fe.gain[LaneXq]};
-        AddrFeGainYi[15:2]: write_old = {22'd0, shadow_q.fe.gain[LaneYi]};
-        AddrFeGainYq[15:2]: write_old = {22'd0, shadow_q.fe.gain[LaneYq]};
-        AddrCdcControl[15:2]: write_old = {31'd0, shadow_q.cdc.centre_enable};
-        AddrCdcSampleRate[15:2]: write_old = {14'd0, shadow_q.cdc.sample_rate_mhz};
-        AddrCdcWavelength[15:2]: write_old = {16'd0, shadow_q.cdc.wavelength_pm};
-        AddrTrLoop[15:2]:
-        write_old = {20'd0, shadow_q.tr.metric_shift, shadow_q.tr.ki_shift, shadow_q.tr.kp_shift};
-        AddrMimoControl[15:2]:
-        write_old = {
-          15'd0,
-          shadow_q.mimo.reseed_enable,
-          3'd0,
-          shadow_q.mimo.singularity_window_log2,
-          shadow_q.mimo.mu_rde_shift,
-          shadow_q.mimo.mu_cma_shift
-        };
-        AddrMimoSingularity[15:2]: write_old = {24'd0, shadow_q.mimo.singularity_threshold};
-        AddrMimoTapSelect[15:2]: write_old = {20'd0, live_q.tap_index, 6'd0, live_q.tap_filter};
-        AddrFoeControl[15:2]:
-        write_old = {
-          20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
-        };
-        AddrFsyncControl[15:2]:
-        write_old = {20'd0, shadow_q.fsync.missing_limit, 2'd0, shadow_q.fsync.detect_threshold};
-        AddrMonCapture[15:2]:
-        write_old = {17'd0, live_q.mon.capture_beats, 5'd0, live_q.mon.capture_tap};
-        AddrMonCaptureAddress[15:2]: write_old = live_q.mon.capture_address;
-        AddrMonHistControl[15:2]:
-        write_old = {
-          26'd0, live_q.mon.hist_source, 2'd0, live_q.mon.hist_freeze, live_q.mon.hist_enable
-        };
-        AddrMonCommand[15:2]: write_old = '0;
-        default: write_allowed = 1'b0;
-      endcase
+    for (int index = 0; index < RegCount; index++) begin
+      write_value[index] = (reg_word[index] & ~write_mask) | (reg_write_data & write_mask);
     end
+    write_value[SelFeSkewTap] = (
+        {22'd0, shadow_q.fe.skew_tap[skew_write_lane][skew_write_tap]} & ~write_mask
+        ) | (reg_write_data & write_mask);
   end
 
-  assign write_value = (write_old & ~write_mask) | (reg_write_data & write_mask);
-  assign write_cd = write_value[15:0];
+  // Check each refused value against its own register only
+  cd_t write_cd;
+  logic [2:0] write_relock_step;
+  logic [2:0] write_capture_tap;
+  logic [6:0] write_capture_beats;
+  logic [RegCount-1:0] refused;
 
-  // Refused values
+  assign write_cd = write_value[SelCdFixed][15:0];
+  assign write_relock_step = write_value[SelSeqControl][6:4];
+  assign write_capture_tap = write_value[SelMonCapture][2:0];
+  assign write_capture_beats = write_value[SelMonCapture][14:8];
+
   always_comb begin
-    write_refused = 1'b0;
-    unique case (reg_write_address[15:2])
-      AddrCdFixed[15:2]: write_refused = (write_cd > 16'sd2600) || (write_cd < -16'sd2600);
-      AddrSeqControl[15:2]:
-      write_refused = (write_value[6:4] < 3'(StepCdScan)) || (write_value[6:4] > 3'(StepFrame));
-      AddrIntegrateBeats[15:2]: write_refused = (write_value[15:0] == '0);
-      AddrCommitHold[15:2]: write_refused = (write_value[7:0] == '0);
-      AddrMonCapture[15:2]:
-      write_refused = (write_value[2:0] > 3'(TapCpr)) || (write_value[14:8] == '0)
-          || (write_value[14:8] > 7'd64);
-      AddrMonHistControl[15:2]: write_refused = (write_value[5:4] > 2'd1);
-      default: write_refused = 1'b0;
-    endcase
+    refused = '0;
+    refused[SelCdFixed] = (write_cd > cd_t'(CdLimitPsNm)) || (write_cd < cd_t'(-CdLimitPsNm));
+    refused[SelSeqControl] = (write_relock_step < 3'(StepCdScan))
+        || (write_relock_step > 3'(StepFrame));
+    refused[SelIntegrateBeats] = (write_value[SelIntegrateBeats][15:0] == '0);
+    refused[SelCommitHold] = (write_value[SelCommitHold][7:0] == '0);
+    refused[SelMonCapture] = (write_capture_tap > 3'(TapCpr)) || (write_capture_beats == '0)
+        || (write_capture_beats > 7'd64);
+    refused[SelMonHistControl] = (write_value[SelMonHistControl][5:4] > 2'd1);
   end
 
-  assign reg_write_error = !write_allowed || write_refused;
+  assign reg_write_error = !write_allowed_q || |(write_select_q & refused);
 
   // Command pulses for this write
   logic write_accept;
-  logic command_write;
-  logic mon_command_write;
+  reg_select_t write_enable;
 
-  assign write_accept = reg_write_valid && !reg_write_error;
-  assign command_write = write_accept && (reg_write_address[15:2] == AddrCommand[15:2]);
-  assign mon_command_write = write_accept && (reg_write_address[15:2] == AddrMonCommand[15:2]);
-  assign command_commit = command_write && reg_write_strobe[0] && reg_write_data[0];
+  assign write_accept   = reg_write_valid && !reg_write_error;
+  assign write_enable   = write_accept ? write_select_q : '0;
+  assign command_commit = write_enable[SelCommand] && reg_write_strobe[0] && reg_write_data[0];
 
   always_comb begin
     irq_clear = '0;
-    if (write_accept && (reg_write_address[15:2] == AddrIrqStatus[15:2])) begin
-      irq_clear = irq_vector_t'(reg_write_data & write_mask);
-    end
+    if (write_enable[SelIrqStatus]) irq_clear = irq_vector_t'(reg_write_data & write_mask);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,9 +315,9 @@ module chd_ctl_regfile
       capture_start_q <= 1'b0;
       restart_q <= 1'b0;
     end else begin
-      restart_q <= command_write && reg_write_strobe[0] && reg_write_data[1];
-      counter_clear_q <= command_write && reg_write_strobe[0] && reg_write_data[2];
-      capture_start_q <= mon_command_write && reg_write_strobe[0] && reg_write_data[0];
+      restart_q <= write_enable[SelCommand] && reg_write_strobe[0] && reg_write_data[1];
+      counter_clear_q <= write_enable[SelCommand] && reg_write_strobe[0] && reg_write_data[2];
+      capture_start_q <= write_enable[SelMonCommand] && reg_write_strobe[0] && reg_write_data[0];
     end
   end
 
@@ -220,247 +326,109 @@ module chd_ctl_regfile
     if (!rst_n) begin
       shadow_q <= cfg_reset_value();
       live_q   <= live_reset_value();
-    end else if (write_accept) begin
-      if (skew_write_hit) begin
-        shadow_q.fe.skew_tap[skew_write_lane][skew_write_tap] <= write_value[9:0];
-      end else begin
-        unique case (reg_write_address[15:2])
-          AddrControl[15:2]: live_q.soft_reset <= write_value[0];
-          AddrMode[15:2]: begin
-            shadow_q.mimo.mode <= mode_t'(write_value[0]);
-            shadow_q.foe.mode <= mode_t'(write_value[0]);
-            shadow_q.cpr.mode <= mode_t'(write_value[0]);
-            shadow_q.fsync.mode <= mode_t'(write_value[0]);
-            shadow_q.llr.mode <= mode_t'(write_value[0]);
-            shadow_q.fsync.diff_decode <= write_value[1];
-            shadow_q.llr.diff_decode <= write_value[1];
-          end
-          AddrCdFixed[15:2]: live_q.cd_fixed_value <= write_cd;
-          AddrSeqControl[15:2]: begin
-            live_q.seq_enable <= write_value[0];
-            live_q.cd_fixed <= write_value[1];
-            live_q.relock_step <= acq_step_t'(write_value[6:4]);
-          end
-          AddrIrqEnable[15:2]: live_q.irq_enable <= write_value[IrqSources-1:0];
-          AddrCommitHold[15:2]: live_q.commit_hold <= write_value[7:0];
-          AddrTimeoutCdScan[15:2]: live_q.timeout[0] <= write_value;
-          AddrTimeoutClock[15:2]: live_q.timeout[1] <= write_value;
-          AddrTimeoutCma[15:2]: live_q.timeout[2] <= write_value;
-          AddrTimeoutFoe[15:2]: live_q.timeout[3] <= write_value;
-          AddrTimeoutFrame[15:2]: live_q.timeout[4] <= write_value;
-          AddrSettleBeats[15:2]: live_q.settle_beats <= write_value[15:0];
-          AddrIntegrateBeats[15:2]: live_q.integrate_beats <= write_value[15:0];
-          AddrCmaThreshold[15:2]: begin
-            live_q.cma_threshold <= write_value[15:0];
-            live_q.cma_threshold_16qam <= write_value[31:16];
-          end
-          AddrClockHold[15:2]: live_q.clock_hold <= write_value[15:0];
-          AddrLosThreshold[15:2]: live_q.los_threshold <= write_value[23:0];
-          AddrLosBeats[15:2]: live_q.los_beats <= write_value[15:0];
-          AddrLolWindow[15:2]: live_q.lol_window <= write_value[15:0];
-          AddrLolErrors[15:2]: live_q.lol_errors <= write_value[15:0];
-          AddrFeControl[15:2]: begin
-            shadow_q.fe.dc_enable <= write_value[0];
-            shadow_q.fe.dc_leak_shift <= write_value[7:4];
-            shadow_q.fe.gsop_enable <= write_value[8];
-          end
-          AddrFeGainXi[15:2]: shadow_q.fe.gain[LaneXi] <= write_value[9:0];
-          AddrFeGainXq[15:2]: shadow_q.fe.gain[LaneXq] <= write_value[9:0];
-          AddrFeGainYi[15:2]: shadow_q.fe.gain[LaneYi] <= write_value[9:0];
-          AddrFeGainYq[15:2]: shadow_q.fe.gain[LaneYq] <= write_value[9:0];
-          AddrCdcControl[15:2]: shadow_q.cdc.centre_enable <= write_value[0];
-          AddrCdcSampleRate[15:2]: shadow_q.cdc.sample_rate_mhz <= write_value[17:0];
-          AddrCdcWavelength[15:2]: shadow_q.cdc.wavelength_pm <= write_value[15:0];
-          AddrTrLoop[15:2]: begin
-            shadow_q.tr.kp_shift <= write_value[3:0];
-            shadow_q.tr.ki_shift <= write_value[7:4];
-            shadow_q.tr.metric_shift <= write_value[11:8];
-          end
-          AddrMimoControl[15:2]: begin
-            shadow_q.mimo.mu_cma_shift <= write_value[3:0];
-            shadow_q.mimo.mu_rde_shift <= write_value[7:4];
-            shadow_q.mimo.singularity_window_log2 <= write_value[12:8];
-            shadow_q.mimo.reseed_enable <= write_value[16];
-          end
-          AddrMimoSingularity[15:2]: shadow_q.mimo.singularity_threshold <= write_value[7:0];
-          AddrMimoTapSelect[15:2]: begin
-            live_q.tap_filter <= write_value[1:0];
-            live_q.tap_index  <= write_value[11:8];
-          end
-          AddrFoeControl[15:2]: begin
-            shadow_q.foe.kp_shift <= write_value[3:0];
-            shadow_q.foe.ki_shift <= write_value[7:4];
-            shadow_q.foe.coarse_beats_log2 <= write_value[11:8];
-          end
-          AddrFsyncControl[15:2]: begin
-            shadow_q.fsync.detect_threshold <= write_value[5:0];
-            shadow_q.fsync.missing_limit <= write_value[11:8];
-          end
-          AddrMonCapture[15:2]: begin
-            live_q.mon.capture_tap   <= capture_tap_t'(write_value[2:0]);
-            live_q.mon.capture_beats <= write_value[14:8];
-          end
-          AddrMonCaptureAddress[15:2]: live_q.mon.capture_address <= write_value;
-          AddrMonHistControl[15:2]: begin
-            live_q.mon.hist_enable <= write_value[0];
-            live_q.mon.hist_freeze <= write_value[1];
-            live_q.mon.hist_source <= write_value[5:4];
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // Read multiplexer
-  always_comb begin
-    reg_read_data  = '0;
-    reg_read_error = 1'b0;
-    if (skew_read_hit) begin
-      reg_read_data[9:0] = shadow_q.fe.skew_tap[skew_read_lane][skew_read_tap];
     end else begin
-      unique case (reg_read_address[15:2])
-        AddrId[15:2]: reg_read_data = BlockId;
-        AddrVersion[15:2]: reg_read_data = {VersionMajor, VersionMinor, 16'(SymbolsPerBeat)};
-        AddrControl[15:2]: reg_read_data = {31'd0, live_q.soft_reset};
-        AddrMode[15:2]: reg_read_data = {30'd0, shadow_q.fsync.diff_decode, shadow_q.mimo.mode};
-        AddrCommand[15:2]: reg_read_data = '0;
-        AddrCdFixed[15:2]: reg_read_data = {16'd0, live_q.cd_fixed_value};
-        AddrSeqControl[15:2]:
-        reg_read_data = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
-        AddrStatus[15:2]:
-        reg_read_data = {
-          25'd0,
-          seq_report.step,
-          seq_report.signal_lost,
-          seq_report.frame_locked,
-          commit_waiting,
-          commit_busy
-        };
-        AddrIrqStatus[15:2]: reg_read_data = 32'(irq_status);
-        AddrIrqEnable[15:2]: reg_read_data = 32'(live_q.irq_enable);
-        AddrCommitHold[15:2]: reg_read_data = {24'd0, live_q.commit_hold};
-        AddrSeqOutputs[15:2]: reg_read_data = 32'(seq_report.outputs);
-        AddrSeqCd[15:2]: reg_read_data = {16'd0, seq_report.cd};
-        AddrTimeoutCdScan[15:2]: reg_read_data = live_q.timeout[0];
-        AddrTimeoutClock[15:2]: reg_read_data = live_q.timeout[1];
-        AddrTimeoutCma[15:2]: reg_read_data = live_q.timeout[2];
-        AddrTimeoutFoe[15:2]: reg_read_data = live_q.timeout[3];
-        AddrTimeoutFrame[15:2]: reg_read_data = live_q.timeout[4];
-        AddrSettleBeats[15:2]: reg_read_data = {16'd0, live_q.settle_beats};
-        AddrIntegrateBeats[15:2]: reg_read_data = {16'd0, live_q.integrate_beats};
-        AddrCmaThreshold[15:2]: reg_read_data = {live_q.cma_threshold_16qam, live_q.cma_threshold};
-        AddrClockHold[15:2]: reg_read_data = {16'd0, live_q.clock_hold};
-        AddrLosThreshold[15:2]: reg_read_data = {8'd0, live_q.los_threshold};
-        AddrLosBeats[15:2]: reg_read_data = {16'd0, live_q.los_beats};
-        AddrLolWindow[15:2]: reg_read_data = {16'd0, live_q.lol_window};
-        AddrLolErrors[15:2]: reg_read_data = {16'd0, live_q.lol_errors};
-        AddrStepBeatsCdScan[15:2]: reg_read_data = seq_report.step_beats[0];
-        AddrStepBeatsClock[15:2]: reg_read_data = seq_report.step_beats[1];
-        AddrStepBeatsCma[15:2]: reg_read_data = seq_report.step_beats[2];
-        AddrStepBeatsFoe[15:2]: reg_read_data = seq_report.step_beats[3];
-        AddrStepBeatsFrame[15:2]: reg_read_data = seq_report.step_beats[4];
-        AddrStepBeatsTrack[15:2]: reg_read_data = seq_report.step_beats[5];
-        AddrAcqBeats[15:2]: reg_read_data = seq_report.acq_beats;
-        AddrFeControl[15:2]:
-        reg_read_data = {
-          23'd0, shadow_q.fe.gsop_enable, shadow_q.fe.dc_leak_shift, 3'd0, shadow_q.fe.dc_enable
-        };
-        AddrFeGainXi[15:2]: reg_read_data = {22'd0, shadow_q.fe.gain[LaneXi]};
-        AddrFeGainXq[15:2]: reg_read_data = {22'd0, shadow_q.fe.gain[LaneXq]};
-        AddrFeGainYi[15:2]: reg_read_data = {22'd0, shadow_q.fe.gain[LaneYi]};
-        AddrFeGainYq[15:2]: reg_read_data = {22'd0, shadow_q.fe.gain[LaneYq]};
-        AddrFeClipCountXi[15:2]: reg_read_data = {16'd0, fe_ctl_status.clip_count[LaneXi]};
-        AddrFeClipCountXq[15:2]: reg_read_data = {16'd0, fe_ctl_status.clip_count[LaneXq]};
-        AddrFeClipCountYi[15:2]: reg_read_data = {16'd0, fe_ctl_status.clip_count[LaneYi]};
-        AddrFeClipCountYq[15:2]: reg_read_data = {16'd0, fe_ctl_status.clip_count[LaneYq]};
-        AddrFePower[15:2]: reg_read_data = {fe_ctl_status.power_valid, 7'd0, fe_ctl_status.power};
-        AddrCdcControl[15:2]: reg_read_data = {31'd0, shadow_q.cdc.centre_enable};
-        AddrCdcSampleRate[15:2]: reg_read_data = {14'd0, shadow_q.cdc.sample_rate_mhz};
-        AddrCdcWavelength[15:2]: reg_read_data = {16'd0, shadow_q.cdc.wavelength_pm};
-        AddrCdcStatus[15:2]:
-        reg_read_data = {
-          8'd0,
-          cdc_ctl_status.fft_saturated,
-          3'd0,
-          cdc_ctl_status.coef_busy,
-          cdc_ctl_status.cd_active
-        };
-        AddrTrLoop[15:2]:
-        reg_read_data = {
-          20'd0, shadow_q.tr.metric_shift, shadow_q.tr.ki_shift, shadow_q.tr.kp_shift
-        };
-        AddrTrMetric[15:2]:
-        reg_read_data = {tr_ctl_status.metric_valid, 7'd0, tr_ctl_status.metric};
-        AddrTrStatus[15:2]: reg_read_data = {30'd0, tr_ctl_status.overflow, tr_ctl_status.locked};
-        AddrTrTau[15:2]: reg_read_data = {20'd0, tr_ctl_status.tau};
-        AddrTrRate[15:2]: reg_read_data = {8'd0, tr_ctl_status.rate};
-        AddrTrOverflowCount[15:2]: reg_read_data = {16'd0, tr_ctl_status.overflow_count};
-        AddrTrSlipCount[15:2]: reg_read_data = {16'd0, tr_ctl_status.slip_count};
-        AddrMimoControl[15:2]:
-        reg_read_data = {
-          15'd0,
-          shadow_q.mimo.reseed_enable,
-          3'd0,
-          shadow_q.mimo.singularity_window_log2,
-          shadow_q.mimo.mu_rde_shift,
-          shadow_q.mimo.mu_cma_shift
-        };
-        AddrMimoSingularity[15:2]: reg_read_data = {24'd0, shadow_q.mimo.singularity_threshold};
-        AddrMimoTapSelect[15:2]: reg_read_data = {20'd0, live_q.tap_index, 6'd0, live_q.tap_filter};
-        AddrMimoTap[15:2]:
-        reg_read_data = {4'd0, mimo_ctl_status.tap.im, 4'd0, mimo_ctl_status.tap.re};
-        AddrMimoErrorPower[15:2]: reg_read_data = {16'd0, mimo_ctl_status.error_power};
-        AddrMimoSingularityCount[15:2]: reg_read_data = {16'd0, mimo_ctl_status.singularity_count};
-        AddrFoeControl[15:2]:
-        reg_read_data = {
-          20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
-        };
-        AddrFoeNcoFreq[15:2]: reg_read_data = {8'd0, foe_ctl_status.nco_freq};
-        AddrFoeStatus[15:2]: reg_read_data = {31'd0, foe_ctl_status.coarse_done};
-        AddrCprPhaseSlope[15:2]: reg_read_data = {16'd0, cpr_ctl_status.phase_slope};
-        AddrFsyncControl[15:2]:
-        reg_read_data = {
-          20'd0, shadow_q.fsync.missing_limit, 2'd0, shadow_q.fsync.detect_threshold
-        };
-        AddrFsyncStatus[15:2]:
-        reg_read_data = {
-          22'd0,
-          fsync_ctl_status.sf_tag_valid,
-          fsync_ctl_status.singularity,
-          fsync_ctl_status.quadrant_y,
-          fsync_ctl_status.quadrant_x,
-          1'b0,
-          fsync_ctl_status.swapped,
-          fsync_ctl_status.word_found,
-          fsync_ctl_status.locked
-        };
-        AddrFsyncSlipCount[15:2]: reg_read_data = {16'd0, fsync_ctl_status.slip_count};
-        AddrFsyncPilotErrorCount[15:2]: reg_read_data = {16'd0, fsync_ctl_status.pilot_error_count};
-        AddrFsyncPilotCount[15:2]: reg_read_data = {16'd0, fsync_ctl_status.pilot_count};
-        AddrFsyncSfTag[15:2]:
-        reg_read_data = {fsync_ctl_status.sf_out_beat, fsync_ctl_status.sf_in_beat};
-        AddrLlrNoise[15:2]:
-        reg_read_data = {15'd0, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance};
-        AddrMonCapture[15:2]:
-        reg_read_data = {17'd0, live_q.mon.capture_beats, 5'd0, live_q.mon.capture_tap};
-        AddrMonCaptureAddress[15:2]: reg_read_data = live_q.mon.capture_address;
-        AddrMonHistControl[15:2]:
-        reg_read_data = {
-          26'd0, live_q.mon.hist_source, 2'd0, live_q.mon.hist_freeze, live_q.mon.hist_enable
-        };
-        AddrMonCommand[15:2]: reg_read_data = '0;
-        AddrMonStatus[15:2]:
-        reg_read_data = {
-          29'd0,
-          mon_ctl_status.capture_error,
-          mon_ctl_status.capture_done,
-          mon_ctl_status.capture_busy
-        };
-        AddrMonSnr[15:2]: reg_read_data = {16'd0, mon_ctl_status.snr_db_q8};
-        AddrMonPilotBitErrors[15:2]: reg_read_data = {16'd0, mon_ctl_status.pilot_bit_errors};
-        default: reg_read_error = 1'b1;
-      endcase
+      if (write_enable[SelFeSkewTap]) begin
+        shadow_q.fe.skew_tap[skew_write_lane][skew_write_tap] <= write_value[SelFeSkewTap][9:0];
+      end
+      if (write_enable[SelControl]) live_q.soft_reset <= write_value[SelControl][0];
+      if (write_enable[SelMode]) begin
+        shadow_q.mimo.mode <= mode_t'(write_value[SelMode][0]);
+        shadow_q.foe.mode <= mode_t'(write_value[SelMode][0]);
+        shadow_q.cpr.mode <= mode_t'(write_value[SelMode][0]);
+        shadow_q.fsync.mode <= mode_t'(write_value[SelMode][0]);
+        shadow_q.llr.mode <= mode_t'(write_value[SelMode][0]);
+        shadow_q.fsync.diff_decode <= write_value[SelMode][1];
+        shadow_q.llr.diff_decode <= write_value[SelMode][1];
+      end
+      if (write_enable[SelCdFixed]) live_q.cd_fixed_value <= write_cd;
+      if (write_enable[SelSeqControl]) begin
+        live_q.seq_enable <= write_value[SelSeqControl][0];
+        live_q.cd_fixed <= write_value[SelSeqControl][1];
+        live_q.relock_step <= acq_step_t'(write_relock_step);
+      end
+      if (write_enable[SelIrqEnable]) begin
+        live_q.irq_enable <= write_value[SelIrqEnable][IrqSources-1:0];
+      end
+      if (write_enable[SelCommitHold]) live_q.commit_hold <= write_value[SelCommitHold][7:0];
+      if (write_enable[SelTimeoutCdScan]) live_q.timeout[0] <= write_value[SelTimeoutCdScan];
+      if (write_enable[SelTimeoutClock]) live_q.timeout[1] <= write_value[SelTimeoutClock];
+      if (write_enable[SelTimeoutCma]) live_q.timeout[2] <= write_value[SelTimeoutCma];
+      if (write_enable[SelTimeoutFoe]) live_q.timeout[3] <= write_value[SelTimeoutFoe];
+      if (write_enable[SelTimeoutFrame]) live_q.timeout[4] <= write_value[SelTimeoutFrame];
+      if (write_enable[SelSettleBeats]) begin
+        live_q.settle_beats <= write_value[SelSettleBeats][15:0];
+      end
+      if (write_enable[SelIntegrateBeats]) begin
+        live_q.integrate_beats <= write_value[SelIntegrateBeats][15:0];
+      end
+      if (write_enable[SelCmaThreshold]) begin
+        live_q.cma_threshold <= write_value[SelCmaThreshold][15:0];
+        live_q.cma_threshold_16qam <= write_value[SelCmaThreshold][31:16];
+      end
+      if (write_enable[SelClockHold]) live_q.clock_hold <= write_value[SelClockHold][15:0];
+      if (write_enable[SelLosThreshold]) begin
+        live_q.los_threshold <= write_value[SelLosThreshold][23:0];
+      end
+      if (write_enable[SelLosBeats]) live_q.los_beats <= write_value[SelLosBeats][15:0];
+      if (write_enable[SelLolWindow]) live_q.lol_window <= write_value[SelLolWindow][15:0];
+      if (write_enable[SelLolErrors]) live_q.lol_errors <= write_value[SelLolErrors][15:0];
+      if (write_enable[SelFeControl]) begin
+        shadow_q.fe.dc_enable <= write_value[SelFeControl][0];
+        shadow_q.fe.dc_leak_shift <= write_value[SelFeControl][7:4];
+        shadow_q.fe.gsop_enable <= write_value[SelFeControl][8];
+      end
+      if (write_enable[SelFeGainXi]) shadow_q.fe.gain[LaneXi] <= write_value[SelFeGainXi][9:0];
+      if (write_enable[SelFeGainXq]) shadow_q.fe.gain[LaneXq] <= write_value[SelFeGainXq][9:0];
+      if (write_enable[SelFeGainYi]) shadow_q.fe.gain[LaneYi] <= write_value[SelFeGainYi][9:0];
+      if (write_enable[SelFeGainYq]) shadow_q.fe.gain[LaneYq] <= write_value[SelFeGainYq][9:0];
+      if (write_enable[SelCdcControl]) begin
+        shadow_q.cdc.centre_enable <= write_value[SelCdcControl][0];
+      end
+      if (write_enable[SelCdcSampleRate]) begin
+        shadow_q.cdc.sample_rate_mhz <= write_value[SelCdcSampleRate][17:0];
+      end
+      if (write_enable[SelCdcWavelength]) begin
+        shadow_q.cdc.wavelength_pm <= write_value[SelCdcWavelength][15:0];
+      end
+      if (write_enable[SelTrLoop]) begin
+        shadow_q.tr.kp_shift <= write_value[SelTrLoop][3:0];
+        shadow_q.tr.ki_shift <= write_value[SelTrLoop][7:4];
+        shadow_q.tr.metric_shift <= write_value[SelTrLoop][11:8];
+      end
+      if (write_enable[SelMimoControl]) begin
+        shadow_q.mimo.mu_cma_shift <= write_value[SelMimoControl][3:0];
+        shadow_q.mimo.mu_rde_shift <= write_value[SelMimoControl][7:4];
+        shadow_q.mimo.singularity_window_log2 <= write_value[SelMimoControl][12:8];
+        shadow_q.mimo.reseed_enable <= write_value[SelMimoControl][16];
+      end
+      if (write_enable[SelMimoSingularity]) begin
+        shadow_q.mimo.singularity_threshold <= write_value[SelMimoSingularity][7:0];
+      end
+      if (write_enable[SelMimoTapSelect]) begin
+        live_q.tap_filter <= write_value[SelMimoTapSelect][1:0];
+        live_q.tap_index  <= write_value[SelMimoTapSelect][11:8];
+      end
+      if (write_enable[SelFoeControl]) begin
+        shadow_q.foe.kp_shift <= write_value[SelFoeControl][3:0];
+        shadow_q.foe.ki_shift <= write_value[SelFoeControl][7:4];
+        shadow_q.foe.coarse_beats_log2 <= write_value[SelFoeControl][11:8];
+      end
+      if (write_enable[SelFsyncControl]) begin
+        shadow_q.fsync.detect_threshold <= write_value[SelFsyncControl][5:0];
+        shadow_q.fsync.missing_limit <= write_value[SelFsyncControl][11:8];
+      end
+      if (write_enable[SelMonCapture]) begin
+        live_q.mon.capture_tap   <= capture_tap_t'(write_capture_tap);
+        live_q.mon.capture_beats <= write_capture_beats;
+      end
+      if (write_enable[SelMonCaptureAddress]) begin
+        live_q.mon.capture_address <= write_value[SelMonCaptureAddress];
+      end
+      if (write_enable[SelMonHistControl]) begin
+        live_q.mon.hist_enable <= write_value[SelMonHistControl][0];
+        live_q.mon.hist_freeze <= write_value[SelMonHistControl][1];
+        live_q.mon.hist_source <= write_value[SelMonHistControl][5:4];
+      end
     end
   end
 

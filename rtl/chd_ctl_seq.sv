@@ -23,19 +23,20 @@ module chd_ctl_seq
     input fsync_status_t fsync_ctl_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic        [SeqOutputBits-1:0] seq_outputs,
-    output cd_t                             seq_cd,
-    output logic                            frame_locked,
-    output logic                            event_loss_of_signal,
-    output logic                            event_loss_of_lock,
-    output logic                            event_timeout,
-    output seq_report_t                     seq_report
+    output seq_outputs_t seq_outputs,
+    output cd_t          seq_cd,
+    output logic         frame_locked,
+    output logic         event_loss_of_signal,
+    output logic         event_loss_of_lock,
+    output logic         event_timeout,
+    output seq_report_t  seq_report
 );
 
   localparam int CdStepCoarse = 100;
   localparam int CdStepFine = 20;
   localparam int CdRefineSpan = 80;
   localparam int MetricShift = 8;
+  localparam int WindowWidth = CounterWidth + 1;
 
   typedef enum logic [2:0] {
     PhaseHold = 3'd0,
@@ -58,8 +59,9 @@ module chd_ctl_seq
   logic [15:0] error_power_q;
   logic coarse_done_q;
   logic fsync_locked_q;
-  counter_t pilot_count_q;
-  counter_t pilot_error_q;
+  logic [7:0] pilot_increment_q;
+  logic [7:0] pilot_error_increment_q;
+  logic [15:0] los_limit_q;
 
   // State
   acq_step_t step_q;
@@ -82,8 +84,8 @@ module chd_ctl_seq
   logic [31:0] best_sum_q;
 
   // Pilot error window
-  counter_t window_pilot_q;
-  counter_t window_error_q;
+  logic [WindowWidth-1:0] window_pilots_q;
+  logic [WindowWidth-1:0] window_errors_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,8 +98,9 @@ module chd_ctl_seq
       error_power_q <= '0;
       coarse_done_q <= 1'b0;
       fsync_locked_q <= 1'b0;
-      pilot_count_q <= '0;
-      pilot_error_q <= '0;
+      pilot_increment_q <= '0;
+      pilot_error_increment_q <= '0;
+      los_limit_q <= live_reset_value().los_beats - 1'b1;
     end else begin
       beat_q <= fe_ctl_status.power_valid;
       power_q <= fe_ctl_status.power;
@@ -108,8 +111,11 @@ module chd_ctl_seq
       error_power_q <= mimo_ctl_status.error_power;
       coarse_done_q <= foe_ctl_status.coarse_done;
       fsync_locked_q <= fsync_ctl_status.locked;
-      pilot_count_q <= fsync_ctl_status.pilot_count;
-      pilot_error_q <= fsync_ctl_status.pilot_error_count;
+      pilot_increment_q <= fsync_ctl_status.pilot_increment;
+      pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
+
+      // Keep the loss-of-signal limit one below the count, with 0 taken as 1
+      los_limit_q <= (live_set.los_beats == '0) ? '0 : live_set.los_beats - 1'b1;
     end
   end
 
@@ -154,25 +160,20 @@ module chd_ctl_seq
 
   // Signal presence counts consecutive beats on one side of the threshold
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
-  assign signal_count_done = (32'(signal_beats_q) + 32'd1 >= 32'(live_set.los_beats));
+  assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
   // Pilot error rate over a window of pilots
-  counter_t window_pilots;
-  counter_t window_errors;
-  logic window_stale;
+  logic window_off;
   logic window_end;
   logic rate_lost;
   logic lock_lost;
 
-  assign window_pilots = pilot_count_q - window_pilot_q;
-  assign window_errors = pilot_error_q - window_error_q;
-  assign window_stale = (pilot_count_q < window_pilot_q) || (pilot_error_q < window_error_q);
-  assign window_end = !window_stale && (live_set.lol_window != '0)
-      && (window_pilots >= live_set.lol_window);
-  assign rate_lost = window_end && (window_errors > live_set.lol_errors);
-  assign lock_lost = (step_q == StepTrack) && (!fsync_locked_q || rate_lost_q);
+  assign window_off = (step_q != StepTrack) || (live_set.lol_window == '0);
+  assign window_end = (window_pilots_q >= WindowWidth'(live_set.lol_window));
+  assign rate_lost  = window_end && (window_errors_q > WindowWidth'(live_set.lol_errors));
+  assign lock_lost  = (step_q == StepTrack) && (!fsync_locked_q || rate_lost_q);
 
   // Next step
   logic go;
@@ -335,7 +336,7 @@ module chd_ctl_seq
     end else begin
       timeout_reached_q <= !go && !ctl_dp_reset && in_acquisition && (step_timeout != '0)
           && (step_beats_q >= step_timeout);
-      rate_lost_q <= !go && !ctl_dp_reset && (step_q == StepTrack) && rate_lost;
+      rate_lost_q <= !go && !ctl_dp_reset && !window_off && rate_lost;
     end
   end
 
@@ -371,8 +372,8 @@ module chd_ctl_seq
       metric_sum_q <= '0;
       metric_count_q <= '0;
       best_sum_q <= '0;
-      window_pilot_q <= '0;
-      window_error_q <= '0;
+      window_pilots_q <= '0;
+      window_errors_q <= '0;
     end else if (ctl_dp_reset) begin
       step_q <= StepIdle;
       phase_q <= PhaseHold;
@@ -416,10 +417,16 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Pilot window restarts on entry, at its end, and after a counter clear
-      if ((step_q != StepTrack) || window_end || window_stale) begin
-        window_pilot_q <= pilot_count_q;
-        window_error_q <= pilot_error_q;
+      // Count pilots and errors of the window, which starts again with the beat at its end
+      if (window_off) begin
+        window_pilots_q <= '0;
+        window_errors_q <= '0;
+      end else if (window_end) begin
+        window_pilots_q <= WindowWidth'(pilot_increment_q);
+        window_errors_q <= WindowWidth'(pilot_error_increment_q);
+      end else begin
+        window_pilots_q <= window_pilots_q + WindowWidth'(pilot_increment_q);
+        window_errors_q <= window_errors_q + WindowWidth'(pilot_error_increment_q);
       end
 
       if (phase_go) begin
@@ -468,18 +475,6 @@ module chd_ctl_seq
   end
 
   // Live controls
-  logic tr_loop_enable;
-  logic tr_loop_reset;
-  logic tr_rate_preload;
-  logic mimo_tap_reset;
-  logic mimo_update_enable;
-  logic mimo_rde_enable;
-  logic foe_coarse_load;
-  logic foe_fine_enable;
-  logic foe_loop_reset;
-  logic cpr_loop_reset;
-  logic fsync_search_restart;
-  logic llr_frame_locked;
   logic step_after_clock;
   logic step_after_cma;
   logic step_after_foe;
@@ -489,40 +484,30 @@ module chd_ctl_seq
   assign step_after_foe   = (step_q >= StepFrame) && (step_q <= StepTrack);
 
   always_comb begin
-    tr_loop_enable = step_after_clock || ((step_q == StepClock) && (phase_q == PhaseRun));
-    tr_loop_reset = !step_after_clock && !((step_q == StepClock) && (phase_q != PhaseHold));
-    tr_rate_preload = (step_q == StepClock) && (phase_q == PhasePreload);
-    mimo_tap_reset = !step_after_cma && !((step_q == StepCma) && (phase_q == PhaseRun));
-    mimo_update_enable = !mimo_tap_reset;
-    mimo_rde_enable = step_after_cma && (mimo_mode == Mode16qam);
-    foe_coarse_load = (step_q == StepFoe) && (phase_q == PhaseLoad);
-    foe_fine_enable = step_after_foe || ((step_q == StepFoe) && (phase_q == PhaseRun));
-    foe_loop_reset = !step_after_foe && !((step_q == StepFoe) && (phase_q != PhaseHold));
-    cpr_loop_reset = !foe_fine_enable;
-    fsync_search_restart = !(step_q == StepTrack) && !((step_q == StepFrame) && (phase_q == PhaseRun));
-    llr_frame_locked = (step_q == StepTrack);
+    seq_outputs.tr_loop_enable = step_after_clock
+        || ((step_q == StepClock) && (phase_q == PhaseRun));
+    seq_outputs.tr_loop_reset = !step_after_clock
+        && !((step_q == StepClock) && (phase_q != PhaseHold));
+    seq_outputs.tr_rate_preload = (step_q == StepClock) && (phase_q == PhasePreload);
+    seq_outputs.mimo_tap_reset = !step_after_cma && !((step_q == StepCma) && (phase_q == PhaseRun));
+    seq_outputs.mimo_update_enable = !seq_outputs.mimo_tap_reset;
+    seq_outputs.mimo_rde_enable = step_after_cma && (mimo_mode == Mode16qam);
+    seq_outputs.foe_coarse_load = (step_q == StepFoe) && (phase_q == PhaseLoad);
+    seq_outputs.foe_fine_enable = step_after_foe || ((step_q == StepFoe) && (phase_q == PhaseRun));
+    seq_outputs.foe_loop_reset = !step_after_foe
+        && !((step_q == StepFoe) && (phase_q != PhaseHold));
+    seq_outputs.cpr_loop_reset = !seq_outputs.foe_fine_enable;
+    seq_outputs.fsync_search_restart = !(step_q == StepTrack)
+        && !((step_q == StepFrame) && (phase_q == PhaseRun));
+    seq_outputs.llr_frame_locked = (step_q == StepTrack);
   end
 
-  assign seq_outputs = {
-    llr_frame_locked,
-    fsync_search_restart,
-    cpr_loop_reset,
-    foe_loop_reset,
-    foe_fine_enable,
-    foe_coarse_load,
-    mimo_rde_enable,
-    mimo_update_enable,
-    mimo_tap_reset,
-    tr_rate_preload,
-    tr_loop_reset,
-    tr_loop_enable
-  };
   assign seq_cd = live_set.cd_fixed ? live_set.cd_fixed_value : cd_q;
-  assign frame_locked = llr_frame_locked;
+  assign frame_locked = seq_outputs.llr_frame_locked;
 
   assign seq_report.step = step_q;
   assign seq_report.signal_lost = signal_lost_q;
-  assign seq_report.frame_locked = llr_frame_locked;
+  assign seq_report.frame_locked = seq_outputs.llr_frame_locked;
   assign seq_report.outputs = seq_outputs;
   assign seq_report.cd = seq_cd;
   assign seq_report.step_beats = step_record_q;

@@ -329,6 +329,17 @@ module chd_fsync
     end
   end
 
+  // Report the pilots and pilot errors of each count step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsync_ctl_status.pilot_error_increment <= '0;
+      fsync_ctl_status.pilot_increment <= '0;
+    end else begin
+      fsync_ctl_status.pilot_error_increment <= (step && filled) ? 8'(errors_o2) : '0;
+      fsync_ctl_status.pilot_increment <= (step && filled) ? 8'(pilots_o2) : '0;
+    end
+  end
+
   function automatic counter_t saturate_add(input counter_t count, input counter_t increment);
     logic [CounterWidth:0] sum;
     sum = {1'b0, count} + {1'b0, increment};

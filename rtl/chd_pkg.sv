@@ -284,6 +284,8 @@ package chd_pkg;
     counter_t slip_count;
     counter_t pilot_error_count;
     counter_t pilot_count;
+    logic [7:0] pilot_error_increment;
+    logic [7:0] pilot_increment;
     beat_number_t sf_out_beat;
     beat_number_t sf_in_beat;
     logic sf_tag_valid;

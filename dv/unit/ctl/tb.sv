@@ -9,6 +9,8 @@ module tb
   localparam int P = SymbolsPerBeat;
   localparam int SuperframeBeats = SuperframeSymbols / P;
   localparam int PilotBeats = (PilotSpacing >= P) ? PilotSpacing / P : 1;
+  localparam int PilotsPerBeat = (PilotSpacing >= P) ? Pols : Pols * P / PilotSpacing;
+  localparam int SaturationCycles = 65536 / PilotsPerBeat * PilotBeats + 1000;
   localparam longint WatchdogCycles = 600000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
@@ -41,6 +43,8 @@ module tb
   localparam logic [15:0] RegStepBeatsCma = 16'h0088;
   localparam logic [15:0] RegTrLoop = 16'h0300;
   localparam logic [15:0] RegFsyncControl = 16'h0700;
+  localparam logic [15:0] RegFsyncPilotErrorCount = 16'h070C;
+  localparam logic [15:0] RegFsyncPilotCount = 16'h0710;
   localparam logic [15:0] RegMonCapture = 16'h0900;
   localparam logic [15:0] RegMonHistControl = 16'h0908;
   localparam logic [15:0] RegHistX = 16'h1000;
@@ -657,6 +661,10 @@ module tb
   int fsync_count = 0;
   int out_beat = 0;
 
+  function automatic counter_t saturating_add(input counter_t count, input logic [7:0] increment);
+    return (int'(count) + int'(increment) > 16'hFFFF) ? 16'hFFFF : count + 16'(increment);
+  endfunction
+
   function automatic metric_t metric_of(input int cd);
     int distance = (cd > cd_true) ? cd - cd_true : cd_true - cd;
     return (distance >= 2048) ? '0 : metric_t'(24'h40_0000 - distance * 2048);
@@ -697,13 +705,21 @@ module tb
       else fsync_count++;
       fsync_status.locked = fsync_allow && (fsync_count >= 30);
       out_beat++;
-      fsync_status.sf_out_beat  = 16'((out_beat / SuperframeBeats + 4) * SuperframeBeats);
-      fsync_status.sf_in_beat   = fsync_status.sf_out_beat + 16'd7;
+      fsync_status.sf_out_beat = 16'((out_beat / SuperframeBeats + 4) * SuperframeBeats);
+      fsync_status.sf_in_beat = fsync_status.sf_out_beat + 16'd7;
       fsync_status.sf_tag_valid = fsync_status.locked;
+
+      // Count pilots as chd_fsync does, saturating, with the increments of the same edge
+      fsync_status.pilot_increment = '0;
+      fsync_status.pilot_error_increment = '0;
       if (fsync_status.locked && (out_beat % PilotBeats == 0)) begin
-        fsync_status.pilot_count++;
-        if (pilot_errors_on) fsync_status.pilot_error_count++;
+        fsync_status.pilot_increment = 8'(PilotsPerBeat);
+        if (pilot_errors_on) fsync_status.pilot_error_increment = 8'(PilotsPerBeat);
       end
+      fsync_status.pilot_count =
+          saturating_add(fsync_status.pilot_count, fsync_status.pilot_increment);
+      fsync_status.pilot_error_count =
+          saturating_add(fsync_status.pilot_error_count, fsync_status.pilot_error_increment);
     end
   end
 
@@ -811,7 +827,8 @@ module tb
     mimo_status = mimo_status_t'({$urandom, $urandom});
     foe_status = foe_status_t'($urandom);
     cpr_status = cpr_status_t'($urandom);
-    fsync_status = fsync_status_t'({$urandom, $urandom, $urandom});
+    fsync_status =
+        fsync_status_t'($bits(fsync_status_t)'({$urandom, $urandom, $urandom, $urandom}));
     llr_status = llr_status_t'($urandom);
     mon_status = mon_status_t'({$urandom, $urandom});
 
@@ -823,6 +840,8 @@ module tb
     mimo_status.singularity_count = '0;
     fsync_status.singularity = 1'b0;
     fsync_status.slip_count = '0;
+    fsync_status.pilot_increment = '0;
+    fsync_status.pilot_error_increment = '0;
     mon_status.capture_done = 1'b0;
     mon_status.capture_error = 1'b0;
   endtask
@@ -1456,6 +1475,50 @@ module tb
     pilot_errors_on = 1'b0;
     trace_steps(StepTrackValue, 400, trace);
 
+    // Every pilot wrong fills a window with exactly LOL_WINDOW errors
+    $display("tb: pilot error rate with the chd_fsync pilot counters saturated");
+    write_ok(RegLolErrors, 32'd16);
+    write_ok(RegIrqStatus, 32'h1FF);
+    @(negedge clk);
+    pilot_errors_on = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < SaturationCycles; wait_cycles++) begin
+      if (fsync_status.pilot_error_count == '1) break;
+      @(posedge clk);
+    end
+    repeat (40 * PilotBeats * 16 / PilotsPerBeat) @(posedge clk);
+    read_value(RegFsyncPilotCount, value);
+    check(value == 32'hFFFF, $sformatf("pilot count %h, not saturated", value));
+    read_value(RegFsyncPilotErrorCount, value);
+    check(value == 32'hFFFF, $sformatf("pilot error count %h, not saturated", value));
+    read_value(RegIrqStatus, value);
+    check(!value[3], "loss of lock with LOL_WINDOW errors among LOL_WINDOW pilots");
+    read_value(RegStatus, value);
+    check(value[6:4] == 3'(StepTrackValue), "left the track step at the error limit");
+    write_ok(RegLolErrors, 32'd15);
+    trace_steps(StepFoeValue, 400, trace);
+    check(trace[$] == StepFoeValue, $sformatf("saturated counters path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(value[3], "no loss of lock from pilot errors after the counters saturated");
+    @(negedge clk);
+    pilot_errors_on = 1'b0;
+    trace_steps(StepTrackValue, 400, trace);
+
+    // A dip of exactly LOS_BEATS beats is a loss of signal, one beat less is not
+    $display("tb: loss of signal at exactly LOS_BEATS low beats");
+    write_ok(RegIrqStatus, 32'h1FF);
+    for (int beats = 15; beats <= 16; beats++) begin
+      @(posedge clk);
+      signal_on = 1'b0;
+      repeat (beats) @(posedge clk);
+      signal_on = 1'b1;
+      repeat (8) @(posedge clk);
+      read_value(RegIrqStatus, value);
+      check(value[2] == (beats == 16), $sformatf(
+            "dip of %0d beats with LOS_BEATS 16: loss of signal %0d", beats, value[2]));
+    end
+    trace_steps(StepTrackValue, 400, trace);
+    check(trace[$] == StepTrackValue, $sformatf("no return after the dip: %s", trace_text(trace)));
+
     $display("tb: gearbox overflow re-enters at the frame step");
     @(negedge clk);
     tr_status.overflow_count++;
@@ -1520,8 +1583,11 @@ module tb
           "clock hold path %s", trace_text(trace)));
     $display("tb: preload after %0d held beats (CLOCK_HOLD %0d), loop enabled %0d cycle later",
              preload_hold_beats, hold, enable_cycle - preload_cycle);
+
+    // The sequencer counts beats one cycle after the ports, and its hold ends one cycle after the
+    // count is reached, so the port count misses at most the first beat and adds the last two
     check(
-        preload_hold_from_rise && preload_hold_beats >= hold - 1 && preload_hold_beats <= hold + 1,
+        preload_hold_from_rise && preload_hold_beats >= hold - 1 && preload_hold_beats <= hold + 2,
         $sformatf("preload after %0d held beats, CLOCK_HOLD is %0d", preload_hold_beats, hold));
     check(enable_cycle == preload_cycle + 1,
           "loop_enable not raised in the cycle after the preload");
