@@ -58,3 +58,54 @@ bind chd_cdc chd_cdc_chk u_chd_cdc_chk (
     .cdc_tr_window    (cdc_tr_window),
     .cdc_ctl_status   (cdc_ctl_status)
 );
+
+// Band-centring checker
+module chd_cdc_centre_chk
+  import chd_pkg::*;
+  import chd_cdc_table_pkg::*;
+#(
+    parameter  int Points    = 64,
+    localparam int ShiftBits = $clog2(Points) - 3
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clear,
+    input freq_t                    freq_c1,
+    input logic  [Points-1:0][11:0] magnitude
+);
+
+  logic [Points-1:0][11:0] centred;
+
+  for (genvar bin = 0; bin < Points; bin++) begin : g_centred
+    assign centred[bin] = cdc_bin_magnitude(Points, bin);
+  end
+
+  // Count the cycles the sampled frequency has been zero
+  int zero_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_cycles_q <= 0;
+    end else if (clear || freq_c1 != '0) begin
+      zero_cycles_q <= 0;
+    end else if (zero_cycles_q < ShiftBits + 3) begin
+      zero_cycles_q <= zero_cycles_q + 1;
+    end
+  end
+
+  // A zero frequency leaves the centred table once it has passed the shifter
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      zero_cycles_q == ShiftBits + 3 |-> magnitude == centred)
+  else $error("chd_cdc: magnitude not centred at zero frequency");
+
+endmodule
+
+bind chd_cdc_centre chd_cdc_centre_chk #(
+    .Points(Points)
+) u_chd_cdc_centre_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .freq_c1  (freq_c1),
+    .magnitude(magnitude)
+);
