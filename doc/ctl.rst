@@ -347,9 +347,10 @@ loop held, that it follows at least ``CLOCK_HOLD`` beats of loop reset, and
 that ``loop_enable`` rises only in the cycle after it, and that
 ``coarse_load`` lasts one cycle and ``fine_enable`` rises only after
 ``coarse_done``. The bound checker ``dv/bind/chd_ctl_chk.sv`` checks the
-AXI4-Lite handshake rules, one response per request, the interrupt equation,
-a low ``irq`` in reset and the same pulse and order rules for
-``coarse_load``, ``rate_preload`` and ``loop_enable``.
+AXI4-Lite handshake rules, one response per request, the select bits held
+for the address in each slot, the interrupt equation, a low ``irq`` in reset
+and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
+``loop_enable``.
 
 .. list-table::
    :header-rows: 1

@@ -3,6 +3,7 @@
 module chd_ctl_chk
   import chd_pkg::*;
   import chd_ctl_pkg::*;
+  import chd_ctl_reg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,26 @@ module chd_ctl_chk
     input irq_vector_t irq_enable,
 
     input tr_ctrl_t  ctl_tr_ctrl,
-    input foe_ctrl_t ctl_foe_ctrl
+    input foe_ctrl_t ctl_foe_ctrl,
+
+    input logic                aw_full,
+    input logic [        15:2] aw_address,
+    input logic [RegCount-1:0] write_select,
+    input logic                ar_full,
+    input logic [        15:2] ar_address,
+    input logic [RegCount-1:0] read_select
 );
+
+  // Select bits as the register table gives them
+  function automatic logic [RegCount-1:0] select_of(input logic [15:2] address);
+    logic [RegCount-1:0] select;
+    for (int index = 0; index < RegCount; index++) begin
+      select[index] = (address == RegAddresses[index][15:2]);
+    end
+    select[SelFeSkewTap] = (address >= AddrFeSkewTap[15:2])
+        && (address <= AddrFeSkewTap[15:2] + 14'd31);
+    return select;
+  endfunction
 
   // Count requests that still owe a response
   int unsigned aw_count;
@@ -113,6 +132,16 @@ module chd_ctl_chk
   a_read_depth :
   assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 2);
 
+  // Registered selects match the address held in each slot
+  a_write_select :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_full |-> write_select == select_of(
+      aw_address
+  ));
+  a_read_select :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_full |-> read_select == select_of(
+      ar_address
+  ));
+
   // Interrupt equation, and no interrupt in reset
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
@@ -164,5 +193,11 @@ bind chd_ctl chd_ctl_chk u_chd_ctl_chk (
     .irq_status    (irq_status),
     .irq_enable    (live_set.irq_enable),
     .ctl_tr_ctrl   (ctl_tr_ctrl),
-    .ctl_foe_ctrl  (ctl_foe_ctrl)
+    .ctl_foe_ctrl  (ctl_foe_ctrl),
+    .aw_full       (u_axil.aw_full_q),
+    .aw_address    (u_axil.aw_address_q),
+    .write_select  (u_regfile.write_select_q),
+    .ar_full       (u_axil.ar_full_q),
+    .ar_address    (u_axil.ar_address_q),
+    .read_select   (u_regfile.read_select_q)
 );
