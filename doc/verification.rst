@@ -661,9 +661,17 @@ Known issues
        changes nothing. Seeds 2 and 3 of the same test relock cleanly, and so
        do QPSK at -300 ps/nm and 16QAM at 100 ps/nm with seed 1, so the
        chain can lock into a degraded 16QAM state rather than missing a
-       configuration reload
-     - Not isolated (equalizer or carrier phase in 16QAM). *Control unit*
-       (Sequencer), *Adaptive equalizer* and *Carrier recovery*
+       configuration reload. The equalizer output shows the cause. After
+       the reset the X output converges in the CMA step but the Y output
+       does not, and the error power of both outputs together falls below
+       ``CMA_THRESHOLD.error_power_16qam`` once X has converged. The
+       radius-directed update then starts on a half-converged Y, whose power
+       falls from about 510,000 to 240,000 over 3,300 beats while X stays at
+       the 16QAM target. With the threshold at 4,900 the CMA step ends only
+       3 beats later, yet Y converges, so a relock depends on how far Y has
+       got when the radius-directed update starts
+     - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
+       exit) and *Adaptive equalizer* (Error power)
    * - ``make perf``, model only
      - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
        at 5 to 8 dB, P = 128, no clock offset
