@@ -315,6 +315,12 @@ Overflow occurs only when the symbol rate including the clock offset exceeds
 ``P × f_clk``. A beat that a block completes is on ``tr_mimo_valid`` two
 cycles after that block's ``cdc_tr_valid``.
 
+The fill, the output and drop decisions and the count of samples that belong
+to older blocks are worked out in parallel for each of the four block lengths
+(none, S−1, S and S+1), each from registered counts and constant compares. The
+registered window of the block then selects one set, so no decision waits on
+the sum of the fill and the block length.
+
 Every output beat gets ``out_beat`` from a counter that starts at zero after a
 reset or soft reset and wraps. ``in_beat`` is the ``in_beat`` tag of the
 newest block that has samples in the beat.

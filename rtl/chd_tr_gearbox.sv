@@ -7,7 +7,12 @@ module chd_tr_gearbox
     localparam int Samples = 2 * SymbolsPerBeat,
     localparam int Residue = 2 * Samples,
     localparam int Combined = 3 * Samples + 1,
-    localparam int WidthFill = $clog2(Combined + 1)
+    localparam int WidthFill = $clog2(Combined + 1),
+    localparam int Options = 4,
+    localparam int OptionNone = 0,
+    localparam int OptionShort = 1,
+    localparam int OptionNominal = 2,
+    localparam int OptionLong = 3
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -27,9 +32,10 @@ module chd_tr_gearbox
   // Register the block and clear entries past its window
   logic valid_s1;
   sample_t [Pols-1:0][Samples:0] sample_s1;
-  logic [WidthFill-1:0] length_s1;
+  logic [Options-1:0] option_s1;
   beat_number_t in_beat_s1;
   logic [WidthFill-1:0] block_length;
+  logic [Options-1:0] block_option;
 
   always_comb begin
     case (block_window)
@@ -39,11 +45,27 @@ module chd_tr_gearbox
     endcase
   end
 
+  // Select one length option, none while no block arrives
+  always_comb begin
+    block_option = '0;
+    if (!block_valid || clear) begin
+      block_option[OptionNone] = 1'b1;
+    end else begin
+      case (block_window)
+        SlipAdvance: block_option[OptionLong] = 1'b1;
+        SlipRetard: block_option[OptionShort] = 1'b1;
+        default: block_option[OptionNominal] = 1'b1;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      valid_s1  <= 1'b0;
+      option_s1 <= Options'(1) << OptionNone;
     end else begin
-      valid_s1 <= block_valid && !clear;
+      valid_s1  <= block_valid && !clear;
+      option_s1 <= block_option;
     end
   end
 
@@ -54,7 +76,6 @@ module chd_tr_gearbox
           sample_s1[pol][index] <= (WidthFill'(index) < block_length) ? block_sample[pol][index] : '0;
         end
       end
-      length_s1  <= block_length;
       in_beat_s1 <= block_in_beat;
     end
   end
@@ -63,10 +84,127 @@ module chd_tr_gearbox
   sample_t [Pols-1:0][Residue-1:0] residue_q;
   logic [WidthFill-1:0] fill_q;
   sample_t [Pols-1:0][Combined-1:0] combined;
-  logic [WidthFill-1:0] total;
   logic fire;
   logic drop;
   logic [WidthFill-1:0] remaining;
+
+  // Track tags and sample counts of the two newest blocks. The samples of older blocks are counted
+  // in a register of their own, so the tag choice compares with a constant instead of subtracting.
+  beat_number_t newest_tag_q;
+  beat_number_t older_tag_q;
+  logic [WidthFill-1:0] newest_count_q;
+  logic [WidthFill-1:0] older_count_q;
+  beat_number_t beat_in_beat;
+  logic [WidthFill-1:0] newest_left;
+  logic [WidthFill-1:0] older_left;
+
+  // Work out every length option from the registered counts in parallel
+  logic [Options-1:0] option_fire;
+  logic [Options-1:0] option_drop;
+  logic [Options-1:0][WidthFill-1:0] option_remaining;
+  logic [Options-1:0][WidthFill-1:0] option_newest;
+  logic [Options-1:0][WidthFill-1:0] option_older;
+
+  for (genvar option = 0; option < Options; option++) begin : g_option
+    localparam int Length = (option == OptionNone) ? 0 :
+        (option == OptionShort) ? Samples - 1 : (option == OptionNominal) ? Samples : Samples + 1;
+    logic [WidthFill-1:0] kept;
+    logic [WidthFill-1:0] one_out;
+    logic [WidthFill-1:0] two_out;
+    logic [WidthFill-1:0] base;
+    logic [WidthFill-1:0] base_one_out;
+    logic [WidthFill-1:0] base_two_out;
+    logic below_one;
+    logic below_two;
+
+    // Add the length less zero, one or two beats
+    assign kept = fill_q + WidthFill'(Length);
+    assign one_out = fill_q + WidthFill'(Length - Samples);
+    assign two_out = fill_q + WidthFill'(Length - 2 * Samples);
+
+    // Compare the fill with constants of this length
+    assign option_fire[option] = (Length >= Samples) || (fill_q >= WidthFill'(Samples - Length));
+    assign option_drop[option] = fill_q > WidthFill'(3 * Samples - Length);
+
+    // Count older samples against the fill with a new block, else against the older count
+    assign base = (option == OptionNone) ? older_count_q : fill_q;
+    assign base_one_out = base - WidthFill'(Samples);
+    assign base_two_out = base - WidthFill'(2 * Samples);
+    assign below_one = base < WidthFill'(Samples);
+    assign below_two = base < WidthFill'(2 * Samples);
+
+    always_comb begin
+      if (option_drop[option]) begin
+        option_remaining[option] = two_out;
+        option_older[option] = below_two ? '0 : base_two_out;
+      end else if (option_fire[option]) begin
+        option_remaining[option] = one_out;
+        option_older[option] = below_one ? '0 : base_one_out;
+      end else begin
+        option_remaining[option] = kept;
+        option_older[option] = base;
+      end
+      // Cut the newest count down to the samples that stay
+      if (option == OptionNone) begin
+        option_newest[option] = newest_count_q;
+      end else begin
+        option_newest[option] = WidthFill'(Length);
+      end
+      if ((option_drop[option] && below_two) || (option_fire[option] && below_one)) begin
+        option_newest[option] = option_remaining[option];
+      end
+    end
+  end
+
+  // Pick the option of the registered block
+  always_comb begin
+    fire = 1'b0;
+    drop = 1'b0;
+    remaining = '0;
+    newest_left = '0;
+    older_left = '0;
+    for (int option = 0; option < Options; option++) begin
+      if (option_s1[option]) begin
+        fire = fire | option_fire[option];
+        drop = drop | option_drop[option];
+        remaining = remaining | option_remaining[option];
+        newest_left = newest_left | option_newest[option];
+        older_left = older_left | option_older[option];
+      end
+    end
+  end
+
+  // Take the tag of the newest block with samples in the beat
+  always_comb begin
+    if (valid_s1 && fill_q < WidthFill'(Samples)) begin
+      beat_in_beat = in_beat_s1;
+    end else if (older_count_q < WidthFill'(Samples)) begin
+      beat_in_beat = newest_tag_q;
+    end else begin
+      beat_in_beat = older_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_tag_q <= '0;
+      older_tag_q <= '0;
+      newest_count_q <= '0;
+      older_count_q <= '0;
+    end else if (clear) begin
+      newest_tag_q <= '0;
+      older_tag_q <= '0;
+      newest_count_q <= '0;
+      older_count_q <= '0;
+    end else begin
+      if (valid_s1) begin
+        newest_tag_q <= in_beat_s1;
+        older_tag_q  <= newest_tag_q;
+      end
+      newest_count_q <= newest_left;
+      older_count_q  <= older_left;
+    end
+  end
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_append
     sample_t [Combined-1:0] shifted;
@@ -87,18 +225,6 @@ module chd_tr_gearbox
           combined[pol][index] = combined[pol][index] | shifted[index];
         end
       end
-    end
-  end
-
-  always_comb begin
-    total = fill_q + (valid_s1 ? length_s1 : '0);
-    fire = total >= WidthFill'(Samples);
-    drop = fire && (total - WidthFill'(Samples) > WidthFill'(Residue));
-    remaining = total;
-    if (drop) begin
-      remaining = total - WidthFill'(2 * Samples);
-    end else if (fire) begin
-      remaining = total - WidthFill'(Samples);
     end
   end
 
@@ -139,45 +265,6 @@ module chd_tr_gearbox
           end
         end
       end
-    end
-  end
-
-  // Track tags of the two newest blocks
-  beat_number_t newest_tag_q;
-  beat_number_t older_tag_q;
-  logic [WidthFill-1:0] newest_count_q;
-  beat_number_t beat_in_beat;
-  logic [WidthFill-1:0] newest_left;
-
-  always_comb begin
-    if (valid_s1 && fill_q < WidthFill'(Samples)) begin
-      beat_in_beat = in_beat_s1;
-    end else if (fill_q - newest_count_q < WidthFill'(Samples)) begin
-      beat_in_beat = newest_tag_q;
-    end else begin
-      beat_in_beat = older_tag_q;
-    end
-    newest_left = valid_s1 ? length_s1 : newest_count_q;
-    if (remaining < newest_left) begin
-      newest_left = remaining;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_tag_q <= '0;
-      older_tag_q <= '0;
-      newest_count_q <= '0;
-    end else if (clear) begin
-      newest_tag_q <= '0;
-      older_tag_q <= '0;
-      newest_count_q <= '0;
-    end else begin
-      if (valid_s1) begin
-        newest_tag_q <= in_beat_s1;
-        older_tag_q  <= newest_tag_q;
-      end
-      newest_count_q <= newest_left;
     end
   end
 

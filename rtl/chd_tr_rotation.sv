@@ -225,10 +225,19 @@ module chd_tr_rotation
   logic [4:0] divide_count_q;
   logic negative_q;
   logic [WidthAverage-1:0] numerator;
+  logic signed [WidthAverage:0] magnitude_sum;
+  logic signed [WidthAverage:0] magnitude_difference;
+  logic saturate;
   logic [WidthAverage:0] remainder_doubled;
 
   assign numerator = average_im_q[WidthAverage-1] ? WidthAverage'(-average_im_q)
       : WidthAverage'(average_im_q);
+
+  // Compare |Im| with Re from the signed values, so the negation and the compare run in parallel
+  assign magnitude_sum = (WidthAverage + 1)'(average_im_q) + (WidthAverage + 1)'(average_re_q);
+  assign magnitude_difference = (WidthAverage + 1)'(average_im_q)
+      - (WidthAverage + 1)'(average_re_q);
+  assign saturate = average_im_q[WidthAverage-1] ? (magnitude_sum <= 0) : (magnitude_difference >= 0);
   assign remainder_doubled = {remainder_q, 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,7 +265,7 @@ module chd_tr_rotation
           divide_count_q <= '0;
           if (average_re_q <= 0) begin
             divide_state_q <= DivideDone;
-          end else if (numerator >= WidthAverage'(average_re_q)) begin
+          end else if (saturate) begin
             quotient_q <= '1;
             divide_state_q <= DivideDone;
           end else begin

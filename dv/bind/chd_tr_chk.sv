@@ -21,8 +21,10 @@ module chd_tr_chk
     input slip_t                    tr_cdc_slip,
     input logic                     tr_mimo_valid,
     input logic                     block_valid_s1,
-    input logic     [WidthFill-1:0] block_length_s1,
+    input logic     [          3:0] block_option_s1,
     input logic     [WidthFill-1:0] fill,
+    input logic     [WidthFill-1:0] newest_count,
+    input logic     [WidthFill-1:0] older_count,
     input logic                     fire,
     input logic                     drop
 );
@@ -33,12 +35,19 @@ module chd_tr_chk
   longint samples_dropped;
   longint samples_buffered;
   int window_length;
+  int block_length_s1;
 
   always_comb begin
     case (cdc_tr_window)
       SlipAdvance: window_length = Samples + 1;
       SlipRetard: window_length = Samples - 1;
       default: window_length = Samples;
+    endcase
+    case (block_option_s1)
+      4'b0010: block_length_s1 = Samples - 1;
+      4'b0100: block_length_s1 = Samples;
+      4'b1000: block_length_s1 = Samples + 1;
+      default: block_length_s1 = 0;
     endcase
     samples_buffered = longint'(fill) + (block_valid_s1 ? longint'(block_length_s1) : 0);
   end
@@ -66,6 +75,16 @@ module chd_tr_chk
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= WidthFill'(2 * Samples));
+
+  // Check the gearbox option against the block valid, and the split of the fill by block age
+  a_option_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      block_option_s1
+  ) && (block_valid_s1 == !block_option_s1[0]));
+
+  a_fill_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   newest_count <= fill && older_count == fill - newest_count);
 
   a_drop_only_on_output :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> fire);
@@ -128,8 +147,10 @@ bind chd_tr chd_tr_chk #(
     .tr_cdc_slip      (tr_cdc_slip),
     .tr_mimo_valid    (tr_mimo_valid),
     .block_valid_s1   (u_gearbox.valid_s1),
-    .block_length_s1  (u_gearbox.length_s1),
+    .block_option_s1  (u_gearbox.option_s1),
     .fill             (u_gearbox.fill_q),
+    .newest_count     (u_gearbox.newest_count_q),
+    .older_count      (u_gearbox.older_count_q),
     .fire             (u_gearbox.fire),
     .drop             (u_gearbox.drop)
 );
