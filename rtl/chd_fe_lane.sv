@@ -8,6 +8,7 @@ module chd_fe_lane
     localparam int SamplesLog2 = $clog2(Samples),
     localparam int DcWidth = 25,
     localparam int DcFracBits = 16,
+    localparam logic signed [DcWidth-1:0] DcRoundBias = DcWidth'(1) <<< 13,
     localparam int CoefWidth = FeCoefWidth,
     localparam int History = SkewTaps - 1,
     localparam int SumWidth = AdcWidth + SamplesLog2
@@ -37,6 +38,7 @@ module chd_fe_lane
 
   // Track the DC level
   logic signed [DcWidth-1:0] dc_q;
+  logic signed [DcWidth-1:0] dc_rounded_q;
   logic signed [DcWidth-1:0] dc_mean;
   logic signed [DcWidth-1:0] dc_step;
   logic signed [10:0] dc_applied;
@@ -84,7 +86,23 @@ module chd_fe_lane
     end
   end
 
-  assign dc_applied = 11'((dc_q + (DcWidth'(1) <<< 13)) >>> 14);
+  // Keep a twin of the estimate biased by half a unit of the subtracted level, so rounding is a
+  // bit select. The twin takes the step of the plain estimate because the leak shifts that one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_rounded_q <= DcRoundBias;
+    end else if (clear) begin
+      dc_rounded_q <= DcRoundBias;
+    end else if (sum_valid) begin
+      if (!sum_side[4]) begin
+        dc_rounded_q <= DcRoundBias;
+      end else if (!sum_side[5]) begin
+        dc_rounded_q <= dc_rounded_q + dc_step;
+      end
+    end
+  end
+
+  assign dc_applied = dc_rounded_q[DcWidth-1-:11];
 
   // Subtract DC
   fe_level_t [Samples-1:0] level_s2;
