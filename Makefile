@@ -94,7 +94,7 @@ coverage:
 
 # Lay out each unit at P = 16, largest first, then check every result
 PNR_SIZE := 16
-PNR_ORDER := mimo cdc cpr fe tr llr fsync foe mon ctl
+PNR_ORDER := mimo cpr cdc fe fsync foe llr tr ctl mon
 PNR_UNITS = $(filter $(UNITS),$(PNR_ORDER))
 
 pnr:
