@@ -866,7 +866,8 @@ Dispersion compensation (chd_cdc), 0x0200
      - centre_enable
      - RW-S
      - 0
-     - Band centring, ignored by chd_cdc
+     - Centre the matched-filter magnitude on the carrier from chd_foe's frequency, in whole
+       bins (Dispersion compensation, section Band centring)
    * - 0x0204
      - CDC_SAMPLE_RATE
      - 17:0
