@@ -105,9 +105,10 @@ holding bits 127 to 0. Beat ``b``, word ``w`` lands at
 bursts of 16-byte beats (``AWSIZE`` 4), up to 16 beats long, that never cross
 a 4 KB boundary, with ``AWID`` 0, ``AWCACHE`` 3 and ``AWPROT`` 0. One burst is
 outstanding at a time. ``capture_busy`` is high from the start until the last
-response, ``capture_done`` pulses after the last OKAY response, and
-``capture_error`` pulses on a response other than OKAY, which ends the
-capture.
+response. ``capture_done`` is set by the last OKAY response and
+``capture_error`` by a response other than OKAY, which ends the capture. Both
+stay set until the next ``capture_start``, and the interrupt sources take
+their rising edges.
 
 A datapath soft reset abandons a capture that is still filling. During the
 drain it lets an issued or issuing burst finish, with every data beat that is

@@ -114,13 +114,14 @@ module chd_mon_capture
       capture_done <= 1'b0;
       capture_error <= 1'b0;
     end else begin
-      capture_done  <= 1'b0;
-      capture_error <= 1'b0;
       unique case (state_q)
+        // Done and error hold until the next start
         StateIdle: begin
           abort_q <= 1'b0;
           if (capture_start && !ctl_dp_reset) begin
             state_q <= StateCapture;
+            capture_done <= 1'b0;
+            capture_error <= 1'b0;
             beats_q <= beats_zero ? (RowAddressWidth + 1)'(MaxBeats)
                 : (RowAddressWidth + 1)'(capture_beats);
             words_q <= tap_words;

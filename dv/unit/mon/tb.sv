@@ -334,6 +334,8 @@ module tb
     end
     while (!status.capture_done) @(negedge clk);
     check(!status.capture_error, "no capture error");
+    repeat (10) @(negedge clk);
+    check(status.capture_done && !status.capture_busy, "capture_done held after the drain");
     for (int beat = 0; beat < 5; beat++) begin
       logic [3*P*16-1:0] bits;
       bits = captured[beat];
@@ -353,6 +355,7 @@ module tb
     ctrl.capture_start = 1;
     @(negedge clk);
     ctrl.capture_start = 0;
+    check(!status.capture_done, "capture_done cleared by the next start");
     for (int beat = 0; beat < 64; beat++) begin
       for (int lane = 0; lane < Lanes; lane++)
       for (int index = 0; index < S; index++) adc_sample[lane][index] = 8'(beat * 7 + lane * 3 + index);
