@@ -1377,14 +1377,14 @@ Monitor and capture (chd_mon), 0x0900
      - capture_done
      - RO
      - 0
-     - One-cycle pulse when a capture completes
+     - The latest capture completed, held until the next ``capture_start``
    * - 0x0910
      - MON_STATUS
      - 2
      - capture_error
      - RO
      - 0
-     - One-cycle pulse when a write error ends a capture
+     - A write error ended the latest capture, held until the next ``capture_start``
    * - 0x0914
      - MON_SNR
      - 15:0
@@ -1405,9 +1405,9 @@ datapath. A capture takes the capture registers when it starts, so a write
 while ``capture_busy`` is set applies to the next capture. A
 ``capture_start`` while ``capture_busy`` is set is ignored. Capture into the
 buffer always ends before its drain to memory begins, so the two never meet.
-``capture_done`` and ``capture_error`` are one-cycle pulses, which a read of
-``MON_STATUS`` rarely sees. Poll the sticky ``IRQ_STATUS`` bits 6 and 7
-instead, or wait for ``capture_busy`` to fall.
+``capture_done`` and ``capture_error`` stay set from the end of a capture
+until the next ``capture_start``, and ``IRQ_STATUS`` bits 6 and 7 take their
+rising edges.
 
 Histogram window, 0x1000 to 0x2FFF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
