@@ -1,0 +1,169 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before any RTL was
+written, and a second reading of the plan added five more cases (S1 to S5).
+Each row gives the case that failed, its severity, the fix now in the design
+and the test or run that covers it. A row whose test does not exist yet says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A cycle slip just after a pilot, corrected by a two-beat feedback loop,
+       leaves about 315 symbols in the wrong quadrant at P = 128, and pilots
+       compared on the corrected stream count one slip twice.
+     - serious
+     - Feed-forward slip correction in chd_fsync on the uncorrected stream,
+       with the data held behind the pilot decisions.
+     - ``fsync_slip`` (P = 16, 32, 128: slips just after and before a pilot, across a superframe boundary and a half turn, corrupted symbols and count), ``top_qpsk_cycle_slip``
+   * - R2
+     - In 16QAM mode a QPSK training word at average power sits 26.6° from
+       middle-ring points, so blind phase search folds into a false π/2 unwrap.
+     - serious
+     - Training word and pilots on the 16QAM corner points, noise and SNR
+       referred to pilot power.
+     - ``cpr_qam`` and ``cpr_loop_qam`` (corner training word followed by data, phase continuous), ``top_16qam_fixed_cd``
+   * - R3
+     - At full beat rate a symbol clock 100 ppm fast exceeds the chain's
+       capacity and overflows the gearbox again and again.
+     - serious
+     - The specification states the capacity limit. Overflow drops a beat,
+       counts it and has its own status, and re-acquisition follows.
+     - ``tr_gearbox`` (overflow drop, status and counter), ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus`` (87 % duty). The full-rate +100 ppm run with re-acquisition is not written yet.
+   * - R4
+     - A shadow commit reaches the sample-domain units after the superframe
+       has passed them, and a mode change hits symbols of the old superframe.
+     - serious
+     - Input and output beat tags, commit points announced ahead, every unit
+       switching inside the QPSK-shaped training word.
+     - ``fsync_mode``, ``fsync_commit``, ``top_commit_mode``, ``top_commit_locked``
+   * - R5
+     - Re-seeding by plain conjugate reversal puts Y whole symbols away from X
+       when X converged off-centre, and a common alignment then loses lock.
+     - serious
+     - Reflection about the X taps' energy centroid, per-output detection and
+       deskew in chd_fsync, one word on both outputs treated as singular.
+     - ``mimo_reseed`` (forced singular start), ``fsync_singularity``. Use case 4 over 50 seeded SOPs is not written yet.
+   * - R6
+     - Godard products over both band edges make det M real, and a band
+       centred on N/4 loses the tone at ±2.5 GHz offset.
+     - moderate
+     - One band edge with signed indexing, wide enough for roll-off plus
+       offset, timing error from Im(det M).
+     - ``tr`` (S-curve at 0 and ±2.5 GHz and at DGD of T/2 with 45° SOP, P = 16, 32, 128)
+   * - R7
+     - At 2,400 ps/nm the chirp exceeds the 256-sample overlap unless the
+       roll-off is small, and none was fixed.
+     - moderate
+     - Roll-off fixed at 0.1, H(k) carries the matched-filter magnitude and is
+       zero out of band.
+     - ``cdc_cd`` (residual dispersion of a chirped RRC signal). The ±2,400 ps/nm comparison at P = 128 is not run yet.
+   * - R8
+     - The stage rules allowed two CORDIC micro-rotations, two compare levels
+       or a 16 × 16 multiply in one 1,739 ps stage.
+     - moderate
+     - One micro-rotation and one compare-select level per stage, multiplies
+       over 12 × 12 across two stages.
+     - ``make synth`` at P = 16, every unit but chd_mimo met (see README)
+   * - R9
+     - Loop budgets were shorter than the stage counts their paths need.
+     - moderate
+     - Budgets of 32, 16, 20 and 64 beats, gains designed for them.
+     - Loop-delay assertions in ``dv/bind/chd_tr_chk.sv`` and ``dv/bind/chd_mimo_chk.sv``, the loop-delay check of ``cpr_loop``, the front-end loop latency in ``fe_gsop``
+   * - R10
+     - A metric within half an LSB of zero rounds to LLR 0, whose sign
+       disagrees with the hard decision.
+     - moderate
+     - Such a metric takes magnitude 1 with the hard decision's sign,
+       saturation symmetric at ±31.
+     - ``llr_qpsk``, ``llr_16qam``, ``llr_quiet`` and the sign assertion of ``dv/bind/chd_llr_chk.sv`` in every test that contains chd_llr
+   * - R11
+     - After a datapath soft reset the units run reset values while readback
+       shows the written ones.
+     - moderate
+     - Every unit reloads the committed set in its first cycle after release
+       (``chd_cfg_commit``).
+     - ``fe_reset``, ``mimo_commit`` (commit pending across a soft reset), ``top_soft_reset_traffic`` (known issue, see README)
+   * - R12
+     - A software histogram access competes with the update for the single
+       RAM port and either never completes or corrupts a count.
+     - moderate
+     - The access takes the next update slot, that sample is not counted.
+     - ``mon`` (reads under full-rate traffic within 3 cycles, exact counts when frozen)
+   * - R13
+     - A transfer in the first cycle after ``rst_n`` rises reaches logic still
+       held by the synchronizer.
+     - moderate
+     - Reset ends a stated number of edges after ``rst_n`` rises, ready is low
+       until then.
+     - ``top_reset`` (write, read and ADC beat at the first accepting edge after a hard and a soft reset), ``ctl``
+   * - R14
+     - Two units were said to compute the CD scan metric.
+     - moderate
+     - chd_tr owns the clock-tone metric.
+     - ``tr`` (metric against the model), ``ctl`` (scan over a synthetic metric). The cold acquisition test at P = 128 is not written yet.
+   * - R15
+     - The full design is too large for flat synthesis and each unit at P = 16
+       is past 40,000 cells.
+     - moderate
+     - Slice modules, three-multiply complex products, unit-by-unit layout.
+     - ``make synth`` and ``make pnr`` (sizes and misses in README and ``syn/README.rst``)
+   * - R16
+     - The fast CI size cannot reach the use-case targets.
+     - moderate
+     - The test plan names where each target is measured, ``make perf`` runs
+       P = 128.
+     - The target table of ``doc/verification.rst``
+   * - R17
+     - A coefficient engine writing one bin per cycle makes the CD scan exceed
+       the acquisition bound.
+     - moderate
+     - At least 32 bins per cycle, 64-beat integration.
+     - ``cdc_change`` (64 bins per cycle, old coefficients until the swap). The scan duration at P = 128 is not measured yet.
+   * - S1
+     - At P = 128 and 100 ppm the timing phase turns 0.161 rad per beat, a
+       stable proportional gain cannot capture it, and the integrator's drive
+       reverses between about 30 and 91 ppm.
+     - serious
+     - Rate preload: with τ held in the clock step, chd_tr measures the
+       beat-to-beat rotation of det M and loads the loop integrator before
+       closing the loop.
+     - ``tr_loop`` (preload and pull-in at ±100 ppm, P = 16, 32, 128), ``tr_chain_fast`` and ``tr_chain_slow``
+   * - S2
+     - In QPSK at BER 2×10\ :sup:`-2` two successive pilots agree on a wrong
+       offset once per 1,300 pilots, and a real slip followed by one misread
+       pilot corrupts about 191 symbols.
+     - serious
+     - A single-change test over an eight-pilot window of soft pilot values,
+       with the data held to match. The computed false-slip rate is
+       6.2×10\ :sup:`-9` per pilot.
+     - ``fsync_false_slip`` (40 superframes of QPSK pilots at BER 2×10\ :sup:`-2`, no false slip where the two-pilot rule gives 22), ``fsync_slip``
+   * - S3
+     - A register write during a commit splits the set between units, and
+       committing every superframe applies multi-register settings partly old.
+     - serious
+     - A commit request copies the shadow set into a frozen set that stays
+       until the last unit has switched, a later request waits on a busy bit.
+     - ``ctl`` (immediate and tagged commits, the freeze, the busy bit and a write during a commit)
+   * - S4
+     - A datapath soft reset loses a histogram read waiting in chd_mon, and
+       the AXI4-Lite slave waits for ever.
+     - serious
+     - The histogram access path is reset only by ``rst_n``, and the slave
+       ends an unanswered access with SLVERR after 32 cycles.
+     - ``mon`` (read across a soft reset), ``ctl`` (histogram time-out and late answer)
+   * - S5
+     - The outcome of a step timeout was undefined, and retrying the step after
+       the dispersion changed under a short dark gap never relocks.
+     - serious
+     - Any step timeout sets a sticky status bit and restarts from the CD scan
+       (or the clock step with the CD fixed), taps and loops reset.
+     - ``ctl`` (a step timeout restarts from the CD scan, or the clock step with the CD fixed)
