@@ -224,8 +224,10 @@ the H multiply.
    * - Phase, slip and strobe
      - 1
 
-Synthesis of chd_tr alone at the slow corner (the unit step of ``make synth``)
-met the 1,739 ps clock at both sizes tried. P = 128 has not been synthesized.
+Synthesis of chd_tr alone at the slow corner (the unit step of ``make synth``,
+with ``SYNTH_SIZES`` set to the size) met the 1,739 ps clock at every size in
+the table. Synthesis trades spare time for area, so a slack of a few
+picoseconds does not mean that the latest path is long.
 
 .. list-table::
    :header-rows: 1
@@ -236,15 +238,20 @@ met the 1,739 ps clock at both sizes tried. P = 128 has not been synthesized.
      - Slack
      - Latest path
    * - 16
-     - 100,832
-     - 14,488
-     - 3 ps
-     - Adder tree of the clock-tone sums
+     - 99,691
+     - 14,484
+     - 1 ps
+     - Phase integrator of the loop
    * - 32
-     - 183,992
-     - 26,485
-     - 18 ps
-     - Components of M after the adder tree
+     - 186,678
+     - 26,479
+     - 2 ps
+     - Bin multiplies of the clock-tone sums
+   * - 128
+     - 705,453
+     - 96,634
+     - 14 ps
+     - Bin multiplies of the clock-tone sums
 
 Slips
 -----
