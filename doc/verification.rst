@@ -500,7 +500,8 @@ and the test that measures it, and what it has shown at P = 16 so far.
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
      - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
-       Not yet measured against the design (see Performance runs)
+       Run, but not measured, because the timing loop does not lock at most
+       points (see Performance runs)
    * - 3, cold acquisition
      - Lock and case 1's BER within 20,000 beats from reset with random CD,
        SOP and offset, and again after loss of signal with a new CD
@@ -538,26 +539,37 @@ BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
 half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
 exits non-zero because the design targets were not measured.
 
-The model half has been run with seed 1 and 40 superframes per point.
+Both halves have been run with seed 1 and 40 superframes per point. A design
+point takes one to three minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - Model BER, plain
-     - Model BER, differential
+     - Plain, model
+     - Plain, design
+     - Differential, model
+     - Differential, design
    * - 5 dB
      - no timing lock
      - no timing lock
+     - no timing lock
+     - 9.0×10\ :sup:`-2`
    * - 6 dB
      - no timing lock
+     - no timing lock
      - 5.8×10\ :sup:`-2`
+     - no timing lock
    * - 7 dB
      - 1.7×10\ :sup:`-2`
      - no timing lock
+     - no timing lock
+     - no timing lock
    * - 8 dB
      - 8.4×10\ :sup:`-3`
+     - no timing lock
      - 1.6×10\ :sup:`-2`
+     - no frame lock (FOE step at the end)
 
 The clock hold of 1,088 beats leaves 1,472 of the 2,560 beats of a point
 for the other steps and the measurement, so each figure rests on only 160,000
@@ -565,8 +577,10 @@ to 224,000 bits. At four points the model's timing lock detector never sets.
 The plain sweep does not bracket BER 2×10\ :sup:`-2`, because no point below
 7 dB locks. The differential sweep brackets it between 6 and 8 dB and
 interpolates 7.67 dB from those two points alone, where Gray QPSK needs
-6.25 dB. The model figure for use case 2 therefore waits for the timing
-issue below (see Known issues).
+6.25 dB. The design stays in the clock step at six of the eight points, with 10 to
+35 timing slips at zero clock offset, and neither of its sweeps brackets the
+target. Use case 2 is therefore not measured, for the model or the design,
+until the timing issue below is resolved (see Known issues).
 
 Invariants and corner cases
 ---------------------------
@@ -672,12 +686,13 @@ Known issues
        got when the radius-directed update starts
      - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
        exit) and *Adaptive equalizer* (Error power)
-   * - ``make perf``, model only
+   * - ``make perf``
      - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
        at 5 to 8 dB, P = 128, no clock offset
      - Timing lock at every point
-     - The model of *Timing recovery* never sets lock at four of the eight
-       points. With a clock hold of 32 beats, at 8 dB without differential
+     - The design never leaves the clock step at six of the eight points,
+       with 10 to 35 timing slips. The model of *Timing recovery* never sets
+       lock at four of them. With a clock hold of 32 beats, at 8 dB without differential
        encoding, it preloaded 0.011 sample per beat, its lock average stayed
        negative and it slipped 20 times in 2,560 beats. With 1 GHz offset, or
        2.5 GHz without DGD and PDL, the same channel locks
