@@ -152,7 +152,8 @@ model's rate preload averages the normalized determinant over windows of
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
        delay term, the fixed delay of ``S/2`` samples and the
        root-raised-cosine magnitude
-     - The coefficient engine and the phase table
+     - The coefficient engine, the phase table and band centring, which
+       stays off (``CDC_CONTROL.centre_enable`` 0) in every top-level test
    * - chd_fft
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
