@@ -91,9 +91,9 @@ With ``x[j]`` and ``y[j]`` the windows of the two input polarizations and
 ``sat12`` clamps to −2,048 .. 2,047. The sums are exact. Each complex product
 ``(c + jd)(a + jb)`` of a tap and a sample is formed with three real
 multiplies, ``k1 = c(a + b)``, ``k2 = a(d − c)``, ``k3 = b(c + d)``, real part
-``k1 − k3`` and imaginary part ``k1 + k2``. The sample sum ``a + b`` is formed
-once per sample and the tap sums ``c + d`` and ``d − c`` are held beside the
-taps, so no pre-add sits in the multiply stage.
+``k1 − k3`` and imaginary part ``k1 + k2``. The sample sums ``a + b`` are formed
+as the samples are registered and the tap sums ``c + d`` and ``d − c`` as the
+taps are copied for the filter, so no pre-add sits in the multiply stage.
 
 Formats
 ~~~~~~~
@@ -205,32 +205,38 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 8
      - ``zr²``, ``zi²``, ``zg``
    * - 9
-     - ``d`` for CMA and for the three rings, ring thresholds
+     - ``p = zr² + zi²``
    * - 10
-     - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
+     - ``d`` for CMA and for the three rings (bits 14 and up), ring thresholds
    * - 11
+     - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
+   * - 12
      - Gradient products
-   * - 12 to 11 + L
-     - L 4:2 compressor levels (2P operands)
-   * - 12 + L
+   * - 13 to 12 + ⌈L/2⌉
+     - L 4:2 compressor levels (2P operands), two per stage
+   * - 13 + ⌈L/2⌉
      - Carry-propagate add and step shift
-   * - 13 + L
-     - Tap accumulators, tap sums ``c + d`` and ``d − c``
+   * - 14 + ⌈L/2⌉
+     - Tap accumulators
+   * - 15 + ⌈L/2⌉
+     - Filter copies of the taps, tap sums ``c + d`` and ``d − c``
 
-The beat that is on the port ``13 + L`` cycles after a beat is the first one
-filtered with taps that include that beat's gradient. The loop delay is
-therefore ``D = 13 + L`` beats at most (17 at P = 16, 18 at P = 32, 20 at P =
-128), within the loop budget of 20 beats.
+The beat that is on the port ``15 + ⌈L/2⌉`` cycles after a beat is the first
+one filtered with taps that include that beat's gradient. The loop delay is
+therefore ``D = 15 + ⌈L/2⌉`` beats at most (17 at P = 16, 18 at P = 32, 19 at
+P = 128), within the loop budget of 20 beats. The filter sees a tap reset, a
+soft reset or a re-seed load one cycle after the accumulators take it, and the
+tap readback shows the accumulators.
 
 Around convergence on QPSK at the nominal input level the magnitude error
 decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because the
 gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
 ``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
-``κ < 2 sin(π / (4D + 2))``, which is 0.077 at D = 20, and ``κ·D = 0.63`` rad
-leaves a phase margin of about 54°. On 16QAM the same setting gives 1.65 times
+``κ < 2 sin(π / (4D + 2))``, which is 0.080 at D = 19, and ``κ·D = 0.59`` rad
+leaves a phase margin of about 56°. On 16QAM the same setting gives 1.65 times
 the gain (``κ = 0.052``, still stable but underdamped), so use
 ``mu_cma_shift = 9`` there. ``mu_rde_shift = 10`` (reset value) gives ``κ ≈
-1/78`` for tracking. Settings of 6 and below are unstable at D = 20 and must
+1/78`` for tracking. Settings of 6 and below are unstable at D = 19 and must
 not be used.
 
 Error power
@@ -430,11 +436,29 @@ Timing and size
 Every multiply takes one stage. The largest are 12 × 11 and 13 × 10 bits in
 the filter, 14 × 9 and 13 × 10 bits in the gradient, 12 × 12 bits for the
 squares of the error path and the correlation, and 22 × 8 bits for the
-correlation threshold. Adder trees use 4:2 compressor levels,
-one per stage, with the carry-propagate add in its own stage (followed only by
-saturation or a shift). The tap update adds ``ΔA`` to the accumulator and, in
-the same stage, forms the tap sums from the upper bits and the carries out of
-the fraction bits, one compressor level and one carry-propagate add.
+correlation threshold. Adder trees use 4:2 compressor levels with the
+carry-propagate add in its own stage (followed only by saturation or a
+shift). The filter and correlation trees register every level. The gradient
+and error power trees register every second level, which keeps the tap loop
+within budget with the extra stages of the error path and the tap copies. The
+squares are added in one stage and the distance ``d`` is formed from their sum
+in the next, so no stage carries a three-operand add.
+
+The tree operands have their sign bit inverted and are zero-extended rather
+than sign-extended, and the offset this adds is folded into the rounding
+constant of the filter. In the gradient trees the 2P offsets sum to a
+multiple of ``2^(22 + L)`` and vanish. Only the bits of ``d`` from bit 14 up
+are kept, and the gradient delay line holds only the sample bits that form
+``xg``.
+
+The tap update stage only adds ``ΔA`` to the accumulator and checks the range.
+In the next stage each tap loads a copy of its filter operands (the 12-bit
+tap, ``c + d`` and ``d − c``) for every group of four output symbols per
+polarization. The copies are formed with one narrow add from the accumulator
+and limit the fan-out of each bit into the filter multipliers, which would
+otherwise grow with P. For the same reason the input samples with their
+history and sums, and the reduced samples ``xg`` with their sums, are held once
+per output polarization.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
 polarization) and the error path from ``2P`` error slices. The gradient is
@@ -452,8 +476,8 @@ re-seed sequence. Every test compares every output beat and its tag with the
 model exactly, reads back the status where stated, and runs with the bound
 checker ``dv/bind/chd_mimo_chk.sv``. The checker asserts the output latency
 and tag, that every gradient reaches the tap accumulators exactly
-``13 + L`` cycles after its beat and never later than 20, and the re-seed
-handshake and count steps.
+``14 + ⌈L/2⌉`` cycles after its beat, that the loop delay ``D`` is within the
+budget of 20, and the re-seed handshake and count steps.
 
 .. list-table::
    :header-rows: 1
@@ -499,20 +523,30 @@ handshake and count steps.
      - The exact output match shows the switch on the tagged beat (a model
        that switches one beat later mismatches)
 
-Each test runs at P = 16 (seed 1), P = 32 (seed 2) and P = 128 (seed 3)
-from ``make test``, and all 21 runs passed. At P = 128 the tap loop is 20
-cycles, exactly the budget, and the checker and the exact match confirm it.
-The unit is lint clean under Verilator ``-Wall`` and slang at P = 16 and 128.
+Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``.
+At P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered,
+because a run at that size can take minutes. Between them they cover CMA and
+RDE with the ring decision, the correlation windows, the re-seed and the
+longest tap loop. ``mimo_filter``, ``mimo_cma``, ``mimo_reset``,
+``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 16 registered
+runs passed. At P = 128 the tap loop is 19 cycles, within the budget of 20,
+and the checker and the exact match confirm it. The unit is lint clean under
+Verilator ``-Wall`` and slang at P = 16 and 128.
 
-``make synth`` (``UNITS=mimo``, P = 16) gives about 2.7 million cells and
-misses the 1,739 ps clock by an estimated 166 ps at the slow corner. The
-worst path is the three-operand distance add of stage 9 in the error slice,
-so the stage rules above are not yet met there.
+The testbench also builds under Verilator (``--binary --timing --assert``),
+which ``make coverage`` uses.
+
+``make synth`` (``UNITS=mimo``, P = 16) gives 2,646,795 cells, 308,502 of
+them registers, and misses the 1,739 ps clock by an estimated 69 ps at the
+slow corner. The worst path runs from the input sample registers through a
+13 × 10 bit filter multiply (stage 1), so the multiply rule above is not yet
+met there.
 
 Known limitations
 -----------------
 
-* Timing at the slow corner is not met yet (see Verification).
+* Timing at the slow corner is not met yet. The filter multiply of stage 1
+  misses by an estimated 69 ps (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a

@@ -26,11 +26,13 @@ module chd_mimo
   localparam int P = SymbolsPerBeat;
   localparam int Log2Symbols = $clog2(P);
   localparam int ExtSamples = Samples + HistorySamples;
-  localparam int StepStage = 12 + Log2Symbols;
-  localparam int UpdateStage = 13 + Log2Symbols;
   localparam int GradientOperands = 2 * P;
-  localparam int GradientLevels = csa_levels(GradientOperands);
+  localparam int GradientStages = csa_stages(GradientOperands, GradientLevelsPerStage);
+  localparam int StepStage = GradientStage + GradientStages + 1;
+  localparam int UpdateStage = StepStage + 1;
   localparam int GradientWidth = GradientTermWidth + Log2Symbols;
+  localparam int CoarseWidth = XgWidth - 1;
+  localparam int TapCopies = (P + TapCopySymbols - 1) / TapCopySymbols;
   localparam int DispersionWidth = DgWidth + Log2Symbols + 1;
   localparam int PowerAverageWidth = 16;
   localparam int CfgWidth = $bits(mimo_cfg_t);
@@ -59,7 +61,7 @@ module chd_mimo
   // Beat valid, tag and configuration pipeline
   logic [UpdateStage:0] valid_q;
   beat_tag_t tag_q[0:StepStage];
-  logic rde_q[ErrorStage-1:StepStage];
+  logic rde_q[MagnitudeStage:StepStage];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,10 +90,10 @@ module chd_mimo
         cfg_q[stage] <= cfg_q[stage-1];
       end
     end
-    if (valid_q[ErrorStage-2]) begin
-      rde_q[ErrorStage-1] <= (cfg_q[ErrorStage-2].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+    if (valid_q[MagnitudeStage-1]) begin
+      rde_q[MagnitudeStage] <= (cfg_q[MagnitudeStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
     end
-    for (int stage = ErrorStage; stage <= StepStage; stage++) begin
+    for (int stage = MagnitudeStage + 1; stage <= StepStage; stage++) begin
       if (valid_q[stage-1]) begin
         rde_q[stage] <= rde_q[stage-1];
       end
@@ -99,69 +101,82 @@ module chd_mimo
   end
 
   // Input samples with history and sample sums
-  sample_t [Pols-1:0][HistorySamples-1:0] history_q;
-  logic [Pols-1:0][HistorySamples-1:0][SampleSumWidth-1:0] history_sum_q;
-  sample_t [Pols-1:0][Samples-1:0] current_q;
-  logic [Pols-1:0][Samples-1:0][SampleSumWidth-1:0] current_sum_q;
-  sample_t [Pols-1:0][ExtSamples-1:0] ext;
-  logic [Pols-1:0][ExtSamples-1:0][SampleSumWidth-1:0] ext_sum;
-  sample_t [Pols-1:0][ExtSamples-1:0] ext_q[1:GradientStage-2];
+  sample_t [Pols-1:0][Pols-1:0][ExtSamples-1:0] ext;
+  logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][SampleSumWidth-1:0] ext_sum;
+  logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_re_q[1:ErrorStage-1];
+  logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_im_q[1:ErrorStage-1];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      history_q <= '0;
-      history_sum_q <= '0;
-    end else if (ctl_dp_reset) begin
-      history_q <= '0;
-      history_sum_q <= '0;
-    end else if (valid_q[0]) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < HistorySamples; index++) begin
-          history_q[pol][index] <= current_q[pol][Samples-HistorySamples+index];
-          history_sum_q[pol][index] <= current_sum_q[pol][Samples-HistorySamples+index];
+  // Keep one copy of the input registers per output polarization to halve their fan-out into
+  // the filter multipliers
+  for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_input
+    (* keep *) sample_t [Pols-1:0][HistorySamples-1:0] history_q;
+    (* keep *) logic [Pols-1:0][HistorySamples-1:0][SampleSumWidth-1:0] history_sum_q;
+    (* keep *) sample_t [Pols-1:0][Samples-1:0] current_q;
+    (* keep *) logic [Pols-1:0][Samples-1:0][SampleSumWidth-1:0] current_sum_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        history_q <= '0;
+        history_sum_q <= '0;
+      end else if (ctl_dp_reset) begin
+        history_q <= '0;
+        history_sum_q <= '0;
+      end else if (valid_q[0]) begin
+        for (int pol = 0; pol < Pols; pol++) begin
+          for (int index = 0; index < HistorySamples; index++) begin
+            history_q[pol][index] <= current_q[pol][Samples-HistorySamples+index];
+            history_sum_q[pol][index] <= current_sum_q[pol][Samples-HistorySamples+index];
+          end
         end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tr_mimo_valid) begin
+        for (int pol = 0; pol < Pols; pol++) begin
+          for (int index = 0; index < Samples; index++) begin
+            current_q[pol][index] <= tr_mimo_sample[pol][index];
+            current_sum_q[pol][index] <= SampleSumWidth'($signed(
+                tr_mimo_sample[pol][index].re
+            )) + SampleSumWidth'($signed(
+                tr_mimo_sample[pol][index].im
+            ));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        ext[out_pol][pol] = {current_q[pol], history_q[pol]};
+        ext_sum[out_pol][pol] = {current_sum_q[pol], history_sum_q[pol]};
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tr_mimo_valid) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < Samples; index++) begin
-          current_q[pol][index] <= tr_mimo_sample[pol][index];
-          current_sum_q[pol][index] <= SampleSumWidth'($signed(
-              tr_mimo_sample[pol][index].re
-          )) + SampleSumWidth'($signed(
-              tr_mimo_sample[pol][index].im
-          ));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int pol = 0; pol < Pols; pol++) begin
-      ext[pol] = {current_q[pol], history_q[pol]};
-      ext_sum[pol] = {current_sum_q[pol], history_sum_q[pol]};
-    end
-  end
-
-  // Delay the samples to the gradient
+  // Delay the upper sample bits to the gradient
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      ext_q[1] <= ext;
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < ExtSamples; index++) begin
+          coarse_re_q[1][pol][index] <= ext[0][pol][index].re[SampleWidth-1:XgShift];
+          coarse_im_q[1][pol][index] <= ext[0][pol][index].im[SampleWidth-1:XgShift];
+        end
+      end
     end
-    for (int stage = 2; stage < GradientStage - 1; stage++) begin
+    for (int stage = 2; stage < ErrorStage; stage++) begin
       if (valid_q[stage-1]) begin
-        ext_q[stage] <= ext_q[stage-1];
+        coarse_re_q[stage] <= coarse_re_q[stage-1];
+        coarse_im_q[stage] <= coarse_im_q[stage-1];
       end
     end
   end
 
-  // Taps
+  // Taps, and their copies for the filter
   tap_t [Filters-1:0][Taps-1:0] tap;
-  logic [Filters-1:0][Taps-1:0][TapSumWidth-1:0] tap_sum;
-  logic [Filters-1:0][Taps-1:0][TapSumWidth-1:0] tap_diff;
+  tap_t [TapCopies-1:0][Filters-1:0][Taps-1:0] filter_tap;
+  logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_sum;
+  logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_diff;
 
   // Filter slices
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
@@ -172,8 +187,8 @@ module chd_mimo
       always_comb begin
         for (int pol = 0; pol < Pols; pol++) begin
           for (int index = 0; index < Taps; index++) begin
-            window[pol][index] = ext[pol][2*symbol+index];
-            window_sum[pol][index] = ext_sum[pol][2*symbol+index];
+            window[pol][index] = ext[out_pol][pol][2*symbol+index];
+            window_sum[pol][index] = ext_sum[out_pol][pol][2*symbol+index];
           end
         end
       end
@@ -183,9 +198,9 @@ module chd_mimo
           .stage_enable(valid_q[FilterLatency-2:0]),
           .window      (window),
           .window_sum  (window_sum),
-          .tap         (tap[2*out_pol+1:2*out_pol]),
-          .tap_sum     (tap_sum[2*out_pol+1:2*out_pol]),
-          .tap_diff    (tap_diff[2*out_pol+1:2*out_pol]),
+          .tap         (filter_tap[symbol/TapCopySymbols][2*out_pol+1:2*out_pol]),
+          .tap_sum     (filter_sum[symbol/TapCopySymbols][2*out_pol+1:2*out_pol]),
+          .tap_diff    (filter_diff[symbol/TapCopySymbols][2*out_pol+1:2*out_pol]),
           .symbol      (mimo_foe_symbol[out_pol][symbol])
       );
     end
@@ -209,7 +224,7 @@ module chd_mimo
           .clk         (clk),
           .stage_enable(valid_q[ErrorStage-1:FilterLatency-1]),
           .symbol      (mimo_foe_symbol[pol][symbol]),
-          .mode        (cfg_q[FilterLatency].mode),
+          .mode        (cfg_q[DistanceStage-1].mode),
           .rde         (rde_q[ErrorStage-1]),
           .reduced_re  (reduced_re[pol][symbol]),
           .reduced_im  (reduced_im[pol][symbol]),
@@ -222,25 +237,35 @@ module chd_mimo
     end
   end
 
-  // Reduced samples for the gradient
-  logic [Pols-1:0][ExtSamples-1:0][XgWidth-1:0] xg_re_q;
-  logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_nsum_q;
-  logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_diff_q;
+  // Reduced samples for the gradient, one copy per output polarization
+  logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][XgWidth-1:0] xg_re;
+  logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_nsum;
+  logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_diff;
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ErrorStage-1]) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < ExtSamples; index++) begin
-          logic signed [XgWidth-1:0] reduced_sample_re;
-          logic signed [XgWidth-1:0] reduced_sample_im;
-          reduced_sample_re = {ext_q[GradientStage-2][pol][index].re[SampleWidth-1:XgShift], 1'b1};
-          reduced_sample_im = {ext_q[GradientStage-2][pol][index].im[SampleWidth-1:XgShift], 1'b1};
-          xg_re_q[pol][index] <= reduced_sample_re;
-          xg_nsum_q[pol][index] <= -(XgWidth + 1)'(reduced_sample_re) - (XgWidth + 1)'(reduced_sample_im);
-          xg_diff_q[pol][index] <= (XgWidth + 1)'(reduced_sample_im) - (XgWidth + 1)'(reduced_sample_re);
+  for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_xg
+    (* keep *)logic [Pols-1:0][ExtSamples-1:0][XgWidth-1:0] xg_re_q;
+    (* keep *)logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_nsum_q;
+    (* keep *)logic [Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_diff_q;
+
+    always_ff @(posedge clk) begin
+      if (valid_q[ErrorStage-1]) begin
+        for (int pol = 0; pol < Pols; pol++) begin
+          for (int index = 0; index < ExtSamples; index++) begin
+            logic signed [XgWidth-1:0] reduced_sample_re;
+            logic signed [XgWidth-1:0] reduced_sample_im;
+            reduced_sample_re = {coarse_re_q[ErrorStage-1][pol][index], 1'b1};
+            reduced_sample_im = {coarse_im_q[ErrorStage-1][pol][index], 1'b1};
+            xg_re_q[pol][index] <= reduced_sample_re;
+            xg_nsum_q[pol][index] <= -(XgWidth + 1)'(reduced_sample_re) - (XgWidth + 1)'(reduced_sample_im);
+            xg_diff_q[pol][index] <= (XgWidth + 1)'(reduced_sample_im) - (XgWidth + 1)'(reduced_sample_re);
+          end
         end
       end
     end
+
+    assign xg_re[out_pol]   = xg_re_q;
+    assign xg_nsum[out_pol] = xg_nsum_q;
+    assign xg_diff[out_pol] = xg_diff_q;
   end
 
   // Gradient slices
@@ -249,9 +274,9 @@ module chd_mimo
   logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k3;
 
   for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
-    logic [Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
-    logic [Pols-1:0][Taps-1:0][XgWidth:0] sample_nsum;
-    logic [Pols-1:0][Taps-1:0][XgWidth:0] sample_diff;
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_nsum;
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_diff;
     logic [Pols-1:0][ErrorWidth-1:0] symbol_error_re;
     logic [Pols-1:0][ErrorWidth-1:0] symbol_error_im;
     logic [Pols-1:0][ErrorSumWidth-1:0] symbol_error_sum;
@@ -261,10 +286,12 @@ module chd_mimo
         symbol_error_re[pol]  = error_re[pol][symbol];
         symbol_error_im[pol]  = error_im[pol][symbol];
         symbol_error_sum[pol] = error_sum[pol][symbol];
-        for (int index = 0; index < Taps; index++) begin
-          sample_re[pol][index]   = xg_re_q[pol][2*symbol+index];
-          sample_nsum[pol][index] = xg_nsum_q[pol][2*symbol+index];
-          sample_diff[pol][index] = xg_diff_q[pol][2*symbol+index];
+        for (int in_pol = 0; in_pol < Pols; in_pol++) begin
+          for (int index = 0; index < Taps; index++) begin
+            sample_re[pol][in_pol][index]   = xg_re[pol][in_pol][2*symbol+index];
+            sample_nsum[pol][in_pol][index] = xg_nsum[pol][in_pol][2*symbol+index];
+            sample_diff[pol][in_pol][index] = xg_diff[pol][in_pol][2*symbol+index];
+          end
         end
       end
     end
@@ -285,6 +312,10 @@ module chd_mimo
   end
 
   // Beat gradient trees and taps
+  function automatic logic [GradientTermWidth-1:0] offset_term(logic [GradientTermWidth-1:0] term);
+    return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
+  endfunction
+
   logic [3:0] mu;
   logic update;
   logic reseed_busy;
@@ -306,33 +337,40 @@ module chd_mimo
       logic [GradientWidth-1:0] sum_im;
       logic [GradientWidth-1:0] carry_im;
       tap_t load_value;
+      tap_t [TapCopies-1:0] copy_tap;
+      logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
+      logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
 
+      // Invert each sign bit and zero-extend instead of sign-extending. The 2P offsets of
+      // -2^21 add up to -2^GradientWidth, which vanishes in the tree's width.
       always_comb begin
         for (int symbol = 0; symbol < P; symbol++) begin
-          operand_re[2*symbol]   = GradientWidth'($signed(k1[symbol][filter][index]));
-          operand_re[2*symbol+1] = GradientWidth'($signed(k3[symbol][filter][index]));
-          operand_im[2*symbol]   = GradientWidth'($signed(k1[symbol][filter][index]));
-          operand_im[2*symbol+1] = GradientWidth'($signed(k2[symbol][filter][index]));
+          operand_re[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
+          operand_re[2*symbol+1] = GradientWidth'(offset_term(k3[symbol][filter][index]));
+          operand_im[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
+          operand_im[2*symbol+1] = GradientWidth'(offset_term(k2[symbol][filter][index]));
         end
       end
 
       chd_mimo_csa_tree #(
-          .Operands(GradientOperands),
-          .Width   (GradientWidth)
+          .Operands      (GradientOperands),
+          .Width         (GradientWidth),
+          .LevelsPerStage(GradientLevelsPerStage)
       ) u_tree_re (
           .clk         (clk),
-          .level_enable(valid_q[GradientStage+GradientLevels-1:GradientStage]),
+          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
           .operand     (operand_re),
           .sum_vector  (sum_re),
           .carry_vector(carry_re)
       );
 
       chd_mimo_csa_tree #(
-          .Operands(GradientOperands),
-          .Width   (GradientWidth)
+          .Operands      (GradientOperands),
+          .Width         (GradientWidth),
+          .LevelsPerStage(GradientLevelsPerStage)
       ) u_tree_im (
           .clk         (clk),
-          .level_enable(valid_q[GradientStage+GradientLevels-1:GradientStage]),
+          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
           .operand     (operand_im),
           .sum_vector  (sum_im),
           .carry_vector(carry_im)
@@ -347,7 +385,8 @@ module chd_mimo
       chd_mimo_tap #(
           .GradientWidth(GradientWidth),
           .Log2Symbols(Log2Symbols),
-          .ResetRe      (((filter == FilterXx || filter == FilterYy) && index == CentreTap) ? SpikeTap : 0)
+          .ResetRe      (((filter == FilterXx || filter == FilterYy) && index == CentreTap) ? SpikeTap : 0),
+          .Copies(TapCopies)
       ) u_tap (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -362,9 +401,16 @@ module chd_mimo
           .load       (reseed_load && (filter == FilterYx || filter == FilterYy)),
           .load_value (load_value),
           .tap        (tap[filter][index]),
-          .tap_sum    (tap_sum[filter][index]),
-          .tap_diff   (tap_diff[filter][index])
+          .filter_tap (copy_tap),
+          .filter_sum (copy_sum),
+          .filter_diff(copy_diff)
       );
+
+      for (genvar copy = 0; copy < TapCopies; copy++) begin : g_copy
+        assign filter_tap[copy][filter][index]  = copy_tap[copy];
+        assign filter_sum[copy][filter][index]  = copy_sum[copy];
+        assign filter_diff[copy][filter][index] = copy_diff[copy];
+      end
     end
   end
 
@@ -386,18 +432,19 @@ module chd_mimo
   end
 
   chd_mimo_csa_tree #(
-      .Operands(GradientOperands),
-      .Width   (DispersionWidth)
+      .Operands      (GradientOperands),
+      .Width         (DispersionWidth),
+      .LevelsPerStage(GradientLevelsPerStage)
   ) u_dispersion_tree (
       .clk         (clk),
-      .level_enable(valid_q[ErrorStage+GradientLevels-1:ErrorStage]),
+      .level_enable(valid_q[ErrorStage+GradientStages-1:ErrorStage]),
       .operand     (dispersion_operand),
       .sum_vector  (dispersion_sum),
       .carry_vector(dispersion_carry)
   );
 
   always_ff @(posedge clk) begin
-    if (valid_q[ErrorStage+GradientLevels]) begin
+    if (valid_q[ErrorStage+GradientStages]) begin
       dispersion_total_q <= dispersion_sum + dispersion_carry;
     end
   end
@@ -410,7 +457,7 @@ module chd_mimo
       error_power_q <= '0;
     end else if (ctl_dp_reset) begin
       error_power_q <= '0;
-    end else if (valid_q[ErrorStage+GradientLevels+1]) begin
+    end else if (valid_q[ErrorStage+GradientStages+1]) begin
       error_power_q <= PowerAverageWidth'($signed({2'b00, error_power_q}) + (power_delta >>> 4));
     end
   end
@@ -427,7 +474,7 @@ module chd_mimo
       .rst_n      (rst_n),
       .clear      (ctl_dp_reset),
       .restart    (reseed_load),
-      .beat_valid (valid_q[ErrorStage-1]),
+      .beat_valid (valid_q[MagnitudeStage]),
       .window_log2(cfg_now.singularity_window_log2),
       .threshold  (cfg_now.singularity_threshold),
       .reduced_re (reduced_re),

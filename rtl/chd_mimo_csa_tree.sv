@@ -5,10 +5,12 @@ module chd_mimo_csa_tree
 #(
     parameter int Operands = 61,
     parameter int Width = 27,
-    localparam int Levels = csa_levels(Operands)
+    parameter int LevelsPerStage = 1,
+    localparam int Levels = csa_levels(Operands),
+    localparam int Stages = (Levels + LevelsPerStage - 1) / LevelsPerStage
 ) (
     input  logic                           clk,
-    input  logic [  Levels-1:0]            level_enable,
+    input  logic [  Stages-1:0]            level_enable,
     input  logic [Operands-1:0][Width-1:0] operand,
     output logic [   Width-1:0]            sum_vector,
     output logic [   Width-1:0]            carry_vector
@@ -38,12 +40,12 @@ module chd_mimo_csa_tree
 
     logic [ InCount-1:0][Width-1:0] level_in;
     logic [OutCount-1:0][Width-1:0] level_d;
-    logic [OutCount-1:0][Width-1:0] level_q;
+    logic [OutCount-1:0][Width-1:0] level_out;
 
     if (level == 0) begin : g_first
       assign level_in = operand;
     end else begin : g_next
-      assign level_in = g_level[level-1].level_q;
+      assign level_in = g_level[level-1].level_out;
     end
 
     // Compress groups of four
@@ -64,14 +66,23 @@ module chd_mimo_csa_tree
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (level_enable[level]) begin
-        level_q <= level_d;
+    // Register the last level of each stage
+    if ((level % LevelsPerStage == LevelsPerStage - 1) || (level == Levels - 1)) begin : g_register
+      logic [OutCount-1:0][Width-1:0] level_q;
+
+      always_ff @(posedge clk) begin
+        if (level_enable[level/LevelsPerStage]) begin
+          level_q <= level_d;
+        end
       end
+
+      assign level_out = level_q;
+    end else begin : g_pass
+      assign level_out = level_d;
     end
   end
 
-  assign sum_vector   = g_level[Levels-1].level_q[0];
-  assign carry_vector = g_level[Levels-1].level_q[1];
+  assign sum_vector   = g_level[Levels-1].level_out[0];
+  assign carry_vector = g_level[Levels-1].level_out[1];
 
 endmodule

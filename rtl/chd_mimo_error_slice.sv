@@ -25,30 +25,37 @@ module chd_mimo_error_slice
   logic signed [ZgWidth-1:0] reduced_re_q;
   logic signed [ZgWidth-1:0] reduced_im_q;
   logic signed [ZgWidth:0] reduced_sum_q;
+  logic [SquareWidth-1:0] magnitude_q;
   logic signed [ZgWidth-1:0] reduced_re_s2;
   logic signed [ZgWidth-1:0] reduced_im_s2;
   logic signed [ZgWidth:0] reduced_sum_s2;
-  logic signed [DistanceWidth-1:0] distance_cma_q;
-  logic signed [DistanceWidth-1:0] distance_inner_q;
-  logic signed [DistanceWidth-1:0] distance_middle_q;
-  logic signed [DistanceWidth-1:0] distance_outer_q;
+  logic signed [DgFullWidth-1:0] distance_cma_q;
+  logic signed [DgFullWidth-1:0] distance_inner_q;
+  logic signed [DgFullWidth-1:0] distance_middle_q;
+  logic signed [DgFullWidth-1:0] distance_outer_q;
   logic ring_low_q;
   logic ring_high_q;
-  logic [PowerWidth-1:0] power_q;
-  logic signed [DistanceWidth-1:0] distance;
+  logic signed [ZgWidth-1:0] reduced_re_s3;
+  logic signed [ZgWidth-1:0] reduced_im_s3;
+  logic signed [ZgWidth:0] reduced_sum_s3;
   logic signed [DgFullWidth-1:0] dg_full;
   logic signed [DgWidth-1:0] dg;
   logic signed [ErrorWidth-1:0] error_re_q;
   logic signed [ErrorWidth-1:0] error_im_q;
   logic signed [ErrorSumWidth-1:0] error_sum_q;
   logic [DgWidth-2:0] dispersion_q;
-  logic [SquareWidth-1:0] magnitude;
   logic signed [2*EqWidth-1:0] square_re;
   logic signed [2*EqWidth-1:0] square_im;
   logic signed [ErrorWidth-1:0] error_re_d;
   logic signed [ErrorWidth-1:0] error_im_d;
   logic signed [ErrorSumWidth-1:0] error_sum_d;
   logic signed [DistanceWidth-1:0] radius_cma;
+
+  // Keep only the bits of R^2 - p that reach dg
+  function automatic logic signed [DgFullWidth-1:0] distance_top(
+      logic signed [DistanceWidth-1:0] radius, logic [SquareWidth-1:0] magnitude);
+    return DgFullWidth'((radius - $signed({1'b0, magnitude})) >>> DgShift);
+  endfunction
 
   // Square and reduce the symbol
   assign square_re = $signed(symbol.re) * $signed(symbol.re);
@@ -68,49 +75,44 @@ module chd_mimo_error_slice
     end
   end
 
-  // Distance to the CMA radius and to every ring
-  assign magnitude  = square_re_q + square_im_q;
-  assign radius_cma = (mode == Mode16qam) ? DistanceWidth'(RadiusQam) : DistanceWidth'(RadiusQpsk);
-
+  // Add the squares
   always_ff @(posedge clk) begin
-    if (stage_enable[FilterLatency+1]) begin
-      distance_cma_q <= radius_cma - $signed({1'b0, square_re_q}) - $signed({1'b0, square_im_q});
-      distance_inner_q <= DistanceWidth'(RingInner) - $signed(
-          {1'b0, square_re_q}
-      ) - $signed(
-          {1'b0, square_im_q}
-      );
-      distance_middle_q <= DistanceWidth'(RingMiddle) - $signed(
-          {1'b0, square_re_q}
-      ) - $signed(
-          {1'b0, square_im_q}
-      );
-      distance_outer_q <= DistanceWidth'(RingOuter) - $signed(
-          {1'b0, square_re_q}
-      ) - $signed(
-          {1'b0, square_im_q}
-      );
-      ring_low_q <= magnitude < SquareWidth'(RingLowLimit);
-      ring_high_q <= magnitude >= SquareWidth'(RingHighLimit);
-      power_q <= PowerWidth'(magnitude >> PowerShift);
+    if (stage_enable[MagnitudeStage]) begin
+      magnitude_q <= square_re_q + square_im_q;
       reduced_re_s2 <= reduced_re_q;
       reduced_im_s2 <= reduced_im_q;
       reduced_sum_s2 <= reduced_sum_q;
     end
   end
 
+  // Distance to the CMA radius and to every ring
+  assign radius_cma = (mode == Mode16qam) ? DistanceWidth'(RadiusQam) : DistanceWidth'(RadiusQpsk);
+
+  always_ff @(posedge clk) begin
+    if (stage_enable[DistanceStage]) begin
+      distance_cma_q <= distance_top(radius_cma, magnitude_q);
+      distance_inner_q <= distance_top(DistanceWidth'(RingInner), magnitude_q);
+      distance_middle_q <= distance_top(DistanceWidth'(RingMiddle), magnitude_q);
+      distance_outer_q <= distance_top(DistanceWidth'(RingOuter), magnitude_q);
+      ring_low_q <= magnitude_q < SquareWidth'(RingLowLimit);
+      ring_high_q <= magnitude_q >= SquareWidth'(RingHighLimit);
+      reduced_re_s3 <= reduced_re_s2;
+      reduced_im_s3 <= reduced_im_s2;
+      reduced_sum_s3 <= reduced_sum_s2;
+    end
+  end
+
   // Select the radius, clamp dg and scale the symbol
   always_comb begin
     if (!rde) begin
-      distance = distance_cma_q;
+      dg_full = distance_cma_q;
     end else if (ring_low_q) begin
-      distance = distance_inner_q;
+      dg_full = distance_inner_q;
     end else if (ring_high_q) begin
-      distance = distance_outer_q;
+      dg_full = distance_outer_q;
     end else begin
-      distance = distance_middle_q;
+      dg_full = distance_middle_q;
     end
-    dg_full = DgFullWidth'(distance >>> DgShift);
     if (dg_full > DgFullWidth'(DgLimit)) begin
       dg = DgWidth'(DgLimit);
     end else if (dg_full < -DgFullWidth'(DgLimit)) begin
@@ -120,9 +122,9 @@ module chd_mimo_error_slice
     end
   end
 
-  assign error_re_d  = reduced_re_s2 * dg;
-  assign error_im_d  = reduced_im_s2 * dg;
-  assign error_sum_d = reduced_sum_s2 * dg;
+  assign error_re_d  = reduced_re_s3 * dg;
+  assign error_im_d  = reduced_im_s3 * dg;
+  assign error_sum_d = reduced_sum_s3 * dg;
 
   always_ff @(posedge clk) begin
     if (stage_enable[ErrorStage]) begin
@@ -135,7 +137,7 @@ module chd_mimo_error_slice
 
   assign reduced_re = reduced_re_s2;
   assign reduced_im = reduced_im_s2;
-  assign power = power_q;
+  assign power = PowerWidth'(magnitude_q >> PowerShift);
   assign error_re = error_re_q;
   assign error_im = error_im_q;
   assign error_sum = error_sum_q;

@@ -18,9 +18,13 @@ module chd_mimo_filter_slice
   localparam int TreeLevels = csa_levels(FilterOperands);
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
 
-  // Fold the +1 of every negated k3 into the real rounding constant
-  localparam logic [FilterSumWidth-1:0] RoundRe = FilterSumWidth'((1 << (FilterRoundBit - 1)) + Products);
-  localparam logic [FilterSumWidth-1:0] RoundIm = FilterSumWidth'(1 << (FilterRoundBit - 1));
+  // Fold the +1 of every negated k3 and the offsets of the zero-extended products into the
+  // rounding constants
+  localparam longint SignOffset = longint'(2 * Products) << (FilterProductWidth - 1);
+  localparam logic [FilterSumWidth-1:0] RoundRe = FilterSumWidth'(
+      (longint'(1) << (FilterRoundBit - 1)) + longint'(Products) - SignOffset);
+  localparam logic [FilterSumWidth-1:0] RoundIm = FilterSumWidth'(
+      (longint'(1) << (FilterRoundBit - 1)) - SignOffset);
 
   logic signed [FilterProductWidth-1:0] k1_q[Products];
   logic signed [FilterProductWidth-1:0] k2_q[Products];
@@ -59,13 +63,18 @@ module chd_mimo_filter_slice
     end
   end
 
-  // Gather tree operands
+  // Gather tree operands with inverted sign bits, zero-extended
+  function automatic logic [FilterSumWidth-1:0] offset_product(
+      logic [FilterProductWidth-1:0] product);
+    return FilterSumWidth'({~product[FilterProductWidth-1], product[FilterProductWidth-2:0]});
+  endfunction
+
   always_comb begin
     for (int term = 0; term < Products; term++) begin
-      operand_re[2*term]   = FilterSumWidth'(k1_q[term]);
-      operand_re[2*term+1] = ~FilterSumWidth'(k3_q[term]);
-      operand_im[2*term]   = FilterSumWidth'(k1_q[term]);
-      operand_im[2*term+1] = FilterSumWidth'(k2_q[term]);
+      operand_re[2*term]   = offset_product(k1_q[term]);
+      operand_re[2*term+1] = offset_product(~k3_q[term]);
+      operand_im[2*term]   = offset_product(k1_q[term]);
+      operand_im[2*term+1] = offset_product(k2_q[term]);
     end
     operand_re[FilterOperands-1] = RoundRe;
     operand_im[FilterOperands-1] = RoundIm;

@@ -4,17 +4,17 @@ module chd_mimo_gradient_slice
   import chd_pkg::*;
   import chd_mimo_pkg::*;
 (
-    input  logic                                                         clk,
-    input  logic                                                         enable,
-    input  logic [   Pols-1:0][   ErrorWidth-1:0]                        error_re,
-    input  logic [   Pols-1:0][   ErrorWidth-1:0]                        error_im,
-    input  logic [   Pols-1:0][ErrorSumWidth-1:0]                        error_sum,
-    input  logic [   Pols-1:0][         Taps-1:0][          XgWidth-1:0] sample_re,
-    input  logic [   Pols-1:0][         Taps-1:0][            XgWidth:0] sample_nsum,
-    input  logic [   Pols-1:0][         Taps-1:0][            XgWidth:0] sample_diff,
-    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0] k1,
-    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0] k2,
-    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0] k3
+    input  logic                                                                      clk,
+    input  logic                                                                      enable,
+    input  logic [   Pols-1:0][   ErrorWidth-1:0]                                     error_re,
+    input  logic [   Pols-1:0][   ErrorWidth-1:0]                                     error_im,
+    input  logic [   Pols-1:0][ErrorSumWidth-1:0]                                     error_sum,
+    input  logic [   Pols-1:0][         Pols-1:0][             Taps-1:0][XgWidth-1:0] sample_re,
+    input  logic [   Pols-1:0][         Pols-1:0][             Taps-1:0][  XgWidth:0] sample_nsum,
+    input  logic [   Pols-1:0][         Pols-1:0][             Taps-1:0][  XgWidth:0] sample_diff,
+    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0]              k1,
+    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0]              k2,
+    output logic [Filters-1:0][         Taps-1:0][GradientTermWidth-1:0]              k3
 );
 
   logic signed [GradientTermWidth-1:0] k1_d[Filters][Taps];
@@ -26,12 +26,12 @@ module chd_mimo_gradient_slice
     for (int out_pol = 0; out_pol < Pols; out_pol++) begin
       for (int in_pol = 0; in_pol < Pols; in_pol++) begin
         for (int index = 0; index < Taps; index++) begin
-          k1_d[2*out_pol+in_pol][index] = $signed(sample_re[in_pol][index]) *
+          k1_d[2*out_pol+in_pol][index] = $signed(sample_re[out_pol][in_pol][index]) *
               $signed(error_sum[out_pol]);
           k2_d[2*out_pol+in_pol][index] = $signed(error_re[out_pol]) *
-              $signed(sample_nsum[in_pol][index]);
+              $signed(sample_nsum[out_pol][in_pol][index]);
           k3_d[2*out_pol+in_pol][index] = $signed(error_im[out_pol]) *
-              $signed(sample_diff[in_pol][index]);
+              $signed(sample_diff[out_pol][in_pol][index]);
         end
       end
     end

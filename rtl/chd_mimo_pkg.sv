@@ -17,6 +17,7 @@ package chd_mimo_pkg;
   localparam int AccWidth = 28;
   localparam int AccFracBits = 16;
   localparam int TapSumWidth = 13;
+  localparam int TapCopySymbols = 4;
 
   // Filter arithmetic
   localparam int SampleSumWidth = 11;
@@ -56,8 +57,11 @@ package chd_mimo_pkg;
 
   // Pipeline
   localparam int FilterLatency = 8;
-  localparam int ErrorStage = 10;
-  localparam int GradientStage = 11;
+  localparam int MagnitudeStage = 9;
+  localparam int DistanceStage = 10;
+  localparam int ErrorStage = 11;
+  localparam int GradientStage = 12;
+  localparam int GradientLevelsPerStage = 2;
 
   // Singularity
   localparam int WindowLog2Max = 24;
@@ -92,6 +96,11 @@ package chd_mimo_pkg;
       levels = levels + 1;
     end
     return levels;
+  endfunction
+
+  // Registered stages of a tree
+  function automatic int csa_stages(int operands, int levels_per_stage);
+    return (csa_levels(operands) + levels_per_stage - 1) / levels_per_stage;
   endfunction
 
 endpackage

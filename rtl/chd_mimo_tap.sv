@@ -6,29 +6,32 @@ module chd_mimo_tap
 #(
     parameter int GradientWidth = 26,
     parameter int Log2Symbols = 4,
-    parameter int ResetRe = 0
+    parameter int ResetRe = 0,
+    parameter int Copies = 1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     step_enable,
-    input  logic [GradientWidth-1:0] sum_re,
-    input  logic [GradientWidth-1:0] carry_re,
-    input  logic [GradientWidth-1:0] sum_im,
-    input  logic [GradientWidth-1:0] carry_im,
-    input  logic [              3:0] mu,
-    input  logic                     update,
-    input  logic                     load,
-    input  tap_t                     load_value,
-    output tap_t                     tap,
-    output logic [  TapSumWidth-1:0] tap_sum,
-    output logic [  TapSumWidth-1:0] tap_diff
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+    input  logic                                      step_enable,
+    input  logic [GradientWidth-1:0]                  sum_re,
+    input  logic [GradientWidth-1:0]                  carry_re,
+    input  logic [GradientWidth-1:0]                  sum_im,
+    input  logic [GradientWidth-1:0]                  carry_im,
+    input  logic [              3:0]                  mu,
+    input  logic                                      update,
+    input  logic                                      load,
+    input  tap_t                                      load_value,
+    output tap_t                                      tap,
+    output tap_t [       Copies-1:0]                  filter_tap,
+    output logic [       Copies-1:0][TapSumWidth-1:0] filter_sum,
+    output logic [       Copies-1:0][TapSumWidth-1:0] filter_diff
 );
 
   localparam int ScaleShift = 11 - Log2Symbols;
-  localparam int TopWidth = StepWidth - AccFracBits;
-  localparam int NextWidth = StepWidth + 1;
+  localparam int TopWidth = AccWidth - AccFracBits;
+  localparam int SumTopWidth = TopWidth + 2;
   localparam logic signed [AccWidth-1:0] ResetAcc = AccWidth'(ResetRe) <<< AccFracBits;
+  localparam tap_t ResetTap = '{re: TapWidth'(ResetRe), im: '0};
   localparam logic signed [TapSumWidth-1:0] ResetSum = TapSumWidth'(ResetRe);
   localparam logic signed [TapSumWidth-1:0] ResetDiff = -TapSumWidth'(ResetRe);
 
@@ -40,21 +43,11 @@ module chd_mimo_tap
   logic signed [StepWidth-1:0] step_im_q;
   logic signed [AccWidth-1:0] acc_re_q;
   logic signed [AccWidth-1:0] acc_im_q;
-  logic signed [TapSumWidth-1:0] tap_sum_q;
-  logic signed [TapSumWidth-1:0] tap_diff_q;
-  logic signed [NextWidth-1:0] next_re;
-  logic signed [NextWidth-1:0] next_im;
+  logic signed [AccWidth:0] next_re;
+  logic signed [AccWidth:0] next_im;
   logic overflow;
-  logic [AccFracBits:0] fraction_re;
-  logic [AccFracBits:0] fraction_im;
-  logic carry_frac_re;
-  logic carry_frac_im;
-  logic signed [TopWidth:0] top_re;
-  logic signed [TopWidth:0] top_im;
-  logic signed [TapSumWidth-1:0] sum_next;
-  logic signed [TapSumWidth-1:0] diff_next;
-  logic signed [TapSumWidth-1:0] load_sum;
-  logic signed [TapSumWidth-1:0] load_diff;
+  logic signed [TapSumWidth-1:0] tap_sum_d;
+  logic signed [TapSumWidth-1:0] tap_diff_d;
 
   // Resolve the beat gradient and scale it by the step size
   assign gradient_re = sum_re + carry_re;
@@ -70,51 +63,78 @@ module chd_mimo_tap
   end
 
   // Add the step, freezing the tap if either part leaves the accumulator range
-  assign next_re = NextWidth'(acc_re_q) + NextWidth'(step_re_q);
-  assign next_im = NextWidth'(acc_im_q) + NextWidth'(step_im_q);
-  assign overflow = (next_re[NextWidth-1:AccWidth-1] != {(NextWidth - AccWidth + 1){next_re[NextWidth-1]}})
-      || (next_im[NextWidth-1:AccWidth-1] != {(NextWidth - AccWidth + 1){next_im[NextWidth-1]}});
+  // Add one part of the step and flag a result outside the accumulator range. A step outside
+  // AccWidth + 1 bits always overflows. Otherwise the upper bits are added for both values of
+  // the fraction carry and selected by it, so the hold decision does not wait for the full add.
+  function automatic logic [AccWidth:0] add_step(logic signed [AccWidth-1:0] acc,
+                                                 logic signed [StepWidth-1:0] step);
+    logic [AccFracBits:0] fraction;
+    logic signed [SumTopWidth-1:0] top_plain;
+    logic signed [SumTopWidth-1:0] top_carry;
+    logic signed [SumTopWidth-1:0] top;
+    logic step_large;
+    fraction = {1'b0, acc[AccFracBits-1:0]} + {1'b0, step[AccFracBits-1:0]};
+    top_plain = SumTopWidth'($signed(acc[AccWidth-1:AccFracBits])) +
+        SumTopWidth'($signed(step[AccWidth:AccFracBits]));
+    top_carry = SumTopWidth'($signed(acc[AccWidth-1:AccFracBits])) +
+        SumTopWidth'($signed(step[AccWidth:AccFracBits])) + 1'b1;
+    top = fraction[AccFracBits] ? top_carry : top_plain;
+    step_large = step[StepWidth-1:AccWidth] != {(StepWidth - AccWidth) {step[StepWidth-1]}};
+    return {
+      step_large || (top[SumTopWidth-1:TopWidth-1] != {3{top[SumTopWidth-1]}}),
+      top[TopWidth-1:0],
+      fraction[AccFracBits-1:0]
+    };
+  endfunction
 
-  // Form the tap sums from the upper bits and the fraction carries, which is exact unless the
-  // accumulator overflows, and then the tap holds anyway
-  assign fraction_re = {1'b0, acc_re_q[AccFracBits-1:0]} + {1'b0, step_re_q[AccFracBits-1:0]};
-  assign fraction_im = {1'b0, acc_im_q[AccFracBits-1:0]} + {1'b0, step_im_q[AccFracBits-1:0]};
-  assign carry_frac_re = fraction_re[AccFracBits];
-  assign carry_frac_im = fraction_im[AccFracBits];
-  assign top_re = (TopWidth + 1)'(acc_re_q >>> AccFracBits) + (TopWidth + 1)'(step_re_q >>> AccFracBits);
-  assign top_im = (TopWidth + 1)'(acc_im_q >>> AccFracBits) + (TopWidth + 1)'(step_im_q >>> AccFracBits);
-  assign sum_next = TapSumWidth'(top_re + top_im + carry_frac_re + carry_frac_im);
-  assign diff_next = TapSumWidth'(top_im - top_re + carry_frac_im - carry_frac_re);
-  assign load_sum = TapSumWidth'($signed(load_value.re)) + TapSumWidth'($signed(load_value.im));
-  assign load_diff = TapSumWidth'($signed(load_value.im)) - TapSumWidth'($signed(load_value.re));
+  assign next_re  = add_step(acc_re_q, step_re_q);
+  assign next_im  = add_step(acc_im_q, step_im_q);
+  assign overflow = next_re[AccWidth] || next_im[AccWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_re_q   <= ResetAcc;
-      acc_im_q   <= '0;
-      tap_sum_q  <= ResetSum;
-      tap_diff_q <= ResetDiff;
+      acc_re_q <= ResetAcc;
+      acc_im_q <= '0;
     end else if (clear) begin
-      acc_re_q   <= ResetAcc;
-      acc_im_q   <= '0;
-      tap_sum_q  <= ResetSum;
-      tap_diff_q <= ResetDiff;
+      acc_re_q <= ResetAcc;
+      acc_im_q <= '0;
     end else if (load) begin
-      acc_re_q   <= {load_value.re, AccFracBits'(0)};
-      acc_im_q   <= {load_value.im, AccFracBits'(0)};
-      tap_sum_q  <= load_sum;
-      tap_diff_q <= load_diff;
+      acc_re_q <= {load_value.re, AccFracBits'(0)};
+      acc_im_q <= {load_value.im, AccFracBits'(0)};
     end else if (update && !overflow) begin
-      acc_re_q   <= next_re[AccWidth-1:0];
-      acc_im_q   <= next_im[AccWidth-1:0];
-      tap_sum_q  <= sum_next;
-      tap_diff_q <= diff_next;
+      acc_re_q <= next_re[AccWidth-1:0];
+      acc_im_q <= next_im[AccWidth-1:0];
     end
   end
 
-  assign tap.re   = acc_re_q[AccWidth-1:AccFracBits];
-  assign tap.im   = acc_im_q[AccWidth-1:AccFracBits];
-  assign tap_sum  = tap_sum_q;
-  assign tap_diff = tap_diff_q;
+  // Form the filter operands from the accumulator a cycle later
+  assign tap.re = acc_re_q[AccWidth-1:AccFracBits];
+  assign tap.im = acc_im_q[AccWidth-1:AccFracBits];
+  assign tap_sum_d = TapSumWidth'(tap.re) + TapSumWidth'(tap.im);
+  assign tap_diff_d = TapSumWidth'(tap.im) - TapSumWidth'(tap.re);
+
+  // Keep one copy of the filter operands per group of filter slices. The copies load alike and
+  // are kept apart to cut the fan-out of each bit into the filter multipliers.
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    (* keep *) tap_t filter_tap_copy_q;
+    (* keep *) logic [TapSumWidth-1:0] filter_sum_copy_q;
+    (* keep *) logic [TapSumWidth-1:0] filter_diff_copy_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        filter_tap_copy_q  <= ResetTap;
+        filter_sum_copy_q  <= ResetSum;
+        filter_diff_copy_q <= ResetDiff;
+      end else begin
+        filter_tap_copy_q  <= tap;
+        filter_sum_copy_q  <= tap_sum_d;
+        filter_diff_copy_q <= tap_diff_d;
+      end
+    end
+
+    assign filter_tap[copy]  = filter_tap_copy_q;
+    assign filter_sum[copy]  = filter_sum_copy_q;
+    assign filter_diff[copy] = filter_diff_copy_q;
+  end
 
 endmodule

@@ -23,9 +23,12 @@ module chd_mimo_chk
   localparam int OutputLatency = 8;
   localparam int LoopBudget = 20;
 
+  // The filter reads tap copies loaded a cycle after the accumulators
+  localparam int LoopDelay = UpdateLatency + 1;
+
   // The loop is fixed in cycles, so it is at most that many beats
-  if (UpdateLatency > LoopBudget) begin : g_budget
-    $error("chd_mimo_chk: tap loop of %0d cycles exceeds %0d beats", UpdateLatency, LoopBudget);
+  if (LoopDelay > LoopBudget) begin : g_budget
+    $error("chd_mimo_chk: tap loop of %0d cycles exceeds %0d beats", LoopDelay, LoopBudget);
   end
 
   a_control_known :
@@ -53,7 +56,7 @@ module chd_mimo_chk
   else $error("chd_mimo_chk: output tag differs from its input beat");
 
   // Every gradient reaches the taps UpdateLatency cycles after its beat, and the beat on the
-  // port in that cycle is the first one filtered with the new taps
+  // port in the next cycle is the first one filtered with the new taps
   a_loop_delay :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> $past(
       tr_mimo_valid, UpdateLatency

@@ -40,8 +40,9 @@ class MimoModel:
         self.p = symbols_per_beat
         self.log2p = int(np.log2(symbols_per_beat))
         self.samples = 2 * symbols_per_beat
-        self.delay = 13 + self.log2p
+        self.delay = 14 + (self.log2p + 1) // 2
         self.acc = spike_taps()
+        self.filter_acc = spike_taps()
         self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
         self.pending = {}
         self.error_power = 0
@@ -53,6 +54,10 @@ class MimoModel:
         self.history[:] = 0
         self.pending = {}
         self.error_power = 0
+
+    def hold_filter_taps(self):
+        """The filter reads copies of the taps loaded a cycle after the accumulators."""
+        self.filter_acc = self.acc.copy()
 
     def end_of_cycle(self, cycle, tap_reset, update_enable):
         """Apply what the tap registers take at the end of this cycle."""
@@ -66,7 +71,7 @@ class MimoModel:
             self.acc = np.where(hold[..., None], self.acc, nxt)
 
     def filter(self, ext):
-        taps = taps_of(self.acc)
+        taps = taps_of(self.filter_acc)
         win = ext[:, self.window_index, :]  # pol, n, k, (re, im)
         out = np.zeros((2, self.p, 2), dtype=np.int64)
         for f, (o, i) in enumerate(FILTERS):

@@ -182,7 +182,9 @@ module tb
     stim_file = $fopen({data_dir, "/stim.txt"}, "r");
     if (stim_file == 0) $fatal(1, "cannot open %s/stim.txt", data_dir);
     expect_file = $fopen({data_dir, "/expect_out.txt"}, "r");
+    if (expect_file == 0) $fatal(1, "cannot open %s/expect_out.txt", data_dir);
     status_file = $fopen({data_dir, "/expect_status.txt"}, "r");
+    if (status_file == 0) $fatal(1, "cannot open %s/expect_status.txt", data_dir);
     out_file = $fopen({data_dir, "/out.txt"}, "w");
     if (status_file != 0) begin
       int c;

@@ -80,6 +80,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
     pending = []
     count = 0
     for cycle, entry in enumerate(schedule):
+        model.hold_filter_taps()
         row = rows[cycle]
         cfg = cfg_after[cycle - 1] if cycle > 0 else cfg_reset
         beat_cfg = cfg_after[cycle]
