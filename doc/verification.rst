@@ -654,348 +654,6 @@ Known issues
      - Observed
      - Unit and section
    * - ``top_soft_reset_traffic``
-     - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
-       cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
-       back, the LLR mode port equal to the read mode on every later beat,
-       lock again within 5,000 beats, superframes before and after the reset
-       in order and the bit error rate against the reference bound
-   * - ``top_los``
-     - The signal cut for 600 beats from the middle of superframe 8, with
-       ``LOS_THRESHOLD`` 10 dB under the signal's power. ``signal_lost`` and
-       ``IRQ_STATUS.loss_of_signal`` set, frame lock low and the LLR port
-       idle while it lasts, lock again within 5,000 beats of its return and
-       superframes in order before and after
-   * - ``top_adc_saturation``
-     - The lanes at eight times their level for 2,000 symbols. Each
-       ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
-       end, at least two superframes after the burst and at most 16 bit
-       errors in every superframe away from it
-   * - ``top_qpsk_p128_short``
-     - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
-       3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
-       run takes about three minutes, so you run it by hand. It passed by
-       hand: lock after 2,072 beats, BER 1.0×10\ :sup:`-3` against a model
-       bound of 1.3×10\ :sup:`-3`, latency 173 cycles
-
-The chain tests at 20 dB separate the datapath from the acquisition limit at
-10 dB, and the corner-case tests use 20 dB so that a lost symbol or a slip
-stands out against the noise. Each is self-checking in the simulator (lock,
-framing, counters) and in its ``check.py`` (decoded bits).
-
-Every top-level test passes except ``top_soft_reset_traffic``, which is
-listed as a known issue in ``dv/tests.list`` (see Known issues). ``top_random_init`` runs with seed 2,
-whose start state once exposed an interrupt that was high in reset.
-
-.. list-table:: Chain test results at P = 16
-   :header-rows: 1
-
-   * - Test
-     - Frame lock after
-     - Result
-   * - ``top_qpsk_fixed_cd``
-     - 3,182 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
-       180 cycles
-   * - ``top_16qam_fixed_cd``
-     - 3,182 beats
-     - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
-   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
-     - 2,760 and 2,660 beats
-     - no bit error, 16 and 15 timing slips
-   * - ``top_qpsk_cycle_slip``
-     - 3,042 beats
-     - 8, 0, 32 and 15 corrupted symbols for the four slips,
-       ``FSYNC_SLIP_COUNT`` 10
-   * - ``top_commit_locked``, ``top_commit_mode``
-     - 3,182 beats
-     - the new configuration from the first superframe after the commit
-   * - ``top_adc_saturation``
-     - 3,182 beats
-     - two corrupted superframes after the burst, then loss of lock and
-       lock again, clip counts exact
-
-Equalizer to LLR chain
-~~~~~~~~~~~~~~~~~~~~~~
-
-The ``rx_chain`` tests in ``dv/unit/rx_chain/`` run chd_mimo, chd_foe,
-chd_cpr, chd_fsync and chd_llr together on samples from the channel emulator,
-so that you can tell a fault between these units from one in the control unit
-or in front of the equalizer. The link has no dispersion and no clock offset,
-so the emulator samples every symbol centre on an even sample and the
-testbench feeds the ADC codes straight to chd_mimo, shifted left by two bits.
-With the lane RMS at 32 this is the equalizer's nominal input level of ±128
-per axis. The configuration is committed at once after reset, at the
-registers' reset values.
-
-The testbench drives the live controls in the order of the acquisition
-sequencer (*Control unit*, section Acquisition sequencer): taps held for 32
-beats, CMA until ``error_power`` is below 4,096 (5,200 in 16QAM), a 32-beat
-FOE hold, one cycle of ``coarse_load``, a wait for ``coarse_done``, then the
-fine loop and chd_cpr released for 32 beats before the frame search. In 16QAM
-``rde_enable`` is set when the CMA step ends. chd_llr gets ``frame_locked``
-once chd_fsync reports lock.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Link (20 dB Es/N0, random SOP, 10 superframes at P = 16)
-   * - ``rx_chain_plus``
-     - QPSK, +2.0 GHz offset, 100 kHz linewidth, 3 ps DGD
-   * - ``rx_chain_minus``
-     - QPSK, -1.5 GHz offset, 500 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_qam``
-     - 16QAM, +1.0 GHz offset, 300 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_plus_p32``
-     - the link of ``rx_chain_plus`` at P = 32
-
-Each test checks the following at the unit boundaries:
-
-* the equalizer output power within 20 % of the mode's target, on one ring
-  in QPSK, with ``error_power`` below the CMA threshold over the last 1,000
-  beats,
-* the coarse estimate within 10\ :sup:`-4` turn per symbol of the true offset
-  in QPSK, and in 16QAM within the fine loop's pull-in range of
-  2·10\ :sup:`-3` turn, because the ring-classified estimator uses only about
-  a quarter of the differences,
-* the mean NCO frequency over the last 1,000 beats within
-  2·10\ :sup:`-5` turn per symbol plus three standard deviations of the
-  laser's frequency wander over that span,
-* the phase recovery output, aligned with the sent symbols, with an SNR of at
-  least 3 dB under the link's and no change of its quadrant offset from the
-  frame search on,
-* frame lock to the end, no frame slip and no pilot error,
-* the decisions at the frame synchronizer output and the signs of the LLRs
-  against the sent bits, with at most the errors of Gray coding at 3 dB under
-  the link's Es/N0 and a Poisson tail of 10\ :sup:`-3`.
-
-.. list-table:: Results (``make test TESTS="rx_chain_plus rx_chain_minus rx_chain_qam rx_chain_plus_p32"``)
-   :header-rows: 1
-
-   * - Test
-     - Frame lock, beats from reset
-     - Coarse error, turn per symbol
-     - Phase recovery SNR
-     - Bit errors
-   * - ``rx_chain_plus``
-     - 1,025
-     - 2.2·10\ :sup:`-5`
-     - 18.8 dB
-     - 0 of 224,028
-   * - ``rx_chain_minus``
-     - 1,292
-     - 9.8·10\ :sup:`-5`
-     - 18.7 dB
-     - 0 of 192,024
-   * - ``rx_chain_qam``
-     - 1,025
-     - 1.3·10\ :sup:`-4`
-     - 17.7 dB
-     - 127 of 448,056
-   * - ``rx_chain_plus_p32``
-     - 874
-     - 4.3·10\ :sup:`-6`
-     - 18.8 dB
-     - 0 of 480,060
-
-Note that at the QPSK nominal level ``error_power`` rises from zero after
-reset and is still below 4,096 when the CMA step first tests it, so the CMA
-step can end after 32 beats of adaptation, well before the equalizer has
-converged. The coarse window then overlaps the rest of the convergence, in
-which the common phase of the taps still drifts, and this drift enters the
-coarse estimate as frequency. A floating-point estimate on the logged
-equalizer output of ``rx_chain_minus`` moves by about 10\ :sup:`-4` turn per
-symbol when the window is shifted by 10 beats, which is why that test's coarse
-error is close to its limit. The fine loop pulls such an error in, so lock and
-bit errors are not affected.
-
-Use-case targets
-----------------
-
-The targets are those of the requirements. Each row names the make target
-and the test that measures it, and what it has shown at P = 16 so far.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Use case
-     - Target
-     - Where it is measured
-   * - 1, DP-16QAM at full rate
-     - 2M symbols with no overflow, output symbols equal to input samples / 2
-       after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
-       and 0.3 dB of the model
-     - ``make test``, ``top_16qam_fixed_cd`` checks the model bound at
-       20 dB only. The SNR at the target BER is not yet measured, because
-       ``make perf`` has no 16QAM sweep yet
-   * - 2, DP-QPSK, with and without differential decoding
-     - Same channel and bounds as use case 1
-     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
-       Run, but not measured, because the timing loop does not lock at most
-       points (see Performance runs)
-   * - 3, cold acquisition
-     - Lock and case 1's BER within 20,000 beats from reset with random CD,
-       SOP and offset, and again after loss of signal with a new CD
-     - Not yet measured. ``top_los`` covers the loss and return with the
-       same fixed dispersion only
-   * - 4, polarization transients
-     - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
-       singular convergence over 50 seeded SOPs
-     - Not yet measured (the emulator has the rotation, no test uses it)
-   * - 5, clock offset ±100 ppm
-     - Slips with no lost or repeated symbol at the LLR port
-     - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
-       (P = 16, 87 % duty): no lost or repeated symbol, 16 and 15 slips. Not
-       yet measured at P = 128
-   * - 6, cycle slips from phase-noise bursts
-     - At most 128 corrupted symbols per slip, every slip counted
-     - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
-       than noise bursts): at most 32 corrupted symbols per slip, every slip
-       counted. Noise bursts and P = 128 are not yet measured
-   * - 7, monitoring and capture
-     - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
-       complete under AXI4 backpressure with the LLR output unchanged
-     - ``make test``, ``top_capture_backpressure`` for the capture half:
-       captures complete under backpressure and the LLR output is identical.
-       The SNR and CD figures have no test yet
-
-Performance runs
-~~~~~~~~~~~~~~~~
-
-``make perf`` sweeps DP-QPSK at use case 2's channel (2,400 ps/nm, 50 ps
-DGD, 1.5 dB PDL, 2.5 GHz offset, 500 kHz linewidth) over 5 to 8 dB at
-P = 128, with and without differential encoding, and interpolates the SNR at
-BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
-half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
-exits non-zero because the design targets were not measured.
-
-Both halves have been run with seed 1 and 40 superframes per point. A design
-point takes one to three minutes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Es/N0
-     - Plain, model
-     - Plain, design
-     - Differential, model
-     - Differential, design
-   * - 5 dB
-     - no timing lock
-     - no timing lock
-     - no timing lock
-     - 9.0×10\ :sup:`-2`
-   * - 6 dB
-     - no timing lock
-     - no timing lock
-     - 5.8×10\ :sup:`-2`
-     - no timing lock
-   * - 7 dB
-     - 1.7×10\ :sup:`-2`
-     - no timing lock
-     - no timing lock
-     - no timing lock
-   * - 8 dB
-     - 8.4×10\ :sup:`-3`
-     - no timing lock
-     - 1.6×10\ :sup:`-2`
-     - no frame lock (FOE step at the end)
-
-The clock hold of 1,088 beats leaves 1,472 of the 2,560 beats of a point
-for the other steps and the measurement, so each figure rests on only 160,000
-to 224,000 bits. At four points the model's timing lock detector never sets.
-The plain sweep does not bracket BER 2×10\ :sup:`-2`, because no point below
-7 dB locks. The differential sweep brackets it between 6 and 8 dB and
-interpolates 7.67 dB from those two points alone, where Gray QPSK needs
-6.25 dB. The design stays in the clock step at six of the eight points, with 10 to
-35 timing slips at zero clock offset, and neither of its sweeps brackets the
-target. Use case 2 is therefore not measured, for the model or the design,
-until the timing issue below is resolved (see Known issues).
-
-Invariants and corner cases
----------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - Where it is checked
-   * - AXI4-Lite and AXI4 valid held until ready, payload stable while
-       waiting
-     - ``chd_top_chk``, every top-level test
-   * - AXI4 WLAST on the last beat of each burst, no 4 KB crossing, INCR of
-       16 bytes, at most 16 beats, no data ahead of its address
-     - ``chd_top_chk``
-   * - A response for every request: no response without a request, and
-       every AXI4-Lite request answered within 256 cycles, AXI4 data and
-       responses within 1,024
-     - ``chd_top_chk``
-   * - Ports idle up to and including edge 2 after ``rst_n`` rises, AXI4-Lite
-       ready in the cycle after, ``m_axi_bready`` high out of reset
-     - ``chd_top_chk``, ``top_reset``
-   * - LLR port idle from the cycle after a soft reset is performed
-     - ``chd_top_chk`` (it follows the writes to ``CONTROL``), ``top_reset``
-   * - LLR range -31 to +31, masked symbols all zero, QPSK positions 2 and 3
-       zero, never zero on a data symbol
-     - ``chd_top_chk``
-   * - Superframe start on every 8,192 / P-th valid beat while lock holds (a
-       gap of more than 64 idle cycles is taken as a new lock)
-     - ``chd_top_chk``, LLR sink
-   * - Data mask equal to the framing layout
-     - LLR sink
-   * - Symbol conservation through slips and the gearbox
-     - The chain tests require consecutive received superframes to be
-       consecutive transmitted ones, ``top_qpsk_ppm_plus`` and
-       ``top_qpsk_ppm_minus`` also at most 16 bit errors in each, which a
-       lost or repeated symbol far exceeds, and a timing slip count that
-       matches the clock offset
-   * - LLR sign equals the hard decision
-     - In part: nonzero on data symbols at the port. The decision is internal,
-       so the sign rule itself is left to a bound unit checker
-   * - Phase continuous across beats
-     - Not yet written at the top level
-   * - A slip in the same block as the training word
-     - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word).
-       A timing slip placed there is not yet written
-   * - A pilot straddling a beat edge after a slip
-     - Not yet written
-   * - Both equalizer outputs locking to one polarization
-     - Not yet written
-   * - An ADC saturation burst
-     - ``top_adc_saturation``
-   * - Loss of signal mid-superframe
-     - ``top_los``
-   * - A shadow commit in lock switching exactly at a superframe
-     - ``top_commit_locked`` (differential decoding), ``top_commit_mode``
-       (modulation)
-   * - Configuration and mode port after a soft reset in traffic
-     - ``top_soft_reset_traffic``
-   * - Reset and an access in the first cycle after it ends, for each reset
-     - ``top_reset``
-
-Known issues
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Expected
-     - Observed
-     - Unit and section
-   * - ``top_capture_backpressure``
-     - Captures of 64 beats of every tap in lock, AW and W stalled 60 % of
-       cycles
-     - ``MON_STATUS.capture_done`` set after the capture until the next
-       ``capture_start``
-     - Every byte written, the ADC capture equal to consecutive ADC beats and
-       ``IRQ_STATUS.capture_done`` set, but ``MON_STATUS`` reads 0. The LLR
-       output is identical to the chain without capture
-     - chd_ctl or chd_mon, *Ports and registers* (Monitor and capture). The
-       monitor page says the unit's ``capture_done`` pulses, so the register
-       must hold it
-   * - ``top_soft_reset_traffic``
      - DP-16QAM at 20 dB, -300 ps/nm fixed, soft reset of 20 cycles in lock
      - After lock returns, the bit error rate of the first lock (the
        reference bound is 6.2×10\ :sup:`-4`)
