@@ -91,7 +91,7 @@ def main():
     if not rows:
         print("mutants: no rows selected, 0 run")
         return
-    build = pathlib.Path(options.build)
+    build = pathlib.Path(options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: running {len(rows)} deliberate test bugs", flush=True)
     bad = []
