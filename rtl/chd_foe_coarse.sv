@@ -210,8 +210,8 @@ module chd_foe_coarse
       carry_x_q <= adding && low_x_sum[LowWidth];
       carry_y_q <= adding && low_y_sum[LowWidth];
       if (adding) begin
-        acc_x_low_q <= low_x_sum[LowWidth-1:0];
-        acc_y_low_q <= low_y_sum[LowWidth-1:0];
+        acc_x_low_q  <= low_x_sum[LowWidth-1:0];
+        acc_y_low_q  <= low_y_sum[LowWidth-1:0];
         beat_count_q <= beat_count_q + 16'd1;
         if (beat_count_q == last_count) begin
           collecting_q  <= 1'b0;

@@ -66,8 +66,8 @@ package chd_frame_pkg;
   function automatic slot_pilots_t slot_pilots(input logic pol);
     pilots_t pilots;
     slot_pilots_t by_slot;
-    pilots = pilot_sequence(pol);
-    by_slot  = '0;
+    pilots  = pilot_sequence(pol);
+    by_slot = '0;
     for (int slot = 1; slot < SlotCount; slot++) begin
       by_slot[slot] = pilots[slot-1];
     end

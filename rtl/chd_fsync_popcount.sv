@@ -31,8 +31,7 @@ module chd_fsync_popcount (
         logic [2:0] first;
         logic [2:0] second;
         first = 3'(add_three(7'(bits[7*group]), 7'(bits[7*group+1]), 7'(bits[7*group+2]), 1'b0));
-        second = 3'(add_three(7'(bits[7*group+3]), 7'(bits[7*group+4]), 7'(bits[7*group+5]),
-                              1'b0));
+        second = 3'(add_three(7'(bits[7*group+3]), 7'(bits[7*group+4]), 7'(bits[7*group+5]), 1'b0));
         group_q[group] <= first + second + 3'(bits[7*group+6]);
       end
       spare_q <= bits[63];
@@ -43,8 +42,12 @@ module chd_fsync_popcount (
   always_ff @(posedge clk) begin
     if (step) begin
       for (int triple = 0; triple < Triples; triple++) begin
-        triple_q[triple] <= 5'(add_three(7'(group_q[3*triple]), 7'(group_q[3*triple+1]),
-                                         7'(group_q[3*triple+2]), triple == 0 && spare_q));
+        triple_q[triple] <= 5'(add_three(
+            7'(group_q[3*triple]),
+            7'(group_q[3*triple+1]),
+            7'(group_q[3*triple+2]),
+            triple == 0 && spare_q
+        ));
       end
     end
   end

@@ -208,16 +208,16 @@ module chd_fsync_slip
     if (step) begin
       soft_t train_u;
       soft_t train_v;
-      sum_t sum_u;
-      sum_t sum_v;
-      sum_t sum_a;
-      sum_t sum_b;
+      sum_t  sum_u;
+      sum_t  sum_v;
+      sum_t  sum_a;
+      sum_t  sum_b;
       train_u = SoftWidth'(train_u_p3 >>> 3);
       train_v = SoftWidth'(train_v_p3 >>> 3);
-      sum_u = '0;
-      sum_v = '0;
-      sum_a = '0;
-      sum_b = '0;
+      sum_u   = '0;
+      sum_v   = '0;
+      sum_a   = '0;
+      sum_b   = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
         if (lane_valid_q[3][lane] && lane_training_q[3][lane]) begin
           sum_u = sum_u + SumWidth'(train_u);
@@ -277,8 +277,8 @@ module chd_fsync_slip
       base_v = start_q[4] ? '0 : running_v_q;
       base_a = start_q[4] ? '0 : running_a_q;
       base_b = start_q[4] ? '0 : running_b_q;
-      index = start_q[4] ? 4'd0 : write_index_q;
-      count = start_q[4] ? 4'd0 : written_q;
+      index  = start_q[4] ? 4'd0 : write_index_q;
+      count  = start_q[4] ? 4'd0 : written_q;
       if (start_q[4]) begin
         ring_u_q[0] <= '0;
         ring_v_q[0] <= '0;

@@ -107,7 +107,7 @@ module chd_llr_divider #(
     end else if (busy_q && last_phase) begin
       numerator_q <= {numerator_q[NumeratorWidth-2:0], 1'b0};
       remainder_q <= take ? difference : remainder_shift[DenominatorWidth-1:0];
-      quotient_q <= {quotient_q[NumeratorWidth-2:0], take};
+      quotient_q  <= {quotient_q[NumeratorWidth-2:0], take};
     end
   end
 

@@ -203,10 +203,10 @@ module chd_llr_noise
           divide_mode_q <= energy_mode_q;
         end
       end else begin
-        energy_low_q <= low_sum[HalfEnergy-1:0];
+        energy_low_q   <= low_sum[HalfEnergy-1:0];
         energy_carry_q <= low_sum[HalfEnergy];
-        energy_high_q <= high_sum[HalfEnergy-1:0];
-        energy_full_q <= energy_full_q || high_sum[HalfEnergy];
+        energy_high_q  <= high_sum[HalfEnergy-1:0];
+        energy_full_q  <= energy_full_q || high_sum[HalfEnergy];
       end
     end
   end
@@ -220,13 +220,13 @@ module chd_llr_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      divide_start_q <= 1'b0;
+      divide_start_q  <= 1'b0;
       divide_energy_q <= '0;
-      small_energy_q <= 1'b0;
+      small_energy_q  <= 1'b0;
     end else if (clear) begin
-      divide_start_q <= 1'b0;
+      divide_start_q  <= 1'b0;
       divide_energy_q <= '0;
-      small_energy_q <= 1'b0;
+      small_energy_q  <= 1'b0;
     end else begin
       divide_start_q <= divide_start;
       if (divide_start) begin

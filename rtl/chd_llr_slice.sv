@@ -73,7 +73,7 @@ module chd_llr_slice
   // Register the metrics with a copy of the scale in every slice, because one
   // shared register would drive all multipliers of the beat
   always_ff @(posedge clk) begin
-    mask_s2 <= mask_s1;
+    mask_s2  <= mask_s1;
     scale_s2 <= scale_s1;
     for (int pol = 0; pol < Pols; pol++) begin
       if (mode_s1 == Mode16qam) begin
@@ -132,9 +132,9 @@ module chd_llr_slice
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin
         upper_t shifted;
-        logic negative;
-        logic high_ones;
-        logic high_zeros;
+        logic   negative;
+        logic   high_ones;
+        logic   high_zeros;
         negative = negative_s4[pol][position];
         shifted = (mode_s4 == Mode16qam) ? rounded_s4[pol][position] >>> (Shift16qam - HalfScale)
             : rounded_s4[pol][position] >>> (ShiftQpsk - HalfScale);

@@ -11,18 +11,18 @@ module chd_top
     input logic rst_n,
 
     // ADC lanes
-    input logic                       adc_valid,
+    input logic                      adc_valid,
     input adc_sample_t [Samples-1:0] adc_xi,
     input adc_sample_t [Samples-1:0] adc_xq,
     input adc_sample_t [Samples-1:0] adc_yi,
     input adc_sample_t [Samples-1:0] adc_yq,
 
     // LLR output
-    output logic                                       fec_valid,
+    output logic                                      fec_valid,
     output llr_t  [SymbolsPerBeat-1:0][Pols-1:0][3:0] fec_llr,
-    output logic  [SymbolsPerBeat-1:0]                 fec_data_mask,
-    output logic                                       fec_sf_start,
-    output mode_t                                      fec_mode,
+    output logic  [SymbolsPerBeat-1:0]                fec_data_mask,
+    output logic                                      fec_sf_start,
+    output mode_t                                     fec_mode,
 
     // AXI4-Lite slave
     input  logic        s_axil_awvalid,
@@ -256,22 +256,22 @@ module chd_top
   chd_foe #(
       .SymbolsPerBeat(P)
   ) u_foe (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .ctl_dp_reset  (ctl_dp_reset),
-      .ctl_dp_commit (ctl_dp_commit),
-      .ctl_foe_cfg   (ctl_foe_cfg),
-      .ctl_foe_ctrl  (ctl_foe_ctrl),
-      .mimo_foe_valid(mimo_foe_valid),
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ctl_dp_reset   (ctl_dp_reset),
+      .ctl_dp_commit  (ctl_dp_commit),
+      .ctl_foe_cfg    (ctl_foe_cfg),
+      .ctl_foe_ctrl   (ctl_foe_ctrl),
+      .mimo_foe_valid (mimo_foe_valid),
       .mimo_foe_symbol(mimo_foe_symbol),
-      .mimo_foe_tag  (mimo_foe_tag),
-      .cpr_foe_valid (cpr_foe_valid),
-      .cpr_foe_slope (cpr_foe_slope),
-      .foe_cdc_freq  (foe_cdc_freq),
-      .foe_cpr_valid (foe_cpr_valid),
-      .foe_cpr_polar (foe_cpr_polar),
-      .foe_cpr_tag   (foe_cpr_tag),
-      .foe_ctl_status(foe_ctl_status)
+      .mimo_foe_tag   (mimo_foe_tag),
+      .cpr_foe_valid  (cpr_foe_valid),
+      .cpr_foe_slope  (cpr_foe_slope),
+      .foe_cdc_freq   (foe_cdc_freq),
+      .foe_cpr_valid  (foe_cpr_valid),
+      .foe_cpr_polar  (foe_cpr_polar),
+      .foe_cpr_tag    (foe_cpr_tag),
+      .foe_ctl_status (foe_ctl_status)
   );
 
   chd_cpr #(
@@ -398,7 +398,7 @@ module chd_top
       .s_axil_wdata         (s_axil_wdata),
       .s_axil_wstrb         (s_axil_wstrb),
       .s_axil_bvalid        (s_axil_bvalid),
-      .s_axil_bready       (s_axil_bready),
+      .s_axil_bready        (s_axil_bready),
       .s_axil_bresp         (s_axil_bresp),
       .s_axil_arvalid       (s_axil_arvalid),
       .s_axil_arready       (s_axil_arready),
