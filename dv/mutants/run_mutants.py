@@ -31,8 +31,9 @@ def prepare_copy(row, build):
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
 
-    # Follow the line if edits above it moved it, taking the nearest copy of its text
-    places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    # Follow the line if edits above it moved it or spacing changed, nearest copy first
+    wanted = " ".join(row["old"].split())
+    places = [n for n, text in enumerate(lines) if " ".join(text.split()) == wanted]
     if not places:
         return None
     index = min(places, key=lambda n: abs(n - (int(row["line"]) - 1)))
