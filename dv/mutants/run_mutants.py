@@ -25,7 +25,7 @@ def prepare_copy(row, build):
     copy = build / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    for folder in ("rtl", "dv", "tools"):
+    for folder in ("rtl", "dv", "tools", "doc", "sw"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
