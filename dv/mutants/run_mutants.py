@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", nargs="*", default=None)
     options = parser.parse_args()
 
     sys.path.insert(0, str(ROOT / "dv"))
@@ -89,6 +90,8 @@ def main():
         units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
         rows = [r for r in rows if r["unit"] in units]
         print(f"mutants: units in CI: {' '.join(sorted(units)) or 'none'}")
+    if options.only:
+        rows = [r for r in rows if r["id"] in options.only]
     if not rows:
         print("mutants: no rows selected, 0 run")
         return
@@ -96,17 +99,27 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: running {len(rows)} deliberate test bugs", flush=True)
     bad = []
+    known = []
     with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
         jobs = [pool.submit(run_row, r, build, tests) for r in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome = job.result()
-            waived = bool(row.get("waiver", "").strip())
+            note = row.get("waiver", "").strip()
+            killed = outcome.startswith("killed")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} -> {outcome}"
-                  f"{' (waived: ' + row['waiver'] + ')' if waived and not outcome.startswith('killed') else ''}",
-                  flush=True)
-            if not outcome.startswith("killed") and not waived:
+                  f"{' (' + note + ')' if note and not killed else ''}", flush=True)
+            if killed:
+                continue
+
+            # A survivor listed as a known issue is reported, a waived one accepted
+            if note.startswith("known:") and outcome == "survived":
+                known.append(row["id"])
+            elif not note or note.startswith("known:"):
                 bad.append(row["id"])
-    print(f"mutants: {len(rows) - len(bad)} killed or waived, {len(bad)} not")
+    for row_id in sorted(known):
+        print(f"mutants: known issue, survivor awaiting a test or a proof: {row_id}")
+    print(f"mutants: {len(rows) - len(bad) - len(known)} killed or waived, "
+          f"{len(known)} known survivors, {len(bad)} not")
     sys.exit(1 if bad else 0)
 
 
