@@ -60,6 +60,11 @@ module tr_gearbox_formal
   logic [PositionWidth-1:0] dropped_q;
   logic [PositionWidth-1:0] beat_start_q;
   logic [PositionWidth-1:0] pending;
+  logic [WidthFill-1:0] stage_length;
+
+  // Length of the registered block from its one-hot option (none, S-1, S, S+1)
+  assign stage_length = dut.option_s1[3] ? WidthFill'(Samples + 1)
+      : dut.option_s1[1] ? WidthFill'(Samples - 1) : WidthFill'(Samples);
 
   always_comb begin
     case (block_window)
@@ -67,7 +72,7 @@ module tr_gearbox_formal
       SlipRetard: length_in = WidthFill'(Samples - 1);
       default: length_in = WidthFill'(Samples);
     endcase
-    pending = PositionWidth'(dut.fill_q) + (dut.valid_s1 ? PositionWidth'(dut.length_s1) : '0);
+    pending = PositionWidth'(dut.fill_q) + (dut.valid_s1 ? PositionWidth'(stage_length) : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,7 +130,7 @@ module tr_gearbox_formal
 
   assign consumed = sent_q + dropped_q;
   assign residue_offset = tracked_position - consumed;
-  assign stage_offset = tracked_position - (taken_q - PositionWidth'(dut.length_s1));
+  assign stage_offset = tracked_position - (taken_q - PositionWidth'(stage_length));
 
   always_comb begin
     if (started && rst_n && !clear) begin
@@ -134,16 +139,16 @@ module tr_gearbox_formal
             || dut.residue_q[PolX][index] == '0);
       end
       for (int index = 0; index <= Samples; index++) begin
-        assert (!dut.valid_s1 || WidthFill'(index) < dut.length_s1
+        assert (!dut.valid_s1 || WidthFill'(index) < stage_length
             || dut.sample_s1[PolX][index] == '0);
       end
-      stage_length_legal: assert (!dut.valid_s1 || (dut.length_s1 >= WidthFill'(Samples - 1)
-          && dut.length_s1 <= WidthFill'(Samples + 1)));
+      stage_length_legal: assert (!dut.valid_s1 || (stage_length >= WidthFill'(Samples - 1)
+          && stage_length <= WidthFill'(Samples + 1)));
       tracked_in_residue: assert (!(tracked_seen_q
           && residue_offset < PositionWidth'(dut.fill_q))
           || dut.residue_q[PolX][residue_offset[WidthFill-1:0]] == tracked_value_q);
       tracked_in_stage: assert (!(tracked_seen_q && dut.valid_s1
-          && stage_offset < PositionWidth'(dut.length_s1))
+          && stage_offset < PositionWidth'(stage_length))
           || dut.sample_s1[PolX][stage_offset[WidthFill-1:0]] == tracked_value_q);
       tracked_recorded: assert (tracked_seen_q || residue_offset >= taken_q - consumed);
     end
@@ -155,7 +160,7 @@ module tr_gearbox_formal
       conservation: assert (taken_q == sent_q + dropped_q + pending);
       fill_bound: assert (dut.fill_q <= WidthFill'(Residue));
       drop_only_when_full: assert (!dut.drop || (PositionWidth'(dut.fill_q) + (dut.valid_s1 ?
-          PositionWidth'(dut.length_s1) : '0) > PositionWidth'(Residue + Samples)));
+          PositionWidth'(stage_length) : '0) > PositionWidth'(Residue + Samples)));
       beat_when_available: assert (dut.fire == (pending >= PositionWidth'(Samples)));
       order_kept: assert (!(beat_valid && tracked_seen_q && beat_offset < PositionWidth'(Samples))
           || beat_sample[PolX][beat_offset[WidthFill-1:0]] == tracked_value_q);

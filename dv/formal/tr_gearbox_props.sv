@@ -15,7 +15,7 @@ module tr_gearbox_props
     input sample_t      [Pols-1:0][  Samples:0] block_sample,
     input slip_t                                block_window,
     input logic                                 valid_s1,
-    input logic         [WidthFill-1:0]         length_s1,
+    input logic         [          3:0]         option_s1,
     input logic         [WidthFill-1:0]         fill_q,
     input logic                                 fire,
     input logic                                 drop,
@@ -29,6 +29,11 @@ module tr_gearbox_props
   longint sent;
   longint dropped;
   longint pending;
+
+  // Length of the registered block from its one-hot option (none, S-1, S, S+1)
+  int length_s1;
+
+  assign length_s1 = option_s1[3] ? Samples + 1 : option_s1[1] ? Samples - 1 : Samples;
 
   always_comb begin
     case (block_window)
@@ -99,7 +104,7 @@ bind chd_tr_gearbox tr_gearbox_props #(
     .block_sample(block_sample),
     .block_window(block_window),
     .valid_s1    (valid_s1),
-    .length_s1   (length_s1),
+    .option_s1   (option_s1),
     .fill_q      (fill_q),
     .fire        (fire),
     .drop        (drop),
