@@ -96,6 +96,12 @@ module chd_mon_capture
   assign w_handshake = m_axi_wvalid && m_axi_wready;
   assign row_end = (word_q == words_q - 1'b1);
 
+  // Fetch the next row once the previous one is spent
+  logic row_fetch;
+
+  assign row_fetch = (state_q == StateAddress || state_q == StateData)
+      && !row_loaded_q && !row_requested_q;
+
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +201,7 @@ module chd_mon_capture
 
       // Row fetch ahead of the data phase
       if (state_q == StateAddress || state_q == StateData) begin
-        if (!row_loaded_q && !row_requested_q) begin
+        if (row_fetch) begin
           row_requested_q <= 1'b1;
         end else if (row_requested_q) begin
           row_requested_q <= 1'b0;
@@ -218,11 +224,8 @@ module chd_mon_capture
   logic ram_enable;
   logic [RowAddressWidth-1:0] ram_address;
   logic [RowWidth-1:0] ram_read_data;
-  logic row_fetch;
 
-  assign row_fetch = (state_q == StateAddress || state_q == StateData)
-      && !row_loaded_q && !row_requested_q;
-  assign ram_enable = capture_write || row_fetch;
+  assign ram_enable  = capture_write || row_fetch;
   assign ram_address = capture_write ? row_count_q[RowAddressWidth-1:0] : read_row_q;
 
   chd_ram_sp #(
