@@ -16,10 +16,12 @@ module chd_fe_chk
 
   localparam int Latency = 12;
 
-  // Every beat taken leaves after the fixed latency unless a soft reset intervenes
+  // Every beat taken leaves after the fixed latency unless a soft reset intervenes.
+  // Sample the reset in the antecedent too, because disable iff sees the reset
+  // already released at the edge that releases it, where a beat is not taken.
   property beat_leaves;
     @(posedge clk) disable iff (!rst_n)
-    adc_fe_valid && !ctl_dp_reset ##1 !ctl_dp_reset [* Latency] |-> fe_cdc_valid;
+    rst_n && adc_fe_valid && !ctl_dp_reset ##1 !ctl_dp_reset [* Latency] |-> fe_cdc_valid;
   endproperty
 
   assert property (beat_leaves)

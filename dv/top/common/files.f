@@ -6,4 +6,16 @@
 ../../bfm/chd_axil_master.sv
 ../../bfm/chd_axi_mem.sv
 ../../bind/chd_top_chk.sv
+../../bind/chd_fe_chk.sv
+../../bind/chd_cdc_chk.sv
+../../bind/chd_fft_chk.sv
+../../bind/chd_tr_chk.sv
+../../bind/chd_mimo_chk.sv
+../../bind/chd_foe_chk.sv
+../../bind/chd_cpr_chk.sv
+../../bind/chd_fsync_chk.sv
+../../bind/chd_llr_chk.sv
+../../bind/chd_mon_chk.sv
+../../bind/chd_ctl_chk.sv
+../../bind/chd_chain_chk.sv
 chd_top_harness.sv
