@@ -299,3 +299,73 @@ def clock_offset_checks(out, matched, record, meta, errors_per_superframe=16, sl
     if overflows:
         failures.append("TR_OVERFLOW_COUNT %d" % overflows)
     return failures
+
+
+def partial_superframe_checks(out, record, matched, meta, errors_per_part=16):
+    """Bit errors of the LLR beats outside complete superframes, at the place
+    that symbol continuity within each lock gives them.
+
+    The beats ahead of the first complete superframe of a lock and after its
+    last one are compared with the transmitted superframes before and after,
+    on the symbols that the port marks as data.
+    A lost or repeated symbol at a lock's edge shows up here, where the
+    complete-superframe match cannot see it.
+    """
+    failures = []
+    symbols = meta["symbols_per_beat"]
+    beats = framing.SUPERFRAME // symbols
+    width = 2 if meta["mode"] == "qpsk" else 4
+    tx, _ = vectors.load_truth(out)
+    sent = transmitted_superframes(tx, meta)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+    segments = lock_segments(record)
+    complete = {start + offset for start, _, _, _ in matched for offset in range(beats)}
+    for segment in sorted(set(segments.tolist())):
+        first = [entry for entry in matched if segments[entry[0]] == segment]
+        if not first:
+            continue
+        start, index = first[0][0], first[0][1]
+        parts = {}
+        for beat in np.flatnonzero(segments == segment):
+            if beat in complete:
+                continue
+            superframe, offset = divmod(int(beat) - start, beats)
+            superframe += index
+            if not 0 <= superframe < meta["superframes"]:
+                continue
+            span = slice(offset * symbols, (offset + 1) * symbols)
+            got = (record["llr"][beat, :, :, :width] < 0).astype(np.int8).transpose(1, 0, 2)
+            want = sent[:, superframe, span, :width]
+            keep = data[span] & (record["mask"][beat] != 0)
+            wrong, count = parts.get(superframe, (0, 0))
+            parts[superframe] = (wrong + int(np.sum(got[:, keep] != want[:, keep])),
+                                 count + int(np.sum(keep)) * 2 * width)
+        for superframe, (wrong, count) in sorted(parts.items()):
+            print("check: lock %d, part of superframe %d, %d bit errors in %d bits"
+                  % (segment, superframe, wrong, count))
+            if wrong > errors_per_part:
+                failures.append("part of superframe %d in lock %d has %d bit errors in %d bits"
+                                % (superframe, segment, wrong, count))
+    return failures
+
+
+def slip_positions(out, meta):
+    """Timing slips from the slip log, as (block, direction, superframe symbol).
+
+    Block k comes from ADC beat k after reset, and per *Dispersion
+    compensation* its S output samples are the ADC samples kS - S/2 to
+    kS + S/2, less tau and the front end's short filter delay. The symbol
+    given is the transmitted one at the block's centre, so it is good to a
+    few symbols.
+    """
+    symbols = meta["symbols_per_beat"]
+    slips = []
+    path = out / "slips.txt"
+    if not path.exists():
+        return None
+    for line in path.read_text().splitlines():
+        block, direction, _ = (int(word) for word in line.split())
+        centre = block * 2 * symbols * (1 + meta["clock_ppm"] * 1e-6) + meta["timing_offset"]
+        symbol = int(round(centre / 2 + meta["start_symbol"])) % framing.SUPERFRAME
+        slips.append((block, direction, symbol))
+    return slips

@@ -1,0 +1,52 @@
+# Timing slips in the training word's blocks, with no symbol lost or repeated
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import framing  # noqa: E402
+import toptest  # noqa: E402
+
+
+def training_slip_checks(out, matched, record, meta):
+    failures = toptest.clock_offset_checks(out, matched, record, meta)
+    notes = toptest.read_notes(out)
+    locked = toptest.note(notes, "lock_beat", failures)
+    played = toptest.note(notes, "beats_played", failures)
+    slips = toptest.slip_positions(out, meta)
+    if slips is None:
+        failures.append("no slip log")
+        return failures
+    if locked is None or played is None:
+        return failures
+
+    # Find the slips in lock whose block is centred on the training word
+    hits = 0
+    received = {index for _, index, _, _ in matched}
+    symbols = meta["symbols_per_beat"]
+    for block, direction, symbol in slips:
+        in_lock = locked <= block < played - 2 * framing.SUPERFRAME // symbols
+        in_word = symbol < framing.TRAINING
+        superframe = int(round(block * symbols * (1 + meta["clock_ppm"] * 1e-6)
+                               + meta["start_symbol"])) // framing.SUPERFRAME
+        if in_lock and in_word:
+            hits += 1
+            if superframe not in received:
+                failures.append("superframe %d, whose training word slipped, was not received"
+                                % superframe)
+        print("check: %s slip in block %d, centred on symbol %d%s%s"
+              % ("advance" if direction > 0 else "retard", block, symbol,
+                 ", in lock" if in_lock else "", ", training word" if in_word else ""))
+    print("check: %d slips in lock in a training-word block" % hits)
+    if not hits:
+        failures.append("no timing slip in lock fell in a block of the training word")
+
+    # One lock to the end, and every beat of it in place
+    if len(set(toptest.lock_segments(record).tolist())) != 1:
+        failures.append("frame lock lost and found again")
+    failures += toptest.partial_superframe_checks(out, record, matched, meta)
+    return failures
+
+
+if __name__ == "__main__":
+    toptest.check_chain(sys.argv[1:], extra=training_slip_checks)
