@@ -36,6 +36,7 @@ class Channel:
     phase_jumps: tuple = ()
     signal_loss: tuple = ()
     saturation: tuple = ()
+    same_symbols: tuple = ()
 
     def to_json(self):
         return json.dumps(dataclasses.asdict(self), indent=1)
@@ -235,6 +236,11 @@ def build(channel, superframes, seed, switch=None):
     for name in ("points", "bits", "sent", "kinds"):
         tx[name] = np.roll(tx[name], -start, axis=1)
     tx["start_symbol"] = start
+
+    # Send the X symbols on Y in each window, given as (stream symbol, length)
+    for first, length in channel.same_symbols:
+        for name in ("points", "bits", "sent"):
+            tx[name][1, first:first + length] = tx[name][0, first:first + length]
     adc, truth = emulate(channel, tx["points"], seed)
     tx.update(truth)
     return adc, tx
