@@ -1,0 +1,3 @@
+-F ../common/files.f
+../common/chd_slip_log.sv
+tb.sv
