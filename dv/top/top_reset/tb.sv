@@ -144,6 +144,15 @@ module tb
         @(posedge h.clk);
         h.u_adc.drive_value(8'd0, 0);
       end
+      begin
+        longint unsigned taken_at;
+        wait (h.s_axil_bvalid === 1'b1);
+        taken_at = h.u_axil.cycle;
+        h.u_axil.read(h.RegControl, data, resp, 1);
+        h.check(h.u_axil.ar_cycle == taken_at, "read after the soft reset not taken at once");
+        h.check(resp == 2'b00 && data == 32'h0, $sformatf(
+                "CONTROL reads %h with response %0d after the soft reset", data, resp));
+      end
     join
     expect_power(BeatPower, "beat at the edge after the soft reset ends");
     h.expect_read(h.RegCdFixed, 32'hFFFF, 32'h0123, "CD_FIXED across the soft reset");
