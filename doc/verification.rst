@@ -19,8 +19,10 @@ Every top-level test instantiates ``chd_top_harness``
 (``dv/top/common/chd_top_harness.sv``), which holds the design, one bus
 functional model per port and the tasks that the tests share (reset, register
 access, fixed-dispersion set-up, lock wait and a status report). The port
-checker ``chd_top_chk`` is bound to ``chd_top`` from ``dv/bind/chd_top_chk.sv``
-and runs in every top-level test.
+checker ``chd_top_chk`` is bound to ``chd_top`` from ``dv/bind/chd_top_chk.sv``.
+The top-level file list ``dv/top/common/files.f`` also binds every unit
+checker of ``dv/bind`` and the symbol count checker ``chd_chain_chk``, so all
+of them run in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -52,6 +54,16 @@ and runs in every top-level test.
      - ``dv/bind/chd_top_chk.sv``
      - Concurrent assertions on the AXI4-Lite slave, the AXI4 master, the
        LLR port and the reset rules (see Invariants and corner cases).
+   * - Symbol count checker
+     - ``dv/bind/chd_chain_chk.sv``
+     - Bound to chd_tr. Counts the ADC beats taken at the top-level port
+       (through an upward reference to ``chd_top.adc_valid``), the blocks that
+       reach chd_tr with their slip windows, and the beats that leave and are
+       dropped by the gearbox (see Invariants and corner cases).
+   * - Slip log
+     - ``dv/top/common/chd_slip_log.sv``
+     - Bound to chd_tr by the slip corner tests only. Writes the number of
+       every block that carries a slip window to ``slips.txt``.
 
 A test can place two harnesses side by side. The parameter ``FilePrefix``
 names the output files of the second one, so that both can write into one
@@ -272,8 +284,9 @@ Tests
        reset taken at edge 3, registers back at their reset values, soft reset
        in mid-traffic with the LLR port idle, beats up to the releasing edge
        ignored and a beat at the edge after it taken (seen in ``FE_POWER``,
-       whose value follows the chd_fe formula), and AXI4-Lite accesses during
-       the soft reset
+       whose value follows the chd_fe formula) with a read of ``CONTROL``
+       presented in the same cycle and taken at that edge, and AXI4-Lite
+       accesses during the soft reset
    * - ``top_random_init``
      - Start from a random state (``sim.opts``), then reset values of the
        control and status registers, idle ports, and 400 beats of traffic
@@ -339,6 +352,60 @@ Tests
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
        end, at least two superframes after the burst and at most 16 bit
        errors in every superframe away from it
+   * - ``top_qpsk_slip_training``
+     - DP-QPSK at 20 dB and full rate with the symbol clock 61 ppm slow,
+       which is one sample of drift per superframe, so that the timing slips
+       keep their place in the superframe. The start symbol places the slips
+       of seed 1 near the training word. From the slip log, at least one
+       slip in lock must fall in a block centred on the training word (the
+       block of ADC beat ``k`` holds ADC samples ``kS - S/2`` to
+       ``kS + S/2``, per *Dispersion compensation*), and its superframe must
+       be received. One lock to the end, every superframe in order with at
+       most 16 bit errors, the beats at the edges of the lock in place,
+       ``TR_SLIP_COUNT`` within two of the offset's slips,
+       ``TR_OVERFLOW_COUNT``, ``FSYNC_SLIP_COUNT`` and
+       ``FSYNC_PILOT_ERROR_COUNT`` zero
+   * - ``top_qpsk_slip_pilot_edge``
+     - DP-QPSK at 20 dB and full rate with the symbol clock 100 ppm slow. Each
+       slip moves the block edges one sample along the symbol stream, and at
+       P = 16 every pilot sits at the same place in its block, so once the net
+       slip count in lock has taken all ``S`` values, a pilot's two samples
+       have fallen in two blocks for at least one of them. The test requires
+       each of the ``S`` values to hold for at least one pilot spacing, and
+       then the checks of ``top_qpsk_slip_training``
+   * - ``top_qpsk_singular``
+     - DP-QPSK at 20 dB with the X symbols sent on Y from ADC beat 1,600 to
+       3,100, after the clock step (whose timing detector needs both
+       polarizations), so that both equalizer outputs carry one
+       polarization in the CMA, FOE and frame steps. ``MIMO_SINGULARITY_COUNT``
+       must rise in that window, frame lock must come only after it, no
+       re-seed may follow in lock, ``IRQ_STATUS.singularity`` must be set, and
+       every superframe must decode on both outputs with at most 16 bit errors
+   * - ``top_qpsk_overflow``
+     - DP-QPSK at 20 dB and full rate with the symbol clock 100 ppm fast, over
+       64 superframes, which the framing specification does not allow and
+       which must overflow the gearbox (*Timing recovery*, Gearbox). No
+       overflow before the first lock. Polled every 32 cycles,
+       ``TR_STATUS.overflow`` must be set exactly when ``TR_OVERFLOW_COUNT``
+       is nonzero, the count must rise by one per drop, and each drop must
+       take the sequencer from track to the frame step, with lock back within
+       3,000 ADC beats. At least one drop, ``IRQ_STATUS.gearbox_overflow``
+       set, the count within one of ``(slips - S - 1) / S`` (the first drop
+       needs ``2S + 1`` surplus samples from an empty residue, each later one
+       ``S``), one lock at the LLR port per drop plus one, every superframe
+       in order with at most 16 bit errors and the beats at the edges of each
+       lock in place
+   * - ``top_reset_lock``
+     - DP-QPSK at 20 dB in lock. A hard reset asserted between edges in the
+       middle of a superframe, with beats flowing and a read of
+       ``SEQ_CONTROL`` presented in the cycle after edge 2 and taken at
+       edge 3, then the registers at their reset values, set-up and lock
+       again. A soft reset in the middle of a superframe, with no LLR beat
+       while it is set and a read of ``CONTROL`` presented in the cycle after
+       the clearing write is performed, then ``CD_FIXED`` kept,
+       ``TR_SLIP_COUNT`` cleared and lock again. At least two clean
+       superframes in each of the three locks, nothing at the port during
+       either reset and the beats at the edges of each lock in place
    * - ``top_qpsk_p128_short``
      - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
        3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
@@ -352,10 +419,15 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 Every top-level test passes except ``top_soft_reset_traffic``, which is
-listed as a known issue in ``dv/tests.list`` (see Known issues). ``top_random_init`` runs with seed 2,
+listed as a known issue in ``dv/tests.list`` (see Known issues). The slip,
+overflow, singularity and reset-in-lock tests run at P = 16 only. At P = 128
+a superframe is 64 beats and a block holds 128 symbols, so the training word
+sits in one or two blocks, but a run long enough for the slips and the
+overflow takes too long for ``make test``, and these cases have not been run
+at that size. ``top_random_init`` runs with seed 2,
 whose start state once exposed an interrupt that was high in reset.
 
-.. list-table:: Chain test results at P = 16
+.. list-table:: Chain test results at P = 16 (``make test``)
    :header-rows: 1
 
    * - Test
@@ -382,6 +454,29 @@ whose start state once exposed an interrupt that was high in reset.
      - 3,182 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+   * - ``top_qpsk_slip_training``
+     - 3,182 beats
+     - 22 timing slips, one of them in lock in the block centred on symbol
+       57 of the training word, no bit error in 544,068 bits
+   * - ``top_qpsk_slip_pilot_edge``
+     - 2,627 beats
+     - 45 timing slips, 37 of them in lock, all 32 block-edge phases held for
+       a pilot spacing or more, no pilot error, no bit error in 768,096 bits
+   * - ``top_qpsk_overflow``
+     - 3,182 beats
+     - drops after 21,550 and 31,559 ADC beats with 101 slips in all, as the
+       residue rule gives, lock again 1,583 and 753 beats after them, no bit
+       error in 1,568,196 bits
+   * - ``top_qpsk_singular``
+     - 4,284 beats
+     - no re-seed before both polarizations carry X at beat 1,600 (in the
+       CMA step), 13 re-seeds by beat 3,100 and one more before lock, none
+       in lock, no bit error in 320,040 bits
+   * - ``top_reset_lock``
+     - 3,182 beats, then 2,786 beats after the hard reset and 2,805 after
+       the soft reset
+     - both first-cycle reads taken at the first edge, no bit error in
+       288,036 bits
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -612,24 +707,34 @@ Invariants and corner cases
      - ``chd_top_chk``, LLR sink
    * - Data mask equal to the framing layout
      - LLR sink
-   * - Symbol conservation through slips and the gearbox
-     - The chain tests require consecutive received superframes to be
-       consecutive transmitted ones, ``top_qpsk_ppm_plus`` and
-       ``top_qpsk_ppm_minus`` also at most 16 bit errors in each, which a
-       lost or repeated symbol far exceeds, and a timing slip count that
-       matches the clock offset
-   * - LLR sign equals the hard decision
-     - In part: nonzero on data symbols at the port. The decision is internal,
-       so the sign rule itself is left to a bound unit checker
-   * - Phase continuous across beats
-     - Not yet written at the top level
+   * - Symbol conservation through slips and the gearbox. ``2P`` times the
+       ADC beats taken, plus advance slips and less retard slips, equals
+       twice the symbols that leave the gearbox, plus dropped beats, the
+       gearbox residue and the beats still in chd_fe and chd_cdc. Every beat
+       taken becomes one block, and none is left in flight 256 cycles after
+       the last beat
+     - ``chd_chain_chk`` and the sample count of ``chd_tr_chk``, every
+       top-level test. At the port, the chain tests also require consecutive
+       received superframes to be consecutive transmitted ones, and the slip
+       and overflow tests check the beats at the edges of each lock
+   * - LLR sign equals the hard decision of the demapper's input symbol on
+       every unmasked position, except positions 2 and 3 in QPSK
+     - ``chd_llr_chk``, every top-level test, and ``chd_top_chk`` for the
+       rest of the LLR rules at the port
+   * - Phase continuous across beats. The first unwrapped sub-block phase of
+       a beat lies within a quarter turn of the previous beat's carry, except
+       after a restart
+     - ``chd_cpr_chk``, every top-level test
    * - A slip in the same block as the training word
-     - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word).
-       A timing slip placed there is not yet written
+     - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word),
+       ``top_qpsk_slip_training`` (timing slips in the blocks of the training
+       word)
    * - A pilot straddling a beat edge after a slip
-     - Not yet written
+     - ``top_qpsk_slip_pilot_edge`` (a pilot's two samples in two blocks)
    * - Both equalizer outputs locking to one polarization
-     - Not yet written
+     - ``top_qpsk_singular``
+   * - Gearbox overflow at full rate with the symbol clock 100 ppm fast
+     - ``top_qpsk_overflow``
    * - An ADC saturation burst
      - ``top_adc_saturation``
    * - Loss of signal mid-superframe
@@ -640,7 +745,7 @@ Invariants and corner cases
    * - Configuration and mode port after a soft reset in traffic
      - ``top_soft_reset_traffic``
    * - Reset and an access in the first cycle after it ends, for each reset
-     - ``top_reset``
+     - ``top_reset`` (out of lock), ``top_reset_lock`` (in lock)
 
 Known issues
 ------------
