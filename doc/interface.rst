@@ -619,7 +619,7 @@ Block control and acquisition, 0x0000
      - error_power
      - RW
      - 4096
-     - CMA step ends when chd_mimo's error power is below this in QPSK mode
+     - CMA step ends when the error power of each chd_mimo output is below this in QPSK mode
    * - 0x005C
      - CMA_THRESHOLD
      - 31:16
@@ -1074,10 +1074,17 @@ Equalizer (chd_mimo), 0x0400
    * - 0x0410
      - MIMO_ERROR_POWER
      - 15:0
-     - error_power
+     - error_power_x
      - RO
      - 0
-     - Averaged CMA or RDE error power
+     - Averaged CMA or RDE error power of output X
+   * - 0x0410
+     - MIMO_ERROR_POWER
+     - 31:16
+     - error_power_y
+     - RO
+     - 0
+     - Averaged CMA or RDE error power of output Y
    * - 0x0414
      - MIMO_SINGULARITY_COUNT
      - 15:0

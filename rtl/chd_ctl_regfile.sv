@@ -204,7 +204,7 @@ module chd_ctl_regfile
     reg_word[SelMimoSingularity] = {24'd0, shadow_q.mimo.singularity_threshold};
     reg_word[SelMimoTapSelect] = {20'd0, live_q.tap_index, 6'd0, live_q.tap_filter};
     reg_word[SelMimoTap] = {4'd0, mimo_ctl_status.tap.im, 4'd0, mimo_ctl_status.tap.re};
-    reg_word[SelMimoErrorPower] = {16'd0, mimo_ctl_status.error_power};
+    reg_word[SelMimoErrorPower] = {mimo_ctl_status.error_power[1], mimo_ctl_status.error_power[0]};
     reg_word[SelMimoSingularityCount] = {16'd0, mimo_ctl_status.singularity_count};
     reg_word[SelFoeControl] = {
       20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift

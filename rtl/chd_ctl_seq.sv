@@ -56,7 +56,7 @@ module chd_ctl_seq
   logic [15:0] metric_q;
   logic metric_valid_q;
   logic tr_locked_q;
-  logic [15:0] error_power_q;
+  logic [Pols-1:0][15:0] error_power_q;
   logic coarse_done_q;
   logic fsync_locked_q;
   logic [7:0] pilot_increment_q;
@@ -129,6 +129,8 @@ module chd_ctl_seq
   logic held;
   logic phase_beat;
   logic [15:0] cma_threshold;
+  logic [Pols-1:0] output_converged;
+  logic cma_converged;
   logic low_beat;
   logic signal_count_done;
   logic loss_detect;
@@ -157,6 +159,13 @@ module chd_ctl_seq
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
+
+  // Judge each output alone
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_converged
+    assign output_converged[pol] = (error_power_q[pol] < cma_threshold);
+  end
+
+  assign cma_converged = &output_converged;
 
   // Signal presence counts consecutive beats on one side of the threshold
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
@@ -281,7 +290,7 @@ module chd_ctl_seq
               phase_go   = 1'b1;
               phase_next = PhaseRun;
             end
-          end else if (settled && beat_q && (error_power_q < cma_threshold)) begin
+          end else if (settled && beat_q && cma_converged) begin
             go = 1'b1;
             go_step = StepFoe;
           end

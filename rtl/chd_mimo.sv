@@ -33,7 +33,8 @@ module chd_mimo
   localparam int GradientWidth = GradientTermWidth + Log2Symbols;
   localparam int CoarseWidth = XgWidth - 1;
   localparam int TapCopies = (P + TapCopySymbols - 1) / TapCopySymbols;
-  localparam int DispersionWidth = DgWidth + Log2Symbols + 1;
+  localparam int DispersionWidth = DgWidth + Log2Symbols - 1;
+  localparam int DispersionStages = csa_stages(P, GradientLevelsPerStage);
   localparam int PowerAverageWidth = 16;
   localparam int CfgWidth = $bits(mimo_cfg_t);
 
@@ -414,52 +415,55 @@ module chd_mimo
     end
   end
 
-  // Error power
-  logic [GradientOperands-1:0][DispersionWidth-1:0] dispersion_operand;
-  logic [DispersionWidth-1:0] dispersion_sum;
-  logic [DispersionWidth-1:0] dispersion_carry;
-  logic [DispersionWidth-1:0] dispersion_total_q;
-  logic [PowerAverageWidth-1:0] error_power_q;
-  logic signed [PowerAverageWidth+1:0] power_mean;
-  logic signed [PowerAverageWidth+1:0] power_delta;
+  // Error power per output
+  logic [Pols-1:0][PowerAverageWidth-1:0] error_power;
 
-  always_comb begin
-    for (int pol = 0; pol < Pols; pol++) begin
-      for (int symbol = 0; symbol < P; symbol++) begin
-        dispersion_operand[pol*P+symbol] = DispersionWidth'(dispersion[pol][symbol]);
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_error_power
+    logic [PowerAverageWidth-1:0] error_power_q;
+    logic [P-1:0][DispersionWidth-1:0] dispersion_operand;
+    logic [DispersionWidth-1:0] dispersion_sum;
+    logic [DispersionWidth-1:0] dispersion_carry;
+    logic [DispersionWidth-1:0] dispersion_total_q;
+    logic signed [PowerAverageWidth+1:0] power_mean;
+    logic signed [PowerAverageWidth+1:0] power_delta;
+
+    for (genvar symbol = 0; symbol < P; symbol++) begin : g_operand
+      assign dispersion_operand[symbol] = DispersionWidth'(dispersion[pol][symbol]);
+    end
+
+    chd_mimo_csa_tree #(
+        .Operands      (P),
+        .Width         (DispersionWidth),
+        .LevelsPerStage(GradientLevelsPerStage)
+    ) u_dispersion_tree (
+        .clk         (clk),
+        .level_enable(valid_q[ErrorStage+DispersionStages-1:ErrorStage]),
+        .operand     (dispersion_operand),
+        .sum_vector  (dispersion_sum),
+        .carry_vector(dispersion_carry)
+    );
+
+    always_ff @(posedge clk) begin
+      if (valid_q[ErrorStage+DispersionStages]) begin
+        dispersion_total_q <= dispersion_sum + dispersion_carry;
       end
     end
-  end
 
-  chd_mimo_csa_tree #(
-      .Operands      (GradientOperands),
-      .Width         (DispersionWidth),
-      .LevelsPerStage(GradientLevelsPerStage)
-  ) u_dispersion_tree (
-      .clk         (clk),
-      .level_enable(valid_q[ErrorStage+GradientStages-1:ErrorStage]),
-      .operand     (dispersion_operand),
-      .sum_vector  (dispersion_sum),
-      .carry_vector(dispersion_carry)
-  );
+    // Scale the beat mean
+    assign power_mean  = (PowerAverageWidth + 2)'(dispersion_total_q) <<< (8 - Log2Symbols);
+    assign power_delta = power_mean - (PowerAverageWidth + 2)'(error_power_q);
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ErrorStage+GradientStages]) begin
-      dispersion_total_q <= dispersion_sum + dispersion_carry;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        error_power_q <= '0;
+      end else if (ctl_dp_reset) begin
+        error_power_q <= '0;
+      end else if (valid_q[ErrorStage+DispersionStages+1]) begin
+        error_power_q <= PowerAverageWidth'($signed({2'b00, error_power_q}) + (power_delta >>> 4));
+      end
     end
-  end
 
-  assign power_mean  = (PowerAverageWidth + 2)'(dispersion_total_q) <<< (7 - Log2Symbols);
-  assign power_delta = power_mean - (PowerAverageWidth + 2)'(error_power_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_power_q <= '0;
-    end else if (ctl_dp_reset) begin
-      error_power_q <= '0;
-    end else if (valid_q[ErrorStage+GradientStages+1]) begin
-      error_power_q <= PowerAverageWidth'($signed({2'b00, error_power_q}) + (power_delta >>> 4));
-    end
+    assign error_power[pol] = error_power_q;
   end
 
   // Singularity detection and re-seed
@@ -523,7 +527,7 @@ module chd_mimo
   end
 
   assign mimo_ctl_status.tap = tap_readback_q;
-  assign mimo_ctl_status.error_power = error_power_q;
+  assign mimo_ctl_status.error_power = error_power;
   assign mimo_ctl_status.singularity_count = singularity_count_q;
 
 endmodule

@@ -263,7 +263,7 @@ package chd_pkg;
 
   typedef struct packed {
     tap_t tap;
-    logic [15:0] error_power;
+    logic [Pols-1:0][15:0] error_power;
     counter_t singularity_count;
   } mimo_status_t;
 

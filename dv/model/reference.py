@@ -232,7 +232,7 @@ class Equalizer:
         self.reset_taps()
         self.history = np.zeros((2, 13), dtype=complex)
         self.update_enable = False
-        self.error_power = 0.0
+        self.error_power = np.zeros(2)
         self.reseeds = 0
         self.window = []
         positions = 2 * np.arange(symbols)[:, None] - 13 + np.arange(self.TAPS)[None, :]
@@ -260,7 +260,7 @@ class Equalizer:
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
         if self.update_enable:
             self.taps += gradient * 2.0 ** (11 - math.log2(self.symbols)) * self.mu / 2 ** 26
-        self.error_power += (np.mean(np.abs(step)) * 256 - self.error_power) / 16
+        self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
 
@@ -664,7 +664,7 @@ class Chain:
             self.equalizer.update_enable = not held
             if held:
                 self.equalizer.reset_taps()
-            if testable and self.equalizer.error_power < self.cma_threshold:
+            if testable and np.all(self.equalizer.error_power < self.cma_threshold):
                 following = "foe"
         elif self.step == "foe":
             if self.step_beats == self.settle + 1:

@@ -346,7 +346,7 @@ module tb
         value[11:0]  = mimo_status.tap.re;
         value[27:16] = mimo_status.tap.im;
       end
-      16'h0410: value = 32'(mimo_status.error_power);
+      16'h0410: value = {mimo_status.error_power[1], mimo_status.error_power[0]};
       16'h0414: value = 32'(mimo_status.singularity_count);
       16'h0504: value = 32'(foe_status.nco_freq) & 32'hFF_FFFF;
       16'h0508: value = 32'(foe_status.coarse_done);
@@ -652,6 +652,8 @@ module tb
   bit pilot_errors_on = 1'b0;
   int beat_percent = 100;
   logic [15:0] mimo_converged_power = 16'h0100;
+  int mimo_converge_count[2] = '{20, 20};
+  logic [15:0] mimo_open_power = 16'h8000;
   int cd_true = 1234;
   cd_t plant_cd = '0;
   int coef_timer = 0;
@@ -691,8 +693,11 @@ module tb
 
       if (mimo_ctrl.tap_reset) mimo_count = 0;
       else if (mimo_ctrl.update_enable) mimo_count++;
-      mimo_status.error_power = mimo_ctrl.tap_reset ? 16'hFFFF
-          : ((mimo_allow && mimo_count >= 20) ? mimo_converged_power : 16'h8000);
+      for (int pol = 0; pol < 2; pol++) begin
+        mimo_status.error_power[pol] = mimo_ctrl.tap_reset ? 16'hFFFF
+            : ((mimo_allow && mimo_count >= mimo_converge_count[pol]) ? mimo_converged_power
+            : mimo_open_power);
+      end
 
       // Restart the coarse window on every load, as chd_foe does
       if (foe_ctrl.loop_reset) foe_count = -1;
@@ -824,7 +829,7 @@ module tb
     fe_status = fe_status_t'({$urandom, $urandom, $urandom});
     cdc_status = cdc_status_t'($urandom);
     tr_status = tr_status_t'({$urandom, $urandom, $urandom, $urandom});
-    mimo_status = mimo_status_t'({$urandom, $urandom});
+    mimo_status = mimo_status_t'({$urandom, $urandom, $urandom});
     foe_status = foe_status_t'($urandom);
     cpr_status = cpr_status_t'($urandom);
     fsync_status =
@@ -1670,6 +1675,60 @@ module tb
     $display("tb: CMA threshold %s", (errors == failures) ? "passed" : "FAILED");
   endtask
 
+  // Converge one equalizer output long after the other
+  task automatic scenario_cma_per_output();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    int late;
+    int settle;
+    $display("tb: CMA exit waits for each output");
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    // Keep the mean of the two outputs below the 16QAM threshold while one is above it
+    mimo_converged_power = 16'd1000;
+    mimo_open_power = 16'd6000;
+    write_ok(RegTimeoutCma, 32'd4096);
+    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegMode, 32'h1);
+    for (int pol = 0; pol < 2; pol++) begin
+      late = 300 + 100 * pol;
+      mimo_converge_count[pol] = late;
+      mimo_converge_count[1-pol] = 20;
+
+      // Restart and follow the path to track
+      write_ok(RegSeqControl, 32'h32);
+      wait_step(StepIdleValue, 50, "sequencer disabled");
+      write_ok(RegCommand, 32'h1);
+      write_ok(RegSeqControl, 32'h33);
+      trace_steps(StepTrackValue, 2000, trace);
+      check(trace[$] == StepTrackValue, $sformatf("late output %0d path %s", pol, trace_text(trace)
+            ));
+      read_value(RegStepBeatsCma, value);
+      $display("tb: output %0d converges %0d cycles into the CMA step, which lasts %0d beats", pol,
+               late, value);
+
+      // The run phase starts after the hold, and the late output's power is sampled once more
+      settle = int'(model[RegSettleBeats[15:2]][15:0]);
+      check(int'(value) >= settle + late && int'(value) <= settle + late + 4, $sformatf(
+            "CMA step of %0d beats, hold %0d, output %0d converged after %0d",
+            value,
+            settle,
+            pol,
+            late
+            ));
+      read_value(RegIrqStatus, value);
+      check(!value[8], "CMA step timed out");
+    end
+    mimo_converge_count = '{20, 20};
+    mimo_converged_power = 16'h0100;
+    mimo_open_power = 16'h8000;
+    write_ok(RegMode, 32'h0);
+    write_ok(RegIrqStatus, 32'h1FF);
+    check_step_outputs = 1'b0;
+    $display("tb: CMA per output %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
+
   // Force power-up values into the flops, because the simulator's random start covers chd_top only
   task automatic scenario_random_start();
     chd_ctl_pkg::live_set_t live;
@@ -1865,6 +1924,7 @@ module tb
     scenario_sequencer();
     scenario_clock_hold();
     scenario_cma_threshold();
+    scenario_cma_per_output();
     scenario_resets();
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

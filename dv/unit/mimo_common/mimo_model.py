@@ -45,7 +45,7 @@ class MimoModel:
         self.filter_acc = spike_taps()
         self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
         self.pending = {}
-        self.error_power = 0
+        self.error_power = [0, 0]
         index = 2 * np.arange(self.p)[:, None] + np.arange(TAPS)[None, :]
         self.window_index = index
 
@@ -53,7 +53,7 @@ class MimoModel:
         self.acc = spike_taps()
         self.history[:] = 0
         self.pending = {}
-        self.error_power = 0
+        self.error_power = [0, 0]
 
     def hold_filter_taps(self):
         """The filter reads copies of the taps loaded a cycle after the accumulators."""
@@ -117,8 +117,9 @@ class MimoModel:
         mu = mu_rde if use_rde else mu_cma
         step = (grad << (11 - self.log2p)) >> mu
         self.pending[cycle + self.delay] = step
-        m = int(np.sum(np.abs(dg))) << (7 - self.log2p)
-        self.error_power = self.error_power + ((m - self.error_power) >> 4)
+        for pol in range(2):
+            m = int(np.sum(np.abs(dg[pol]))) << (8 - self.log2p)
+            self.error_power[pol] += (m - self.error_power[pol]) >> 4
         return z, zg, p
 
 

@@ -119,9 +119,9 @@ module tb
           end
         end
         1: begin
-          if (mimo_ctl_status.error_power != 16'(value)) begin
-            $error("cycle %0d: error power %0d, expected %0d", cycle, mimo_ctl_status.error_power,
-                   value);
+          if (mimo_ctl_status.error_power[0] != 16'(value)) begin
+            $error("cycle %0d: error power of X %0d, expected %0d", cycle,
+                   mimo_ctl_status.error_power[0], value);
             errors++;
           end
         end
@@ -142,6 +142,13 @@ module tb
         4: begin
           if (mimo_foe_valid !== 1'b0) begin
             $error("cycle %0d: output valid during soft reset", cycle);
+            errors++;
+          end
+        end
+        5: begin
+          if (mimo_ctl_status.error_power[1] != 16'(value)) begin
+            $error("cycle %0d: error power of Y %0d, expected %0d", cycle,
+                   mimo_ctl_status.error_power[1], value);
             errors++;
           end
         end
@@ -302,9 +309,10 @@ module tb
       if (mimo_foe_valid) compare_beat();
       check_status();
       if (cycle % 500 == 0) begin
-        $display("cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d, count %0d",
-                 cycle, out_beats, checks, errors, mimo_ctl_status.error_power,
-                 mimo_ctl_status.singularity_count);
+        $display(
+            "cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d %0d, count %0d",
+            cycle, out_beats, checks, errors, mimo_ctl_status.error_power[0],
+            mimo_ctl_status.error_power[1], mimo_ctl_status.singularity_count);
       end
     end
 

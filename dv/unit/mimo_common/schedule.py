@@ -11,6 +11,7 @@ DECISION_DELAY = 12
 ENERGY_START = 1
 REFLECT_AT = 34
 LOAD_AT = 35
+POWER_DELAY = 13
 
 
 class Singularity:
@@ -63,10 +64,11 @@ def active_configuration(schedule, rows):
     return after
 
 
-def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
+def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, power_every=0):
     """schedule: list of dicts, one per cycle, with optional 'samples' and control fields.
 
     readback: cycles at which the tap selected in that cycle is checked.
+    power_every: check both error powers after every so many input beats (0 for none).
     Returns the model, the expected output beats (tag, z), the writer and the re-seed events.
     """
     model = MimoModel(symbols_per_beat)
@@ -78,7 +80,10 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
     sing = Singularity(model.log2p)
     correlation_delay = 13 + model.log2p
     pending = []
+    power_checks = []
+    power_delay = POWER_DELAY + model.log2p // 2
     count = 0
+    beats = 0
     for cycle, entry in enumerate(schedule):
         model.hold_filter_taps()
         row = rows[cycle]
@@ -138,6 +143,9 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
                                       mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"])
             pending.append((cycle, row["out_beat"], z))
+            beats += 1
+            if power_every and beats % power_every == 0:
+                power_checks.append((cycle + power_delay, list(model.error_power)))
             sing.queue.append((cycle + CORRELATION_ENTRY, cycle + correlation_delay,
                                beat_correlation(zg, power)))
 
@@ -169,8 +177,14 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True):
         if cycle + OUTPUT_LATENCY <= last:
             writer.output(tag, z)
             outputs.append((tag, z))
+    writer.power_trace = [item for item in power_checks if item[0] <= last]
+    for cycle, power in power_checks:
+        if cycle <= last:
+            writer.check(cycle, 1, power[0])
+            writer.check(cycle, 5, power[1])
     if final_status:
-        writer.check(last, 1, model.error_power)
+        writer.check(last, 1, model.error_power[0])
+        writer.check(last, 5, model.error_power[1])
         writer.check(last, 2, count)
     writer.write()
     return model, outputs, writer, sing.events

@@ -17,6 +17,7 @@ SOURCE_OUTPUT_VALID = 4
 READ_TAP = 0
 READ_COUNT = 2
 READ_POWER = 1
+READ_POWER_Y = 5
 
 
 def main():
@@ -57,6 +58,7 @@ def main():
         writer.check(cycle, SOURCE_OUTPUT_VALID, 0)
     for cycle in readback:
         writer.check(cycle, READ_POWER, 0)
+        writer.check(cycle, READ_POWER_Y, 0)
         writer.check(cycle, READ_COUNT, 0)
     writer.write()
     print(f"gen: {len(outputs)} expected output beats, re-seeds {events}")

@@ -92,11 +92,12 @@ def main():
 
     # Equalizer convergence
     cma = notes["cma_done_beat"][-1] - notes["cma_beat"][-1]
-    power = status[-TAIL_BEATS:, 2]
-    print("check: CMA below %d after %d beats, final error power %d to %d"
-          % (CMA_THRESHOLD[mode], cma, power.min(), power.max()))
-    checks.expect(power.max() < CMA_THRESHOLD[mode],
-                  "error power stays below %d" % CMA_THRESHOLD[mode])
+    for name, column in (("X", 2), ("Y", 15)):
+        power = status[-TAIL_BEATS:, column]
+        print("check: CMA below %d after %d beats, final error power of %s %d to %d"
+              % (CMA_THRESHOLD[mode], cma, name, power.min(), power.max()))
+        checks.expect(power.max() < CMA_THRESHOLD[mode],
+                      "error power of %s stays below %d" % (name, CMA_THRESHOLD[mode]))
     _, equalized = read_symbols(out / "mimo.txt", symbols)
     tail = equalized[:, -TAIL_BEATS * symbols:]
     mean_power = np.mean(np.abs(tail) ** 2, axis=1)

@@ -266,13 +266,14 @@ module tb #(
   // Log the status and the symbols at each unit boundary
   always @(posedge clk) begin
     if (mimo_foe_valid && status_file != 0) begin
-      $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
-                beats, mimo_ctl_status.error_power, mimo_ctl_status.singularity_count,
+      $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                cycle, beats, mimo_ctl_status.error_power[0], mimo_ctl_status.singularity_count,
                 $signed(foe_ctl_status.nco_freq), foe_ctl_status.coarse_done,
                 $signed(cpr_ctl_status.phase_slope), fsync_ctl_status.word_found,
                 fsync_ctl_status.locked, fsync_ctl_status.quadrant_x, fsync_ctl_status.quadrant_y,
                 fsync_ctl_status.slip_count, fsync_ctl_status.pilot_error_count,
-                fsync_ctl_status.pilot_count, llr_ctl_status.noise_variance);
+                fsync_ctl_status.pilot_count, llr_ctl_status.noise_variance,
+                mimo_ctl_status.error_power[1]);
     end
     if (mimo_foe_valid && mimo_file != 0) begin
       $fwrite(mimo_file, "%0d", cycle);
@@ -325,9 +326,12 @@ module tb #(
     ctl_mimo_ctrl.tap_reset <= 1'b0;
     ctl_mimo_ctrl.update_enable <= 1'b1;
     wait_beats(SettleBeats);
-    while (mimo_ctl_status.error_power >= cma_threshold) @(posedge clk);
-    $display("[%0d] CMA converged at beat %0d, error power %0d", cycle, beats,
-             mimo_ctl_status.error_power);
+    while ((mimo_ctl_status.error_power[0] >= cma_threshold)
+        || (mimo_ctl_status.error_power[1] >= cma_threshold)) begin
+      @(posedge clk);
+    end
+    $display("[%0d] CMA converged at beat %0d, error power %0d and %0d", cycle, beats,
+             mimo_ctl_status.error_power[0], mimo_ctl_status.error_power[1]);
     note("cma_done_beat", beats);
     ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
 
