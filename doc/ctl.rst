@@ -153,8 +153,8 @@ the step. The clock step needs no such delay, because chd_tr clears
      - CMA
    * - 3 CMA
      - Hold (``tap_reset``), then ``update_enable``
-     - ``error_power`` below ``CMA_THRESHOLD.error_power`` in QPSK mode, or
-       below ``error_power_16qam`` in 16QAM mode, on a beat
+     - The error power of each output below ``CMA_THRESHOLD.error_power`` in
+       QPSK mode, or below ``error_power_16qam`` in 16QAM mode, on a beat
      - FOE
    * - 4 FOE
      - Hold (FOE loop reset), one cycle of ``coarse_load``, a wait for
@@ -190,6 +190,10 @@ every ``coarse_load`` (Carrier recovery, section Coarse estimator). The
 ``CMA_THRESHOLD`` reset values follow the error power that chd_mimo reads
 after CMA convergence (Adaptive equalizer, section Error power). That is
 about 900 on QPSK, and about 4,700 on 16QAM, which CMA cannot bring lower.
+The threshold of the mode applies to each output on its own. An exit on the
+mean of the two outputs can start RDE on an output that is still far from its
+target while the other has converged, and RDE can then hold that output in a
+degraded state, as it did after a soft reset in 16QAM.
 
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
 (``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise):
@@ -407,6 +411,13 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
    * - CMA threshold
      - A converged error power of 4,700 ends the CMA step in 16QAM mode and
        holds it until its timeout in QPSK mode
+   * - CMA per output
+     - In 16QAM mode the status model lowers the error power of one output
+       from 6,000 to 1,000 after 20 cycles of the run phase and that of the
+       other after 300 (X late) or 400 (Y late), so the mean of the two is
+       below the threshold long before the late output. The CMA step must
+       last the hold plus the late output's cycles, within four beats, and
+       must not time out
    * - Resets
      - Soft reset in mid-traffic with a tagged commit in flight, frozen set
        kept, a histogram read during the soft reset, release write and a read
@@ -415,7 +426,7 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        the first edge and taken at edge 3
 
 ``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
-per beat, and all three pass with about 11,300 checks each. Lint (Verilator
+per beat, and all three pass with about 11,900 checks each. Lint (Verilator
 ``-Wall`` and slang) is clean on chd_ctl alone at 16 and 128 symbols per
 beat, and the synthesis elaboration check on chd_ctl alone at both sizes
 finds no latch, loop, or undriven or multiply driven net.

@@ -51,7 +51,8 @@ Ports
      - Output beats, ``symbol[pol][0 .. P−1]``, with the input beat's tag
    * - ``mimo_ctl_status``
      - out
-     - Tap readback, error power and singularity count (``mimo_status_t``)
+     - Tap readback, error power of each output and singularity count
+       (``mimo_status_t``)
 
 There is no backpressure. A valid input beat is accepted in any cycle, and its
 output beat is valid exactly 8 cycles later with the same tag. Every pipeline
@@ -242,42 +243,58 @@ not be used.
 Error power
 ~~~~~~~~~~~
 
-``error_power`` is a smoothed mean of ``|dg|``, the dispersion of ``|z|²``
+Each output polarization ``o`` has its own ``error_power[o]``, a smoothed mean
+of ``|dg|`` over that output's symbols, which is the dispersion of ``|z|²``
 around the target radius in the error actually used. For every valid beat::
 
-    m  = (Σ over both polarizations and all n of |dg|) · 2^(7 − L)
-    EP = EP + ((m − EP) >>> 4)
+    m[o]  = (Σ over all n of |dg_o[n]|) · 2^(8 − L)
+    EP[o] = EP[o] + ((m[o] − EP[o]) >>> 4)
 
-``m`` is 256 times the mean ``|dg|`` of the beat, so ``error_power`` reads 256
-per unit of ``|R² − |z|²| / 2^14`` and never exceeds 7,936. It is cleared by
-reset and soft reset.
+``m[o]`` is 256 times the mean ``|dg|`` of the output over the beat, so each
+``error_power`` reads 256 per unit of ``|R² − |z|²| / 2^14`` and never exceeds
+7,936. Both are cleared by reset and soft reset. The value for a beat is
+loaded at the end of cycle ``13 + ⌊L/2⌋`` of the beat (15 at P = 16 and 32, 16
+at P = 128), and the status shows it from the next cycle.
+
+The two outputs converge at their own pace. One of them can stay far from
+its target while the other has converged (after a soft reset in 16QAM, for
+example, or with a large polarization-dependent loss), so the sequencer
+judges each output on its own power.
 
 .. list-table:: Error power on the unit-test channels (``make test``)
    :header-rows: 1
 
    * - Condition
-     - ``error_power``
+     - ``error_power`` of X and Y
      - Printed by
    * - QPSK, 20 dB SNR, taps held at the centre spike (model)
-     - about 4,600
+     - about 4,400 and 4,900
      - ``mimo_cma`` generator
    * - QPSK, 20 dB SNR, after CMA convergence
-     - about 900
+     - about 850 and 870
      - ``mimo_cma`` testbench
+   * - QPSK, 20 dB SNR, Y input 12 dB down, after 410 beats
+     - about 880 and 4,800
+     - ``mimo_cma_late`` testbench
+   * - The same after 830 beats
+     - about 860 and 2,600
+     - ``mimo_cma_late`` testbench
    * - 16QAM, 25 dB SNR, taps held at the centre spike (model)
-     - about 6,200
+     - about 6,300 and 6,100
      - ``mimo_rde`` generator
    * - 16QAM, 25 dB SNR, after CMA convergence
-     - about 4,700
+     - about 4,600 and 4,800
      - ``mimo_rde`` testbench
    * - 16QAM, 25 dB SNR, after RDE convergence
-     - about 640
+     - about 670 and 610
      - ``mimo_rde`` testbench
 
 On QPSK the sequencer's default threshold of 4,096 therefore separates
-converged from unconverged outputs. 16QAM under CMA keeps a dispersion of its
-own close to that threshold, so in 16QAM mode you should raise the CMA exit
-threshold (about 5,200) or judge convergence after RDE is switched on.
+converged from unconverged outputs. In ``mimo_cma_late`` at P = 16 the model
+puts output Y below it only from beat 584, while X is below it throughout.
+16QAM under CMA keeps a dispersion of its own close to that threshold, so in
+16QAM mode you should raise the CMA exit threshold (about 5,200) or judge
+convergence after RDE is switched on.
 
 Singularity
 -----------
@@ -393,8 +410,8 @@ time.
      - Clear ``singularity_count``
    * - ``status.tap``
      - Selected 12-bit tap, registered, one cycle after the selection
-   * - ``status.error_power``
-     - Smoothed dispersion, see Error power
+   * - ``status.error_power[o]``
+     - Smoothed dispersion of output ``o``, see Error power
    * - ``status.singularity_count``
      - Re-seeds, saturating
 
@@ -494,7 +511,7 @@ budget of 20, and the re-seed handshake and count steps.
      - 1,500 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble every
        seventh beat, re-seed on
      - EVM of each output below 16 % over beats 1,200 to 1,500, outputs on
-       different polarizations, final error power
+       different polarizations, final error power of each output
    * - ``mimo_rde``
      - 1,200 beats of 16QAM CMA then 800 of RDE, T/2 DGD, random SOP,
        25 dB SNR
@@ -507,11 +524,17 @@ budget of 20, and the re-seed handshake and count steps.
      - At least one re-seed in the singular phase, EVM below 16 % and
        different polarizations over beats 1,300 to 1,500, all taps read back
        after the frozen re-seed, count before and after ``counter_clear``
+   * - ``mimo_cma_late``
+     - 1,200 QPSK beats, 20 dB SNR, no DGD and no SOP rotation, the Y input
+       12 dB below X, a bubble every fifth beat
+     - Both error powers against the model every fourth beat, at the cycle
+       given in Error power. The generator refuses a stimulus in which Y
+       falls below 4,096 less than 200 beats after X
    * - ``mimo_reset``
      - QPSK traffic with soft resets of 3 and 1 cycles while beats keep
        arriving, and a beat in the first cycle after each release
-     - Output valid low during reset, centre tap, error power and count read
-       in the first cycle after release
+     - Output valid low during reset, centre tap, both error powers and count
+       read in the first cycle after release
    * - ``mimo_overflow``
      - Full-scale random samples with ``mu_cma_shift = 0``, so taps run into
        the accumulator limits
@@ -523,12 +546,12 @@ budget of 20, and the re-seed handshake and count steps.
      - The exact output match shows the switch on the tagged beat (a model
        that switches one beat later mismatches)
 
-Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``.
-At P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered,
-because a run at that size can take minutes. Between them they cover CMA and
-RDE with the ring decision, the correlation windows, the re-seed and the
-longest tap loop. ``mimo_filter``, ``mimo_cma``, ``mimo_reset``,
-``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 16 registered
+Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
+P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because
+a run at that size can take minutes. Between them they cover CMA and RDE with
+the ring decision, the correlation windows, the re-seed and the longest tap
+loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
+``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
 runs passed. At P = 128 the tap loop is 19 cycles, within the budget of 20,
 and the checker and the exact match confirm it. The unit is lint clean under
 Verilator ``-Wall`` and slang at P = 16 and 128.

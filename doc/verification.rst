@@ -351,9 +351,8 @@ The chain tests at 20 dB separate the datapath from the acquisition limit at
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-Every top-level test passes except ``top_soft_reset_traffic``, which is
-listed as a known issue in ``dv/tests.list`` (see Known issues). ``top_random_init`` runs with seed 2,
-whose start state once exposed an interrupt that was high in reset.
+Every top-level test passes. ``top_random_init`` runs with seed 2, whose
+start state once exposed an interrupt that was high in reset.
 
 .. list-table:: Chain test results at P = 16
    :header-rows: 1
@@ -398,9 +397,10 @@ registers' reset values.
 
 The testbench drives the live controls in the order of the acquisition
 sequencer (*Control unit*, section Acquisition sequencer): taps held for 32
-beats, CMA until ``error_power`` is below 4,096 (5,200 in 16QAM), a 32-beat
-FOE hold, one cycle of ``coarse_load``, a wait for ``coarse_done``, then the
-fine loop and chd_cpr released for 32 beats before the frame search. In 16QAM
+beats, CMA until the error power of each output is below 4,096 (5,200 in
+16QAM), a 32-beat FOE hold, one cycle of ``coarse_load``, a wait for
+``coarse_done``, then the fine loop and chd_cpr released for 32 beats before
+the frame search. In 16QAM
 ``rde_enable`` is set when the CMA step ends. chd_llr gets ``frame_locked``
 once chd_fsync reports lock.
 
@@ -421,8 +421,8 @@ once chd_fsync reports lock.
 Each test checks the following at the unit boundaries:
 
 * the equalizer output power within 20 % of the mode's target, on one ring
-  in QPSK, with ``error_power`` below the CMA threshold over the last 1,000
-  beats,
+  in QPSK, with the error power of each output below the CMA threshold over
+  the last 1,000 beats,
 * the coarse estimate within 10\ :sup:`-4` turn per symbol of the true offset
   in QPSK, and in 16QAM within the fine loop's pull-in range of
   2·10\ :sup:`-3` turn, because the ring-classified estimator uses only about
@@ -467,7 +467,7 @@ Each test checks the following at the unit boundaries:
      - 18.8 dB
      - 0 of 480,060
 
-Note that at the QPSK nominal level ``error_power`` rises from zero after
+Note that at the QPSK nominal level each ``error_power`` rises from zero after
 reset and is still below 4,096 when the CMA step first tests it, so the CMA
 step can end after 32 beats of adaptation, well before the equalizer has
 converged. The coarse window then overlaps the rest of the convergence, in
@@ -653,27 +653,6 @@ Known issues
      - Expected
      - Observed
      - Unit and section
-   * - ``top_soft_reset_traffic``
-     - DP-16QAM at 20 dB, -300 ps/nm fixed, soft reset of 20 cycles in lock
-     - After lock returns, the bit error rate of the first lock (the
-       reference bound is 6.2×10\ :sup:`-4`)
-     - Lock returns after 3,360 beats with the mode port at 16QAM, but every
-       later superframe has 3,200 to 4,100 bit errors in about 64,000 bits,
-       against 22 before the reset. A commit written after the release
-       changes nothing. Seeds 2 and 3 of the same test relock cleanly, and so
-       do QPSK at -300 ps/nm and 16QAM at 100 ps/nm with seed 1, so the
-       chain can lock into a degraded 16QAM state rather than missing a
-       configuration reload. The equalizer output shows the cause. After
-       the reset the X output converges in the CMA step but the Y output
-       does not, and the error power of both outputs together falls below
-       ``CMA_THRESHOLD.error_power_16qam`` once X has converged. The
-       radius-directed update then starts on a half-converged Y, whose power
-       falls from about 510,000 to 240,000 over 3,300 beats while X stays at
-       the 16QAM target. With the threshold at 4,900 the CMA step ends only
-       3 beats later, yet Y converges, so a relock depends on how far Y has
-       got when the radius-directed update starts
-     - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
-       exit) and *Adaptive equalizer* (Error power)
    * - ``make perf``
      - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
        at 5 to 8 dB, P = 128, no clock offset
