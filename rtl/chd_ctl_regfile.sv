@@ -10,13 +10,13 @@ module chd_ctl_regfile
     input logic clk,
     input logic rst_n,
 
-    // Addresses as the slave takes them
+    // Slave addresses
     input logic        aw_take,
     input logic [15:2] aw_address,
     input logic        ar_take,
     input logic [15:2] ar_address,
 
-    // Register access, whose addresses only pick the skew tap here
+    // Register access
     input  logic        reg_write_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:2] reg_write_address,
@@ -120,7 +120,7 @@ module chd_ctl_regfile
   assign skew_read_lane = skew_read_offset[4:3];
   assign skew_read_tap = skew_read_offset[2:0];
 
-  // Register words as software reads them
+  // Register words
   logic [RegCount-1:0][31:0] reg_word;
 
   always_comb begin
@@ -254,7 +254,7 @@ module chd_ctl_regfile
 
   assign reg_read_error = !read_mapped_q;
 
-  // Old value of each register with the strobed bytes replaced
+  // Merge strobed bytes
   logic [31:0] write_mask;
   logic [RegCount-1:0][31:0] write_value;
 
@@ -270,7 +270,7 @@ module chd_ctl_regfile
         ) | (reg_write_data & write_mask);
   end
 
-  // Check each refused value against its own register only
+  // Refusal checks
   cd_t write_cd;
   logic [2:0] write_relock_step;
   logic [2:0] write_capture_tap;

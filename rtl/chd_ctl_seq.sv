@@ -114,7 +114,7 @@ module chd_ctl_seq
       pilot_increment_q <= fsync_ctl_status.pilot_increment;
       pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
 
-      // Keep the loss-of-signal limit one below the count, with 0 taken as 1
+      // Loss-of-signal limit
       los_limit_q <= (live_set.los_beats == '0) ? '0 : live_set.los_beats - 1'b1;
     end
   end
@@ -155,7 +155,7 @@ module chd_ctl_seq
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
-  // Skip beats of stale coefficients in the scan settle and the clock hold
+  // Skip stale coefficient beats
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
@@ -167,13 +167,13 @@ module chd_ctl_seq
 
   assign cma_converged = &output_converged;
 
-  // Signal presence counts consecutive beats on one side of the threshold
+  // Signal presence count
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
   assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
-  // Pilot error rate over a window of pilots
+  // Pilot error rate
   logic window_off;
   logic window_end;
   logic rate_lost;
@@ -426,7 +426,7 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Count pilots and errors of the window, which starts again with the beat at its end
+      // Pilot window counts
       if (window_off) begin
         window_pilots_q <= '0;
         window_errors_q <= '0;

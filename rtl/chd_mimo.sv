@@ -59,7 +59,7 @@ module chd_mimo
 
   assign cfg_now = mimo_cfg_t'(cfg_active);
 
-  // Beat valid, tag and configuration pipeline
+  // Beat pipeline
   logic [UpdateStage:0] valid_q;
   beat_tag_t tag_q[0:StepStage];
   logic rde_q[MagnitudeStage:StepStage];
@@ -101,7 +101,7 @@ module chd_mimo
     end
   end
 
-  // Input samples with history and sample sums
+  // Input samples and sums
   sample_t [Pols-1:0][Pols-1:0][ExtSamples-1:0] ext;
   logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][SampleSumWidth-1:0] ext_sum;
   logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_re_q[1:ErrorStage-1];
@@ -155,7 +155,7 @@ module chd_mimo
     end
   end
 
-  // Delay the upper sample bits to the gradient
+  // Delay sample bits
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int pol = 0; pol < Pols; pol++) begin
@@ -173,7 +173,7 @@ module chd_mimo
     end
   end
 
-  // Taps, and their copies for the filter
+  // Taps and filter copies
   tap_t [Filters-1:0][Taps-1:0] tap;
   tap_t [TapCopies-1:0][Filters-1:0][Taps-1:0] filter_tap;
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_sum;
@@ -238,7 +238,7 @@ module chd_mimo
     end
   end
 
-  // Reduced samples for the gradient, one copy per output polarization
+  // Reduced gradient samples
   logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][XgWidth-1:0] xg_re;
   logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_nsum;
   logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][  XgWidth:0] xg_diff;

@@ -25,7 +25,7 @@ package chd_pkg;
   localparam int PilotSpacing = 64;
   localparam int CdLimitPsNm = 2600;
 
-  // Nominal symbol scale after the equalizer
+  // Equalizer symbol scale
   localparam int QamUnit = 256;
   localparam int QpskLevel = 512;
 
@@ -77,7 +77,7 @@ package chd_pkg;
     phase_t phase;
   } polar_t;
 
-  // Beat tags travel beside every beat
+  // Beat tags
   typedef struct packed {
     beat_number_t in_beat;
     beat_number_t out_beat;
@@ -112,7 +112,7 @@ package chd_pkg;
     StepTrack = 3'd6
   } acq_step_t;
 
-  // Commit of the frozen register set
+  // Frozen set commit
   typedef struct packed {
     logic request;
     logic immediate;
@@ -180,7 +180,7 @@ package chd_pkg;
     logic [1:0] hist_source;
   } mon_cfg_t;
 
-  // Live controls from the sequencer and command registers
+  // Live controls
   typedef struct packed {logic counter_clear;} fe_ctrl_t;
 
   typedef struct packed {cd_t cd_ps_nm;} cdc_ctrl_t;
@@ -224,7 +224,7 @@ package chd_pkg;
     logic counter_clear;
   } mon_ctrl_t;
 
-  // Histogram access from the register file
+  // Histogram access
   typedef struct packed {
     logic valid;
     logic clear;
