@@ -23,6 +23,7 @@ module chd_top_harness
   localparam logic [15:0] RegCmaThreshold = 16'h005C;
   localparam logic [15:0] RegLosThreshold = 16'h0060;
   localparam logic [15:0] RegLosBeats = 16'h0064;
+  localparam logic [15:0] RegStepBeats = 16'h0080;
   localparam logic [15:0] RegAcqBeats = 16'h0098;
   localparam logic [15:0] RegFeClipCountXi = 16'h01A0;
   localparam logic [15:0] RegFeGainXi = 16'h0104;
@@ -45,6 +46,7 @@ module chd_top_harness
   localparam logic [15:0] RegMonStatus = 16'h0910;
   localparam logic [15:0] RegMonSnr = 16'h0914;
 
+  localparam int StepCdScan = 1;
   localparam int StepTrack = 6;
 
   logic clk = 1'b0;
@@ -236,6 +238,7 @@ module chd_top_harness
       repeat (64) @(posedge clk);
       read(RegStatus, status);
       if (int'(status[6:4]) != last_step) begin
+        report_step_beats(last_step, "lasted");
         last_step = status[6:4];
         $display("[%0d] acquisition step %0d after %0d ADC beats", cycle, last_step,
                  u_adc.beats_played);
@@ -246,6 +249,16 @@ module chd_top_harness
       end
       if ($test$plusargs("trace") && (cycle / 64) % 8 == 0) trace_loops();
     end
+    if (!locked) report_step_beats(last_step, "held for");
+  endtask
+
+  // Print the beats of an acquisition step from its STEP_BEATS register
+  task automatic report_step_beats(input int step, input string what);
+    logic [31:0] value;
+    if (step < StepCdScan || step > StepTrack) return;
+    read(RegStepBeats + 16'(4 * (step - StepCdScan)), value);
+    note($sformatf("step_%0d_beats", step), value);
+    $display("[%0d] acquisition step %0d %s %0d beats", cycle, step, what, value);
   endtask
 
   // Loop states, for runs with +trace
@@ -259,9 +272,9 @@ module chd_top_harness
     read(RegFoeNcoFreq, frequency);
     read(16'h0508, foe_status);
     read(16'h002C, controls);
-    $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d nco %0d", cycle,
-             $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power,
-             $signed(frequency[23:0]));
+    $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d %0d nco %0d", cycle,
+             $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power[15:0],
+             error_power[31:16], $signed(frequency[23:0]));
     $display("[%0d] seq_outputs %h foe_status %h", cycle, controls[11:0], foe_status[0]);
   endtask
 
@@ -278,7 +291,7 @@ module chd_top_harness
     read(RegTrOverflowCount, value);
     $display("  TR_OVERFLOW_COUNT %0d", value);
     read(RegMimoErrorPower, value);
-    $display("  MIMO_ERROR_POWER %0d", value);
+    $display("  MIMO_ERROR_POWER x %0d y %0d", value[15:0], value[31:16]);
     read(RegFoeNcoFreq, value);
     $display("  FOE_NCO_FREQ %0d", $signed(value[23:0]));
     read(RegFsyncStatus, value);
