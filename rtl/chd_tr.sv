@@ -79,6 +79,21 @@ module chd_tr
       .rotation_im   (rotation_im)
   );
 
+  // Restart the rotation average when a loop reset begins. Turns seen while the loop was closed
+  // are near zero and would pull the next preload towards it.
+  logic loop_reset_q;
+  logic rotation_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_reset_q <= 1'b1;
+    end else begin
+      loop_reset_q <= ctl_tr_ctrl.loop_reset;
+    end
+  end
+
+  assign rotation_restart = ctl_dp_reset || (ctl_tr_ctrl.loop_reset && !loop_reset_q);
+
   // Measure the rotation for the preload
   freq_t preload_rate;
 
@@ -87,7 +102,7 @@ module chd_tr
   ) u_rotation (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (ctl_dp_reset),
+      .clear       (rotation_restart),
       .sample_valid(rotation_valid),
       .sample_re   (rotation_re),
       .sample_im   (rotation_im),

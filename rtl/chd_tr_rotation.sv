@@ -16,7 +16,7 @@ module chd_tr_rotation
     localparam int QuotientBits = 20,
     localparam int WidthScale = 15,
     localparam int ScaleShift = 16 - $clog2(SymbolsPerBeat),
-    localparam int AverageShift = 4,
+    localparam int AverageShift = $clog2(SymbolsPerBeat),
     localparam int WidthCoarse = 12,
     localparam int WidthCoarseProduct = 2 * WidthCoarse + 2
 ) (

@@ -128,6 +128,7 @@ class TimingRecovery:
         self.overflows = 0
         self.enabled = True
         self.window = max(1, 512 // (samples // 2))
+        self.rotation_windows = samples // 2
         self.window_sum = 0j
         self.window_edges = 0
         self.window_previous = 0j
@@ -145,13 +146,13 @@ class TimingRecovery:
         larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
         normalized = determinant * 2.0 ** (14 - math.floor(math.log2(larger)))
 
-        # Turn between window averages, smoothed over 16 windows
+        # Turn between window averages, smoothed over P windows (512 band edges)
         self.window_sum += normalized
         self.window_edges += 1
         if self.window_edges == self.window:
             average = self.window_sum / self.window
             turn = average * np.conj(self.window_previous)
-            self.rotation += (turn - self.rotation) / 16
+            self.rotation += (turn - self.rotation) / self.rotation_windows
             self.window_previous = average
             self.window_sum = 0j
             self.window_edges = 0

@@ -118,7 +118,6 @@ class Detector:
         }
 
 
-ROTATION_SHIFT = 4
 
 
 class Rotation:
@@ -129,7 +128,7 @@ class Rotation:
         self.window = 512 // symbols_per_beat
         self.window_log2 = self.window.bit_length() - 1
         self.scale_shift = 16 - (symbols_per_beat.bit_length() - 1)
-        self.shift = ROTATION_SHIFT
+        self.shift = symbols_per_beat.bit_length() - 1
         self.count = 0
         self.sum = (0, 0)
         self.previous = (0, 0)

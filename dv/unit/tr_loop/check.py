@@ -37,6 +37,7 @@ def main():
     delta = 0
     expected_strobe = None
     last_preload = 0
+    loop_reset_before = True
     strobes = mismatches = preload_checks = 0
 
     def report(cycle, message):
@@ -66,10 +67,13 @@ def main():
             if preload_value not in {rotation.preload_of(state) for state in history}:
                 report(cycle, f"preload {preload_value} matches no recent rotation average")
             last_preload = preload_value
-        if clear:
+        # Restart the rotation average on a soft reset and when a loop reset begins
+        restart = clear or (loop_reset and not loop_reset_before)
+        loop_reset_before = loop_reset
+        if restart:
             rotation = tr_model.Rotation(args.symbols_per_beat)
             history.clear()
-        if rotation_valid:
+        elif rotation_valid:
             rotation.step((rotation_re, rotation_im))
         history.append((rotation.average_re, rotation.average_im))
 
