@@ -180,7 +180,9 @@ section Rate preload). chd_cdc sends one band edge per beat, and it reaches
 chd_tr less than 64 cycles after the sequencer has counted that beat. The
 reset value of ``CLOCK_HOLD``, 1,088 beats, therefore covers at least 1,024
 band edges at any beat rate. Beats with ``coef_busy`` high are not counted,
-because the coefficients change when the clock step follows a CD scan.
+because the coefficients change when the clock step follows a CD scan. When
+the clock step is entered from a later step, ``loop_reset`` rises and chd_tr
+restarts its rotation average, so the preload is measured in the hold alone.
 ``TIMEOUT_CLOCK`` must exceed the hold plus the time chd_tr takes to lock,
 which was up to 3,006 band edges in its chain tests, so it resets to 8,192
 beats.

@@ -354,8 +354,9 @@ one window to the next at every P.
    ``a(k) = (Σ d) >> log2(W)`` over those edges is formed, and
    ``c(k) = a(k) · conj(a(k − 1)) >> 4``, with ``a`` zero before the first
    window.
-#. ``R ← R + (c >> 4) − (R >> 4)`` for the real and imaginary parts, once per
-   window, which is a time constant of 16 windows or 8,192/P band edges.
+#. ``R ← R + (c >> L) − (R >> L)`` with ``L = log2 P``, for the real and
+   imaginary parts, once per window. That is a time constant of P windows,
+   which is 512 band edges at every P and half the shortest hold.
 #. An iterative divider forms ``q = floor(|Im R| · 2^20 / Re R)``, one bit per
    cycle, restarting as soon as it finishes. ``q`` is zero when ``Re R ≤ 0``
    and is limited to 2^20 − 1.
@@ -365,6 +366,26 @@ one window to the next at every P.
 #. The preload value is ``sign(Im R) · min((φ · 5215) >> (16 − log2 P), L)``
    with the limit ``L = min(80,531 P, 2^23 − 1)``, which is a drift of 150 ppm
    or the integrator rail, whichever is lower.
+
+The time constant is set in band edges rather than in windows because the
+noise of the turn falls with the number of band edges averaged, not with the
+number of windows. At P = 128 a window holds four band edges, and a time
+constant of 16 windows used only 64 of the 1,024 band edges of the hold. On
+use case 2's channel at 5 to 7 dB with an uncentred 2.5 GHz carrier offset
+the reference model then preloaded 0.004 to 0.014 sample per beat at zero
+clock offset, outside the pull-in range, and its loop slipped. With 512 band
+edges it preloads within 0.0036 sample per beat at every point of that sweep
+and within 0.0002 with the carrier at 0 Hz.
+
+The rotation average, the window sum, the window count and the previous
+window are cleared by a soft reset and in the first cycle of a loop reset,
+that is a cycle with ``loop_reset`` high after one with it low. While the
+loop was closed the determinant hardly turned, and with a time constant of
+512 band edges such turns would still hold about 12 % of the average after
+a hold of 1,088 beats, so the preload would fall short of the drift by that
+much. A sample that arrives in the clearing cycle is dropped. The window
+count starts again from zero, so the first window after the clear is a full
+one.
 
 In every cycle in which ``rate_preload`` is high the integrator takes the
 preload value and the phase is not changed. The sequencer must hold
@@ -378,9 +399,9 @@ the hold is 32 band edges after a reset, the preload is zero because only one
 window has been seen, and the loop pulls in at +100 ppm without it.
 
 The preload must land within the proportional pull-in range of about 0.003
-sample per beat. In ``make test`` it came within 0.0004 sample per beat of
-the drift in ``tr_loop`` at P = 16, 32 and 128 and in the ``tr_chain`` tests
-at 20 dB, and within 0.001 sample per beat at 10 dB and P = 16.
+sample per beat. In ``make test`` it came within 0.0001 sample per beat of
+the drift in ``tr_loop`` at P = 16, 32 and 128, within 0.0004 in the
+``tr_chain`` tests at 20 dB, and within 0.001 at 10 dB and P = 16.
 
 Controls and status
 -------------------
@@ -396,6 +417,8 @@ Controls and status
    * - ``loop_reset``
      - Clears ``phase``, ``rate``, the lock state and any pending slip, and
        sends a strobe with ``τ`` = 0 and no slip in every cycle it is high.
+       Its first cycle after a cycle low also restarts the rotation average
+       (see Rate preload).
    * - ``rate_preload``
      - Loads the integrator with the preload value.
    * - ``counter_clear``
@@ -544,11 +567,11 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
    * - ``tr_chain_fast``
      - +100 ppm, 20 dB, +1 GHz, 5 ps DGD
      - locked after 223 edges, 12 slips for 12.4
-     - locked after 276 edges, 25 slips for 24.4
+     - locked after 275 edges, 25 slips for 24.4
    * - ``tr_chain_slow``
      - −100 ppm, 10 dB, −1.5 GHz, 3 ps DGD
      - locked after 397 edges, 12 slips for 11.8
-     - locked after 285 edges, 25 slips for 24.4
+     - locked after 286 edges, 25 slips for 24.4
    * - ``tr_chain_short``
      - as ``tr_chain_fast`` at +2.5 GHz, held for 32 edges only
      - preload 0, locked after 262 edges, 15 slips for 15.4
