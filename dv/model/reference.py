@@ -756,8 +756,14 @@ def chain_ber(out, meta):
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
                       else None)
     errors, bits = superframe_errors(chain, tx, meta)
+    preload = getattr(chain, "preload", None)
+    print("reference: rate preload %s sample per beat, steps left after %s beats"
+          % ("none" if preload is None else "%.5f" % preload,
+             ", ".join("%s %d" % step for step in chain.steps) or "none"))
     if bits == 0:
-        raise RuntimeError("the reference chain locked to no superframe")
+        raise RuntimeError("the reference chain locked to no superframe (steps left: %s)"
+                           % (dict(chain.steps) or "none"))
     print("reference: %d bit errors in %d bits, %d slips corrected, %d timing slips"
           % (errors, bits, chain.frame.slips, chain.timing.slips))
-    return {"ber": errors / bits, "bits": bits, "errors": errors}
+    return {"ber": errors / bits, "bits": bits, "errors": errors, "steps": dict(chain.steps),
+            "preload": preload}

@@ -90,14 +90,18 @@ def main():
             try:
                 model = reference.chain_ber(out, meta)
                 model_points.append((snr, model["ber"]))
-                run.update({"model_ber": model["ber"], "model_bits": model["bits"]})
+                run.update({"model_ber": model["ber"], "model_bits": model["bits"],
+                            "model_clock_beats": model["steps"].get("clock"),
+                            "model_preload": model["preload"]})
             except RuntimeError as error:
                 failures.append("%s: model: %s" % (name, error))
 
             # Design under test
             if not options.reference_only:
                 print("perf: %s, simulating" % name, flush=True)
-                if simulate(out, symbols, options.seed):
+                passed = simulate(out, symbols, options.seed)
+                run["design_clock_beats"] = toptest.read_notes(out).get("step_2_beats", [None])[-1]
+                if passed:
                     _, errors, bits, problems, _, _ = toptest.match_superframes(out, symbols)
                     if bits and not problems:
                         run.update({"design_ber": errors / bits, "design_bits": bits})
