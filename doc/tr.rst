@@ -368,14 +368,15 @@ one window to the next at every P.
    or the integrator rail, whichever is lower.
 
 The time constant is set in band edges rather than in windows because the
-noise of the turn falls with the number of band edges averaged, not with the
-number of windows. At P = 128 a window holds four band edges, and a time
-constant of 16 windows used only 64 of the 1,024 band edges of the hold. On
-use case 2's channel at 5 to 7 dB with an uncentred 2.5 GHz carrier offset
-the reference model then preloaded 0.004 to 0.014 sample per beat at zero
-clock offset, outside the pull-in range, and its loop slipped. With 512 band
-edges it preloads within 0.0036 sample per beat at every point of that sweep
-and within 0.0002 with the carrier at 0 Hz.
+noise of the turn falls with the number of band edges averaged. At P = 128 a
+window holds four band edges, so a time constant of 16 windows would use
+only 64 of the 1,024 band edges of the hold. On use case 2's channel at low
+SNR, where a carrier 2.5 GHz off the centre of the matched filter weakens the
+clock tone, such a preload misses the drift by more than the pull-in range
+and the loop slips in the clock step. With 512 band edges the model's
+preload on that sweep (``make perf``, model half, zero clock offset) is
+within 0.0026 sample per beat at every point but one, and 0.0035 at 5 dB
+with differential encoding, where the loop slips once before it locks.
 
 The rotation average, the window sum, the window count and the previous
 window are cleared by a soft reset and in the first cycle of a loop reset,
@@ -505,8 +506,11 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
 
 The loop test requires a mean timing error within 0.05 sample of the model's
 lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
-the expected number and direction of slips and a preload within 0.0025 sample
-per beat of the drift. After the lost slip it runs 2,400 blocks at +100 ppm
+the expected number and direction of slips and a preload within 0.0005 sample
+per beat of the drift. Each hold begins with a pulse of ``loop_reset`` after
+the loop has tracked the opposite drift or a fixed delay, so the bound fails
+if the rotation average is not restarted. After the lost slip it runs 2,400
+blocks at +100 ppm
 and requires the slips to resume. It also runs 0.0256 sample per block
 without the preload (beyond 100 ppm below P = 128), reports whether the loop
 locks, and requires ``locked`` to stay low throughout if the loop slips
@@ -555,7 +559,7 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
    * - ``tr_chain_cd``
      - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
      - fails, see below
-     - locked after 545 edges, no slip
+     - locked after 475 edges, no slip
    * - ``tr_chain_cd_centred``
      - as ``tr_chain_cd`` without carrier offset
      - locked after 236 edges, no slip
