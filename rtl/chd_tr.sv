@@ -94,7 +94,7 @@ module chd_tr
 
   assign rotation_restart = ctl_dp_reset || (ctl_tr_ctrl.loop_reset && !loop_reset_q);
 
-  // Measure the rotation for the preload
+  // Measure the rotation
   freq_t preload_rate;
 
   chd_tr_rotation #(

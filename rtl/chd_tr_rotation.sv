@@ -56,7 +56,7 @@ module chd_tr_rotation
   assign sum_re_next = sum_re_q + WidthSum'(sample_re);
   assign sum_im_next = sum_im_q + WidthSum'(sample_im);
 
-  // Average d over windows of 512 / P band edges
+  // Window averages of d
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid <= 1'b0;
@@ -117,7 +117,7 @@ module chd_tr_rotation
     end
   end
 
-  // Pre-add the window average times the conjugate of the one before
+  // Pre-add the conjugate product
   logic signed [WidthPre-1:0] pre_first_s1;
   logic signed [WidthPre-1:0] pre_second_s1;
   logic signed [WidthPre-1:0] pre_third_s1;
@@ -211,7 +211,7 @@ module chd_tr_rotation
     end
   end
 
-  // Divide |Im| by Re, one bit per cycle
+  // Divide |Im| by Re
   typedef enum logic [1:0] {
     DivideLoad = 2'd0,
     DivideRun  = 2'd1,
@@ -292,7 +292,7 @@ module chd_tr_rotation
     end
   end
 
-  // Correct the tangent to the angle, atan(t) ~ t - t^3 / 4 for t below 0.75
+  // Tangent to angle
   logic [6:1] done_q;
   logic [6:1] negative_q_s;
   logic [QuotientBits-1:0] quotient_s[1:4];
@@ -370,7 +370,7 @@ module chd_tr_rotation
     end
   end
 
-  // Scale to integrator units and clamp
+  // Scale and clamp
   logic signed [WidthRateProduct-1:0] rate_product_s7;
   logic signed [WidthRateProduct-1:0] rate_scaled;
 
