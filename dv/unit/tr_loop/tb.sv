@@ -17,7 +17,7 @@ module tb
   localparam int WatchdogCycles = 40000;
   localparam real Pi = 3.14159265358979;
   // 0.0025 sample per block in integrator units, inside the proportional pull-in range
-  localparam longint PreloadTolerance = 671089;
+  localparam longint PreloadTolerance = 134218;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -440,7 +440,7 @@ module tb
       check(
           preloaded - expected_rate < PreloadTolerance
             && preloaded - expected_rate > -PreloadTolerance,
-          "preloaded rate off by more than 0.0025 sample per block");
+          "preloaded rate off by more than 0.0005 sample per block");
       ctl_tr_ctrl.loop_enable = 1'b1;
       slips_before = advances + retards;
       advances_before = advances;
