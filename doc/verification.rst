@@ -351,8 +351,11 @@ The chain tests at 20 dB separate the datapath from the acquisition limit at
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-Every top-level test passes. ``top_random_init`` runs with seed 2, whose
-start state once exposed an interrupt that was high in reset.
+``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
+output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
+against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_random_init``
+runs with seed 2, whose start state once exposed an interrupt that was high in
+reset.
 
 .. list-table:: Chain test results at P = 16
    :header-rows: 1
@@ -882,8 +885,11 @@ The chain tests at 20 dB separate the datapath from the acquisition limit at
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-Every top-level test passes. ``top_random_init`` runs with seed 2, whose
-start state once exposed an interrupt that was high in reset.
+``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
+output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
+against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_random_init``
+runs with seed 2, whose start state once exposed an interrupt that was high in
+reset.
 
 .. list-table:: Chain test results at P = 16
    :header-rows: 1
