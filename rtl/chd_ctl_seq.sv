@@ -56,7 +56,7 @@ module chd_ctl_seq
   logic [15:0] metric_q;
   logic metric_valid_q;
   logic tr_locked_q;
-  logic [15:0] error_power_q;
+  logic [Pols-1:0][15:0] error_power_q;
   logic coarse_done_q;
   logic fsync_locked_q;
   logic [7:0] pilot_increment_q;
@@ -114,7 +114,7 @@ module chd_ctl_seq
       pilot_increment_q <= fsync_ctl_status.pilot_increment;
       pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
 
-      // Keep the loss-of-signal limit one below the count, with 0 taken as 1
+      // Loss-of-signal limit
       los_limit_q <= (live_set.los_beats == '0) ? '0 : live_set.los_beats - 1'b1;
     end
   end
@@ -129,6 +129,8 @@ module chd_ctl_seq
   logic held;
   logic phase_beat;
   logic [15:0] cma_threshold;
+  logic [Pols-1:0] output_converged;
+  logic cma_converged;
   logic low_beat;
   logic signal_count_done;
   logic loss_detect;
@@ -153,18 +155,25 @@ module chd_ctl_seq
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
-  // Skip beats of stale coefficients in the scan settle and the clock hold
+  // Skip stale coefficient beats
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
 
-  // Signal presence counts consecutive beats on one side of the threshold
+  // Judge each output alone
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_converged
+    assign output_converged[pol] = (error_power_q[pol] < cma_threshold);
+  end
+
+  assign cma_converged = &output_converged;
+
+  // Signal presence count
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
   assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
-  // Pilot error rate over a window of pilots
+  // Pilot error rate
   logic window_off;
   logic window_end;
   logic rate_lost;
@@ -281,7 +290,7 @@ module chd_ctl_seq
               phase_go   = 1'b1;
               phase_next = PhaseRun;
             end
-          end else if (settled && beat_q && (error_power_q < cma_threshold)) begin
+          end else if (settled && beat_q && cma_converged) begin
             go = 1'b1;
             go_step = StepFoe;
           end
@@ -417,7 +426,7 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Count pilots and errors of the window, which starts again with the beat at its end
+      // Pilot window counts
       if (window_off) begin
         window_pilots_q <= '0;
         window_errors_q <= '0;

@@ -128,6 +128,7 @@ class TimingRecovery:
         self.overflows = 0
         self.enabled = True
         self.window = max(1, 512 // (samples // 2))
+        self.rotation_windows = samples // 2
         self.window_sum = 0j
         self.window_edges = 0
         self.window_previous = 0j
@@ -145,13 +146,13 @@ class TimingRecovery:
         larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
         normalized = determinant * 2.0 ** (14 - math.floor(math.log2(larger)))
 
-        # Turn between window averages, smoothed over 16 windows
+        # Turn between window averages, smoothed over P windows (512 band edges)
         self.window_sum += normalized
         self.window_edges += 1
         if self.window_edges == self.window:
             average = self.window_sum / self.window
             turn = average * np.conj(self.window_previous)
-            self.rotation += (turn - self.rotation) / 16
+            self.rotation += (turn - self.rotation) / self.rotation_windows
             self.window_previous = average
             self.window_sum = 0j
             self.window_edges = 0
@@ -232,7 +233,7 @@ class Equalizer:
         self.reset_taps()
         self.history = np.zeros((2, 13), dtype=complex)
         self.update_enable = False
-        self.error_power = 0.0
+        self.error_power = np.zeros(2)
         self.reseeds = 0
         self.window = []
         positions = 2 * np.arange(symbols)[:, None] - 13 + np.arange(self.TAPS)[None, :]
@@ -260,7 +261,7 @@ class Equalizer:
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
         if self.update_enable:
             self.taps += gradient * 2.0 ** (11 - math.log2(self.symbols)) * self.mu / 2 ** 26
-        self.error_power += (np.mean(np.abs(step)) * 256 - self.error_power) / 16
+        self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
 
@@ -664,7 +665,7 @@ class Chain:
             self.equalizer.update_enable = not held
             if held:
                 self.equalizer.reset_taps()
-            if testable and self.equalizer.error_power < self.cma_threshold:
+            if testable and np.all(self.equalizer.error_power < self.cma_threshold):
                 following = "foe"
         elif self.step == "foe":
             if self.step_beats == self.settle + 1:
@@ -755,8 +756,14 @@ def chain_ber(out, meta):
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
                       else None)
     errors, bits = superframe_errors(chain, tx, meta)
+    preload = getattr(chain, "preload", None)
+    print("reference: rate preload %s sample per beat, steps left after %s beats"
+          % ("none" if preload is None else "%.5f" % preload,
+             ", ".join("%s %d" % step for step in chain.steps) or "none"))
     if bits == 0:
-        raise RuntimeError("the reference chain locked to no superframe")
+        raise RuntimeError("the reference chain locked to no superframe (steps left: %s)"
+                           % (dict(chain.steps) or "none"))
     print("reference: %d bit errors in %d bits, %d slips corrected, %d timing slips"
           % (errors, bits, chain.frame.slips, chain.timing.slips))
-    return {"ber": errors / bits, "bits": bits, "errors": errors}
+    return {"ber": errors / bits, "bits": bits, "errors": errors, "steps": dict(chain.steps),
+            "preload": preload}
