@@ -91,6 +91,7 @@ module tb
 
   string data_dir;
   int params[string];
+  bit params_ready = 1'b0;
   int errors = 0;
   int checks = 0;
   int fsync_handle;
@@ -156,6 +157,7 @@ module tb
     int status_handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
     read_params();
+    params_ready = 1'b1;
     total = params["cycles"];
     ctl_fsync_cfg.mode = ModeQpsk;
     ctl_fsync_cfg.diff_decode = params["diff"][0];
@@ -226,8 +228,8 @@ module tb
   // Stop a run that hangs
   initial begin
     int limit;
-    #1;
-    wait (params.exists("cycles"));
+    // Wait on a flag, since Verilator writes a string key in a wait condition into unquoted C++
+    wait (params_ready);
     limit = params["cycles"] + 1000;
     repeat (limit) @(posedge clk);
     $fatal(1, "watchdog: %0d cycles passed", limit);
