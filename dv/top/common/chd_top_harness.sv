@@ -142,6 +142,77 @@ module chd_top_harness
     if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
+  // Cover points of the test plan
+  acq_step_t cover_step;
+  logic [1:0] cover_llr_mode;
+  logic cover_tracking;
+  logic cover_soft_reset;
+  logic cover_commit;
+  logic cover_signal_lost;
+  logic cover_clip;
+  logic cover_carrier_slip;
+  slip_t cover_timing_slip;
+  logic cover_overflow;
+  logic cover_aw_stall;
+  logic cover_w_stall;
+  logic cover_lost_q = 1'b0;
+  logic [Lanes-1:0][CounterWidth-1:0] cover_clip_q = '0;
+  counter_t cover_slips_q = '0;
+
+  covergroup chain_cover;
+    step: coverpoint cover_step {
+      bins idle = {StepIdle};
+      bins cd_scan = {StepCdScan};
+      bins clock = {StepClock};
+      bins cma = {StepCma};
+      bins foe = {StepFoe};
+      bins frame = {StepFrame};
+      bins track = {StepTrack};
+    }
+    llr_mode: coverpoint cover_llr_mode {
+      bins qpsk = {2'd0};
+      bins qam = {2'd1};
+      bins qpsk_differential = {2'd2};
+    }
+    soft_reset_in_lock: coverpoint cover_soft_reset {bins hit = {1'b1};}
+    commit_in_lock: coverpoint cover_commit {bins hit = {1'b1};}
+    signal_lost_in_lock: coverpoint cover_signal_lost {bins hit = {1'b1};}
+    clip_in_lock: coverpoint cover_clip {bins hit = {1'b1};}
+    carrier_slip_in_lock: coverpoint cover_carrier_slip {bins hit = {1'b1};}
+    timing_slip_in_lock: coverpoint cover_timing_slip {
+      bins advance = {SlipAdvance};
+      bins retard = {SlipRetard};
+    }
+    gearbox_overflow: coverpoint cover_overflow {bins hit = {1'b1};}
+    capture_address_stall: coverpoint cover_aw_stall {bins hit = {1'b1};}
+    capture_data_stall: coverpoint cover_w_stall {bins hit = {1'b1};}
+  endgroup
+
+  chain_cover chain_cover_inst = new();
+
+  // Sample on the clock edge from the values ahead of it
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      cover_step = dut.u_ctl.seq_report.step;
+      cover_tracking = cover_step == StepTrack;
+      cover_llr_mode = fec_valid ? {dut.ctl_fsync_cfg.diff_decode, fec_mode} : 2'd3;
+      cover_soft_reset = dut.ctl_dp_reset && dut.fsync_ctl_status.locked;
+      cover_commit = dut.ctl_dp_commit.request && dut.fsync_ctl_status.locked;
+      cover_signal_lost = dut.u_ctl.seq_report.signal_lost && !cover_lost_q
+          && dut.fsync_ctl_status.locked;
+      cover_clip = cover_tracking && (dut.fe_ctl_status.clip_count != cover_clip_q);
+      cover_carrier_slip = cover_tracking && (dut.fsync_ctl_status.slip_count != cover_slips_q);
+      cover_timing_slip = cover_tracking ? dut.tr_cdc_slip : SlipNone;
+      cover_overflow = dut.tr_ctl_status.overflow;
+      cover_aw_stall = m_axi_awvalid && !m_axi_awready;
+      cover_w_stall = m_axi_wvalid && !m_axi_wready;
+      chain_cover_inst.sample();
+      cover_lost_q = dut.u_ctl.seq_report.signal_lost;
+      cover_clip_q = dut.fe_ctl_status.clip_count;
+      cover_slips_q = dut.fsync_ctl_status.slip_count;
+    end
+  end
+
   task automatic check(input bit condition, input string what);
     checks++;
     if (!condition) begin
