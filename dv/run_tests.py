@@ -44,7 +44,15 @@ def run_step(command, cwd, log, timeout, env):
     return None if result.returncode == 0 else f"exit {result.returncode}"
 
 
-def run_test(test, build, simulator, timeout):
+def hook_command(simulator, test, out):
+    return [simulator, str(test["folder"] / "test.f"), str(test["symbols"]), str(out),
+            str(test["seed"]), *test["features"]]
+
+
+def run_test(test, build, simulate, timeout):
+    """Generate, simulate and check one test; simulate is a hook path or a command builder."""
+    if isinstance(simulate, str):
+        simulate = lambda out, hook=simulate: hook_command(hook, test, out)  # noqa: E731
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
@@ -60,8 +68,7 @@ def run_test(test, build, simulator, timeout):
                             folder, log, timeout, env)
             failure = step and f"gen.py {step}"
         if failure is None:
-            step = run_step([simulator, str(folder / "test.f"), str(test["symbols"]), str(out),
-                             str(test["seed"]), *test["features"]], out, log, timeout, env)
+            step = run_step(simulate(out), out, log, timeout, env)
             failure = step and f"simulation {step}"
         if failure is None and (folder / "check.py").is_file():
             step = run_step([sys.executable, "check.py", *args], folder, log, timeout, env)
