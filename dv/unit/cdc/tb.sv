@@ -125,7 +125,7 @@ module tb #(
           worst_out = error > worst_out ? error : worst_out;
           if (error > tolerance_out) begin
             $error("cycle %0d: pol %0d sample %0d I %0d, expected %0d/16", cycle, pol, n,
-                   $signed(cdc_tr_sample[pol][n].re), expected);
+                   int'(cdc_tr_sample[pol][n].re), expected);
             failures++;
           end
           void'($fscanf(out_file, "%d", expected));
@@ -133,11 +133,11 @@ module tb #(
           worst_out = error > worst_out ? error : worst_out;
           if (error > tolerance_out) begin
             $error("cycle %0d: pol %0d sample %0d Q %0d, expected %0d/16", cycle, pol, n,
-                   $signed(cdc_tr_sample[pol][n].im), expected);
+                   int'(cdc_tr_sample[pol][n].im), expected);
             failures++;
           end
-          $fwrite(dump_file, " %0d %0d", $signed(cdc_tr_sample[pol][n].re),
-                  $signed(cdc_tr_sample[pol][n].im));
+          $fwrite(dump_file, " %0d %0d", int'(cdc_tr_sample[pol][n].re),
+                  int'(cdc_tr_sample[pol][n].im));
         end
       end
       $fwrite(dump_file, "\n");

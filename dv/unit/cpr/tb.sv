@@ -241,8 +241,8 @@ module tb
         end
         $fwrite(out_log, "%0d %0d", cycle - base_cycle, cpr_fsync_tag.out_beat);
         for (int pol = 0; pol < Pols; pol++) begin
-          for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", cpr_fsync_symbol[pol][n].re);
-          for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", cpr_fsync_symbol[pol][n].im);
+          for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].re));
+          for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].im));
         end
         $fwrite(out_log, "\n");
         new_checks++;

@@ -131,13 +131,13 @@ module tb #(
           void'($fscanf(out_file, "%d", expected));
           if (fe_cdc_sample[pol][n].re != SampleWidth'(expected)) begin
             $error("cycle %0d: pol %0d sample %0d I %0d, expected %0d", cycle, pol, n,
-                   $signed(fe_cdc_sample[pol][n].re), expected);
+                   int'(fe_cdc_sample[pol][n].re), expected);
             failures++;
           end
           void'($fscanf(out_file, "%d", expected));
           if (fe_cdc_sample[pol][n].im != SampleWidth'(expected)) begin
             $error("cycle %0d: pol %0d sample %0d Q %0d, expected %0d", cycle, pol, n,
-                   $signed(fe_cdc_sample[pol][n].im), expected);
+                   int'(fe_cdc_sample[pol][n].im), expected);
             failures++;
           end
         end

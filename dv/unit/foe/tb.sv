@@ -265,7 +265,8 @@ module tb
         $fwrite(out_log, "%0d %0d", b, cycle);
         for (int pol = 0; pol < Pols; pol++) begin
           for (int n = 0; n < P; n++) begin
-            $fwrite(out_log, " %0d %0d", foe_cpr_polar[pol][n].mag, foe_cpr_polar[pol][n].phase);
+            $fwrite(out_log, " %0d %0d", int'(foe_cpr_polar[pol][n].mag),
+                    int'(foe_cpr_polar[pol][n].phase));
           end
         end
         $fwrite(out_log, "\n");

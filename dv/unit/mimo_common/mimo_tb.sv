@@ -92,9 +92,9 @@ module tb
         if (diff_re > tolerance || diff_re < -tolerance || diff_im > tolerance || diff_im < -tolerance) begin
           if (errors < 20) begin
             $error("beat %0d pol %0d symbol %0d: got (%0d, %0d), expected (%0d, %0d)",
-                   out_beats - 1, pol, symbol, mimo_foe_symbol[pol][symbol].re,
-                   mimo_foe_symbol[pol][symbol].im, expected_symbol[pol][symbol].re,
-                   expected_symbol[pol][symbol].im);
+                   out_beats - 1, pol, symbol, int'(mimo_foe_symbol[pol][symbol].re),
+                   int'(mimo_foe_symbol[pol][symbol].im), int'(expected_symbol[pol][symbol].re),
+                   int'(expected_symbol[pol][symbol].im));
           end
           errors++;
         end

@@ -278,14 +278,16 @@ module tb #(
       $fwrite(mimo_file, "%0d", cycle);
       for (int pol = 0; pol < Pols; pol++)
       for (int n = 0; n < P; n++)
-      $fwrite(mimo_file, " %0d %0d", mimo_foe_symbol[pol][n].re, mimo_foe_symbol[pol][n].im);
+      $fwrite(mimo_file, " %0d %0d", int'(mimo_foe_symbol[pol][n].re),
+              int'(mimo_foe_symbol[pol][n].im));
       $fwrite(mimo_file, "\n");
     end
     if (cpr_fsync_valid && cpr_file != 0) begin
       $fwrite(cpr_file, "%0d", cycle);
       for (int pol = 0; pol < Pols; pol++)
       for (int n = 0; n < P; n++)
-      $fwrite(cpr_file, " %0d %0d", cpr_fsync_symbol[pol][n].re, cpr_fsync_symbol[pol][n].im);
+      $fwrite(cpr_file, " %0d %0d", int'(cpr_fsync_symbol[pol][n].re),
+              int'(cpr_fsync_symbol[pol][n].im));
       $fwrite(cpr_file, "\n");
     end
     if (fsync_llr_valid && fsync_file != 0) begin
@@ -296,8 +298,8 @@ module tb #(
       $fwrite(
           fsync_file,
           " %0d %0d %0d",
-          fsync_llr_symbol[pol][n].re,
-          fsync_llr_symbol[pol][n].im,
+          int'(fsync_llr_symbol[pol][n].re),
+          int'(fsync_llr_symbol[pol][n].im),
           fsync_llr_reference[pol][n]
       );
       $fwrite(fsync_file, "\n");

@@ -226,9 +226,9 @@ module tb #(
     if (bin_file != 0 && cdc_tr_edge_valid) begin
       for (int pol = 0; pol < Pols; pol++) begin
         for (int bin = 0; bin < BandBins; bin++) begin
-          $fwrite(bin_file, "%0d %0d %0d %0d ", $signed(cdc_tr_edge_low[pol][bin].re),
-                  $signed(cdc_tr_edge_low[pol][bin].im), $signed(cdc_tr_edge_high[pol][bin].re),
-                  $signed(cdc_tr_edge_high[pol][bin].im));
+          $fwrite(bin_file, "%0d %0d %0d %0d ", int'(cdc_tr_edge_low[pol][bin].re),
+                  int'(cdc_tr_edge_low[pol][bin].im), int'(cdc_tr_edge_high[pol][bin].re),
+                  int'(cdc_tr_edge_high[pol][bin].im));
         end
       end
       $fwrite(bin_file, "\n");
@@ -244,8 +244,8 @@ module tb #(
       $fwrite(beat_file, "%0d %0d %0d", cycle, tr_mimo_tag.in_beat, tr_mimo_tag.out_beat);
       for (int pol = 0; pol < Pols; pol++) begin
         for (int n = 0; n < Samples; n++) begin
-          $fwrite(beat_file, " %0d %0d", $signed(tr_mimo_sample[pol][n].re),
-                  $signed(tr_mimo_sample[pol][n].im));
+          $fwrite(beat_file, " %0d %0d", int'(tr_mimo_sample[pol][n].re),
+                  int'(tr_mimo_sample[pol][n].im));
         end
       end
       $fwrite(beat_file, "\n");
