@@ -32,16 +32,31 @@ def read_list(path):
     return tests
 
 
-def run_step(command, cwd, log, timeout, env):
+def run_step(command, cwd, log, timeout, env, usage=None):
+    """Run one step into the log; add its processor seconds to usage."""
     log.write(f"$ {' '.join(map(str, command))}\n")
     log.flush()
-    try:
-        result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                timeout=timeout, env=env)
-    except subprocess.TimeoutExpired:
-        log.write(f"time-out after {timeout} s\n")
-        return "time-out"
-    return None if result.returncode == 0 else f"exit {result.returncode}"
+    start = time.time()
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
+
+    # Reap the step with wait4, which also gives the processor time of everything it ran
+    while True:
+        pid, status, resources = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() - start > timeout:
+            process.kill()
+            _, status, resources = os.wait4(process.pid, 0)
+            process.returncode = -9
+            log.write(f"time-out after {timeout} s\n")
+            return "time-out"
+        time.sleep(0.05)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = resources.ru_utime + resources.ru_stime
+    if usage is not None:
+        usage.append(seconds)
+    log.write(f"step took {time.time() - start:.1f} s, {seconds:.1f} s of processor time\n")
+    return None if process.returncode == 0 else f"exit {process.returncode}"
 
 
 def hook_command(simulator, test, out):
@@ -57,6 +72,7 @@ def run_test(test, build, simulate, timeout):
     out.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
     start = time.time()
+    usage = []
     folder = test["folder"]
     args = ["--out", str(out), "--symbols-per-beat", str(test["symbols"])]
     failure = None
@@ -65,18 +81,44 @@ def run_test(test, build, simulate, timeout):
             failure = "no test.f"
         if failure is None and (folder / "gen.py").is_file():
             step = run_step([sys.executable, "gen.py", *args, "--seed", str(test["seed"])],
-                            folder, log, timeout, env)
+                            folder, log, timeout, env, usage)
             failure = step and f"gen.py {step}"
         if failure is None:
-            step = run_step(simulate(out), out, log, timeout, env)
+            step = run_step(simulate(out), out, log, timeout, env, usage)
             failure = step and f"simulation {step}"
         if failure is None and (folder / "check.py").is_file():
-            step = run_step([sys.executable, "check.py", *args], folder, log, timeout, env)
+            step = run_step([sys.executable, "check.py", *args], folder, log, timeout, env, usage)
             failure = step and f"check.py {step}"
+    test["processor_seconds"] = sum(usage)
     text = (out / "run.log").read_text(errors="replace")
     if failure is None and "TEST PASSED" not in text:
         failure = "no TEST PASSED line"
     return test, failure, time.time() - start
+
+
+def read_times(path):
+    """Seconds and processor seconds of each test in the last run into this folder."""
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 3:
+                times[words[0]] = (float(words[1]), float(words[2]))
+    return times
+
+
+def write_times(path, times):
+    with open(path, "w") as out:
+        for name, (seconds, processor) in sorted(times.items()):
+            out.write(f"{name} {seconds:.1f} {processor:.1f}\n")
+
+
+def expected_seconds(test, times):
+    """Last run's time, or a guess that puts the top level and the large sizes first."""
+    if test["name"] in times:
+        return times[test["name"]][0]
+    top_level = test["folder"].is_relative_to(ROOT / "dv" / "top")
+    return (1000.0 if top_level else 0.0) + test["symbols"]
 
 
 def main():
@@ -101,12 +143,17 @@ def main():
         sys.exit("no test selected")
 
     build = pathlib.Path(options.build).resolve()
-    print(f"running {len(tests)} tests, {options.jobs} at a time", flush=True)
+    build.mkdir(parents=True, exist_ok=True)
+    times = read_times(build / "times.txt")
+    tests.sort(key=lambda t: expected_seconds(t, times), reverse=True)
+    print(f"running {len(tests)} tests, {options.jobs} at a time, longest first", flush=True)
     passed, failed, known_failed, unexpected_pass = [], [], [], []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         jobs = [pool.submit(run_test, t, build, simulator, options.timeout) for t in tests]
         for job in concurrent.futures.as_completed(jobs):
             test, failure, seconds = job.result()
+            times[test["name"]] = (seconds, test.get("processor_seconds", 0.0))
             tag = "known issue" if test["state"] == "known" else ""
             if failure is None:
                 passed.append(test)
@@ -118,6 +165,9 @@ def main():
                 print(f"FAIL  {test['name']} ({seconds:.0f} s) {failure} {tag}"
                       f" log: {build / test['name'] / 'run.log'}", flush=True)
 
+    write_times(build / "times.txt", times)
+    processor = sum(t.get("processor_seconds", 0.0) for t in tests)
+    print(f"tests: {time.time() - start:.0f} s, {processor:.0f} s of processor time")
     for test in known_failed:
         print(f"known issue, still failing: {test['name']}")
     for test in unexpected_pass:
