@@ -81,14 +81,18 @@ FORMAL_JOBS := 3
 formal:
 	@$(PYTHON) dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
-# Line and branch coverage of every test, built in Verilator
-COVERAGE_BUILD := $(BUILD)/formal/coverage
-COVERAGE_JOBS := 3
+# Line, branch and cover point coverage of every test in Verilator, with one
+# build per testbench and size
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_BUILDS ?= 2
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_JOBS ?= 3
 
 coverage:
 	@status=0; \
-	CHD_SIM_RUN=$(abspath dv/coverage/verilator_run.sh) $(PYTHON) dv/run_tests.py \
-	  --build $(COVERAGE_BUILD)/tests --jobs $(COVERAGE_JOBS) || status=1; \
+	$(PYTHON) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --builds $(COVERAGE_BUILDS) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) $(if $(TESTS),--only $(TESTS)) \
+	  || status=1; \
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) || status=1; \
 	exit $$status
 

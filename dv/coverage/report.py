@@ -9,7 +9,8 @@ import re
 import subprocess
 import sys
 
-ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
@@ -64,7 +65,11 @@ def parse_info(path):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     name = None
-    for text in path.read_text().splitlines():
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text or text == "end_of_record" or re.match(r"(TN|LF|LH|BRF|BRH|FNF|FNH):", text):
+            continue
+        if not re.fullmatch(r"SF:.+|DA:\d+,\d+(,\S+)?|BRDA:\d+,\d+,\d+,(\d+|-)", text):
+            sys.exit(f"coverage: {path}:{number}: cannot parse '{text[:80]}'")
         if text.startswith("SF:"):
             name = relative(text[3:])
         elif text.startswith("DA:"):
@@ -79,50 +84,89 @@ def parse_info(path):
     return lines, branches
 
 
-def user_points(path):
-    """Return (file, line, name) -> hits for the user cover points."""
-    points = collections.Counter()
-    for text in path.read_text(errors="replace").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", text)
-        if not match:
+def read_data(path):
+    """Return (file, bin) -> hits of the covergroup bins; stop on a line it cannot read."""
+    bins = collections.Counter()
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and text.startswith("# SystemC::Coverage"):
             continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: cannot parse '{text[:80]}'")
         fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:]
                       if "\x02" in item)
-        if fields.get("page", "").startswith("v_user"):
-            key = (relative(fields.get("f", "?")), int(fields.get("l", 0)), fields.get("o", ""))
-            points[key] += int(match[2])
-    return points
+        if fields.get("page", "").startswith("v_covergroup"):
+            key = (relative(fields.get("f", "?")), fields.get("h", "?"))
+            bins[key] += int(match[2])
+    return bins
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_recorded(path):
+    """Read the recorded figures: lines, branches and the cover point bins known to miss."""
+    recorded = {"lines": None, "branches": None, "missed": set()}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if words[0] in ("lines", "branches") and len(words) == 2:
+            recorded[words[0]] = float(words[1])
+        elif words[0] == "missed" and len(words) == 2:
+            recorded["missed"].add(words[1])
+        else:
+            sys.exit(f"{path.name}:{number}: cannot parse '{line}'")
+    if recorded["lines"] is None or recorded["branches"] is None:
+        sys.exit(f"{path.name}: lines and branches must both be recorded")
+    return recorded
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default=str(ROOT / "build" / "formal" / "coverage"))
-    parser.add_argument("--exclusions", default=str(pathlib.Path(__file__).parent / "exclusions.txt"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
+    parser.add_argument("--recorded", default=str(HERE / "recorded.txt"))
     options = parser.parse_args()
     build = pathlib.Path(options.build).resolve()
-    failures = []
+    broken = []
+    misses = []
 
-    # Find every test's coverage file
+    # Find every test's result and coverage file
     tests = run_tests.read_list(run_tests.TEST_LIST)
+    results = {}
+    summary = build / "results.txt"
+    if not summary.is_file():
+        sys.exit(f"coverage: no {summary}, so no run to report")
+    for line in summary.read_text().splitlines():
+        words = line.split()
+        if len(words) not in (5, 6):
+            sys.exit(f"coverage: {summary}: cannot parse '{line}'")
+        name, state, group, result = words[:4]
+        results[name] = (state, group, result)
     found = []
     for test in tests:
+        name = test["name"]
         if "build_only" in test["features"]:
-            print(f"coverage: {test['name']} is built only, so it gives no data")
+            print(f"coverage: {name} is built only, so it gives no data")
             continue
-        data = build / "tests" / test["name"] / "coverage.dat"
+        if name not in results:
+            broken.append(f"test {name} was not run")
+            continue
+        state, _, result = results[name]
+        data = build / "tests" / name / "coverage.dat"
+        if result != "pass":
+            note = "a known issue" if state == "known" else "not a known issue"
+            print(f"coverage: {name} failed in Verilator, {note}")
+            if state != "known":
+                broken.append(f"test {name} failed in Verilator")
         if data.is_file():
             found.append(data)
-            continue
-        log = build / "tests" / test["name"] / "run.log"
-        text = log.read_text(errors="replace") if log.is_file() else ""
-        errors = [line for line in text.splitlines() if line.startswith("%Error")]
-        reason = errors[0] if errors else ("not run" if not text else "no coverage file")
-        print(f"coverage: no data from {test['name']}: {reason}")
-        failures.append(f"test {test['name']} gave no coverage")
+        elif state == "known":
+            print(f"coverage: no data from {name}, a known issue")
+        else:
+            broken.append(f"test {name} gave no coverage data")
     print(f"coverage: {len(found)} of {len(tests)} tests gave coverage data", flush=True)
     if not found:
         sys.exit("coverage: nothing to merge")
@@ -130,14 +174,20 @@ def main():
     # Merge and annotate with the Verilator tools
     merged = build / "merged.dat"
     info = build / "merged.info"
+    print("coverage: merging", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, found)], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"),
                     "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
 
     rows = read_exclusions(pathlib.Path(options.exclusions))
+    recorded = read_recorded(pathlib.Path(options.recorded))
     lines, branches = parse_info(info)
     owner = unit_of_files()
+    for file, first, last, _, _ in rows:
+        path = ROOT / file
+        if not path.is_file() or last > len(path.read_text().splitlines()):
+            broken.append(f"exclusion {file}:{first}-{last} names no such lines")
 
     # Sum per file and per unit, RTL only
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
@@ -152,8 +202,8 @@ def main():
         if name not in lines and name not in branches:
             print(f"{name:40} {'no coverage points':>29}")
         else:
-            print(f"{name:40} {percent(counts[0], counts[1]):6.1f}% {counts[0]:3}/{counts[1]:<4}"
-                  f" {percent(counts[2], counts[3]):6.1f}% {counts[2]:3}/{counts[3]:<4}")
+            print(f"{name:40} {percent(counts[0], counts[1]):6.1f}% {counts[0]:4}/{counts[1]:<4}"
+                  f" {percent(counts[2], counts[3]):6.1f}% {counts[2]:4}/{counts[3]:<4}")
         unit = per_unit[owner[name]]
         unit[4] += name in lines or name in branches
         for index in range(4):
@@ -162,45 +212,67 @@ def main():
     print(f"\n{'unit':10} {'lines':>8} {'branches':>9}")
     total = [0, 0, 0, 0]
     for unit, counts in sorted(per_unit.items()):
+        if not counts[4]:
+            print(f"{unit:10} {'no data':>8}")
+            broken.append(f"unit {unit} built by no test")
+            continue
         line_figure = percent(counts[0], counts[1])
         branch_figure = percent(counts[2], counts[3])
         note = ""
-        if not counts[4]:
-            print(f"{unit:10} {'no data':>8}")
-            failures.append(f"unit {unit} built by no test")
-            continue
         if line_figure < TARGET or branch_figure < TARGET:
             note = f"  under {TARGET:.0f} %"
-            failures.append(f"unit {unit} under {TARGET:.0f} %")
+            misses.append(f"unit {unit} under {TARGET:.0f} %")
         print(f"{unit:10} {line_figure:7.1f}% {branch_figure:8.1f}%{note}")
         for index in range(4):
             total[index] += counts[index]
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
-    print(f"{'all RTL':10} {line_figure:7.1f}% {branch_figure:8.1f}%")
+    print(f"{'all RTL':10} {line_figure:7.1f}% {branch_figure:8.1f}%  "
+          f"({total[0]} of {total[1]} lines, {total[2]} of {total[3]} branches)")
     if line_figure < TARGET or branch_figure < TARGET:
-        failures.append(f"RTL as a whole under {TARGET:.0f} %")
+        misses.append(f"RTL as a whole under {TARGET:.0f} %")
 
-    # List the exclusions and the user cover points
+    # List the exclusions and the cover points
     print(f"\nexclusions: {len(rows)}")
     for file, first, last, kind, reason in rows:
         span = f"{first}" if first == last else f"{first}-{last}"
         print(f"  {file}:{span} {kind}: {reason}")
-    points = user_points(merged)
-    print(f"\ncover points: {len(points)}")
-    for (file, line, name), hits in sorted(points.items()):
-        print(f"  {file}:{line} {name} {hits}")
-        if hits == 0:
-            failures.append(f"cover point {file}:{line} never hit")
+    points = collections.Counter()
+    for data in found:
+        points.update(read_data(data))
+    hit = sum(1 for hits in points.values() if hits)
+    print(f"\ncover points: {hit} of {len(points)} bins hit")
+    for (file, name), hits in sorted(points.items()):
+        known = " (known miss)" if not hits and name in recorded["missed"] else ""
+        print(f"  {file} {name} {hits}{known}")
+        if not hits:
+            misses.append(f"cover point {name} never hit")
+            if name not in recorded["missed"]:
+                broken.append(f"cover point {name} never hit and not recorded as a known miss")
     if not points:
-        failures.append("no cover points in the testbenches or checkers")
+        broken.append("no cover points in the testbenches")
 
-    if failures:
+    # Hold the recorded figures
+    print(f"\nrecorded: lines {recorded['lines']:.1f} %, branches {recorded['branches']:.1f} %, "
+          f"{len(recorded['missed'])} cover point bins known to miss")
+    if round(line_figure, 1) < recorded["lines"]:
+        broken.append(f"lines {line_figure:.1f} % under the recorded {recorded['lines']:.1f} %")
+    if round(branch_figure, 1) < recorded["branches"]:
+        broken.append(f"branches {branch_figure:.1f} % under the recorded "
+                      f"{recorded['branches']:.1f} %")
+    if misses:
+        print("\ncoverage: the target is missed:")
+        for miss in misses:
+            print(f"  {miss}")
+    if broken:
         print("\ncoverage: failed:")
-        for failure in failures:
+        for failure in broken:
             print(f"  {failure}")
         sys.exit(1)
-    print("\ncoverage: every figure meets the target")
+    if misses:
+        print("\ncoverage: no drop below the recorded figures, so the known misses do not fail")
+    else:
+        print("\ncoverage: every figure meets the target")
 
 
 if __name__ == "__main__":

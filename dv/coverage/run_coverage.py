@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Coverage runs in Verilator"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+TOP_FOLDER = ROOT / "dv" / "top"
+HARNESS_LINE = re.compile(r"^\s*chd_top_harness\s*#\(\.SymbolsPerBeat\(SymbolsPerBeat\)\)\s+h\s*\(\);\s*$")
+HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
+                    re.M | re.S)
+
+
+def expand(file_list, seen=None):
+    """Return the sources a file list names, in order, with nested lists expanded."""
+    seen = [] if seen is None else seen
+    folder = file_list.parent
+    for line in file_list.read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if not words:
+            continue
+        if words[0] == "-F":
+            expand((folder / words[1]).resolve(), seen)
+        elif words[0].startswith("-"):
+            raise ValueError(f"{file_list}: option '{words[0]}' is not handled")
+        else:
+            path = (folder / words[0]).resolve()
+            if path not in seen:
+                seen.append(path)
+    return seen
+
+
+def merge_body(test):
+    """Return a top-level test's module body as a generate block, or None with a reason."""
+    source = test["folder"] / "tb.sv"
+    text = source.read_text()
+    header = HEADER.search(text)
+    if not header:
+        return None, "module header is not the usual one"
+    body = text[header.end():]
+    if body.count("endmodule") != 1:
+        return None, "more than one module"
+    body = body[:body.index("endmodule")]
+    lines = body.splitlines()
+    harness = [index for index, line in enumerate(lines) if HARNESS_LINE.match(line)]
+    if len(harness) != 1 or body.count("chd_top_harness") != 1:
+        return None, "not exactly one harness named h"
+    if re.search(r"^\s*(always|always_ff|always_comb|final|assign)\b", body, re.M):
+        return None, "has processes other than initial blocks"
+    del lines[harness[0]]
+    name = test["name"]
+    gated = 0
+    for index, line in enumerate(lines):
+        if re.match(r"^\s*initial\b", line):
+            match = re.match(r"^(\s*)initial\s+begin\b(.*)$", line)
+            if not match:
+                return None, "an initial block without begin"
+            lines[index] = f'{match[1]}initial if (selected("{name}")) begin{match[2]}'
+            gated += 1
+    if not gated:
+        return None, "no initial block"
+    imports = header["imports"].strip()
+    block = [f"  if (1) begin : {name}", *["  " + line if line else "" for line in lines], "  end", ""]
+    return (imports, "\n".join(block)), None
+
+
+def write_top(tests, folder):
+    """Write one testbench that runs any of the given top-level tests by +test=NAME."""
+    imports = []
+    blocks = []
+    for test in tests:
+        (test_imports, block), _ = merge_body(test)
+        if test_imports and test_imports not in imports:
+            imports.append(test_imports)
+        blocks.append(block)
+    names = ", ".join(f'"{test["name"]}"' for test in tests)
+    text = [
+        "// Top-level tests in one build, chosen by +test=NAME",
+        "",
+        "module tb",
+        *[f"  {line}" for line in imports],
+        "#(",
+        "    parameter int SymbolsPerBeat = 16",
+        ");",
+        "",
+        "  chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();",
+        "",
+        "  function automatic bit selected(input string name);",
+        "    string test;",
+        "    if (!$value$plusargs(\"test=%s\", test)) return 0;",
+        "    return test == name;",
+        "  endfunction",
+        "",
+        "  initial begin",
+        "    string test;",
+        "    if (!$value$plusargs(\"test=%s\", test)) $fatal(1, \"missing +test=NAME\");",
+        f"    if (!(test inside {{{names}}})) $fatal(1, \"no test %s in this build\", test);",
+        "  end",
+        "",
+        *blocks,
+        "endmodule",
+        "",
+    ]
+    folder.mkdir(parents=True, exist_ok=True)
+    common = TOP_FOLDER / "common" / "files.f"
+    write_if_changed(folder / "tb.sv", "\n".join(text))
+    write_if_changed(folder / "test.f", f"-F {common}\n{folder / 'tb.sv'}\n")
+    return folder / "test.f"
+
+
+def write_if_changed(path, text):
+    """Keep the file's time when its text is the same, so that a kept build stays valid."""
+    if not path.is_file() or path.read_text() != text:
+        path.write_text(text)
+
+
+def plan_builds(tests, build):
+    """Group the tests that can share one Verilator build."""
+    groups = {}
+    for test in tests:
+        folder = test["folder"]
+        random_init = "random_init" in test["features"]
+        mergeable = folder.parent == TOP_FOLDER and (folder / "tb.sv").is_file()
+        if mergeable:
+            _, reason = merge_body(test)
+            if reason:
+                print(f"coverage: {test['name']} gets a build of its own: {reason}")
+                mergeable = False
+        if mergeable:
+            key = ("top", test["symbols"])
+            name = f"top_p{test['symbols']}"
+        else:
+            sources = tuple(expand(folder / "test.f"))
+            key = (sources, test["symbols"], random_init)
+            name = test["name"]
+        group = groups.setdefault(key, {"name": name, "tests": [], "merged": mergeable,
+                                        "top_level": folder.parent == TOP_FOLDER,
+                                        "random_init": False, "symbols": test["symbols"]})
+        group["tests"].append(test)
+        group["random_init"] |= random_init
+    for group in groups.values():
+        group["folder"] = build / "builds" / group["name"]
+        if group["merged"]:
+            group["file_list"] = write_top(group["tests"], group["folder"] / "source")
+        else:
+            group["file_list"] = group["tests"][0]["folder"] / "test.f"
+    return list(groups.values())
+
+
+def up_to_date(group):
+    """Whether the group's binary is newer than every source it was built from."""
+    binary = group["folder"] / "verilator" / "tb"
+    if not binary.is_file():
+        return False
+    built = binary.stat().st_mtime
+    sources = expand(group["file_list"]) + [group["file_list"]]
+    return all(source.stat().st_mtime < built for source in sources)
+
+
+def build_one(group, jobs, optimize, timeout, reuse):
+    """Verilate and compile one testbench; return None or the failure."""
+    folder = group["folder"]
+    objects = folder / "verilator"
+    if reuse and up_to_date(group):
+        group["seconds"] = group["processor_seconds"] = 0.0
+        print(f"coverage: {group['name']} is up to date, so it is not built again", flush=True)
+        return None
+    if objects.exists():
+        shutil.rmtree(objects)
+    objects.mkdir(parents=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs),
+               "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
+               "-MAKEFLAGS", f"OPT_GLOBAL=-O{optimize}", "--top-module", "tb",
+               f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb"]
+    # Draw X values at run time, so that one build serves a random start and a zero start
+    if group["random_init"] or group["merged"]:
+        command += ["--x-initial", "unique", "--x-assign", "unique"]
+    command += ["-F", str(group["file_list"])]
+    start = time.time()
+    usage = []
+    with open(folder / "build.log", "w") as log:
+        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage)
+    group["seconds"] = time.time() - start
+    group["processor_seconds"] = sum(usage)
+    if failure:
+        return f"build {failure}, log: {folder / 'build.log'}"
+    return None
+
+
+def simulate_command(group, test, out):
+    """The run of one test on its group's binary."""
+    command = [str(group["folder"] / "verilator" / "tb"), f"+data_dir={out}",
+               f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{out / 'coverage.dat'}",
+               "+verilator+error+limit+1000"]
+    if group["merged"]:
+        command.append(f"+test={test['name']}")
+    command.append("+verilator+rand+reset+2" if "random_init" in test["features"]
+                   else "+verilator+rand+reset+0")
+    return command
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--builds", type=int, default=2, help="builds at a time")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each build")
+    parser.add_argument("--jobs", type=int, default=3, help="test runs at a time")
+    parser.add_argument("--optimize", default="0", help="C++ optimization level")
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a build that is newer than its sources")
+    options = parser.parse_args()
+
+    tests = run_tests.read_list(run_tests.TEST_LIST)
+    if options.only:
+        unknown = set(options.only) - {test["name"] for test in tests}
+        if unknown:
+            sys.exit(f"not in the test list: {' '.join(sorted(unknown))}")
+        tests = [test for test in tests if test["name"] in options.only]
+    build = pathlib.Path(options.build).resolve()
+    (build / "tests").mkdir(parents=True, exist_ok=True)
+    groups = plan_builds(tests, build)
+
+    # Build the largest testbenches first
+    groups.sort(key=lambda group: (not group["merged"], not group["top_level"], -group["symbols"],
+                                   -len(group["tests"])))
+    print(f"coverage: {len(tests)} tests in {len(groups)} builds, {options.builds} builds of "
+          f"{options.build_jobs} jobs and {options.jobs} runs at a time", flush=True)
+
+    results = {}
+    lock = threading.Lock()
+    start = time.time()
+
+    def run_test(group, test):
+        (build / "tests" / test["name"] / "coverage.dat").unlink(missing_ok=True)
+        _, failure, seconds = run_tests.run_test(
+            test, build / "tests", lambda out: simulate_command(group, test, out), options.timeout)
+        with lock:
+            results[test["name"]] = (test, failure, seconds)
+            tag = " known issue" if test["state"] == "known" else ""
+            state = "PASS" if failure is None else f"FAIL  {failure}"
+            print(f"coverage: {state} {test['name']} ({seconds:.0f} s){tag}", flush=True)
+
+    # Start each test's run as soon as its build is done
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as run_pool:
+        def build_group(group):
+            compile_jobs = options.build_jobs * (2 if group["top_level"] else 1)
+            failure = build_one(group, compile_jobs, options.optimize, options.timeout,
+                                options.reuse)
+            print(f"coverage: built {group['name']} for {len(group['tests'])} tests in "
+                  f"{group['seconds']:.0f} s, {group['processor_seconds']:.0f} s of processor time"
+                  + (f", {failure}" if failure else ""), flush=True)
+            jobs = []
+            for test in group["tests"]:
+                if failure or "build_only" in test["features"]:
+                    with lock:
+                        results[test["name"]] = (test, failure, 0.0)
+                    continue
+                jobs.append(run_pool.submit(run_test, group, test))
+            return jobs
+
+        with concurrent.futures.ThreadPoolExecutor(options.builds) as build_pool:
+            builds = [build_pool.submit(build_group, group) for group in groups]
+            runs = [job for build_job in builds for job in build_job.result()]
+        for job in runs:
+            job.result()
+
+    # Record every result for the report
+    with open(build / "results.txt", "w") as summary:
+        for group in groups:
+            for test in group["tests"]:
+                _, failure, seconds = results[test["name"]]
+                summary.write(f"{test['name']} {test['state']} {group['name']} "
+                              f"{'pass' if failure is None else 'fail'} {seconds:.0f} "
+                              f"{test.get('processor_seconds', 0.0):.0f}\n")
+    with open(build / "builds.txt", "w") as summary:
+        for group in groups:
+            summary.write(f"{group['name']} {group.get('seconds', 0):.0f} "
+                          f"{group.get('processor_seconds', 0):.0f} "
+                          f"{' '.join(test['name'] for test in group['tests'])}\n")
+    processor = sum(group.get("processor_seconds", 0) for group in groups)
+    processor += sum(test.get("processor_seconds", 0.0) for test in tests)
+    print(f"coverage: {processor:.0f} s of processor time in builds and runs", flush=True)
+    failed = [name for name, (test, failure, _) in results.items()
+              if failure is not None and test["state"] != "known"]
+    print(f"coverage: runs finished in {time.time() - start:.0f} s, "
+          f"{len(results) - len(failed)} of {len(results)} as the list expects", flush=True)
+    for name in sorted(failed):
+        print(f"coverage: unexpected failure in Verilator: {name}")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
