@@ -357,6 +357,11 @@ module tb
     signed_mean = (measured > 0) ? total_signed / real'(measured) : 0.0;
   endtask
 
+  // Leave out a strobe of this cycle, because the slip counter takes it at the next edge
+  function automatic int settled_slips();
+    return advances + retards - int'(tr_cdc_valid && tr_cdc_slip != SlipNone);
+  endfunction
+
   task automatic pulse(input int which);
     if (which == 0) ctl_tr_ctrl.loop_reset = 1'b1;
     if (which == 1) ctl_tr_ctrl.rate_preload = 1'b1;
@@ -473,7 +478,8 @@ module tb
     check(real'(retards - retards_before) > 2400.0 * drift - 4.0, "slips did not resume");
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "clock offset not tracked after a lost slip");
-    check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
+    check(int'(tr_ctl_status.slip_count) == settled_slips(), $sformatf(
+          "slip count %0d differs from %0d strobes", tr_ctl_status.slip_count, settled_slips()));
 
     // Soft reset in mid-traffic, then lock again on a fixed delay
     drift = 0.0;
@@ -496,8 +502,9 @@ module tb
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "fixed delay not tracked after soft reset");
     check(tr_ctl_status.locked, "not locked after soft reset");
-    check(int'(tr_ctl_status.slip_count) == advances + retards - advances_before,
-          "slip count after soft reset differs from strobes");
+    check(int'(tr_ctl_status.slip_count) == settled_slips() - advances_before, $sformatf(
+          "slip count %0d after soft reset differs from %0d strobes", tr_ctl_status.slip_count,
+          settled_slips() - advances_before));
 
     // Same drift without the preload, reported only
     drift = 0.0256;
