@@ -22,23 +22,27 @@ all: lint test elab
 lint: lint-verilator lint-slang lint-header
 
 # Lint every shipped build: the whole top at the layout size, and each unit at
-# the product size, where a whole-top run needs more memory than the machine has
+# the product size, where a whole-top run needs more memory than the machine has.
+# The runs share one pool, the longest first.
 LINT_JOBS ?= 4
-VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS) -F $(MACRO_MODELS)
+LINT_ORDER := top mimo cpr cdc fsync fe tr llr mon ctl foe
+VERILATOR_LINT = verilator --lint-only -Wall -fno-dfg $(LINT_WAIVERS) -F $(MACRO_MODELS)
 
 lint-verilator:
-	@echo "lint: Verilator, chd_top at SymbolsPerBeat=16"
-	@$(VERILATOR_LINT) --top-module chd_top -GSymbolsPerBeat=16 -F $(TOP_LIST)
-	@echo "lint: Verilator, each unit at SymbolsPerBeat=128"
-	@echo $(UNITS) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c \
-	  '$(VERILATOR_LINT) --top-module chd_{} -GSymbolsPerBeat=128 -F rtl/chd_common.f \
-	  -F rtl/chd_{}.f && echo "lint: chd_{} clean"'
+	@echo "lint: Verilator, chd_top at SymbolsPerBeat=16 and each unit at SymbolsPerBeat=128"
+	@echo top $(filter $(UNITS),$(LINT_ORDER)) $(filter-out $(LINT_ORDER),$(UNITS)) | tr ' ' '\n' | \
+	  xargs -P $(LINT_JOBS) -I{} sh -c 'start=$$(date +%s); \
+	  if [ {} = top ]; then \
+	    $(VERILATOR_LINT) --top-module chd_top -GSymbolsPerBeat=16 -F $(TOP_LIST); \
+	  else \
+	    $(VERILATOR_LINT) --top-module chd_{} -GSymbolsPerBeat=128 -F rtl/chd_common.f -F rtl/chd_{}.f; \
+	  fi && echo "lint: chd_{} clean in $$(( $$(date +%s) - start )) s"'
 
 lint-slang:
-	@for size in $(LINT_SIZES); do \
-	  echo "lint: slang, SymbolsPerBeat=$$size"; \
-	  slang --quiet -Werror --top chd_top -G SymbolsPerBeat=$$size -F $(MACRO_MODELS) -F $(TOP_LIST); \
-	done
+	@echo "lint: slang, SymbolsPerBeat=$(LINT_SIZES)"
+	@echo $(LINT_SIZES) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
+	  'slang --quiet -Werror --top chd_top -G SymbolsPerBeat={} -F $(MACRO_MODELS) -F $(TOP_LIST) \
+	  && echo "lint: slang clean at SymbolsPerBeat={}"'
 
 lint-header:
 	@echo "lint: register header against doc/interface.rst"
