@@ -113,11 +113,11 @@ module tb #(
         failures++;
       end
       if (cdc_tr_tag.in_beat != beat_number_t'(tag) || cdc_tr_window != slip_t'(window)) begin
-        $error("cycle %0d: tag %0d window %0d, expected %0d %0d", cycle, cdc_tr_tag.in_beat,
+        $error("cycle %0d: tag %0d window %0d, expected %0d %0d", cycle, int'(cdc_tr_tag.in_beat),
                cdc_tr_window, tag, window);
         failures++;
       end
-      $fwrite(dump_file, "%0d %0d %0d", cycle, cdc_tr_tag.in_beat, cdc_tr_window);
+      $fwrite(dump_file, "%0d %0d %0d", cycle, int'(cdc_tr_tag.in_beat), cdc_tr_window);
       for (int pol = 0; pol < Pols; pol++) begin
         for (int n = 0; n <= Samples; n++) begin
           void'($fscanf(out_file, "%d", expected));
@@ -165,7 +165,7 @@ module tb #(
             worst_edge = error > worst_edge ? error : worst_edge;
             if (error > tolerance_edge) begin
               $error("cycle %0d: edge %0d pol %0d bin %0d re %0d, expected %0d/16", cycle, side,
-                     pol, bin, $signed(value.re), expected);
+                     pol, bin, int'(value.re), expected);
               failures++;
             end
             void'($fscanf(edge_file, "%d", expected));
@@ -173,7 +173,7 @@ module tb #(
             worst_edge = error > worst_edge ? error : worst_edge;
             if (error > tolerance_edge) begin
               $error("cycle %0d: edge %0d pol %0d bin %0d im %0d, expected %0d/16", cycle, side,
-                     pol, bin, $signed(value.im), expected);
+                     pol, bin, int'(value.im), expected);
               failures++;
             end
           end
@@ -201,12 +201,12 @@ module tb #(
     // The stimulus stays well inside the transforms' range
     if (cdc_ctl_status.fft_saturated != '0) begin
       $error("cycle %0d: fft_saturated %b on traffic that fits", cycle,
-             cdc_ctl_status.fft_saturated);
+             int'(cdc_ctl_status.fft_saturated));
       failures++;
     end
     if (cdc_ctl_status.coef_busy != busy[0] || cdc_ctl_status.cd_active != cd_t'(cd_active)) begin
       $error("cycle %0d: coef_busy %0b cd_active %0d, expected %0d %0d", cycle,
-             cdc_ctl_status.coef_busy, $signed(cdc_ctl_status.cd_active), busy, cd_active);
+             int'(cdc_ctl_status.coef_busy), int'(cdc_ctl_status.cd_active), busy, cd_active);
       failures++;
     end
     if ($fscanf(bank_file, "%d", when) != 1 || when != cycle) begin

@@ -155,8 +155,9 @@ module tb_cordic_case #(
         failures <= failures + 1;
         $error(
             "%s vector %0d: in (%0d, %0d, %0d) out (%0d, %0d, %0d) exact (%0d, %0d, %0d) ideal (%0d, %0d, %0d) side %0d latency %0d",
-            Name, received, v.x, v.y, v.z, out_x, out_y, out_z, v.exact_x, v.exact_y, v.exact_z,
-            v.ideal_x, v.ideal_y, v.ideal_z, out_side, cycle - sent_cycle[received]);
+            Name, received, int'(v.x), int'(v.y), int'(v.z), out_x, out_y, out_z, int'(v.exact_x),
+            int'(v.exact_y), int'(v.exact_z), int'(v.ideal_x), int'(v.ideal_y), int'(v.ideal_z),
+            out_side, cycle - sent_cycle[received]);
       end
       checks   <= checks + 1;
       received <= received + 1;

@@ -235,11 +235,11 @@ module tb
             new_failures++;
             $error(
                 "cpr: output %0d (beat %0d, cycle %0d) has %0d mismatches, expected beat %0d at cycle %0d",
-                out_index, cpr_fsync_tag.out_beat, cycle - base_cycle, mismatches,
+                out_index, int'(cpr_fsync_tag.out_beat), cycle - base_cycle, mismatches,
                 expected[out_index][1], expected[out_index][0]);
           end
         end
-        $fwrite(out_log, "%0d %0d", cycle - base_cycle, cpr_fsync_tag.out_beat);
+        $fwrite(out_log, "%0d %0d", cycle - base_cycle, int'(cpr_fsync_tag.out_beat));
         for (int pol = 0; pol < Pols; pol++) begin
           for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].re));
           for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].im));

@@ -208,7 +208,7 @@ module tb
         strobes <= strobes + 1;
       end
       if (cpr_fsync_valid) begin
-        $fwrite(out_log, "%0d %0d", cycle, cpr_fsync_tag.out_beat);
+        $fwrite(out_log, "%0d %0d", cycle, int'(cpr_fsync_tag.out_beat));
         for (int pol = 0; pol < Pols; pol++) begin
           for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].re));
           for (int n = 0; n < P; n++) $fwrite(out_log, " %0d", int'(cpr_fsync_symbol[pol][n].im));

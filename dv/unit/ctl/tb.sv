@@ -758,8 +758,8 @@ module tb
         check(!preload_before, "rate_preload high for two cycles");
         check(!tr_ctrl.loop_enable && !tr_ctrl.loop_reset, $sformatf(
               "rate_preload with loop_enable %0d loop_reset %0d",
-              tr_ctrl.loop_enable,
-              tr_ctrl.loop_reset
+              int'(tr_ctrl.loop_enable),
+              int'(tr_ctrl.loop_reset)
               ));
         check(reset_before, "rate_preload without a hold before it");
         if (model_enable) begin
@@ -1687,7 +1687,7 @@ module tb
     for (int edge_number = 0; edge_number < 4; edge_number++) begin
       @(posedge clk);
       check(irq === 1'b0, $sformatf(
-            "irq %b in reset with status %h enabled %h", irq, status, live.irq_enable));
+            "irq %b in reset with status %h enabled %h", irq, status, int'(live.irq_enable)));
       check(bvalid === 1'b0 && rvalid === 1'b0, "response valid in reset");
       check(awready === 1'b0 && wready === 1'b0 && arready === 1'b0, "ready in reset");
     end

@@ -123,7 +123,7 @@ module tb #(
         failures++;
       end
       if (fe_cdc_tag.in_beat != beat_number_t'(next_out_tag) || fe_cdc_tag.out_beat != '0) begin
-        $error("cycle %0d: tag %0d, expected %0d", cycle, fe_cdc_tag.in_beat, next_out_tag);
+        $error("cycle %0d: tag %0d, expected %0d", cycle, int'(fe_cdc_tag.in_beat), next_out_tag);
         failures++;
       end
       for (int pol = 0; pol < Pols; pol++) begin
@@ -151,8 +151,8 @@ module tb #(
     if (next_power_cycle == cycle) begin
       checks++;
       if (!fe_ctl_status.power_valid || fe_ctl_status.power != 24'(next_power)) begin
-        $error("cycle %0d: power %0d valid %0b, expected %0d", cycle, fe_ctl_status.power,
-               fe_ctl_status.power_valid, next_power);
+        $error("cycle %0d: power %0d valid %0b, expected %0d", cycle, int'(fe_ctl_status.power),
+               int'(fe_ctl_status.power_valid), next_power);
         failures++;
       end
       read_next_power();
@@ -166,7 +166,7 @@ module tb #(
         checks++;
         if (fe_ctl_status.clip_count[lane] != CounterWidth'(next_clip[lane])) begin
           $error("cycle %0d: lane %0d clip count %0d, expected %0d", cycle, lane,
-                 fe_ctl_status.clip_count[lane], next_clip[lane]);
+                 int'(fe_ctl_status.clip_count[lane]), next_clip[lane]);
           failures++;
         end
       end

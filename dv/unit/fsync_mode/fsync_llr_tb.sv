@@ -129,12 +129,13 @@ module tb
       locked_q <= fsync_ctl_status.locked;
       if (fsync_ctl_status.locked != locked_q) begin
         lock_changes++;
-        $display("tb: lock %0d after %0d output beats", fsync_ctl_status.locked, fsync_beats);
+        $display("tb: lock %0d after %0d output beats", int'(fsync_ctl_status.locked), fsync_beats);
       end
       if (fsync_llr_valid) begin
         if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
         $fdisplay(fsync_handle, "%0d %h %h %h %h %h 0", fsync_llr_sf_start,
-                  fsync_llr_tag.out_beat, fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference,
+                  int'(fsync_llr_tag.out_beat), fsync_llr_mask, fsync_llr_pilot,
+                  fsync_llr_reference,
                   fsync_llr_symbol);
         fsync_beats++;
       end
@@ -194,7 +195,7 @@ module tb
       cpr_fsync_symbol <= value;
       if (cycle % 2000 == 0) begin
         $display("tb: cycle %0d of %0d, locked %0d, %0d demapper beats, %0d in 16QAM", cycle,
-                 total, fsync_ctl_status.locked, llr_beats, new_mode_beats);
+                 total, int'(fsync_ctl_status.locked), llr_beats, new_mode_beats);
       end
       @(posedge clk);
     end
@@ -203,14 +204,14 @@ module tb
     $fclose(fsync_handle);
     $fclose(llr_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
-              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag,
-              fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
-              fsync_ctl_status.pilot_error_count);
+    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", int'(fsync_ctl_status.sf_out_beat),
+              int'(fsync_ctl_status.sf_in_beat), int'(fsync_ctl_status.sf_tag_valid), last_sf_tag,
+              int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_count),
+              int'(fsync_ctl_status.pilot_error_count));
     $fclose(status_handle);
 
     $display("tb: %0d frame beats, %0d demapper beats, %0d in 16QAM, slip count %0d", fsync_beats,
-             llr_beats, new_mode_beats, fsync_ctl_status.slip_count);
+             llr_beats, new_mode_beats, int'(fsync_ctl_status.slip_count));
     check(fsync_ctl_status.locked && lock_changes == 1, "lock not held through the mode change");
     check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], "slip count differs");
     check(!fsync_ctl_status.singularity, "singularity reported");

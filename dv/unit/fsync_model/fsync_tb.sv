@@ -113,8 +113,8 @@ module tb
         ever_locked <= 1'b1;
         lock_cycle  <= cycle;
         $display("tb: lock at cycle %0d after %0d input beats, swapped %0d, quadrants %0d %0d",
-                 cycle, beats_in, fsync_ctl_status.swapped, fsync_ctl_status.quadrant_x,
-                 fsync_ctl_status.quadrant_y);
+                 cycle, beats_in, int'(fsync_ctl_status.swapped), int'(fsync_ctl_status.quadrant_x),
+                 int'(fsync_ctl_status.quadrant_y));
         lock_checks++;
         if (beats_in < params["lock_beat"] || beats_in > params["lock_beat"] + LockSlack) begin
           errors++;
@@ -125,8 +125,8 @@ module tb
       if (ctl_fsync_ctrl.counter_clear) begin
         clear_edge <= 1'b1;
         $display("tb: counter clear with slips %0d, pilots %0d, pilot errors %0d",
-                 fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
-                 fsync_ctl_status.pilot_error_count);
+                 int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_count),
+                 int'(fsync_ctl_status.pilot_error_count));
         check(fsync_ctl_status.slip_count > 0 && fsync_ctl_status.pilot_count > 0
               && fsync_ctl_status.pilot_error_count > 0, "nothing counted before the clear");
       end
@@ -140,7 +140,8 @@ module tb
       if (fsync_llr_valid) begin
         if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
         $fdisplay(dump_handle, "%0d %h %h %h %h %h %0d", fsync_llr_sf_start,
-                  fsync_llr_tag.out_beat, fsync_llr_mask, fsync_llr_pilot, fsync_llr_reference,
+                  int'(fsync_llr_tag.out_beat), fsync_llr_mask, fsync_llr_pilot,
+                  fsync_llr_reference,
                   fsync_llr_symbol, clear_edge);
         beats_out++;
       end
@@ -196,8 +197,8 @@ module tb
       cpr_fsync_symbol <= value;
       if (cycle % 2000 == 0) begin
         $display("tb: cycle %0d of %0d, locked %0d, slips %0d, pilots %0d, pilot errors %0d",
-                 cycle, total, fsync_ctl_status.locked, fsync_ctl_status.slip_count,
-                 fsync_ctl_status.pilot_count, fsync_ctl_status.pilot_error_count);
+                 cycle, total, int'(fsync_ctl_status.locked), int'(fsync_ctl_status.slip_count),
+                 int'(fsync_ctl_status.pilot_count), int'(fsync_ctl_status.pilot_error_count));
       end
       if (cycle == params["reset_cycle"] + params["reset_cycles"] && params["reset_cycle"] >= 0) begin
         $display("tb: soft reset released at cycle %0d", cycle);
@@ -208,16 +209,17 @@ module tb
     repeat (4) @(posedge clk);
     $fclose(dump_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", fsync_ctl_status.sf_out_beat,
-              fsync_ctl_status.sf_in_beat, fsync_ctl_status.sf_tag_valid, last_sf_tag,
-              fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
-              fsync_ctl_status.pilot_error_count);
+    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", int'(fsync_ctl_status.sf_out_beat),
+              int'(fsync_ctl_status.sf_in_beat), int'(fsync_ctl_status.sf_tag_valid), last_sf_tag,
+              int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_count),
+              int'(fsync_ctl_status.pilot_error_count));
     $fclose(status_handle);
 
     $display(
         "tb: %0d output beats, %0d singularity pulses, slip count %0d, pilots %0d, pilot errors %0d",
-        beats_out, singularity_pulses, fsync_ctl_status.slip_count, fsync_ctl_status.pilot_count,
-        fsync_ctl_status.pilot_error_count);
+        beats_out, singularity_pulses, int'(fsync_ctl_status.slip_count),
+        int'(fsync_ctl_status.pilot_count),
+        int'(fsync_ctl_status.pilot_error_count));
     if (params["drop_beat"] >= 0) begin
       check(drop_checks == 1 && !fsync_ctl_status.locked,
             "lock not dropped after the missing words");
@@ -231,7 +233,8 @@ module tb
       check(fsync_ctl_status.word_found, "word not found at the end");
       check(fsync_ctl_status.swapped == params["expect_swapped"][0], "swap flag differs");
       check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], $sformatf(
-            "slip count %0d, expected %0d", fsync_ctl_status.slip_count, params["expect_slips"]));
+            "slip count %0d, expected %0d", int'(fsync_ctl_status.slip_count),
+            params["expect_slips"]));
       check(int'(fsync_ctl_status.quadrant_x) == params["expect_quadrant_x"], "quadrant X differs");
       check(int'(fsync_ctl_status.quadrant_y) == params["expect_quadrant_y"], "quadrant Y differs");
       check(fsync_ctl_status.sf_tag_valid, "superframe tag not valid");

@@ -154,7 +154,8 @@ module tb
       end
       if (cycle % 1000 == 0) begin
         $display("tb: cycle %0d of %0d, %0d output beats, noise variance %0d (valid %0d)", cycle,
-                 total, beats_out, llr_ctl_status.noise_variance, llr_ctl_status.noise_valid);
+                 total, beats_out, int'(llr_ctl_status.noise_variance),
+                 int'(llr_ctl_status.noise_valid));
       end
       @(posedge clk);
     end
@@ -162,10 +163,11 @@ module tb
     repeat (100) @(posedge clk);
     $fclose(dump_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d", llr_ctl_status.noise_variance, llr_ctl_status.noise_valid);
+    $fdisplay(status_handle, "%0d %0d", int'(llr_ctl_status.noise_variance),
+              int'(llr_ctl_status.noise_valid));
     $fclose(status_handle);
     $display("tb: %0d output beats, final noise variance %0d", beats_out,
-             llr_ctl_status.noise_variance);
+             int'(llr_ctl_status.noise_variance));
     if (dut.u_llr_chk.failures > 0) begin
       errors += dut.u_llr_chk.failures;
       $display("tb: %0d assertion failures in the bound checker", dut.u_llr_chk.failures);

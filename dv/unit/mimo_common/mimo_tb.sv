@@ -71,7 +71,7 @@ module tb
     logic [SymbolBits-1:0] expected;
     symbol_t [Pols-1:0][P-1:0] expected_symbol;
     int code;
-    $fdisplay(out_file, "%0d %h", mimo_foe_tag.out_beat, mimo_foe_symbol);
+    $fdisplay(out_file, "%0d %h", int'(mimo_foe_tag.out_beat), mimo_foe_symbol);
     out_beats++;
     if (expect_file == 0 || $feof(expect_file)) return;
     code = $fscanf(expect_file, "%d %h\n", tag, expected);
@@ -80,7 +80,7 @@ module tb
     expected_symbol = expected;
     checks++;
     if (mimo_foe_tag.out_beat != beat_number_t'(tag)) begin
-      $error("beat %0d: tag %0d, expected %0d", out_beats - 1, mimo_foe_tag.out_beat, tag);
+      $error("beat %0d: tag %0d, expected %0d", out_beats - 1, int'(mimo_foe_tag.out_beat), tag);
       errors++;
     end
     for (int pol = 0; pol < Pols; pol++) begin
@@ -113,29 +113,29 @@ module tb
       case (kind)
         0: begin
           if (mimo_ctl_status.tap != tap_t'(value)) begin
-            $error("cycle %0d: tap readback %h, expected %h", cycle, mimo_ctl_status.tap,
+            $error("cycle %0d: tap readback %h, expected %h", cycle, int'(mimo_ctl_status.tap),
                    value[23:0]);
             errors++;
           end
         end
         1: begin
           if (mimo_ctl_status.error_power != 16'(value)) begin
-            $error("cycle %0d: error power %0d, expected %0d", cycle, mimo_ctl_status.error_power,
-                   value);
+            $error("cycle %0d: error power %0d, expected %0d", cycle,
+                   int'(mimo_ctl_status.error_power), value);
             errors++;
           end
         end
         2: begin
           if (mimo_ctl_status.singularity_count != counter_t'(value)) begin
             $error("cycle %0d: singularity count %0d, expected %0d", cycle,
-                   mimo_ctl_status.singularity_count, value);
+                   int'(mimo_ctl_status.singularity_count), value);
             errors++;
           end
         end
         3: begin
           if (mimo_ctl_status.singularity_count < counter_t'(value)) begin
             $error("cycle %0d: singularity count %0d, expected at least %0d", cycle,
-                   mimo_ctl_status.singularity_count, value);
+                   int'(mimo_ctl_status.singularity_count), value);
             errors++;
           end
         end
@@ -303,8 +303,8 @@ module tb
       check_status();
       if (cycle % 500 == 0) begin
         $display("cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d, count %0d",
-                 cycle, out_beats, checks, errors, mimo_ctl_status.error_power,
-                 mimo_ctl_status.singularity_count);
+                 cycle, out_beats, checks, errors, int'(mimo_ctl_status.error_power),
+                 int'(mimo_ctl_status.singularity_count));
       end
     end
 

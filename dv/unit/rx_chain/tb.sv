@@ -267,12 +267,13 @@ module tb #(
   always @(posedge clk) begin
     if (mimo_foe_valid && status_file != 0) begin
       $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
-                beats, mimo_ctl_status.error_power, mimo_ctl_status.singularity_count,
-                $signed(foe_ctl_status.nco_freq), foe_ctl_status.coarse_done,
-                $signed(cpr_ctl_status.phase_slope), fsync_ctl_status.word_found,
-                fsync_ctl_status.locked, fsync_ctl_status.quadrant_x, fsync_ctl_status.quadrant_y,
-                fsync_ctl_status.slip_count, fsync_ctl_status.pilot_error_count,
-                fsync_ctl_status.pilot_count, llr_ctl_status.noise_variance);
+                beats, int'(mimo_ctl_status.error_power), int'(mimo_ctl_status.singularity_count),
+                int'(foe_ctl_status.nco_freq), int'(foe_ctl_status.coarse_done),
+                int'(cpr_ctl_status.phase_slope), int'(fsync_ctl_status.word_found),
+                int'(fsync_ctl_status.locked), int'(fsync_ctl_status.quadrant_x),
+                int'(fsync_ctl_status.quadrant_y),
+                int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_error_count),
+                int'(fsync_ctl_status.pilot_count), int'(llr_ctl_status.noise_variance));
     end
     if (mimo_foe_valid && mimo_file != 0) begin
       $fwrite(mimo_file, "%0d", cycle);
@@ -329,7 +330,7 @@ module tb #(
     wait_beats(SettleBeats);
     while (mimo_ctl_status.error_power >= cma_threshold) @(posedge clk);
     $display("[%0d] CMA converged at beat %0d, error power %0d", cycle, beats,
-             mimo_ctl_status.error_power);
+             int'(mimo_ctl_status.error_power));
     note("cma_done_beat", beats);
     ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
 
@@ -347,7 +348,7 @@ module tb #(
       if (beats - start > lock_timeout_beats) $fatal(1, "tb: coarse_done never came");
     end
     $display("[%0d] coarse estimate loaded at beat %0d, NCO %0d", cycle, beats,
-             $signed(foe_ctl_status.nco_freq));
+             int'(foe_ctl_status.nco_freq));
     note("coarse_done_beat", beats);
     note("coarse_freq", $signed(foe_ctl_status.nco_freq));
 

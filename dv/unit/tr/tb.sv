@@ -178,13 +178,13 @@ module tb
         end
         if (int'(tr_ctl_status.metric) != expected_metric[received]) begin
           failures++;
-          $error("tr: edge %0d metric %0d, expected %0d", received, tr_ctl_status.metric,
+          $error("tr: edge %0d metric %0d, expected %0d", received, int'(tr_ctl_status.metric),
                  expected_metric[received]);
         end
         if (int'(tr_ctl_status.metric_valid) != expected_metric_valid[received]) begin
           failures++;
           $error("tr: edge %0d metric_valid %0d, expected %0d", received,
-                 tr_ctl_status.metric_valid, expected_metric_valid[received]);
+                 int'(tr_ctl_status.metric_valid), expected_metric_valid[received]);
         end
         checks += 4;
       end

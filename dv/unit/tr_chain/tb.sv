@@ -200,10 +200,10 @@ module tb #(
     if (cdc_tr_edge_valid) begin
       edges++;
       $fdisplay(edge_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, edges,
-                ctl_tr_ctrl.loop_enable, $signed(tr_ctl_status.tau), $signed(tr_ctl_status.rate),
-                tr_ctl_status.locked, tr_ctl_status.slip_count, tr_ctl_status.overflow_count,
-                tr_ctl_status.metric, tr_ctl_status.metric_valid, $signed(
-                                                                      u_tr.u_loop.lock_average_q));
+                int'(ctl_tr_ctrl.loop_enable), int'(tr_ctl_status.tau), int'(tr_ctl_status.rate),
+                int'(tr_ctl_status.locked), int'(tr_ctl_status.slip_count),
+                int'(tr_ctl_status.overflow_count), int'(tr_ctl_status.metric),
+                int'(tr_ctl_status.metric_valid), $signed(u_tr.u_loop.lock_average_q));
       if (edges == hold_edges && preload_enable) begin
         ctl_tr_ctrl.rate_preload <= 1'b1;
         preload_edge = edges;
@@ -238,10 +238,11 @@ module tb #(
   // Log the blocks and the output beats
   always @(posedge clk) begin
     if (cdc_tr_valid) begin
-      $fdisplay(block_file, "%0d %0d %0d", cycle, cdc_tr_window, cdc_tr_tag.in_beat);
+      $fdisplay(block_file, "%0d %0d %0d", cycle, cdc_tr_window, int'(cdc_tr_tag.in_beat));
     end
     if (tr_mimo_valid) begin
-      $fwrite(beat_file, "%0d %0d %0d", cycle, tr_mimo_tag.in_beat, tr_mimo_tag.out_beat);
+      $fwrite(beat_file, "%0d %0d %0d", cycle, int'(tr_mimo_tag.in_beat),
+              int'(tr_mimo_tag.out_beat));
       for (int pol = 0; pol < Pols; pol++) begin
         for (int n = 0; n < Samples; n++) begin
           $fwrite(beat_file, " %0d %0d", int'(tr_mimo_sample[pol][n].re),
@@ -313,7 +314,7 @@ module tb #(
       @(posedge clk);
       if (cycle % 20000 == 0) begin
         $display("tb: cycle %0d, %0d beats played, %0d band edges, rate %0d, locked %0d", cycle,
-                 beats_played, edges, $signed(tr_ctl_status.rate), tr_ctl_status.locked);
+                 beats_played, edges, int'(tr_ctl_status.rate), int'(tr_ctl_status.locked));
       end
     end
     if (!adc_done) begin

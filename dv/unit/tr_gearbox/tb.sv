@@ -156,11 +156,13 @@ module tb
       end
       check(samples_ok, $sformatf("beat %0d samples differ from the reference", beats_out));
       check(int'(tr_mimo_tag.in_beat) == beat_tag, $sformatf(
-            "beat %0d in_beat %0d, expected %0d", beats_out, tr_mimo_tag.in_beat, beat_tag));
-      check(
-          int'(tr_mimo_tag.out_beat) == expected_out_beat, $sformatf(
-          "beat %0d out_beat %0d, expected %0d", beats_out, tr_mimo_tag.out_beat, expected_out_beat
-          ));
+            "beat %0d in_beat %0d, expected %0d", beats_out, int'(tr_mimo_tag.in_beat), beat_tag));
+      check(int'(tr_mimo_tag.out_beat) == expected_out_beat, $sformatf(
+            "beat %0d out_beat %0d, expected %0d",
+            beats_out,
+            int'(tr_mimo_tag.out_beat),
+            expected_out_beat
+            ));
       expected_out_beat = (expected_out_beat + 1) & 16'hFFFF;
       beats_out++;
     end
@@ -168,7 +170,9 @@ module tb
     if (!processed && expect_beat && !reset_pipe[0]) surplus++;
     check(tr_ctl_status.overflow == expected_overflow, "overflow flag differs");
     check(int'(tr_ctl_status.overflow_count) == expected_overflow_count, $sformatf(
-          "overflow count %0d, expected %0d", tr_ctl_status.overflow_count, expected_overflow_count
+          "overflow count %0d, expected %0d",
+          int'(tr_ctl_status.overflow_count),
+          expected_overflow_count
           ));
 
     // Advance the block pipeline

@@ -165,12 +165,12 @@ module tb
   always @(posedge clk) begin
     if (rst_n && loop_log != 0) begin
       $fdisplay(loop_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                ctl_dp_reset, ctl_tr_ctrl.loop_enable, ctl_tr_ctrl.loop_reset,
-                ctl_tr_ctrl.rate_preload, int'($signed(dut.u_rotation.preload_rate)),
+                ctl_dp_reset, int'(ctl_tr_ctrl.loop_enable), int'(ctl_tr_ctrl.loop_reset),
+                int'(ctl_tr_ctrl.rate_preload), int'($signed(dut.u_rotation.preload_rate)),
                 dut.u_detect.error_valid, dut.u_detect.error_valid ? int'(dut.u_detect.error) : 0,
                 dut.u_detect.error_valid ? int'(dut.u_detect.error_real) : 0,
                 cdc_tr_valid && cdc_tr_window != SlipNone, tr_cdc_valid, int'($signed(tr_cdc_tau)),
-                tr_cdc_slip, tr_ctl_status.locked, int'($signed(tr_ctl_status.rate)),
+                tr_cdc_slip, int'(tr_ctl_status.locked), int'(int'(tr_ctl_status.rate)),
                 dut.u_detect.rotation_valid,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_re) : 0,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_im) : 0, cdc_tr_valid);
@@ -267,9 +267,9 @@ module tb
       owner = blocks - 1;
       while (owner > 0 && block_start[owner] > last_value) owner--;
       check(int'(tr_mimo_tag.in_beat) == (owner & 16'hFFFF), $sformatf(
-            "in_beat %0d, expected %0d", tr_mimo_tag.in_beat, owner));
+            "in_beat %0d, expected %0d", int'(tr_mimo_tag.in_beat), owner));
       check(int'(tr_mimo_tag.out_beat) == expected_out_beat, $sformatf(
-            "out_beat %0d, expected %0d", tr_mimo_tag.out_beat, expected_out_beat));
+            "out_beat %0d, expected %0d", int'(tr_mimo_tag.out_beat), expected_out_beat));
       expected_out_beat = (expected_out_beat + 1) & 16'hFFFF;
       beats_out++;
     end
@@ -419,7 +419,7 @@ module tb
     ctl_tr_ctrl.loop_enable = 1'b1;
     run_blocks(800, 200, worst, mean);
     $display("tr_loop: tracking error worst %f mean %f (signed %f), tau %0d, locked %0d", worst,
-             mean, signed_mean, tr_ctl_status.tau, tr_ctl_status.locked);
+             mean, signed_mean, int'(tr_ctl_status.tau), int'(tr_ctl_status.locked));
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "fixed delay not tracked");
     check(tr_ctl_status.locked, "not locked on a fixed delay");
     check(advances + retards == 0, "slip on a fixed delay");
@@ -456,7 +456,7 @@ module tb
       $display(
           "tr_loop: tracking error worst %f mean %f (signed %f), advances %0d, retards %0d, locked %0d",
           worst, mean, signed_mean, advances - advances_before, retards - retards_before,
-          tr_ctl_status.locked);
+          int'(tr_ctl_status.locked));
       check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "clock offset not tracked");
       check(tr_ctl_status.locked, "not locked on a clock offset");
       check(real'(slips_seen) > expected_slips - 2.0 && real'(slips_seen) < expected_slips + 2.0,
@@ -479,7 +479,8 @@ module tb
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "clock offset not tracked after a lost slip");
     check(int'(tr_ctl_status.slip_count) == settled_slips(), $sformatf(
-          "slip count %0d differs from %0d strobes", tr_ctl_status.slip_count, settled_slips()));
+          "slip count %0d differs from %0d strobes", int'(tr_ctl_status.slip_count),
+          settled_slips()));
 
     // Soft reset in mid-traffic, then lock again on a fixed delay
     drift = 0.0;
@@ -498,13 +499,13 @@ module tb
     advances_before = advances + retards;
     run_blocks(800, 200, worst, mean);
     $display("tr_loop: after soft reset worst %f mean %f (signed %f), locked %0d", worst, mean,
-             signed_mean, tr_ctl_status.locked);
+             signed_mean, int'(tr_ctl_status.locked));
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "fixed delay not tracked after soft reset");
     check(tr_ctl_status.locked, "not locked after soft reset");
     check(int'(tr_ctl_status.slip_count) == settled_slips() - advances_before, $sformatf(
-          "slip count %0d after soft reset differs from %0d strobes", tr_ctl_status.slip_count,
-          settled_slips() - advances_before));
+          "slip count %0d after soft reset differs from %0d strobes",
+          int'(tr_ctl_status.slip_count), settled_slips() - advances_before));
 
     // Same drift without the preload, reported only
     drift = 0.0256;
