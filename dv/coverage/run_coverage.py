@@ -198,6 +198,34 @@ def build_one(group, jobs, optimize, timeout, reuse):
     return None
 
 
+def read_rows(path):
+    """Rows of an earlier summary, by their first word."""
+    if not path.is_file():
+        return {}
+    return {line.split()[0]: line for line in path.read_text().splitlines() if line.strip()}
+
+
+def record(build, groups, results):
+    """Write the results and build times so far, keeping the rows of tests not run this time."""
+    rows = read_rows(build / "results.txt")
+    for group in groups:
+        for test in group["tests"]:
+            if test["name"] not in results:
+                continue
+            _, failure, seconds = results[test["name"]]
+            rows[test["name"]] = (f"{test['name']} {test['state']} {group['name']} "
+                                  f"{'pass' if failure is None else 'fail'} {seconds:.0f} "
+                                  f"{test.get('processor_seconds', 0.0):.0f}")
+    (build / "results.txt").write_text("".join(f"{row}\n" for row in rows.values()))
+    rows = read_rows(build / "builds.txt")
+    for group in groups:
+        if "seconds" in group:
+            rows[group["name"]] = (f"{group['name']} {group['seconds']:.0f} "
+                                   f"{group['processor_seconds']:.0f} "
+                                   f"{' '.join(test['name'] for test in group['tests'])}")
+    (build / "builds.txt").write_text("".join(f"{row}\n" for row in rows.values()))
+
+
 def simulate_command(group, test, out):
     """The run of one test on its group's binary."""
     command = [str(group["folder"] / "verilator" / "tb"), f"+data_dir={out}",
@@ -249,6 +277,7 @@ def main():
             test, build / "tests", lambda out: simulate_command(group, test, out), options.timeout)
         with lock:
             results[test["name"]] = (test, failure, seconds)
+            record(build, groups, results)
             tag = " known issue" if test["state"] == "known" else ""
             state = "PASS" if failure is None else f"FAIL  {failure}"
             print(f"coverage: {state} {test['name']} ({seconds:.0f} s){tag}", flush=True)
@@ -277,19 +306,7 @@ def main():
         for job in runs:
             job.result()
 
-    # Record every result for the report
-    with open(build / "results.txt", "w") as summary:
-        for group in groups:
-            for test in group["tests"]:
-                _, failure, seconds = results[test["name"]]
-                summary.write(f"{test['name']} {test['state']} {group['name']} "
-                              f"{'pass' if failure is None else 'fail'} {seconds:.0f} "
-                              f"{test.get('processor_seconds', 0.0):.0f}\n")
-    with open(build / "builds.txt", "w") as summary:
-        for group in groups:
-            summary.write(f"{group['name']} {group.get('seconds', 0):.0f} "
-                          f"{group.get('processor_seconds', 0):.0f} "
-                          f"{' '.join(test['name'] for test in group['tests'])}\n")
+    record(build, groups, results)
     processor = sum(group.get("processor_seconds", 0) for group in groups)
     processor += sum(test.get("processor_seconds", 0.0) for test in tests)
     print(f"coverage: {processor:.0f} s of processor time in builds and runs", flush=True)
