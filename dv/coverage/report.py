@@ -68,7 +68,7 @@ def parse_info(path):
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text or text == "end_of_record" or re.match(r"(TN|LF|LH|BRF|BRH|FNF|FNH):", text):
             continue
-        if not re.fullmatch(r"SF:.+|DA:\d+,\d+(,\S+)?|BRDA:\d+,\d+,\d+,(\d+|-)", text):
+        if not re.fullmatch(r"SF:.+|DA:\d+,\d+(,\S+)?|BRDA:\d+,\d+,\w+,(\d+|-)", text):
             sys.exit(f"coverage: {path}:{number}: cannot parse '{text[:80]}'")
         if text.startswith("SF:"):
             name = relative(text[3:])
@@ -78,6 +78,9 @@ def parse_info(path):
             lines[name][key] = max(lines[name].get(key, 0), int(hits))
         elif text.startswith("BRDA:"):
             number, block, branch, hits = text[5:].split(",")
+            # A block is a statement group of line coverage, not an arm of a branch
+            if branch == "block":
+                continue
             key = (int(number), block, branch)
             value = 0 if hits == "-" else int(hits)
             branches[name][key] = max(branches[name].get(key, 0), value)
