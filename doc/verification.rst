@@ -642,6 +642,112 @@ Invariants and corner cases
    * - Reset and an access in the first cycle after it ends, for each reset
      - ``top_reset``
 
+Cover points
+------------
+
+The top-level harness samples the cover points below in its covergroup
+``chain_cover`` at every clock edge after reset, from the values ahead of the
+edge. Each is a corner case of the table above or a step of the acquisition
+sequence, and every bin must be hit by at least one test. ``make coverage``
+lists the hits of every bin (see *Coverage*).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``step``
+     - Each acquisition step of ``STATUS`` (idle, CD scan, clock, CMA, FOE,
+       frame, track)
+   * - ``llr_mode``
+     - A valid LLR beat in QPSK, in 16QAM and in QPSK with differential
+       decoding
+   * - ``soft_reset_in_lock``
+     - A datapath soft reset while chd_fsync is locked
+   * - ``commit_in_lock``
+     - A shadow commit request while chd_fsync is locked
+   * - ``signal_lost_in_lock``
+     - Loss of signal raised while chd_fsync is locked
+   * - ``clip_in_lock``
+     - A rise of an ``FE_CLIP_COUNT`` in the track step
+   * - ``carrier_slip_in_lock``
+     - A rise of ``FSYNC_SLIP_COUNT`` in the track step
+   * - ``timing_slip_in_lock``
+     - An advance and a retard slip of chd_tr in the track step
+   * - ``gearbox_overflow``
+     - Overflow of the chd_tr gearbox
+   * - ``capture_address_stall``, ``capture_data_stall``
+     - The AXI4 memory holding AW, and W, while a capture writes
+
+Continuous integration
+----------------------
+
+CI (``.ci/run``) starts ``make coverage`` in the background, because its
+top-level build is the longest single step, and runs ``make mutants-ci``,
+``make formal``, ``make lint elab`` and ``make test`` meanwhile. Each target
+prints its time, and the lines of ``make coverage`` carry the prefix
+``[coverage]``. CI fails if any target fails.
+
+``make test`` starts the tests that took longest in the last run into the same
+build folder first (``build/tests/times.txt``), or, without that file, the
+top-level tests and the larger sizes first. Each test's ``run.log`` gives the
+time and processor time of each step. ``make lint`` runs the Verilator lint of
+the top and of the units in one pool of ``LINT_JOBS`` (4) runs, longest first,
+both slang sizes at once, and skips Verilator's data-flow optimization
+(``-fno-dfg``), which gives no lint message.
+
+The aim is ten minutes for ``make lint elab test`` and half an hour for all
+six targets on eight cores. Neither was measured as a whole, because the
+figures below were taken on a machine shared by the whole team under a load
+of 45 to 60 runnable processes on eight cores, so only processor times are
+given.
+
+.. list-table:: Processor time of single steps on the shared machine
+   :header-rows: 1
+
+   * - Step
+     - Processor time
+     - Peak memory
+   * - Verilator lint of ``chd_top`` at P = 16
+     - 204 s
+     - 1.0 GB
+   * - Verilator lint of ``chd_fe`` at P = 128, without and with ``-fno-dfg``
+     - 7.6 s and 6.5 s
+     - 0.1 GB
+   * - Verilator lint of ``chd_cdc`` at P = 128
+     - over 310 s (stopped after 47 minutes)
+     - 3.1 GB
+   * - slang at P = 16 and 128, and the register header check
+     - 12 s
+     -
+   * - ``top_qpsk_fixed_cd`` in the simulator
+     - 32 s
+     -
+   * - A unit test in the simulator
+     - 1 to 25 s
+     -
+   * - A unit test run in Verilator (coverage build, 43 tests)
+     - 0.5 to 82 s, 500 s in all
+     -
+   * - Coverage build of a unit testbench at P = 16
+     - 48 s (``fsync_acquire``) to 280 s (``cdc_cd``)
+     -
+   * - Coverage build of the top-level testbench at P = 16
+     - Not measured as a whole, because the kernel stopped one compile job for
+       lack of memory on the shared machine and the compile was resumed by hand
+     - 1.9 to 2.6 GB for each compile job
+
+``make coverage`` is not expected to fit the half hour beside the other
+targets. It makes 50 builds, one per testbench and size, with
+``top_capture_backpressure`` on its own. The unit testbenches at P = 16 took
+48 to 280 s of processor time each, and the larger sizes and the two top-level builds
+take longer (the top-level testbench is about 200 MB of C++ at P = 16). From
+these figures the builds alone need an estimated two to three hours of
+processor time, about 15 to 25 minutes on eight cores if every core is kept
+busy and several hours on two cores. This estimate was not checked by a
+whole run. The Verilator lint of the largest units at P = 128 needs 3 to 4 GB
+each, which limits ``LINT_JOBS``.
+
 Known issues
 ------------
 

@@ -109,20 +109,21 @@ def percent(hit, total):
 
 
 def read_recorded(path):
-    """Read the recorded figures: lines, branches and the cover point bins known to miss."""
-    recorded = {"lines": None, "branches": None, "missed": set()}
+    """Read the recorded line and branch figures per unit and the cover point bins known to miss."""
+    recorded = {"units": {}, "missed": set()}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split("#", 1)[0].split()
         if not words:
             continue
-        if words[0] in ("lines", "branches") and len(words) == 2:
-            recorded[words[0]] = float(words[1])
-        elif words[0] == "missed" and len(words) == 2:
+        if words[0] == "missed" and len(words) == 2:
             recorded["missed"].add(words[1])
+        elif len(words) == 3 and re.fullmatch(r"\d+(\.\d+)?", words[1]) and re.fullmatch(
+                r"\d+(\.\d+)?", words[2]):
+            recorded["units"][words[0]] = (float(words[1]), float(words[2]))
         else:
             sys.exit(f"{path.name}:{number}: cannot parse '{line}'")
-    if recorded["lines"] is None or recorded["branches"] is None:
-        sys.exit(f"{path.name}: lines and branches must both be recorded")
+    if not recorded["units"]:
+        sys.exit(f"{path.name}: no recorded figures")
     return recorded
 
 
@@ -213,6 +214,7 @@ def main():
             unit[index] += counts[index]
 
     print(f"\n{'unit':10} {'lines':>8} {'branches':>9}")
+    figures = {}
     total = [0, 0, 0, 0]
     for unit, counts in sorted(per_unit.items()):
         if not counts[4]:
@@ -226,12 +228,14 @@ def main():
             note = f"  under {TARGET:.0f} %"
             misses.append(f"unit {unit} under {TARGET:.0f} %")
         print(f"{unit:10} {line_figure:7.1f}% {branch_figure:8.1f}%{note}")
+        figures[unit] = (line_figure, branch_figure)
         for index in range(4):
             total[index] += counts[index]
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
     print(f"{'all RTL':10} {line_figure:7.1f}% {branch_figure:8.1f}%  "
           f"({total[0]} of {total[1]} lines, {total[2]} of {total[3]} branches)")
+    figures["all"] = (line_figure, branch_figure)
     if line_figure < TARGET or branch_figure < TARGET:
         misses.append(f"RTL as a whole under {TARGET:.0f} %")
 
@@ -255,14 +259,17 @@ def main():
     if not points:
         broken.append("no cover points in the testbenches")
 
-    # Hold the recorded figures
-    print(f"\nrecorded: lines {recorded['lines']:.1f} %, branches {recorded['branches']:.1f} %, "
+    # Hold the recorded figures of every unit that has them
+    print(f"\nrecorded: {len(recorded['units'])} figures, "
           f"{len(recorded['missed'])} cover point bins known to miss")
-    if round(line_figure, 1) < recorded["lines"]:
-        broken.append(f"lines {line_figure:.1f} % under the recorded {recorded['lines']:.1f} %")
-    if round(branch_figure, 1) < recorded["branches"]:
-        broken.append(f"branches {branch_figure:.1f} % under the recorded "
-                      f"{recorded['branches']:.1f} %")
+    for unit, (line_record, branch_record) in sorted(recorded["units"].items()):
+        if unit not in figures:
+            continue
+        line_figure, branch_figure = figures[unit]
+        if round(line_figure, 1) < line_record or round(branch_figure, 1) < branch_record:
+            broken.append(f"{unit}: {line_figure:.1f} % of lines and {branch_figure:.1f} % of "
+                          f"branches, under the recorded {line_record:.1f} % and "
+                          f"{branch_record:.1f} %")
     if misses:
         print("\ncoverage: the target is missed:")
         for miss in misses:
