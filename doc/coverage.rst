@@ -100,8 +100,8 @@ Pass and fail
 * a line of a data file or of the merged ``.info`` file that the report
   cannot read, an exclusion row that it cannot read or that names lines that
   do not exist,
-* a line or branch figure of the whole RTL under the one in
-  ``dv/coverage/recorded.txt``,
+* a unit's line or branch figure under the one that
+  ``dv/coverage/recorded.txt`` holds for it,
 * a cover point bin that no test hits and that ``recorded.txt`` does not list
   as a known miss.
 
