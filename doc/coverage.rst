@@ -94,9 +94,10 @@ Pass and fail
 
 ``make coverage`` fails on a broken run and on a drop, and on nothing else:
 
-* a build that fails, a test that fails in Verilator although
-  ``dv/tests.list`` does not list it as ``known``, or such a test that writes
-  no data file,
+* a build that fails, a test of the list that was not run, a test that
+  fails in Verilator although ``dv/tests.list`` does not list it as
+  ``known``, or such a test that writes no data file,
+* a unit that no test builds, or no cover point at all,
 * a line of a data file or of the merged ``.info`` file that the report
   cannot read, an exclusion row that it cannot read or that names lines that
   do not exist,
