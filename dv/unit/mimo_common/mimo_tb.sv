@@ -71,7 +71,7 @@ module tb
     logic [SymbolBits-1:0] expected;
     symbol_t [Pols-1:0][P-1:0] expected_symbol;
     int code;
-    $fdisplay(out_file, "%0d %h", mimo_foe_tag.out_beat, mimo_foe_symbol);
+    $fdisplay(out_file, "%0d %h", int'(mimo_foe_tag.out_beat), mimo_foe_symbol);
     out_beats++;
     if (expect_file == 0 || $feof(expect_file)) return;
     code = $fscanf(expect_file, "%d %h\n", tag, expected);
@@ -80,7 +80,7 @@ module tb
     expected_symbol = expected;
     checks++;
     if (mimo_foe_tag.out_beat != beat_number_t'(tag)) begin
-      $error("beat %0d: tag %0d, expected %0d", out_beats - 1, mimo_foe_tag.out_beat, tag);
+      $error("beat %0d: tag %0d, expected %0d", out_beats - 1, int'(mimo_foe_tag.out_beat), tag);
       errors++;
     end
     for (int pol = 0; pol < Pols; pol++) begin
@@ -92,9 +92,9 @@ module tb
         if (diff_re > tolerance || diff_re < -tolerance || diff_im > tolerance || diff_im < -tolerance) begin
           if (errors < 20) begin
             $error("beat %0d pol %0d symbol %0d: got (%0d, %0d), expected (%0d, %0d)",
-                   out_beats - 1, pol, symbol, mimo_foe_symbol[pol][symbol].re,
-                   mimo_foe_symbol[pol][symbol].im, expected_symbol[pol][symbol].re,
-                   expected_symbol[pol][symbol].im);
+                   out_beats - 1, pol, symbol, int'(mimo_foe_symbol[pol][symbol].re),
+                   int'(mimo_foe_symbol[pol][symbol].im), int'(expected_symbol[pol][symbol].re),
+                   int'(expected_symbol[pol][symbol].im));
           end
           errors++;
         end
@@ -113,7 +113,7 @@ module tb
       case (kind)
         0: begin
           if (mimo_ctl_status.tap != tap_t'(value)) begin
-            $error("cycle %0d: tap readback %h, expected %h", cycle, mimo_ctl_status.tap,
+            $error("cycle %0d: tap readback %h, expected %h", cycle, int'(mimo_ctl_status.tap),
                    value[23:0]);
             errors++;
           end
@@ -121,21 +121,21 @@ module tb
         1: begin
           if (mimo_ctl_status.error_power[0] != 16'(value)) begin
             $error("cycle %0d: error power of X %0d, expected %0d", cycle,
-                   mimo_ctl_status.error_power[0], value);
+                   int'(mimo_ctl_status.error_power[0]), value);
             errors++;
           end
         end
         2: begin
           if (mimo_ctl_status.singularity_count != counter_t'(value)) begin
             $error("cycle %0d: singularity count %0d, expected %0d", cycle,
-                   mimo_ctl_status.singularity_count, value);
+                   int'(mimo_ctl_status.singularity_count), value);
             errors++;
           end
         end
         3: begin
           if (mimo_ctl_status.singularity_count < counter_t'(value)) begin
             $error("cycle %0d: singularity count %0d, expected at least %0d", cycle,
-                   mimo_ctl_status.singularity_count, value);
+                   int'(mimo_ctl_status.singularity_count), value);
             errors++;
           end
         end
@@ -311,8 +311,8 @@ module tb
       if (cycle % 500 == 0) begin
         $display(
             "cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d %0d, count %0d",
-            cycle, out_beats, checks, errors, mimo_ctl_status.error_power[0],
-            mimo_ctl_status.error_power[1], mimo_ctl_status.singularity_count);
+            cycle, out_beats, checks, errors, int'(mimo_ctl_status.error_power[0]),
+            int'(mimo_ctl_status.error_power[1]), int'(mimo_ctl_status.singularity_count));
       end
     end
 

@@ -200,10 +200,10 @@ module tb #(
     if (cdc_tr_edge_valid) begin
       edges++;
       $fdisplay(edge_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, edges,
-                ctl_tr_ctrl.loop_enable, $signed(tr_ctl_status.tau), $signed(tr_ctl_status.rate),
-                tr_ctl_status.locked, tr_ctl_status.slip_count, tr_ctl_status.overflow_count,
-                tr_ctl_status.metric, tr_ctl_status.metric_valid, $signed(
-                                                                      u_tr.u_loop.lock_average_q));
+                int'(ctl_tr_ctrl.loop_enable), int'(tr_ctl_status.tau), int'(tr_ctl_status.rate),
+                int'(tr_ctl_status.locked), int'(tr_ctl_status.slip_count),
+                int'(tr_ctl_status.overflow_count), int'(tr_ctl_status.metric),
+                int'(tr_ctl_status.metric_valid), $signed(u_tr.u_loop.lock_average_q));
       if (edges == hold_edges && preload_enable) begin
         ctl_tr_ctrl.rate_preload <= 1'b1;
         preload_edge = edges;
@@ -226,9 +226,9 @@ module tb #(
     if (bin_file != 0 && cdc_tr_edge_valid) begin
       for (int pol = 0; pol < Pols; pol++) begin
         for (int bin = 0; bin < BandBins; bin++) begin
-          $fwrite(bin_file, "%0d %0d %0d %0d ", $signed(cdc_tr_edge_low[pol][bin].re),
-                  $signed(cdc_tr_edge_low[pol][bin].im), $signed(cdc_tr_edge_high[pol][bin].re),
-                  $signed(cdc_tr_edge_high[pol][bin].im));
+          $fwrite(bin_file, "%0d %0d %0d %0d ", int'(cdc_tr_edge_low[pol][bin].re),
+                  int'(cdc_tr_edge_low[pol][bin].im), int'(cdc_tr_edge_high[pol][bin].re),
+                  int'(cdc_tr_edge_high[pol][bin].im));
         end
       end
       $fwrite(bin_file, "\n");
@@ -238,14 +238,15 @@ module tb #(
   // Log the blocks and the output beats
   always @(posedge clk) begin
     if (cdc_tr_valid) begin
-      $fdisplay(block_file, "%0d %0d %0d", cycle, cdc_tr_window, cdc_tr_tag.in_beat);
+      $fdisplay(block_file, "%0d %0d %0d", cycle, cdc_tr_window, int'(cdc_tr_tag.in_beat));
     end
     if (tr_mimo_valid) begin
-      $fwrite(beat_file, "%0d %0d %0d", cycle, tr_mimo_tag.in_beat, tr_mimo_tag.out_beat);
+      $fwrite(beat_file, "%0d %0d %0d", cycle, int'(tr_mimo_tag.in_beat),
+              int'(tr_mimo_tag.out_beat));
       for (int pol = 0; pol < Pols; pol++) begin
         for (int n = 0; n < Samples; n++) begin
-          $fwrite(beat_file, " %0d %0d", $signed(tr_mimo_sample[pol][n].re),
-                  $signed(tr_mimo_sample[pol][n].im));
+          $fwrite(beat_file, " %0d %0d", int'(tr_mimo_sample[pol][n].re),
+                  int'(tr_mimo_sample[pol][n].im));
         end
       end
       $fwrite(beat_file, "\n");
@@ -313,7 +314,7 @@ module tb #(
       @(posedge clk);
       if (cycle % 20000 == 0) begin
         $display("tb: cycle %0d, %0d beats played, %0d band edges, rate %0d, locked %0d", cycle,
-                 beats_played, edges, $signed(tr_ctl_status.rate), tr_ctl_status.locked);
+                 beats_played, edges, int'(tr_ctl_status.rate), int'(tr_ctl_status.locked));
       end
     end
     if (!adc_done) begin
