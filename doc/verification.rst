@@ -1323,11 +1323,10 @@ lists the hits of every bin (see *Coverage*).
 Continuous integration
 ----------------------
 
-CI (``.ci/run``) starts ``make coverage`` in the background, because its
-top-level build is the longest single step, and runs ``make mutants-ci``,
-``make formal``, ``make lint elab`` and ``make test`` meanwhile. Each target
-prints its time, and the lines of ``make coverage`` carry the prefix
-``[coverage]``. CI fails if any target fails.
+CI (``.ci/run``) runs ``make mutants-ci``, ``make formal``, ``make lint elab``
+and ``make test``, and each target prints its time. CI fails if any target
+fails. ``make coverage`` is not in CI yet, because no whole run of it has
+passed its report (see the end of this section), so you run it by hand.
 
 ``make test`` starts the tests that took longest in the last run into the same
 build folder first (``build/tests/times.txt``), or, without that file, the
