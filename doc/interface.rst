@@ -528,7 +528,14 @@ Block control and acquisition, 0x0000
      - step
      - RO
      - 0
-     - Current step (0 idle, 1 CD scan, 2 clock, 3 CMA, 4 FOE, 5 frame, 6 track)
+     - Current step (0 idle, 7 centring, 1 CD scan, 2 clock, 3 CMA, 4 FOE, 5 frame, 6 track)
+   * - 0x001C
+     - STATUS
+     - 7
+     - centre_timeout
+     - RO
+     - 0
+     - The latest centring step ended at its timeout
    * - 0x0020
      - IRQ_STATUS
      - 8:0
@@ -552,7 +559,7 @@ Block control and acquisition, 0x0000
      - Superframes that a tagged commit holds the frozen set (see Shadow commit), 0 refused
    * - 0x002C
      - SEQ_OUTPUTS
-     - 11:0
+     - 13:0
      - controls
      - RO
      - 0x70A
@@ -662,6 +669,13 @@ Block control and acquisition, 0x0000
      - RW
      - 1088
      - Beats for which the clock step holds the timing loop before the rate preload
+   * - 0x0074
+     - TIMEOUT_CENTRE
+     - 31:0
+     - beats
+     - RW
+     - 2048
+     - Centring step timeout in beats, 0 for none
    * - 0x0080
      - STEP_BEATS_CD_SCAN
      - 31:0
@@ -711,6 +725,13 @@ Block control and acquisition, 0x0000
      - RO
      - 0
      - Beats from the start of the latest acquisition to the track step
+   * - 0x009C
+     - STEP_BEATS_CENTRE
+     - 31:0
+     - beats
+     - RO
+     - 0
+     - Beats spent in the latest centring step
 
 ``CD_FIXED`` is live although it sets the dispersion, because the dispersion
 is a live control of chd_cdc that the sequencer also steps. chd_cdc keeps
@@ -725,8 +746,9 @@ taken.
 ``tr.loop_enable``, ``tr.loop_reset``, ``tr.rate_preload``,
 ``mimo.tap_reset``, ``mimo.update_enable``, ``mimo.rde_enable``,
 ``foe.coarse_load``, ``foe.fine_enable``, ``foe.loop_reset``,
-``cpr.loop_reset``, ``fsync.search_restart`` and ``llr.frame_locked``. Its
-reset value is that of the idle step. ``COMMAND.counter_clear`` drives the
+``cpr.loop_reset``, ``fsync.search_restart``, ``llr.frame_locked``,
+``cdc.centre_search`` and ``cdc.centre_track``. Its reset value is that of the
+idle step. ``COMMAND.counter_clear`` drives the
 ``counter_clear`` control of chd_fe, chd_tr, chd_mimo, chd_fsync, chd_llr and
 chd_mon high for one cycle.
 
@@ -865,9 +887,16 @@ Dispersion compensation (chd_cdc), 0x0200
      - 0
      - centre_enable
      - RW-S
-     - 0
-     - Centre the matched-filter magnitude on the carrier from chd_foe's frequency, in whole
-       bins (Dispersion compensation, section Band centring)
+     - 1
+     - Band centring on: the centring step searches the band centre, and chd_foe's frequency
+       takes over after its step (Dispersion compensation, section Band centring)
+   * - 0x0200
+     - CDC_CONTROL
+     - 6:4
+     - centre_blocks_log2
+     - RW-S
+     - 5
+     - Blocks integrated per step of the centre search, as a power of two
    * - 0x0204
      - CDC_SAMPLE_RATE
      - 17:0
@@ -903,6 +932,20 @@ Dispersion compensation (chd_cdc), 0x0200
      - RO
      - 0
      - Sticky saturation flag of each FFT instance
+   * - 0x0210
+     - CDC_CENTRE
+     - 7:0
+     - centre
+     - RO
+     - 0
+     - Centre of the matched-filter magnitude in bins, signed
+   * - 0x0210
+     - CDC_CENTRE
+     - 8
+     - done
+     - RO
+     - 0
+     - The latest centre search has stopped
 
 Timing recovery (chd_tr), 0x0300
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -208,21 +208,42 @@ module chd_cdc
       .coef_busy      (coef_busy)
   );
 
-  // Centre the matched filter on the carrier
+  // Find the band centre, then follow the carrier frequency
   localparam int CentreRange = Points / 16;
   localparam int CentreBits = PointsLog2 - 3;
+  logic signed [CentreBits-1:0] centre;
+  logic centre_done;
+
+  chd_cdc_search #(
+      .Points(Points)
+  ) u_search (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl_dp_reset),
+      .centre_enable(cfg.centre_enable),
+      .blocks_log2  (cfg.centre_blocks_log2),
+      .search       (ctl_cdc_ctrl.centre_search),
+      .track        (ctl_cdc_ctrl.centre_track),
+      .beat_valid   (accept),
+      .freq         (foe_cdc_freq),
+      .block_valid  (valid_h0),
+      .block_re     (forward_re),
+      .block_im     (forward_im),
+      .centre       (centre),
+      .done         (centre_done)
+  );
+
+  // Centre the matched filter
   logic [Points-1:0][11:0] magnitude;
 
   chd_cdc_centre #(
       .Points(Points)
   ) u_centre (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (ctl_dp_reset),
-      .centre_enable(cfg.centre_enable),
-      .beat_valid   (accept),
-      .freq         (foe_cdc_freq),
-      .magnitude    (magnitude)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_reset),
+      .centre   (centre),
+      .magnitude(magnitude)
   );
 
   // Multiply every bin by the response
@@ -362,6 +383,8 @@ module chd_cdc
     cdc_ctl_status.fft_saturated = saturated;
     cdc_ctl_status.coef_busy = coef_busy;
     cdc_ctl_status.cd_active = cd_active;
+    cdc_ctl_status.centre = CentreWidth'(centre);
+    cdc_ctl_status.centre_done = centre_done;
   end
 
 endmodule

@@ -11,57 +11,30 @@ module chd_cdc_centre
     input logic rst_n,
     input logic clear,
 
-    input logic  centre_enable,
-    input logic  beat_valid,
-    input freq_t freq,
+    input logic signed [ShiftBits-1:0] centre,
 
     output logic [Points-1:0][11:0] magnitude
 );
 
-  localparam int PointsLog2 = $clog2(Points);
   localparam int Range = Points / 16;
-  localparam int BinWidth = PointsLog2;
-  localparam int RoundShift = FreqWidth + 1 - PointsLog2;
 
-  // Sample the frequency once per beat
-  freq_t freq_c1;
-  logic signed [BinWidth-1:0] bins_c2;
-  logic [ShiftBits-1:0] offset_c3;
-  logic signed [FreqWidth:0] rounded;
-  logic in_range;
-
-  assign rounded  = (FreqWidth + 1)'(freq_c1) + (FreqWidth + 1)'(1 << (RoundShift - 1));
-  assign in_range = bins_c2[BinWidth-1:ShiftBits-1] == '0 || bins_c2[BinWidth-1:ShiftBits-1] == '1;
+  // Add Range to the centre by inverting its sign
+  logic [ShiftBits-1:0] offset_c1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_c1   <= '0;
-      bins_c2   <= '0;
-      offset_c3 <= ShiftBits'(Range);
+      offset_c1 <= ShiftBits'(Range);
     end else if (clear) begin
-      freq_c1   <= '0;
-      bins_c2   <= '0;
-      offset_c3 <= ShiftBits'(Range);
+      offset_c1 <= ShiftBits'(Range);
     end else begin
-      if (beat_valid) begin
-        freq_c1 <= centre_enable ? freq : '0;
-      end
-
-      bins_c2 <= BinWidth'(rounded >>> RoundShift);
-
-      // Clamp to -Range .. Range - 1 and add Range by inverting the sign
-      if (in_range) begin
-        offset_c3 <= {~bins_c2[ShiftBits-1], bins_c2[ShiftBits-2:0]};
-      end else begin
-        offset_c3 <= bins_c2[BinWidth-1] ? '0 : '1;
-      end
+      offset_c1 <= {~centre[ShiftBits-1], centre[ShiftBits-2:0]};
     end
   end
 
   // Carry the offset beside the shifter stages
   logic [ShiftBits-1:0] offset_stage[ShiftBits];
 
-  assign offset_stage[0] = offset_c3;
+  assign offset_stage[0] = offset_c1;
 
   for (genvar stage = 1; stage < ShiftBits; stage++) begin : g_offset
     always_ff @(posedge clk or negedge rst_n) begin

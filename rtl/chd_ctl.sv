@@ -199,6 +199,7 @@ module chd_ctl
       .live_set            (live_set),
       .command_restart     (command_restart),
       .mimo_mode           (frozen_set.mimo.mode),
+      .centre_enable       (frozen_set.cdc.centre_enable),
       .gearbox_event       (gearbox_event),
       .fe_ctl_status       (fe_ctl_status),
       .cdc_ctl_status      (cdc_ctl_status),
@@ -247,7 +248,11 @@ module chd_ctl
 
   // Live controls
   assign ctl_fe_ctrl = '{counter_clear: counter_clear};
-  assign ctl_cdc_ctrl = '{cd_ps_nm: seq_cd};
+  assign ctl_cdc_ctrl = '{
+          cd_ps_nm: seq_cd,
+          centre_search: seq_outputs.cdc_centre_search,
+          centre_track: seq_outputs.cdc_centre_track
+      };
   assign ctl_tr_ctrl = '{
           loop_enable: seq_outputs.tr_loop_enable,
           loop_reset: seq_outputs.tr_loop_reset,

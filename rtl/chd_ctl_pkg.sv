@@ -5,7 +5,8 @@ package chd_ctl_pkg;
   import chd_pkg::*;
 
   localparam int IrqSources = 9;
-  localparam int StepCount = 6;
+  localparam int StepCount = 7;
+  localparam int TimeoutCentre = StepCount - 2;
   localparam int HistTimeoutCycles = 32;
 
   // Interrupt source bits
@@ -23,6 +24,8 @@ package chd_ctl_pkg;
 
   // Sequencer live controls in SEQ_OUTPUTS bit order, bit 0 last
   typedef struct packed {
+    logic cdc_centre_track;
+    logic cdc_centre_search;
     logic llr_frame_locked;
     logic fsync_search_restart;
     logic cpr_loop_reset;
@@ -78,6 +81,7 @@ package chd_ctl_pkg;
     acq_step_t step;
     logic signal_lost;
     logic frame_locked;
+    logic centre_timeout;
     seq_outputs_t outputs;
     cd_t cd;
     logic [StepCount-1:0][31:0] step_beats;
@@ -100,6 +104,8 @@ package chd_ctl_pkg;
     end
     value.cdc.sample_rate_mhz = 18'd128000;
     value.cdc.wavelength_pm = 16'd50000;
+    value.cdc.centre_enable = 1'b1;
+    value.cdc.centre_blocks_log2 = 3'd5;
     value.tr.kp_shift = 4'd6;
     value.tr.ki_shift = 4'd12;
     value.tr.metric_shift = 4'd4;
@@ -127,6 +133,7 @@ package chd_ctl_pkg;
     value.timeout[2] = 32'd4096;
     value.timeout[3] = 32'd4096;
     value.timeout[4] = 32'd8192;
+    value.timeout[TimeoutCentre] = 32'd2048;
     value.settle_beats = 16'd32;
     value.integrate_beats = 16'd64;
     value.cma_threshold = 16'd4096;

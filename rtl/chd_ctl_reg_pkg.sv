@@ -4,7 +4,7 @@
 package chd_ctl_reg_pkg;
 
   localparam int RegAddressWidth = 16;
-  localparam int RegCount = 79;
+  localparam int RegCount = 82;
 
   localparam logic [RegAddressWidth-1:0] AddrId = 16'h0000;
   localparam logic [RegAddressWidth-1:0] AddrVersion = 16'h0004;
@@ -32,6 +32,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrLolWindow = 16'h0068;
   localparam logic [RegAddressWidth-1:0] AddrLolErrors = 16'h006C;
   localparam logic [RegAddressWidth-1:0] AddrClockHold = 16'h0070;
+  localparam logic [RegAddressWidth-1:0] AddrTimeoutCentre = 16'h0074;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsCdScan = 16'h0080;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsClock = 16'h0084;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsCma = 16'h0088;
@@ -39,6 +40,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsFrame = 16'h0090;
   localparam logic [RegAddressWidth-1:0] AddrStepBeatsTrack = 16'h0094;
   localparam logic [RegAddressWidth-1:0] AddrAcqBeats = 16'h0098;
+  localparam logic [RegAddressWidth-1:0] AddrStepBeatsCentre = 16'h009C;
   localparam logic [RegAddressWidth-1:0] AddrFeControl = 16'h0100;
   localparam logic [RegAddressWidth-1:0] AddrFeGainXi = 16'h0104;
   localparam logic [RegAddressWidth-1:0] AddrFeGainXq = 16'h0108;
@@ -54,6 +56,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrCdcSampleRate = 16'h0204;
   localparam logic [RegAddressWidth-1:0] AddrCdcWavelength = 16'h0208;
   localparam logic [RegAddressWidth-1:0] AddrCdcStatus = 16'h020C;
+  localparam logic [RegAddressWidth-1:0] AddrCdcCentre = 16'h0210;
   localparam logic [RegAddressWidth-1:0] AddrTrLoop = 16'h0300;
   localparam logic [RegAddressWidth-1:0] AddrTrMetric = 16'h0304;
   localparam logic [RegAddressWidth-1:0] AddrTrStatus = 16'h0308;
@@ -113,59 +116,62 @@ package chd_ctl_reg_pkg;
   localparam int SelLolWindow = 23;
   localparam int SelLolErrors = 24;
   localparam int SelClockHold = 25;
-  localparam int SelStepBeatsCdScan = 26;
-  localparam int SelStepBeatsClock = 27;
-  localparam int SelStepBeatsCma = 28;
-  localparam int SelStepBeatsFoe = 29;
-  localparam int SelStepBeatsFrame = 30;
-  localparam int SelStepBeatsTrack = 31;
-  localparam int SelAcqBeats = 32;
-  localparam int SelFeControl = 33;
-  localparam int SelFeGainXi = 34;
-  localparam int SelFeGainXq = 35;
-  localparam int SelFeGainYi = 36;
-  localparam int SelFeGainYq = 37;
-  localparam int SelFeSkewTap = 38;
-  localparam int SelFeClipCountXi = 39;
-  localparam int SelFeClipCountXq = 40;
-  localparam int SelFeClipCountYi = 41;
-  localparam int SelFeClipCountYq = 42;
-  localparam int SelFePower = 43;
-  localparam int SelCdcControl = 44;
-  localparam int SelCdcSampleRate = 45;
-  localparam int SelCdcWavelength = 46;
-  localparam int SelCdcStatus = 47;
-  localparam int SelTrLoop = 48;
-  localparam int SelTrMetric = 49;
-  localparam int SelTrStatus = 50;
-  localparam int SelTrTau = 51;
-  localparam int SelTrRate = 52;
-  localparam int SelTrOverflowCount = 53;
-  localparam int SelTrSlipCount = 54;
-  localparam int SelMimoControl = 55;
-  localparam int SelMimoSingularity = 56;
-  localparam int SelMimoTapSelect = 57;
-  localparam int SelMimoTap = 58;
-  localparam int SelMimoErrorPower = 59;
-  localparam int SelMimoSingularityCount = 60;
-  localparam int SelFoeControl = 61;
-  localparam int SelFoeNcoFreq = 62;
-  localparam int SelFoeStatus = 63;
-  localparam int SelCprPhaseSlope = 64;
-  localparam int SelFsyncControl = 65;
-  localparam int SelFsyncStatus = 66;
-  localparam int SelFsyncSlipCount = 67;
-  localparam int SelFsyncPilotErrorCount = 68;
-  localparam int SelFsyncPilotCount = 69;
-  localparam int SelFsyncSfTag = 70;
-  localparam int SelLlrNoise = 71;
-  localparam int SelMonCapture = 72;
-  localparam int SelMonCaptureAddress = 73;
-  localparam int SelMonHistControl = 74;
-  localparam int SelMonCommand = 75;
-  localparam int SelMonStatus = 76;
-  localparam int SelMonSnr = 77;
-  localparam int SelMonPilotBitErrors = 78;
+  localparam int SelTimeoutCentre = 26;
+  localparam int SelStepBeatsCdScan = 27;
+  localparam int SelStepBeatsClock = 28;
+  localparam int SelStepBeatsCma = 29;
+  localparam int SelStepBeatsFoe = 30;
+  localparam int SelStepBeatsFrame = 31;
+  localparam int SelStepBeatsTrack = 32;
+  localparam int SelAcqBeats = 33;
+  localparam int SelStepBeatsCentre = 34;
+  localparam int SelFeControl = 35;
+  localparam int SelFeGainXi = 36;
+  localparam int SelFeGainXq = 37;
+  localparam int SelFeGainYi = 38;
+  localparam int SelFeGainYq = 39;
+  localparam int SelFeSkewTap = 40;
+  localparam int SelFeClipCountXi = 41;
+  localparam int SelFeClipCountXq = 42;
+  localparam int SelFeClipCountYi = 43;
+  localparam int SelFeClipCountYq = 44;
+  localparam int SelFePower = 45;
+  localparam int SelCdcControl = 46;
+  localparam int SelCdcSampleRate = 47;
+  localparam int SelCdcWavelength = 48;
+  localparam int SelCdcStatus = 49;
+  localparam int SelCdcCentre = 50;
+  localparam int SelTrLoop = 51;
+  localparam int SelTrMetric = 52;
+  localparam int SelTrStatus = 53;
+  localparam int SelTrTau = 54;
+  localparam int SelTrRate = 55;
+  localparam int SelTrOverflowCount = 56;
+  localparam int SelTrSlipCount = 57;
+  localparam int SelMimoControl = 58;
+  localparam int SelMimoSingularity = 59;
+  localparam int SelMimoTapSelect = 60;
+  localparam int SelMimoTap = 61;
+  localparam int SelMimoErrorPower = 62;
+  localparam int SelMimoSingularityCount = 63;
+  localparam int SelFoeControl = 64;
+  localparam int SelFoeNcoFreq = 65;
+  localparam int SelFoeStatus = 66;
+  localparam int SelCprPhaseSlope = 67;
+  localparam int SelFsyncControl = 68;
+  localparam int SelFsyncStatus = 69;
+  localparam int SelFsyncSlipCount = 70;
+  localparam int SelFsyncPilotErrorCount = 71;
+  localparam int SelFsyncPilotCount = 72;
+  localparam int SelFsyncSfTag = 73;
+  localparam int SelLlrNoise = 74;
+  localparam int SelMonCapture = 75;
+  localparam int SelMonCaptureAddress = 76;
+  localparam int SelMonHistControl = 77;
+  localparam int SelMonCommand = 78;
+  localparam int SelMonStatus = 79;
+  localparam int SelMonSnr = 80;
+  localparam int SelMonPilotBitErrors = 81;
 
   // Address and write access by select bit
   localparam logic [RegCount-1:0][RegAddressWidth-1:0] RegAddresses = {
@@ -200,6 +206,7 @@ package chd_ctl_reg_pkg;
     AddrTrStatus,
     AddrTrMetric,
     AddrTrLoop,
+    AddrCdcCentre,
     AddrCdcStatus,
     AddrCdcWavelength,
     AddrCdcSampleRate,
@@ -215,6 +222,7 @@ package chd_ctl_reg_pkg;
     AddrFeGainXq,
     AddrFeGainXi,
     AddrFeControl,
+    AddrStepBeatsCentre,
     AddrAcqBeats,
     AddrStepBeatsTrack,
     AddrStepBeatsFrame,
@@ -222,6 +230,7 @@ package chd_ctl_reg_pkg;
     AddrStepBeatsCma,
     AddrStepBeatsClock,
     AddrStepBeatsCdScan,
+    AddrTimeoutCentre,
     AddrClockHold,
     AddrLolErrors,
     AddrLolWindow,
@@ -281,6 +290,7 @@ package chd_ctl_reg_pkg;
     1'b0,  // TR_STATUS
     1'b0,  // TR_METRIC
     1'b1,  // TR_LOOP
+    1'b0,  // CDC_CENTRE
     1'b0,  // CDC_STATUS
     1'b1,  // CDC_WAVELENGTH
     1'b1,  // CDC_SAMPLE_RATE
@@ -296,6 +306,7 @@ package chd_ctl_reg_pkg;
     1'b1,  // FE_GAIN_XQ
     1'b1,  // FE_GAIN_XI
     1'b1,  // FE_CONTROL
+    1'b0,  // STEP_BEATS_CENTRE
     1'b0,  // ACQ_BEATS
     1'b0,  // STEP_BEATS_TRACK
     1'b0,  // STEP_BEATS_FRAME
@@ -303,6 +314,7 @@ package chd_ctl_reg_pkg;
     1'b0,  // STEP_BEATS_CMA
     1'b0,  // STEP_BEATS_CLOCK
     1'b0,  // STEP_BEATS_CD_SCAN
+    1'b1,  // TIMEOUT_CENTRE
     1'b1,  // CLOCK_HOLD
     1'b1,  // LOL_ERRORS
     1'b1,  // LOL_WINDOW

@@ -134,7 +134,8 @@ module chd_ctl_regfile
     reg_word[SelCdFixed] = {16'd0, live_q.cd_fixed_value};
     reg_word[SelSeqControl] = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
     reg_word[SelStatus] = {
-      25'd0,
+      24'd0,
+      seq_report.centre_timeout,
       seq_report.step,
       seq_report.signal_lost,
       seq_report.frame_locked,
@@ -151,6 +152,7 @@ module chd_ctl_regfile
     reg_word[SelTimeoutCma] = live_q.timeout[2];
     reg_word[SelTimeoutFoe] = live_q.timeout[3];
     reg_word[SelTimeoutFrame] = live_q.timeout[4];
+    reg_word[SelTimeoutCentre] = live_q.timeout[TimeoutCentre];
     reg_word[SelSettleBeats] = {16'd0, live_q.settle_beats};
     reg_word[SelIntegrateBeats] = {16'd0, live_q.integrate_beats};
     reg_word[SelCmaThreshold] = {live_q.cma_threshold_16qam, live_q.cma_threshold};
@@ -165,6 +167,7 @@ module chd_ctl_regfile
     reg_word[SelStepBeatsFoe] = seq_report.step_beats[3];
     reg_word[SelStepBeatsFrame] = seq_report.step_beats[4];
     reg_word[SelStepBeatsTrack] = seq_report.step_beats[5];
+    reg_word[SelStepBeatsCentre] = seq_report.step_beats[6];
     reg_word[SelAcqBeats] = seq_report.acq_beats;
     reg_word[SelFeControl] = {
       23'd0, shadow_q.fe.gsop_enable, shadow_q.fe.dc_leak_shift, 3'd0, shadow_q.fe.dc_enable
@@ -178,12 +181,15 @@ module chd_ctl_regfile
     reg_word[SelFeClipCountYi] = {16'd0, fe_ctl_status.clip_count[LaneYi]};
     reg_word[SelFeClipCountYq] = {16'd0, fe_ctl_status.clip_count[LaneYq]};
     reg_word[SelFePower] = {fe_ctl_status.power_valid, 7'd0, fe_ctl_status.power};
-    reg_word[SelCdcControl] = {31'd0, shadow_q.cdc.centre_enable};
+    reg_word[SelCdcControl] = {
+      25'd0, shadow_q.cdc.centre_blocks_log2, 3'd0, shadow_q.cdc.centre_enable
+    };
     reg_word[SelCdcSampleRate] = {14'd0, shadow_q.cdc.sample_rate_mhz};
     reg_word[SelCdcWavelength] = {16'd0, shadow_q.cdc.wavelength_pm};
     reg_word[SelCdcStatus] = {
       8'd0, cdc_ctl_status.fft_saturated, 3'd0, cdc_ctl_status.coef_busy, cdc_ctl_status.cd_active
     };
+    reg_word[SelCdcCentre] = {23'd0, cdc_ctl_status.centre_done, cdc_ctl_status.centre};
     reg_word[SelTrLoop] = {
       20'd0, shadow_q.tr.metric_shift, shadow_q.tr.ki_shift, shadow_q.tr.kp_shift
     };
@@ -355,6 +361,9 @@ module chd_ctl_regfile
       if (write_enable[SelTimeoutCma]) live_q.timeout[2] <= write_value[SelTimeoutCma];
       if (write_enable[SelTimeoutFoe]) live_q.timeout[3] <= write_value[SelTimeoutFoe];
       if (write_enable[SelTimeoutFrame]) live_q.timeout[4] <= write_value[SelTimeoutFrame];
+      if (write_enable[SelTimeoutCentre]) begin
+        live_q.timeout[TimeoutCentre] <= write_value[SelTimeoutCentre];
+      end
       if (write_enable[SelSettleBeats]) begin
         live_q.settle_beats <= write_value[SelSettleBeats][15:0];
       end
@@ -383,6 +392,7 @@ module chd_ctl_regfile
       if (write_enable[SelFeGainYq]) shadow_q.fe.gain[LaneYq] <= write_value[SelFeGainYq][9:0];
       if (write_enable[SelCdcControl]) begin
         shadow_q.cdc.centre_enable <= write_value[SelCdcControl][0];
+        shadow_q.cdc.centre_blocks_log2 <= write_value[SelCdcControl][6:4];
       end
       if (write_enable[SelCdcSampleRate]) begin
         shadow_q.cdc.sample_rate_mhz <= write_value[SelCdcSampleRate][17:0];

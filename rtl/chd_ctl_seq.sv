@@ -14,6 +14,7 @@ module chd_ctl_seq
     input live_set_t     live_set,
     input logic          command_restart,
     input mode_t         mimo_mode,
+    input logic          centre_enable,
     input logic          gearbox_event,
     input fe_status_t    fe_ctl_status,
     input cdc_status_t   cdc_ctl_status,
@@ -62,11 +63,13 @@ module chd_ctl_seq
   logic [7:0] pilot_increment_q;
   logic [7:0] pilot_error_increment_q;
   logic [15:0] los_limit_q;
+  logic centre_done_q;
 
   // State
   acq_step_t step_q;
   phase_t phase_q;
   logic signal_lost_q;
+  logic centre_timeout_q;
   logic [31:0] step_beats_q;
   logic [15:0] phase_beats_q;
   logic [15:0] signal_beats_q;
@@ -101,6 +104,7 @@ module chd_ctl_seq
       pilot_increment_q <= '0;
       pilot_error_increment_q <= '0;
       los_limit_q <= live_reset_value().los_beats - 1'b1;
+      centre_done_q <= 1'b0;
     end else begin
       beat_q <= fe_ctl_status.power_valid;
       power_q <= fe_ctl_status.power;
@@ -113,6 +117,7 @@ module chd_ctl_seq
       fsync_locked_q <= fsync_ctl_status.locked;
       pilot_increment_q <= fsync_ctl_status.pilot_increment;
       pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
+      centre_done_q <= cdc_ctl_status.centre_done;
 
       // Keep the loss-of-signal limit one below the count, with 0 taken as 1
       los_limit_q <= (live_set.los_beats == '0) ? '0 : live_set.los_beats - 1'b1;
@@ -120,6 +125,7 @@ module chd_ctl_seq
   end
 
   // Step limits
+  acq_step_t scan_step;
   acq_step_t first_step;
   acq_step_t relock_step;
   logic in_acquisition;
@@ -134,15 +140,17 @@ module chd_ctl_seq
   logic loss_detect;
   logic signal_back;
 
-  assign first_step = live_set.cd_fixed ? StepClock : StepCdScan;
+  assign scan_step = live_set.cd_fixed ? StepClock : StepCdScan;
+  assign first_step = centre_enable ? StepCentre : scan_step;
   assign relock_step = (live_set.relock_step == StepCdScan) ? first_step : live_set.relock_step;
-  assign in_acquisition = (step_q >= StepCdScan) && (step_q <= StepFrame);
+  assign in_acquisition = ((step_q >= StepCdScan) && (step_q <= StepFrame)) || (step_q == StepCentre);
 
   always_comb begin
     step_timeout = '0;
-    for (int step = 0; step < StepCount - 1; step++) begin
+    for (int step = 0; step < StepCount - 2; step++) begin
       if (step_q == acq_step_t'(step + 1)) step_timeout = live_set.timeout[step];
     end
+    if (step_q == StepCentre) step_timeout = live_set.timeout[TimeoutCentre];
   end
 
   // The timeout and pilot error compares are registered to keep them off the next-step path
@@ -213,9 +221,10 @@ module chd_ctl_seq
       go_step = StepIdle;
       go_lost = 1'b1;
     end else if (timeout_hit) begin
+      // A centring timeout keeps the centre reached and goes on, because a new search would repeat
       event_timeout = 1'b1;
       go = 1'b1;
-      go_step = first_step;
+      go_step = (step_q == StepCentre) ? scan_step : first_step;
     end else if (gearbox_event && (step_q >= StepFrame)) begin
       go = 1'b1;
       go_step = StepFrame;
@@ -225,6 +234,18 @@ module chd_ctl_seq
       go_step = relock_step;
     end else begin
       unique case (step_q)
+        StepCentre: begin
+          if (phase_q == PhaseHold) begin
+            if (settled) begin
+              phase_go   = 1'b1;
+              phase_next = PhaseRun;
+            end
+          end else if (centre_done_q && (phase_beats_q >= 16'd2)) begin
+            // The flag of the previous search reads for two cycles after the new one starts
+            go = 1'b1;
+            go_step = scan_step;
+          end
+        end
         StepCdScan: begin
           unique case (phase_q)
             PhaseHold: begin
@@ -359,6 +380,7 @@ module chd_ctl_seq
       step_q <= StepIdle;
       phase_q <= PhaseHold;
       signal_lost_q <= 1'b0;
+      centre_timeout_q <= 1'b0;
       step_beats_q <= '0;
       phase_beats_q <= '0;
       signal_beats_q <= '0;
@@ -458,8 +480,14 @@ module chd_ctl_seq
         for (int step = 0; step < StepCount; step++) begin
           if (go_step == acq_step_t'(step + 1)) step_record_q[step] <= '0;
         end
-        if ((step_q == StepIdle) || (step_q == StepTrack) || event_timeout || command_restart) begin
+        if ((step_q == StepIdle) || (step_q == StepTrack) || command_restart
+            || (event_timeout && (step_q != StepCentre))) begin
           acq_beats_q <= '0;
+        end
+        if (go_step == StepCentre) begin
+          centre_timeout_q <= 1'b0;
+        end else if (event_timeout && (step_q == StepCentre)) begin
+          centre_timeout_q <= 1'b1;
         end
         if (go_step == StepCdScan) begin
           cd_q <= cd_t'(-CdLimitPsNm);
@@ -500,6 +528,8 @@ module chd_ctl_seq
     seq_outputs.fsync_search_restart = !(step_q == StepTrack)
         && !((step_q == StepFrame) && (phase_q == PhaseRun));
     seq_outputs.llr_frame_locked = (step_q == StepTrack);
+    seq_outputs.cdc_centre_search = (step_q == StepCentre) && (phase_q == PhaseRun);
+    seq_outputs.cdc_centre_track = step_after_foe && centre_enable;
   end
 
   assign seq_cd = live_set.cd_fixed ? live_set.cd_fixed_value : cd_q;
@@ -508,6 +538,7 @@ module chd_ctl_seq
   assign seq_report.step = step_q;
   assign seq_report.signal_lost = signal_lost_q;
   assign seq_report.frame_locked = seq_outputs.llr_frame_locked;
+  assign seq_report.centre_timeout = centre_timeout_q;
   assign seq_report.outputs = seq_outputs;
   assign seq_report.cd = seq_cd;
   assign seq_report.step_beats = step_record_q;

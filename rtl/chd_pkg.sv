@@ -18,6 +18,7 @@ package chd_pkg;
   localparam int CounterWidth = 16;
   localparam int FreqWidth = 24;
   localparam int MetricWidth = 24;
+  localparam int CentreWidth = 8;
 
   // Framing
   localparam int SuperframeSymbols = 8192;
@@ -109,7 +110,8 @@ package chd_pkg;
     StepCma = 3'd3,
     StepFoe = 3'd4,
     StepFrame = 3'd5,
-    StepTrack = 3'd6
+    StepTrack = 3'd6,
+    StepCentre = 3'd7
   } acq_step_t;
 
   // Commit of the frozen register set
@@ -133,6 +135,7 @@ package chd_pkg;
     logic [17:0] sample_rate_mhz;
     logic [15:0] wavelength_pm;
     logic centre_enable;
+    logic [2:0] centre_blocks_log2;
   } cdc_cfg_t;
 
   typedef struct packed {
@@ -183,7 +186,11 @@ package chd_pkg;
   // Live controls from the sequencer and command registers
   typedef struct packed {logic counter_clear;} fe_ctrl_t;
 
-  typedef struct packed {cd_t cd_ps_nm;} cdc_ctrl_t;
+  typedef struct packed {
+    cd_t  cd_ps_nm;
+    logic centre_search;
+    logic centre_track;
+  } cdc_ctrl_t;
 
   typedef struct packed {
     logic loop_enable;
@@ -248,6 +255,8 @@ package chd_pkg;
     logic [3:0] fft_saturated;
     logic coef_busy;
     cd_t cd_active;
+    logic signed [CentreWidth-1:0] centre;
+    logic centre_done;
   } cdc_status_t;
 
   typedef struct packed {

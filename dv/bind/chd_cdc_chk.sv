@@ -67,11 +67,11 @@ module chd_cdc_centre_chk
     parameter  int Points    = 64,
     localparam int ShiftBits = $clog2(Points) - 3
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     clear,
-    input freq_t                    freq_c1,
-    input logic  [Points-1:0][11:0] magnitude
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              clear,
+    input logic signed [ShiftBits-1:0]       centre,
+    input logic        [   Points-1:0][11:0] magnitude
 );
 
   logic [Points-1:0][11:0] centred;
@@ -80,23 +80,23 @@ module chd_cdc_centre_chk
     assign centred[bin] = cdc_bin_magnitude(Points, bin);
   end
 
-  // Count the cycles the sampled frequency has been zero
+  // Count the cycles the centre has been zero
   int zero_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zero_cycles_q <= 0;
-    end else if (clear || freq_c1 != '0) begin
+    end else if (clear || centre != '0) begin
       zero_cycles_q <= 0;
-    end else if (zero_cycles_q < ShiftBits + 3) begin
+    end else if (zero_cycles_q < ShiftBits + 2) begin
       zero_cycles_q <= zero_cycles_q + 1;
     end
   end
 
-  // A zero frequency leaves the centred table once it has passed the shifter
+  // A zero centre leaves the centred table once it has passed the shifter
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      zero_cycles_q == ShiftBits + 3 |-> magnitude == centred)
-  else $error("chd_cdc: magnitude not centred at zero frequency");
+      zero_cycles_q == ShiftBits + 2 |-> magnitude == centred)
+  else $error("chd_cdc: magnitude not centred at a zero centre");
 
 endmodule
 
@@ -106,6 +106,70 @@ bind chd_cdc_centre chd_cdc_centre_chk #(
     .clk      (clk),
     .rst_n    (rst_n),
     .clear    (clear),
-    .freq_c1  (freq_c1),
+    .centre   (centre),
     .magnitude(magnitude)
+);
+
+// Centre search checker
+module chd_cdc_search_chk
+  import chd_pkg::*;
+#(
+    parameter  int Points     = 64,
+    localparam int CentreBits = $clog2(Points) - 3
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         clear,
+    input logic                         centre_enable,
+    input logic                         search,
+    input logic                         track,
+    input logic                         done,
+    input logic signed [CentreBits-1:0] centre
+);
+
+  logic search_q;
+  logic signed [CentreBits-1:0] centre_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_q <= 1'b0;
+      centre_q <= '0;
+    end else begin
+      search_q <= search;
+      centre_q <= centre;
+    end
+  end
+
+  // A search moves the centre by one bin at a time
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      search && search_q && centre_enable |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
+  else $error("chd_cdc: search moved the centre by more than one bin");
+
+  // The centre holds unless a search or the handover moves it
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      !search && !search_q && !track && centre_enable |-> centre == centre_q)
+  else $error("chd_cdc: centre moved with neither search nor handover");
+
+  // Without centring the centre is zero
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !centre_enable |=> centre == '0)
+  else $error("chd_cdc: centre off zero with centring disabled");
+
+  // A new search starts from bin zero, not stopped
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      search && !search_q && centre_enable |=> centre == '0 && !done)
+  else $error("chd_cdc: search did not restart from bin zero");
+
+endmodule
+
+bind chd_cdc_search chd_cdc_search_chk #(
+    .Points(Points)
+) u_chd_cdc_search_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .centre_enable(centre_enable),
+    .search       (search),
+    .track        (track),
+    .done         (done),
+    .centre       (centre)
 );

@@ -10,6 +10,7 @@ import cdc_model as model
 DEFAULT_WAVELENGTH_PM = 50000
 DEFAULT_RATE_MHZ = 128000
 LEVEL = 90
+CENTRE_BLOCKS_LOG2 = 5
 
 # Tolerances in sixteenths of an LSB. The transforms round every stage, so the
 # output may differ from the floating-point model by about one LSB of the
@@ -54,6 +55,7 @@ class Scenario:
         self.configs = [(DEFAULT_WAVELENGTH_PM, DEFAULT_RATE_MHZ, 0)]
         self.cd = 0
         self.freq = 0
+        self.track = 0
         self.stream = []
 
     def cycle(self, valid, samples=None, reset=False, config=None, strobe=None):
@@ -62,7 +64,7 @@ class Scenario:
         tau, slip = strobe if strobe is not None else (0, model.SLIP_NONE)
         self.cycles.append({"valid": valid, "x": samples, "reset": reset, "config": config,
                             "cd": self.cd, "strobe": strobe is not None, "tau": tau,
-                            "slip": slip, "freq": self.freq})
+                            "slip": slip, "freq": self.freq, "track": self.track})
 
 
 def build(name, rng, symbols_per_beat):
@@ -135,6 +137,7 @@ def build(name, rng, symbols_per_beat):
         def freq(offset_hz):
             return int(round(offset_hz / (DEFAULT_RATE_MHZ * 1e6 / 2) * 2 ** 24))
         scenario.cd = 150
+        scenario.track = 1
         for _ in range(200):
             scenario.cycle(False)
         # Centring off, so the frequency is ignored
@@ -145,9 +148,18 @@ def build(name, rng, symbols_per_beat):
         segment(150, 60, offset_hz=2.5e9, bubbles=0.2)
         scenario.freq = freq(-2.5e9)
         segment(150, 60, offset_hz=-2.5e9)
-        # Centred band with centring on
+        # Centred band with centring on, then inside the half-bin hysteresis of a shift
         scenario.freq = 0
         segment(150, 40)
+        half = 2 ** 22 // symbols_per_beat
+        for fraction in (0.9, 1.1, 0.6, 0.4, -0.4, -0.6):
+            scenario.freq = int(fraction * half)
+            segment(150, 8)
+        # Hold the centre while the handover is off
+        scenario.freq = freq(2.5e9)
+        scenario.track = 0
+        segment(150, 12)
+        scenario.track = 1
         # Beyond the shifter's range the shift holds at its limit
         for limit in (freq(9e9), freq(-9e9), freq(-30e9)):
             scenario.freq = limit
@@ -205,7 +217,7 @@ def run(name, out, seed, symbols_per_beat):
             tags[number] = tag
         compensator.step(cycle["valid"], cycle["x"], cycle["reset"], cycle["cd"], active[0],
                          active[1], cycle["strobe"], cycle["tau"], cycle["slip"],
-                         centre=active[2], freq=cycle["freq"])
+                         centre=active[2], freq=cycle["freq"], track=cycle["track"])
         # Committed settings reach the engine from the next cycle
         if cycle["config"] is not None:
             config = cycle["config"]
@@ -215,12 +227,13 @@ def run(name, out, seed, symbols_per_beat):
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "cfg.txt"), "w") as handle:
         for entry in [scenario.configs[0]] + commits:
-            handle.write(" ".join(str(v) for v in entry) + "\n")
+            handle.write(" ".join(str(v) for v in entry) + f" {CENTRE_BLOCKS_LOG2}\n")
     with open(os.path.join(out, "stim.txt"), "w") as handle:
         handle.write(f"{len(scenario.cycles)} {TOLERANCE_OUT} {TOLERANCE_EDGE}\n")
         for cycle in scenario.cycles:
             head = [int(cycle["valid"]), int(cycle["reset"]), int(cycle["config"] is not None),
-                    cycle["cd"], int(cycle["strobe"]), cycle["tau"], cycle["slip"], cycle["freq"]]
+                    cycle["cd"], int(cycle["strobe"]), cycle["tau"], cycle["slip"], cycle["freq"],
+                    cycle["track"]]
             pairs = np.stack([cycle["x"].real, cycle["x"].imag], axis=-1).astype(np.int64)
             handle.write(" ".join(str(v) for v in head + list(pairs.reshape(-1))) + "\n")
     outputs = [o for o in compensator.outputs if o[0] < len(scenario.cycles)]
@@ -236,8 +249,8 @@ def run(name, out, seed, symbols_per_beat):
             handle.write(f"{when} " + " ".join(str(v) for v in sixteenths(pairs).reshape(-1))
                          + "\n")
     with open(os.path.join(out, "expect_status.txt"), "w") as handle:
-        for when, busy, cd_active in compensator.status:
-            handle.write(f"{when} {int(busy)} {cd_active}\n")
+        for when, busy, cd_active, centre in compensator.status:
+            handle.write(f"{when} {int(busy)} {cd_active} {centre}\n")
     with open(os.path.join(out, "expect_bank.txt"), "w") as handle:
         for when, phase in compensator.banks:
             handle.write(f"{when} " + " ".join(str(int(v)) for v in phase) + "\n")

@@ -72,12 +72,9 @@ def cos_sin(q):
     return [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
 
 
-def centre_offset(freq, points):
-    """Offset of the centring shifter, the shift in bins plus N/16."""
-    log2 = int(math.log2(points))
+def centre_limit(bins, points):
     span = points // 16
-    shift = (freq + (1 << (24 - log2))) >> (25 - log2)
-    return min(max(shift, -span), span - 1) + span
+    return min(max(bins, -span), span - 1)
 
 
 def response(phase, tau, points, offset=None):
@@ -158,8 +155,16 @@ class Compensator:
         self.previous = np.zeros((2, self.samples), dtype=complex)
         self.tau = 0
         self.slip = SLIP_NONE
+        # Handover registers of the centre search, then the shifter's offset
         self.freq = 0
+        self.up_limit = 0
+        self.down_limit = 0
         self.bins = 0
+        self.up = False
+        self.down = False
+        self.limited = 0
+        self.follow = False
+        self.centre = 0
         self.offsets = {}
         self.offset = self.points // 16
         self.blocks = {}
@@ -168,13 +173,14 @@ class Compensator:
         self.engine.reset()
 
     def step(self, valid, samples, reset, cd, wavelength, rate, strobe, tau, slip,
-             centre=0, freq=0):
+             centre=0, freq=0, track=0):
         """One cycle. samples is (2, S) complex integers."""
         c = self.cycle
         if reset:
             self.outputs = [o for o in self.outputs if o[0] < c]
             self.edges = [e for e in self.edges if e[0] < c]
-            self.status.append((c, self.engine.swap_at is not None, self.engine.cd_active))
+            self.status.append((c, self.engine.swap_at is not None, self.engine.cd_active,
+                                self.centre))
             self.banks.append((c, self.engine.phase))
             self.clear()
             self.cycle += 1
@@ -196,7 +202,7 @@ class Compensator:
         cd_active = self.engine.cd_active
         self.banks.append((c, self.engine.phase))
         busy = self.engine.step(c, cd, wavelength, rate)
-        self.status.append((c, busy, cd_active))
+        self.status.append((c, busy, cd_active, self.centre))
 
         if block is not None:
             self.blocks[("h1", c + 1)] = block
@@ -204,13 +210,25 @@ class Compensator:
             self.tau = tau
             if slip != SLIP_NONE:
                 self.slip = slip
-        # Centring registers: offset, rounded bins, sampled frequency
+        # Centre handover, in register order from the centre back to the sampled frequency
+        centre_now = self.centre
         self.offsets[c] = self.offset
         span = self.points // 16
-        self.offset = min(max(self.bins, -span), span - 1) + span
-        self.bins = (self.freq + (1 << (24 - self.log2))) >> (25 - self.log2)
+        self.offset = centre_now + span
+        if not centre:
+            self.centre = 0
+        elif track and self.follow:
+            self.centre = self.limited
+        self.follow = self.up or self.down
+        self.limited = centre_limit(self.bins, self.points)
+        self.up = self.freq > self.up_limit
+        self.down = self.freq < self.down_limit
+        half = 24 - self.log2
+        self.bins = (self.freq + (1 << half)) >> (half + 1)
+        self.up_limit = (2 * centre_now + 1) << half
+        self.down_limit = (2 * centre_now - 1) << half
         if valid:
-            self.freq = freq if centre else 0
+            self.freq = freq
         if valid:
             x = np.concatenate([self.previous, samples], axis=1)
             self.previous = samples.copy()

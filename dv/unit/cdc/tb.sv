@@ -84,12 +84,14 @@ module tb #(
     int wavelength;
     int rate;
     int centre;
-    if ($fscanf(cfg_file, "%d %d %d", wavelength, rate, centre) != 3) begin
+    int blocks_log2;
+    if ($fscanf(cfg_file, "%d %d %d %d", wavelength, rate, centre, blocks_log2) != 4) begin
       $fatal(1, "cfg.txt: short configuration record");
     end
-    ctl_cdc_cfg.wavelength_pm   = 16'(wavelength);
+    ctl_cdc_cfg.wavelength_pm = 16'(wavelength);
     ctl_cdc_cfg.sample_rate_mhz = 18'(rate);
-    ctl_cdc_cfg.centre_enable   = centre[0];
+    ctl_cdc_cfg.centre_enable = centre[0];
+    ctl_cdc_cfg.centre_blocks_log2 = 3'(blocks_log2);
   endtask
 
   // Compare one value given in sixteenths against the design within a tolerance
@@ -193,8 +195,11 @@ module tb #(
     int when;
     int busy;
     int cd_active;
+    int centre;
     int phase;
-    if ($fscanf(status_file, "%d %d %d", when, busy, cd_active) != 3 || when != cycle) begin
+    if ($fscanf(
+            status_file, "%d %d %d %d", when, busy, cd_active, centre
+        ) != 4 || when != cycle) begin
       $fatal(1, "expect_status.txt: record for cycle %0d unreadable", cycle);
     end
     checks++;
@@ -207,6 +212,10 @@ module tb #(
     if (cdc_ctl_status.coef_busy != busy[0] || cdc_ctl_status.cd_active != cd_t'(cd_active)) begin
       $error("cycle %0d: coef_busy %0b cd_active %0d, expected %0d %0d", cycle,
              cdc_ctl_status.coef_busy, $signed(cdc_ctl_status.cd_active), busy, cd_active);
+      failures++;
+    end
+    if (cdc_ctl_status.centre != CentreWidth'(centre)) begin
+      $error("cycle %0d: centre %0d, expected %0d", cycle, $signed(cdc_ctl_status.centre), centre);
       failures++;
     end
     if ($fscanf(bank_file, "%d", when) != 1 || when != cycle) begin
@@ -232,6 +241,7 @@ module tb #(
     int tau;
     int slip;
     int freq;
+    int track;
     int re;
     int im;
 
@@ -276,7 +286,7 @@ module tb #(
     for (cycle = 0; cycle < cycles; cycle++) begin
       if ($fscanf(
               stim_file,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d",
               valid,
               reset,
               commit,
@@ -284,8 +294,9 @@ module tb #(
               strobe,
               tau,
               slip,
-              freq
-          ) != 8) begin
+              freq,
+              track
+          ) != 9) begin
         $fatal(1, "stim.txt: cycle %0d unreadable", cycle);
       end
       fe_cdc_valid = valid[0];
@@ -295,6 +306,7 @@ module tb #(
       tr_cdc_tau = tau_t'(tau);
       tr_cdc_slip = slip_t'(slip);
       foe_cdc_freq = freq_t'(freq);
+      ctl_cdc_ctrl.centre_track = track[0];
       ctl_dp_commit = '0;
       if (commit != 0) begin
         read_config();

@@ -41,6 +41,10 @@ module tb
   localparam logic [15:0] RegClockHold = 16'h0070;
   localparam logic [15:0] RegStepBeatsClock = 16'h0084;
   localparam logic [15:0] RegStepBeatsCma = 16'h0088;
+  localparam logic [15:0] RegTimeoutCentre = 16'h0074;
+  localparam logic [15:0] RegStepBeatsCentre = 16'h009C;
+  localparam logic [15:0] RegCdcControl = 16'h0200;
+  localparam logic [15:0] RegCdcCentre = 16'h0210;
   localparam logic [15:0] RegTrLoop = 16'h0300;
   localparam logic [15:0] RegFsyncControl = 16'h0700;
   localparam logic [15:0] RegFsyncPilotErrorCount = 16'h070C;
@@ -58,8 +62,11 @@ module tb
   localparam int StepFoeValue = 4;
   localparam int StepFrameValue = 5;
   localparam int StepTrackValue = 6;
-  localparam logic [11:0] OutIdle = 12'h70A;
-  localparam logic [11:0] OutRde = 12'h020;
+  localparam int StepCentreValue = 7;
+  localparam logic [13:0] OutIdle = 14'h070A;
+  localparam logic [13:0] OutRde = 14'h0020;
+  localparam logic [13:0] OutSearch = 14'h1000;
+  localparam logic [13:0] OutTrack = 14'h2000;
 
   // Timing recovery needs this many band edges of hold before the rate preload
   localparam int MinClockHold = 1024;
@@ -209,8 +216,10 @@ module tb
   );
 
   // Live controls as one vector, in SEQ_OUTPUTS order
-  logic [11:0] seq_outputs;
+  logic [13:0] seq_outputs;
   assign seq_outputs = {
+    cdc_ctrl.centre_track,
+    cdc_ctrl.centre_search,
     llr_ctrl.frame_locked,
     fsync_ctrl.search_restart,
     cpr_ctrl.loop_reset,
@@ -296,7 +305,7 @@ module tb
 
   function automatic bit is_dynamic(input logic [15:0] address);
     return (address == RegStatus) || (address == RegIrqStatus) || (address == RegSeqOutputs)
-        || (address == RegSeqCd) || ((address >= 16'h0080) && (address <= 16'h0098));
+        || (address == RegSeqCd) || ((address >= 16'h0080) && (address <= 16'h009C));
   endfunction
 
   // Status as it was at the edge that performed the read
@@ -336,6 +345,7 @@ module tb
         value[16] = cdc_status.coef_busy;
         value[23:20] = cdc_status.fft_saturated;
       end
+      16'h0210: value = {23'd0, cdc_status.centre_done, cdc_status.centre};
       16'h0304: value = {tr_status.metric_valid, 7'd0, tr_status.metric};
       16'h0308: value = {30'd0, tr_status.overflow, tr_status.locked};
       16'h030C: value = 32'(tr_status.tau) & 32'hFFF;
@@ -451,7 +461,7 @@ module tb
   bit b_ready_before = 1'b0;
   bit r_valid_before = 1'b0;
   bit r_ready_before = 1'b0;
-  logic [11:0] outputs_before = '0;
+  logic [13:0] outputs_before = '0;
   bit model_enable = 1'b0;
   bit check_dynamic = 1'b0;
   bit check_step_outputs = 1'b0;
@@ -465,18 +475,22 @@ module tb
   longint unsigned write_edge_log[int];
   longint unsigned read_edge_log[int];
 
-  function automatic bit outputs_allowed(input int step, input logic [11:0] outputs);
-    logic [11:0] rde;
-    rde = (mimo_cfg.mode == Mode16qam) ? OutRde : 12'h000;
+  function automatic bit outputs_allowed(input int step, input logic [13:0] outputs);
+    logic [13:0] rde;
+    logic [13:0] track;
+    rde   = (mimo_cfg.mode == Mode16qam) ? OutRde : 14'h0000;
+    track = cdc_cfg.centre_enable ? OutTrack : 14'h0000;
     case (step)
       StepIdleValue, StepCdScanValue: return outputs == OutIdle;
+      StepCentreValue: return outputs inside {OutIdle, OutIdle | OutSearch};
       StepClockValue: return outputs inside {OutIdle, 12'h70C, 12'h709};
       StepCmaValue: return outputs inside {12'h709, 12'h711};
       StepFoeValue:
       return (outputs == (12'h711 | rde)) || (outputs == (12'h651 | rde))
           || (outputs == (12'h611 | rde)) || (outputs == (12'h491 | rde));
-      StepFrameValue: return (outputs == (12'h491 | rde)) || (outputs == (12'h091 | rde));
-      StepTrackValue: return outputs == (12'h891 | rde);
+      StepFrameValue:
+      return (outputs == (14'h0491 | track | rde)) || (outputs == (14'h0091 | track | rde));
+      StepTrackValue: return outputs == (14'h0891 | track | rde);
       default: return 1'b0;
     endcase
   endfunction
@@ -660,6 +674,10 @@ module tb
   int foe_count = -1;
   int fsync_count = 0;
   int out_beat = 0;
+  bit centre_allow = 1'b1;
+  bit search_before = 1'b0;
+  int centre_beats = 0;
+  int search_starts = 0;
 
   function automatic counter_t saturating_add(input counter_t count, input logic [7:0] increment);
     return (int'(count) + int'(increment) > 16'hFFFF) ? 16'hFFFF : count + 16'(increment);
@@ -682,6 +700,20 @@ module tb
       cdc_status.coef_busy = (coef_timer != 0);
       if (coef_timer != 0) coef_timer--;
       else cdc_status.cd_active = plant_cd;
+
+      // Step the centre once every four beats of a search and stop after twelve
+      if (cdc_ctrl.centre_search && !search_before) begin
+        centre_beats = 0;
+        search_starts++;
+        cdc_status.centre = '0;
+        cdc_status.centre_done = 1'b0;
+      end else if (cdc_ctrl.centre_search && centre_allow && fe_status.power_valid
+          && !cdc_status.centre_done) begin
+        centre_beats++;
+        if (centre_beats % 4 == 0) cdc_status.centre = cdc_status.centre + 1'b1;
+        cdc_status.centre_done = (centre_beats >= 12);
+      end
+      search_before = cdc_ctrl.centre_search;
 
       tr_status.metric = metric_of(plant_cd);
       tr_status.metric_valid = 1'b1;
@@ -937,9 +969,8 @@ module tb
       read_reg(address, value, resp);
       expected = (reset_value[word] & (rw_mask[word] | w1c_mask[word])) |
           (expected_status(address) & ro_mask[word]);
-      // The sequencer leaves its idle step in the first cycle after reset
-      if (address == RegStatus) expected = 32'(StepCdScanValue) << 4;
-      if (address == RegSeqCd) expected = 32'hF5D8;
+      // The sequencer leaves its idle step for centring in the first cycle after reset
+      if (address == RegStatus) expected = 32'(StepCentreValue) << 4;
       if (address == RegSeqOutputs) expected = 32'(OutIdle);
       check(resp == Okay && value == expected, $sformatf(
             "reset value of %h: got %h resp %0d, expected %h", address, value, resp, expected));
@@ -1264,6 +1295,99 @@ module tb
       commit_count++;
     end
   end
+
+  // Commit the centring enable with the other fields at their reset values
+  task automatic set_centring(input bit enable);
+    write_ok(RegCdcControl, 32'h50 | 32'(enable));
+    write_ok(RegCommand, 32'h1);
+    repeat (4) @(posedge clk);
+    check(cdc_cfg.centre_enable == enable && cdc_cfg.centre_blocks_log2 == 3'd5, $sformatf(
+          "centring enable %0d not committed", enable));
+  endtask
+
+  task automatic scenario_centring();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    int starts;
+    $display("tb: band centring as the first step");
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    plant_enable = 1'b1;
+    signal_on = 1'b1;
+    centre_allow = 1'b1;
+    write_ok(RegSettleBeats, 32'd8);
+    write_ok(RegClockHold, 32'd24);
+    write_ok(RegCdFixed, 32'd300);
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegIrqStatus, 32'h1FF);
+    set_centring(1'b1);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace_text(trace) == "7 2 3 4 5 6 ", $sformatf("centring path %s", trace_text(trace)));
+    read_value(RegCdcCentre, value);
+    check(value == 32'h103, $sformatf("CDC_CENTRE %h after the search, expected 103", value));
+    read_value(RegStepBeatsCentre, value);
+    check(value >= 20 && value <= 40, $sformatf("centring step took %0d beats", value));
+    check(cdc_ctrl.centre_track && !cdc_ctrl.centre_search, "handover not on in the track step");
+
+    $display("tb: centring time-out keeps the centre and goes on to the next step");
+    centre_allow = 1'b0;
+    write_ok(RegTimeoutCentre, 32'd100);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepClockValue, 400, trace);
+    check(trace_text(trace) == "7 2 " || trace_text(trace) == "6 7 2 ", $sformatf(
+          "centring time-out path %s", trace_text(trace)));
+    read_value(RegIrqStatus, value);
+    check(value[8], "time-out status not set by the centring step");
+    read_value(RegStatus, value);
+    check(value[7], "centre_timeout not set");
+    read_value(RegStepBeatsCentre, value);
+    check(value >= 100 && value <= 102, $sformatf("centring beats at time-out %0d", value));
+    centre_allow = 1'b1;
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace[$] == StepTrackValue, $sformatf("no track after the time-out: %s", trace_text(trace)
+          ));
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepClockValue, 400, trace);
+    read_value(RegStatus, value);
+    check(!value[7], "centre_timeout not cleared by a new centring step");
+    trace_steps(StepTrackValue, 600, trace);
+
+    $display("tb: loss of signal returns through a new search");
+    starts = search_starts;
+    @(negedge clk);
+    signal_on = 1'b0;
+    repeat (30) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[3] && value[6:4] == 0, $sformatf("no loss of signal: status %h", value));
+    check(!cdc_ctrl.centre_track && !cdc_ctrl.centre_search, "centre controls on without signal");
+    @(negedge clk);
+    signal_on = 1'b1;
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace_text(trace) == "0 7 2 3 4 5 6 " || trace_text(trace) == "7 2 3 4 5 6 ", $sformatf(
+          "return path %s", trace_text(trace)));
+    check(search_starts == starts + 1, $sformatf(
+          "%0d searches on the return", search_starts - starts));
+
+    $display("tb: centring disabled starts at the next step");
+    write_ok(RegSeqControl, 32'h32);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+    set_centring(1'b0);
+    write_ok(RegSeqControl, 32'h33);
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 600, trace);
+    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "6 2 3 4 5 6 ", $sformatf(
+          "path without centring %s", trace_text(trace)));
+    check(!cdc_ctrl.centre_track, "handover on with centring disabled");
+    write_ok(RegTimeoutCentre, 32'd2048);
+    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegSeqControl, 32'h32);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+    do read_value(RegStatus, value); while (value[1:0] != 2'b00);
+    check_step_outputs = 1'b0;
+    $display("tb: centring %s", (errors == failures) ? "passed" : "FAILED");
+  endtask
 
   task automatic bring_to_track();
     int trace[$];
@@ -1860,6 +1984,7 @@ module tb
     scenario_histogram();
     quiet_status();
     hard_reset();
+    scenario_centring();
     scenario_interrupt();
     scenario_commit();
     scenario_sequencer();

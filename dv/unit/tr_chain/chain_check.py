@@ -82,6 +82,7 @@ def main():
     if not enable.any():
         finish(checks)
     start = int(np.argmax(enable))
+    check_centre(checks, out, meta, args.symbols_per_beat, start)
     preload = rate[start]
     print("check: rate %.5f sample per beat after the preload, drift %.5f" % (preload, drift))
     checks.expect(abs(preload) <= samples * CLAMP_PPM * 1e-6 + 1 / RATE_FRAC,
@@ -151,6 +152,32 @@ def main():
     checks.expect(len(sign) >= 8, "at least eight tone windows")
     checks.expect(flips == 0, "output stream has no lost or repeated sample")
     finish(checks)
+
+
+def check_centre(checks, out, meta, symbols_per_beat, start):
+    """Centre search before the loop starts, and the handover to the given frequency."""
+    bins = meta["freq_offset_hz"] * 4 * symbols_per_beat / (2 * meta["symbol_rate"])
+    moves = np.loadtxt(out / "centre.txt", dtype=np.int64, ndmin=2).reshape(-1, 5)
+    for cycle, edge, centre, done, search in moves:
+        print("check: centre at bin %d after %d band edges, search %d, stopped %d"
+              % (centre, edge, search, done))
+    searched = meta["centre_search_edge"] > 0
+    given = meta["foe_freq_edge"] > 0
+    if searched:
+        before = moves[moves[:, 1] <= start]
+        centre = int(before[-1, 2]) if len(before) else 0
+        print("check: carrier at %.2f bins, centre %d when the loop starts" % (bins, centre))
+        checks.expect(abs(centre - bins) <= 0.5, "search within half a bin of the carrier")
+        steps = np.abs(np.diff(np.concatenate(([0], before[:, 2]))))
+        checks.expect(bool(np.all(steps <= 1)), "search moves one bin at a time")
+    if given:
+        after = moves[moves[:, 1] >= meta["foe_freq_edge"]]
+        centre = int(after[-1, 2]) if len(after) else (int(moves[-1, 2]) if len(moves) else 0)
+        frequency_bins = meta["foe_freq"] * 4 * symbols_per_beat / 2 ** 25
+        print("check: frequency at %.3f bins, centre %d at the end" % (frequency_bins, centre))
+        checks.expect(abs(centre - frequency_bins) <= 0.5, "handover within half a bin")
+    if not searched and not given:
+        checks.expect(len(moves) == 0, "centre held at zero without centring")
 
 
 def finish(checks):

@@ -47,11 +47,15 @@ def options(argv, check=False):
 # Band edges of loop hold before the preload, where a case departs from HOLD_EDGES
 SHORT_HOLDS = {"tr_chain_short": 32}
 
-# Cases that centre the compensator's matched filter on the true carrier offset,
-# and the band edge from which the frequency is given. The late case gives it
-# only after the timing loop has had time to lock, as the acquisition sequence
-# does after its frequency step.
+# Cases that hand the compensator the true carrier offset as chd_foe's frequency, and
+# the band edge from which it is given. The late case gives it only after the timing
+# loop has had time to lock, as the acquisition sequence does after its frequency step.
 CENTRED_FROM_EDGE = {"tr_chain_cd_centre": 1, "tr_chain_cd_centre_late": 2600}
+
+# Cases that search the band centre first, as the centring step does, and are not told
+# the offset before the frequency above arrives
+SEARCHED = ("tr_chain_cd", "tr_chain_cd_centre_late")
+CENTRE_BLOCKS_LOG2 = 5
 
 
 def superframes_for(symbols_per_beat):
@@ -87,7 +91,9 @@ def main(name):
     settings["cd_ps_nm"] = round(link.cd_ps_nm)
     # Frequency per symbol as chd_foe's NCO holds it, 2^24 to a turn
     centred = name in CENTRED_FROM_EDGE
-    settings["centre_enable"] = int(centred)
+    settings["centre_enable"] = int(centred or name in SEARCHED)
+    settings["centre_blocks_log2"] = CENTRE_BLOCKS_LOG2
+    settings["centre_search_edge"] = 1 if name in SEARCHED else 0
     settings["foe_freq"] = round(link.freq_offset_hz / link.symbol_rate * 2 ** 24) if centred else 0
     settings["foe_freq_edge"] = CENTRED_FROM_EDGE.get(name, 0)
     with open(out / "settings.txt", "w") as handle:

@@ -137,6 +137,9 @@ module tb #(
   int centre_enable;
   int foe_freq;
   int foe_freq_edge;
+  int centre_search_edge;
+  int centre_file;
+  int centre_last = 0;
   freq_t foe_cdc_freq = '0;
 
   logic [8*Samples-1:0] lane_word[Lanes];
@@ -216,6 +219,32 @@ module tb #(
         foe_cdc_freq <= freq_t'(foe_freq);
         $display("tb: frequency %0d to the compensator after %0d band edges", foe_freq, edges);
       end
+
+      // Hand the centre over once the frequency has passed the handover registers
+      if (foe_freq_edge > 0 && edges == foe_freq_edge + 4) begin
+        ctl_cdc_ctrl.centre_track <= 1'b1;
+      end
+
+      // Search the centre as the centring step does, until the search stops
+      if (edges == centre_search_edge) begin
+        ctl_cdc_ctrl.centre_search <= 1'b1;
+        $display("tb: centre search from band edge %0d", edges);
+      end else if (ctl_cdc_ctrl.centre_search && cdc_ctl_status.centre_done && edges > centre_search_edge + 2)
+      begin
+        ctl_cdc_ctrl.centre_search <= 1'b0;
+        $display("tb: centre search stopped at bin %0d after %0d band edges",
+                 $signed(cdc_ctl_status.centre), edges);
+      end
+    end
+  end
+
+  // Log every move of the centre
+  always @(posedge clk) begin
+    if (rst_n && (int'($signed(cdc_ctl_status.centre)) != centre_last)) begin
+      centre_last = int'($signed(cdc_ctl_status.centre));
+      $fdisplay(centre_file, "%0d %0d %0d %0d %0d", cycle, edges, centre_last,
+                cdc_ctl_status.centre_done, ctl_cdc_ctrl.centre_search);
+      $display("tb: centre at bin %0d after %0d band edges", centre_last, edges);
     end
   end
 
@@ -258,9 +287,10 @@ module tb #(
     if (settings_file == 0) $fatal(1, "tb: cannot open settings.txt");
     adc_file = $fopen({data_dir, "/adc.hex"}, "r");
     if (adc_file == 0) $fatal(1, "tb: cannot open adc.hex");
-    edge_file  = $fopen({data_dir, "/edges.txt"}, "w");
-    beat_file  = $fopen({data_dir, "/beats.txt"}, "w");
-    block_file = $fopen({data_dir, "/blocks.txt"}, "w");
+    edge_file   = $fopen({data_dir, "/edges.txt"}, "w");
+    beat_file   = $fopen({data_dir, "/beats.txt"}, "w");
+    block_file  = $fopen({data_dir, "/blocks.txt"}, "w");
+    centre_file = $fopen({data_dir, "/centre.txt"}, "w");
     if ($test$plusargs("dump_bins")) bin_file = $fopen({data_dir, "/bins.txt"}, "w");
 
     // Read the run settings
@@ -276,6 +306,7 @@ module tb #(
     centre_enable = setting("centre_enable");
     foe_freq = setting("foe_freq");
     foe_freq_edge = setting("foe_freq_edge");
+    centre_search_edge = setting("centre_search_edge");
     $display("tb: P %0d, hold %0d band edges, duty %0d %%, cd %0d ps/nm", SymbolsPerBeat,
              hold_edges, duty_percent, cd_ps_nm);
 
@@ -291,7 +322,10 @@ module tb #(
     ctl_cdc_cfg.sample_rate_mhz = 18'd128000;
     ctl_cdc_cfg.wavelength_pm = 16'd50000;
     ctl_cdc_cfg.centre_enable = centre_enable[0];
+    ctl_cdc_cfg.centre_blocks_log2 = 3'(setting("centre_blocks_log2"));
     ctl_cdc_ctrl.cd_ps_nm = cd_t'(cd_ps_nm);
+    ctl_cdc_ctrl.centre_search = 1'b0;
+    ctl_cdc_ctrl.centre_track = 1'b0;
     ctl_tr_cfg.kp_shift = 4'(kp_shift);
     ctl_tr_cfg.ki_shift = 4'(ki_shift);
     ctl_tr_cfg.metric_shift = 4'(metric_shift);
@@ -323,6 +357,7 @@ module tb #(
     $fclose(edge_file);
     $fclose(beat_file);
     $fclose(block_file);
+    $fclose(centre_file);
     $display("tb: simulation done, %0d beats played, %0d band edges, preload at %0d", beats_played,
              edges, preload_edge);
     $finish;
