@@ -31,6 +31,7 @@ module chd_cdc_search
   localparam int SumWidth = BlockWidth + 7;
   localparam int CountWidth = 8;
   localparam int HalfBinShift = FreqWidth - PointsLog2;
+  localparam int QuarterBinShift = HalfBinShift - 1;
   localparam int BinWidth = PointsLog2;
 
   typedef enum logic [2:0] {
@@ -140,7 +141,7 @@ module chd_cdc_search
   assign keep_going = first_q || (sign_q == last_sign_q);
   assign move = (sign_q != SignZero) && stepped_in_range && (keep_going || better_back);
 
-  // Follow the NCO frequency with half a bin of hysteresis
+  // Follow the NCO frequency from three quarters of a bin off, so the move back is half a bin away
   freq_t freq_q;
   freq_t up_limit_q;
   freq_t down_limit_q;
@@ -150,10 +151,10 @@ module chd_cdc_search
   logic signed [CentreBits-1:0] limited_q;
   logic follow_q;
   logic signed [FreqWidth:0] rounded;
-  freq_t half_limit;
+  freq_t up_limit;
 
-  assign rounded = (FreqWidth + 1)'(freq_q) + (FreqWidth + 1)'(1 << HalfBinShift);
-  assign half_limit = FreqWidth'($signed({centre_q, 1'b1})) <<< HalfBinShift;
+  assign rounded  = (FreqWidth + 1)'(freq_q) + (FreqWidth + 1)'(1 << HalfBinShift);
+  assign up_limit = FreqWidth'($signed({centre_q, 2'b11})) <<< QuarterBinShift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,8 +179,8 @@ module chd_cdc_search
       if (beat_valid) begin
         freq_q <= freq;
       end
-      up_limit_q <= half_limit;
-      down_limit_q <= half_limit - (FreqWidth'(1) <<< (HalfBinShift + 1));
+      up_limit_q <= up_limit;
+      down_limit_q <= up_limit - (FreqWidth'(6) <<< QuarterBinShift);
       bins_q <= BinWidth'(rounded >>> (HalfBinShift + 1));
       up_q <= freq_q > up_limit_q;
       down_q <= freq_q < down_limit_q;
@@ -241,7 +242,7 @@ module chd_cdc_search
               centre_q <= CentreBits'(stepped);
             end
 
-            // Stop on a balance, at the range limit, or where the sign turned
+            // Stop unless the sign holds
             if (move && keep_going) begin
               state_q <= SearchSettle;
             end else begin

@@ -148,12 +148,12 @@ def build(name, rng, symbols_per_beat):
         segment(150, 60, offset_hz=2.5e9, bubbles=0.2)
         scenario.freq = freq(-2.5e9)
         segment(150, 60, offset_hz=-2.5e9)
-        # Centred band with centring on, then inside the half-bin hysteresis of a shift
+        # Centred band with centring on, then either side of the move limits
         scenario.freq = 0
         segment(150, 40)
-        half = 2 ** 22 // symbols_per_beat
-        for fraction in (0.9, 1.1, 0.6, 0.4, -0.4, -0.6):
-            scenario.freq = int(fraction * half)
+        bin_step = 2 ** 23 // symbols_per_beat
+        for fraction in (0.7, 0.8, 0.3, 0.2, -0.7, -0.8):
+            scenario.freq = int(fraction * bin_step)
             segment(150, 8)
         # Hold the centre while the handover is off
         scenario.freq = freq(2.5e9)

@@ -225,8 +225,8 @@ class Compensator:
         self.down = self.freq < self.down_limit
         half = 24 - self.log2
         self.bins = (self.freq + (1 << half)) >> (half + 1)
-        self.up_limit = (2 * centre_now + 1) << half
-        self.down_limit = (2 * centre_now - 1) << half
+        self.up_limit = (4 * centre_now + 3) << (half - 1)
+        self.down_limit = (4 * centre_now - 3) << (half - 1)
         if valid:
             self.freq = freq
         if valid:

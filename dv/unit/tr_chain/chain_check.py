@@ -175,7 +175,7 @@ def check_centre(checks, out, meta, symbols_per_beat, start):
         centre = int(after[-1, 2]) if len(after) else (int(moves[-1, 2]) if len(moves) else 0)
         frequency_bins = meta["foe_freq"] * 4 * symbols_per_beat / 2 ** 25
         print("check: frequency at %.3f bins, centre %d at the end" % (frequency_bins, centre))
-        checks.expect(abs(centre - frequency_bins) <= 0.5, "handover within half a bin")
+        checks.expect(abs(centre - frequency_bins) <= 0.75, "handover within three quarters of a bin")
     if not searched and not given:
         checks.expect(len(moves) == 0, "centre held at zero without centring")
 
