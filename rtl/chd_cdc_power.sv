@@ -40,7 +40,7 @@ module chd_cdc_power
     return count;
   endfunction
 
-  // Bins of each region, upper first
+  // Pick the region bins
   function automatic int region_bin(input int side, input int index);
     return side == 0 ? UpperFirst + index : (LowerFirst + index) % Points;
   endfunction

@@ -22,7 +22,7 @@ package chd_ctl_pkg;
 
   typedef logic [IrqSources-1:0] irq_vector_t;
 
-  // Sequencer live controls in SEQ_OUTPUTS bit order, bit 0 last
+  // Live controls, bit 0 last
   typedef struct packed {
     logic cdc_centre_track;
     logic cdc_centre_search;

@@ -81,7 +81,7 @@ module chd_ctl_regfile
   assign shadow_set = shadow_q;
   assign live_set   = live_q;
 
-  // Decode each address when the slave takes it, a cycle ahead of the access
+  // Decode addresses a cycle early
   reg_select_t write_select_q;
   reg_select_t read_select_q;
   logic write_allowed_q;
@@ -260,7 +260,7 @@ module chd_ctl_regfile
 
   assign reg_read_error = !read_mapped_q;
 
-  // Old value of each register with the strobed bytes replaced
+  // Merge the strobed bytes
   logic [31:0] write_mask;
   logic [RegCount-1:0][31:0] write_value;
 
@@ -276,7 +276,7 @@ module chd_ctl_regfile
         ) | (reg_write_data & write_mask);
   end
 
-  // Check each refused value against its own register only
+  // Check refused values
   cd_t write_cd;
   logic [2:0] write_relock_step;
   logic [2:0] write_capture_tap;

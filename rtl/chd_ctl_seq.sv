@@ -153,7 +153,7 @@ module chd_ctl_seq
     if (step_q == StepCentre) step_timeout = live_set.timeout[TimeoutCentre];
   end
 
-  // The timeout and pilot error compares are registered to keep them off the next-step path
+  // Register timeout and rate compares
   logic timeout_reached_q;
   logic rate_lost_q;
 
@@ -161,18 +161,18 @@ module chd_ctl_seq
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
-  // Skip beats of stale coefficients in the scan settle and the clock hold
+  // Count beats of current coefficients
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
 
-  // Signal presence counts consecutive beats on one side of the threshold
+  // Count signal presence
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
   assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
-  // Pilot error rate over a window of pilots
+  // Check the pilot error rate
   logic window_off;
   logic window_end;
   logic rate_lost;
@@ -221,7 +221,7 @@ module chd_ctl_seq
       go_step = StepIdle;
       go_lost = 1'b1;
     end else if (timeout_hit) begin
-      // A centring timeout keeps the centre reached and goes on, because a new search would repeat
+      // Go on after a centring timeout, because a new search would start again from bin 0
       event_timeout = 1'b1;
       go = 1'b1;
       go_step = (step_q == StepCentre) ? scan_step : first_step;
@@ -241,7 +241,7 @@ module chd_ctl_seq
               phase_next = PhaseRun;
             end
           end else if (centre_done_q && (phase_beats_q >= 16'd2)) begin
-            // The flag of the previous search reads for two cycles after the new one starts
+            // Skip the previous search's stop flag, which reads for two cycles after a restart
             go = 1'b1;
             go_step = scan_step;
           end
@@ -439,7 +439,7 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Count pilots and errors of the window, which starts again with the beat at its end
+      // Count window pilots and errors
       if (window_off) begin
         window_pilots_q <= '0;
         window_errors_q <= '0;
