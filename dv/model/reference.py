@@ -91,7 +91,10 @@ class Dispersion:
         # Centre the two-sided response in the kept half with a fixed delay of S/2
         if bulk_delay is None:
             bulk_delay = samples / 2
-        self.static = magnitude * np.exp(2j * np.pi * (turns - bins * bulk_delay / self.points))
+        self.magnitude = magnitude
+        self.phase_term = np.exp(2j * np.pi * (turns - bins * bulk_delay / self.points))
+        self.centre = 0
+        self.spectrum = None
         self.previous = np.zeros((2, samples), dtype=complex)
         band = 3 * samples // 16
         first = self.points // 4 - band // 2
@@ -103,11 +106,90 @@ class Dispersion:
         block = np.concatenate((self.previous, beat), axis=1)
         self.previous = beat
         spectrum = np.fft.fft(block, axis=1)
-        response = self.static * np.exp(-2j * np.pi * self.signed_bins * tau / self.points)
+        self.spectrum = spectrum
+        static = np.roll(self.magnitude, self.centre) * self.phase_term
+        response = static * np.exp(-2j * np.pi * self.signed_bins * tau / self.points)
         compensated = spectrum * response
         time = np.fft.ifft(compensated, axis=1)
         window = self.samples + {0: 0, 1: 1, 2: -1}[slip]
         return (time[:, -window:], compensated[:, self.edge_low], compensated[:, self.edge_high])
+
+
+class BandCentring:
+    """chd_cdc band centring: window powers of the uncompensated spectrum, the one-bin search
+    toward the stronger window and the handover to chd_foe's frequency."""
+
+    def __init__(self, samples, blocks_log2=5):
+        self.points = 2 * samples
+        self.log2 = int(math.log2(self.points))
+        self.span = self.points // 16
+        self.blocks = 2 ** blocks_log2
+        self.path = []
+        self.centre = 0
+        self.restart()
+
+    def restart(self):
+        self.centre = 0
+        self.first = True
+        self.done = False
+        self.last_sign = 0
+        self.last_size = 0
+        self.path = [(0, None, None)]
+        self.clear_sums()
+
+    def clear_sums(self):
+        self.upper = 0
+        self.lower = 0
+        self.count = 0
+
+    def window_bins(self, centre):
+        """Bins of the upper and the lower window, each N/8 wide about +-N/4 from the centre."""
+        offsets = np.arange(3 * self.span, 5 * self.span)
+        return (centre + offsets) % self.points, (centre - offsets) % self.points
+
+    def powers(self, spectrum, centre):
+        """Window powers of one block, spectrum being the unscaled transform of the block."""
+        scaled = spectrum * 8 / 2 ** ((self.log2 + 1) // 2)
+        parts = np.floor(scaled.real / 16) ** 2 + np.floor(scaled.imag / 16) ** 2
+        per_bin = parts.sum(axis=0)
+        upper, lower = self.window_bins(centre)
+        shift = 2 ** (self.log2 - 3)
+        return int(per_bin[upper].sum() // shift), int(per_bin[lower].sum() // shift)
+
+    def block(self, spectrum):
+        """Integrate one block and decide after the programmed number."""
+        if self.done:
+            return
+        upper, lower = self.powers(spectrum, self.centre)
+        self.upper += upper
+        self.lower += lower
+        self.count += 1
+        if self.count == self.blocks:
+            self.decide()
+
+    def decide(self):
+        imbalance = self.upper - self.lower
+        sign = int(np.sign(imbalance))
+        size = abs(imbalance)
+        stepped = self.centre + sign
+        in_range = -self.span <= stepped < self.span
+        keep_going = self.first or sign == self.last_sign
+        move = sign != 0 and in_range and (keep_going or self.last_size < size)
+        if move:
+            self.centre = stepped
+        self.path.append((self.centre, self.upper, self.lower))
+        if not (move and keep_going):
+            self.done = True
+        self.first = False
+        self.last_sign = sign
+        self.last_size = size
+        self.clear_sums()
+
+    def follow(self, bins):
+        """Take the carrier position in bins from chd_foe, moving only three quarters of a bin
+        off the centre, so that the move back lies half a bin away."""
+        if abs(bins - self.centre) > 0.75:
+            self.centre = int(min(max(math.floor(bins + 0.5), -self.span), self.span - 1))
 
 
 class TimingRecovery:
@@ -613,16 +695,18 @@ def known_points(mode):
 
 
 class Chain:
-    """The units composed, with the sequencer steps from the clock step on.
+    """The units composed, with the sequencer's band centring and the steps from the clock
+    step on.
 
     The dispersion is fixed, so the CD scan is skipped. clock_hold is the
     hold of the clock step before the rate preload, the reset value of
-    CLOCK_HOLD by default.
+    CLOCK_HOLD by default. With centring the chain starts with the centring
+    step, and chd_foe's frequency takes over the centre from the frame step.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
-                 clock_hold=1088, wait_timing_lock=True):
+                 clock_hold=1088, wait_timing_lock=True, centring=True, centre_blocks_log2=5):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -638,8 +722,9 @@ class Chain:
         self.settle = settle
         self.clock_hold = clock_hold
         self.wait_timing_lock = wait_timing_lock
+        self.centring = BandCentring(2 * symbols, centre_blocks_log2) if centring else None
         self.timing.enabled = False
-        self.step = "clock"
+        self.step = "centre" if centring else "clock"
         self.step_beats = 0
         self.steps = []
         self.tau = 0.0
@@ -653,7 +738,10 @@ class Chain:
         held = self.step_beats <= self.hold_beats()
         testable = self.step_beats > self.hold_beats() + self.settle
         following = None
-        if self.step == "clock":
+        if self.step == "centre":
+            if self.centring.done:
+                following = "clock"
+        elif self.step == "clock":
             if self.step_beats == self.hold_beats() + 1:
                 self.timing.preload()
                 self.timing.enabled = True
@@ -693,6 +781,13 @@ class Chain:
         self.beat += 1
         samples = self.front_end.process(lanes)
         block, low, high = self.dispersion.process(samples, self.tau, self.slip)
+        if self.centring is not None:
+            if self.step == "centre" and self.step_beats > self.settle:
+                self.centring.block(self.dispersion.spectrum)
+            elif self.step in ("frame", "track"):
+                bins = self.frequency.frequency / (2 * np.pi) * self.dispersion.points / 2
+                self.centring.follow(bins)
+            self.dispersion.centre = self.centring.centre
         self.tau, self.slip = self.timing.update(low, high, self.slip)
         for beat in self.timing.gearbox(block):
             symbols = self.equalizer.process(beat)
@@ -707,11 +802,12 @@ class Chain:
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
-              bulk_delay=None, wait_timing_lock=True, cma_threshold=None):
+              bulk_delay=None, wait_timing_lock=True, cma_threshold=None, centring=True):
     if cma_threshold is None:
         cma_threshold = 4096 if mode == "qpsk" else 5200
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
-                  wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold)
+                  wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold,
+                  centring=centring)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):
@@ -753,7 +849,7 @@ def chain_ber(out, meta):
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
-                      else None)
+                      else None, centring=bool(int(settings.get("cdc_control", 1)) & 1))
     errors, bits = superframe_errors(chain, tx, meta)
     if bits == 0:
         raise RuntimeError("the reference chain locked to no superframe")

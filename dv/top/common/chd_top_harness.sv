@@ -20,6 +20,7 @@ module chd_top_harness
   localparam logic [15:0] RegStatus = 16'h001C;
   localparam logic [15:0] RegIrqStatus = 16'h0020;
   localparam logic [15:0] RegCommitHold = 16'h0028;
+  localparam logic [15:0] RegCdcControl = 16'h0200;
   localparam logic [15:0] RegCmaThreshold = 16'h005C;
   localparam logic [15:0] RegLosThreshold = 16'h0060;
   localparam logic [15:0] RegLosBeats = 16'h0064;
@@ -214,6 +215,7 @@ module chd_top_harness
     write(RegMode, {30'b0, diff_decode, mode});
     for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
+    if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
     // Replace only the CMA exit threshold of the test's mode
     if (setting("cma_threshold", -1) >= 0) begin

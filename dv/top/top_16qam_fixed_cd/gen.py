@@ -21,5 +21,8 @@ LINK = channel.Channel(
 )
 
 if __name__ == "__main__":
+    # Band centring off (CDC_CONTROL 0x50), as before it became the first step;
+    # top_16qam_centred runs the same link with centring on
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512})
+                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512,
+                      "cdc_control": 0x50})

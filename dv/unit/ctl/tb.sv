@@ -701,7 +701,7 @@ module tb
       if (coef_timer != 0) coef_timer--;
       else cdc_status.cd_active = plant_cd;
 
-      // Step the centre once every four beats of a search and stop after twelve
+      // Step the centre search
       if (cdc_ctrl.centre_search && !search_before) begin
         centre_beats = 0;
         search_starts++;
@@ -1296,7 +1296,7 @@ module tb
     end
   end
 
-  // Commit the centring enable with the other fields at their reset values
+  // Commit the centring enable
   task automatic set_centring(input bit enable);
     write_ok(RegCdcControl, 32'h50 | 32'(enable));
     write_ok(RegCommand, 32'h1);
