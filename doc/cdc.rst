@@ -42,7 +42,8 @@ Ports
    * - ``ctl_cdc_ctrl``
      - in
      - ``cdc_ctrl_t``
-     - Live dispersion setting ``cd_ps_nm``
+     - Live dispersion setting ``cd_ps_nm``, and ``centre_search`` and
+       ``centre_track`` from the sequencer
    * - ``fe_cdc_valid``, ``fe_cdc_sample``, ``fe_cdc_tag``
      - in
      -
@@ -62,7 +63,8 @@ Ports
    * - ``foe_cdc_freq``
      - in
      - ``freq_t``
-     - Carrier frequency from chd_foe's NCO, used when ``centre_enable`` is set
+     - Carrier frequency from chd_foe's NCO, which sets the centre while
+       ``centre_track`` is high
    * - ``cdc_tr_valid``
      - out
      - logic
@@ -90,7 +92,8 @@ Ports
    * - ``cdc_ctl_status``
      - out
      - ``cdc_status_t``
-     - ``cd_active``, ``coef_busy``, ``fft_saturated``
+     - ``cd_active``, ``coef_busy``, ``fft_saturated``, ``centre``,
+       ``centre_done``
 
 Registers
 ---------
@@ -113,7 +116,10 @@ Registers
        ``λ_pm = 1,500,000 + wavelength_pm``
    * - ``centre_enable``
      - frozen set
-     - Centres the matched-filter magnitude on the carrier (see Band centring)
+     - Band centring on (see Band centring)
+   * - ``centre_blocks_log2``
+     - frozen set
+     - Blocks integrated per search step, ``K = 2^centre_blocks_log2``
 
 Datapath
 --------
@@ -319,121 +325,199 @@ Band centring
 A carrier offset moves the received spectrum off zero frequency, and a
 magnitude centred on zero then cuts one band edge of the signal and passes
 noise on the other. With ``centre_enable`` set, chd_cdc moves the magnitude to
-the carrier by rotating it a whole number of bins, ``M'(b) = M((b - s) mod N)``.
-The phase terms of ``H`` are not moved.
+the carrier by rotating it a whole number of bins ``s``, the centre, so that
+``M'(b) = M((b - s) mod N)``. The phase terms of ``H`` are not moved. The
+centre lies from ``-N/16`` to ``N/16 - 1`` bins, which is ``±fs/16`` (±8 GHz
+at 128 GS/s) at every size and holds the ±2.5 GHz of carrier offset the
+receiver must accept.
 
-The shift ``s`` comes from ``foe_cdc_freq``, the NCO frequency ``ω`` of chd_foe
-(a ``freq_t``, the phase advance per symbol with an LSB of 2^-24 turn). At two
-samples per symbol a bin is ``fs/N``, so the carrier sits ``ω · N / 2^25`` bins
-from zero. The hardware rounds this and limits it to the shifter's range,
-
-``s = min(max(floor((ω + 2^(24 - L)) / 2^(25 - L)), -N/16), N/16 - 1)``.
-
-The range of ``±N/16`` bins is ``±fs/16`` (±8 GHz at 128 GS/s) at every size,
-which holds the ±2.5 GHz of carrier offset the receiver must accept. Because
-the shift is whole bins, the magnitude can sit up to half a bin (``fs / 2N``)
-from the carrier. That is 1 GHz at ``P = 16`` and 125 MHz at ``P = 128``. With
-``centre_enable`` clear, or while ``foe_cdc_freq`` is zero, ``s = 0`` and the
-response is the centred one of the previous sections.
+The centre comes from two sources. During acquisition a blind search on the
+uncompensated spectrum finds it, before the dispersion, the polarization state
+or the timing are known. Once chd_foe's fine loop has settled, its NCO
+frequency takes over. The sequencer selects the source with ``centre_search``
+(high in the run phase of its centring step) and ``centre_track`` (high from
+the frame step on). With ``centre_enable`` clear the centre is 0 and both
+controls are ignored, except that a search reports itself stopped at once.
 
 .. list-table::
    :header-rows: 1
 
    * - ``P``
      - ``N``
-     - Shift range (bins)
-     - Shifter stages ``G = L - 3``
-     - ``s`` at +2.5 GHz, 64 GBd
+     - Centre range (bins)
+     - Window width ``W`` (bins)
+     - Carrier at ±2.5 GHz, 64 GBd (bins)
    * - 16
      - 64
      - -4 to 3
-     - 3
-     - 1
+     - 8
+     - ±1.25
    * - 32
      - 128
      - -8 to 7
-     - 4
-     - 3
+     - 16
+     - ±2.5
    * - 128
      - 512
      - -32 to 31
-     - 6
-     - 10
+     - 64
+     - ±10
 
-Note that chd_foe gives its frequency only after its own acquisition step.
-Until then ``ω`` is zero, the magnitude stays centred, and the acquisition up
-to and including the clock step runs as it does without centring.
+Centre search
+~~~~~~~~~~~~~
+
+Dispersion and polarization rotation are all-pass and the noise floor is
+flat, so the power spectrum of the received signal, summed over both
+polarizations, falls away from the carrier symmetrically on both sides. The
+search compares the power in two windows of ``W = N/8`` bins on the band
+edges, placed symmetrically about the current centre ``s``:
+
+* the upper window holds the signed bins ``k`` with ``3N/16 ≤ k - s < 5N/16``,
+* the lower window holds the bins with ``-5N/16 < k - s ≤ -3N/16``.
+
+For every bin of a window and each polarization the forward transform output
+``X`` (before the ``H`` multiply) is cut to its top 10 bits,
+``x = floor(X / 16)`` for the real and imaginary parts, and
+``x_re² + x_im²`` is added over both polarizations. A block's window sum is
+the sum over the window's bins, divided by ``2^(L - 3)`` and rounded down.
+The search adds the window sums of ``K`` blocks into ``U`` (upper) and ``D``
+(lower), each 31 bits wide, and then decides:
+
+* The imbalance is ``U - D``. If it is zero, the search stops.
+* On the first decision of a search, or while the imbalance keeps the sign of
+  the previous decision, the centre steps one bin toward the stronger window
+  (up when ``U > D``) and the next ``K`` blocks are integrated.
+* When the sign has changed, the search stops. It first steps once more toward
+  the stronger window, back to the previous centre, if the previous decision's
+  ``|U - D|`` was smaller than the present one, so the centre ends on the
+  better of the two bins.
+* A step that would leave the centre range is not taken, and the search stops.
+
+Every rising edge of ``centre_search`` restarts the search from centre 0 with
+its first decision, so a return from loss of signal with the opposite offset
+takes no more steps than a cold start. ``centre_done`` is high from the stop
+until the next rising edge. While ``centre_search`` is low the search waits.
+
+The blocks of one decision are the first ``K`` blocks that leave the forward
+transforms after the centre has reached the window selection. The decision
+follows once the last of them has passed the power pipeline, and the next
+blocks are taken from the second cycle after a step. At ``P = 16``, 87 % beat
+duty and ``K = 32`` a step took 42 to 46 cycles (``cdc_search_return``,
+``make test``).
+
+Frequency handover
+~~~~~~~~~~~~~~~~~~
+
+While ``centre_track`` is high and no search runs, the centre follows
+``foe_cdc_freq``, the NCO frequency ``ω`` of chd_foe (a ``freq_t``, the phase
+advance per symbol with an LSB of 2^-24 turn). At two samples per symbol a
+bin is ``fs/N``, so the carrier sits ``f = ω · N / 2^25`` bins from zero. The
+centre moves only when ``f`` differs from it by more than three quarters of a
+bin, and then to the nearest bin,
+
+``s = min(max(floor((ω + 2^(24 - L)) / 2^(25 - L)), -N/16), N/16 - 1)``.
+
+A move from ``s`` to ``s + 1`` and the move back are therefore half a bin
+apart. This hysteresis keeps the centre still when the carrier sits near the
+middle between two bins, where a plain rounding of ``f`` toggled the centre
+with the noise of the frequency loop.
+
+``foe_cdc_freq`` is sampled in every cycle that takes an input beat. The
+limits ``(4s ± 3) · 2^(23 - L)`` are registered from the centre, the rounded
+bins and both compares are registered next, then the clamped bins and the
+decision to move, and the centre takes them in the following cycle.
+The frequency must therefore be in place before ``centre_track`` rises, as it
+is when the sequencer leaves the FOE step, or the first cycles of the
+handover act on the older frequency. ``centre_track`` going low holds the
+centre.
+
+Because the centre is whole bins, the search leaves the magnitude up to half
+a bin (``fs / 2N``) from the carrier when it works as intended, 1 GHz at
+``P = 16`` and 125 MHz at ``P = 128``. The handover allows up to three
+quarters of a bin.
 
 Shifter and timing
 ~~~~~~~~~~~~~~~~~~
 
-``foe_cdc_freq`` is sampled in every cycle that takes an input beat, so the
-table moves at most once per block. The sampled value passes a rounding stage,
-a limit stage that also adds ``N/16`` to form an offset of ``G`` bits, and a
-barrel shifter of ``G`` stages. Stage ``i`` rotates the magnitude table by
-``2^i`` bins where bit ``i`` of the offset is set, and its input table is the
-magnitude rotated by ``-N/16``. The shifter output is registered into the
-applied table, which every bin reads in the block's first H multiply stage
-(cycle ``h0``). A block reads the whole table in that one cycle, so a change
-falls between two blocks.
+The centre passes a register that adds ``N/16`` to form an offset of
+``G = L - 3`` bits, and a barrel shifter of ``G`` stages. Stage ``i`` rotates
+the magnitude table by ``2^i`` bins where bit ``i`` of the offset is set, and
+its input table is the magnitude rotated by ``-N/16``. The shifter output is
+registered into the applied table, which every bin reads in the block's first
+H multiply stage (cycle ``h0``). A block reads the whole table in that one
+cycle, so a change falls between two blocks. A block whose first H multiply
+stage is cycle ``h0`` uses the centre held in cycle ``h0 - G - 2``. The
+latency of the data path is unchanged.
 
-A block whose first H multiply stage is cycle ``h0`` uses the frequency sampled
-with the last input beat taken in or before cycle ``h0 - G - 4``. That is
-``h0 - 7`` at ``P = 16`` and ``h0 - 10`` at ``P = 128``. The latency of the
-data path is unchanged.
+Only bins whose magnitude differs over the centre range need a shifter
+register and a variable magnitude multiply. The other bins keep the constant
+magnitude of the centred table. The table and the test for a flat run of bins
+come from ``chd_cdc_table_pkg``.
 
-Only bins whose magnitude differs over the shift range need a shifter register
-and a variable magnitude multiply. The other bins keep the constant magnitude
-of the centred table. The table and the test for a flat run of bins come from
-``chd_cdc_table_pkg``.
+The power pipeline squares the 10-bit parts in its first stage, adds the
+polarizations under the window mask in the second, and then sums four bins
+per stage, each stage one compression level and one carry-propagate add of at
+most 29 bits. It holds ``ceil((L - 2) / 2)`` such stages. The window mask is
+registered from the centre. The accumulators, the imbalance, its magnitude and
+the compare with the previous magnitude each have their own cycle.
 
 Band edge
 ~~~~~~~~~
 
-The band-edge window stays at the bins given in Band edge and does not follow
-the shift, which keeps the ports and their meaning for chd_tr as they are. The
-clock tone is the product of bins one symbol rate apart. A carrier offset
-moves both band edges of the signal by the same number of bins, so the pairs
-in the window still straddle the two edges with the same spacing, and the
-tone's phase does not depend on the carrier. The offset moves the signal's
-roll-off by ``Δf · N / fs`` bins within the ``B``-bin window (1.25 of 6 bins at
-``P = 16`` and 2.5 GHz, 10 of 48 at ``P = 128``), so part of the window sees
-less of the excess band. Centring removes the noise and the cut edge that the
-centred magnitude caused, and the window keeps the rest.
-
-Static delay
-~~~~~~~~~~~~
-
-A carrier offset also delays the whole block by ``D λ² Δf / c`` after
-compensation. chd_cdc does not add this term to the linear phase. chd_tr's
-``τ`` and slips follow it in any case, so what matters is whether the shifted
-response still fits the kept half. At 2.5 GHz the shift is about 0.8 sample at
-300 ps/nm and 128 GS/s, which the sizes tested here hold easily. At
-2,400 ps/nm and 147.2 GS/s the band of ±40.5 GHz spans about ±115 samples,
-±122 with the offset, against the ±128 that the fixed ``S/2`` delay leaves at
-``P = 128``, so that margin is all there is at the dispersion limit.
+The band-edge window for chd_tr stays at the bins given in Band edge and does
+not follow the centre, which keeps the ports and their meaning for chd_tr as
+they are. The clock tone is the product of bins one symbol rate apart. A
+carrier offset moves both band edges of the signal by the same number of bins,
+so the pairs in the window still straddle the two edges with the same
+spacing, and the tone's phase does not depend on the carrier. The offset
+moves the signal's roll-off by ``Δf · N / fs`` bins within the ``B``-bin
+window (1.25 of 6 bins at ``P = 16`` and 2.5 GHz, 10 of 48 at ``P = 128``),
+so part of the window sees less of the excess band. Centring removes the
+noise and the cut edge that the centred magnitude caused, and the window
+keeps the rest.
 
 Verification
 ~~~~~~~~~~~~
 
-The unit test ``cdc_centre`` (``make test``, at ``P = 16`` and 32) runs a
-centred band and bands at +2.5 and -2.5 GHz with centring on and off,
-frequencies beyond the range in both directions, a soft reset in traffic and a
-frequency that changes with every beat, and compares every output sample and
-band-edge bin with the NumPy model. The chain tests ``tr_chain_cd_centre`` and
-``tr_chain_cd_centre_late`` run the ``tr_chain_cd`` link (10 dB, 200 ps/nm,
--2.5 GHz) at ``P = 16`` with centring on and the true offset given from the
-first band edge, or from band edge 2,600.
+The search tests ``cdc_search_minus``, ``cdc_search_zero`` and
+``cdc_search_plus`` run at ``P = 16``, 32 and 128 on a DP-QPSK link at
+6.3 dB Es/N0 with 50 ps DGD, 1.5 dB PDL and a random SOP, with 200, 400 and
+2,400 ps/nm, at 87 % beat duty. ``cdc_search_return`` (``P = 16``) searches
+at +2.5 GHz, loses the signal and searches again at -2.5 GHz. Each test logs
+the centre's path and both window sums per step and checks them against
+the reference model on the same blocks: the window sums within 1 % of the
+model's, the sign of every imbalance outside 1 % of the window total, every
+step and stop against the rule, ``K`` blocks per decision, and the final
+centre within half a bin of the carrier.
 
-With the offset from the first band edge, the timing loop locks 625 band edges
-after it is enabled, with no slip and 0.038 sample rms of ``τ`` residual
-(``make test``). The late case is a known failure. Up to band edge 2,600 it
-runs exactly as ``tr_chain_cd`` and has not locked, and it slips once on the
-way. It locks 168 band edges after the frequency arrives, 1,742 after the loop
-is enabled against the limit of 1,000, and then holds lock to the end with
-0.037 sample rms. ``tr_chain_cd`` itself locks only after 3,006 band edges.
-Centring therefore mends the timing loop at -2.5 GHz, but not a clock step
-that must lock before chd_foe has its estimate.
+``cdc_centre`` (``P = 16`` and 32) runs the handover with the NCO frequency
+at 0 and ±2.5 GHz, either side of both move limits, beyond the
+range in both directions, changing with every beat, held with
+``centre_track`` low, and across a soft reset. It compares the centre in
+every cycle with the cycle model, and every output sample and band-edge bin
+with the NumPy model.
+
+The chain tests ``tr_chain_cd`` and ``tr_chain_cd_centre_late`` run the
+``tr_chain_cd`` link (10 dB, 200 ps/nm, -2.5 GHz, ``P = 16``) with a search
+from the first band edge and no offset given. ``tr_chain_cd_centre_late``
+then hands the true offset over from band edge 2,600. ``tr_chain_cd_centre``
+hands the offset over from the first band edge without a search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Centre path
+     - Timing lock after loop enable
+   * - ``tr_chain_cd``
+     - 0, -1, -2, -1 (stopped after 123 band edges)
+     - 605 band edges
+   * - ``tr_chain_cd_centre_late``
+     - the same, unchanged by the handover
+     - 605 band edges
+   * - ``tr_chain_cd_centre``
+     - -1 from band edge 6
+     - 625 band edges
 
 Errors and resets
 -----------------
@@ -447,9 +531,9 @@ output rounding saturate without a flag.
 During ``rst_n`` or ``ctl_dp_reset`` every state returns to its reset value:
 the previous-beat samples (zero), the transforms' pipelines and flags, ``τ``
 (zero), the pending slip (none), both coefficient banks (zero phase),
-``cd_active`` (zero), the sampled frequency and the applied magnitude
-(centred) and the engine, which then regenerates if the settings
-differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
+``cd_active`` (zero), the centre search (waiting, not stopped), the centre
+(zero), the handover registers, the applied magnitude (centred) and the
+engine, which then regenerates if the settings differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
 ignored, and ``cdc_tr_valid`` and ``cdc_tr_edge_valid`` are low in every cycle
 in which it is high. The first block after either reset uses zeros for its
 previous half.

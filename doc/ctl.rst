@@ -122,7 +122,10 @@ beats, except in the clock step, where it lasts ``CLOCK_HOLD`` beats. The
 CMA, FOE and frame steps test their exit condition only after a further
 ``SETTLE_BEATS`` beats, so a stale status from before the reset cannot end
 the step. The clock step needs no such delay, because chd_tr clears
-``locked`` on a loop reset and while the loop is disabled.
+``locked`` on a loop reset and while the loop is disabled. The centring step
+tests ``centre_done`` from the second beat of its run phase, because the flag
+of the previous search still reads high for two cycles after a new search
+starts.
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +139,11 @@ the step. The clock step needs no such delay, because chd_tr clears
        waiting for signal
      - ``enable`` set (or signal back)
      - First step
+   * - 7 centring
+     - Hold, then run with ``cdc.centre_search`` high, which restarts
+       chd_cdc's centre search from bin 0
+     - chd_cdc's ``centre_done``
+     - CD scan, or clock while ``cd_fixed`` is set
    * - 1 CD scan
      - For each point: settle (``SETTLE_BEATS`` beats counted only while
        ``coef_busy`` is low), integrate bits 23:8 of ``metric`` over
@@ -171,8 +179,13 @@ the step. The clock step needs no such delay, because chd_tr clears
      - Stays
 
 The best point is the first one with the largest integrated metric. The first
-step is the CD scan, or the clock step while ``SEQ_CONTROL.cd_fixed`` is set.
-While ``cd_fixed`` is set, ``CD_FIXED`` is sent to chd_cdc in every step.
+step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
+Otherwise, and after centring, it is the CD scan, or the clock step while
+``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set, ``CD_FIXED`` is
+sent to chd_cdc in every step. The centring step has code 7, so the codes of
+the other steps are those of a sequencer without it. From the frame step on,
+``cdc.centre_track`` hands the centre to chd_foe's frequency (Dispersion
+compensation, section Band centring).
 
 The clock hold fills chd_tr's rotation average before the rate preload,
 which needs the loop held for at least 1,024 band edges (Timing recovery,
@@ -182,8 +195,8 @@ reset value of ``CLOCK_HOLD``, 1,088 beats, therefore covers at least 1,024
 band edges at any beat rate. Beats with ``coef_busy`` high are not counted,
 because the coefficients change when the clock step follows a CD scan.
 ``TIMEOUT_CLOCK`` must exceed the hold plus the time chd_tr takes to lock,
-which was up to 3,006 band edges in its chain tests, so it resets to 8,192
-beats.
+which was 3,006 band edges in its chain test at 2.5 GHz offset without band
+centring, so it resets to 8,192 beats.
 
 ``coarse_load`` is a pulse, because chd_foe restarts its coarse window on
 every ``coarse_load`` (Carrier recovery, section Coarse estimator). The
@@ -192,15 +205,18 @@ after CMA convergence (Adaptive equalizer, section Error power). That is
 about 900 on QPSK, and about 4,700 on 16QAM, which CMA cannot bring lower.
 
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
-(``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise):
+(``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise, and
+``track`` is 0x2000 when the frozen ``centre_enable`` is set and 0 otherwise):
 
 .. list-table::
    :header-rows: 1
 
    * - Step and phase
      - ``SEQ_OUTPUTS``
-   * - Idle, CD scan, clock hold
+   * - Idle, centring hold, CD scan, clock hold
      - 0x70A
+   * - Centring run
+     - 0x170A
    * - Clock preload
      - 0x70C
    * - Clock run, CMA hold
@@ -213,12 +229,14 @@ The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
      - 0x651 + rde
    * - FOE wait for ``coarse_done``
      - 0x611 + rde
-   * - FOE fine, frame hold
+   * - FOE fine
      - 0x491 + rde
+   * - Frame hold
+     - 0x491 + rde + track
    * - Frame search
-     - 0x091 + rde
+     - 0x091 + rde + track
    * - Track
-     - 0x891 + rde
+     - 0x891 + rde + track
 
 Every step holds the loops of the steps after it in reset, so entering a
 step from anywhere resets exactly the state that the step and its successors
@@ -243,7 +261,7 @@ The conditions are tested in this order, and the first that holds decides.
      - First step
    * - Loss of signal: ``power`` below ``LOS_THRESHOLD`` on ``LOS_BEATS``
        consecutive beats (0 acts as 1)
-     - Steps 1 to 6
+     - Steps 1 to 7
      - ``loss_of_signal`` set, idle with ``signal_lost``, LLR port idle
    * - Signal back: ``power`` at or above the threshold on ``LOS_BEATS``
        consecutive beats
@@ -252,6 +270,11 @@ The conditions are tested in this order, and the first that holds decides.
    * - Step timeout: beats in the step reach the step's timeout (0 disables)
      - Steps 1 to 5
      - ``acq_timeout`` set, first step with every tap and loop reset
+   * - Centring timeout: beats in the step reach ``TIMEOUT_CENTRE``
+       (0 disables)
+     - Step 7
+     - ``acq_timeout`` and ``STATUS.centre_timeout`` set, the next step with
+       the centre reached so far
    * - Gearbox overflow event
      - Steps 5 and 6
      - Frame step
@@ -263,6 +286,9 @@ The conditions are tested in this order, and the first that holds decides.
 
 A step timeout never retries the step it timed out in, because a dispersion
 change under a short dark gap would make every retry fail in the same way.
+A centring timeout does not restart the sequence either, because a new search
+would start again from bin 0. ``STATUS.centre_timeout`` clears when the
+centring step is entered again.
 
 The pilot window counts the pilots and pilot errors that chd_fsync reports
 for each of its count steps (``pilot_increment`` and

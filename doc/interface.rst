@@ -1619,6 +1619,9 @@ Acquisition
 The sequencer, its steps, exit conditions and re-entry rules are described
 in the chd_ctl design document. What you control from here is
 ``SEQ_CONTROL``, the timeouts, thresholds and counts in the 0x0000 block,
-``CD_FIXED`` and ``COMMAND.restart``. A step timeout sets ``acq_timeout`` and
-restarts the whole sequence from the CD scan, or from the clock step when
-``cd_fixed`` is set, with every tap and loop reset.
+``CD_FIXED``, ``COMMAND.restart`` and the centring fields of
+``CDC_CONTROL``. A step timeout sets ``acq_timeout`` and restarts the whole
+sequence from its first step (centring while ``centre_enable`` is set,
+otherwise the CD scan, or the clock step when ``cd_fixed`` is set), with
+every tap and loop reset. A timeout of the centring step instead keeps the
+centre reached, sets ``STATUS.centre_timeout`` and goes on to the next step.

@@ -441,7 +441,8 @@ dwells near the lock point between slips. At P = 16 and 20 dB such a loop
 (``tr_loop``, 0.0256 sample per beat without the preload) held ``E/512`` at
 1,000 to 1,650 for some hundreds of updates, so the entry threshold is set
 above that. At P = 16 and 10 dB with a 2.5 GHz carrier offset the margin is
-gone, and the loop of ``tr_chain_cd`` is reported locked only late.
+gone unless chd_cdc centres its matched filter on the carrier, and the loop
+of ``tr_chain_cd`` was then reported locked only late.
 
 Resets
 ------
@@ -530,9 +531,9 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
      - locked after 177 edges, no slip
      - locked after 129 edges, no slip
    * - ``tr_chain_cd``
-     - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
-     - fails, see below
-     - locked after 545 edges, no slip
+     - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD, centre searched
+     - locked after 605 edges, no slip
+     - locked after 423 edges, no slip
    * - ``tr_chain_cd_centred``
      - as ``tr_chain_cd`` without carrier offset
      - locked after 236 edges, no slip
@@ -562,14 +563,14 @@ offset, for which the receiver takes fewer samples than were sent, raises
 ``τ`` and is answered with ``SlipAdvance``, whose blocks deliver S + 1
 samples.
 
-No run overflowed the gearbox or lost a sample. ``tr_chain_cd`` at P = 16 is
-a known failure. ``locked`` comes only after 3,006 band edges, ``τ`` wanders
-by 0.19 sample, and one slip is taken during the pull-in, because the lock
-point lies near half a sample. The same link without the carrier offset
-(``tr_chain_cd_centred``) passes. The matched filter of chd_cdc is not centred on the carrier
-(Dispersion compensation, section Band centring), so a 2.5 GHz offset moves
-the signal's roll-off band away from the filter's and weakens the clock tone,
-which lowers ``E/512`` in lock from 8,400 to 1,900 in this case.
+No run overflowed the gearbox or lost a sample. In ``tr_chain_cd`` the
+testbench runs chd_cdc's centre search from the first band edge, as the
+centring step does, without being told the offset (Dispersion compensation,
+section Band centring). The search stops at bin -1 after 123 band edges, well
+inside the hold, so the clock step starts with the matched filter on the
+carrier. Without the search the same link locked only after 3,006 band edges,
+because a filter centred on zero at 2.5 GHz offset moves the signal's
+roll-off band away from the filter's and weakens the clock tone.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

@@ -150,10 +150,11 @@ model's rate preload averages the normalized determinant over windows of
      - Fixed-point formats and clip counters
    * - chd_cdc
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
-       delay term, the fixed delay of ``S/2`` samples and the
-       root-raised-cosine magnitude
-     - The coefficient engine, the phase table and band centring, which
-       stays off (``CDC_CONTROL.centre_enable`` 0) in every top-level test
+       delay term, the fixed delay of ``S/2`` samples, the
+       root-raised-cosine magnitude rotated to the centre, the centre search
+       with its window sums and the handover with half a bin of hysteresis
+     - The coefficient engine, the phase table, and the search's pipeline
+       timing (the model decides after every ``K`` blocks)
    * - chd_fft
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
@@ -287,7 +288,10 @@ Tests
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
-       taken from Gray 16QAM
+       taken from Gray 16QAM, with band centring off (``CDC_CONTROL`` 0x50)
+       in the design and the model
+   * - ``top_16qam_centred``
+     - The same link and checks with band centring on, its reset state
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -346,13 +350,19 @@ Tests
        hand: lock after 2,072 beats, BER 1.0×10\ :sup:`-3` against a model
        bound of 1.3×10\ :sup:`-3`, latency 173 cycles
 
+Every top-level test but ``top_16qam_fixed_cd`` runs with band centring on,
+so its acquisition starts with the centring step. The reference chain of
+*Reference model* centres the same way (``cdc_control`` in the settings file
+turns it off in both).
+
 The chain tests at 20 dB separate the datapath from the acquisition limit at
 10 dB, and the corner-case tests use 20 dB so that a lost symbol or a slip
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-Every top-level test passes except ``top_soft_reset_traffic``, which is
-listed as a known issue in ``dv/tests.list`` (see Known issues). ``top_random_init`` runs with seed 2,
+Every top-level test passes except ``top_soft_reset_traffic`` and
+``top_16qam_centred``, which are listed as known issues in ``dv/tests.list``
+(see Known issues). ``top_random_init`` runs with seed 2,
 whose start state once exposed an interrupt that was high in reset.
 
 .. list-table:: Chain test results at P = 16
@@ -674,6 +684,32 @@ Known issues
        got when the radius-directed update starts
      - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
        exit) and *Adaptive equalizer* (Error power)
+   * - ``top_16qam_centred``
+     - ``top_16qam_fixed_cd`` with band centring on
+     - The bit error rate of ``top_16qam_fixed_cd`` within the reference
+       bound (5.9×10\ :sup:`-4`, 233 errors allowed)
+     - 445 bit errors, 349 of them in the first superframe after lock and 6
+       in the last. The search stops at bin 1 for a carrier at +0.5 bin and
+       the centre does not move after it. Run by hand with seed 2, the search
+       ends at bin 0, the centre of a run without centring, and the first
+       superframe still has 508 errors against 80 without centring, also
+       with the handover held off. The centring step
+       shifts the later steps by about 70 beats, and the errors fall off as
+       in ``top_soft_reset_traffic``, so the CMA exit of that entry is the
+       likely cause. That is not proved
+     - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
+       exit)
+   * - ``cdc_search_minus_p128``
+     - P = 128, -2.5 GHz (-10 bins), 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL,
+       6.3 dB Es/N0, 32 blocks per step
+     - The search stops within half a bin of the carrier
+     - It stops at bin -9, where the imbalance of 32 blocks is +0.9 % of the
+       window total and turns the sign one bin early. Window sums and every
+       step agree with the model, so the model stops there too. Near the
+       carrier the imbalance of 32 blocks is smaller than its own spread at
+       this SNR, so a residual of one bin (250 MHz) is to be expected until
+       the search integrates longer near its stop
+     - chd_cdc, *Dispersion compensation* (Centre search)
    * - ``make perf``
      - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
        at 5 to 8 dB, P = 128, no clock offset
