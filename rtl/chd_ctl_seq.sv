@@ -153,7 +153,7 @@ module chd_ctl_seq
     if (step_q == StepCentre) step_timeout = live_set.timeout[TimeoutCentre];
   end
 
-  // Register timeout and rate compares
+  // The timeout and pilot error compares are registered to keep them off the next-step path
   logic timeout_reached_q;
   logic rate_lost_q;
 
@@ -161,18 +161,18 @@ module chd_ctl_seq
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
-  // Count beats of current coefficients
+  // Skip beats of stale coefficients in the scan settle and the clock hold
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
 
-  // Count signal presence
+  // Signal presence counts consecutive beats on one side of the threshold
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
   assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
-  // Check the pilot error rate
+  // Pilot error rate over a window of pilots
   logic window_off;
   logic window_end;
   logic rate_lost;
@@ -439,7 +439,7 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Count window pilots and errors
+      // Count pilots and errors of the window, which starts again with the beat at its end
       if (window_off) begin
         window_pilots_q <= '0;
         window_errors_q <= '0;
