@@ -34,6 +34,7 @@ class Channel:
     adc_rms: float = 28.0
     start_symbol: int = None
     phase_jumps: tuple = ()
+    freq_steps: tuple = ()
     signal_loss: tuple = ()
     saturation: tuple = ()
 
@@ -162,6 +163,13 @@ def emulate(channel, points, seed):
     steps = rng.normal(scale=np.sqrt(2 * np.pi * channel.linewidth_hz / sample_rate), size=received)
     phase_noise = np.cumsum(steps) if channel.linewidth_hz else np.zeros(received)
     carrier = 2 * np.pi * channel.freq_offset_hz * seconds + phase_noise
+
+    # Change the offset at each (stream symbol, new offset in Hz), keeping the phase continuous
+    previous_hz = channel.freq_offset_hz
+    for symbol, hertz in channel.freq_steps:
+        start = 2 * symbol
+        carrier[start:] += 2 * np.pi * (hertz - previous_hz) * (seconds[start:] - seconds[start])
+        previous_hz = hertz
 
     # Add phase jumps, each (stream symbol, radians) and held to the end
     for symbol, radians in channel.phase_jumps:

@@ -21,6 +21,7 @@ module chd_top_harness
   localparam logic [15:0] RegIrqStatus = 16'h0020;
   localparam logic [15:0] RegCommitHold = 16'h0028;
   localparam logic [15:0] RegCdcControl = 16'h0200;
+  localparam logic [15:0] RegCdcCentre = 16'h0210;
   localparam logic [15:0] RegCmaThreshold = 16'h005C;
   localparam logic [15:0] RegLosThreshold = 16'h0060;
   localparam logic [15:0] RegLosBeats = 16'h0064;
@@ -72,7 +73,7 @@ module chd_top_harness
   logic m_axi_bvalid, m_axi_bready;
   logic [3:0] m_axi_awid, m_axi_awcache, m_axi_bid;
   logic [31:0] m_axi_awaddr;
-  logic [7:0] m_axi_awlen;
+  logic [ 7:0] m_axi_awlen;
   logic [2:0] m_axi_awsize, m_axi_awprot;
   logic [1:0] m_axi_awburst, m_axi_bresp;
   logic [127:0] m_axi_wdata;
@@ -89,23 +90,23 @@ module chd_top_harness
       .clk,
       .awvalid(s_axil_awvalid),
       .awready(s_axil_awready),
-      .awaddr(s_axil_awaddr),
-      .awprot(s_axil_awprot),
-      .wvalid(s_axil_wvalid),
-      .wready(s_axil_wready),
-      .wdata(s_axil_wdata),
-      .wstrb(s_axil_wstrb),
-      .bvalid(s_axil_bvalid),
-      .bready(s_axil_bready),
-      .bresp(s_axil_bresp),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
       .arvalid(s_axil_arvalid),
       .arready(s_axil_arready),
-      .araddr(s_axil_araddr),
-      .arprot(s_axil_arprot),
-      .rvalid(s_axil_rvalid),
-      .rready(s_axil_rready),
-      .rdata(s_axil_rdata),
-      .rresp(s_axil_rresp)
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
   );
 
   chd_axi_mem u_mem (
@@ -168,7 +169,9 @@ module chd_top_harness
     longint value;
     file = $fopen(data_path("settings.txt"), "r");
     if (file == 0) return fallback;
-    while ($fscanf(file, "%s %d\n", name, value) == 2) begin
+    while ($fscanf(
+        file, "%s %d\n", name, value
+    ) == 2) begin
       if (name == key) begin
         $fclose(file);
         return value;
@@ -200,9 +203,9 @@ module chd_top_harness
                              input logic [31:0] expected, input string what);
     logic [31:0] data;
     read(address, data);
-    check((data & mask) == (expected & mask),
-          $sformatf("%s: register %h reads %h, expected %h under mask %h", what, address, data,
-                    expected, mask));
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s: register %h reads %h, expected %h under mask %h", what, address, data, expected, mask
+          ));
   endtask
 
   // Fix the dispersion, skip the scan and restart acquisition
@@ -330,8 +333,8 @@ module chd_top_harness
     // Valid only in the track step
     while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
     read(RegStatus, status);
-    check(status[2] && status[6:4] == StepTrack,
-          $sformatf("LLR port valid with STATUS %h", status));
+    check(status[2] && status[6:4] == StepTrack, $sformatf("LLR port valid with STATUS %h", status
+          ));
   endtask
 
   // Wait for the end of the file, drain the chain and check the LLR framing
@@ -346,8 +349,8 @@ module chd_top_harness
              u_adc.beats_played, u_llr.beats, u_llr.superframes);
     report_status();
     note("beats_played", u_adc.beats_played);
-    check(u_llr.superframes >= 2, $sformatf("%0d superframes received, at least 2 needed",
-                                            u_llr.superframes));
+    check(u_llr.superframes >= 2, $sformatf(
+          "%0d superframes received, at least 2 needed", u_llr.superframes));
     check(u_llr.mismatches == 0, $sformatf("%0d LLR framing mismatches", u_llr.mismatches));
     check(u_llr.checks > 0, "no LLR beat checked against the framing");
   endtask
