@@ -484,7 +484,8 @@ The search tests ``cdc_search_minus``, ``cdc_search_zero`` and
 6.3 dB Es/N0 with 50 ps DGD, 1.5 dB PDL and a random SOP, with 200, 400 and
 2,400 ps/nm, at 87 % beat duty. ``cdc_search_return`` (``P = 16``) searches
 at +2.5 GHz, loses the signal and searches again at -2.5 GHz. Each test logs
-the centre's path and both window sums per step and checks them against
+the centre's path and both window sums per step, as the testbench prints
+them, and checks them against
 the reference model on the same blocks: the window sums within 1 % of the
 model's, the sign of every imbalance outside 1 % of the window total, every
 step and stop against the rule, ``K`` blocks per decision, and the final

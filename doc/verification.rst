@@ -97,7 +97,8 @@ offset (by band-limited resampling), SOP rotation at a rate, carrier offset
 and Wiener laser phase noise common to both polarizations, AWGN at a given
 Es/N0 per polarization, the hybrid's phase and amplitude imbalance, I/Q skew
 and 8-bit quantization. Every draw comes from the seed. For the corner cases
-it can also add carrier phase jumps held to the end of the file, cut the
+it can also add carrier phase jumps held to the end of the file, change the
+carrier offset with its phase kept continuous, cut the
 signal in a window (the noise stays) and scale the lanes by a factor in a
 window ahead of quantization, each placed by its symbol in the transmitted
 stream.
@@ -338,6 +339,11 @@ Tests
        ``IRQ_STATUS.loss_of_signal`` set, frame lock low and the LLR port
        idle while it lasts, lock again within 5,000 beats of its return and
        superframes in order before and after
+   * - ``top_los_flip``
+     - ``top_los`` with the carrier at +2.5 GHz before the cut and -2.5 GHz
+       after it. The same checks, the sequencer back in its centring step
+       after the return, and ``CDC_CENTRE`` within three quarters of a bin of
+       the carrier at each lock
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols. Each
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
@@ -373,7 +379,7 @@ whose start state once exposed an interrupt that was high in reset.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,182 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
+     - 1.3×10\ :sup:`-3` against a bound of 1.4×10\ :sup:`-3`, latency
        180 cycles
    * - ``top_16qam_fixed_cd``
      - 3,182 beats
@@ -388,8 +394,12 @@ whose start state once exposed an interrupt that was high in reset.
    * - ``top_commit_locked``, ``top_commit_mode``
      - 3,182 beats
      - the new configuration from the first superframe after the commit
+   * - ``top_los_flip``
+     - 2,691 beats, and 2,900 after the return
+     - centre at bin 1 before the cut and -1 after it, the centring step
+       taking about 70 beats after the return, no bit error
    * - ``top_adc_saturation``
-     - 3,182 beats
+     - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
 
