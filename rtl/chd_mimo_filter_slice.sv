@@ -23,7 +23,8 @@ module chd_mimo_filter_slice
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
   localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
-  // Register every second level from the third on, but not the last, which the merge follows
+  // Register after the third level and every second one after it, but not after the last,
+  // which the merge follows in the same stage
   function automatic logic [31:0] filter_tree_mask(int levels);
     logic [31:0] mask;
     mask = '0;
