@@ -557,13 +557,13 @@ which ``make coverage`` uses.
 ``make synth`` (``UNITS=mimo``, P = 16) gave 2,646,795 cells, 308,502 of
 them registers, and missed the 1,739 ps clock by an estimated 69 ps at the
 slow corner, in the filter multiply of stage 1. That run predates the present
-filter and gradient trees, and the unit has not been synthesized whole since.
+filter and gradient trees, and ``make synth`` has not been run on them.
 
 Known limitations
 -----------------
 
-* Timing at the slow corner of the whole unit has not been measured on the
-  present filter and gradient trees (see Verification).
+* ``make synth`` has not yet timed the whole unit with the present filter and
+  gradient trees (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
