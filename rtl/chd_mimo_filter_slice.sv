@@ -85,12 +85,13 @@ module chd_mimo_filter_slice
   // multiplier's sign bit, so that no row needs sign extension. The constant rows hold the offsets.
   function automatic logic [FilterSumWidth-1:0] partial_row(
       logic [TapSumWidth-1:0] multiplicand, int width, logic select, logic sign_row, int shift);
-    logic [FilterSumWidth-1:0] row;
-    row = '0;
-    for (int index = 0; index < width; index++) begin
-      row[shift+index] = (multiplicand[index] & select) ^ sign_row ^ (index == width - 1);
-    end
-    return row;
+    logic [TapSumWidth-1:0] used;
+    logic [TapSumWidth-1:0] top;
+    logic [TapSumWidth-1:0] row;
+    used = TapSumWidth'((1 << width) - 1);
+    top  = TapSumWidth'(1 << (width - 1));
+    row  = ((multiplicand & {TapSumWidth{select}}) ^ (sign_row ? used ^ top : top)) & used;
+    return FilterSumWidth'(row) << shift;
   endfunction
 
   function automatic logic [1:0][FilterSumWidth-1:0] add_3_2(logic [FilterSumWidth-1:0] first,

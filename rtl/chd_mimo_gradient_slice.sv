@@ -81,12 +81,13 @@ module chd_mimo_gradient_slice
   // multiplier's sign bit, so that no row needs sign extension. The merge adds the offsets.
   function automatic logic [GradientWidth-1:0] partial_row(
       logic [ErrorSumWidth-1:0] multiplicand, int width, logic select, logic sign_row, int shift);
-    logic [GradientWidth-1:0] row;
-    row = '0;
-    for (int index = 0; index < width; index++) begin
-      row[shift+index] = (multiplicand[index] & select) ^ sign_row ^ (index == width - 1);
-    end
-    return row;
+    logic [ErrorSumWidth-1:0] used;
+    logic [ErrorSumWidth-1:0] top;
+    logic [ErrorSumWidth-1:0] row;
+    used = ErrorSumWidth'((1 << width) - 1);
+    top  = ErrorSumWidth'(1 << (width - 1));
+    row  = ((multiplicand & {ErrorSumWidth{select}}) ^ (sign_row ? used ^ top : top)) & used;
+    return GradientWidth'(row) << shift;
   endfunction
 
   function automatic logic [1:0][GradientWidth-1:0] add_3_2(logic [GradientWidth-1:0] first,
