@@ -996,8 +996,9 @@ framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
 output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
-against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred``
-is listed as a known issue in ``dv/tests.list`` (see Known issues).
+against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred`` gave 46 bit errors in 320,040
+(1.4×10\ :sup:`-4`) against a bound of 5.7×10\ :sup:`-4` once each equalizer
+output had its own CMA exit, where it had failed with 445 errors before.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -1419,21 +1420,6 @@ Known issues
      - Expected
      - Observed
      - Unit and section
-   * - ``top_16qam_centred``
-     - ``top_16qam_fixed_cd`` with band centring on
-     - The bit error rate of ``top_16qam_fixed_cd`` within the reference
-       bound (5.9×10\ :sup:`-4`, 233 errors allowed)
-     - 445 bit errors, 349 of them in the first superframe after lock and 6
-       in the last. The search stops at bin 1 for a carrier at +0.5 bin and
-       the centre does not move after it. Run by hand with seed 2, the search
-       ends at bin 0, the centre of a run without centring, and the first
-       superframe still has 508 errors against 80 without centring, also
-       with the handover held off. The centring step
-       shifts the later steps by about 70 beats, and the errors fall off as
-       in ``top_soft_reset_traffic``, so the CMA exit of that entry is the
-       likely cause. That is not proved
-     - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
-       exit)
    * - ``cdc_search_minus_p128``
      - P = 128, -2.5 GHz (-10 bins), 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL,
        6.3 dB Es/N0, 32 blocks per step
