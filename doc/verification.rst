@@ -1197,9 +1197,10 @@ Known issues
      - The model matches no superframe at 5 dB (see Performance runs). The
        design half has not been run since the rotation average of
        *Timing recovery* changed. With the carrier 2.5 GHz off the centre of
-       the matched filter the clock tone is weak, the preload can still miss
-       by about 0.005 sample per beat, and the loop can slip a few times
-       before it locks
+       the matched filter the clock tone is weak, and the model's preload
+       still misses by up to 0.0035 sample per beat, after which its loop
+       slips once at 5 dB with differential encoding. Band centring ahead of
+       the clock step is expected to remove this
      - chd_tr, *Timing recovery* (Rate preload), chd_cdc, *Dispersion
        compensation* (Band centring)
 
