@@ -109,622 +109,6 @@ offset (by band-limited resampling), SOP rotation at a rate, carrier offset
 and Wiener laser phase noise common to both polarizations, AWGN at a given
 Es/N0 per polarization, the hybrid's phase and amplitude imbalance, I/Q skew
 and 8-bit quantization. Every draw comes from the seed. For the corner cases
-it can also add carrier phase jumps held to the end of the file, cut the
-signal in a window (the noise stays) and scale the lanes by a factor in a
-window ahead of quantization, each placed by its symbol in the transmitted
-stream.
-
-The emulator works at 64 GBd and 128 GS/s, which matches the reset value of
-``CDC_SAMPLE_RATE``. The beat duty only spaces the beats in simulation time.
-A rotation rate is a Stokes-space rate, so the Jones angle turns at half of
-it. The ADC gain is set as the RMS of a lane in LSBs over the whole file.
-
-The sample file ``adc.hex`` holds one line per beat per lane, in the order XI,
-XQ, YI, YQ within a beat. A line is the beat's ``2P`` samples as two hex digits
-each, latest sample first, so that ``$fscanf`` with ``%h`` into a packed
-``[2P-1:0][7:0]`` vector puts sample 0 in the low byte. The generator also
-writes ``tx.npz`` (transmitted points, bits and symbol kinds), ``run.json``
-(channel and run settings) and ``settings.txt`` (the integers the testbench
-reads: dispersion, mode, front-end gain, lock and watchdog limits). The LLR
-sink writes ``llr.txt`` with one line per valid beat: cycle, superframe start,
-mode, data mask and the LLR vector, all in hex but the first three. Generated
-files are written only into the build folder.
-
-Reference model
----------------
-
-``dv/model/reference.py`` is a floating-point model of each unit with one class
-per unit, a beat in and a beat out, and ``Chain`` composes them with the
-sequencer steps of the control unit page from the clock step on (the
-dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
-``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
-tests follow that page. It keeps the structure and the loop gains of the unit
-pages and leaves out their rounding and saturation. It takes the reset values of the
-control registers that drive the steps: the fine frequency loop shifts
-``kp_shift`` 4 and ``ki_shift`` 7, the CMA exit threshold of the mode (4,096
-for QPSK, 5,200 for 16QAM) and the clock hold of 1,088 beats.
-
-The clock step ends on the timing lock flag, as in the control unit. The
-model's rate preload averages the normalized determinant over windows of
-``512/P`` band edges and its lock detector averages the real part, both as
-*Timing recovery* gives them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Modelled from
-     - Left out
-   * - chd_fe
-     - *Front end*, DC removal, gain, skew filter and the per-beat
-       Gram-Schmidt loop, normalized by the power of the updating beat
-       before the previous one
-     - Fixed-point formats and clip counters
-   * - chd_cdc
-     - *Dispersion compensation*, overlap-save with the dispersion phase, the
-       delay term, the fixed delay of ``S/2`` samples and the
-       root-raised-cosine magnitude
-     - The coefficient engine, the phase table and band centring, which
-       stays off (``CDC_CONTROL.centre_enable`` 0) in every top-level test
-   * - chd_fft
-     - NumPy's FFT stands in for the scaled transform
-     - Stage scaling and saturation
-   * - chd_tr
-     - *Timing recovery*, the det M detector, PI loop, slips, gearbox, the
-       windowed rate preload and the lock detector
-     - The log-magnitude arithmetic, the divider and the arctangent
-       approximation
-   * - chd_mimo
-     - *Adaptive equalizer*, window, butterfly, CMA error with its clamp,
-       beat gradient, step size and re-seed about the centroid
-     - RDE and the fixed-point singularity test (a zero-lag correlation stands
-       in)
-   * - chd_foe
-     - *Carrier recovery*, coarse fourth-power estimator, NCO and fine loop
-     - CORDIC precision
-   * - chd_cpr
-     - *Carrier recovery*, polar Viterbi-Viterbi over 32-symbol windows with
-       the half-turn offset, two-stage blind phase search for 16QAM, and the
-       unwrap across sub-blocks and beats
-     - The score tables
-   * - chd_fsync
-     - *Frame synchronizer*, differential detection, rotation at the peak,
-       per-polarization alignment, the eight-slot pilot decision and
-       differential decoding
-     - Beat-exact latency, candidate bookkeeping and loss of lock
-   * - chd_llr
-     - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
-       zero rule
-     - Superframe-exact timing of the noise estimate
-   * - chd_ctl
-     - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests
-     - CD scan, timeouts, re-entry, loss of signal and lock, the register file
-       and shadow commits
-   * - chd_mon
-     - Not modelled
-     -
-
-The model's bit error rate on the very samples that a top-level test plays is
-the bound for that test. Its effective SNR is the Es/N0 at which Gray QPSK has
-the model's bit error rate, and the design may have at most the bit error rate
-of Gray QPSK at 0.3 dB less, plus a Poisson allowance with a tail of 10\
-:sup:`-3`.
-
-Reference results
-~~~~~~~~~~~~~~~~~
-
-The model's own figures on the sample files of the chain tests at P = 16
-(seed as in ``dv/tests.list``) are below. They come from
-``reference.chain_ber``, which the check of each chain test calls, run on the
-files that the test's generator writes. The first superframe after frame
-lock is left out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sample file
-     - Channel
-     - Bit errors
-     - Timing slips
-   * - ``top_qpsk_fixed_cd``
-     - DP-QPSK, 10 dB
-     - 132 in 128,016 (1.0×10\ :sup:`-3`)
-     - 0
-   * - ``top_qpsk_duty87``
-     - DP-QPSK, 10 dB
-     - 104 in 96,012 (1.1×10\ :sup:`-3`)
-     - 0
-   * - ``top_qpsk_hisnr_fixed_cd``
-     - DP-QPSK, 20 dB
-     - 0 in 128,016
-     - 0
-   * - ``top_16qam_fixed_cd``
-     - DP-16QAM, 20 dB
-     - 108 in 256,032 (4.2×10\ :sup:`-4`)
-     - 0
-   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
-     - DP-QPSK, 20 dB, ±100 ppm
-     - 0 in 96,012 and 0 in 128,016
-     - 15 and 16
-
-At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
-model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
-and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
-CMA only, because it leaves out RDE, and reaches the bit error rate of Gray
-16QAM at 17.2 dB on the 20 dB file.
-
-Tests
------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Checks
-   * - ``bfm_selftest``
-     - The BFMs and the port checker against behavioural peers (see Testbench)
-   * - ``top_qpsk_fixed_cd``
-     - DP-QPSK at 100 ps/nm fixed by ``CD_FIXED``, 5 ps DGD, random SOP,
-       1 GHz offset, 500 kHz linewidth and 10 dB Es/N0, a beat every cycle.
-       Lock through ``STATUS`` within 5,000 beats, the LLR port valid only in
-       the track step, the mask, start and mode of every beat, every complete
-       superframe matched to a transmitted one in order, the bit error rate
-       against the reference bound, and the latency from an ADC beat to the
-       LLR beat holding its symbols (reported)
-   * - ``top_qpsk_duty87``
-     - The same at 87 % beat duty with another seed
-   * - ``top_qpsk_hisnr_fixed_cd``, ``top_qpsk_hisnr_duty87``
-     - The two tests above at 20 dB Es/N0. At 10 dB the rate preload of
-       *Timing recovery* at P = 16 lands far from zero in the model as well,
-       so these two separate the datapath from that acquisition limit
-   * - ``top_reset``
-     - Hard reset asserted between edges with beats flowing, beats at edges 1
-       and 2 ignored, a write, a read and an ADC beat in the first cycle after
-       reset taken at edge 3, registers back at their reset values, soft reset
-       in mid-traffic with the LLR port idle, beats up to the releasing edge
-       ignored and a beat at the edge after it taken (seen in ``FE_POWER``,
-       whose value follows the chd_fe formula) with a read of ``CONTROL``
-       presented in the same cycle and taken at that edge, and AXI4-Lite
-       accesses during the soft reset
-   * - ``top_random_init``
-     - Start from a random state (``sim.opts``), then reset values of the
-       control and status registers, idle ports, and 400 beats of traffic
-       under the port checker with the sequencer in a valid step
-   * - ``top_regs``
-     - Every register of the map in *Ports and registers*, parsed from that
-       page by the test's generator: reset value, RW and RW-S readback with
-       reserved bits reading 0, byte strobes, SLVERR with no side effect for
-       RO registers, refused values and unmapped addresses, W1C and WO
-       behaviour, and histogram clear and read
-   * - ``top_16qam_fixed_cd``
-     - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
-       ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
-       taken from Gray 16QAM
-   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
-     - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
-       Consecutive superframes in order with at most 16 bit errors each, so
-       that no symbol is lost or repeated at the LLR port, ``TR_SLIP_COUNT``
-       within two of the slips that the offset needs between lock and the
-       end of the file, and ``TR_OVERFLOW_COUNT`` zero
-   * - ``top_qpsk_cycle_slip``
-     - Carrier phase jumps of +1, -1, +2 and +1 quarter turns at 20 dB, one
-       of them inside a training word. At most 128 corrupted data symbols per
-       slip and polarization, none for the slip in the training word, at most
-       four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
-       quarter turns applied on each of the two outputs (10) and
-       ``IRQ_STATUS.cycle_slip`` set
-   * - ``top_capture_backpressure``
-     - Two chains on one sample file, one of them taking a capture of 64
-       beats from every tap into a memory that stalls 60 % of AW and W
-       cycles. Every capture starts 64 bytes short of a 4 KB boundary and
-       must end with ``capture_done`` in ``MON_STATUS`` and ``IRQ_STATUS``,
-       every byte written and no error. The two LLR files must be identical
-       cycle for cycle, and each ADC capture must be a run of consecutive
-       beats of the file
-   * - ``top_commit_locked``
-     - In lock, in the middle of a superframe, ``MODE.diff_decode`` set and
-       committed on plain DP-QPSK. Every superframe is decoded wholly plain or
-       wholly differential, with at most 16 bit errors, plain before the
-       switch and differential after it, and the switch falls on the first or
-       second superframe to start after the commit. ``commit_busy`` clears and
-       lock holds
-   * - ``top_commit_mode``
-     - DP-QPSK that the emulator turns into DP-16QAM from superframe 10.
-       ``MODE.mode`` set and committed when the ADC player is half-way
-       through superframe 9, so the tag takes superframe 10. Every superframe
-       reaches the port with one mode, the one it was sent in, and decodes in
-       that mode with a bit error rate of at most 1 %
-   * - ``top_soft_reset_traffic``
-     - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
-       cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
-       back, the LLR mode port equal to the read mode on every later beat,
-       lock again within 5,000 beats, superframes before and after the reset
-       in order and the bit error rate against the reference bound
-   * - ``top_los``
-     - The signal cut for 600 beats from the middle of superframe 8, with
-       ``LOS_THRESHOLD`` 10 dB under the signal's power. ``signal_lost`` and
-       ``IRQ_STATUS.loss_of_signal`` set, frame lock low and the LLR port
-       idle while it lasts, lock again within 5,000 beats of its return and
-       superframes in order before and after
-   * - ``top_adc_saturation``
-     - The lanes at eight times their level for 2,000 symbols. Each
-       ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
-       end, at least two superframes after the burst and at most 16 bit
-       errors in every superframe away from it
-   * - ``top_qpsk_slip_training``
-     - DP-QPSK at 20 dB and full rate with the symbol clock 61 ppm slow,
-       which is one sample of drift per superframe, so that the timing slips
-       keep their place in the superframe. The start symbol places the slips
-       of seed 1 near the training word. From the slip log, at least one
-       slip in lock must fall in a block centred on the training word (the
-       block of ADC beat ``k`` holds ADC samples ``kS - S/2`` to
-       ``kS + S/2``, per *Dispersion compensation*), and its superframe must
-       be received. One lock to the end, every superframe in order with at
-       most 16 bit errors, the beats at the edges of the lock in place,
-       ``TR_SLIP_COUNT`` within two of the offset's slips,
-       ``TR_OVERFLOW_COUNT``, ``FSYNC_SLIP_COUNT`` and
-       ``FSYNC_PILOT_ERROR_COUNT`` zero
-   * - ``top_qpsk_slip_pilot_edge``
-     - DP-QPSK at 20 dB and full rate with the symbol clock 100 ppm slow. Each
-       slip moves the block edges one sample along the symbol stream, and at
-       P = 16 every pilot sits at the same place in its block, so once the net
-       slip count in lock has taken all ``S`` values, a pilot's two samples
-       have fallen in two blocks for at least one of them. The test requires
-       each of the ``S`` values to hold for at least one pilot spacing, and
-       then the checks of ``top_qpsk_slip_training``
-   * - ``top_qpsk_singular``
-     - DP-QPSK at 20 dB with the X symbols sent on Y from ADC beat 1,600 to
-       3,100, after the clock step (whose timing detector needs both
-       polarizations), so that both equalizer outputs carry one
-       polarization in the CMA, FOE and frame steps. ``MIMO_SINGULARITY_COUNT``
-       must rise in that window, frame lock must come only after it, no
-       re-seed may follow in lock, ``IRQ_STATUS.singularity`` must be set, and
-       every superframe must decode on both outputs with at most 16 bit errors
-   * - ``top_qpsk_overflow``
-     - DP-QPSK at 20 dB and full rate with the symbol clock 100 ppm fast, over
-       64 superframes, which the framing specification does not allow and
-       which must overflow the gearbox (*Timing recovery*, Gearbox). No
-       overflow before the first lock. Polled every 32 cycles,
-       ``TR_STATUS.overflow`` must be set exactly when ``TR_OVERFLOW_COUNT``
-       is nonzero, the count must rise by one per drop, and each drop must
-       take the sequencer from track to the frame step, with lock back within
-       3,000 ADC beats. At least one drop, ``IRQ_STATUS.gearbox_overflow``
-       set, the count within one of ``(slips - S - 1) / S`` (the first drop
-       needs ``2S + 1`` surplus samples from an empty residue, each later one
-       ``S``), one lock at the LLR port per drop plus one, every superframe
-       in order with at most 16 bit errors and the beats at the edges of each
-       lock in place
-   * - ``top_reset_lock``
-     - DP-QPSK at 20 dB in lock. A hard reset asserted between edges in the
-       middle of a superframe, with beats flowing and a read of
-       ``SEQ_CONTROL`` presented in the cycle after edge 2 and taken at
-       edge 3, then the registers at their reset values, set-up and lock
-       again. A soft reset in the middle of a superframe, with no LLR beat
-       while it is set and a read of ``CONTROL`` presented in the cycle after
-       the clearing write is performed, then ``CD_FIXED`` kept,
-       ``TR_SLIP_COUNT`` cleared and lock again. At least two clean
-       superframes in each of the three locks, nothing at the port during
-       either reset and the beats at the edges of each lock in place
-   * - ``top_qpsk_p128_short``
-     - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
-       3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
-       run takes about three minutes, so you run it by hand. It passed by
-       hand: lock after 2,072 beats, BER 1.0×10\ :sup:`-3` against a model
-       bound of 1.3×10\ :sup:`-3`, latency 173 cycles
-
-The chain tests at 20 dB separate the datapath from the acquisition limit at
-10 dB, and the corner-case tests use 20 dB so that a lost symbol or a slip
-stands out against the noise. Each is self-checking in the simulator (lock,
-framing, counters) and in its ``check.py`` (decoded bits).
-
-``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
-output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
-against its bound of 6.6×10\ :sup:`-4` after the relock. The slip,
-overflow, singularity and reset-in-lock tests run at P = 16 only. At P = 128
-a superframe is 64 beats and a block holds 128 symbols, so the training word
-sits in one or two blocks, but a run long enough for the slips and the
-overflow takes too long for ``make test``, and these cases have not been run
-at that size. ``top_random_init`` runs with seed 2, whose start state once
-exposed an interrupt that was high in reset.
-
-.. list-table:: Chain test results at P = 16 (``make test``)
-   :header-rows: 1
-
-   * - Test
-     - Frame lock after
-     - Result
-   * - ``top_qpsk_fixed_cd``
-     - 3,182 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
-       180 cycles
-   * - ``top_16qam_fixed_cd``
-     - 3,182 beats
-     - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
-   * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
-     - 2,760 and 2,660 beats
-     - no bit error, 16 and 15 timing slips
-   * - ``top_qpsk_cycle_slip``
-     - 3,042 beats
-     - 8, 0, 32 and 15 corrupted symbols for the four slips,
-       ``FSYNC_SLIP_COUNT`` 10
-   * - ``top_commit_locked``, ``top_commit_mode``
-     - 3,182 beats
-     - the new configuration from the first superframe after the commit
-   * - ``top_adc_saturation``
-     - 3,182 beats
-     - two corrupted superframes after the burst, then loss of lock and
-       lock again, clip counts exact
-   * - ``top_qpsk_slip_training``
-     - 3,182 beats
-     - 22 timing slips, one of them in lock in the block centred on symbol
-       57 of the training word, no bit error in 544,068 bits
-   * - ``top_qpsk_slip_pilot_edge``
-     - 2,627 beats
-     - 45 timing slips, 37 of them in lock, all 32 block-edge phases held for
-       a pilot spacing or more, no pilot error, no bit error in 768,096 bits
-   * - ``top_qpsk_overflow``
-     - 3,182 beats
-     - drops after 21,550 and 31,559 ADC beats with 101 slips in all, as the
-       residue rule gives, lock again 1,583 and 753 beats after them, no bit
-       error in 1,568,196 bits
-   * - ``top_qpsk_singular``
-     - 4,284 beats
-     - no re-seed before both polarizations carry X at beat 1,600 (in the
-       CMA step), 13 re-seeds by beat 3,100 and one more before lock, none
-       in lock, no bit error in 320,040 bits
-   * - ``top_reset_lock``
-     - 3,182 beats, then 2,786 beats after the hard reset and 2,805 after
-       the soft reset
-     - both first-cycle reads taken at the first edge, no bit error in
-       288,036 bits
-
-Equalizer to LLR chain
-~~~~~~~~~~~~~~~~~~~~~~
-
-The ``rx_chain`` tests in ``dv/unit/rx_chain/`` run chd_mimo, chd_foe,
-chd_cpr, chd_fsync and chd_llr together on samples from the channel emulator,
-so that you can tell a fault between these units from one in the control unit
-or in front of the equalizer. The link has no dispersion and no clock offset,
-so the emulator samples every symbol centre on an even sample and the
-testbench feeds the ADC codes straight to chd_mimo, shifted left by two bits.
-With the lane RMS at 32 this is the equalizer's nominal input level of ±128
-per axis. The configuration is committed at once after reset, at the
-registers' reset values.
-
-The testbench drives the live controls in the order of the acquisition
-sequencer (*Control unit*, section Acquisition sequencer): taps held for 32
-beats, CMA until the error power of each output is below 4,096 (5,200 in
-16QAM), a 32-beat FOE hold, one cycle of ``coarse_load``, a wait for
-``coarse_done``, then the fine loop and chd_cpr released for 32 beats before
-the frame search. In 16QAM
-``rde_enable`` is set when the CMA step ends. chd_llr gets ``frame_locked``
-once chd_fsync reports lock.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Link (20 dB Es/N0, random SOP, 10 superframes at P = 16)
-   * - ``rx_chain_plus``
-     - QPSK, +2.0 GHz offset, 100 kHz linewidth, 3 ps DGD
-   * - ``rx_chain_minus``
-     - QPSK, -1.5 GHz offset, 500 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_qam``
-     - 16QAM, +1.0 GHz offset, 300 kHz linewidth, 2 ps DGD
-   * - ``rx_chain_plus_p32``
-     - the link of ``rx_chain_plus`` at P = 32
-
-Each test checks the following at the unit boundaries:
-
-* the equalizer output power within 20 % of the mode's target, on one ring
-  in QPSK, with the error power of each output below the CMA threshold over
-  the last 1,000 beats,
-* the coarse estimate within 10\ :sup:`-4` turn per symbol of the true offset
-  in QPSK, and in 16QAM within the fine loop's pull-in range of
-  2·10\ :sup:`-3` turn, because the ring-classified estimator uses only about
-  a quarter of the differences,
-* the mean NCO frequency over the last 1,000 beats within
-  2·10\ :sup:`-5` turn per symbol plus three standard deviations of the
-  laser's frequency wander over that span,
-* the phase recovery output, aligned with the sent symbols, with an SNR of at
-  least 3 dB under the link's and no change of its quadrant offset from the
-  frame search on,
-* frame lock to the end, no frame slip and no pilot error,
-* the decisions at the frame synchronizer output and the signs of the LLRs
-  against the sent bits, with at most the errors of Gray coding at 3 dB under
-  the link's Es/N0 and a Poisson tail of 10\ :sup:`-3`.
-
-.. list-table:: Results (``make test TESTS="rx_chain_plus rx_chain_minus rx_chain_qam rx_chain_plus_p32"``)
-   :header-rows: 1
-
-   * - Test
-     - Frame lock, beats from reset
-     - Coarse error, turn per symbol
-     - Phase recovery SNR
-     - Bit errors
-   * - ``rx_chain_plus``
-     - 1,025
-     - 2.2·10\ :sup:`-5`
-     - 18.8 dB
-     - 0 of 224,028
-   * - ``rx_chain_minus``
-     - 1,292
-     - 9.8·10\ :sup:`-5`
-     - 18.7 dB
-     - 0 of 192,024
-   * - ``rx_chain_qam``
-     - 1,025
-     - 1.3·10\ :sup:`-4`
-     - 17.7 dB
-     - 127 of 448,056
-   * - ``rx_chain_plus_p32``
-     - 874
-     - 4.3·10\ :sup:`-6`
-     - 18.8 dB
-     - 0 of 480,060
-
-Note that at the QPSK nominal level each ``error_power`` rises from zero after
-reset and is still below 4,096 when the CMA step first tests it, so the CMA
-step can end after 32 beats of adaptation, well before the equalizer has
-converged. The coarse window then overlaps the rest of the convergence, in
-which the common phase of the taps still drifts, and this drift enters the
-coarse estimate as frequency. A floating-point estimate on the logged
-equalizer output of ``rx_chain_minus`` moves by about 10\ :sup:`-4` turn per
-symbol when the window is shifted by 10 beats, which is why that test's coarse
-error is close to its limit. The fine loop pulls such an error in, so lock and
-bit errors are not affected.
-
-Use-case targets
-----------------
-
-The targets are those of the requirements. Each row names the make target
-and the test that measures it, and what it has shown at P = 16 so far.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Use case
-     - Target
-     - Where it is measured
-   * - 1, DP-16QAM at full rate
-     - 2M symbols with no overflow, output symbols equal to input samples / 2
-       after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
-       and 0.3 dB of the model
-     - ``make test``, ``top_16qam_fixed_cd`` checks the model bound at
-       20 dB only. The SNR at the target BER is not yet measured, because
-       ``make perf`` has no 16QAM sweep yet
-   * - 2, DP-QPSK, with and without differential decoding
-     - Same channel and bounds as use case 1
-     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
-       The model half has been run, the design half not since the last
-       change of timing recovery (see Performance runs)
-   * - 3, cold acquisition
-     - Lock and case 1's BER within 20,000 beats from reset with random CD,
-       SOP and offset, and again after loss of signal with a new CD
-     - Not yet measured. ``top_los`` covers the loss and return with the
-       same fixed dispersion only
-   * - 4, polarization transients
-     - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
-       singular convergence over 50 seeded SOPs
-     - Not yet measured (the emulator has the rotation, no test uses it)
-   * - 5, clock offset ±100 ppm
-     - Slips with no lost or repeated symbol at the LLR port
-     - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
-       (P = 16, 87 % duty): no lost or repeated symbol, 16 and 15 slips. Not
-       yet measured at P = 128
-   * - 6, cycle slips from phase-noise bursts
-     - At most 128 corrupted symbols per slip, every slip counted
-     - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
-       than noise bursts): at most 32 corrupted symbols per slip, every slip
-       counted. Noise bursts and P = 128 are not yet measured
-   * - 7, monitoring and capture
-     - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
-       complete under AXI4 backpressure with the LLR output unchanged
-     - ``make test``, ``top_capture_backpressure`` for the capture half:
-       captures complete under backpressure and the LLR output is identical.
-       The SNR and CD figures have no test yet
-
-Performance runs
-~~~~~~~~~~~~~~~~
-
-``make perf`` sweeps DP-QPSK at use case 2's channel (2,400 ps/nm, 50 ps
-DGD, 1.5 dB PDL, 2.5 GHz offset, 500 kHz linewidth) over 5 to 8 dB at
-P = 128, with and without differential encoding, and interpolates the SNR at
-BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
-half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
-exits non-zero because the design targets were not measured.
-
-The model half has been run with seed 1 and 40 superframes per point, with
-the rotation average of *Timing recovery* over 512 band edges. Each run also
-gives the beats of the clock step, counted from its start as the model's
-sequencer counts them (the hold of 1,088 beats included). The design half
-has not been run since that change, because a whole-top point at P = 128
-took about an hour on the shared machine, so the design columns are empty.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Es/N0
-     - Plain, model BER
-     - Plain, model clock step
-     - Differential, model BER
-     - Differential, model clock step
-   * - 5 dB
-     - no superframe matched
-     - 1,525 beats
-     - no superframe matched
-     - 1,775 beats (one timing slip)
-   * - 6 dB
-     - 3.0×10\ :sup:`-2`
-     - 1,292 beats
-     - 5.8×10\ :sup:`-2`
-     - 1,354 beats
-   * - 7 dB
-     - 1.7×10\ :sup:`-2`
-     - 1,242 beats
-     - 3.3×10\ :sup:`-2`
-     - 1,329 beats
-   * - 8 dB
-     - 8.4×10\ :sup:`-3`
-     - 1,237 beats
-     - 1.6×10\ :sup:`-2`
-     - 1,268 beats
-
-The model now leaves the clock step at every point. At 5 dB it reaches the
-track step without differential encoding but matches no superframe, and with
-differential encoding it is still in the CMA step when the file ends. The
-plain sweep brackets BER 2×10\ :sup:`-2` between 6 and 7 dB and
-interpolates 6.71 dB, where Gray QPSK needs 6.25 dB. The differential sweep
-interpolates 7.71 dB between 7 and 8 dB. Each figure rests on 160,000 to
-256,000 bits only. Use case 2 stays unmeasured until the design half is run.
-
-Invariants and corner cases).
-
-A test can place two harnesses side by side. The parameter ``FilePrefix``
-names the output files of the second one, so that both can write into one
-data folder. The harness task ``note`` appends a named value to
-``notes.txt``, which the Python checker reads, and ``start_chain`` and
-``end_chain`` split a chain run so that a test can act in the middle of the
-traffic.
-
-The BFMs and the checker have a self-test of their own,
-``dv/bfm/selftest``, that connects them to small behavioural peers inside the
-test folder. It checks the played beats against the file, the pacing, the
-register and error responses of the AXI4-Lite master, the bursts in the memory
-slave and the LLR file format.
-
-Running a test
---------------
-
-``make test`` runs every test in ``dv/tests.list``. To run one test by hand at
-P = 16, generate its stimulus into your build folder and start the simulator
-with the test's file list::
-
-   cd dv/top/top_qpsk_fixed_cd
-   python3 gen.py --out $PWD/../../../build/top_qpsk_fixed_cd --seed 1 --symbols-per-beat 16
-   <simulator> -F test.f --top tb -G SymbolsPerBeat=16 +data_dir=<same folder> --seed 1
-   python3 check.py --out <same folder> --symbols-per-beat 16
-
-The simulator command is given in ``tools/``. Pass ``--out`` as an absolute
-path, because the generator runs in the test folder and the simulator in the
-data folder. ``top_random_init`` needs the random start state options that
-``sim.opts`` in its folder lists.
-
-Channel emulator and sample files
----------------------------------
-
-``dv/model/framing.py`` builds superframes per the framing specification: the
-training words and pilots from the 15-bit generator, Gray QPSK and 16QAM maps
-and differential encoding. It recomputes the training-word agreement figures
-when it starts and stops if they differ from the specification.
-``dv/model/channel.py`` shapes the symbols with root-raised-cosine roll-off 0.1
-at two samples per symbol and applies, in this order, chromatic dispersion,
-first-order PMD (DGD about a random axis), PDL, a static random SOP, the clock
-offset (by band-limited resampling), SOP rotation at a rate, carrier offset
-and Wiener laser phase noise common to both polarizations, AWGN at a given
-Es/N0 per polarization, the hybrid's phase and amplitude imbalance, I/Q skew
-and 8-bit quantization. Every draw comes from the seed. For the corner cases
 it can also add carrier phase jumps held to the end of the file, change the
 carrier offset with its phase kept continuous, cut the
 signal in a window (the noise stays) and scale the lanes by a factor in a
@@ -996,9 +380,14 @@ framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
 output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
-against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred`` gave 46 bit errors in 320,040
-(1.4×10\ :sup:`-4`) against a bound of 5.7×10\ :sup:`-4` once each equalizer
-output had its own CMA exit, where it had failed with 445 errors before.
+against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred``
+gave 46 bit errors in 320,040 (1.4×10\ :sup:`-4`) against a bound of
+5.7×10\ :sup:`-4` once each equalizer output had its own CMA exit, where it
+had failed with 445 errors before. The slip, overflow, singularity and
+reset-in-lock tests run at P = 16 only. At P = 128 a superframe is 64 beats
+and a block holds 128 symbols, so the training word sits in one or two
+blocks, but a run long enough for the slips and the overflow takes too long
+for ``make test``, and these cases have not been run at that size.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -1190,48 +579,49 @@ BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
 half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
 exits non-zero because the design targets were not measured.
 
-Both halves have been run with seed 1 and 40 superframes per point. A design
-point takes one to three minutes.
+The model half has been run with seed 1 and 40 superframes per point, with
+the rotation average of *Timing recovery* over 512 band edges. Each run also
+gives the beats of the clock step, counted from its start as the model's
+sequencer counts them (the hold of 1,088 beats included). The design half
+has not been run since that change, because a whole-top point at P = 128
+took about an hour on the shared machine, so the design columns are empty.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - Plain, model
-     - Plain, design
-     - Differential, model
-     - Differential, design
+     - Plain, model BER
+     - Plain, model clock step
+     - Differential, model BER
+     - Differential, model clock step
    * - 5 dB
-     - no timing lock
-     - no timing lock
-     - no timing lock
-     - 9.0×10\ :sup:`-2`
+     - no superframe matched
+     - 1,525 beats
+     - no superframe matched
+     - 1,775 beats (one timing slip)
    * - 6 dB
-     - no timing lock
-     - no timing lock
+     - 3.0×10\ :sup:`-2`
+     - 1,292 beats
      - 5.8×10\ :sup:`-2`
-     - no timing lock
+     - 1,354 beats
    * - 7 dB
      - 1.7×10\ :sup:`-2`
-     - no timing lock
-     - no timing lock
-     - no timing lock
+     - 1,242 beats
+     - 3.3×10\ :sup:`-2`
+     - 1,329 beats
    * - 8 dB
      - 8.4×10\ :sup:`-3`
-     - no timing lock
+     - 1,237 beats
      - 1.6×10\ :sup:`-2`
-     - no frame lock (FOE step at the end)
+     - 1,268 beats
 
-The clock hold of 1,088 beats leaves 1,472 of the 2,560 beats of a point
-for the other steps and the measurement, so each figure rests on only 160,000
-to 224,000 bits. At four points the model's timing lock detector never sets.
-The plain sweep does not bracket BER 2×10\ :sup:`-2`, because no point below
-7 dB locks. The differential sweep brackets it between 6 and 8 dB and
-interpolates 7.67 dB from those two points alone, where Gray QPSK needs
-6.25 dB. The design stays in the clock step at six of the eight points, with 10 to
-35 timing slips at zero clock offset, and neither of its sweeps brackets the
-target. Use case 2 is therefore not measured, for the model or the design,
-until the timing issue below is resolved (see Known issues).
+The model now leaves the clock step at every point. At 5 dB it reaches the
+track step without differential encoding but matches no superframe, and with
+differential encoding it is still in the CMA step when the file ends. The
+plain sweep brackets BER 2×10\ :sup:`-2` between 6 and 7 dB and
+interpolates 6.71 dB, where Gray QPSK needs 6.25 dB. The differential sweep
+interpolates 7.71 dB between 7 and 8 dB. Each figure rests on 160,000 to
+256,000 bits only. Use case 2 stays unmeasured until the design half is run.
 
 Invariants and corner cases
 ---------------------------
