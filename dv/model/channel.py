@@ -34,6 +34,8 @@ class Channel:
     adc_rms: float = 28.0
     start_symbol: int = None
     phase_jumps: tuple = ()
+    phase_bursts: tuple = ()
+    snr_steps: tuple = ()
     signal_loss: tuple = ()
     saturation: tuple = ()
 
@@ -166,6 +168,16 @@ def emulate(channel, points, seed):
     # Add phase jumps, each (stream symbol, radians) and held to the end
     for symbol, radians in channel.phase_jumps:
         carrier[2 * symbol:] += radians
+
+    # Add phase-noise bursts, each (stream symbol, symbols, net radians, RMS step in radians), a
+    # random walk tied to its net change at the end and held after it
+    for symbol, length, radians, step_rms in channel.phase_bursts:
+        samples = 2 * length
+        walk = np.cumsum(rng.normal(scale=step_rms, size=samples))
+        ramp = np.arange(1, samples + 1) / samples
+        bridge = walk - ramp * walk[-1] + ramp * radians
+        carrier[2 * symbol:2 * symbol + samples] += bridge
+        carrier[2 * symbol + samples:] += radians
     field = field * np.exp(1j * carrier)
 
     # Add noise at Es/N0 per polarization, then cut the signal in each loss window
@@ -173,7 +185,10 @@ def emulate(channel, points, seed):
     for symbol, length in channel.signal_loss:
         field[:, 2 * symbol:2 * (symbol + length)] = 0
     if channel.snr_db is not None:
-        variance = 2 * signal_power / 10 ** (channel.snr_db / 10)
+        snr = np.full(received, float(channel.snr_db))
+        for symbol, snr_db in channel.snr_steps:
+            snr[2 * symbol:] = snr_db
+        variance = 2 * signal_power / 10 ** (snr / 10)
         noise = rng.normal(size=field.shape) + 1j * rng.normal(size=field.shape)
         field = field + noise * np.sqrt(variance / 2)
 

@@ -210,6 +210,29 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
+def latency_cycles(out, matched, record, meta):
+    """Cycles from an ADC beat to the LLR beat holding its last symbol, as [min, mean, max]."""
+    if not matched:
+        return None
+    symbols = meta["symbols_per_beat"]
+    beat_index, beat_cycle = vectors.read_beat_log(out / "adc_log.txt")
+    cycle_of_beat = dict(zip(beat_index.tolist(), beat_cycle.tolist()))
+    latencies = []
+    total = meta["superframes"] * framing.SUPERFRAME
+    beats = framing.SUPERFRAME // symbols
+    for start, index, _, _ in matched:
+        for offset in range(beats):
+            last_symbol = index * framing.SUPERFRAME + (offset + 1) * symbols - 1
+            stream_index = (last_symbol - meta["start_symbol"]) % total
+            adc_beat = (2 * stream_index + 1) // (2 * symbols)
+            if adc_beat in cycle_of_beat:
+                latencies.append(record["cycle"][start + offset] - cycle_of_beat[adc_beat])
+    if not latencies:
+        return None
+    latencies = np.array(latencies)
+    return [int(latencies.min()), float(latencies.mean()), int(latencies.max())]
+
+
 def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
                 may_fail=None):
     """Align the received superframes with the transmitted ones and bound the BER.
@@ -222,8 +245,6 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
     symbols = args.symbols_per_beat
     matched, errors, bits, failures, record, meta = match_superframes(out, symbols, expected,
                                                                       may_fail)
-    superframes = meta["superframes"]
-    start_symbol = meta["start_symbol"]
 
     # Bound the bit error rate by the floating-point reference
     result = {"bits": bits, "errors": errors, "superframes": len(matched)}
@@ -242,25 +263,11 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
                 failures.append("%d bit errors, the reference bound allows %d" % (errors, allowed))
 
     # Latency from the ADC beat to the LLR beat holding its symbols
-    if matched:
-        beat_index, beat_cycle = vectors.read_beat_log(out / "adc_log.txt")
-        cycle_of_beat = dict(zip(beat_index.tolist(), beat_cycle.tolist()))
-        latencies = []
-        total = superframes * framing.SUPERFRAME
-        beats = framing.SUPERFRAME // symbols
-        for start, index, _, _ in matched:
-            for offset in range(beats):
-                last_symbol = index * framing.SUPERFRAME + (offset + 1) * symbols - 1
-                stream_index = (last_symbol - start_symbol) % total
-                adc_beat = (2 * stream_index + 1) // (2 * symbols)
-                if adc_beat in cycle_of_beat:
-                    latencies.append(record["cycle"][start + offset] - cycle_of_beat[adc_beat])
-        if latencies:
-            latencies = np.array(latencies)
-            result["latency_cycles"] = [int(latencies.min()), float(latencies.mean()),
-                                        int(latencies.max())]
-            print("check: latency from ADC beat to LLR beat %d to %d cycles, mean %.1f"
-                  % (latencies.min(), latencies.max(), latencies.mean()))
+    latencies = latency_cycles(out, matched, record, meta)
+    if latencies is not None:
+        result["latency_cycles"] = latencies
+        print("check: latency from ADC beat to LLR beat %d to %d cycles, mean %.1f"
+              % (latencies[0], latencies[2], latencies[1]))
 
     if extra is not None:
         failures += extra(out, matched, record, meta)
