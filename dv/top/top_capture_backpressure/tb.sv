@@ -7,7 +7,7 @@ module tb #(
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat), .FilePrefix("plain_")) plain ();
 
-  localparam int CaptureBeats = 64;
+  localparam int DefaultCaptureBeats = 64;
   localparam int Captures = 5;
 
   // 128-bit words per beat of each tap
@@ -39,28 +39,30 @@ module tb #(
     logic [31:0] status, irq;
     longint unsigned address;
     int words, written, waited;
+    int capture_beats = int'(h.setting("capture_beats", DefaultCaptureBeats));
 
     for (int number = 0; number < Captures; number++) begin
       int tap = number % 5;
 
       // Start each capture 64 bytes short of a 4 KB boundary
       address = 64'h1000_0000 + 64'(number) * 64'h0001_0000 + 64'h0FC0;
-      words = CaptureBeats * tap_words(tap);
+      words = capture_beats * tap_words(tap);
       written = h.u_mem.beats_written;
-      h.write(h.RegMonCapture, {17'b0, 7'(CaptureBeats), 5'b0, 3'(tap)});
+      h.write(h.RegMonCapture, {17'b0, 7'(capture_beats), 5'b0, 3'(tap)});
       h.write(h.RegMonCaptureAddress, 32'(address));
       $display("[%0d] capture %0d of tap %0d, %0d words at %h", h.cycle, number, tap, words,
                address);
       h.write(h.RegIrqStatus, 32'h1FF);
       h.write(h.RegMonCommand, 32'h1);
 
-      // Wait for it to finish under backpressure
+      // Wait for it to finish under backpressure, allowing more time for the wider beats of a
+      // large build
       waited = 0;
       do begin
         repeat (32) @(posedge h.clk);
         waited += 32;
         h.read(h.RegMonStatus, status);
-      end while (status[0] && waited < 8000);
+      end while (status[0] && waited < 8000 + 8 * words);
       h.check(status[2:0] == 3'b010, $sformatf("capture %0d ends with MON_STATUS %h", number,
                                                 status));
       h.read(h.RegIrqStatus, irq);
