@@ -106,8 +106,11 @@ pnr:
 	$(PYTHON) syn/pnr_report.py --build $(BUILD)/layout $(PNR_UNITS) || status=1; \
 	exit $$status
 
+RUNS ?=
+PERF_OPTIONS ?=
+
 perf:
-	@$(PYTHON) dv/perf/run_perf.py --build $(BUILD)/perf
+	@$(PYTHON) dv/perf/run_perf.py --build $(BUILD)/perf $(if $(RUNS),--runs $(RUNS)) $(PERF_OPTIONS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,38 +1,85 @@
 #!/usr/bin/env python3
-"""DP-QPSK bit error rate at 128 symbols per beat (use case 2, fixed dispersion)."""
+"""Use-case runs at 128 symbols per beat"""
 
 import argparse
+import concurrent.futures
+import dataclasses
 import json
 import math
 import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
+
+import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import channel  # noqa: E402
+import framing  # noqa: E402
 import reference  # noqa: E402
 import toptest  # noqa: E402
 import vectors  # noqa: E402
 
-TEST = ROOT / "dv" / "top" / "top_qpsk_fixed_cd"
+PERF_TEST = ROOT / "dv" / "top" / "top_perf"
+CAPTURE_TEST = ROOT / "dv" / "top" / "top_capture_backpressure"
+SUPERFRAME = framing.SUPERFRAME
+DATA_SYMBOLS = int(np.sum(framing.symbol_kinds() == framing.KIND_DATA))
+
 TARGET_BER = 2e-2
 CLOSED_FORM_MARGIN_DB = 1.0
 MODEL_MARGIN_DB = 0.3
+ACQUISITION_BEATS = 20000
+ROTATION_PENALTY_DB = 0.5
+SOP_COUNT = 50
+COLD_SEEDS = 10
+CORRUPTED_PER_SLIP = 128
+SNR_ACCURACY_DB = 0.3
+CD_ACCURACY_PS_NM = 100
+SETTLE_SUPERFRAMES = 2
+WORST_CD_PS_NM = 2400.0
+OFFSET_HZ = 2.5e9
+
+print_lock = threading.Lock()
 
 
-def use_case_2(snr_db, diff_encode):
-    return channel.Channel(mode="qpsk", diff_encode=diff_encode, cd_ps_nm=2400.0, dgd_ps=50.0,
-                           pdl_db=1.5, sop="random", freq_offset_hz=2.5e9, linewidth_hz=500e3,
-                           snr_db=snr_db, adc_rms=32.0)
+def say(text):
+    with print_lock:
+        print("perf: " + text, flush=True)
+
+
+def use_case_link(mode, cd_ps_nm, offset_hz, snr_db, **extra):
+    """The requirements' channel: 50 ps DGD, 1.5 dB PDL, 500 kHz combined linewidth."""
+    return channel.Channel(mode=mode, cd_ps_nm=cd_ps_nm, dgd_ps=50.0, pdl_db=1.5, sop="random",
+                           freq_offset_hz=offset_hz, linewidth_hz=500e3, snr_db=snr_db,
+                           adc_rms=32.0, **extra)
+
+
+def differential_qpsk_ber(snr_db):
+    """Gray QPSK with differential decoding of the quadrant: 2p(1 - p) of the coherent p."""
+    coherent = toptest.qpsk_ber(snr_db)
+    return 2 * coherent * (1 - coherent)
+
+
+def closed_form_snr(mode, differential=False, ber=TARGET_BER):
+    if not differential:
+        return toptest.snr_of_ber(mode, ber)
+    low, high = -10.0, 40.0
+    for _ in range(80):
+        middle = (low + high) / 2
+        if differential_qpsk_ber(middle) > ber:
+            low = middle
+        else:
+            high = middle
+    return (low + high) / 2
 
 
 def snr_at(points, target=TARGET_BER):
-    """SNR where log BER crosses the target, by linear interpolation."""
-    points = sorted((snr, ber) for snr, ber in points if ber > 0)
+    """SNR where log BER crosses the target, by linear interpolation between neighbours."""
+    points = sorted((snr, ber) for snr, ber in points if ber is not None and ber > 0)
     for (snr_low, ber_low), (snr_high, ber_high) in zip(points, points[1:]):
         if ber_low >= target >= ber_high:
             slope = (math.log10(ber_high) - math.log10(ber_low)) / (snr_high - snr_low)
@@ -40,112 +87,902 @@ def snr_at(points, target=TARGET_BER):
     return None
 
 
-def simulate(out, symbols, seed):
+@dataclasses.dataclass
+class Case:
+    """One sample file, played from reset (cold) or straight after the case before it."""
+    name: str
+    link: channel.Channel
+    superframes: int
+    seed: int
+    settings: dict
+    schedule: tuple = ()
+    model: bool = False
+    los_threshold: bool = False
+
+
+@dataclasses.dataclass
+class Shard:
+    """Cases that one simulation plays in order."""
+    name: str
+    cases: list
+    testbench: pathlib.Path = PERF_TEST
+
+
+class Run:
+    name = ""
+    criterion = ""
+
+    def __init__(self, options):
+        self.options = options
+        self.symbols = options.symbols_per_beat
+        self.quick = options.quick
+        self.folder = pathlib.Path(options.build) / self.name
+        self.failures = []
+        self.figures = {}
+
+    def superframes_for_beats(self, beats):
+        return -(-beats * self.symbols // SUPERFRAME)
+
+    def shards(self):
+        raise NotImplementedError
+
+    def check(self, shards):
+        raise NotImplementedError
+
+    def fail(self, text):
+        self.failures.append(text)
+        say("%s: FAIL %s" % (self.name, text))
+
+
+def stepped(link, start_symbol, schedule):
+    """The link with the noise stepped at the superframe boundaries of schedule."""
+    steps = tuple((max(0, first * SUPERFRAME - start_symbol), snr) for first, snr in schedule[1:])
+    return dataclasses.replace(link, snr_db=schedule[0][1], snr_steps=steps,
+                               start_symbol=start_symbol)
+
+
+def generate(case, folder, symbols):
+    """Write the sample file, the truth and the testbench settings of one case."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for pattern in ("*llr.txt", "*adc_log.txt", "notes.txt", "capture_*.txt", "result.json"):
+        for stale in folder.glob(pattern):
+            stale.unlink()
+    adc, tx = channel.build(case.link, case.superframes, case.seed)
+    beats = vectors.write_adc(folder / "adc.hex", adc, 2 * symbols)
+    vectors.save_truth(folder, tx, case.link, {"seed": case.seed,
+                                                 "superframes": case.superframes,
+                                                 "symbols_per_beat": symbols, "beats": beats,
+                                                 "schedule": list(case.schedule)})
+    settings = {"cd_ps_nm": round(case.link.cd_ps_nm), "mode": int(case.link.mode == "16qam"),
+                "diff_decode": int(case.link.diff_encode), "fe_gain": 512}
+    if case.los_threshold:
+        settings["los_threshold"] = int(256 * np.mean(adc.astype(float) ** 2) / 10)
+    settings.update(case.settings)
+    toptest.write_settings(folder, settings)
+    return beats
+
+
+def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
+    """Run the simulator once more if the system killed it, which a full memory does.
+
+    Returns the exit code, whether the testbench reached its end, and the log.
+    """
     runner = os.environ.get("CHD_SIM_RUN")
     if not runner:
-        raise SystemExit("perf: CHD_SIM_RUN is not set; run through make perf")
-    with open(out / "sim.log", "w") as log:
-        result = subprocess.run([runner, str(TEST / "test.f"), str(symbols), str(out), str(seed)],
-                                cwd=out, stdout=log, stderr=subprocess.STDOUT)
-    text = (out / "sim.log").read_text(errors="replace")
-    return result.returncode == 0 and "TEST PASSED" in text
+        raise RuntimeError("CHD_SIM_RUN is not set; run through make perf")
+    for attempt in range(2):
+        for path in stale:
+            path.unlink(missing_ok=True)
+        with open(log_path, "w") as log:
+            result = subprocess.run([runner, str(test / "test.f"), str(symbols), str(data),
+                                     str(seed)], cwd=data, stdout=log, stderr=subprocess.STDOUT)
+        text = pathlib.Path(log_path).read_text(errors="replace")
+        finished = "TEST PASSED" in text or "TEST FAILED" in text
+        if result.returncode != -9 or attempt:
+            return result.returncode, finished, text
+        say("%s: the simulator was killed (signal 9), starting it once more" % name)
+    return result.returncode, finished, text
+
+
+def simulate(shard, folder, symbols, cycles):
+    """Run one shard's cases in one simulation."""
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "cases.txt").write_text("".join("%s\n" % case for case in shard["folders"]))
+    toptest.write_settings(folder, dict(shard["settings"], watchdog_cycles=cycles))
+    stale = [case / name for case in shard["folders"] for name in ("notes.txt", "llr.txt")]
+    return run_simulator(shard["testbench"], symbols, folder, shard["seed"], folder / "sim.log",
+                         folder.name, stale)
+
+
+def read_notes(folder):
+    return toptest.read_notes(folder)
+
+
+def last(notes, name, default=None):
+    return notes[name][-1] if name in notes else default
+
+
+def segment_of(schedule, index):
+    """Segment number of a transmitted superframe, or None inside a segment's settling."""
+    for number in range(len(schedule) - 1, -1, -1):
+        first = schedule[number][0]
+        if index >= first:
+            return number if index >= first + SETTLE_SUPERFRAMES else None
+    return None
+
+
+def width_of(mode):
+    return 2 if mode == "qpsk" else 4
+
+
+def segment_ber(schedule, entries, mode):
+    """Bit errors and bits per segment, from (transmitted superframe, bit errors) entries."""
+    bits_per_superframe = DATA_SYMBOLS * 2 * width_of(mode)
+    totals = [[0, 0] for _ in schedule]
+    for index, wrong in entries:
+        number = segment_of(schedule, index)
+        if number is not None:
+            totals[number][0] += wrong
+            totals[number][1] += bits_per_superframe
+    return totals
+
+
+def model_superframes(folder, meta):
+    """(transmitted superframe, bit errors) of every superframe out of the floating-point model."""
+    tx, _ = vectors.load_truth(folder)
+    symbols = meta["symbols_per_beat"]
+    settings = dict(line.split() for line in (folder / "settings.txt").read_text().splitlines())
+    adc = vectors.read_adc(folder / "adc.hex", 2 * symbols)
+    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"],
+                                bool(meta["diff_encode"]), int(settings.get("fe_gain", 256)))
+    sent = toptest.transmitted_superframes(tx, meta)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+    width = width_of(meta["mode"])
+    entries = []
+    for _, _, llr in chain.superframes[1:]:
+        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data, :width]
+        rates = [np.mean(got != sent[:, index, data, :width]) for index in range(meta["superframes"])]
+        best = int(np.argmin(rates))
+        if rates[best] <= 0.25:
+            entries.append((best, int(np.sum(got != sent[:, best, data, :width]))))
+    return entries, [step for step, _ in chain.steps]
+
+
+def design_superframes(folder, symbols, may_fail=None):
+    matched, _, _, problems, record, meta = toptest.match_superframes(folder, symbols,
+                                                                      may_fail=may_fail)
+    return matched, problems, record, meta
+
+
+def conservation(matched, record, symbols):
+    """LLR beats from the first to the last matched superframe against whole superframes."""
+    if len(matched) < 2:
+        return None
+    segments = toptest.lock_segments(record)
+    first, final = matched[0][0], matched[-1][0]
+    beats = SUPERFRAME // symbols
+    if segments[first] != segments[final]:
+        return None
+    return {"llr_symbols": (final + beats - first) * symbols,
+            "superframes_symbols": (matched[-1][1] - matched[0][1] + 1) * SUPERFRAME}
+
+
+def mon_snr_by_segment(notes, matched, record, schedule):
+    """Median MON_SNR read while each segment's settled superframes left the LLR port."""
+    values = np.array(notes.get("mon_snr", []), dtype=float) / 256
+    cycles = np.array(notes.get("mon_snr_cycle", []), dtype=np.int64)
+    result = []
+    for number, (_, snr) in enumerate(schedule):
+        spans = [record["cycle"][start] for start, index, _, _ in matched
+                 if segment_of(schedule, index) == number]
+        if not spans or not len(values):
+            result.append(None)
+            continue
+        inside = values[(cycles >= min(spans)) & (cycles <= max(spans) + 200)]
+        result.append(float(np.median(inside)) if len(inside) else None)
+    return result
+
+
+class SweepRun(Run):
+    """BER against SNR after a lock at high SNR, for the design and the model."""
+    mode = "16qam"
+    acquisition_snr = 20.0
+    acquisition_beats = 4096
+    segment_superframes = 36
+    offsets = (-0.25, 0.25, 0.75, 1.25, 1.75)
+
+    def variants(self):
+        raise NotImplementedError
+
+    def schedule(self, differential):
+        closed = closed_form_snr(self.mode, differential)
+        first = self.superframes_for_beats(self.acquisition_beats)
+        length = 4 if self.quick else self.segment_superframes
+        points = [(first + number * length, round(closed + offset, 2))
+                  for number, offset in enumerate(self.offsets)]
+        return ((0, self.acquisition_snr),) + tuple(points), first + len(self.offsets) * length
+
+    def shards(self):
+        shards = []
+        for name, cd, offset, seed, differential, extra in self.variants():
+            schedule, superframes = self.schedule(differential)
+            start = int(np.random.default_rng(seed).integers(0, SUPERFRAME))
+            link = stepped(use_case_link(self.mode, cd, offset, None, diff_encode=differential,
+                                         **extra), start, schedule)
+            settings = {"lock_beats": self.acquisition_beats}
+            shards.append(Shard(name, [Case(name, link, superframes, seed, settings, schedule,
+                                            model=True)]))
+        return shards
+
+    def sweep(self, case, folder, differential):
+        """Figures of one sweep: points, SNR at the target, distances to the bounds."""
+        notes = read_notes(folder)
+        matched, problems, record, meta = design_superframes(folder, self.symbols)
+        for problem in problems:
+            self.fail("%s: %s" % (case.name, problem))
+        schedule = case.schedule
+        design = segment_ber(schedule, [(index, wrong) for _, index, wrong, _ in matched],
+                             self.mode)
+        entries, steps = model_superframes(folder, meta)
+        model = segment_ber(schedule, entries, self.mode)
+        closed = closed_form_snr(self.mode, differential)
+        points = []
+        for number, (first, snr) in enumerate(schedule):
+            if number == 0:
+                continue
+            point = {"snr_db": snr, "design_errors": design[number][0],
+                     "design_bits": design[number][1], "model_errors": model[number][0],
+                     "model_bits": model[number][1]}
+            point["design_ber"] = design[number][0] / design[number][1] if design[number][1] else None
+            point["model_ber"] = model[number][0] / model[number][1] if model[number][1] else None
+            point["closed_form_ber"] = (differential_qpsk_ber(snr) if differential
+                                        else toptest.gray_ber(self.mode, snr))
+            points.append(point)
+            say("%s: %.2f dB, design BER %s over %d bits, model BER %s over %d bits, closed form %.3e"
+                % (case.name, snr, "%.3e" % point["design_ber"] if point["design_ber"] is not None
+                   else "none", point["design_bits"], "%.3e" % point["model_ber"]
+                   if point["model_ber"] is not None else "none", point["model_bits"],
+                   point["closed_form_ber"]))
+        design_snr = snr_at([(p["snr_db"], p["design_ber"]) for p in points])
+        model_snr = snr_at([(p["snr_db"], p["model_ber"]) for p in points])
+        figures = {"points": points, "closed_form_snr_db": closed, "design_snr_db": design_snr,
+                   "model_snr_db": model_snr, "lock_beat": last(notes, "lock_beat"),
+                   "model_steps": steps, "superframes_matched": len(matched),
+                   "tr_overflow_count": last(notes, "tr_overflow_count"),
+                   "lock_lost_beats": notes.get("lock_lost_beat", []),
+                   "latency_cycles": toptest.latency_cycles(folder, matched, record, meta)}
+        if last(notes, "lock_beat") is None:
+            self.fail("%s: no frame lock in the acquisition segment" % case.name)
+        if design_snr is None:
+            self.fail("%s: the design's points do not bracket BER %.0e" % (case.name, TARGET_BER))
+        elif design_snr - closed > CLOSED_FORM_MARGIN_DB:
+            self.fail("%s: %.2f dB from the closed form, at most %.1f" % (case.name,
+                      design_snr - closed, CLOSED_FORM_MARGIN_DB))
+        if model_snr is None:
+            self.fail("%s: the model's points do not bracket BER %.0e" % (case.name, TARGET_BER))
+        elif design_snr is not None and design_snr - model_snr > MODEL_MARGIN_DB:
+            self.fail("%s: %.2f dB from the model, at most %.1f" % (case.name,
+                      design_snr - model_snr, MODEL_MARGIN_DB))
+        if design_snr is not None:
+            figures["design_minus_closed_form_db"] = design_snr - closed
+        if design_snr is not None and model_snr is not None:
+            figures["design_minus_model_db"] = design_snr - model_snr
+        if figures["tr_overflow_count"]:
+            self.fail("%s: TR_OVERFLOW_COUNT %d" % (case.name, figures["tr_overflow_count"]))
+        if figures["lock_lost_beats"]:
+            self.fail("%s: frame lock lost at ADC beats %s" % (case.name,
+                                                               figures["lock_lost_beats"]))
+        figures["mon_snr_db"] = mon_snr_by_segment(notes, matched, record, schedule)
+        counted = conservation(matched, record, self.symbols)
+        figures["conservation"] = counted
+        if counted is None:
+            self.fail("%s: no single lock holds the matched superframes" % case.name)
+        elif counted["llr_symbols"] != counted["superframes_symbols"]:
+            self.fail("%s: %d LLR symbols carry %d superframe symbols" % (
+                case.name, counted["llr_symbols"], counted["superframes_symbols"]))
+        say("%s: design %s dB, model %s dB, closed form %.2f dB at BER %.0e" % (
+            case.name, "%.2f" % design_snr if design_snr is not None else "none",
+            "%.2f" % model_snr if model_snr is not None else "none", closed, TARGET_BER))
+        return figures
+
+
+class UseCase1(SweepRun):
+    name = "uc1"
+    criterion = ("DP-16QAM at full rate, 2,400 ps/nm of both signs: no overflow, symbols "
+                 "conserved, SNR at BER 2e-2 within 1.0 dB of the closed form and 0.3 dB of "
+                 "the model")
+
+    def variants(self):
+        return (("uc1_plus", WORST_CD_PS_NM, OFFSET_HZ, 11, False, {}),
+                ("uc1_minus", -WORST_CD_PS_NM, -OFFSET_HZ, 12, False, {}))
+
+    def check(self, shards):
+        for shard in shards:
+            case = shard.cases[0]
+            figures = self.sweep(case, self.folder / case.name, False)
+            played = case.superframes * SUPERFRAME
+            figures["symbols_played"] = played
+            if played < 2_000_000 and not self.quick:
+                self.fail("%s: %d symbols played, 2M needed" % (case.name, played))
+            self.figures[case.name] = figures
+
+
+class UseCase2(SweepRun):
+    name = "uc2"
+    criterion = ("DP-QPSK on the Viterbi-Viterbi path, plain and differential: SNR at BER "
+                 "2e-2 within 1.0 dB of the closed form (2p(1-p) when differential) and "
+                 "0.3 dB of the model")
+    mode = "qpsk"
+    acquisition_snr = 12.0
+    acquisition_beats = 3584
+    segment_superframes = 16
+
+    def variants(self):
+        return (("uc2_plain", WORST_CD_PS_NM, OFFSET_HZ, 21, False, {}),
+                ("uc2_differential", -WORST_CD_PS_NM, -OFFSET_HZ, 22, True, {}))
+
+    def check(self, shards):
+        for shard in shards:
+            case = shard.cases[0]
+            differential = case.link.diff_encode
+            self.figures[case.name] = self.sweep(case, self.folder / case.name, differential)
+
+
+class UseCase4(SweepRun):
+    name = "uc4"
+    criterion = ("100 krad/s SOP rotation adds at most 0.5 dB at BER 2e-2 with no loss of lock, "
+                 "and none of 50 seeded SOPs converges singular")
+    acquisition_beats = 3584
+    segment_superframes = 16
+    offsets = (0.25, 0.75, 1.25, 1.75)
+
+    def variants(self):
+        return (("uc4_still", WORST_CD_PS_NM, OFFSET_HZ, 41, False, {}),
+                ("uc4_rotation", WORST_CD_PS_NM, OFFSET_HZ, 41, False,
+                 {"sop_rate_rad_s": 1e5}))
+
+    def shards(self):
+        shards = super().shards()
+        for shard in shards:
+            shard.cases[0].model = False
+        count = min(6 if self.quick else SOP_COUNT, self.options.limit or SOP_COUNT)
+        superframes = self.superframes_for_beats(3584) + 4
+        cases = []
+        for number in range(count):
+            seed = 101 + number
+            link = use_case_link(self.mode, WORST_CD_PS_NM, OFFSET_HZ, 20.0)
+            cases.append(Case("sop_%02d" % number, link, superframes, seed,
+                              {"lock_beats": 3584, "stop_superframes": 3}))
+        groups = 3 if self.quick else 5
+        for group in range(groups):
+            shards.append(Shard("sop_group_%d" % group, cases[group::groups]))
+        return shards
+
+    def sweep_only(self, case):
+        """Design points alone; the rotation's penalty is against the still channel."""
+        folder = self.folder / case.name
+        notes = read_notes(folder)
+        matched, problems, record, meta = design_superframes(folder, self.symbols)
+        for problem in problems:
+            self.fail("%s: %s" % (case.name, problem))
+        design = segment_ber(case.schedule, [(index, wrong) for _, index, wrong, _ in matched],
+                             self.mode)
+        points = [(snr, design[number][0] / design[number][1] if design[number][1] else None)
+                  for number, (_, snr) in enumerate(case.schedule) if number]
+        for snr, ber in points:
+            say("%s: %.2f dB, design BER %s" % (case.name, snr,
+                                                 "%.3e" % ber if ber is not None else "none"))
+        lost = notes.get("lock_lost_beat", [])
+        if last(notes, "lock_beat") is None:
+            self.fail("%s: no frame lock in the acquisition segment" % case.name)
+        if lost:
+            self.fail("%s: frame lock lost at ADC beats %s" % (case.name, lost))
+        return {"points": points, "design_snr_db": snr_at(points), "lock_lost_beats": lost,
+                "bits_per_point": [design[number][1] for number in range(1, len(design))]}
+
+    def sop_case(self, case):
+        """Lock, and each output carrying its own polarization."""
+        folder = self.folder / case.name
+        notes = read_notes(folder)
+        result = {"lock_beat": last(notes, "lock_beat"), "acq_beats": last(notes, "acq_beats"),
+                  "fsync_status": last(notes, "fsync_status")}
+        if result["lock_beat"] is None:
+            result["problem"] = "no frame lock within %d ADC beats" % case.settings["lock_beats"]
+            return result
+        tx, meta = vectors.load_truth(folder)
+        record = vectors.read_llr(folder / "llr.txt", self.symbols)
+        sent = toptest.transmitted_superframes(tx, meta)
+        data = framing.symbol_kinds() == framing.KIND_DATA
+        outputs = []
+        for start in toptest.received_superframes(record, self.symbols):
+            got = toptest.decoded_bits(record, start, self.symbols, 4)[:, data]
+            best = []
+            for output in range(2):
+                rates = {(pol, index): np.mean(got[output] != sent[pol, index, data])
+                         for pol in range(2) for index in range(meta["superframes"])}
+                key = min(rates, key=rates.get)
+                best.append((key[0], float(rates[key])))
+            outputs.append(best)
+        result["outputs"] = outputs
+        if not outputs:
+            result["problem"] = "no complete superframe after lock"
+        elif any(pair[0][0] == pair[1][0] for pair in outputs):
+            result["problem"] = "both outputs carry polarization %d (singular)" % outputs[0][0][0]
+        elif any(rate > 0.05 for pair in outputs for _, rate in pair):
+            result["problem"] = "an output matches its polarization at a bit error rate above 0.05"
+        if result["fsync_status"] is not None and result["fsync_status"] >> 8 & 1:
+            result["problem"] = "FSYNC_STATUS.singularity set"
+        return result
+
+    def check(self, shards):
+        sweeps = {}
+        for shard in shards[:2]:
+            case = shard.cases[0]
+            sweeps[case.name] = self.sweep_only(case)
+        self.figures.update(sweeps)
+        still = sweeps["uc4_still"]["design_snr_db"]
+        rotating = sweeps["uc4_rotation"]["design_snr_db"]
+        if still is None or rotating is None:
+            self.fail("the rotation sweeps do not both bracket BER %.0e" % TARGET_BER)
+        else:
+            penalty = rotating - still
+            self.figures["rotation_penalty_db"] = penalty
+            say("uc4: rotation penalty %.2f dB at BER %.0e" % (penalty, TARGET_BER))
+            if penalty > ROTATION_PENALTY_DB:
+                self.fail("rotation penalty %.2f dB, at most %.1f" % (penalty, ROTATION_PENALTY_DB))
+        sops = {}
+        for shard in shards[2:]:
+            for case in shard.cases:
+                sops[case.name] = self.sop_case(case)
+                if "problem" in sops[case.name]:
+                    self.fail("%s (seed %d): %s" % (case.name, case.seed,
+                                                    sops[case.name]["problem"]))
+        self.figures["sops"] = sops
+        good = sum("problem" not in entry for entry in sops.values())
+        self.figures["sops_locked_distinct"] = good
+        say("uc4: %d of %d SOPs lock with distinct outputs" % (good, len(sops)))
+        if len(sops) < SOP_COUNT:
+            self.fail("%d SOPs run, %d needed" % (len(sops), SOP_COUNT))
+
+
+class UseCase3(Run):
+    name = "uc3"
+    criterion = ("cold acquisition with the CD scan over at least ten seeds, and again after a "
+                 "loss of signal with a new CD and offset: locked with BER at most 2e-2 within "
+                 "20,000 beats")
+    snr_db = None
+
+    def shards(self):
+        closed = closed_form_snr("16qam")
+        self.snr_db = round(closed + CLOSED_FORM_MARGIN_DB, 2)
+        limit = 2500 if self.quick else ACQUISITION_BEATS
+        superframes = self.superframes_for_beats(limit)
+        shards = []
+        seeds = range(31, 31 + min(2 if self.quick else COLD_SEEDS,
+                                   self.options.limit or COLD_SEEDS))
+        for seed in seeds:
+            rng = np.random.default_rng(seed + 5000)
+            cases = []
+            for part in range(2 if seed < 33 else 1):
+                cd = round(float(rng.uniform(-WORST_CD_PS_NM, WORST_CD_PS_NM)))
+                offset = float(rng.uniform(-OFFSET_HZ, OFFSET_HZ))
+                extra = {"signal_loss": ((0, SUPERFRAME),)} if part else {}
+                link = use_case_link("16qam", cd, offset, self.snr_db, **extra)
+                settings = {"cd_scan": 1, "lock_beats": limit, "stop_superframes": 8,
+                            "cold": int(part == 0), "expect_loss": part}
+                cases.append(Case("seed_%d_%s" % (seed, "return" if part else "cold"), link,
+                                  superframes + part, seed + 100 * part, settings,
+                                  los_threshold=True))
+            shards.append(Shard("seed_%d" % seed, cases))
+        return shards
+
+    def acquisition(self, case, limit):
+        """Lock, step counts and BER of the superframes out within the bound."""
+        folder = self.folder / case.name
+        notes = read_notes(folder)
+        expected_loss = case.settings["expect_loss"]
+        back_cycle = last(notes, "signal_back_cycle")
+        may_fail = None
+        if expected_loss:
+            def may_fail(record, start):
+                return back_cycle is None or record["cycle"][start] < back_cycle
+        matched, problems, record, meta = design_superframes(folder, self.symbols, may_fail)
+        start_beat = last(notes, "signal_back_beat", 0) if expected_loss else 0
+        lock = last(notes, "lock_beat")
+        result = {"cd_ps_nm": case.link.cd_ps_nm, "offset_hz": case.link.freq_offset_hz,
+                  "snr_db": case.link.snr_db, "lock_beat": lock,
+                  "acq_beats": last(notes, "acq_beats"), "seq_cd": None, "problems": []}
+        steps = notes.get("step", [])
+        beats = notes.get("step_beat", [])
+        result["steps_entered"] = list(zip(steps, beats))
+        for step in range(1, 6):
+            result["step_beats_%d" % step] = last(notes, "step_beats_%d" % step)
+        if expected_loss and back_cycle is None:
+            result["problems"].append("the return of signal was not seen")
+        if lock is None:
+            result["problems"].append("no frame lock within %d ADC beats" % limit)
+            return result
+        seq_cd = last(notes, "seq_cd")
+        result["seq_cd"] = seq_cd - (1 << 16) if seq_cd >= 1 << 15 else seq_cd
+        result["cd_error_ps_nm"] = result["seq_cd"] - case.link.cd_ps_nm
+        result["lock_beats"] = lock - start_beat
+
+        # Count only superframes whose last beat left within the bound
+        beat_index, beat_cycle = vectors.read_beat_log(folder / "adc_log.txt")
+        bound_cycle = beat_cycle[min(len(beat_cycle) - 1, start_beat + limit - 1)]
+        lock_cycle = last(notes, "lock_cycle")
+        beats = SUPERFRAME // self.symbols
+        inside = [(start, index, wrong) for start, index, wrong, _ in matched
+                  if lock_cycle <= record["cycle"][start]
+                  and record["cycle"][start + beats - 1] <= bound_cycle]
+        bits = len(inside) * DATA_SYMBOLS * 2 * 4
+        errors = sum(wrong for _, _, wrong in inside)
+        result.update({"superframes_in_bound": len(inside), "bits": bits, "errors": errors,
+                       "ber": errors / bits if bits else None})
+        for problem in problems:
+            result["problems"].append(problem)
+        if not inside:
+            result["problems"].append("no complete superframe after lock within %d beats" % limit)
+        elif result["ber"] > TARGET_BER:
+            result["problems"].append("BER %.3e after lock, at most %.0e" % (result["ber"],
+                                                                           TARGET_BER))
+        snr = np.array(notes.get("mon_snr", []), dtype=float) / 256
+        result["mon_snr_db"] = float(np.median(snr[2:])) if len(snr) > 2 else None
+        return result
+
+    def check(self, shards):
+        limit = 2500 if self.quick else ACQUISITION_BEATS
+        cases = {}
+        for shard in shards:
+            for case in shard.cases:
+                entry = self.acquisition(case, limit)
+                cases[case.name] = entry
+                for problem in entry["problems"]:
+                    self.fail("%s (CD %d ps/nm, %.2f GHz): %s" % (
+                        case.name, case.link.cd_ps_nm, case.link.freq_offset_hz / 1e9, problem))
+                say("%s: CD %d ps/nm, scan %s, lock after %s beats (ACQ_BEATS %s), BER %s over "
+                    "%s bits" % (case.name, case.link.cd_ps_nm, entry["seq_cd"],
+                                 entry.get("lock_beats"), entry["acq_beats"],
+                                 "%.3e" % entry["ber"] if entry.get("ber") is not None else "none",
+                                 entry.get("bits")))
+        self.figures = {"snr_db": self.snr_db, "cases": cases}
+        cold = [name for name in cases if name.endswith("cold")]
+        if len(cold) < COLD_SEEDS:
+            self.fail("%d cold seeds run, %d needed" % (len(cold), COLD_SEEDS))
+
+
+class UseCase5(Run):
+    name = "uc5"
+    criterion = ("clock offset of +100 and -100 ppm at 87 % beat duty: timing slips with no "
+                 "lost or repeated symbol, by symbol identity against the transmitted stream")
+
+    def shards(self):
+        superframes = self.superframes_for_beats(3000 if self.quick else 6400)
+        shards = []
+        for name, ppm, seed in (("ppm_plus", 100.0, 51), ("ppm_minus", -100.0, 52)):
+            link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, clock_ppm=ppm)
+            settings = {"lock_beats": 4096, "duty_percent": 87}
+            shards.append(Shard(name, [Case(name, link, superframes, seed, settings)]))
+        return shards
+
+    def check(self, shards):
+        for shard in shards:
+            case = shard.cases[0]
+            folder = self.folder / case.name
+            notes = read_notes(folder)
+            matched, problems, record, meta = design_superframes(folder, self.symbols)
+            for problem in problems:
+                self.fail("%s: %s" % (case.name, problem))
+            worst = max((wrong for _, _, wrong, _ in matched), default=None)
+            slips = last(notes, "tr_slip_count", 0) - last(notes, "tr_slip_count_at_lock", 0)
+            played = last(notes, "beats_played")
+            lock = last(notes, "lock_beat")
+            counted = conservation(matched, record, self.symbols)
+            figures = {"superframes_matched": len(matched), "worst_superframe_bit_errors": worst,
+                       "tr_slips_after_lock": slips, "tr_slip_count": last(notes, "tr_slip_count"),
+                       "tr_overflow_count": last(notes, "tr_overflow_count"),
+                       "lock_beat": lock, "beats_played": played, "conservation": counted,
+                       "latency_cycles": toptest.latency_cycles(folder, matched, record, meta)}
+            if lock is None:
+                self.fail("%s: no frame lock" % case.name)
+            else:
+                drift = abs(case.link.clock_ppm) * 1e-6 * 2 * self.symbols * (played - lock)
+                figures["slips_expected"] = drift
+                if abs(slips - drift) > 2 + 0.1 * drift:
+                    self.fail("%s: %d timing slips after lock, about %.1f expected"
+                              % (case.name, slips, drift))
+            # A lost or repeated symbol shifts the rest of its superframe, about half its bits
+            if worst is not None and worst > 64:
+                self.fail("%s: a superframe with %d bit errors, a lost or repeated symbol"
+                          % (case.name, worst))
+            if counted is None:
+                self.fail("%s: no single lock holds the matched superframes" % case.name)
+            elif counted["llr_symbols"] != counted["superframes_symbols"]:
+                self.fail("%s: %d LLR symbols carry %d superframe symbols"
+                          % (case.name, counted["llr_symbols"], counted["superframes_symbols"]))
+            if figures["tr_overflow_count"]:
+                self.fail("%s: TR_OVERFLOW_COUNT %d" % (case.name, figures["tr_overflow_count"]))
+            say("%s: %d superframes in sequence, worst %s bit errors, %d timing slips after lock"
+                % (case.name, len(matched), worst, slips))
+            self.figures[case.name] = figures
+
+
+class UseCase6(Run):
+    name = "uc6"
+    criterion = ("carrier phase-noise bursts with a net quarter-turn change: at most 128 "
+                 "corrupted symbols per slip, every quarter turn counted on both outputs")
+    step_rms = 0.3
+    length = 16
+
+    def bursts(self, first):
+        # (superframe, symbol in superframe, quarter turns); one lands in a training word
+        return ((first, 3000, 1), (first + 2, 20, -1), (first + 4, 4128, 2),
+                (first + 6, 6001, 1), (first + 8, 1000, 0), (first + 10, 7000, -1))
+
+    def shards(self):
+        first = self.superframes_for_beats(4096)
+        start = 3000
+        bursts = tuple((superframe * SUPERFRAME + position - start, self.length,
+                        quarters * math.pi / 2, self.step_rms)
+                       for superframe, position, quarters in self.bursts(first))
+        link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, start_symbol=start,
+                             phase_bursts=bursts)
+        return [Shard("bursts", [Case("bursts", link, first + 14, 61, {"lock_beats": 4096})])]
+
+    def check(self, shards):
+        case = shards[0].cases[0]
+        folder = self.folder / case.name
+        notes = read_notes(folder)
+        matched, problems, record, meta = design_superframes(folder, self.symbols)
+        for problem in problems:
+            self.fail(problem)
+        tx, _ = vectors.load_truth(folder)
+        sent = toptest.transmitted_superframes(tx, meta)
+        data = framing.symbol_kinds() == framing.KIND_DATA
+        corrupted = {}
+        for start, index, _, _ in matched:
+            got = toptest.decoded_bits(record, start, self.symbols, 4)
+            corrupted[index] = np.any(got != sent[:, index], axis=2) & data[None, :]
+        per_burst = []
+        counted = np.zeros(2, dtype=int)
+        first = self.superframes_for_beats(4096)
+        for superframe, position, quarters in self.bursts(first):
+            if superframe not in corrupted or superframe + 1 not in corrupted:
+                self.fail("superframes %d and %d around a burst were not both received"
+                          % (superframe, superframe + 1))
+                continue
+            joined = np.concatenate((corrupted[superframe], corrupted[superframe + 1]), axis=1)
+            count = joined[:, position:position + 2048].sum(axis=1)
+            counted += count
+            per_burst.append({"superframe": superframe, "symbol": position,
+                              "quarter_turns": quarters, "corrupted": count.tolist()})
+            say("uc6: burst of %d quarter turns at symbol %d of superframe %d corrupts %s symbols"
+                % (quarters, position, superframe, count.tolist()))
+            if count.max() > CORRUPTED_PER_SLIP:
+                self.fail("burst at superframe %d symbol %d corrupts %d symbols, at most %d"
+                          % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
+        total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else 0
+        stray = int(np.max(total - counted)) if corrupted else 0
+        expected = 2 * sum(abs(quarters) for _, _, quarters in self.bursts(first))
+        slips = last(notes, "fsync_slip_count")
+        at_lock = last(notes, "fsync_slip_count_at_lock", 0)
+        self.figures = {"bursts": per_burst, "stray_corrupted": stray,
+                        "fsync_slip_count": slips, "fsync_slip_count_at_lock": at_lock,
+                        "quarter_turns_expected": expected, "burst_symbols": self.length,
+                        "burst_step_rms_rad": self.step_rms}
+        if slips is None:
+            self.fail("the testbench noted no FSYNC_SLIP_COUNT")
+        else:
+            say("uc6: FSYNC_SLIP_COUNT %d after lock, %d quarter turns over both outputs"
+                % (slips - at_lock, expected))
+            if slips - at_lock != expected:
+                self.fail("FSYNC_SLIP_COUNT rose by %d after lock, expected %d"
+                          % (slips - at_lock, expected))
+        if stray > 4 * max(1, len(corrupted)):
+            self.fail("%d corrupted symbols away from the bursts" % stray)
+
+
+class UseCase7(Run):
+    name = "uc7"
+    criterion = ("MON_SNR within 0.3 dB and the scanned CD within 100 ps/nm of the emulator; "
+                 "captures complete under random AXI4 backpressure with the LLR output "
+                 "bit-identical to a chain without capture")
+    monitor_points = (14.0, 17.0, 20.0)
+
+    def shards(self):
+        shards = []
+        limit = 2500 if self.quick else 16000
+        acquisition = self.superframes_for_beats(limit)
+        length = 4 if self.quick else 10
+        for name, sign, seed in (("monitor_plus", 1, 71), ("monitor_minus", -1, 72)):
+            rng = np.random.default_rng(seed + 5000)
+            cd = sign * round(float(rng.uniform(0, WORST_CD_PS_NM)))
+            offset = sign * float(rng.uniform(0, OFFSET_HZ))
+            schedule = ((0, 18.0),) + tuple((acquisition + number * length, snr)
+                                            for number, snr in enumerate(self.monitor_points))
+            start = int(rng.integers(0, SUPERFRAME))
+            link = stepped(use_case_link("16qam", cd, offset, None), start, schedule)
+            settings = {"cd_scan": 1, "lock_beats": limit}
+            shards.append(Shard(name, [Case(name, link, acquisition + length * len(
+                self.monitor_points), seed, settings, schedule)]))
+        superframes = self.superframes_for_beats(3000 if self.quick else 11264)
+        link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 20.0)
+        shards.append(Shard("capture", [Case("capture", link, superframes, 73,
+                                             {"lock_beats": 6000, "capture_beats": 8})],
+                            CAPTURE_TEST))
+        return shards
+
+    def check(self, shards):
+        sys.path.insert(0, str(CAPTURE_TEST))
+        import check as capture_check  # noqa: E402
+        for shard in shards[:2]:
+            case = shard.cases[0]
+            folder = self.folder / case.name
+            notes = read_notes(folder)
+            matched, problems, record, meta = design_superframes(folder, self.symbols)
+            for problem in problems:
+                self.fail("%s: %s" % (case.name, problem))
+            seq_cd = last(notes, "seq_cd")
+            figures = {"cd_ps_nm": case.link.cd_ps_nm, "seq_cd": None}
+            if seq_cd is None:
+                self.fail("%s: no frame lock, so no CD reading" % case.name)
+            else:
+                seq_cd = seq_cd - (1 << 16) if seq_cd >= 1 << 15 else seq_cd
+                figures["seq_cd"] = seq_cd
+                if abs(seq_cd - case.link.cd_ps_nm) > CD_ACCURACY_PS_NM:
+                    self.fail("%s: SEQ_CD %d ps/nm against %d" % (case.name, seq_cd,
+                                                                  case.link.cd_ps_nm))
+            readings = mon_snr_by_segment(notes, matched, record, case.schedule)
+            figures["snr"] = []
+            for number, (_, snr) in enumerate(case.schedule):
+                if number == 0:
+                    continue
+                reading = readings[number]
+                figures["snr"].append({"snr_db": snr, "mon_snr_db": reading})
+                say("%s: emulator %.1f dB, MON_SNR %s" % (case.name, snr, "%.2f dB" % reading
+                                                           if reading is not None else "none"))
+                if reading is None:
+                    self.fail("%s: no MON_SNR reading at %.1f dB" % (case.name, snr))
+                elif abs(reading - snr) > SNR_ACCURACY_DB:
+                    self.fail("%s: MON_SNR %.2f dB at %.1f dB" % (case.name, reading, snr))
+            self.figures[case.name] = figures
+
+        # Capture beside the chain without capture
+        folder = self.folder / "capture"
+        text = (folder.parent / "capture_sim" / "sim.log").read_text(errors="replace")
+        if "TEST PASSED" not in text:
+            self.fail("capture: the testbench reports failures, see its log")
+        matched, problems, record, meta = design_superframes(folder, self.symbols)
+        for problem in problems:
+            self.fail("capture: %s" % problem)
+        for problem in capture_check.capture_checks(folder, matched, record, meta):
+            self.fail("capture: %s" % problem)
+        notes = read_notes(folder)
+        self.figures["capture"] = {"captures": last(notes, "captures"),
+                                   "superframes_matched": len(matched)}
+
+
+RUNS = {run.name: run for run in (UseCase1, UseCase2, UseCase3, UseCase4, UseCase5, UseCase6,
+                                   UseCase7)}
+
+
+def commit():
+    head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
+                          capture_output=True, text=True).stdout.strip()
+    dirty = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--", "rtl"],
+                           capture_output=True, text=True).stdout.strip()
+    return head + ("-modified" if dirty else "")
+
+
+def execute(run, shard, options):
+    """Generate, simulate and, where asked, leave the case folders for the checks."""
+    start = time.time()
+    folders = [run.folder / case.name for case in shard.cases]
+    beats = 0
+    for case, folder in zip(shard.cases, folders):
+        say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
+        beats += generate(case, folder, run.symbols)
+    cycles = int(beats * 100 / min(case.settings.get("duty_percent", 100)
+                                    for case in shard.cases)) + 20000 * len(shard.cases)
+    if shard.testbench == CAPTURE_TEST:
+        # The capture testbench reads its data folder directly
+        folder = folders[0]
+        toptest.write_settings(folder, dict(
+            (line.split()[0], int(line.split()[1]))
+            for line in (folder / "settings.txt").read_text().splitlines()) | {
+                "watchdog_cycles": 2 * cycles + 200000})
+        sim_folder = run.folder / "capture_sim"
+        sim_folder.mkdir(parents=True, exist_ok=True)
+        say("%s/%s: simulating %d beats beside a chain without capture" % (
+            run.name, shard.name, beats))
+        code, finished, text = run_simulator(CAPTURE_TEST, run.symbols, folder,
+                                             shard.cases[0].seed, sim_folder / "sim.log",
+                                             "capture", [folder / "notes.txt"])
+    else:
+        say("%s/%s: simulating %d cases, %d beats" % (run.name, shard.name, len(folders), beats))
+        shard_info = {"folders": folders, "settings": {}, "testbench": shard.testbench,
+                      "seed": shard.cases[0].seed}
+        code, finished, text = simulate(shard_info, run.folder / (shard.name + "_sim"),
+                                        run.symbols, cycles)
+    if not finished:
+        tail = " | ".join(text.strip().splitlines()[-3:])
+        raise RuntimeError("simulation of %s did not finish (exit %d): %s" % (shard.name, code,
+                                                                                tail))
+    say("%s/%s: simulated in %.0f s" % (run.name, shard.name, time.time() - start))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "perf"))
+    parser.add_argument("--runs", nargs="*", default=None, help="use cases to run, all by default")
+    parser.add_argument("--jobs", type=int, default=3, help="simulations at once")
     parser.add_argument("--symbols-per-beat", type=int, default=128)
-    parser.add_argument("--snrs", type=float, nargs="+", default=[5.0, 6.0, 7.0, 8.0])
-    parser.add_argument("--superframes", type=int, default=40)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--differential", choices=("off", "on", "both"), default="both")
-    parser.add_argument("--reference-only", action="store_true",
-                        help="measure the floating-point model alone")
+    parser.add_argument("--quick", action="store_true",
+                        help="short files and few seeds, to try the runs; every run then fails "
+                             "its count")
+    parser.add_argument("--limit", type=int, default=None,
+                        help="run at most this many seeds of uc3 and SOPs of uc4, which then "
+                             "fail their counts")
+    parser.add_argument("--check-only", action="store_true",
+                        help="check the folders of an earlier run without simulating")
     options = parser.parse_args()
+    names = options.runs or list(RUNS)
+    unknown = [name for name in names if name not in RUNS]
+    if unknown:
+        sys.exit("perf: unknown runs %s, known %s" % (" ".join(unknown), " ".join(RUNS)))
     build = pathlib.Path(options.build).resolve()
-    symbols = options.symbols_per_beat
-    variants = {"off": [False], "on": [True], "both": [False, True]}[options.differential]
+    options.build = str(build)
+    build.mkdir(parents=True, exist_ok=True)
+    runs = [RUNS[name](options) for name in names]
+    rtl = commit()
+    say("%d runs at P = %d on RTL commit %s, %d simulations at a time"
+        % (len(runs), options.symbols_per_beat, rtl, options.jobs))
 
-    closed_form = toptest.qpsk_snr_of_ber(TARGET_BER)
-    results = {"symbols_per_beat": symbols, "target_ber": TARGET_BER,
-               "closed_form_snr_db": closed_form, "runs": [], "summary": []}
-    failures = []
-    for diff_encode in variants:
-        model_points, design_points = [], []
-        for snr in options.snrs:
-            name = "qpsk_%s_%.1fdB" % ("diff" if diff_encode else "plain", snr)
-            out = build / name
-            out.mkdir(parents=True, exist_ok=True)
-            start = time.time()
-            print("perf: %s, generating" % name, flush=True)
-            link = use_case_2(snr, diff_encode)
-            toptest.generate(["--out", str(out), "--seed", str(options.seed),
-                              "--symbols-per-beat", str(symbols)], link, options.superframes,
-                             {"lock_beats": 3000, "watchdog_cycles": 40 * options.superframes *
-                              8192 // symbols, "fe_gain": 512})
-            tx, meta = vectors.load_truth(out)
+    # Simulate every shard of every run
+    plan = {run.name: run.shards() for run in runs}
+    errors = {run.name: [] for run in runs}
+    if not options.check_only:
+        with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+            jobs = {pool.submit(execute, run, shard, options): (run, shard)
+                    for run in runs for shard in plan[run.name]}
+            for job in concurrent.futures.as_completed(jobs):
+                run, shard = jobs[job]
+                try:
+                    job.result()
+                except Exception as error:  # noqa: BLE001
+                    errors[run.name].append("%s: %s" % (shard.name, error))
+                    say("%s/%s: could not complete: %s" % (run.name, shard.name, error))
 
-            # Floating-point model on the same samples
-            run = {"name": name, "snr_db": snr, "differential": diff_encode}
+    # Check each run against its criterion
+    summary = {"symbols_per_beat": options.symbols_per_beat, "rtl_commit": rtl,
+               "quick": options.quick, "target_ber": TARGET_BER, "runs": {}}
+    for run in runs:
+        start = time.time()
+        complete = not errors[run.name]
+        for error in errors[run.name]:
+            run.fail("could not complete: %s" % error)
+        if complete:
             try:
-                model = reference.chain_ber(out, meta)
-                model_points.append((snr, model["ber"]))
-                run.update({"model_ber": model["ber"], "model_bits": model["bits"]})
-            except RuntimeError as error:
-                failures.append("%s: model: %s" % (name, error))
-
-            # Design under test
-            if not options.reference_only:
-                print("perf: %s, simulating" % name, flush=True)
-                if simulate(out, symbols, options.seed):
-                    _, errors, bits, problems, _, _ = toptest.match_superframes(out, symbols)
-                    if bits and not problems:
-                        run.update({"design_ber": errors / bits, "design_bits": bits})
-                        design_points.append((snr, errors / bits))
-                    else:
-                        failures.append("%s: %s" % (name, "; ".join(problems) or "no bits"))
-                else:
-                    failures.append("%s: simulation did not pass, see %s" % (name, out / "sim.log"))
-            run["seconds"] = round(time.time() - start, 1)
-            results["runs"].append(run)
-            print("perf: %s" % json.dumps(run), flush=True)
-
-        # Required SNR at the target BER
-        summary = {"differential": diff_encode, "model_snr_db": snr_at(model_points)}
-        if summary["model_snr_db"] is None:
-            failures.append("differential %s: the model's points do not bracket BER %.0e"
-                            % (diff_encode, TARGET_BER))
-        if not options.reference_only:
-            summary["design_snr_db"] = snr_at(design_points)
-            design, model = summary["design_snr_db"], summary["model_snr_db"]
-            if design is None:
-                failures.append("differential %s: the design's points do not bracket BER %.0e"
-                                % (diff_encode, TARGET_BER))
-            else:
-                summary["design_minus_closed_form_db"] = design - closed_form
-                if design - closed_form > CLOSED_FORM_MARGIN_DB:
-                    failures.append("differential %s: %.2f dB from the closed form, target %.1f"
-                                    % (diff_encode, design - closed_form, CLOSED_FORM_MARGIN_DB))
-            if design is not None and model is not None:
-                summary["design_minus_model_db"] = design - model
-                if design - model > MODEL_MARGIN_DB:
-                    failures.append("differential %s: %.2f dB from the model, target %.1f"
-                                    % (diff_encode, design - model, MODEL_MARGIN_DB))
-        results["summary"].append(summary)
-
-    results["failures"] = failures
-    results["complete"] = not options.reference_only
-    (build / "perf_results.json").write_text(json.dumps(results, indent=1))
-    print("perf: closed-form Gray QPSK needs %.2f dB for BER %.0e" % (closed_form, TARGET_BER))
-    for summary in results["summary"]:
-        print("perf: %s" % json.dumps(summary))
-    print("perf: results in %s" % (build / "perf_results.json"))
-    for failure in failures:
-        print("perf: FAIL %s" % failure)
-    if options.reference_only:
-        print("perf: model only, the design targets were not measured")
-        sys.exit(1)
-    sys.exit(1 if failures else 0)
+                run.check(plan[run.name])
+            except Exception as error:  # noqa: BLE001
+                complete = False
+                run.fail("check could not complete: %s: %s" % (type(error).__name__, error))
+        verdict = "PASS" if complete and not run.failures else "FAIL"
+        entry = {"criterion": run.criterion, "verdict": verdict, "complete": complete,
+                 "failures": run.failures, "figures": run.figures}
+        summary["runs"][run.name] = entry
+        (run.folder / "result.json").write_text(json.dumps(entry, indent=1, default=float))
+        say("%s: %s (%s), checked in %.0f s" % (run.name, verdict, run.criterion,
+                                                 time.time() - start))
+    path = build / "perf_results.json"
+    previous = json.loads(path.read_text()) if path.exists() else {}
+    if previous.get("rtl_commit") == rtl and previous.get("quick") == options.quick:
+        summary["runs"] = dict(previous.get("runs", {}), **summary["runs"])
+    path.write_text(json.dumps(summary, indent=1, default=float))
+    for name, entry in summary["runs"].items():
+        say("%s %s" % (entry["verdict"], name))
+    say("summary in %s" % path)
+    sys.exit(0 if all(summary["runs"][run.name]["verdict"] == "PASS" for run in runs) else 1)
 
 
 if __name__ == "__main__":
