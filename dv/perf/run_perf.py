@@ -938,10 +938,17 @@ def main():
     say("%d runs at P = %d on RTL commit %s, %d simulations at a time"
         % (len(runs), options.symbols_per_beat, rtl, options.jobs))
 
-    # Simulate every shard of every run
+    # Simulate every shard, and check each run once its last shard is done
     plan = {run.name: run.shards() for run in runs}
-    errors = {run.name: [] for run in runs}
-    if not options.check_only:
+    summary = {"symbols_per_beat": options.symbols_per_beat, "rtl_commit": rtl,
+               "quick": options.quick, "target_ber": TARGET_BER, "runs": {}}
+    path = build / "perf_results.json"
+    if options.check_only:
+        for run in runs:
+            check_run(run, plan[run.name], [], summary, path)
+    else:
+        errors = {run.name: [] for run in runs}
+        remaining = {run.name: len(plan[run.name]) for run in runs}
         with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
             jobs = {pool.submit(execute, run, shard, options): (run, shard)
                     for run in runs for shard in plan[run.name]}
@@ -952,37 +959,43 @@ def main():
                 except Exception as error:  # noqa: BLE001
                     errors[run.name].append("%s: %s" % (shard.name, error))
                     say("%s/%s: could not complete: %s" % (run.name, shard.name, error))
-
-    # Check each run against its criterion
-    summary = {"symbols_per_beat": options.symbols_per_beat, "rtl_commit": rtl,
-               "quick": options.quick, "target_ber": TARGET_BER, "runs": {}}
-    for run in runs:
-        start = time.time()
-        complete = not errors[run.name]
-        for error in errors[run.name]:
-            run.fail("could not complete: %s" % error)
-        if complete:
-            try:
-                run.check(plan[run.name])
-            except Exception as error:  # noqa: BLE001
-                complete = False
-                run.fail("check could not complete: %s: %s" % (type(error).__name__, error))
-        verdict = "PASS" if complete and not run.failures else "FAIL"
-        entry = {"criterion": run.criterion, "verdict": verdict, "complete": complete,
-                 "failures": run.failures, "figures": run.figures}
-        summary["runs"][run.name] = entry
-        (run.folder / "result.json").write_text(json.dumps(entry, indent=1, default=float))
-        say("%s: %s (%s), checked in %.0f s" % (run.name, verdict, run.criterion,
-                                                 time.time() - start))
-    path = build / "perf_results.json"
-    previous = json.loads(path.read_text()) if path.exists() else {}
-    if previous.get("rtl_commit") == rtl and previous.get("quick") == options.quick:
-        summary["runs"] = dict(previous.get("runs", {}), **summary["runs"])
-    path.write_text(json.dumps(summary, indent=1, default=float))
+                remaining[run.name] -= 1
+                if not remaining[run.name]:
+                    check_run(run, plan[run.name], errors[run.name], summary, path)
     for name, entry in summary["runs"].items():
         say("%s %s" % (entry["verdict"], name))
     say("summary in %s" % path)
     sys.exit(0 if all(summary["runs"][run.name]["verdict"] == "PASS" for run in runs) else 1)
+
+
+def check_run(run, shards, errors, summary, path):
+    """Check one run against its criterion and add it to the summary file."""
+    start = time.time()
+    complete = not errors
+    for error in errors:
+        run.fail("could not complete: %s" % error)
+    if complete:
+        try:
+            run.check(shards)
+        except Exception as error:  # noqa: BLE001
+            complete = False
+            run.fail("check could not complete: %s: %s" % (type(error).__name__, error))
+    verdict = "PASS" if complete and not run.failures else "FAIL"
+    entry = {"criterion": run.criterion, "verdict": verdict, "complete": complete,
+             "failures": run.failures, "figures": run.figures}
+    summary["runs"][run.name] = entry
+    run.folder.mkdir(parents=True, exist_ok=True)
+    (run.folder / "result.json").write_text(json.dumps(entry, indent=1, default=float))
+    say("%s: %s (%s), checked in %.0f s" % (run.name, verdict, run.criterion,
+                                             time.time() - start))
+
+    # Keep the runs of earlier calls on the same commit
+    previous = json.loads(path.read_text()) if path.exists() else {}
+    merged = dict(summary)
+    if previous.get("rtl_commit") == summary["rtl_commit"] and \
+            previous.get("quick") == summary["quick"]:
+        merged["runs"] = dict(previous.get("runs", {}), **summary["runs"])
+    path.write_text(json.dumps(merged, indent=1, default=float))
 
 
 if __name__ == "__main__":
