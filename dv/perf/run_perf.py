@@ -388,6 +388,7 @@ class SweepRun(Run):
 
 class UseCase1(SweepRun):
     name = "uc1"
+    segment_superframes = 37
     criterion = ("DP-16QAM at full rate, 2,400 ps/nm of both signs: no overflow, symbols "
                  "conserved, SNR at BER 2e-2 within 1.0 dB of the closed form and 0.3 dB of "
                  "the model")
