@@ -263,7 +263,7 @@ def conservation(matched, record, symbols):
     beats = SUPERFRAME // symbols
     if segments[first] != segments[final]:
         return None
-    return {"llr_symbols": (final + beats - first) * symbols,
+    return {"llr_symbols": int(final + beats - first) * symbols,
             "superframes_symbols": (matched[-1][1] - matched[0][1] + 1) * SUPERFRAME}
 
 
