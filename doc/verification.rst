@@ -100,7 +100,9 @@ and 8-bit quantization. Every draw comes from the seed. For the corner cases
 it can also add carrier phase jumps held to the end of the file, cut the
 signal in a window (the noise stays) and scale the lanes by a factor in a
 window ahead of quantization, each placed by its symbol in the transmitted
-stream.
+stream. For the performance runs it can also step the Es/N0 at given symbols
+and add phase-noise bursts, each a random walk over a window that is tied to a
+given net phase change at its end.
 
 The emulator works at 64 GBd and 128 GS/s, which matches the reset value of
 ``CDC_SAMPLE_RATE``. The beat duty only spaces the beats in simulation time.
@@ -531,55 +533,123 @@ and the test that measures it, and what it has shown at P = 16 so far.
 Performance runs
 ~~~~~~~~~~~~~~~~
 
-``make perf`` sweeps DP-QPSK at use case 2's channel (2,400 ps/nm, 50 ps
-DGD, 1.5 dB PDL, 2.5 GHz offset, 500 kHz linewidth) over 5 to 8 dB at
-P = 128, with and without differential encoding, and interpolates the SNR at
-BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
-half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
-exits non-zero because the design targets were not measured.
+``make perf`` measures the use cases at P = 128 as named runs (``uc1`` to
+``uc7``), each with the pass criterion of its use case. ``make perf RUNS="uc1
+uc3"`` runs some of them, and ``PERF_OPTIONS="--jobs N"`` sets how many
+simulations run at once (3 by default). Each run prints its progress and
+figures and ends with PASS or FAIL. It writes ``result.json`` into its folder
+under ``build/perf``, and ``build/perf/perf_results.json`` collects the runs
+with the RTL commit they ran on. A run whose simulation does not finish, or
+whose check cannot find a note, a superframe or a register value that it
+needs, fails. ``--quick`` shortens every file and cuts the seed counts, so
+that you can try the runs in a few minutes. A quick run fails its counts and
+does not measure a use case. ``--limit N`` runs only the first N seeds of
+``uc3`` and SOPs of ``uc4``, which then fail their counts.
 
-Both halves have been run with seed 1 and 40 superframes per point. A design
-point takes one to three minutes.
+The runs use the top-level testbench ``dv/top/top_perf``, which plays a list
+of cases in one simulation, each from its own sample file. A case starts from
+a hard reset, sets the mode, the front-end gain and either the fixed
+dispersion or the CD scan, and restarts acquisition. A return-of-signal case
+follows the case before it with no reset. The testbench reads ``STATUS``
+every 64 cycles and notes every step that the sequencer enters with the ADC
+beats played so far. At frame lock it notes ``STEP_BEATS_*``, ``ACQ_BEATS``,
+``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` once per superframe
+and notes every loss of lock. A case ends a set number of superframes after
+lock, or at the end of its file. The capture run uses
+``top_capture_backpressure`` with the use-case channel.
+
+The BER runs lock at a high SNR and then step the noise down at superframe
+boundaries through four or five levels. The first two superframes of each
+level are not counted, and the floating-point model runs on the same sample
+file. The SNR at BER 2×10\ :sup:`-2` is interpolated in log BER between the
+two levels that bracket it. For differential decoding the closed form is
+2p(1 − p), where p is the Gray QPSK bit error rate, because a quadrant error
+on either of the two symbols of a differential pair corrupts the decoded
+quadrant and a quarter-turn error flips one Gray bit. It needs 7.32 dB where
+Gray QPSK needs 6.25 dB and Gray 16QAM 12.71 dB.
+
+Every run uses the requirements' channel of use case 1 (50 ps DGD, 1.5 dB
+PDL, random SOP, 500 kHz combined linewidth, AWGN) unless the table says
+otherwise. The emulator works at 64 GBd. A superframe is 64 beats at
+P = 128 and holds 8,001 data symbols per polarization.
 
 .. list-table::
    :header-rows: 1
 
-   * - Es/N0
-     - Plain, model
-     - Plain, design
-     - Differential, model
-     - Differential, design
-   * - 5 dB
-     - no timing lock
-     - no timing lock
-     - no timing lock
-     - 9.0×10\ :sup:`-2`
-   * - 6 dB
-     - no timing lock
-     - no timing lock
-     - 5.8×10\ :sup:`-2`
-     - no timing lock
-   * - 7 dB
-     - 1.7×10\ :sup:`-2`
-     - no timing lock
-     - no timing lock
-     - no timing lock
-   * - 8 dB
-     - 8.4×10\ :sup:`-3`
-     - no timing lock
-     - 1.6×10\ :sup:`-2`
-     - no frame lock (FOE step at the end)
+   * - Run
+     - Stimulus
+     - Pass criterion
+     - Statistics
+   * - ``uc1``
+     - DP-16QAM at full rate, +2,400 ps/nm with +2.5 GHz and -2,400 ps/nm
+       with -2.5 GHz, each 249 superframes (2,039,808 symbols): 64 at 20 dB,
+       then 37 at each of 12.46, 12.96, 13.46, 13.96 and 14.46 dB
+     - Frame lock, no overflow and no loss of lock, LLR symbols equal to the
+       superframes they carry, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of
+       Gray 16QAM and within 0.3 dB of the model
+     - 2,240,280 bits per level and sign (35 superframes)
+   * - ``uc2``
+     - DP-QPSK at full rate, plain at +2,400 ps/nm and +2.5 GHz, differential
+       at -2,400 ps/nm and -2.5 GHz, each 136 superframes: 56 at 12 dB, then
+       16 at each of five levels from 0.25 dB below to 1.75 dB above the
+       closed form
+     - As use case 1, against Gray QPSK or 2p(1 − p)
+     - 448,056 bits per level (14 superframes)
+   * - ``uc3``
+     - DP-16QAM with the CD scan, ten seeds of random CD (±2,400 ps/nm),
+       offset (±2.5 GHz) and SOP at 13.71 dB (the closed form plus 1.0 dB).
+       For two seeds the signal is then lost for 64 beats and returns with a
+       new CD, offset and SOP
+     - Frame lock and BER at most 2×10\ :sup:`-2` over the eight superframes
+       after lock, all within 20,000 beats of reset or of the return
+     - 512,064 bits per acquisition
+   * - ``uc4``
+     - DP-16QAM at +2,400 ps/nm and +2.5 GHz, with and without 100 krad/s
+       rotation, each 56 superframes at 20 dB, then 16 at each of 12.96,
+       13.46, 13.96 and 14.46 dB. Then 50 seeded SOPs at 20 dB from reset,
+       with the dispersion fixed
+     - Rotation penalty at BER 2×10\ :sup:`-2` at most 0.5 dB, no loss of
+       lock. Every SOP locks within 3,584 beats, and its two outputs carry
+       different polarizations, each at a BER below 0.05, with
+       ``FSYNC_STATUS.singularity`` clear
+     - 896,112 bits per level, three superframes per SOP
+   * - ``uc5``
+     - DP-16QAM at 22 dB and +2,400 ps/nm, +100 and -100 ppm, 87 % beat duty,
+       100 superframes
+     - Consecutive superframes, LLR symbols equal to the superframes they
+       carry, no superframe with more than 64 bit errors, timing slips after
+       lock within 10 % (plus 2) of the drift, no overflow
+     - Every data symbol after lock
+   * - ``uc6``
+     - DP-16QAM at 22 dB and +2,400 ps/nm with six carrier phase-noise bursts
+       of 16 symbols (a random walk of 0.3 rad RMS per sample, tied to a net
+       change of +1, -1, +2, +1, 0 and -1 quarter turns), one in a training
+       word
+     - At most 128 corrupted symbols per burst and polarization, and
+       ``FSYNC_SLIP_COUNT`` rising by 12 (every quarter turn on both outputs)
+     - 2,048 symbols after each burst
+   * - ``uc7``
+     - DP-16QAM with the CD scan at a random CD and offset of each sign, lock
+       at 18 dB, then 10 superframes at each of 14, 17 and 20 dB. Capture run:
+       five captures of 8 beats under 60 % AXI4 stalls, beside an identical
+       chain without capture
+     - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
+       ``MON_SNR`` of each level within 0.3 dB of its Es/N0, every capture
+       complete and the LLR output identical line for line
+     - One reading per superframe, eight per level
 
-The clock hold of 1,088 beats leaves 1,472 of the 2,560 beats of a point
-for the other steps and the measurement, so each figure rests on only 160,000
-to 224,000 bits. At four points the model's timing lock detector never sets.
-The plain sweep does not bracket BER 2×10\ :sup:`-2`, because no point below
-7 dB locks. The differential sweep brackets it between 6 and 8 dB and
-interpolates 7.67 dB from those two points alone, where Gray QPSK needs
-6.25 dB. The design stays in the clock step at six of the eight points, with 10 to
-35 timing slips at zero clock offset, and neither of its sweeps brackets the
-target. Use case 2 is therefore not measured, for the model or the design,
-until the timing issue below is resolved (see Known issues).
+A burst of 16 symbols is far shorter than the carrier recovery can follow, so
+each burst is expected to leave its net quarter turns as a slip. The latency
+at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
+
+The whole of ``make perf`` simulates about 450,000 beats, most of them in
+``uc3`` and the 50 SOPs of ``uc4``. That is about two hours with four
+simulations at once at about a minute per 1,000 beats, the rate of a P = 128
+run on an idle machine. On a loaded machine a run is several times slower, and
+the simulator can start a run afresh, which the testbench allows for by
+rewriting its notes at the start of every case. The runner starts a
+simulation once more if the system kills it, which a full memory does, since
+a P = 128 simulation takes about 2.7 GB.
 
 Invariants and corner cases
 ---------------------------
