@@ -483,8 +483,9 @@ bit errors are not affected.
 Use-case targets
 ----------------
 
-The targets are those of the requirements. Each row names the make target
-and the test that measures it, and what it has shown at P = 16 so far.
+The targets are those of the requirements. Each use case has a run of
+``make perf`` at P = 128 (see Performance runs), and some also have a test
+of ``make test`` at P = 16.
 
 .. list-table::
    :header-rows: 1
@@ -496,39 +497,35 @@ and the test that measures it, and what it has shown at P = 16 so far.
      - 2M symbols with no overflow, output symbols equal to input samples / 2
        after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
        and 0.3 dB of the model
-     - ``make test``, ``top_16qam_fixed_cd`` checks the model bound at
-       20 dB only. The SNR at the target BER is not yet measured, because
-       ``make perf`` has no 16QAM sweep yet
+     - ``make perf``, run ``uc1``. ``make test``, ``top_16qam_fixed_cd``
+       checks the model bound at 20 dB and P = 16
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
-     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
-       Run, but not measured, because the timing loop does not lock at most
-       points (see Performance runs)
+     - ``make perf``, run ``uc2``
    * - 3, cold acquisition
      - Lock and case 1's BER within 20,000 beats from reset with random CD,
        SOP and offset, and again after loss of signal with a new CD
-     - Not yet measured. ``top_los`` covers the loss and return with the
-       same fixed dispersion only
+     - ``make perf``, run ``uc3``. ``top_los`` covers the loss and return
+       with the same fixed dispersion at P = 16
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - Not yet measured (the emulator has the rotation, no test uses it)
+     - ``make perf``, run ``uc4``
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
-     - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
-       (P = 16, 87 % duty): no lost or repeated symbol, 16 and 15 slips. Not
-       yet measured at P = 128
+     - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and
+       ``top_qpsk_ppm_minus`` at P = 16 and 87 % duty: no lost or repeated
+       symbol, 16 and 15 slips
    * - 6, cycle slips from phase-noise bursts
      - At most 128 corrupted symbols per slip, every slip counted
-     - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
-       than noise bursts): at most 32 corrupted symbols per slip, every slip
-       counted. Noise bursts and P = 128 are not yet measured
+     - ``make perf``, run ``uc6``. ``make test``, ``top_qpsk_cycle_slip`` at
+       P = 16 with phase jumps: at most 32 corrupted symbols per slip, every
+       slip counted
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - ``make test``, ``top_capture_backpressure`` for the capture half:
-       captures complete under backpressure and the LLR output is identical.
-       The SNR and CD figures have no test yet
+     - ``make perf``, run ``uc7``. ``make test``,
+       ``top_capture_backpressure`` at P = 16 for the capture half
 
 Performance runs
 ~~~~~~~~~~~~~~~~
