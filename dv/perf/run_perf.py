@@ -924,6 +924,9 @@ def main():
     parser.add_argument("--limit", type=int, default=None,
                         help="run at most this many seeds of uc3 and SOPs of uc4, which then "
                              "fail their counts")
+    parser.add_argument("--shards", nargs="*", default=None,
+                        help="simulate only these parts of the runs (such as uc1_plus or "
+                             "seed_33) and check each run with the others' earlier results")
     parser.add_argument("--check-only", action="store_true",
                         help="check the folders of an earlier run without simulating")
     options = parser.parse_args()
@@ -948,11 +951,14 @@ def main():
         for run in runs:
             check_run(run, plan[run.name], [], summary, path)
     else:
+        chosen = {run.name: [shard for shard in plan[run.name]
+                             if options.shards is None or shard.name in options.shards]
+                  for run in runs}
         errors = {run.name: [] for run in runs}
-        remaining = {run.name: len(plan[run.name]) for run in runs}
+        remaining = {run.name: len(chosen[run.name]) for run in runs}
         with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
             jobs = {pool.submit(execute, run, shard, options): (run, shard)
-                    for run in runs for shard in plan[run.name]}
+                    for run in runs for shard in chosen[run.name]}
             for job in concurrent.futures.as_completed(jobs):
                 run, shard = jobs[job]
                 try:
