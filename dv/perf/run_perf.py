@@ -641,11 +641,12 @@ class UseCase3(Run):
                 for problem in entry["problems"]:
                     self.fail("%s (CD %d ps/nm, %.2f GHz): %s" % (
                         case.name, case.link.cd_ps_nm, case.link.freq_offset_hz / 1e9, problem))
-                say("%s: CD %d ps/nm, scan %s, lock after %s beats (ACQ_BEATS %s), BER %s over "
-                    "%s bits" % (case.name, case.link.cd_ps_nm, entry["seq_cd"],
-                                 entry.get("lock_beats"), entry["acq_beats"],
-                                 "%.3e" % entry["ber"] if entry.get("ber") is not None else "none",
-                                 entry.get("bits")))
+                say("%s: CD %d ps/nm, scan %s, lock after %s beats (ACQ_BEATS %s, steps 1 to 5 "
+                    "%s beats), BER %s over %s bits" % (
+                        case.name, case.link.cd_ps_nm, entry["seq_cd"], entry.get("lock_beats"),
+                        entry["acq_beats"], [entry["step_beats_%d" % step] for step in range(1, 6)],
+                        "%.3e" % entry["ber"] if entry.get("ber") is not None else "none",
+                        entry.get("bits")))
         self.figures = {"snr_db": self.snr_db, "cases": cases}
         cold = [name for name in cases if name.endswith("cold")]
         if len(cold) < COLD_SEEDS:
