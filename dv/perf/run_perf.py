@@ -456,7 +456,8 @@ class UseCase4(SweepRun):
                               {"lock_beats": 3584, "stop_superframes": 3}))
         groups = 3 if self.quick else 5
         for group in range(groups):
-            shards.append(Shard("sop_group_%d" % group, cases[group::groups]))
+            if cases[group::groups]:
+                shards.append(Shard("sop_group_%d" % group, cases[group::groups]))
         return shards
 
     def sweep_only(self, case):
@@ -519,6 +520,10 @@ class UseCase4(SweepRun):
         sweeps = {}
         for shard in shards[:2]:
             case = shard.cases[0]
+            if not (self.folder / case.name / "llr.txt").exists():
+                self.fail("%s: not simulated" % case.name)
+                sweeps[case.name] = {"design_snr_db": None}
+                continue
             sweeps[case.name] = self.sweep_only(case)
         self.figures.update(sweeps)
         still = sweeps["uc4_still"]["design_snr_db"]
@@ -534,6 +539,9 @@ class UseCase4(SweepRun):
         sops = {}
         for shard in shards[2:]:
             for case in shard.cases:
+                if not (self.folder / case.name / "notes.txt").exists():
+                    self.fail("%s: not simulated" % case.name)
+                    continue
                 sops[case.name] = self.sop_case(case)
                 if "problem" in sops[case.name]:
                     self.fail("%s (seed %d): %s" % (case.name, case.seed,
