@@ -877,11 +877,29 @@ RUNS = {run.name: run for run in (UseCase1, UseCase2, UseCase3, UseCase4, UseCas
 
 
 def commit():
-    head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
-                          capture_output=True, text=True).stdout.strip()
+    """The last commit that changed rtl/, and whether rtl/ has changes since."""
+    last_rtl = subprocess.run(["git", "-C", str(ROOT), "log", "-1", "--format=%h", "--abbrev=12",
+                               "--", "rtl"], capture_output=True, text=True).stdout.strip()
     dirty = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--", "rtl"],
                            capture_output=True, text=True).stdout.strip()
-    return head + ("-modified" if dirty else "")
+    return last_rtl + ("-modified" if dirty else "")
+
+
+def head():
+    return subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
+                          capture_output=True, text=True).stdout.strip()
+
+
+def simulated_on(run, shards):
+    """RTL and tree commits that each simulated part of a run was built from."""
+    found = {}
+    for shard in shards:
+        stamp = run.folder / (shard.name + "_sim") / "commit.txt"
+        if shard.testbench == CAPTURE_TEST:
+            stamp = run.folder / "capture_sim" / "commit.txt"
+        if stamp.exists():
+            found[shard.name] = stamp.read_text().split()
+    return found
 
 
 def execute(run, shard, options):
@@ -892,6 +910,9 @@ def execute(run, shard, options):
     for case, folder in zip(shard.cases, folders):
         say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
         beats += generate(case, folder, run.symbols)
+    stamp = run.folder / (("capture" if shard.testbench == CAPTURE_TEST else shard.name) + "_sim")
+    stamp.mkdir(parents=True, exist_ok=True)
+    (stamp / "commit.txt").write_text("%s %s\n" % (commit(), head()))
     cycles = int(beats * 100 / min(case.settings.get("duty_percent", 100)
                                     for case in shard.cases)) + 20000 * len(shard.cases)
     if shard.testbench == CAPTURE_TEST:
@@ -998,7 +1019,8 @@ def check_run(run, shards, errors, summary, path):
             run.fail("check could not complete: %s: %s" % (type(error).__name__, error))
     verdict = "PASS" if complete and not run.failures else "FAIL"
     entry = {"criterion": run.criterion, "verdict": verdict, "complete": complete,
-             "failures": run.failures, "figures": run.figures}
+             "failures": run.failures, "figures": run.figures,
+             "simulated_on": simulated_on(run, shards)}
     summary["runs"][run.name] = entry
     run.folder.mkdir(parents=True, exist_ok=True)
     (run.folder / "result.json").write_text(json.dumps(entry, indent=1, default=float))
