@@ -662,8 +662,11 @@ Gray QPSK needs 6.25 dB and Gray 16QAM 12.71 dB.
 
 Every run uses the requirements' channel of use case 1 (50 ps DGD, 1.5 dB
 PDL, random SOP, 500 kHz combined linewidth, AWGN) unless the table says
-otherwise. The emulator works at 64 GBd. A superframe is 64 beats at
-P = 128 and holds 8,001 data symbols per polarization.
+otherwise. The emulator works at 64 GBd and 128 GS/s, the reset value of
+``CDC_SAMPLE_RATE``, and full rate means an ADC beat in every cycle. The
+product's 73.6 GBd (P × 575 MHz) would give the same dispersion a longer
+impulse response in samples, which these runs do not cover. A superframe is
+64 beats at P = 128 and holds 8,001 data symbols per polarization.
 
 .. list-table::
    :header-rows: 1
@@ -736,12 +739,60 @@ at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
 
 The whole of ``make perf`` simulates about 450,000 beats, most of them in
 ``uc3`` and the 50 SOPs of ``uc4``. That is about two hours with four
-simulations at once at about a minute per 1,000 beats, the rate of a P = 128
-run on an idle machine. On a loaded machine a run is several times slower, and
-the simulator can start a run afresh, which the testbench allows for by
-rewriting its notes at the start of every case. The runner starts a
-simulation once more if the system kills it, which a full memory does, since
-a P = 128 simulation takes about 2.7 GB.
+simulations at once at about a minute per 1,000 beats. On a loaded machine a
+run is several times slower, and the simulator can start a run afresh, which
+the testbench allows for by rewriting its notes at the start of every case.
+The runner starts a simulation once more if the system kills it, which a full
+memory does, since a P = 128 simulation takes about 2.7 GB.
+
+Results
+^^^^^^^
+
+No use case has been measured at P = 128 yet. Every run below was started
+with ``make perf`` on RTL commit bb1f5bc (the merge of the main branch before
+the last runs changed no RTL). The machine ran other jobs at a load of 50 to 70
+on 8 cores with its memory full, and the simulator then ran at 50 to 500 beats
+a minute and started most runs afresh after 300 to 14,000 beats, at a slower
+setting. No run of 5,000 beats or more reached its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Status
+     - What was seen
+   * - ``uc1``
+     - Did not finish
+     - ``uc1_minus`` reached frame lock after 2,168 ADC beats (``ACQ_BEATS``
+       2,061, DP-16QAM at 20 dB and -2,400 ps/nm) and played 13,800 of its
+       15,936 beats before the simulator started it afresh, which wrote over
+       its LLR record and notes. It was then stopped. ``uc1_plus`` was
+       started twice, was started afresh by the simulator both times, and
+       was stopped before the end of its clock hold
+   * - ``uc2``
+     - Did not finish
+     - Both sweeps were started afresh within 300 beats and stopped
+   * - ``uc3``
+     - Not run
+     -
+   * - ``uc4``
+     - Did not finish
+     - Two SOPs were started (``--limit 2``), one before and one after the
+       merge. Both were started afresh by the simulator and had not reached
+       frame lock when this page was written
+   * - ``uc5``
+     - Not run
+     -
+   * - ``uc6``
+     - Did not finish
+     - Started afresh by the simulator, then stopped after 1,040 of 4,992
+       beats, in the clock hold
+   * - ``uc7``
+     - Not run
+     -
+
+The latency at P = 128, at full rate and at 87 % duty, was therefore not
+measured either.
 
 Invariants and corner cases
 ---------------------------
@@ -847,15 +898,15 @@ Known issues
      - chd_ctl and chd_mimo, *Control unit* (Acquisition sequencer, the CMA
        exit) and *Adaptive equalizer* (Error power)
    * - ``make perf``
-     - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
-       at 5 to 8 dB, P = 128, no clock offset
-     - Timing lock at every point
-     - The design never leaves the clock step at six of the eight points,
-       with 10 to 35 timing slips. The model of *Timing recovery* never sets
-       lock at four of them. With a clock hold of 32 beats, at 8 dB without differential
-       encoding, it preloaded 0.011 sample per beat, its lock average stayed
-       negative and it slipped 20 times in 2,560 beats. With 1 GHz offset, or
-       2.5 GHz without DGD and PDL, the same channel locks
+     - The use-case runs of Performance runs at P = 128
+     - Every run to its end, and each use case's criterion
+     - No run of 5,000 beats or more has reached its end on a loaded
+       machine (see Results), so no use case is measured at P = 128. An
+       earlier DP-QPSK sweep at use case 2's channel (2,400 ps/nm, 50 ps DGD,
+       1.5 dB PDL, 2.5 GHz, no clock offset) at 5 to 8 dB never left the
+       clock step at six of its eight points, with 10 to 35 timing slips, and
+       the model of *Timing recovery* never set lock at four of them. With
+       1 GHz offset, or 2.5 GHz without DGD and PDL, the same channel locks
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
