@@ -241,7 +241,8 @@ def model_superframes(folder, meta):
     entries = []
     for _, _, llr in chain.superframes[1:]:
         got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data, :width]
-        rates = [np.mean(got != sent[:, index, data, :width]) for index in range(meta["superframes"])]
+        rates = [np.mean(got != sent[:, index, data, :width])
+                 for index in range(meta["superframes"])]
         best = int(np.argmin(rates))
         if rates[best] <= 0.25:
             entries.append((best, int(np.sum(got != sent[:, best, data, :width]))))
@@ -333,12 +334,14 @@ class SweepRun(Run):
             point = {"snr_db": snr, "design_errors": design[number][0],
                      "design_bits": design[number][1], "model_errors": model[number][0],
                      "model_bits": model[number][1]}
-            point["design_ber"] = design[number][0] / design[number][1] if design[number][1] else None
+            point["design_ber"] = (design[number][0] / design[number][1] if design[number][1]
+                                   else None)
             point["model_ber"] = model[number][0] / model[number][1] if model[number][1] else None
             point["closed_form_ber"] = (differential_qpsk_ber(snr) if differential
                                         else toptest.gray_ber(self.mode, snr))
             points.append(point)
-            say("%s: %.2f dB, design BER %s over %d bits, model BER %s over %d bits, closed form %.3e"
+            say("%s: %.2f dB, design BER %s over %d bits, model BER %s over %d bits, "
+                "closed form %.3e"
                 % (case.name, snr, "%.3e" % point["design_ber"] if point["design_ber"] is not None
                    else "none", point["design_bits"], "%.3e" % point["model_ber"]
                    if point["model_ber"] is not None else "none", point["model_bits"],
