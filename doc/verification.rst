@@ -748,12 +748,13 @@ memory does, since a P = 128 simulation takes about 2.7 GB.
 Results
 ^^^^^^^
 
-No use case has been measured at P = 128 yet. Every run below was started
-with ``make perf`` on RTL commit bb1f5bc (the merge of the main branch before
-the last runs changed no RTL). The machine ran other jobs at a load of 50 to 70
+No use case has been measured in full at P = 128 yet. Every run below was
+started with ``make perf`` on RTL commit bb1f5bc (the merge of the main branch
+before the last runs changed no RTL). The machine ran other jobs at a load of 50 to 70
 on 8 cores with its memory full, and the simulator then ran at 50 to 500 beats
 a minute and started most runs afresh after 300 to 14,000 beats, at a slower
-setting. No run of 5,000 beats or more reached its end.
+setting. No run of 5,000 beats or more reached its end. Only the first two
+SOP cases of ``uc4`` finished.
 
 .. list-table::
    :header-rows: 1
@@ -777,9 +778,15 @@ setting. No run of 5,000 beats or more reached its end.
      -
    * - ``uc4``
      - Did not finish
-     - Two SOPs were started (``--limit 2``), one before and one after the
-       merge. Both were started afresh by the simulator and had not reached
-       frame lock when this page was written
+     - Two of the 50 SOPs finished (``make perf RUNS=uc4 PERF_OPTIONS="--limit
+       2"``, seeds 101 and 102, DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz).
+       Both reached frame lock, after 2,192 and 2,146 ADC beats (``ACQ_BEATS``
+       2,071 and 2,026), with ``FSYNC_STATUS.singularity`` clear. In each of
+       their four superframes after lock output X carried polarization X and
+       output Y polarization Y, at bit error rates of 3×10\ :sup:`-5` to
+       5.3×10\ :sup:`-4`. Seed 101 ran before the merge and seed 102 after
+       it. Three more SOPs were started afresh by the simulator and stopped
+       before lock, and the rotation sweeps were not run
    * - ``uc5``
      - Not run
      -
