@@ -113,7 +113,9 @@ it can also add carrier phase jumps held to the end of the file, change the
 carrier offset with its phase kept continuous, cut the
 signal in a window (the noise stays) and scale the lanes by a factor in a
 window ahead of quantization, each placed by its symbol in the transmitted
-stream.
+stream. For the performance runs it can also step the Es/N0 at given symbols
+and add phase-noise bursts, each a random walk over a window that is tied to a
+given net phase change at its end.
 
 The emulator works at 64 GBd and 128 GS/s, which matches the reset value of
 ``CDC_SAMPLE_RATE``. The beat duty only spaces the beats in simulation time.
@@ -522,8 +524,9 @@ bit errors are not affected.
 Use-case targets
 ----------------
 
-The targets are those of the requirements. Each row names the make target
-and the test that measures it, and what it has shown at P = 16 so far.
+The targets are those of the requirements. Each use case has a run of
+``make perf`` at P = 128 (see Performance runs), and some also have a test
+of ``make test`` at P = 16.
 
 .. list-table::
    :header-rows: 1
@@ -535,56 +538,221 @@ and the test that measures it, and what it has shown at P = 16 so far.
      - 2M symbols with no overflow, output symbols equal to input samples / 2
        after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
        and 0.3 dB of the model
-     - ``make test``, ``top_16qam_fixed_cd`` checks the model bound at
-       20 dB only. The SNR at the target BER is not yet measured, because
-       ``make perf`` has no 16QAM sweep yet
+     - ``make perf``, run ``uc1``. ``make test``, ``top_16qam_fixed_cd``
+       checks the model bound at 20 dB and P = 16
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
-     - ``make perf`` (``dv/perf/run_perf.py``, P = 128, fixed dispersion).
-       The model half has been run, the design half not since the last
-       change of timing recovery (see Performance runs)
+     - ``make perf``, run ``uc2``
    * - 3, cold acquisition
      - Lock and case 1's BER within 20,000 beats from reset with random CD,
        SOP and offset, and again after loss of signal with a new CD
-     - Not yet measured. ``top_los`` covers the loss and return with the
-       same fixed dispersion only
+     - ``make perf``, run ``uc3``. ``top_los`` covers the loss and return
+       with the same fixed dispersion at P = 16
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - Not yet measured (the emulator has the rotation, no test uses it)
+     - ``make perf``, run ``uc4``
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
-     - ``make test``, ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus``
-       (P = 16, 87 % duty): no lost or repeated symbol, 16 and 15 slips. Not
-       yet measured at P = 128
+     - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and
+       ``top_qpsk_ppm_minus`` at P = 16 and 87 % duty: no lost or repeated
+       symbol, 16 and 15 slips
    * - 6, cycle slips from phase-noise bursts
      - At most 128 corrupted symbols per slip, every slip counted
-     - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
-       than noise bursts): at most 32 corrupted symbols per slip, every slip
-       counted. Noise bursts and P = 128 are not yet measured
+     - ``make perf``, run ``uc6``. ``make test``, ``top_qpsk_cycle_slip`` at
+       P = 16 with phase jumps: at most 32 corrupted symbols per slip, every
+       slip counted
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - ``make test``, ``top_capture_backpressure`` for the capture half:
-       captures complete under backpressure and the LLR output is identical.
-       The SNR and CD figures have no test yet
+     - ``make perf``, run ``uc7``. ``make test``,
+       ``top_capture_backpressure`` at P = 16 for the capture half
 
 Performance runs
 ~~~~~~~~~~~~~~~~
 
-``make perf`` sweeps DP-QPSK at use case 2's channel (2,400 ps/nm, 50 ps
-DGD, 1.5 dB PDL, 2.5 GHz offset, 500 kHz linewidth) over 5 to 8 dB at
-P = 128, with and without differential encoding, and interpolates the SNR at
-BER 2×10\ :sup:`-2` for the model and for the design. You can run the model
-half alone with ``python3 dv/perf/run_perf.py --reference-only``, which then
-exits non-zero because the design targets were not measured.
+``make perf`` measures the use cases at P = 128 as named runs (``uc1`` to
+``uc7``), each with the pass criterion of its use case. ``make perf RUNS="uc1
+uc3"`` runs some of them, and ``PERF_OPTIONS="--jobs N"`` sets how many
+simulations run at once (3 by default). Each run prints its progress and
+figures and ends with PASS or FAIL. It writes ``result.json`` into its folder
+under ``build/perf``, and ``build/perf/perf_results.json`` collects the runs
+with the RTL commit they ran on. A run whose simulation does not finish, or
+whose check cannot find a note, a superframe or a register value that it
+needs, fails. ``--quick`` shortens every file and cuts the seed counts, so
+that you can try the runs in a few minutes. A quick run fails its counts and
+does not measure a use case. ``--limit N`` runs only the first N seeds of
+``uc3`` and SOPs of ``uc4``, which then fail their counts.
 
-The model half has been run with seed 1 and 40 superframes per point, with
-the rotation average of *Timing recovery* over 512 band edges. Each run also
-gives the beats of the clock step, counted from its start as the model's
-sequencer counts them (the hold of 1,088 beats included). The design half
-has not been run since that change, because a whole-top point at P = 128
-took about an hour on the shared machine, so the design columns are empty.
+The runs use the top-level testbench ``dv/top/top_perf``, which plays a list
+of cases in one simulation, each from its own sample file. A case starts from
+a hard reset, sets the mode, the front-end gain and either the fixed
+dispersion or the CD scan, and restarts acquisition. A return-of-signal case
+follows the case before it with no reset. The testbench reads ``STATUS``
+every 64 cycles and notes every step that the sequencer enters with the ADC
+beats played so far. At frame lock it notes ``STEP_BEATS_*``, ``ACQ_BEATS``,
+``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` once per superframe
+and notes every loss of lock. A case ends a set number of superframes after
+lock, or at the end of its file. The capture run uses
+``top_capture_backpressure`` with the use-case channel.
+
+The BER runs lock at a high SNR and then step the noise down at superframe
+boundaries through four or five levels. The first two superframes of each
+level are not counted, and the floating-point model runs on the same sample
+file. The SNR at BER 2×10\ :sup:`-2` is interpolated in log BER between the
+two levels that bracket it. For differential decoding the closed form is
+2p(1 − p), where p is the Gray QPSK bit error rate, because a quadrant error
+on either of the two symbols of a differential pair corrupts the decoded
+quadrant and a quarter-turn error flips one Gray bit. It needs 7.32 dB where
+Gray QPSK needs 6.25 dB and Gray 16QAM 12.71 dB.
+
+Every run uses the requirements' channel of use case 1 (50 ps DGD, 1.5 dB
+PDL, random SOP, 500 kHz combined linewidth, AWGN) unless the table says
+otherwise. The emulator works at 64 GBd and 128 GS/s, the reset value of
+``CDC_SAMPLE_RATE``, and full rate means an ADC beat in every cycle. The
+product's 73.6 GBd (P × 575 MHz) would give the same dispersion a longer
+impulse response in samples, which these runs do not cover. A superframe is
+64 beats at P = 128 and holds 8,001 data symbols per polarization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Pass criterion
+     - Statistics
+   * - ``uc1``
+     - DP-16QAM at full rate, +2,400 ps/nm with +2.5 GHz and -2,400 ps/nm
+       with -2.5 GHz, each 249 superframes (2,039,808 symbols): 64 at 20 dB,
+       then 37 at each of 12.46, 12.96, 13.46, 13.96 and 14.46 dB
+     - Frame lock, no overflow and no loss of lock, LLR symbols equal to the
+       superframes they carry, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of
+       Gray 16QAM and within 0.3 dB of the model
+     - 2,240,280 bits per level and sign (35 superframes)
+   * - ``uc2``
+     - DP-QPSK at full rate, plain at +2,400 ps/nm and +2.5 GHz, differential
+       at -2,400 ps/nm and -2.5 GHz, each 136 superframes: 56 at 12 dB, then
+       16 at each of five levels from 0.25 dB below to 1.75 dB above the
+       closed form
+     - As use case 1, against Gray QPSK or 2p(1 − p)
+     - 448,056 bits per level (14 superframes)
+   * - ``uc3``
+     - DP-16QAM with the CD scan, ten seeds of random CD (±2,400 ps/nm),
+       offset (±2.5 GHz) and SOP at 13.71 dB (the closed form plus 1.0 dB).
+       For two seeds the signal is then lost for 64 beats and returns with a
+       new CD, offset and SOP
+     - Frame lock and BER at most 2×10\ :sup:`-2` over the eight superframes
+       after lock, all within 20,000 beats of reset or of the return
+     - 512,064 bits per acquisition
+   * - ``uc4``
+     - DP-16QAM at +2,400 ps/nm and +2.5 GHz, with and without 100 krad/s
+       rotation, each 56 superframes at 20 dB, then 16 at each of 12.96,
+       13.46, 13.96 and 14.46 dB. Then 50 seeded SOPs at 20 dB from reset,
+       with the dispersion fixed
+     - Rotation penalty at BER 2×10\ :sup:`-2` at most 0.5 dB, no loss of
+       lock. Every SOP locks within 3,584 beats, and its two outputs carry
+       different polarizations, each at a BER below 0.05, with
+       ``FSYNC_STATUS.singularity`` clear
+     - 896,112 bits per level, three superframes per SOP
+   * - ``uc5``
+     - DP-16QAM at 22 dB and +2,400 ps/nm, +100 and -100 ppm, 87 % beat duty,
+       100 superframes
+     - Consecutive superframes, LLR symbols equal to the superframes they
+       carry, no superframe with more than 64 bit errors, timing slips after
+       lock within 10 % (plus 2) of the drift, no overflow
+     - Every data symbol after lock
+   * - ``uc6``
+     - DP-16QAM at 22 dB and +2,400 ps/nm with six carrier phase-noise bursts
+       of 16 symbols (a random walk of 0.3 rad RMS per sample, tied to a net
+       change of +1, -1, +2, +1, 0 and -1 quarter turns), one in a training
+       word
+     - At most 128 corrupted symbols per burst and polarization, and
+       ``FSYNC_SLIP_COUNT`` rising by 12 (every quarter turn on both outputs)
+     - 2,048 symbols after each burst
+   * - ``uc7``
+     - DP-16QAM with the CD scan at a random CD and offset of each sign, lock
+       at 18 dB, then 10 superframes at each of 14, 17 and 20 dB. Capture run:
+       five captures of 8 beats under 60 % AXI4 stalls, beside an identical
+       chain without capture
+     - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
+       ``MON_SNR`` of each level within 0.3 dB of its Es/N0, every capture
+       complete and the LLR output identical line for line
+     - One reading per superframe, eight per level
+
+A burst of 16 symbols is far shorter than the carrier recovery can follow, so
+each burst is expected to leave its net quarter turns as a slip. The latency
+at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
+
+The whole of ``make perf`` simulates about 450,000 beats, most of them in
+``uc3`` and the 50 SOPs of ``uc4``. That is about two hours with four
+simulations at once at about a minute per 1,000 beats. On a loaded machine a
+run is several times slower, and the simulator can start a run afresh, which
+the testbench allows for by rewriting its notes at the start of every case.
+The runner starts a simulation once more if the system kills it, which a full
+memory does, since a P = 128 simulation takes about 2.7 GB.
+
+Results
+^^^^^^^
+
+No use case has been measured in full at P = 128 yet. Every run below was
+started with ``make perf`` on RTL commit bb1f5bc (the merge of the main branch
+before the last runs changed no RTL). The machine ran other jobs at a load of 50 to 70
+on 8 cores with its memory full, and the simulator then ran at 50 to 500 beats
+a minute and started most runs afresh after 300 to 14,000 beats, at a slower
+setting. No run of 5,000 beats or more reached its end. Only the first two
+SOP cases of ``uc4`` finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Status
+     - What was seen
+   * - ``uc1``
+     - Did not finish
+     - ``uc1_minus`` reached frame lock after 2,168 ADC beats (``ACQ_BEATS``
+       2,061, DP-16QAM at 20 dB and -2,400 ps/nm) and played 13,800 of its
+       15,936 beats before the simulator started it afresh, which wrote over
+       its LLR record and notes. It was then stopped. ``uc1_plus`` was
+       started twice, was started afresh by the simulator both times, and
+       was stopped before the end of its clock hold
+   * - ``uc2``
+     - Did not finish
+     - Both sweeps were started afresh within 300 beats and stopped
+   * - ``uc3``
+     - Not run
+     -
+   * - ``uc4``
+     - Did not finish
+     - Two of the 50 SOPs finished (``make perf RUNS=uc4 PERF_OPTIONS="--limit
+       2"``, seeds 101 and 102, DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz).
+       Both reached frame lock, after 2,192 and 2,146 ADC beats (``ACQ_BEATS``
+       2,071 and 2,026), with ``FSYNC_STATUS.singularity`` clear. In each of
+       their four superframes after lock output X carried polarization X and
+       output Y polarization Y, at bit error rates of 3×10\ :sup:`-5` to
+       5.3×10\ :sup:`-4`. Seed 101 ran before the merge and seed 102 after
+       it. Three more SOPs were started afresh by the simulator and stopped
+       before lock, and the rotation sweeps were not run
+   * - ``uc5``
+     - Not run
+     -
+   * - ``uc6``
+     - Did not finish
+     - Started afresh by the simulator, then stopped after 1,040 of 4,992
+       beats, in the clock hold
+   * - ``uc7``
+     - Not run
+     -
+
+The latency at P = 128, at full rate and at 87 % duty, was therefore not
+measured either.
+
+Model sweep of use case 2
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier sweep script ran the floating-point model alone on use case 2's channel with seed 1 and
+40 superframes per point, with the rotation average of *Timing recovery* over 512 band edges. The
+clock step's beats count from its start, the hold of 1,088 beats included.
 
 .. list-table::
    :header-rows: 1
@@ -822,18 +990,16 @@ Known issues
        the search integrates longer near its stop
      - chd_cdc, *Dispersion compensation* (Centre search)
    * - ``make perf``
-     - Use case 2's channel (2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz)
-       at 5 to 8 dB, P = 128, no clock offset
-     - The model's and the design's BER at every point
-     - The model matches no superframe at 5 dB (see Performance runs). The
-       design half has not been run since the rotation average of
-       *Timing recovery* changed. With the carrier 2.5 GHz off the centre of
-       the matched filter the clock tone is weak, and the model's preload
-       still misses by up to 0.0035 sample per beat, after which its loop
-       slips once at 5 dB with differential encoding. Band centring ahead of
-       the clock step is expected to remove this
-     - chd_tr, *Timing recovery* (Rate preload), chd_cdc, *Dispersion
-       compensation* (Band centring)
+     - The use-case runs of Performance runs at P = 128
+     - Every run to its end, and each use case's criterion
+     - No run of 5,000 beats or more has reached its end on a loaded
+       machine (see Results), so no use case is measured at P = 128. An
+       earlier DP-QPSK sweep at use case 2's channel (2,400 ps/nm, 50 ps DGD,
+       1.5 dB PDL, 2.5 GHz, no clock offset) at 5 to 8 dB never left the
+       clock step at six of its eight points, with 10 to 35 timing slips, and
+       the model of *Timing recovery* never set lock at four of them. With the rotation average over 512 band edges the model leaves the clock step at all eight points (Model sweep of use case 2), and the design half has not been rerun since. With
+       1 GHz offset, or 2.5 GHz without DGD and PDL, the same channel locks
+     - chd_tr, *Timing recovery* (Rate preload, Lock detector)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.32 and 0.49 before the pilot error
