@@ -3,7 +3,8 @@
 module chd_cpr
   import chd_pkg::*;
 #(
-    parameter int SymbolsPerBeat = 128
+    parameter int SymbolsPerBeat = 128,
+    localparam int SubBlocks = SymbolsPerBeat / SubBlockSymbols
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,7 @@ module chd_cpr
 
     output logic                                       cpr_fsync_valid,
     output symbol_t     [Pols-1:0][SymbolsPerBeat-1:0] cpr_fsync_symbol,
+    output logic        [Pols-1:0][     SubBlocks-1:0] cpr_fsync_marginal,
     output beat_tag_t                                  cpr_fsync_tag,
     output cpr_status_t                                cpr_ctl_status
 );
@@ -71,7 +73,8 @@ module chd_cpr
         .slope_valid (slope_valid[pol]),
         .advance     (advance[pol]),
         .out_valid   (out_valid[pol]),
-        .out_symbol  (cpr_fsync_symbol[pol])
+        .out_symbol  (cpr_fsync_symbol[pol]),
+        .out_marginal(cpr_fsync_marginal[pol])
     );
   end
 

@@ -18,7 +18,8 @@ module chd_cpr_pol
     output logic                             slope_valid,
     output logic signed [  AdvanceWidth-1:0] advance,
     output logic                             out_valid,
-    output symbol_t     [SymbolsPerBeat-1:0] out_symbol
+    output symbol_t     [SymbolsPerBeat-1:0] out_symbol,
+    output logic        [        Blocks-1:0] out_marginal
 );
 
   localparam int P = SymbolsPerBeat;
@@ -230,6 +231,7 @@ module chd_cpr_pol
   logic unwrap_valid;
   logic unwrap_restarted;
   logic [Blocks-1:0][15:0] unwrapped;
+  logic [Blocks-1:0] marginal;
   phase_t [Blocks-1:0] rotation;
 
   chd_cpr_unwrap #(
@@ -246,6 +248,7 @@ module chd_cpr_pol
       .unwrap_valid  (unwrap_valid),
       .restarted     (unwrap_restarted),
       .unwrapped     (unwrapped),
+      .marginal      (marginal),
       .rotation      (rotation),
       .advance       (advance)
   );
@@ -269,6 +272,7 @@ module chd_cpr_pol
   logic corrected_valid_q;
   logic [P-1:0][MagWidth-1:0] corrected_mag_q;
   phase_t [P-1:0] corrected_phase_q;
+  logic [Blocks-1:0] corrected_marginal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,6 +291,10 @@ module chd_cpr_pol
     end
   end
 
+  always_ff @(posedge clk) begin
+    corrected_marginal_q <= marginal;
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The full unwrapped phase and the restart flag are kept for the bound checker
   logic unused_unwrapped;
@@ -297,6 +305,9 @@ module chd_cpr_pol
   logic [P-1:0] cartesian_valid;
   logic [P-1:0][OutWidth-1:0] cartesian_x;
   logic [P-1:0][OutWidth-1:0] cartesian_y;
+
+  // The marginal flag of each sub-block rides with its first symbol
+  logic [Blocks-1:0] cartesian_side;
 
   for (genvar n = 0; n < P; n++) begin : g_cartesian
     phase_t residual;
@@ -319,13 +330,17 @@ module chd_cpr_pol
         .in_x     ({1'b0, corrected_mag_q[n]}),
         .in_y     ('0),
         .in_z     (corrected_phase_q[n]),
-        .in_side  (1'b0),
+        .in_side  ((n % SubBlockSymbols == 0) && corrected_marginal_q[n/SubBlockSymbols]),
         .out_valid(cartesian_valid[n]),
         .out_x    (cartesian_x[n]),
         .out_y    (cartesian_y[n]),
         .out_z    (residual),
         .out_side (side)
     );
+
+    if (n % SubBlockSymbols == 0) begin : g_marginal
+      assign cartesian_side[n/SubBlockSymbols] = side;
+    end
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The residual angle of a rotation is not needed
@@ -358,6 +373,9 @@ module chd_cpr_pol
     for (int n = 0; n < P; n++) begin
       out_symbol[n].re <= saturate(cartesian_x[n]);
       out_symbol[n].im <= saturate(cartesian_y[n]);
+    end
+    for (int b = 0; b < Blocks; b++) begin
+      out_marginal[b] <= cartesian_side[b];
     end
   end
 

@@ -17,6 +17,7 @@ module chd_cpr_unwrap #(
     output logic                                              unwrap_valid,
     output logic                                              restarted,
     output logic        [      Blocks-1:0][   PhaseWidth-1:0] unwrapped,
+    output logic        [      Blocks-1:0]                    marginal,
     output logic        [      Blocks-1:0][RotationWidth-1:0] rotation,
     output logic signed [AdvanceWidth-1:0]                    advance
 );
@@ -26,6 +27,10 @@ module chd_cpr_unwrap #(
   typedef logic [PhaseWidth-1:0] phase_t;
 
   localparam phase_t RoundHalf = phase_t'(1 << (PhaseWidth - RotationWidth - 1));
+
+  // Flag a wrapped difference of 3*pi/16 (33.75 degrees) or more, within pi/16
+  // of the quarter-turn ambiguity, as a marginal unwrap decision
+  localparam int MarginLimit = 3 << (EstimateWidth - 3);
 
   // A loop reset restarts the unwrap at the next beat to reach the differences
   logic restart_pending_q;
@@ -50,6 +55,7 @@ module chd_cpr_unwrap #(
   advance_t [Levels:0][Blocks-1:0] prefix_q;
   logic [Levels:0] valid_q;
   logic [Levels:0] restart_q;
+  logic [Levels:0][Blocks-1:0] marginal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +82,14 @@ module chd_cpr_unwrap #(
 
     always_ff @(posedge clk) begin
       prefix_q[0][b] <= advance_t'(difference);
+      marginal_q[0][b] <= (b != 0 || !restart)
+          && (difference >= estimate_t'(MarginLimit) || difference <= -estimate_t'(MarginLimit));
     end
+  end
+
+  // Carry the marginal flags beside the prefix sum
+  always_ff @(posedge clk) begin
+    marginal_q[Levels:1] <= marginal_q[Levels-1:0];
   end
 
   // Parallel prefix sum
@@ -137,6 +150,7 @@ module chd_cpr_unwrap #(
     if (valid_q[Levels]) begin
       for (int b = 0; b < Blocks; b++) begin
         unwrapped[b] <= base + phase_t'(prefix_q[Levels][b]);
+        marginal[b] <= marginal_q[Levels][b];
         rotation[b] <= RotationWidth'((base + phase_t'(prefix_q[Levels][b]) + RoundHalf)
             >> (PhaseWidth - RotationWidth));
       end

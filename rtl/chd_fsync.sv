@@ -4,7 +4,8 @@ module chd_fsync
   import chd_pkg::*;
   import chd_frame_pkg::*;
 #(
-    parameter int SymbolsPerBeat = 128
+    parameter int SymbolsPerBeat = 128,
+    localparam int SubBlocks = SymbolsPerBeat / SubBlockSymbols
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module chd_fsync
 
     input logic                                     cpr_fsync_valid,
     input symbol_t   [Pols-1:0][SymbolsPerBeat-1:0] cpr_fsync_symbol,
+    input logic      [Pols-1:0][     SubBlocks-1:0] cpr_fsync_marginal,
     input beat_tag_t                                cpr_fsync_tag,
 
     output logic fsync_mimo_singularity,
@@ -38,9 +40,11 @@ module chd_fsync
   localparam int RingSlots = 16;
   localparam int SlotLanes = (P > SlotSymbols) ? P / SlotSymbols : 1;
   localparam int PilotCountWidth = $clog2(2 * SlotLanes + 1);
-  localparam int Span = (P > SlotSymbols) ? (P - SlotSymbols + 511) / P : 512 / P - 1;
-  localparam int Hold = Span + 9;
-  localparam int LookAhead = Span + 12;
+  localparam int Span = (P > SlotSymbols) ? (P - SlotSymbols + 575) / P : 576 / P - 1;
+  localparam int Hold = Span + 23;
+  localparam int LookAhead = Span + 26;
+  localparam int SlotBeats = (P < SlotSymbols) ? SlotSymbols / P : 1;
+  localparam int PilotReach = SubBlockSymbols - 1;
   localparam int Ahead = (P >= 64) ? P / 32 : 1;
   localparam int FillWidth = $clog2(LookAhead + 1);
 
@@ -51,6 +55,7 @@ module chd_fsync
 
   logic [BeatWidth-1:0] beat_s1;
   symbol_t [Pols-1:0][P-1:0] symbol_s1;
+  logic [Pols-1:0][P-1:0] marginal_s1;
   beat_tag_t tag_s1;
 
   logic [Pols-1:0] detect_valid;
@@ -74,6 +79,10 @@ module chd_fsync
   beat_tag_t tag_next;
   logic [BeatWidth-1:0] beat_next;
   symbol_t [Pols-1:0][P-1:0] symbol_a0;
+  logic [Pols-1:0][P-1:0] marginal_a0;
+  logic [Pols-1:0][P-1:0] late_a0;
+  logic [Pols-1:0] late_carry_q;
+  logic [Pols-1:0][PilotReach-1:0] marginal_tail_q;
   beat_tag_t tag_a0;
   logic [BeatWidth-1:0] beat_a0;
   logic tracked_a0;
@@ -85,6 +94,7 @@ module chd_fsync
   logic [Pols-1:0][2:0] slip_add;
 
   symbol_t [Hold:1][Pols-1:0][P-1:0] symbol_dl;
+  logic [Hold:1][Pols-1:0][P-1:0] late_dl;
   logic [Hold:1][BeatWidth-1:0] beat_dl;
   logic [Hold:1] tracked_dl;
   beat_tag_t [Hold:1] tag_dl;
@@ -116,6 +126,12 @@ module chd_fsync
     if (step) begin
       symbol_s1 <= cpr_fsync_symbol;
       tag_s1 <= cpr_fsync_tag;
+      for (int pol = 0; pol < Pols; pol++) begin
+        for (int index = 0; index < P; index++) begin
+          marginal_s1[pol][index] <= (index % SubBlockSymbols == 0)
+              && cpr_fsync_marginal[pol][index/SubBlockSymbols];
+        end
+      end
     end
   end
 
@@ -170,17 +186,19 @@ module chd_fsync
   chd_fsync_align #(
       .SymbolsPerBeat(P)
   ) u_align (
-      .clk      (clk),
-      .step     (step),
-      .symbol_s1(symbol_s1),
-      .tag_s1   (tag_s1),
-      .swapped  (swapped),
-      .delay_x  (delay_x),
-      .select_x (select_x),
-      .select_y (select_y),
-      .tag_next (tag_next),
-      .symbol_a0(symbol_a0),
-      .tag_a0   (tag_a0)
+      .clk        (clk),
+      .step       (step),
+      .symbol_s1  (symbol_s1),
+      .marginal_s1(marginal_s1),
+      .tag_s1     (tag_s1),
+      .swapped    (swapped),
+      .delay_x    (delay_x),
+      .select_x   (select_x),
+      .select_y   (select_y),
+      .tag_next   (tag_next),
+      .symbol_a0  (symbol_a0),
+      .marginal_a0(marginal_a0),
+      .tag_a0     (tag_a0)
   );
 
   // Load the configuration with the aligned beat that carries its tag
@@ -220,6 +238,46 @@ module chd_fsync
     end
   end
 
+  // Mark the symbols from the first marginal flag of their pilot interval on,
+  // which take the offset of the next slot. A flag on the pilot or up to
+  // PilotReach symbols before it marks from the symbol after the pilot, because
+  // the sub-block that carries it can start before the pilot.
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      logic [PilotReach+P-1:0] history;
+      logic seen;
+      logic pending;
+      history = {marginal_a0[pol], marginal_tail_q[pol]};
+      seen = late_carry_q[pol];
+      pending = 1'b0;
+      for (int index = 0; index < P; index++) begin
+        if (index % SlotSymbols == 0 && (int'(beat_a0) & (SlotBeats - 1)) == 0) begin
+          pending = |history[index+:PilotReach+1];
+          seen = 1'b0;
+        end else begin
+          seen = seen || marginal_a0[pol][index] || pending;
+          pending = 1'b0;
+        end
+        late_a0[pol][index] = seen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_carry_q <= '0;
+      marginal_tail_q <= '0;
+    end else if (track_clear) begin
+      late_carry_q <= '0;
+      marginal_tail_q <= '0;
+    end else if (step) begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        late_carry_q[pol] <= late_a0[pol][P-1];
+        marginal_tail_q[pol] <= marginal_a0[pol][P-1-:PilotReach];
+      end
+    end
+  end
+
   for (genvar pol = 0; pol < Pols; pol++) begin : g_slip
     chd_fsync_slip #(
         .SymbolsPerBeat(P),
@@ -230,6 +288,7 @@ module chd_fsync
         .clear         (track_clear),
         .step          (step),
         .symbol_a0     (symbol_a0[pol]),
+        .late_a0       (late_a0[pol]),
         .beat_a0       (beat_a0),
         .tracked_a0    (tracked_a0),
         .start_a0      (start_a0),
@@ -244,6 +303,7 @@ module chd_fsync
   always_ff @(posedge clk) begin
     if (step) begin
       symbol_dl <= {symbol_dl[Hold-1:1], symbol_a0};
+      late_dl <= {late_dl[Hold-1:1], late_a0};
       beat_dl <= {beat_dl[Hold-1:1], beat_a0};
       tag_dl <= {tag_dl[Hold-1:1], tag_a0};
       mode_dl <= {mode_dl[Hold-1:1], cfg_active.mode};
@@ -269,6 +329,7 @@ module chd_fsync
       .clear         (ctl_dp_reset),
       .step          (step),
       .symbol_dl     (symbol_dl[Hold]),
+      .late_dl       (late_dl[Hold]),
       .beat_dl       (beat_dl[Hold]),
       .tracked_dl    (tracked_dl[Hold] && locked),
       .tag_dl        (tag_dl[Hold]),

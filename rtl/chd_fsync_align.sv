@@ -10,6 +10,7 @@ module chd_fsync_align
     input  logic                                           clk,
     input  logic                                           step,
     input  symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_s1,
+    input  logic      [      Pols-1:0][SymbolsPerBeat-1:0] marginal_s1,
     input  beat_tag_t                                      tag_s1,
     input  logic                                           swapped,
     input  logic      [DelayWidth-1:0]                     delay_x,
@@ -17,6 +18,7 @@ module chd_fsync_align
     input  logic      [    Delays-1:0]                     select_y,
     output beat_tag_t                                      tag_next,
     output symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_a0,
+    output logic      [      Pols-1:0][SymbolsPerBeat-1:0] marginal_a0,
     output beat_tag_t                                      tag_a0
 );
 
@@ -27,12 +29,17 @@ module chd_fsync_align
   beat_tag_t previous_tag_q;
   beat_tag_t older_tag_q;
   symbol_t [Pols-1:0][3*P-1:0] history;
+  logic [Pols-1:0][P-1:0] previous_marginal_q;
+  logic [Pols-1:0][P-1:0] older_marginal_q;
+  logic [Pols-1:0][3*P-1:0] marginal_history;
 
   // Keep the two previous beats
   always_ff @(posedge clk) begin
     if (step) begin
       previous_q <= symbol_s1;
       older_q <= previous_q;
+      previous_marginal_q <= marginal_s1;
+      older_marginal_q <= previous_marginal_q;
       previous_tag_q <= tag_s1;
       older_tag_q <= previous_tag_q;
     end
@@ -41,6 +48,7 @@ module chd_fsync_align
   always_comb begin
     for (int pol = 0; pol < Pols; pol++) begin
       history[pol] = {symbol_s1[pol], previous_q[pol], older_q[pol]};
+      marginal_history[pol] = {marginal_s1[pol], previous_marginal_q[pol], older_marginal_q[pol]};
     end
   end
 
@@ -62,13 +70,18 @@ module chd_fsync_align
       for (int pol = 0; pol < Pols; pol++) begin
         for (int index = 0; index < P; index++) begin
           symbol_t picked;
+          logic picked_marginal;
           picked = '0;
+          picked_marginal = 1'b0;
           for (int delay = 0; delay < Delays; delay++) begin
             if (pol == PolX ? select_x[delay] : select_y[delay]) begin
               picked = picked | history[pol^int'(swapped)][2*P+index-delay];
+              picked_marginal = picked_marginal
+                  | marginal_history[pol^int'(swapped)][2*P+index-delay];
             end
           end
-          symbol_a0[pol][index] <= picked;
+          symbol_a0[pol][index]   <= picked;
+          marginal_a0[pol][index] <= picked_marginal;
         end
       end
       tag_a0 <= tag_next;

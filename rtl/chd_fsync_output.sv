@@ -15,6 +15,7 @@ module chd_fsync_output
     input  logic                                                     clear,
     input  logic                                                     step,
     input  symbol_t   [           Pols-1:0][SymbolsPerBeat-1:0]      symbol_dl,
+    input  logic      [           Pols-1:0][SymbolsPerBeat-1:0]      late_dl,
     input  logic      [      BeatWidth-1:0]                          beat_dl,
     input  logic                                                     tracked_dl,
     input  beat_tag_t                                                tag_dl,
@@ -80,7 +81,7 @@ module chd_fsync_output
     return {symbol.im[EqWidth-1], symbol.re[EqWidth-1] ^ symbol.im[EqWidth-1]};
   endfunction
 
-  // Correct the offset of each slot and mark known symbols
+  // Correct the offset of each symbol and mark known symbols
   always_ff @(posedge clk) begin
     if (step) begin
       for (int index = 0; index < P; index++) begin
@@ -94,7 +95,10 @@ module chd_fsync_output
         training = slot == '0;
         pilot = (symbol == '0) && !training;
         for (int pol = 0; pol < Pols; pol++) begin
-          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], offset_table[pol][ring_slot]);
+          logic [1:0] quarters;
+          quarters = (tracked_dl && late_dl[pol][index]) ? offset_table[pol][ring_slot+1'b1]
+              : offset_table[pol][ring_slot];
+          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], quarters);
           reference_o1[pol][index] <= '0;
           if (tracked_dl && training) begin
             reference_o1[pol][index] <= pol == PolX ? WordX[symbol] : WordY[symbol];

@@ -15,6 +15,7 @@ module chd_fsync_slip
     input  logic                              clear,
     input  logic                              step,
     input  symbol_t [SymbolsPerBeat-1:0]      symbol_a0,
+    input  logic    [SymbolsPerBeat-1:0]      late_a0,
     input  logic    [     BeatWidth-1:0]      beat_a0,
     input  logic                              tracked_a0,
     input  logic                              start_a0,
@@ -26,20 +27,29 @@ module chd_fsync_slip
 
   localparam int P = SymbolsPerBeat;
   localparam int Window = 8;
+  localparam int Steps = Window - 1;
   localparam int SoftWidth = EqWidth + 1;
-  localparam int SumWidth = 18;
+  localparam int PathWidth = 18;
   localparam int TrainingBeat = (WordSymbols - 1) / P;
   localparam int TrainingFirst = (WordSymbols - Window) % P;
-  localparam int PrefixWidth = SumWidth + 1;
   localparam int TrainParts = 3;
+  localparam int RingWidth = $clog2(RingSlots);
+  localparam int SlotShift = $clog2(SlotSymbols);
+  localparam int LaneLast = (P > SlotSymbols) ? SlotSymbols : P;
+  localparam int ReadDepth = 2;
+  localparam int DecideDepth = ReadDepth + 2 * Steps + 2;
+
+  // Change penalties in soft-value units, where a clean QPSK pilot scores 1,024.
+  // A change inside a pilot interval that carrier recovery flagged as marginal
+  // costs little, because the flag itself is evidence of a slip there.
+  localparam int SlipPenalty = 1024;
+  localparam int MarginalPenalty = 64;
 
   typedef logic signed [SoftWidth-1:0] soft_t;
-  typedef logic signed [SoftWidth:0] cross_t;
-  typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [PrefixWidth-1:0] prefix_t;
-  typedef logic signed [PrefixWidth+1:0] compare_t;
   typedef logic signed [SoftWidth+1:0] part_t;
   typedef logic signed [SoftWidth+2:0] total_t;
+  typedef logic signed [PathWidth-1:0] path_t;
+  typedef logic [RingWidth-1:0] ring_index_t;
 
   soft_t [Window-1:0] train_u_p1;
   soft_t [Window-1:0] train_v_p1;
@@ -49,37 +59,36 @@ module chd_fsync_slip
   total_t train_v_p3;
   soft_t [3:1][SlotLanes-1:0] pilot_u_q;
   soft_t [3:1][SlotLanes-1:0] pilot_v_q;
-  cross_t [3:1][SlotLanes-1:0] pilot_a_q;
-  cross_t [3:1][SlotLanes-1:0] pilot_b_q;
   logic [4:1][SlotLanes-1:0] lane_valid_q;
   logic [3:1][SlotLanes-1:0] lane_training_q;
+  logic [4:1][SlotLanes-1:0] flag_valid_q;
+  logic [4:1][SlotLanes-1:0] flag_q;
+  ring_index_t [4:1][SlotLanes-1:0] lane_slot_q;
   logic [4:1] start_q;
-  sum_t [SlotLanes-1:0] lane_u;
-  sum_t [SlotLanes-1:0] lane_v;
-  sum_t [SlotLanes-1:0] lane_a;
-  sum_t [SlotLanes-1:0] lane_b;
+  soft_t [SlotLanes-1:0] value_u_q;
+  soft_t [SlotLanes-1:0] value_v_q;
 
-  sum_t running_u_q;
-  sum_t running_v_q;
-  sum_t running_a_q;
-  sum_t running_b_q;
-  sum_t [RingSlots-1:0] ring_u_q;
-  sum_t [RingSlots-1:0] ring_v_q;
-  sum_t [RingSlots-1:0] ring_a_q;
-  sum_t [RingSlots-1:0] ring_b_q;
-  logic [3:0] write_index_q;
+  soft_t [RingSlots-1:0] ring_u_q;
+  soft_t [RingSlots-1:0] ring_v_q;
+  logic [RingSlots-1:0] ring_flag_q;
   logic [3:0] written_q;
-  logic [SlotLanes-1:0][3:0] decide_slot_w;
 
-  prefix_t [SlotLanes-1:0][Window:1] prefix_u_d1;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_v_d1;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_a_d1;
-  prefix_t [SlotLanes-1:0][Window:1] prefix_b_d1;
-  logic [SlotLanes-1:0][7:0] pass_d2;
-  logic [SlotLanes-1:0][3:0][2:0] at_least_d2;
-  logic [SlotLanes-1:0][3:0][1:0] next_d3;
-  logic [4:1][SlotLanes-1:0] decide_q;
-  logic [4:1][SlotLanes-1:0][3:0] slot_q;
+  logic [DecideDepth:1][SlotLanes-1:0] decide_q;
+  ring_index_t [DecideDepth:1][SlotLanes-1:0] window_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Synthesis drops the slots and flags that later stages no longer read
+  soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_u_q;
+  soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_v_q;
+  logic [DecideDepth:ReadDepth][SlotLanes-1:0][Window-1:0] window_flag_q;
+  logic [Steps+1:1][SlotLanes-1:0][3:0] high_up_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  path_t [Steps:0][SlotLanes-1:0][3:0] metric_q;
+  path_t [Steps+1:1][SlotLanes-1:0][3:0] high_q;
+  path_t [Steps+1:1][SlotLanes-1:0][3:0] even_q;
+  logic [Steps+1:1][SlotLanes-1:0][3:0] far_q;
+  logic [SlotLanes-1:0][3:0][1:0] next_q;
   logic [1:0] offset_q;
 
   // Turn a known symbol back by its known quadrant
@@ -98,28 +107,28 @@ module chd_fsync_slip
     return value;
   endfunction
 
-  // Form the candidate combinations v - u and v + u of a known symbol
-  function automatic cross_t [1:0] cross_value(input symbol_t symbol, input logic [1:0] known);
-    cross_t re;
-    cross_t im;
-    cross_t [1:0] value;
-    re = (SoftWidth + 1)'(symbol.re) <<< 1;
-    im = (SoftWidth + 1)'(symbol.im) <<< 1;
-    case (known)
-      2'd0: value = {im, -re};
-      2'd1: value = {-re, -im};
-      2'd2: value = {-im, re};
-      default: value = {re, im};
-    endcase
-    return value;
-  endfunction
-
   function automatic logic [1:0] known_pilot(input logic [$clog2(SlotCount)-1:0] slot);
     return Pol ? SlotPilotsY[slot] : SlotPilotsX[slot];
   endfunction
 
   function automatic logic [1:0] known_word(input int index);
     return Pol ? WordY[index] : WordX[index];
+  endfunction
+
+  // Score of one slot for one offset
+  function automatic path_t score(input soft_t u, input soft_t v, input logic [1:0] state);
+    path_t value;
+    value = state[0] ? PathWidth'(v) : PathWidth'(u);
+    return state[1] ? -value : value;
+  endfunction
+
+  function automatic path_t penalty(input logic marginal);
+    return marginal ? PathWidth'(MarginalPenalty) : PathWidth'(SlipPenalty);
+  endfunction
+
+  // Symbol position of a lane's first symbol in the superframe
+  function automatic int lane_position(input logic [BeatWidth-1:0] beat, input int lane);
+    return (int'(beat) << $clog2(P)) + (lane << SlotShift);
   endfunction
 
   // Take the soft values of this beat's pilots and training tail
@@ -133,35 +142,36 @@ module chd_fsync_slip
         train_v_p1[symbol] <= value[1];
       end
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        int position;
-        logic [1:0] known;
+        logic  [1:0] known;
         soft_t [1:0] value;
-        cross_t [1:0] combined;
-        position = int'(beat_a0) * P + lane * SlotSymbols;
-        known = known_pilot($clog2(SlotCount)'(position / SlotSymbols));
+        known = known_pilot($clog2(SlotCount)'(lane_position(beat_a0, lane) >> SlotShift));
         value = soft_value(symbol_a0[lane*SlotSymbols%P], known);
-        combined = cross_value(symbol_a0[lane*SlotSymbols%P], known);
         pilot_u_q[1][lane] <= value[0];
         pilot_v_q[1][lane] <= value[1];
-        pilot_a_q[1][lane] <= combined[0];
-        pilot_b_q[1][lane] <= combined[1];
       end
     end
   end
 
+  // Mark the slots of the beat and their marginal flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_q <= '0;
       lane_training_q <= '0;
+      flag_valid_q <= '0;
+      flag_q <= '0;
+      lane_slot_q <= '0;
       start_q <= '0;
     end else if (clear) begin
       lane_valid_q <= '0;
       lane_training_q <= '0;
+      flag_valid_q <= '0;
+      flag_q <= '0;
+      lane_slot_q <= '0;
       start_q <= '0;
     end else if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
         int position;
-        position = int'(beat_a0) * P + lane * SlotSymbols;
+        position = lane_position(beat_a0, lane);
         if (P >= SlotSymbols) begin
           lane_valid_q[1][lane] <= tracked_a0;
           lane_training_q[1][lane] <= position == 0;
@@ -170,10 +180,16 @@ module chd_fsync_slip
               && (int'(beat_a0) == TrainingBeat || (position % SlotSymbols == 0 && position != 0));
           lane_training_q[1][lane] <= int'(beat_a0) == TrainingBeat;
         end
+        flag_valid_q[1][lane] <= tracked_a0;
+        flag_q[1][lane] <= late_a0[lane*SlotSymbols+LaneLast-1];
+        lane_slot_q[1][lane] <= RingWidth'(position >> SlotShift);
       end
       start_q[1] <= start_a0;
       lane_valid_q[4:2] <= lane_valid_q[3:1];
       lane_training_q[3:2] <= lane_training_q[2:1];
+      flag_valid_q[4:2] <= flag_valid_q[3:1];
+      flag_q[4:2] <= flag_q[3:1];
+      lane_slot_q[4:2] <= lane_slot_q[3:1];
       start_q[4:2] <= start_q[3:1];
     end
   end
@@ -197,231 +213,188 @@ module chd_fsync_slip
       train_v_p3 <= total_t'(train_v_p2[0]) + total_t'(train_v_p2[1]) + total_t'(train_v_p2[2]);
       pilot_u_q[3:2] <= pilot_u_q[2:1];
       pilot_v_q[3:2] <= pilot_v_q[2:1];
-      pilot_a_q[3:2] <= pilot_a_q[2:1];
-      pilot_b_q[3:2] <= pilot_b_q[2:1];
     end
   end
 
-  // Add up the slot values of the beat lane by lane, so that the ring update
-  // below needs one two-operand add per lane
+  // Pick the slot value of each lane
   always_ff @(posedge clk) begin
     if (step) begin
-      soft_t train_u;
-      soft_t train_v;
-      sum_t  sum_u;
-      sum_t  sum_v;
-      sum_t  sum_a;
-      sum_t  sum_b;
-      train_u = SoftWidth'(train_u_p3 >>> 3);
-      train_v = SoftWidth'(train_v_p3 >>> 3);
-      sum_u   = '0;
-      sum_v   = '0;
-      sum_a   = '0;
-      sum_b   = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        if (lane_valid_q[3][lane] && lane_training_q[3][lane]) begin
-          sum_u = sum_u + SumWidth'(train_u);
-          sum_v = sum_v + SumWidth'(train_v);
-          sum_a = sum_a + SumWidth'(train_v) - SumWidth'(train_u);
-          sum_b = sum_b + SumWidth'(train_v) + SumWidth'(train_u);
-        end else if (lane_valid_q[3][lane]) begin
-          sum_u = sum_u + SumWidth'(pilot_u_q[3][lane]);
-          sum_v = sum_v + SumWidth'(pilot_v_q[3][lane]);
-          sum_a = sum_a + SumWidth'(pilot_a_q[3][lane]);
-          sum_b = sum_b + SumWidth'(pilot_b_q[3][lane]);
+        if (lane_training_q[3][lane]) begin
+          value_u_q[lane] <= SoftWidth'(train_u_p3 >>> 3);
+          value_v_q[lane] <= SoftWidth'(train_v_p3 >>> 3);
+        end else begin
+          value_u_q[lane] <= pilot_u_q[3][lane];
+          value_v_q[lane] <= pilot_v_q[3][lane];
         end
-        lane_u[lane] <= sum_u;
-        lane_v[lane] <= sum_v;
-        lane_a[lane] <= sum_a;
-        lane_b[lane] <= sum_b;
       end
     end
   end
 
-  // Accumulate the slot values into the ring of running sums
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_u_q <= '0;
-      running_v_q <= '0;
-      running_a_q <= '0;
-      running_b_q <= '0;
-      ring_u_q <= '0;
-      ring_v_q <= '0;
-      ring_a_q <= '0;
-      ring_b_q <= '0;
-      write_index_q <= '0;
-      written_q <= '0;
-      decide_q[1] <= '0;
-      slot_q[1] <= '0;
-    end else if (clear) begin
-      running_u_q <= '0;
-      running_v_q <= '0;
-      running_a_q <= '0;
-      running_b_q <= '0;
-      ring_u_q <= '0;
-      ring_v_q <= '0;
-      ring_a_q <= '0;
-      ring_b_q <= '0;
-      write_index_q <= '0;
-      written_q <= '0;
-      decide_q[1] <= '0;
-      slot_q[1] <= '0;
-    end else if (step) begin
-      sum_t base_u;
-      sum_t base_v;
-      sum_t base_a;
-      sum_t base_b;
-      logic [3:0] index;
-      logic [3:0] count;
-      base_u = start_q[4] ? '0 : running_u_q;
-      base_v = start_q[4] ? '0 : running_v_q;
-      base_a = start_q[4] ? '0 : running_a_q;
-      base_b = start_q[4] ? '0 : running_b_q;
-      index  = start_q[4] ? 4'd0 : write_index_q;
-      count  = start_q[4] ? 4'd0 : written_q;
-      if (start_q[4]) begin
-        ring_u_q[0] <= '0;
-        ring_v_q[0] <= '0;
-        ring_a_q[0] <= '0;
-        ring_b_q[0] <= '0;
-      end
+  // Write the slot values and flags to the ring
+  always_ff @(posedge clk) begin
+    if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        decide_q[1][lane] <= 1'b0;
-        slot_q[1][lane]   <= index - 4'd7;
         if (lane_valid_q[4][lane]) begin
-          ring_u_q[index+4'd1] <= base_u + lane_u[lane];
-          ring_v_q[index+4'd1] <= base_v + lane_v[lane];
-          ring_a_q[index+4'd1] <= base_a + lane_a[lane];
-          ring_b_q[index+4'd1] <= base_b + lane_b[lane];
-          decide_q[1][lane] <= count >= 4'd7;
-          index = index + 4'd1;
-          if (count < 4'd8) count = count + 4'd1;
+          ring_u_q[lane_slot_q[4][lane]] <= value_u_q[lane];
+          ring_v_q[lane_slot_q[4][lane]] <= value_v_q[lane];
         end
       end
-      running_u_q <= base_u + lane_u[SlotLanes-1];
-      running_v_q <= base_v + lane_v[SlotLanes-1];
-      running_a_q <= base_a + lane_a[SlotLanes-1];
-      running_b_q <= base_b + lane_b[SlotLanes-1];
-      write_index_q <= index;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_flag_q <= '0;
+      written_q   <= '0;
+      decide_q[1] <= '0;
+      window_q[1] <= '0;
+    end else if (clear) begin
+      ring_flag_q <= '0;
+      written_q   <= '0;
+      decide_q[1] <= '0;
+      window_q[1] <= '0;
+    end else if (step) begin
+      logic [3:0] count;
+      count = start_q[4] ? 4'd0 : written_q;
+      if (start_q[4]) ring_flag_q <= '0;
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        decide_q[1][lane] <= 1'b0;
+        window_q[1][lane] <= lane_slot_q[4][lane] - RingWidth'(Steps);
+        if (flag_valid_q[4][lane]) begin
+          ring_flag_q[lane_slot_q[4][lane]] <= flag_q[4][lane];
+        end
+        if (lane_valid_q[4][lane]) begin
+          decide_q[1][lane] <= count >= 4'(Steps);
+          if (count < 4'(Window)) count = count + 4'd1;
+        end
+      end
       written_q <= count;
     end
   end
 
-  assign decide_slot_w = slot_q[1];
-
-  // Take differences of the running sums at their own width, because they wrap
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int lane = 0; lane < SlotLanes; lane++) begin
-        for (int m = 1; m <= Window; m++) begin
-          prefix_u_d1[lane][m] <= PrefixWidth'(sum_t'(ring_u_q[decide_slot_w[lane]+4'(m)]
-              - ring_u_q[decide_slot_w[lane]]));
-          prefix_v_d1[lane][m] <= PrefixWidth'(sum_t'(ring_v_q[decide_slot_w[lane]+4'(m)]
-              - ring_v_q[decide_slot_w[lane]]));
-          prefix_a_d1[lane][m] <= PrefixWidth'(sum_t'(ring_a_q[decide_slot_w[lane]+4'(m)]
-              - ring_a_q[decide_slot_w[lane]]));
-          prefix_b_d1[lane][m] <= PrefixWidth'(sum_t'(ring_b_q[decide_slot_w[lane]+4'(m)]
-              - ring_b_q[decide_slot_w[lane]]));
-        end
-      end
-    end
-  end
-
-  // Test every prefix for each sign of each difference
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int lane = 0; lane < SlotLanes; lane++) begin
-        logic [7:0] pass;
-        pass = '1;
-        for (int m = 1; m <= Window; m++) begin
-          if (prefix_u_d1[lane][m] <= 0) pass[0] = 1'b0;
-          if (prefix_u_d1[lane][m] >= 0) pass[1] = 1'b0;
-          if (prefix_v_d1[lane][m] <= 0) pass[2] = 1'b0;
-          if (prefix_v_d1[lane][m] >= 0) pass[3] = 1'b0;
-          if (prefix_a_d1[lane][m] <= 0) pass[4] = 1'b0;
-          if (prefix_a_d1[lane][m] >= 0) pass[5] = 1'b0;
-          if (prefix_b_d1[lane][m] <= 0) pass[6] = 1'b0;
-          if (prefix_b_d1[lane][m] >= 0) pass[7] = 1'b0;
-        end
-        pass_d2[lane] <= pass;
-      end
-    end
-  end
-
-  // Compare the full sums of the candidates in pairs, one addition each
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int lane = 0; lane < SlotLanes; lane++) begin
-        compare_t twice_u;
-        compare_t twice_v;
-        compare_t total_a;
-        compare_t total_b;
-        compare_t a_plus_b;
-        compare_t a_plus_2u;
-        compare_t twice_u_minus_b;
-        compare_t a_minus_b;
-        compare_t twice_v_minus_b;
-        compare_t twice_v_minus_a;
-        twice_u = compare_t'(prefix_u_d1[lane][Window]) <<< 1;
-        twice_v = compare_t'(prefix_v_d1[lane][Window]) <<< 1;
-        total_a = compare_t'(prefix_a_d1[lane][Window]);
-        total_b = compare_t'(prefix_b_d1[lane][Window]);
-        a_plus_b = total_a + total_b;
-        a_plus_2u = total_a + twice_u;
-        twice_u_minus_b = twice_u - total_b;
-        a_minus_b = total_a - total_b;
-        twice_v_minus_b = twice_v - total_b;
-        twice_v_minus_a = twice_v - total_a;
-        at_least_d2[lane][0] <= {twice_u_minus_b >= 0, a_plus_2u >= 0, a_plus_b >= 0};
-        at_least_d2[lane][1] <= {twice_v_minus_a >= 0, twice_v_minus_b >= 0, a_minus_b >= 0};
-        at_least_d2[lane][2] <= {twice_u_minus_b <= 0, a_plus_2u <= 0, a_plus_b <= 0};
-        at_least_d2[lane][3] <= {twice_v_minus_a <= 0, twice_v_minus_b <= 0, a_minus_b <= 0};
-      end
-    end
-  end
-
-  // Choose the next offset for each current offset, the lowest candidate on a tie
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int lane = 0; lane < SlotLanes; lane++) begin
-        logic [7:0] pass;
-        pass = pass_d2[lane];
-        for (int current = 0; current < 4; current++) begin
-          logic [2:0] candidate_pass;
-          logic [2:0] at_least;
-          logic [2:0] wins;
-          case (current)
-            0: candidate_pass = {pass[1], pass[7], pass[4]};
-            1: candidate_pass = {pass[3], pass[5], pass[7]};
-            2: candidate_pass = {pass[0], pass[6], pass[5]};
-            default: candidate_pass = {pass[2], pass[4], pass[6]};
-          endcase
-          at_least = at_least_d2[lane][current];
-          wins[0] = candidate_pass[0] && (!candidate_pass[1] || at_least[0])
-              && (!candidate_pass[2] || at_least[1]);
-          wins[1] = candidate_pass[1] && (!candidate_pass[0] || !at_least[0])
-              && (!candidate_pass[2] || at_least[2]);
-          wins[2] = candidate_pass[2] && (!candidate_pass[0] || !at_least[1])
-              && (!candidate_pass[1] || !at_least[2]);
-          if (wins[0]) next_d3[lane][current] <= 2'(current) + 2'd1;
-          else if (wins[1]) next_d3[lane][current] <= 2'(current) + 2'd3;
-          else if (wins[2]) next_d3[lane][current] <= 2'(current) + 2'd2;
-          else next_d3[lane][current] <= 2'(current);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decide_q[4:2] <= '0;
-      slot_q[4:2]   <= '0;
+      decide_q[DecideDepth:2] <= '0;
+      window_q[DecideDepth:2] <= '0;
     end else if (clear) begin
-      decide_q[4:2] <= '0;
-      slot_q[4:2]   <= '0;
+      decide_q[DecideDepth:2] <= '0;
+      window_q[DecideDepth:2] <= '0;
     end else if (step) begin
-      decide_q[4:2] <= decide_q[3:1];
-      slot_q[4:2]   <= slot_q[3:1];
+      decide_q[DecideDepth:2] <= decide_q[DecideDepth-1:1];
+      window_q[DecideDepth:2] <= window_q[DecideDepth-1:1];
+    end
+  end
+
+  // Read the window. Flag k belongs to the interval that ends at slot k.
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        ring_index_t first;
+        first = window_q[1][lane];
+        for (int slot = 0; slot < Window; slot++) begin
+          window_u_q[ReadDepth][lane][slot] <= ring_u_q[first+RingWidth'(slot)];
+          window_v_q[ReadDepth][lane][slot] <= ring_v_q[first+RingWidth'(slot)];
+          window_flag_q[ReadDepth][lane][slot] <= ring_flag_q[first+RingWidth'(slot)-1'b1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      window_u_q[DecideDepth-1:ReadDepth+1]  <= window_u_q[DecideDepth-2:ReadDepth];
+      window_v_q[DecideDepth-1:ReadDepth+1]  <= window_v_q[DecideDepth-2:ReadDepth];
+      window_flag_q[DecideDepth:ReadDepth+1] <= window_flag_q[DecideDepth-1:ReadDepth];
+    end
+  end
+
+  // Run the backward trellis over the window, each step in two stages. The first
+  // picks the better neighbour and the better of staying or a half turn, the
+  // second makes the final choice and adds the slot's score.
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int trellis_step = 1; trellis_step <= Steps + 1; trellis_step++) begin
+        for (int lane = 0; lane < SlotLanes; lane++) begin
+          path_t cost;
+          cost = penalty(window_flag_q[ReadDepth+2*trellis_step-2][lane][Steps+1-trellis_step]);
+          for (int state = 0; state < 4; state++) begin
+            path_t up;
+            path_t down;
+            path_t here;
+            path_t across;
+            path_t stay_margin;
+            up = metric_q[trellis_step-1][lane][(state+1)%4];
+            down = metric_q[trellis_step-1][lane][(state+3)%4];
+            here = metric_q[trellis_step-1][lane][state];
+            across = metric_q[trellis_step-1][lane][(state+2)%4];
+            stay_margin = here - across + (cost <<< 1);
+            high_q[trellis_step][lane][state] <= (up >= down) ? up : down;
+            high_up_q[trellis_step][lane][state] <= up >= down;
+            even_q[trellis_step][lane][state] <= (stay_margin < 0) ? across : here;
+            far_q[trellis_step][lane][state] <= stay_margin < 0;
+          end
+        end
+      end
+    end
+  end
+
+  // Start from the scores of the last slot
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        ring_index_t last;
+        last = window_q[1][lane] + RingWidth'(Steps);
+        for (int state = 0; state < 4; state++) begin
+          metric_q[0][lane][state] <= score(ring_u_q[last], ring_v_q[last], 2'(state));
+        end
+      end
+      for (int trellis_step = 1; trellis_step <= Steps; trellis_step++) begin
+        for (int lane = 0; lane < SlotLanes; lane++) begin
+          path_t cost;
+          cost = penalty(window_flag_q[ReadDepth+2*trellis_step-1][lane][Steps+1-trellis_step]);
+          for (int state = 0; state < 4; state++) begin
+            path_t here;
+            path_t margin;
+            path_t even_sum;
+            path_t high_sum;
+            here = score(
+              window_u_q[ReadDepth+2*trellis_step-1][lane][Steps-trellis_step],
+              window_v_q[ReadDepth+2*trellis_step-1][lane][Steps-trellis_step],
+              2'(state)
+            );
+            margin = even_q[trellis_step][lane][state] - high_q[trellis_step][lane][state]
+                + (far_q[trellis_step][lane][state] ? -cost : cost);
+            even_sum = here + even_q[trellis_step][lane][state]
+                - (far_q[trellis_step][lane][state] ? cost <<< 1 : '0);
+            high_sum = here + high_q[trellis_step][lane][state] - cost;
+            metric_q[trellis_step][lane][state] <= (margin >= 0) ? even_sum : high_sum;
+          end
+        end
+      end
+    end
+  end
+
+  // Choose the next offset for each current offset. On a tie the smaller change
+  // wins, and a quarter turn up wins over one down.
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        path_t cost;
+        cost = penalty(window_flag_q[DecideDepth-1][lane][0]);
+        for (int current = 0; current < 4; current++) begin
+          path_t margin;
+          logic  far;
+          logic  keep_even;
+          far = far_q[Steps+1][lane][current];
+          margin = even_q[Steps+1][lane][current] - high_q[Steps+1][lane][current]
+              + (far ? -cost : cost);
+          keep_even = far ? margin > 0 : margin >= 0;
+          if (keep_even) next_q[lane][current] <= 2'(current) + (far ? 2'd2 : 2'd0);
+          else if (high_up_q[Steps+1][lane][current]) next_q[lane][current] <= 2'(current) + 2'd1;
+          else next_q[lane][current] <= 2'(current) + 2'd3;
+        end
+      end
     end
   end
 
@@ -443,11 +416,11 @@ module chd_fsync_slip
       current = start_q[4] ? initial_offset : offset_q;
       total   = '0;
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        if (decide_q[4][lane]) begin
-          next   = next_d3[lane][current];
+        if (decide_q[DecideDepth][lane]) begin
+          next   = next_q[lane][current];
           change = next - current;
           total  = total + (change == 2'd2 ? 3'd2 : change == 2'd0 ? 3'd0 : 3'd1);
-          offset_table[slot_q[4][lane]] <= next;
+          offset_table[window_q[DecideDepth][lane]] <= next;
           current = next;
         end
       end

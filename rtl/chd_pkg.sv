@@ -29,6 +29,9 @@ package chd_pkg;
   localparam int QamUnit = 256;
   localparam int QpskLevel = 512;
 
+  // Carrier phase sub-block
+  localparam int SubBlockSymbols = 8;
+
   // Lanes and polarizations
   localparam int Lanes = 4;
   localparam int LaneXi = 0;

@@ -144,6 +144,7 @@ module chd_top
   logic signed [15:0] cpr_foe_slope;
   logic cpr_fsync_valid;
   symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol;
+  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal;
   beat_tag_t cpr_fsync_tag;
 
   logic fsync_mimo_singularity;
@@ -277,21 +278,22 @@ module chd_top
   chd_cpr #(
       .SymbolsPerBeat(P)
   ) u_cpr (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .ctl_dp_reset    (ctl_dp_reset),
-      .ctl_dp_commit   (ctl_dp_commit),
-      .ctl_cpr_cfg     (ctl_cpr_cfg),
-      .ctl_cpr_ctrl    (ctl_cpr_ctrl),
-      .foe_cpr_valid   (foe_cpr_valid),
-      .foe_cpr_polar   (foe_cpr_polar),
-      .foe_cpr_tag     (foe_cpr_tag),
-      .cpr_foe_valid   (cpr_foe_valid),
-      .cpr_foe_slope   (cpr_foe_slope),
-      .cpr_fsync_valid (cpr_fsync_valid),
-      .cpr_fsync_symbol(cpr_fsync_symbol),
-      .cpr_fsync_tag   (cpr_fsync_tag),
-      .cpr_ctl_status  (cpr_ctl_status)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .ctl_dp_reset      (ctl_dp_reset),
+      .ctl_dp_commit     (ctl_dp_commit),
+      .ctl_cpr_cfg       (ctl_cpr_cfg),
+      .ctl_cpr_ctrl      (ctl_cpr_ctrl),
+      .foe_cpr_valid     (foe_cpr_valid),
+      .foe_cpr_polar     (foe_cpr_polar),
+      .foe_cpr_tag       (foe_cpr_tag),
+      .cpr_foe_valid     (cpr_foe_valid),
+      .cpr_foe_slope     (cpr_foe_slope),
+      .cpr_fsync_valid   (cpr_fsync_valid),
+      .cpr_fsync_symbol  (cpr_fsync_symbol),
+      .cpr_fsync_marginal(cpr_fsync_marginal),
+      .cpr_fsync_tag     (cpr_fsync_tag),
+      .cpr_ctl_status    (cpr_ctl_status)
   );
 
   chd_fsync #(
@@ -305,6 +307,7 @@ module chd_top
       .ctl_fsync_ctrl        (ctl_fsync_ctrl),
       .cpr_fsync_valid       (cpr_fsync_valid),
       .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_marginal    (cpr_fsync_marginal),
       .cpr_fsync_tag         (cpr_fsync_tag),
       .fsync_mimo_singularity(fsync_mimo_singularity),
       .fsync_llr_valid       (fsync_llr_valid),

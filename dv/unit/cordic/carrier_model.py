@@ -16,6 +16,7 @@ CPR_OUTPUT = (False, 13, 14, 12, 5, 4, True)
 PHASOR_INPUT = 291
 INNER_LIMIT = 586
 OUTER_LIMIT = 948
+MARGIN_LIMIT = 6144
 
 
 def wrap(value, bits):
@@ -254,6 +255,9 @@ class CprPol:
                 self.carry = 0
             previous = np.concatenate([[self.last_estimate], estimate[:-1]])
             difference = wrap(estimate - previous, 14)
+            marginal = np.abs(difference) >= MARGIN_LIMIT
+            if restart:
+                marginal[0] = False
             prefix = np.cumsum(difference)
             unwrapped = (self.carry + prefix) & 0xFFFF
             self.carry = int(unwrapped[-1])
@@ -262,7 +266,7 @@ class CprPol:
             corrected = (hphase - rotation) & 0xFFF
             x, y, _ = cordic(hmag, np.zeros_like(hmag), corrected, CPR_OUTPUT)
             advance = int(prefix[-1] - prefix[0]) if restart else int(prefix[-1])
-            result = (saturate(x, 12), saturate(y, 12), advance, unwrapped)
+            result = (saturate(x, 12), saturate(y, 12), advance, unwrapped, marginal)
             self.tail_x = hx[-3:].copy()
             self.tail_y = hy[-3:].copy()
             self.tail_mag = np.asarray(hmag)[-12:].copy()

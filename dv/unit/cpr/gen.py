@@ -92,6 +92,7 @@ def main(qam=False):
     loop_cycles = [c for c, row in enumerate(schedule) if row[3]]
     breaks = []
     last_difference = -1
+    flagged = 0
     for cycle, (valid, index, reset, _) in enumerate(schedule):
         if reset:
             for pol in pols:
@@ -121,7 +122,8 @@ def main(qam=False):
             slopes.append((cycle + slope_latency, model.cpr_slope(results[0][2], results[1][2])))
         if not flushed_out:
             outputs.append((cycle + output_latency, released, results[0][0], results[0][1],
-                            results[1][0], results[1][1]))
+                            results[1][0], results[1][1], results[0][4], results[1][4]))
+            flagged += int(results[0][4].sum() + results[1][4].sum())
 
     with open(os.path.join(args.out, "schedule.txt"), "w") as handle:
         for valid, index, reset, loop_reset in schedule:
@@ -132,8 +134,8 @@ def main(qam=False):
             values = np.concatenate([mag[0, s], phase[0, s], mag[1, s], phase[1, s]])
             handle.write(" ".join(str(int(v)) for v in values) + "\n")
     with open(os.path.join(args.out, "expected.txt"), "w") as handle:
-        for cycle, released, x0, y0, x1, y1 in outputs:
-            values = np.concatenate([x0, y0, x1, y1])
+        for cycle, released, x0, y0, x1, y1, m0, m1 in outputs:
+            values = np.concatenate([x0, y0, x1, y1, m0, m1])
             handle.write(f"{cycle} {released} " + " ".join(str(int(v)) for v in values) + "\n")
     with open(os.path.join(args.out, "slopes.txt"), "w") as handle:
         for cycle, slope in slopes:
@@ -144,7 +146,7 @@ def main(qam=False):
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
         handle.write(f"{1 if qam else 0}\n")
     print(f"cpr gen: {len(schedule)} cycles, {len(outputs)} expected output beats, "
-          f"{len(slopes)} expected slopes")
+          f"{len(slopes)} expected slopes, {flagged} marginal sub-blocks")
 
 
 if __name__ == "__main__":

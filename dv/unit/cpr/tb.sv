@@ -26,6 +26,7 @@ module tb
   logic signed [15:0] cpr_foe_slope;
   logic cpr_fsync_valid;
   symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol;
+  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal;
   beat_tag_t cpr_fsync_tag;
   cpr_status_t cpr_ctl_status;
 
@@ -44,15 +45,17 @@ module tb
       .cpr_foe_valid   (cpr_foe_valid),
       .cpr_foe_slope   (cpr_foe_slope),
       .cpr_fsync_valid (cpr_fsync_valid),
-      .cpr_fsync_symbol(cpr_fsync_symbol),
-      .cpr_fsync_tag   (cpr_fsync_tag),
+      .cpr_fsync_symbol  (cpr_fsync_symbol),
+      .cpr_fsync_marginal(cpr_fsync_marginal),
+      .cpr_fsync_tag     (cpr_fsync_tag),
       .cpr_ctl_status  (cpr_ctl_status)
   );
 
   // Stimulus and expected values
   int beat_data[MaxBeats][4*P];
   int schedule[MaxCycles][4];
-  int expected[MaxBeats][2+4*P];
+  localparam int ExpectedWidth = 2 + 4 * P + 2 * P / SubBlockSymbols;
+  int expected[MaxBeats][ExpectedWidth];
   int slopes[MaxBeats][2];
   int beats;
   int cycles;
@@ -96,7 +99,7 @@ module tb
     while (expected_count < MaxBeats && $fscanf(
         handle, "%d", expected[expected_count][0]
     ) == 1) begin
-      for (int i = 1; i < 2 + 4 * P; i++)
+      for (int i = 1; i < ExpectedWidth; i++)
       if ($fscanf(handle, "%d", expected[expected_count][i]) != 1)
         $fatal(1, "cpr: short expected line");
       expected_count++;
@@ -228,6 +231,11 @@ module tb
             for (int n = 0; n < P; n++) begin
               if (int'(cpr_fsync_symbol[pol][n].re) != expected[out_index][2+2*pol*P+n]
                   || int'(cpr_fsync_symbol[pol][n].im) != expected[out_index][2+2*pol*P+P+n])
+                mismatches++;
+            end
+            for (int b = 0; b < P / SubBlockSymbols; b++) begin
+              if (int'(cpr_fsync_marginal[pol][b])
+                  != expected[out_index][2+4*P+pol*P/SubBlockSymbols+b])
                 mismatches++;
             end
           end

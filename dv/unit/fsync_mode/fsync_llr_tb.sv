@@ -8,6 +8,7 @@ module tb
 
   localparam int P = SymbolsPerBeat;
   localparam int SymbolBits = Pols * P * $bits(symbol_t);
+  localparam int FlagBits = Pols * P / SubBlockSymbols;
   localparam int LlrLatency = 5;
 
   logic clk = 1'b0;
@@ -20,6 +21,7 @@ module tb
   llr_ctrl_t ctl_llr_ctrl;
   logic cpr_fsync_valid = 1'b0;
   symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol = '0;
+  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal = '0;
   beat_tag_t cpr_fsync_tag = '0;
   logic fsync_mimo_singularity;
   logic fsync_llr_valid;
@@ -48,6 +50,7 @@ module tb
       .ctl_fsync_ctrl        (ctl_fsync_ctrl),
       .cpr_fsync_valid       (cpr_fsync_valid),
       .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_marginal    (cpr_fsync_marginal),
       .cpr_fsync_tag         (cpr_fsync_tag),
       .fsync_mimo_singularity(fsync_mimo_singularity),
       .fsync_llr_valid       (fsync_llr_valid),
@@ -152,6 +155,7 @@ module tb
     int in_beat;
     int out_beat;
     logic [SymbolBits-1:0] value;
+    logic [FlagBits-1:0] flags;
     int total;
     int status_handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -174,7 +178,7 @@ module tb
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     for (int cycle = 0; cycle < total; cycle++) begin
-      if ($fscanf(stimulus, "%h %h %h %h\n", valid, in_beat, out_beat, value) != 4) begin
+      if ($fscanf(stimulus, "%h %h %h %h %h\n", valid, in_beat, out_beat, flags, value) != 5) begin
         $fatal(1, "stimulus line %0d unreadable", cycle);
       end
       ctl_dp_commit <= '0;
@@ -190,6 +194,7 @@ module tb
       cpr_fsync_tag.in_beat <= 16'(in_beat);
       cpr_fsync_tag.out_beat <= 16'(out_beat);
       cpr_fsync_symbol <= value;
+      cpr_fsync_marginal <= flags;
       if (cycle % 2000 == 0) begin
         $display("tb: cycle %0d of %0d, locked %0d, %0d demapper beats, %0d in 16QAM", cycle,
                  total, fsync_ctl_status.locked, llr_beats, new_mode_beats);

@@ -52,6 +52,7 @@ module tb #(
   logic signed [15:0] cpr_foe_slope;
   logic cpr_fsync_valid;
   symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol;
+  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal;
   beat_tag_t cpr_fsync_tag;
   cpr_status_t cpr_ctl_status;
 
@@ -158,8 +159,9 @@ module tb #(
       .cpr_foe_valid   (cpr_foe_valid),
       .cpr_foe_slope   (cpr_foe_slope),
       .cpr_fsync_valid (cpr_fsync_valid),
-      .cpr_fsync_symbol(cpr_fsync_symbol),
-      .cpr_fsync_tag   (cpr_fsync_tag),
+      .cpr_fsync_symbol  (cpr_fsync_symbol),
+      .cpr_fsync_marginal(cpr_fsync_marginal),
+      .cpr_fsync_tag     (cpr_fsync_tag),
       .cpr_ctl_status  (cpr_ctl_status)
   );
 
@@ -174,6 +176,7 @@ module tb #(
       .ctl_fsync_ctrl        (ctl_fsync_ctrl),
       .cpr_fsync_valid       (cpr_fsync_valid),
       .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_marginal    (cpr_fsync_marginal),
       .cpr_fsync_tag         (cpr_fsync_tag),
       .fsync_mimo_singularity(fsync_mimo_singularity),
       .fsync_llr_valid       (fsync_llr_valid),
