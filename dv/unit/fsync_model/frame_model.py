@@ -157,28 +157,85 @@ def score(u, v, offset):
     return [u, v, -u, -v][offset % 4]
 
 
-def decide(u, v, initial):
-    """Offset per slot by the windowed change-point rule, and slips counted."""
+SLIP_PENALTY = 1024
+MARGINAL_PENALTY = 64
+PILOT_REACH = 7
+
+
+def penalty(flag):
+    return MARGINAL_PENALTY if flag else SLIP_PENALTY
+
+
+def select(metric, state, cost):
+    """First trellis stage: better neighbour, and staying against a half turn."""
+    up = metric[(state + 1) % 4]
+    down = metric[(state + 3) % 4]
+    here = metric[state]
+    across = metric[(state + 2) % 4]
+    far = here - across + 2 * cost < 0
+    return max(up, down), up >= down, across if far else here, far
+
+
+def next_offset(u, v, flags, slot, current):
+    """Offset of a slot given the offset before it, by the backward trellis over its window."""
+    metric = [score(u[slot + WINDOW - 1], v[slot + WINDOW - 1], state) for state in range(4)]
+    for k in range(WINDOW - 2, -1, -1):
+        cost = penalty(flags[slot + k])
+        new = []
+        for state in range(4):
+            high, _, even, far = select(metric, state, cost)
+            here = score(u[slot + k], v[slot + k], state)
+            margin = even - high + (-cost if far else cost)
+            new.append(here + even - (2 * cost if far else 0) if margin >= 0 else here + high - cost)
+        metric = new
+    cost = penalty(flags[slot - 1] if slot >= 1 else False)
+    high, high_up, even, far = select(metric, current, cost)
+    margin = even - high + (-cost if far else cost)
+    if (margin > 0) if far else (margin >= 0):
+        return (current + 2) % 4 if far else current
+    return (current + 1) % 4 if high_up else (current + 3) % 4
+
+
+def marginal_slots(marginal):
+    """Slots whose pilot interval holds a marginal flag after its pilot."""
+    late = late_marks(marginal)
+    return late[SLOT - 1::SLOT].copy()
+
+
+def late_marks(marginal):
+    """Symbols from the first marginal flag of their pilot interval on. A flag on the
+    pilot or up to PILOT_REACH symbols before it counts from the symbol after the pilot."""
+    marginal = np.asarray(marginal, dtype=bool)
+    late = np.zeros(len(marginal), dtype=bool)
+    seen = False
+    pending = False
+    for index in range(len(marginal)):
+        if index % SLOT == 0:
+            pending = bool(marginal[max(0, index - PILOT_REACH):index + 1].any())
+            seen = False
+        else:
+            seen = seen or bool(marginal[index]) or pending
+            pending = False
+        late[index] = seen
+    return late
+
+
+def decide(u, v, initial, flags=None):
+    """Offset per slot by the quadrant trellis, and slips counted."""
     count = len(u)
+    if flags is None:
+        flags = np.zeros(count, dtype=bool)
     offsets = np.zeros(count, dtype=np.int64)
     current = initial
     slips = 0
     changes = []
     for slot in range(count - WINDOW + 1):
-        best = None
-        for step in (1, 3, 2):
-            candidate = (current + step) % 4
-            diff = np.array([score(u[slot + k], v[slot + k], candidate) - score(u[slot + k], v[slot + k], current)
-                             for k in range(WINDOW)])
-            prefix = np.cumsum(diff)
-            if np.all(prefix > 0):
-                if best is None or prefix[-1] > best[1]:
-                    best = (candidate, prefix[-1])
-        if best is not None:
-            change = (best[0] - current) % 4
+        chosen = next_offset(u, v, flags, slot, current)
+        if chosen != current:
+            change = (chosen - current) % 4
             slips += 2 if change == 2 else 1
-            changes.append((slot, best[0]))
-            current = best[0]
+            changes.append((slot, chosen))
+            current = chosen
         offsets[slot] = current
     offsets[count - WINDOW + 1:] = current
     return offsets, slips, changes
@@ -197,10 +254,18 @@ def two_pilot_rule(u, v, initial):
     return slips
 
 
-def fsync_output(rx_re, rx_im, pol, offsets, diff_from, mode):
+def symbol_offsets(offsets, late):
+    """Offset applied to each symbol: its slot's, or the next slot's from a marginal flag on."""
+    slot = np.arange(len(late)) // SLOT
+    following = np.minimum(slot + 1, len(offsets) - 1)
+    return np.where(late, offsets[following], offsets[slot])
+
+
+def fsync_output(rx_re, rx_im, pol, offsets, diff_from, mode, late=None):
     """Expected output symbols of one polarization from aligned received symbols."""
-    slot = np.arange(len(rx_re)) // SLOT
-    re, im = turn_back(rx_re, rx_im, offsets[slot])
+    if late is None:
+        late = np.zeros(len(rx_re), dtype=bool)
+    re, im = turn_back(rx_re, rx_im, symbol_offsets(offsets, late))
     if diff_from >= 0 and mode == 0:
         mask = np.tile(data_mask(), len(rx_re) // SUPERFRAME)
         mask &= np.arange(len(rx_re)) // SUPERFRAME >= diff_from

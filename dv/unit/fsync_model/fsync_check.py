@@ -10,6 +10,44 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import frame_model as fm  # noqa: E402
 
 
+def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
+    """Corrupted data symbols per slip, each given to the nearest slip of its polarization."""
+    length = corrupted.shape[1]
+    mask = np.tile(fm.data_mask(), length // fm.SUPERFRAME)
+    model = (applied != rotation) & mask & covered
+    worst = 0
+    for pol in range(2):
+        at = np.array(sorted(position for slip_pol, position, _ in slips if slip_pol == pol))
+        if len(at) == 0:
+            continue
+        bounds = np.concatenate(([0], (at[:-1] + at[1:]) // 2 + 1, [length]))
+        for index, position in enumerate(at):
+            region = slice(bounds[index], bounds[index + 1])
+            got = int(corrupted[pol, region].sum())
+            want = int(model[pol, region].sum())
+            worst = max(worst, got)
+            print(f"check: slip on pol {pol} at {position}: {got} corrupted data symbols (model {want})",
+                  flush=True)
+            if not covered[position]:
+                fail(f"slip at {position} fell outside the compared output")
+            if got != want:
+                fail(f"slip at {position}: {got} corrupted data symbols, model {want}")
+            if got > 128:
+                fail(f"slip at {position} corrupted {got} data symbols")
+    stray = int(corrupted.sum()) - int(model.sum())
+    print(f"check: at most {worst} corrupted data symbols per slip, "
+          f"model slips {int(expected['model_slips'])}, injected {int(expected['injected_slips'])}",
+          flush=True)
+    if stray:
+        fail(f"{stray} corrupted data symbols more than the model")
+    if int(expected["model_slips"]) != int(expected["injected_slips"]):
+        if int(expected["require_count"]):
+            fail("the slip count differs from the injected slips")
+        else:
+            print("check: the slip count differs from the injected slips, which this test reports "
+                  "without failing", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -37,6 +75,12 @@ def main():
     tracked_beats = 0
     position = None
     corrupted = np.zeros((2, length), dtype=bool)
+    count_offsets = int(expected.get("count_offsets", 0))
+    if count_offsets:
+        rx_re = expected["rx_re"].astype(np.int64)
+        rx_im = expected["rx_im"].astype(np.int64)
+        rotation = expected["rotation"].astype(np.int64)
+        applied = expected["applied"].astype(np.int64)
     covered = np.zeros(length, dtype=bool)
 
     def fail(message):
@@ -114,6 +158,17 @@ def main():
                 fail(f"symbols pol {pol} at position {position}, indices {bad[:8]}, "
                      f"got {re[pol, bad[0]]},{im[pol, bad[0]]} expected {exp_re[pol, position + bad[0]]},"
                      f"{exp_im[pol, position + bad[0]]}")
+            if count_offsets:
+                # Offset each output symbol was turned back by, against the channel's
+                window_n = slice(position, position + p)
+                found = np.full(p, -1)
+                for quarters in range(3, -1, -1):
+                    t_re, t_im = fm.turn_back(rx_re[pol, window_n], rx_im[pol, window_n], quarters)
+                    found = np.where((t_re == re[pol]) & (t_im == im[pol]), quarters, found)
+                if np.any(found < 0):
+                    fail(f"pol {pol} at position {position}: output is no turn of the received symbol")
+                corrupted[pol, window_n] = (found != rotation[pol, window_n]) & exp_mask
+                continue
             # Corrupted data symbols against the transmitted data
             decoded = (diff_from >= 0) & (np.arange(position, position + p) // sf >= diff_from)
             if mode == 0:
@@ -135,6 +190,9 @@ def main():
         position += p
 
     print(f"check: {tracked_beats} tracked beats compared, {checked} checks", flush=True)
+    if count_offsets:
+        check_offsets(slips, corrupted, covered, rotation, applied, expected, fail)
+        slips = []
     for pol, at, quarters in slips:
         region = slice(max(0, at - 2 * sf // 4), min(length, at + sf // 4))
         count = int(corrupted[pol, region].sum())

@@ -33,6 +33,11 @@ def defaults():
         "diff_from": None,
         "clear_frame": -1,
         "mode_from": None,
+        "flag_slips": 0,
+        "spurious_flags": 0.0,
+        "spurious_from": 4,
+        "count_offsets": 0,
+        "require_count": 0,
     }
 
 
@@ -91,24 +96,44 @@ def build(scenario, out, seed, symbols_per_beat):
         in_re[i] = rx_re[source[i], offsets[i]:offsets[i] + beats * p]
         in_im[i] = rx_im[source[i], offsets[i]:offsets[i] + beats * p]
 
+    # Marginal flags of carrier recovery on the sub-block grid of each input stream
+    marginal = np.zeros((2, length), dtype=bool)
+    for i in range(2):
+        pol = source[i]
+        if scenario["spurious_flags"] > 0:
+            first = scenario["spurious_from"] * sf
+            grid = np.arange(offsets[i] + ((first - offsets[i]) // 8 + 1) * 8, length, 8)
+            marginal[pol, grid[rng.random(len(grid)) < scenario["spurious_flags"]]] = True
+        if scenario["flag_slips"]:
+            for slip_pol, position, _ in scenario["slips"]:
+                if slip_pol == pol:
+                    marginal[pol, offsets[i] + (position - offsets[i] + 4) // 8 * 8] = True
+    print(f"gen: {int(marginal.sum())} marginal flags", flush=True)
+    in_flags = np.zeros((2, beats * p), dtype=bool)
+    for i in range(2):
+        in_flags[i] = marginal[source[i], offsets[i]:offsets[i] + beats * p]
+
     # Expected corrected streams in transmit coordinates
     expected_re = np.zeros((2, length), dtype=np.int64)
     expected_im = np.zeros((2, length), dtype=np.int64)
     model_slips = 0
     final_offset = [0, 0]
+    applied = np.zeros((2, length), dtype=np.int8)
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol)
-        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol])
+        late = fm.late_marks(marginal[pol])
+        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]))
+        applied[pol] = fm.symbol_offsets(slot_offsets, late)
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
         print(f"gen: pol {pol} model changes {changes}, two-pilot rule would count {old}", flush=True)
         expected_re[pol], expected_im[pol] = fm.fsync_output(
-            rx_re[pol], rx_im[pol], pol, slot_offsets, diff_from, mode)
+            rx_re[pol], rx_im[pol], pol, slot_offsets, diff_from, mode, late)
         if scenario["mode_from"] is not None:
             # No differential decoding from the 16QAM superframes on
             switch = scenario["mode_from"] * sf
-            plain_re, plain_im = fm.fsync_output(rx_re[pol], rx_im[pol], pol, slot_offsets, -1, 1)
+            plain_re, plain_im = fm.fsync_output(rx_re[pol], rx_im[pol], pol, slot_offsets, -1, 1, late)
             expected_re[pol, switch:] = plain_re[switch:]
             expected_im[pol, switch:] = plain_im[switch:]
 
@@ -117,7 +142,10 @@ def build(scenario, out, seed, symbols_per_beat):
              tx_re=tx_re, tx_im=tx_im, data_q=data_q, start=start, slips=np.array(scenario["slips"]).reshape(-1, 3),
              diff_from=diff_from, mode=mode,
              mode_from=-1 if scenario["mode_from"] is None else scenario["mode_from"], expect_lock=scenario["expect_lock"], ahead=max(1, p // 32),
-             beats_per_frame=sf // p)
+             beats_per_frame=sf // p, count_offsets=scenario["count_offsets"],
+             require_count=scenario["require_count"],
+             rx_re=rx_re.astype(np.int16), rx_im=rx_im.astype(np.int16), rotation=rotation.astype(np.int8),
+             applied=applied, model_slips=model_slips, injected_slips=slip_total)
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
@@ -141,6 +169,7 @@ def build(scenario, out, seed, symbols_per_beat):
                 slips_after_clear += 2 if quarters % 4 == 2 else 1
 
     # Cycle stimulus with optional idle cycles
+    flag_digits = (2 * (p // 8) + 3) // 4
     lines = []
     beat = 0
     cycle = 0
@@ -149,7 +178,7 @@ def build(scenario, out, seed, symbols_per_beat):
     clear_cycle = -1
     while beat < beats:
         if scenario["bubbles"] > 0 and rng.random() < scenario["bubbles"]:
-            lines.append(f"0 0000 0000 {0:0{12 * p}x}")
+            lines.append(f"0 0000 0000 {0:0{flag_digits}x} {0:0{12 * p}x}")
         else:
             if beat == scenario["reset_beat"]:
                 reset_cycle = cycle
@@ -159,7 +188,11 @@ def build(scenario, out, seed, symbols_per_beat):
                 clear_cycle = cycle
             chunk = slice(beat * p, (beat + 1) * p)
             value = fm.to_hex_symbols(in_re[:, chunk], in_im[:, chunk])
-            lines.append(f"1 {beat & 0xFFFF:04x} {beat & 0xFFFF:04x} {value:0{12 * p}x}")
+            flags = 0
+            for i in reversed(range(2)):
+                for block in reversed(range(p // 8)):
+                    flags = (flags << 1) | int(in_flags[i, beat * p + 8 * block])
+            lines.append(f"1 {beat & 0xFFFF:04x} {beat & 0xFFFF:04x} {flags:0{flag_digits}x} {value:0{12 * p}x}")
             beat += 1
         cycle += 1
     if commit_beat >= 0:
@@ -202,7 +235,13 @@ def build(scenario, out, seed, symbols_per_beat):
             handle.write(f"{key} {value}\n")
     print(f"gen: start {start}, {beats} beats in {len(lines)} cycles, injected slips {slip_total}, "
           f"model slips {model_slips}", flush=True)
-    if scenario["expect_lock"] and model_slips != slip_total:
+    if scenario["count_offsets"]:
+        # The check compares the model's count with the injected one after the run
+        params["expect_slips"] = model_slips
+        with open(os.path.join(out, "params.txt"), "w") as handle:
+            for key, value in params.items():
+                handle.write(f"{key} {value}\n")
+    elif scenario["expect_lock"] and model_slips != slip_total:
         print("gen: the model does not count the injected slips", flush=True)
         sys.exit(1)
 
