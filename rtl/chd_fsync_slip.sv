@@ -40,9 +40,10 @@ module chd_fsync_slip
   localparam int DecideDepth = ReadDepth + 2 * Steps + 2;
 
   // Change penalties in soft-value units, where a clean QPSK pilot scores 1,024.
-  // A change inside a pilot interval that carrier recovery flagged as marginal
-  // costs little, because the flag itself is evidence of a slip there.
-  localparam int SlipPenalty = 1024;
+  // The slip penalty keeps false changes below 1.4e-9 per slot at the QPSK bit
+  // error rate of 2e-2. A change in a pilot interval that carrier recovery
+  // flagged as marginal costs little, because the flag is evidence of a slip.
+  localparam int SlipPenalty = 1152;
   localparam int MarginalPenalty = 64;
 
   typedef logic signed [SoftWidth-1:0] soft_t;
@@ -91,7 +92,7 @@ module chd_fsync_slip
   logic [SlotLanes-1:0][3:0][1:0] next_q;
   logic [1:0] offset_q;
 
-  // Turn a known symbol back by its known quadrant
+  // Undo the known quadrant
   function automatic soft_t [1:0] soft_value(input symbol_t symbol, input logic [1:0] known);
     soft_t re;
     soft_t im;
@@ -115,7 +116,7 @@ module chd_fsync_slip
     return Pol ? WordY[index] : WordX[index];
   endfunction
 
-  // Score of one slot for one offset
+  // Score one slot for one offset
   function automatic path_t score(input soft_t u, input soft_t v, input logic [1:0] state);
     path_t value;
     value = state[0] ? PathWidth'(v) : PathWidth'(u);
@@ -126,12 +127,12 @@ module chd_fsync_slip
     return marginal ? PathWidth'(MarginalPenalty) : PathWidth'(SlipPenalty);
   endfunction
 
-  // Symbol position of a lane's first symbol in the superframe
+  // Locate a lane's first symbol
   function automatic int lane_position(input logic [BeatWidth-1:0] beat, input int lane);
     return (int'(beat) << $clog2(P)) + (lane << SlotShift);
   endfunction
 
-  // Take the soft values of this beat's pilots and training tail
+  // Take pilot and tail values
   always_ff @(posedge clk) begin
     if (step) begin
       for (int symbol = 0; symbol < Window; symbol++) begin
@@ -152,7 +153,7 @@ module chd_fsync_slip
     end
   end
 
-  // Mark the slots of the beat and their marginal flags
+  // Mark slots and flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_q <= '0;
@@ -194,7 +195,7 @@ module chd_fsync_slip
     end
   end
 
-  // Sum the training tail in two levels of three
+  // Sum the training tail
   always_ff @(posedge clk) begin
     if (step) begin
       for (int part = 0; part < TrainParts; part++) begin
@@ -216,7 +217,7 @@ module chd_fsync_slip
     end
   end
 
-  // Pick the slot value of each lane
+  // Pick each lane's value
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
@@ -231,7 +232,7 @@ module chd_fsync_slip
     end
   end
 
-  // Write the slot values and flags to the ring
+  // Write the slot ring
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
@@ -286,7 +287,7 @@ module chd_fsync_slip
     end
   end
 
-  // Read the window. Flag k belongs to the interval that ends at slot k.
+  // Read the window and flags
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
@@ -309,9 +310,7 @@ module chd_fsync_slip
     end
   end
 
-  // Run the backward trellis over the window, each step in two stages. The first
-  // picks the better neighbour and the better of staying or a half turn, the
-  // second makes the final choice and adds the slot's score.
+  // Run the backward trellis
   always_ff @(posedge clk) begin
     if (step) begin
       for (int trellis_step = 1; trellis_step <= Steps + 1; trellis_step++) begin
@@ -339,7 +338,7 @@ module chd_fsync_slip
     end
   end
 
-  // Start from the scores of the last slot
+  // Start from the last slot
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
@@ -375,8 +374,8 @@ module chd_fsync_slip
     end
   end
 
-  // Choose the next offset for each current offset. On a tie the smaller change
-  // wins, and a quarter turn up wins over one down.
+  // Choose each next offset. On a tie the smaller change wins, and a quarter
+  // turn up wins over one down.
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
@@ -398,7 +397,7 @@ module chd_fsync_slip
     end
   end
 
-  // Apply the decisions in slot order and count the slips
+  // Apply decisions in slot order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;

@@ -157,7 +157,7 @@ def score(u, v, offset):
     return [u, v, -u, -v][offset % 4]
 
 
-SLIP_PENALTY = 1024
+SLIP_PENALTY = 1152
 MARGINAL_PENALTY = 64
 PILOT_REACH = 7
 
