@@ -90,7 +90,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Quarter sums
+  // Form quarter sums
   quarter_t [2*Quarters-1:0] pair_x_q;
   quarter_t [2*Quarters-1:0] pair_y_q;
   quarter_t [Quarters-1:0] quarter_x_q;
@@ -122,7 +122,7 @@ module chd_cpr_pol
     end
   end
 
-  // Look-ahead hold and window sums
+  // Hold and sum windows
   logic window_valid;
   logic [Blocks-1:0][WindowWidth-1:0] window_x;
   logic [Blocks-1:0][WindowWidth-1:0] window_y;
@@ -144,7 +144,7 @@ module chd_cpr_pol
       .window_y     (window_y)
   );
 
-  // Hold the symbols of the held beat beside the quarter sums
+  // Hold the beat's symbols
   polar_t [P-1:0] held_polar_q;
   polar_t [P-1:0] released_polar_q;
 
@@ -155,7 +155,7 @@ module chd_cpr_pol
     released_polar_q <= held_polar_q;
   end
 
-  // Fourth-power angle per sub-block
+  // Take fourth-power angles
   logic [Blocks-1:0] angle_valid;
   logic [Blocks-1:0][EstimateWidth-1:0] estimate;
 
@@ -190,7 +190,7 @@ module chd_cpr_pol
         .out_side (side)
     );
 
-    // Divide the fourth-power angle by four
+    // Divide the angle by four
     assign estimate[b] = EstimateWidth'($signed(angle) >>> 2);
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -200,7 +200,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Blind phase search for 16QAM
+  // Search phases for 16QAM
   logic [Blocks-1:0][EstimateWidth-1:0] search_estimate;
   logic search_selected;
 
@@ -227,7 +227,7 @@ module chd_cpr_pol
       .out_data(search_selected)
   );
 
-  // Unwrap across sub-blocks and beats
+  // Unwrap the phase
   logic unwrap_valid;
   logic unwrap_restarted;
   logic [Blocks-1:0][15:0] unwrapped;
@@ -255,7 +255,7 @@ module chd_cpr_pol
 
   assign slope_valid = unwrap_valid;
 
-  // Delay the symbols to the correction
+  // Delay the symbols
   polar_t [P-1:0] correct_polar;
 
   chd_cpr_delay #(
@@ -268,7 +268,7 @@ module chd_cpr_pol
       .out_data(correct_polar)
   );
 
-  // Correct each phase in polar form
+  // Correct each phase
   logic corrected_valid_q;
   logic [P-1:0][MagWidth-1:0] corrected_mag_q;
   phase_t [P-1:0] corrected_phase_q;
@@ -301,12 +301,12 @@ module chd_cpr_pol
   assign unused_unwrapped = ^{unwrapped, unwrap_restarted};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Back to Cartesian form
+  // Return to Cartesian form
   logic [P-1:0] cartesian_valid;
   logic [P-1:0][OutWidth-1:0] cartesian_x;
   logic [P-1:0][OutWidth-1:0] cartesian_y;
 
-  // The marginal flag of each sub-block rides with its first symbol
+  // Carry flags as side band
   logic [Blocks-1:0] cartesian_side;
 
   for (genvar n = 0; n < P; n++) begin : g_cartesian
@@ -349,7 +349,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Saturate to the symbol width
+  // Saturate the symbols
   function automatic logic signed [EqWidth-1:0] saturate(logic signed [OutWidth-1:0] value);
     if (value > OutWidth'((1 << (EqWidth - 1)) - 1)) begin
       return EqWidth'((1 << (EqWidth - 1)) - 1);

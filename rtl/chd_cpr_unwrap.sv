@@ -50,7 +50,7 @@ module chd_cpr_unwrap #(
     end
   end
 
-  // Wrapped differences, the last estimate carried from the previous beat
+  // Form wrapped differences
   estimate_t last_estimate_q;
   advance_t [Levels:0][Blocks-1:0] prefix_q;
   logic [Levels:0] valid_q;
@@ -87,12 +87,12 @@ module chd_cpr_unwrap #(
     end
   end
 
-  // Carry the marginal flags beside the prefix sum
+  // Carry the marginal flags
   always_ff @(posedge clk) begin
     marginal_q[Levels:1] <= marginal_q[Levels-1:0];
   end
 
-  // Parallel prefix sum
+  // Sum the prefixes
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     localparam int Span = 1 << (level - 1);
     for (genvar b = 0; b < Blocks; b++) begin : g_block

@@ -111,7 +111,7 @@ module chd_fsync
   assign search_clear = ctl_dp_reset || ctl_fsync_ctrl.search_restart;
   assign track_clear = search_clear || !locked;
 
-  // Register the input beat and number it within the superframe
+  // Number the input beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_s1 <= '0;
@@ -201,7 +201,7 @@ module chd_fsync
       .tag_a0     (tag_a0)
   );
 
-  // Load the configuration with the aligned beat that carries its tag
+  // Load the committed configuration
   chd_cfg_commit #(
       .Width    ($bits(fsync_cfg_t)),
       .OutDomain(1'b1)
@@ -216,7 +216,7 @@ module chd_fsync
       .cfg_active   (cfg_active)
   );
 
-  // Track from the first superframe start after lock
+  // Track from a superframe start
   assign beat_next = beat_s1 - sf_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,10 +238,9 @@ module chd_fsync
     end
   end
 
-  // Mark the symbols from the first marginal flag of their pilot interval on,
-  // which take the offset of the next slot. A flag on the pilot or up to
-  // PilotReach symbols before it marks from the symbol after the pilot, because
-  // the sub-block that carries it can start before the pilot.
+  // Mark symbols after a flag. A flag on a pilot or up to PilotReach symbols
+  // before it marks from the symbol after the pilot, because the sub-block that
+  // carries it can start before the pilot.
   always_comb begin
     for (int pol = 0; pol < Pols; pol++) begin
       logic [PilotReach+P-1:0] history;
@@ -299,7 +298,7 @@ module chd_fsync
     );
   end
 
-  // Hold the aligned beats behind the pilot decisions
+  // Hold beats for the decisions
   always_ff @(posedge clk) begin
     if (step) begin
       symbol_dl <= {symbol_dl[Hold-1:1], symbol_a0};
@@ -346,7 +345,7 @@ module chd_fsync
       .errors_o2     (errors_o2)
   );
 
-  // Start the output once the hold line is full
+  // Start once the line is full
   assign filled = fill_q == FillWidth'(LookAhead);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -390,7 +389,7 @@ module chd_fsync
     end
   end
 
-  // Report the pilots and pilot errors of each count step
+  // Report each step's counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsync_ctl_status.pilot_error_increment <= '0;
@@ -407,7 +406,7 @@ module chd_fsync
     return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
   endfunction
 
-  // Report the tag of a coming superframe start
+  // Report the coming start tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsync_ctl_status.sf_out_beat  <= '0;

@@ -52,7 +52,7 @@ module chd_fsync_align
     end
   end
 
-  // Tag of the input beat that held symbol 0 of output X
+  // Pick the tag of symbol 0
   always_comb begin
     if (delay_x == '0) begin
       tag_next = tag_s1;

@@ -56,7 +56,7 @@ module chd_fsync_output
     return (value == most_negative) ? ~value : -value;
   endfunction
 
-  // Turn a symbol clockwise by a number of quarter turns
+  // Turn back by quarter turns
   function automatic symbol_t turn_back(input symbol_t symbol, input logic [1:0] quarters);
     symbol_t result;
     case (quarters)
@@ -81,7 +81,7 @@ module chd_fsync_output
     return {symbol.im[EqWidth-1], symbol.re[EqWidth-1] ^ symbol.im[EqWidth-1]};
   endfunction
 
-  // Correct the offset of each symbol and mark known symbols
+  // Correct offsets, mark known symbols
   always_ff @(posedge clk) begin
     if (step) begin
       for (int index = 0; index < P; index++) begin
@@ -116,7 +116,7 @@ module chd_fsync_output
     end
   end
 
-  // Decode against the previous data symbol and check the pilots
+  // Decode and check pilots
   always_ff @(posedge clk) begin
     if (step) begin
       logic [PilotCountWidth-1:0] pilots;
