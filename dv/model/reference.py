@@ -346,6 +346,8 @@ class FrequencyOffset:
 class CarrierPhase:
     """chd_cpr: Viterbi-Viterbi (QPSK) or blind phase search (16QAM), unwrapped."""
 
+    MARGIN_LIMIT = 3 * math.pi / 16
+
     def __init__(self, symbols, mode="qpsk"):
         self.symbols = symbols
         self.mode = mode
@@ -355,6 +357,7 @@ class CarrierPhase:
         self.last_estimate = np.zeros(2)
         self.carry = np.zeros(2)
         self.slope = 0.0
+        self.marginal = None
 
     def phasors(self, beat):
         return np.exp(4j * np.angle(beat))
@@ -409,6 +412,7 @@ class CarrierPhase:
         # Unwrap across sub-blocks and beats
         steps = wrap(np.diff(np.concatenate((self.last_estimate[:, None], estimates), axis=1),
                              axis=1), np.pi / 2)
+        self.marginal = np.abs(steps) >= self.MARGIN_LIMIT
         cumulative = np.cumsum(steps, axis=1)
         unwrapped = self.carry[:, None] + cumulative
         self.carry = unwrapped[:, -1]
@@ -430,6 +434,7 @@ class FrameSync:
         self.diff_decode = diff_decode
         self.threshold = threshold
         self.stream = [[], []]
+        self.flags = [[], []]
         self.words = [np.diff(framing.training_quadrants(pol)) % 4 for pol in range(2)]
         self.word_quadrants = [framing.training_quadrants(pol) for pol in range(2)]
         self.pilot_quadrants = []
@@ -496,6 +501,38 @@ class FrameSync:
             self.offsets = rotations
             self.next_output = by_word[0][1] + 2 * framing.SUPERFRAME
 
+    SLIP_PENALTY = 1.125
+    MARGINAL_PENALTY = 1.0 / 16
+    PILOT_REACH = 7
+
+    @staticmethod
+    def late_marks(flags):
+        """Symbols from the first marginal flag of their pilot interval on."""
+        late = np.zeros(len(flags), dtype=bool)
+        seen = pending = False
+        for index in range(len(flags)):
+            if index % 64 == 0:
+                pending = bool(np.any(flags[max(0, index - FrameSync.PILOT_REACH):index + 1]))
+                seen = False
+            else:
+                seen = seen or bool(flags[index]) or pending
+                pending = False
+            late[index] = seen
+        return late
+
+    @staticmethod
+    def next_offset(window, flagged, current, scale):
+        """Offset of a window's first slot by the backward quadrant trellis, given the one before.
+
+        window holds the eight slots' scores per offset, flagged[k] the interval that ends at slot k."""
+        distance = np.array([[min((a - b) % 4, (b - a) % 4) for b in range(4)] for a in range(4)])
+        costs = scale * np.where(flagged, FrameSync.MARGINAL_PENALTY, FrameSync.SLIP_PENALTY)
+        metric = window[-1].astype(float)
+        for k in range(len(window) - 2, -1, -1):
+            metric = window[k] + np.max(metric[None, :] - costs[k + 1] * distance, axis=1)
+        total = metric - costs[0] * distance[current]
+        return int(np.argmax(total)) if total.max() > total[current] else current
+
     def scores(self, symbols, quadrants):
         turned = symbols * (1j ** (-quadrants))
         u = turned.real + turned.imag
@@ -509,9 +546,15 @@ class FrameSync:
         for word in range(2):
             pol, position = self.lock[word]
             base = start + (position - self.lock[0][1])
-            symbols = np.array(self.stream[pol][base:base + framing.SUPERFRAME + 8 * 64])
+            symbols = np.array(self.stream[pol][base:base + framing.SUPERFRAME + 9 * 64])
+            lead = 64 if base >= 64 else 0
+            flags = np.array(self.flags[pol][base - lead:base + framing.SUPERFRAME + 9 * 64], dtype=bool)
+            late = self.late_marks(flags)
+            previous_flag = bool(late[lead - 1]) if lead else False
+            late = late[lead:]
+            slot_flags = late[63::64]
             slot_scores = []
-            for slot in range(128 + 8):
+            for slot in range(128 + 9):
                 index = 64 * slot
                 if slot % 128 == 0:
                     known = symbols[index + 56:index + 64]
@@ -521,20 +564,21 @@ class FrameSync:
                     reference = self.pilot_quadrants[word][slot % 128 - 1]
                     slot_scores.append(self.scores(symbols[index:index + 1], reference)[:, 0])
             slot_scores = np.array(slot_scores)
+            scale = float(np.mean(np.max(np.abs(slot_scores), axis=1)))
             offset = self.offsets[word]
-            for slot in range(128):
-                window = slot_scores[slot:slot + 8]
-                best, best_sum = None, 0.0
-                for candidate in ((offset + 1) % 4, (offset - 1) % 4, (offset + 2) % 4):
-                    change = window[:, candidate] - window[:, offset]
-                    prefix = np.cumsum(change)
-                    if np.all(prefix > 0) and prefix[-1] > best_sum:
-                        best, best_sum = candidate, prefix[-1]
-                if best is not None:
-                    self.slips += min((best - offset) % 4, (offset - best) % 4)
+            offsets = np.zeros(129, dtype=np.int64)
+            for slot in range(129):
+                flagged = np.concatenate(([previous_flag if slot == 0 else slot_flags[slot - 1]],
+                                          slot_flags[slot:slot + 7]))
+                best = self.next_offset(slot_scores[slot:slot + 8], flagged, offset, scale)
+                if slot < 128:
+                    if best != offset:
+                        self.slips += min((best - offset) % 4, (offset - best) % 4)
                     offset = best
-                section = symbols[64 * slot:64 * slot + 64]
-                out[word, 64 * slot:64 * slot + 64] = section * (1j ** (-offset))
+                offsets[slot] = best if slot == 128 else offset
+            slot_of = np.arange(framing.SUPERFRAME) // 64
+            applied = np.where(late[:framing.SUPERFRAME], offsets[slot_of + 1], offsets[slot_of])
+            out[word] = symbols[:framing.SUPERFRAME] * (1j ** (-applied))
             self.offsets[word] = offset
 
         # Undo differential encoding on data symbols
@@ -546,18 +590,24 @@ class FrameSync:
                 out[word, data] = out[word, data] * (1j ** (-previous))
         return out, kinds == framing.KIND_DATA
 
-    def process(self, beat):
-        """Append a beat; returns a list of (symbols (2, 8192), data mask) superframes."""
+    def process(self, beat, marginal=None):
+        """Append a beat and the marginal flags of its sub-blocks; returns a list of
+        (symbols (2, 8192), data mask) superframes."""
         for pol in range(2):
             self.stream[pol].extend(beat[pol])
+            flags = np.zeros(len(beat[pol]), dtype=bool)
+            if marginal is not None:
+                flags[::8] = marginal[pol]
+            self.flags[pol].extend(flags)
         if self.lock is None:
             if not self.search_enable:
                 self.stream = [[], []]
+                self.flags = [[], []]
             elif len(self.stream[0]) % (framing.SUPERFRAME // 4) < self.symbols:
                 self.acquire()
             return []
         ready = []
-        needed = self.next_output + framing.SUPERFRAME + 8 * 64 + 16
+        needed = self.next_output + framing.SUPERFRAME + 9 * 64 + 16
         while min(len(self.stream[0]), len(self.stream[1])) >= needed:
             ready.append(self.superframe(self.next_output))
             self.next_output += framing.SUPERFRAME
@@ -701,7 +751,7 @@ class Chain:
             if corrected is None:
                 continue
             self.frequency.fine_update(self.carrier.slope)
-            for superframe, mask in self.frame.process(corrected):
+            for superframe, mask in self.frame.process(corrected, self.carrier.marginal):
                 llr = self.demapper.process(superframe, mask, self.known)
                 self.superframes.append((superframe, mask, llr))
 
