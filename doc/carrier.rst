@@ -409,7 +409,15 @@ For each beat:
 ``U_b`` is the unwrapped phase of sub-block ``b`` modulo a full turn, LSB
 2π/65536. A phase step of more than π/4 between neighbouring sub-blocks is
 read as the nearest one, so a real step of that size shows as a π/2 slip,
-which chd_fsync corrects. The phase slope of the beat is
+which chd_fsync corrects.
+
+A decision with ``|d_b| ≥ 6,144`` (3π/16, within π/16 of the ambiguity) is
+marginal, and sub-block ``b`` is flagged on ``cpr_fsync_marginal``. The flag
+of sub-block 0 of a restarted beat is cleared, because its difference is taken
+against zero. The flag travels with the first symbol of its sub-block through
+the output CORDIC, so it leaves with the beat's symbols. chd_fsync uses the
+flags to weigh and locate quadrant changes (Frame synchronizer, section
+Marginal flags). The phase slope of the beat is
 ``sat_16((D_X + D_Y) >>> 1)``, where ``D_X`` and ``D_Y`` are the
 ``D_(P/8-1)`` of the two polarizations.
 
@@ -475,6 +483,9 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
    * - ``cpr_fsync_valid``, ``cpr_fsync_symbol``, ``cpr_fsync_tag``
      - out
      - corrected Cartesian symbols, ``symbol_t [2][P]``
+   * - ``cpr_fsync_marginal``
+     - out
+     - marginal unwrap flag per polarization and sub-block, ``[2][P/8]``
    * - ``cpr_ctl_status.phase_slope``
      - out
      - last phase slope, same value as ``cpr_foe_slope``
@@ -512,6 +523,8 @@ Errors and limits
      - ``cpr_foe_slope`` saturates at ±32,767
    * - phase step above π/4 between sub-blocks
      - unwrapped as a π/2 slip
+   * - wrapped step of 3π/16 or more between sub-blocks
+     - sub-block flagged as marginal
    * - corrected coordinate beyond 12 bits
      - saturates
 
@@ -570,9 +583,10 @@ this page.
        coarse estimate over 32 QPSK windows at random offsets stays within
        2·10^-5 turn per symbol
    * - ``cpr``
-     - QPSK output and slopes against the model with 500 kHz combined
-       linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
-       and soft reset in traffic
+     - QPSK output, marginal flags and slopes against the model with 500 kHz
+       combined linewidth at 64 GBd, phase continuity over a long run,
+       ``loop_reset`` and soft reset in traffic. At 16 dB the run raises only
+       one marginal flag, so the flag path is checked on few events
    * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
        ``cpr_loop_qam_p32``
      - the same runs at P = 32

@@ -4,8 +4,8 @@ Frame synchronizer (chd_fsync)
 chd_fsync finds the superframe in the carrier-corrected symbol stream, resolves
 the polarization swap and the quadrant ambiguity of each output, aligns
 symbol 0 of every superframe to index 0 of an output beat, corrects cycle
-slips from the pilots and marks every symbol as data, pilot or training for
-the demapper. The framing it relies on is defined in *Framing and modulation*
+slips from the pilots with the help of the marginal-unwrap flags of carrier
+recovery, and marks every symbol as data, pilot or training for the demapper. The framing it relies on is defined in *Framing and modulation*
 (``doc/framing.rst``).
 
 Throughout this page ``P`` is ``SymbolsPerBeat``, ``NB = 8192 / P`` is the
@@ -32,27 +32,29 @@ line fills.
      - ``LookAhead`` (beats)
      - Hold line (flops)
    * - 16
-     - 31
-     - 43
-     - 32,480
+     - 35
+     - 61
+     - 48,952
    * - 32
-     - 15
-     - 27
-     - 37,896
+     - 17
+     - 43
+     - 65,720
    * - 64
-     - 7
-     - 19
-     - 49,824
+     - 8
+     - 34
+     - 100,502
    * - 128
      - 4
-     - 16
-     - 80,405
+     - 30
+     - 173,907
 
-``LookAhead = Span + 12`` at every ``P``. ``Span`` is the largest number of
-beats from the beat holding the first symbol of a pilot slot to the beat that
-completes the last slot of that slot's decision window (see Offset
-decision), which is ``512 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``.
-The other 12 steps are fixed:
+``LookAhead = Span + 26`` at every ``P``. ``Span`` is the largest number of
+beats from the beat holding the first symbol of a slot to the beat that
+completes the last slot of the next slot's decision window (see Offset
+decision), which is ``576 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``.
+The next slot's decision is needed because a change located at a marginal flag
+turns the end of a slot by the next slot's offset. The other 26 steps are
+fixed:
 
 .. list-table::
    :header-rows: 1
@@ -62,34 +64,41 @@ The other 12 steps are fixed:
      - Reason
    * - alignment
      - 1
-     - swap, deskew and barrel shift of the input beat
+     - swap, deskew and barrel shift of the input beat and its flags
    * - soft values
      - 4
      - the training-tail average takes three adder stages before its slot
        value joins the pilots of the beat
-   * - running sums
+   * - slot ring
      - 1
-     - each slot is written as running sums of ``u``, ``v``, ``v - u`` and
-       ``v + u``, so that every prefix of a window is one difference
+     - each slot value and flag is written to a ring of 16 slots
+   * - window read
+     - 1
+     - the eight slot values and flags of a window are read from the ring
+   * - trellis
+     - 14
+     - seven backward steps of two compare-and-select levels each
    * - decision
-     - 4
-     - ring read and prefix differences, prefix and candidate tests, choice
-       of the next offset, application in slot order
+     - 2
+     - the choice of the next offset for each current offset
+   * - application
+     - 1
+     - the decisions applied in slot order
    * - output
      - 2
      - offset correction, then differential decoding and the pilot check
 
 The aligned beats wait for their decisions in a hold line of
-``Span + 9`` beats, which the alignment and output stages complete. Each
-beat of it holds both polarizations (``48 P`` bits) with the beat number,
-tag, mode, ``diff_decode`` and tracking flag, which is the flop count in the
-table. At ``P = 128`` the nine fixed beats of the hold line cost 55,665 flops
-and the window's four beats 24,740. Each stage keeps to the timing rule of
+``Span + 23`` beats, which the alignment and output stages complete. Each
+beat of it holds both polarizations (``48 P`` bits), one flag mark per symbol
+and polarization (``2 P`` bits), the beat number, tag, mode, ``diff_decode``
+and tracking flag, which is the flop count in the table. At ``P = 128`` the
+hold line is 27 beats of 6,441 flops. Each stage keeps to the timing rule of
 one carry-propagate add, or one compare-and-select level, per cycle at
 575 MHz. The training-tail average alone needs three adder stages, and the
-pilots of a beat wait for it because the running sums are written in slot
-order. You should therefore count on 16 beats of look-ahead at ``P = 128``,
-not the two pilot spacings alone.
+pilots of a beat wait for it because slot values are written in slot order.
+You should therefore count on 30 beats of look-ahead at ``P = 128``, not the
+two pilot spacings alone.
 
 Acquisition
 -----------
@@ -188,51 +197,93 @@ The four offset scores of the slot are ``s(0) = u``, ``s(1) = v``,
 ``v`` over training symbols 56 to 63, shifted right by 3 (arithmetic, so
 rounded toward minus infinity).
 
+Marginal flags
+^^^^^^^^^^^^^^
+
+chd_cpr raises ``cpr_fsync_marginal`` for a sub-block whose unwrap decision
+was marginal (Carrier recovery, section Unwrapping). The flag marks the first
+symbol of that sub-block and is aligned with the symbols. The pilot interval
+of slot ``j`` holds its symbols after pilot ``j``, ``n = 64 j + 1`` to
+``64 j + 63``. A flag on the pilot itself or on one of the seven symbols
+before it counts as a flag on ``n = 64 j + 1``, because the sub-block that
+carries it can start before the pilot. Slot ``j`` is flagged when its pilot
+interval holds a flag, and each symbol of the interval from the first flag on
+is marked. The training slot (``j = 0``) is treated the same way.
+
 Offset decision
 ^^^^^^^^^^^^^^^
 
 Each output keeps its current offset ``c``, loaded at lock with the rotation
 found at the peak. Slot ``p`` is decided once slots ``p`` to ``p + 7`` are
-known (a window of ``W = 8`` slots). For a candidate offset ``r ≠ c`` let
-``D[k] = s_(p+k)(r) - s_(p+k)(c)`` for ``k = 0 .. 7``. The candidate passes
-when every prefix sum ``D[0] + ... + D[m-1]``, ``m = 1 .. 8``, is greater than
-zero, which is the condition for a single change of offset at slot ``p`` to be
-more likely than no change or a change at any later slot of the window. Among
-the passing candidates the one with the largest full sum is taken (on a tie,
-in the order ``c + 1``, ``c - 1``, ``c + 2``). If a candidate is taken the
-offset becomes ``r`` from slot ``p`` on, which is the first disagreeing pilot,
-and the slip count rises by the circular distance from ``c`` to ``r`` (1, or 2
-for a half turn). Otherwise ``c`` is kept. Every symbol of slot ``p`` is turned
-back by the offset decided for slot ``p``.
+known (a window of ``W = 8`` slots). The decision is the first state of the
+best path through a four-state trellis over the window, one state per offset,
+which allows any number of changes inside the window. A path ``r_0 … r_7``
+scores ``Σ s_(p+k)(r_k)`` less a penalty for every change. A change between
+slots ``k`` and ``k + 1`` costs ``T_k`` per quarter turn (a half turn costs
+``2 T_k``), with ``T_k = 64`` when slot ``k`` is flagged and ``T_k = 1,152``
+otherwise. The change from ``c`` to ``r_0`` costs ``T_(p-1)`` in the same way.
+
+The trellis runs backwards from the last slot. With ``F_7(r) = s_(p+7)(r)``,
+each step forms
+
+``F_k(r) = s_(p+k)(r) + max(F_(k+1)(r), F_(k+1)(r ± 1) - T, F_(k+1)(r + 2) - 2 T)``
+
+with ``T = T_(p+k)``, in two stages. The first takes the larger of
+``F(r + 1)`` and ``F(r - 1)``, and the larger of ``F(r)`` and
+``F(r + 2) - 2 T``. The second compares the two with ``T`` and adds the
+slot's score. The next offset is the ``r`` with the largest
+``F_0(r) - T_(p-1) · d(c, r)``, where ``d`` is the circular distance. On a tie
+the smaller change wins, and ``c + 1`` wins over ``c - 1``. The sums stay
+within 18 bits. The decision is formed for all four values of ``c`` at once,
+and the decisions are applied in slot order, as every slot needs the offset
+decided for the slot before it.
+
+If the offset of slot ``p`` differs from that of slot ``p - 1``, the slip
+count rises by the circular distance (1, or 2 for a half turn). The change
+takes effect at the first marked symbol of slot ``p - 1``, or at pilot ``p``
+when slot ``p - 1`` is not flagged. Every symbol of slot ``p - 1`` before
+that point keeps the offset of slot ``p - 1``.
 
 The decisions start at the first superframe that begins after lock, with
-slot 0. The earlier slots are not used.
+slot 0. The earlier slots are not used, and slot 0 takes no flag from the
+slot before it.
 
 Error rates
 ^^^^^^^^^^^
 
 For QPSK at a bit error rate of 2×10\ :sup:`-2`, ``A / σ = 2.054`` per
-component. One pilot reads ±90° wrong with a probability of 0.0196 per
-direction. Under the rule above a false change needs the window sum of eight
-``D`` values, each of mean ``-2A`` and deviation ``2σ``, to be positive, so
-its probability per slot is at most ``2 Q(√8 × 2.054) = 6.2×10^-9`` (a half
-turn is below 10\ :sup:`-15`). That is below one false slip in 10\ :sup:`8`
-pilots. These figures are computed, not measured. The unit test
-``fsync_false_slip`` (``make test``) runs 40 superframes of QPSK at this bit
-error rate and requires a slip count of zero. Its generator also applies a
-rule that confirms a change at the next pilot to the same pilots, which
-counts 22 false slips there (``P = 16``, seed 1).
+component, and a clean pilot scores ``2 A`` (1,024). For a pilot on offset
+``c`` the difference ``s(c ± 1) - s(c)`` has mean ``-2 A`` and deviation
+``2 σ``. Without flags, a false change of ``m`` slots followed by a return
+needs the sum of ``m`` differences to exceed ``2 T``, and a false lasting
+change needs the sum over the window to exceed ``T``. With ``T = 1,152`` the
+sum of these probabilities over ``m = 1 … 7`` and both directions is
+1.4×10\ :sup:`-9` per slot. A genuine excursion of ``m`` pilots without flags
+is missed with a probability of 0.995, 0.64, 0.19 and 0.036 for ``m`` = 1 to
+4. With both ends flagged (``T = 64``) a single-pilot excursion is missed with
+a probability of 0.036 and a two-pilot one with 0.003, and a noisy pilot can
+also turn a single-pilot excursion into the wrong change. These figures are
+computed, not measured.
 
-A real slip between pilots ``p - 1`` and ``p`` is applied at pilot ``p``
-unless pilot ``p`` itself reads against it, which has a probability of about
-0.02. It is then applied at pilot ``p + 1``. In the first case at most 63
-data symbols keep the old offset, in the second at most 126. Only two
+The unit test ``fsync_false_slip`` (``make test``) runs 40 superframes of
+QPSK at this bit error rate without flags and requires a slip count of zero.
+Its generator also applies a rule that confirms a change at the next pilot to
+the same pilots, which counts 22 false slips there (``P = 16``, seed 1). The
+rate of marginal flags that carrier recovery raises in noise alone has not
+been measured, so the false-slip rate with spurious flags is not known.
+
+A real slip between pilots ``p - 1`` and ``p`` with a flag in its interval is
+corrected from that flag, so only the symbols between the slip and the flag
+are corrupted. A misread pilot ``p`` does not delay it, because a change in
+the flagged interval costs far less than one in the next. Without a flag the
+slip is corrected from pilot ``p``, and at most 63 data symbols keep the old
+offset, unless pilot ``p`` reads against it (a probability of about 0.02).
+It is then corrected from pilot ``p + 1`` with at most 126. Only two
 successive misread pilots, with a probability of about 4×10\ :sup:`-4` per
-slip, push a slip past 128 corrupted symbols. Every applied change is counted
-with its full size. A slip inside the training word makes slot 0 or slot 1
-the first disagreeing slot, and no data symbol is corrupted. These counts
-leave out the symbols that carrier recovery itself turns while it follows the
-phase jump.
+unflagged slip, push a slip past 128 corrupted symbols. A slip inside the
+training word makes slot 0 or slot 1 the first disagreeing slot, and no data
+symbol is corrupted. These counts leave out the symbols that carrier recovery
+itself turns while it follows the phase.
 
 In 16QAM mode the pilots sit on the corners, so ``A / σ`` is about three
 times larger at the same bit error rate and these figures are negligible.
@@ -241,7 +292,8 @@ Output
 ------
 
 Each output symbol is the aligned symbol turned back by the offset of its
-slot (a swap and negation of components, with -2048 negated to 2047). In QPSK
+slot, or by the offset of the next slot if the symbol is marked (a swap and
+negation of components, with -2048 negated to 2047). In QPSK
 mode with ``diff_decode`` set, each data symbol is then turned back by the
 quadrant of the previous data symbol of the same superframe (0 before the
 first data symbol, ``n = 65``), so that its quadrant is the data quadrant
@@ -254,6 +306,8 @@ the superframe.
 
    * - Port
      - Meaning
+   * - ``cpr_fsync_marginal[pol][b]``
+     - input, unwrap decision of sub-block ``b`` was marginal (from chd_cpr)
    * - ``fsync_llr_symbol[pol][i]``
      - corrected symbol, ``pol`` 0 carries the X word
    * - ``fsync_llr_mask[i]``
@@ -337,10 +391,10 @@ from the step after the load.
 Size and timing
 ---------------
 
-The figures below come from ``make synth`` at the slow corner with
-``SYNTH_SIZES`` set to 16 and 32, run for this unit alone. They are
-estimates before layout, which the synthesis step rates as accurate to about
-3 %, so the small margins below are not a guarantee of closure after layout.
+The figures below come from the synthesis step of ``make synth`` at the slow
+corner, run for this unit alone. They are estimates before layout, which the
+synthesis step rates as accurate to about 3 %, so the small margins below are
+not a guarantee of closure after layout.
 
 .. list-table::
    :header-rows: 1
@@ -350,16 +404,17 @@ estimates before layout, which the synthesis step rates as accurate to about
      - Registers
      - Slack at 1,739 ps
    * - 16
-     - 201,368
-     - 49,947
-     - 10 ps
+     - 262,683
+     - 69,981
+     - 13 ps
    * - 32
-     - 289,619
-     - 63,405
-     - 18 ps
+     - 387,869
+     - 94,831
+     - 2 ps
 
-The latest path at both sizes runs from the registered slot index of a
-decision through the read of the running-sum ring to a prefix difference.
+At both sizes the latest path ends in the second stage of a trellis step,
+with its three-operand sums, compare and select (from a first-stage result at
+``P = 16``, from ``ctl_dp_reset`` through the step enable at ``P = 32``).
 ``P = 128`` was not synthesized.
 
 Soft reset and restart
@@ -369,3 +424,64 @@ While ``ctl_dp_reset`` is high every register returns to its reset value and
 ``fsync_llr_valid`` is low, from the first cycle of the reset. A
 ``search_restart`` drops lock and clears the candidates, alignment, offsets
 and slot history, but the counters and the delay line are kept.
+
+Verification
+------------
+
+The unit tests drive chd_fsync from a bit-exact model of this page
+(``dv/unit/fsync_model``) and compare every output symbol of every tracked
+beat with it, together with the status at the end of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``fsync_slip``, ``fsync_slip_p32``, ``fsync_slip_p128``
+     - noise-free slips just after and before a pilot, across a superframe
+       boundary, in the training word and a half turn, without flags
+   * - ``fsync_false_slip``, ``fsync_false_slip_p32``,
+       ``fsync_false_slip_p128``
+     - 40 superframes at a bit error rate of 2×10\ :sup:`-2` without flags,
+       no slip counted
+   * - ``fsync_burst``, ``fsync_burst_p32``, ``fsync_burst_p128``
+     - at the same SNR (Es/N0 of 6.3 dB), 36 excursions of a quarter turn that
+       span 1 to 4 pilots and start 0 to 8 symbols after a pilot, and nine
+       lasting slips 0 to 8 symbols after a pilot (one a half turn). Each slip
+       is flagged on the sub-block grid of its input stream, and spurious
+       flags are added to one sub-block in 256. The slip count and the
+       corrupted data symbols of each slip (symbols turned by another offset
+       than the channel's) must equal the model's, and no slip may corrupt
+       more than 128
+   * - ``fsync_burst_count``
+     - the run of ``fsync_burst``, which must also count every injected slip
+
+The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Injected slips
+     - Slips counted (design and model)
+     - Most corrupted data symbols per slip
+   * - ``fsync_burst``
+     - 82
+     - 80
+     - 53
+   * - ``fsync_burst_p32``
+     - 82
+     - 80
+     - 41
+   * - ``fsync_burst_p128``
+     - 82
+     - 84
+     - 70
+
+The design and the model agree on every symbol and count. The counts differ
+from the injected slips because a few single-pilot excursions are missed or
+read as a half turn and back, as the error rates above predict, and at
+``P = 128`` one three-pilot excursion is read as a half turn and back.
+``fsync_burst_count`` therefore fails and is listed as a known issue. The
+flags in these tests are placed by the test, because the flag rate of chd_cpr
+under real phase-noise bursts has not been measured.

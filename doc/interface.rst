@@ -93,6 +93,13 @@ LLR output
      - 1
      - Modulation of this beat (0 QPSK, 1 16QAM)
 
+The symbols of an ADC beat reach the LLR port a fixed number of cycles later
+when beats arrive in every cycle. That latency contains the look-ahead of the
+frame synchronizer, which holds the data until the cycle-slip decisions of
+its pilot window are made: 61 beats at ``P = 16``, 43 at ``P = 32`` and 30 at
+``P = 128`` (Frame synchronizer, section Beat steps and look-ahead). At
+``P = 16`` the latency is 198 cycles (``make test``, ``top_qpsk_fixed_cd``).
+
 The other outputs are meaningful only while ``fec_valid`` is high. The sink
 must take every valid beat. ``fec_valid`` is high only while the acquisition
 sequencer is in its track step, and the first valid beat after lock need not
@@ -1473,7 +1480,7 @@ chd_fsync reports the tag of a superframe ``A`` superframes before that
 superframe reaches its alignment stage, with ``A`` = 4 at ``P = 128``, 2 at
 ``P = 64`` and 1 below (Frame synchronizer, section Commit tag). The
 committed superframe then needs the frame synchronizer's look-ahead and the
-demapper's five cycles to reach the LLR port, which is 23 to 50 beats and
+demapper's five cycles to reach the LLR port, which is 37 to 68 beats and
 less than one superframe at every ``P``. ``COMMIT_HOLD`` must therefore be at
 least ``A + 1`` (2 at ``P`` = 16 and 32, 3 at ``P = 64`` and 5 at
 ``P = 128``), so that the frozen set stays in place until the last unit has

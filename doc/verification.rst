@@ -177,8 +177,8 @@ model's rate preload averages the normalized determinant over windows of
      - The score tables
    * - chd_fsync
      - *Frame synchronizer*, differential detection, rotation at the peak,
-       per-polarization alignment, the eight-slot pilot decision and
-       differential decoding
+       per-polarization alignment, the quadrant trellis over eight pilot slots
+       with the marginal flags of carrier recovery, and differential decoding
      - Beat-exact latency, candidate bookkeeping and loss of lock
    * - chd_llr
      - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
@@ -364,7 +364,7 @@ whose start state once exposed an interrupt that was high in reset.
    * - ``top_qpsk_fixed_cd``
      - 3,182 beats
      - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
-       180 cycles
+       198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,182 beats
      - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
@@ -520,7 +520,13 @@ and the test that measures it, and what it has shown at P = 16 so far.
      - At most 128 corrupted symbols per slip, every slip counted
      - ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
        than noise bursts): at most 32 corrupted symbols per slip, every slip
-       counted. Noise bursts and P = 128 are not yet measured
+       counted. ``fsync_burst``, ``fsync_burst_p32`` and ``fsync_burst_p128``
+       (the frame synchronizer alone, excursions over one to four pilots at
+       the QPSK threshold SNR, flags placed by the test): at most 53, 41 and
+       70 corrupted symbols per slip, and 80, 80 and 84 slips counted against
+       82 injected, so not every slip is counted (``fsync_burst_count``,
+       known issue). Noise bursts through carrier recovery are not yet
+       measured
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
@@ -685,6 +691,15 @@ Known issues
        negative and it slipped 20 times in 2,560 beats. With 1 GHz offset, or
        2.5 GHz without DGD and PDL, the same channel locks
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
+   * - ``fsync_burst_count``
+     - The phase excursions and slips of ``fsync_burst`` at a bit error rate
+       of 2×10\ :sup:`-2`, P = 16, seed 1
+     - Every injected slip counted (82)
+     - 80 counted. Two single-pilot excursions are missed and one is read as
+       a half turn and back, because one pilot of evidence at this SNR
+       cannot always outweigh the change penalty, even a flagged one. The
+       design and the model agree on every symbol and count
+     - chd_fsync, *Frame synchronizer* (Offset decision, Error rates)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.32 and 0.49 before the pilot error
