@@ -417,7 +417,15 @@ of sub-block 0 of a restarted beat is cleared, because its difference is taken
 against zero. The flag travels with the first symbol of its sub-block through
 the output CORDIC, so it leaves with the beat's symbols. chd_fsync uses the
 flags to weigh and locate quadrant changes (Frame synchronizer, section
-Marginal flags). The phase slope of the beat is
+Marginal flags).
+
+The 32-symbol window spreads an abrupt phase step over four sub-blocks, so
+the differences of a step just beyond π/4 usually stay below the limit, and
+the slip that it causes is then not flagged. In ``cpr_marginal`` (P = 16,
+16 dB), 21 steps of 0.21π to 0.29π caused 25 quadrant slips over both
+polarizations, of which 9 were flagged, and none of the 14 slips caused by
+steps of 0.266π or more was flagged. chd_fsync locates an unflagged change at
+the next pilot. The phase slope of the beat is
 ``sat_16((D_X + D_Y) >>> 1)``, where ``D_X`` and ``D_Y`` are the
 ``D_(P/8-1)`` of the two polarizations.
 
@@ -587,6 +595,9 @@ this page.
        combined linewidth at 64 GBd, phase continuity over a long run,
        ``loop_reset`` and soft reset in traffic. At 16 dB the run raises only
        one marginal flag, so the flag path is checked on few events
+   * - ``cpr_marginal``, ``cpr_marginal_p128``
+     - QPSK at 16 dB with 21 carrier phase steps of 0.21π to 0.29π, output and
+       marginal flags against the model, and at least 10 flagged sub-blocks
    * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
        ``cpr_loop_qam_p32``
      - the same runs at P = 32

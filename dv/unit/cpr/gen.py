@@ -38,7 +38,7 @@ def transmitted(rng, total, qam):
     return points, quadrant
 
 
-def main(qam=False):
+def main(qam=False, jumps=()):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -58,6 +58,8 @@ def main(qam=False):
     walk = np.cumsum(rng.standard_normal(total)) * sigma_phase
     ramp = 2 * np.pi * RESIDUAL_OFFSET / SYMBOL_RATE * np.arange(total)
     carrier = walk + ramp
+    for beat, symbol, angle in jumps:
+        carrier[beat * p + symbol % p:] += angle
     print(f"cpr gen: {'16QAM' if qam else 'QPSK'}, {BEATS} beats at P = {p}, phase noise {sigma_phase:.4f} rad per symbol, "
           f"carrier moves {(carrier[-1] - carrier[0]) / (2 * np.pi):+.2f} turns")
     points, quadrant = transmitted(rng, total, qam)
