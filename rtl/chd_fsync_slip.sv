@@ -51,7 +51,6 @@ module chd_fsync_slip
   typedef logic signed [SoftWidth+2:0] total_t;
   typedef logic signed [PathWidth-1:0] path_t;
   typedef logic signed [SoftWidth:0] score_t;
-  typedef score_t [3:0] scores_t;
   typedef logic [RingWidth-1:0] ring_index_t;
 
   soft_t [Window-1:0] train_u_p1;
@@ -68,9 +67,11 @@ module chd_fsync_slip
   logic [4:1][SlotLanes-1:0] flag_q;
   ring_index_t [4:1][SlotLanes-1:0] lane_slot_q;
   logic [4:1] start_q;
-  scores_t [SlotLanes-1:0] value_q;
+  soft_t [SlotLanes-1:0] value_u_q;
+  soft_t [SlotLanes-1:0] value_v_q;
 
-  scores_t [RingSlots-1:0] ring_q;
+  soft_t [RingSlots-1:0] ring_u_q;
+  soft_t [RingSlots-1:0] ring_v_q;
   logic [RingSlots-1:0] ring_flag_q;
   logic [3:0] written_q;
 
@@ -79,9 +80,11 @@ module chd_fsync_slip
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Synthesis drops the slots and flags that later stages no longer read
-  scores_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_score_q;
+  soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_u_q;
+  soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_v_q;
   logic [DecideDepth:ReadDepth][SlotLanes-1:0][Window-1:0] window_flag_q;
   logic [Steps+1:1][SlotLanes-1:0][3:0] high_up_q;
+  score_t [Steps+1:1][SlotLanes-1:0][3:0] slot_score_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   path_t [Steps:0][SlotLanes-1:0][3:0] metric_q;
@@ -115,13 +118,11 @@ module chd_fsync_slip
     return Pol ? WordY[index] : WordX[index];
   endfunction
 
-  // Score all four offsets
-  function automatic scores_t scores(input soft_t u, input soft_t v);
-    score_t u_wide;
-    score_t v_wide;
-    u_wide = score_t'(u);
-    v_wide = score_t'(v);
-    return {-v_wide, -u_wide, v_wide, u_wide};
+  // Score one offset of a slot
+  function automatic score_t score(input soft_t u, input soft_t v, input logic [1:0] state);
+    score_t value;
+    value = state[0] ? score_t'(v) : score_t'(u);
+    return state[1] ? -value : value;
   endfunction
 
   function automatic path_t penalty(input logic marginal);
@@ -218,14 +219,16 @@ module chd_fsync_slip
     end
   end
 
-  // Score each lane's slot
+  // Pick each lane's value
   always_ff @(posedge clk) begin
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
         if (lane_training_q[3][lane]) begin
-          value_q[lane] <= scores(SoftWidth'(train_u_p3 >>> 3), SoftWidth'(train_v_p3 >>> 3));
+          value_u_q[lane] <= SoftWidth'(train_u_p3 >>> 3);
+          value_v_q[lane] <= SoftWidth'(train_v_p3 >>> 3);
         end else begin
-          value_q[lane] <= scores(pilot_u_q[3][lane], pilot_v_q[3][lane]);
+          value_u_q[lane] <= pilot_u_q[3][lane];
+          value_v_q[lane] <= pilot_v_q[3][lane];
         end
       end
     end
@@ -236,7 +239,8 @@ module chd_fsync_slip
     if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
         if (lane_valid_q[4][lane]) begin
-          ring_q[lane_slot_q[4][lane]] <= value_q[lane];
+          ring_u_q[lane_slot_q[4][lane]] <= value_u_q[lane];
+          ring_v_q[lane_slot_q[4][lane]] <= value_v_q[lane];
         end
       end
     end
@@ -292,8 +296,9 @@ module chd_fsync_slip
         ring_index_t first;
         first = window_q[1][lane];
         for (int slot = 0; slot < Window; slot++) begin
-          window_score_q[ReadDepth][lane][slot] <= ring_q[first+RingWidth'(slot)];
-          window_flag_q[ReadDepth][lane][slot]  <= ring_flag_q[first+RingWidth'(slot)-1'b1];
+          window_u_q[ReadDepth][lane][slot] <= ring_u_q[first+RingWidth'(slot)];
+          window_v_q[ReadDepth][lane][slot] <= ring_v_q[first+RingWidth'(slot)];
+          window_flag_q[ReadDepth][lane][slot] <= ring_flag_q[first+RingWidth'(slot)-1'b1];
         end
       end
     end
@@ -301,7 +306,8 @@ module chd_fsync_slip
 
   always_ff @(posedge clk) begin
     if (step) begin
-      window_score_q[DecideDepth-1:ReadDepth+1] <= window_score_q[DecideDepth-2:ReadDepth];
+      window_u_q[DecideDepth-1:ReadDepth+1]  <= window_u_q[DecideDepth-2:ReadDepth];
+      window_v_q[DecideDepth-1:ReadDepth+1]  <= window_v_q[DecideDepth-2:ReadDepth];
       window_flag_q[DecideDepth:ReadDepth+1] <= window_flag_q[DecideDepth-1:ReadDepth];
     end
   end
@@ -326,6 +332,11 @@ module chd_fsync_slip
             stay_margin = here - across + (cost <<< 1);
             high_q[trellis_step][lane][state] <= (up >= down) ? up : down;
             high_up_q[trellis_step][lane][state] <= up >= down;
+            slot_score_q[trellis_step][lane][state] <= score(
+                window_u_q[ReadDepth+2*trellis_step-2][lane][(Steps-trellis_step+Window)%Window],
+                window_v_q[ReadDepth+2*trellis_step-2][lane][(Steps-trellis_step+Window)%Window],
+                2'(state)
+            );
             even_q[trellis_step][lane][state] <= (stay_margin < 0) ? across : here;
             far_q[trellis_step][lane][state] <= stay_margin < 0;
           end
@@ -341,21 +352,19 @@ module chd_fsync_slip
         ring_index_t last;
         last = window_q[1][lane] + RingWidth'(Steps);
         for (int state = 0; state < 4; state++) begin
-          metric_q[0][lane][state] <= PathWidth'(ring_q[last][state]);
+          metric_q[0][lane][state] <= PathWidth'(score(ring_u_q[last], ring_v_q[last], 2'(state)));
         end
       end
       for (int trellis_step = 1; trellis_step <= Steps; trellis_step++) begin
         for (int lane = 0; lane < SlotLanes; lane++) begin
-          path_t   cost;
-          scores_t slot_scores;
+          path_t cost;
           cost = penalty(window_flag_q[ReadDepth+2*trellis_step-1][lane][Steps+1-trellis_step]);
-          slot_scores = window_score_q[ReadDepth+2*trellis_step-1][lane][Steps-trellis_step];
           for (int state = 0; state < 4; state++) begin
             path_t here;
             path_t margin;
             path_t even_sum;
             path_t high_sum;
-            here = PathWidth'(slot_scores[state]);
+            here = PathWidth'(slot_score_q[trellis_step][lane][state]);
             margin = even_q[trellis_step][lane][state] - high_q[trellis_step][lane][state]
                 + (far_q[trellis_step][lane][state] ? -cost : cost);
             even_sum = here + even_q[trellis_step][lane][state]
