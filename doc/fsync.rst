@@ -482,6 +482,11 @@ The design and the model agree on every symbol and count. The counts differ
 from the injected slips because a few single-pilot excursions are missed or
 read as a half turn and back, as the error rates above predict, and at
 ``P = 128`` one three-pilot excursion is read as a half turn and back.
-``fsync_burst_count`` therefore fails and is listed as a known issue. The
-flags in these tests are placed by the test, because the flag rate of chd_cpr
-under real phase-noise bursts has not been measured.
+``fsync_burst_count`` therefore fails and is listed as a known issue.
+
+The flags in these tests are placed by the test at every slip. Carrier
+recovery flags only some of the slips that abrupt phase steps cause
+(Carrier recovery, section Unwrapping), and its flag rate under phase-noise
+bursts at this SNR has not been measured. An excursion without flags is
+detected only as the unflagged error rates above state, so a burst over one
+or two pilots through the whole chain is likely to be missed.
