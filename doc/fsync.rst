@@ -404,18 +404,18 @@ not a guarantee of closure after layout.
      - Registers
      - Slack at 1,739 ps
    * - 16
-     - 262,683
-     - 69,981
-     - 13 ps
+     - 264,018
+     - 70,413
+     - 24 ps
    * - 32
-     - 387,869
-     - 94,831
-     - 2 ps
+     - 388,731
+     - 95,263
+     - 19 ps
 
 At both sizes the latest path ends in the second stage of a trellis step,
-with its three-operand sums, compare and select (from a first-stage result at
-``P = 16``, from ``ctl_dp_reset`` through the step enable at ``P = 32``).
-``P = 128`` was not synthesized.
+with its three-operand sums, compare and select, and starts at a window flag
+(``P = 16``) or a first-stage result (``P = 32``). ``P = 128`` was not
+synthesized.
 
 Soft reset and restart
 ----------------------
