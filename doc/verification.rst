@@ -344,7 +344,7 @@ Tests
        3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
        run takes about three minutes, so you run it by hand. It passed by
        hand: lock after 2,072 beats, BER 1.0×10\ :sup:`-3` against a model
-       bound of 1.3×10\ :sup:`-3`, latency 173 cycles
+       bound of 1.3×10\ :sup:`-3`, latency 187 cycles
 
 The chain tests at 20 dB separate the datapath from the acquisition limit at
 10 dB, and the corner-case tests use 20 dB so that a lost symbol or a slip
