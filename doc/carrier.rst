@@ -409,7 +409,23 @@ For each beat:
 ``U_b`` is the unwrapped phase of sub-block ``b`` modulo a full turn, LSB
 2π/65536. A phase step of more than π/4 between neighbouring sub-blocks is
 read as the nearest one, so a real step of that size shows as a π/2 slip,
-which chd_fsync corrects. The phase slope of the beat is
+which chd_fsync corrects.
+
+A decision with ``|d_b| ≥ 6,144`` (3π/16, within π/16 of the ambiguity) is
+marginal, and sub-block ``b`` is flagged on ``cpr_fsync_marginal``. The flag
+of sub-block 0 of a restarted beat is cleared, because its difference is taken
+against zero. The flag travels with the first symbol of its sub-block through
+the output CORDIC, so it leaves with the beat's symbols. chd_fsync uses the
+flags to weigh and locate quadrant changes (Frame synchronizer, section
+Marginal flags).
+
+The 32-symbol window spreads an abrupt phase step over four sub-blocks, so
+the differences of a step just beyond π/4 usually stay below the limit, and
+the slip that it causes is then not flagged. In ``cpr_marginal`` (P = 16,
+16 dB), 21 steps of 0.21π to 0.29π caused 25 quadrant slips over both
+polarizations, of which 9 were flagged, and none of the 14 slips caused by
+steps of 0.266π or more was flagged. chd_fsync locates an unflagged change at
+the next pilot. The phase slope of the beat is
 ``sat_16((D_X + D_Y) >>> 1)``, where ``D_X`` and ``D_Y`` are the
 ``D_(P/8-1)`` of the two polarizations.
 
@@ -475,6 +491,9 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
    * - ``cpr_fsync_valid``, ``cpr_fsync_symbol``, ``cpr_fsync_tag``
      - out
      - corrected Cartesian symbols, ``symbol_t [2][P]``
+   * - ``cpr_fsync_marginal``
+     - out
+     - marginal unwrap flag per polarization and sub-block, ``[2][P/8]``
    * - ``cpr_ctl_status.phase_slope``
      - out
      - last phase slope, same value as ``cpr_foe_slope``
@@ -512,6 +531,8 @@ Errors and limits
      - ``cpr_foe_slope`` saturates at ±32,767
    * - phase step above π/4 between sub-blocks
      - unwrapped as a π/2 slip
+   * - wrapped step of 3π/16 or more between sub-blocks
+     - sub-block flagged as marginal
    * - corrected coordinate beyond 12 bits
      - saturates
 
@@ -570,9 +591,13 @@ this page.
        coarse estimate over 32 QPSK windows at random offsets stays within
        2·10^-5 turn per symbol
    * - ``cpr``
-     - QPSK output and slopes against the model with 500 kHz combined
-       linewidth at 64 GBd, phase continuity over a long run, ``loop_reset``
-       and soft reset in traffic
+     - QPSK output, marginal flags and slopes against the model with 500 kHz
+       combined linewidth at 64 GBd, phase continuity over a long run,
+       ``loop_reset`` and soft reset in traffic. At 16 dB the run raises only
+       one marginal flag, so the flag path is checked on few events
+   * - ``cpr_marginal``, ``cpr_marginal_p128``
+     - QPSK at 16 dB with 21 carrier phase steps of 0.21π to 0.29π, output and
+       marginal flags against the model, and at least 10 flagged sub-blocks
    * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
        ``cpr_loop_qam_p32``
      - the same runs at P = 32

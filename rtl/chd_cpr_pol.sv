@@ -18,7 +18,8 @@ module chd_cpr_pol
     output logic                             slope_valid,
     output logic signed [  AdvanceWidth-1:0] advance,
     output logic                             out_valid,
-    output symbol_t     [SymbolsPerBeat-1:0] out_symbol
+    output symbol_t     [SymbolsPerBeat-1:0] out_symbol,
+    output logic        [        Blocks-1:0] out_marginal
 );
 
   localparam int P = SymbolsPerBeat;
@@ -89,7 +90,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Quarter sums
+  // Form quarter sums
   quarter_t [2*Quarters-1:0] pair_x_q;
   quarter_t [2*Quarters-1:0] pair_y_q;
   quarter_t [Quarters-1:0] quarter_x_q;
@@ -121,7 +122,7 @@ module chd_cpr_pol
     end
   end
 
-  // Look-ahead hold and window sums
+  // Hold and sum windows
   logic window_valid;
   logic [Blocks-1:0][WindowWidth-1:0] window_x;
   logic [Blocks-1:0][WindowWidth-1:0] window_y;
@@ -143,7 +144,7 @@ module chd_cpr_pol
       .window_y     (window_y)
   );
 
-  // Hold the symbols of the held beat beside the quarter sums
+  // Hold the beat's symbols
   polar_t [P-1:0] held_polar_q;
   polar_t [P-1:0] released_polar_q;
 
@@ -154,7 +155,7 @@ module chd_cpr_pol
     released_polar_q <= held_polar_q;
   end
 
-  // Fourth-power angle per sub-block
+  // Take fourth-power angles
   logic [Blocks-1:0] angle_valid;
   logic [Blocks-1:0][EstimateWidth-1:0] estimate;
 
@@ -189,7 +190,7 @@ module chd_cpr_pol
         .out_side (side)
     );
 
-    // Divide the fourth-power angle by four
+    // Divide the angle by four
     assign estimate[b] = EstimateWidth'($signed(angle) >>> 2);
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -199,7 +200,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Blind phase search for 16QAM
+  // Search phases for 16QAM
   logic [Blocks-1:0][EstimateWidth-1:0] search_estimate;
   logic search_selected;
 
@@ -226,10 +227,11 @@ module chd_cpr_pol
       .out_data(search_selected)
   );
 
-  // Unwrap across sub-blocks and beats
+  // Unwrap the phase
   logic unwrap_valid;
   logic unwrap_restarted;
   logic [Blocks-1:0][15:0] unwrapped;
+  logic [Blocks-1:0] marginal;
   phase_t [Blocks-1:0] rotation;
 
   chd_cpr_unwrap #(
@@ -246,13 +248,14 @@ module chd_cpr_pol
       .unwrap_valid  (unwrap_valid),
       .restarted     (unwrap_restarted),
       .unwrapped     (unwrapped),
+      .marginal      (marginal),
       .rotation      (rotation),
       .advance       (advance)
   );
 
   assign slope_valid = unwrap_valid;
 
-  // Delay the symbols to the correction
+  // Delay the symbols
   polar_t [P-1:0] correct_polar;
 
   chd_cpr_delay #(
@@ -265,10 +268,11 @@ module chd_cpr_pol
       .out_data(correct_polar)
   );
 
-  // Correct each phase in polar form
+  // Correct each phase
   logic corrected_valid_q;
   logic [P-1:0][MagWidth-1:0] corrected_mag_q;
   phase_t [P-1:0] corrected_phase_q;
+  logic [Blocks-1:0] corrected_marginal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,16 +291,23 @@ module chd_cpr_pol
     end
   end
 
+  always_ff @(posedge clk) begin
+    corrected_marginal_q <= marginal;
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The full unwrapped phase and the restart flag are kept for the bound checker
   logic unused_unwrapped;
   assign unused_unwrapped = ^{unwrapped, unwrap_restarted};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Back to Cartesian form
+  // Return to Cartesian form
   logic [P-1:0] cartesian_valid;
   logic [P-1:0][OutWidth-1:0] cartesian_x;
   logic [P-1:0][OutWidth-1:0] cartesian_y;
+
+  // Carry flags as side band
+  logic [Blocks-1:0] cartesian_side;
 
   for (genvar n = 0; n < P; n++) begin : g_cartesian
     phase_t residual;
@@ -319,13 +330,17 @@ module chd_cpr_pol
         .in_x     ({1'b0, corrected_mag_q[n]}),
         .in_y     ('0),
         .in_z     (corrected_phase_q[n]),
-        .in_side  (1'b0),
+        .in_side  ((n % SubBlockSymbols == 0) && corrected_marginal_q[n/SubBlockSymbols]),
         .out_valid(cartesian_valid[n]),
         .out_x    (cartesian_x[n]),
         .out_y    (cartesian_y[n]),
         .out_z    (residual),
         .out_side (side)
     );
+
+    if (n % SubBlockSymbols == 0) begin : g_marginal
+      assign cartesian_side[n/SubBlockSymbols] = side;
+    end
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The residual angle of a rotation is not needed
@@ -334,7 +349,7 @@ module chd_cpr_pol
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Saturate to the symbol width
+  // Saturate the symbols
   function automatic logic signed [EqWidth-1:0] saturate(logic signed [OutWidth-1:0] value);
     if (value > OutWidth'((1 << (EqWidth - 1)) - 1)) begin
       return EqWidth'((1 << (EqWidth - 1)) - 1);
@@ -358,6 +373,9 @@ module chd_cpr_pol
     for (int n = 0; n < P; n++) begin
       out_symbol[n].re <= saturate(cartesian_x[n]);
       out_symbol[n].im <= saturate(cartesian_y[n]);
+    end
+    for (int b = 0; b < Blocks; b++) begin
+      out_marginal[b] <= cartesian_side[b];
     end
   end
 

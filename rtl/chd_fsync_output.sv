@@ -15,6 +15,7 @@ module chd_fsync_output
     input  logic                                                     clear,
     input  logic                                                     step,
     input  symbol_t   [           Pols-1:0][SymbolsPerBeat-1:0]      symbol_dl,
+    input  logic      [           Pols-1:0][SymbolsPerBeat-1:0]      late_dl,
     input  logic      [      BeatWidth-1:0]                          beat_dl,
     input  logic                                                     tracked_dl,
     input  beat_tag_t                                                tag_dl,
@@ -55,7 +56,7 @@ module chd_fsync_output
     return (value == most_negative) ? ~value : -value;
   endfunction
 
-  // Turn a symbol clockwise by a number of quarter turns
+  // Turn back by quarter turns
   function automatic symbol_t turn_back(input symbol_t symbol, input logic [1:0] quarters);
     symbol_t result;
     case (quarters)
@@ -80,7 +81,7 @@ module chd_fsync_output
     return {symbol.im[EqWidth-1], symbol.re[EqWidth-1] ^ symbol.im[EqWidth-1]};
   endfunction
 
-  // Correct the offset of each slot and mark known symbols
+  // Correct offsets, mark known symbols
   always_ff @(posedge clk) begin
     if (step) begin
       for (int index = 0; index < P; index++) begin
@@ -94,7 +95,10 @@ module chd_fsync_output
         training = slot == '0;
         pilot = (symbol == '0) && !training;
         for (int pol = 0; pol < Pols; pol++) begin
-          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], offset_table[pol][ring_slot]);
+          logic [1:0] quarters;
+          quarters = (tracked_dl && late_dl[pol][index]) ? offset_table[pol][ring_slot+1'b1]
+              : offset_table[pol][ring_slot];
+          symbol_o1[pol][index] <= turn_back(symbol_dl[pol][index], quarters);
           reference_o1[pol][index] <= '0;
           if (tracked_dl && training) begin
             reference_o1[pol][index] <= pol == PolX ? WordX[symbol] : WordY[symbol];
@@ -112,7 +116,7 @@ module chd_fsync_output
     end
   end
 
-  // Decode against the previous data symbol and check the pilots
+  // Decode and check pilots
   always_ff @(posedge clk) begin
     if (step) begin
       logic [PilotCountWidth-1:0] pilots;
