@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Synthesis of one unit at the slow corner
-# Arguments: unit top module, symbols per beat, output folder.
+# Arguments: unit top module, symbols per beat, output folder, and flat or kept.
 set -euo pipefail
 
 top=$1
 symbols=$2
 out=$3
+hierarchy=${4:-flat}
+threads=${SYNTH_THREADS:-4}
 root=$(cd "$(dirname "$0")/.." && pwd)
 lib_dir=${FLOW_HOME:?FLOW_HOME must point to the layout flow}/platforms/asap7/lib/NLDM
 unit=${top#chd_}
@@ -27,15 +29,28 @@ else
   units+=(-F "$root/rtl/chd_$unit.f")
 fi
 
-log="$out/${top}_p$symbols.log"
-echo "synth: $top at SymbolsPerBeat=$symbols"
-gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" \
+# Keep every module with the ports of its text, so that a repeated slice is
+# built once and the unit is timed with it
+case $hierarchy in
+  flat) keep=() ;;
+  kept) keep=(--hierarchical --keep-ports) ;;
+  *) echo "synth: unknown hierarchy '$hierarchy' (flat or kept)"; exit 1 ;;
+esac
+
+name=${top}_p${symbols}_$hierarchy
+log="$out/$name.log"
+echo "synth: $top at SymbolsPerBeat=$symbols, hierarchy $hierarchy, $threads threads, started $(date -u +%H:%M)"
+start=$(date +%s)
+/usr/bin/time -f "%M" -o "$out/$name.peak_kb" \
+  gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${keep[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$root/syn/chd.sdc" --same-polarity --threads "$(nproc)" \
-  -o "$out/${top}_p$symbols.v" --stat "$out/${top}_p$symbols.stat" \
+  --sdc "$root/syn/chd.sdc" --same-polarity --threads "$threads" --profile \
+  -o "$out/$name.v" --stat "$out/$name.stat" \
   "${units[@]}" "$root"/dv/macros/*.sv >"$log" 2>&1 || { tail -20 "$log"; exit 1; }
+minutes=$(( ($(date +%s) - start + 30) / 60 ))
+peak_gb=$(awk '{printf "%.1f", $1 / 1048576}' "$out/$name.peak_kb")
 
 # Summary line from the timing note
 summary=$(grep -h "\[FLOW-040\]" "$log" || true)
 [ -n "$summary" ] || { echo "synth: no timing summary in $log"; exit 1; }
-echo "synth: $top P=$symbols ${summary#*] }"
+echo "synth: $top P=$symbols $hierarchy ${summary#*] } ($minutes min, peak $peak_gb GB)"
