@@ -11,6 +11,7 @@ MACRO_MODELS := dv/macros/macros.f
 TESTS ?=
 UNITS := fe cdc tr mimo foe cpr fsync llr mon ctl
 SYNTH_SIZES ?= 16
+SYNTH_HIERARCHY ?= flat
 
 include tools/tools.mk
 
@@ -70,7 +71,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@for size in $(SYNTH_SIZES); do \
 	  for unit in $(UNITS); do \
-	    $(SYNTH_UNIT) chd_$$unit $$size $(BUILD)/synth | tee -a $(BUILD)/synth/summary.txt; \
+	    $(SYNTH_UNIT) chd_$$unit $$size $(BUILD)/synth $(SYNTH_HIERARCHY) | tee -a $(BUILD)/synth/summary.txt; \
 	  done; \
 	done
 
