@@ -1,0 +1,95 @@
+// Frame synchronizer netlist reset from X
+
+module tb_fsync_reset;
+  import chd_pkg::*;
+
+  localparam int SymbolsPerBeat = 16;
+  localparam int ResetCycles = 8;
+  localparam int CheckCycles = 64;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  logic [$bits(commit_t)-1:0] ctl_dp_commit = '0;
+  logic [$bits(fsync_cfg_t)-1:0] ctl_fsync_cfg = '0;
+  logic [$bits(fsync_ctrl_t)-1:0] ctl_fsync_ctrl = '0;
+  logic [Pols*SymbolsPerBeat*$bits(symbol_t)-1:0] cpr_fsync_symbol = '0;
+  logic [$bits(beat_tag_t)-1:0] cpr_fsync_tag = '0;
+
+  logic mimo_singularity;
+  logic llr_valid;
+  logic [Pols*SymbolsPerBeat*$bits(symbol_t)-1:0] llr_symbol;
+  logic [SymbolsPerBeat-1:0] llr_mask;
+  logic [SymbolsPerBeat-1:0] llr_pilot;
+  logic [Pols*SymbolsPerBeat*2-1:0] llr_reference;
+  logic llr_sf_start;
+  beat_tag_t llr_tag;
+  fsync_status_t status;
+
+  chd_fsync dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_dp_reset          (1'b0),
+      .ctl_dp_commit         (ctl_dp_commit),
+      .ctl_fsync_cfg         (ctl_fsync_cfg),
+      .ctl_fsync_ctrl        (ctl_fsync_ctrl),
+      .cpr_fsync_valid       (1'b0),
+      .cpr_fsync_symbol      (cpr_fsync_symbol),
+      .cpr_fsync_tag         (cpr_fsync_tag),
+      .fsync_mimo_singularity(mimo_singularity),
+      .fsync_llr_valid       (llr_valid),
+      .fsync_llr_symbol      (llr_symbol),
+      .fsync_llr_mask        (llr_mask),
+      .fsync_llr_pilot       (llr_pilot),
+      .fsync_llr_reference   (llr_reference),
+      .fsync_llr_sf_start    (llr_sf_start),
+      .fsync_llr_tag         (llr_tag),
+      .fsync_ctl_status      (status)
+  );
+
+  always #1 clk = ~clk;
+
+  // Outputs read without a valid beside them, the singularity flag among them
+  function automatic bit controls_unknown();
+    return $isunknown({mimo_singularity, llr_valid, status});
+  endfunction
+
+  int errors = 0;
+
+  initial begin
+    rst_n = 1'bx;
+    repeat (2) @(negedge clk);
+    $display("gate: reset asserted for %0d cycles from an unknown state", ResetCycles);
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+    $display("gate: reset released, checking control outputs for %0d cycles", CheckCycles);
+
+    for (int cycle = 0; cycle < CheckCycles; cycle++) begin
+      @(negedge clk);
+      if (controls_unknown()) begin
+        errors++;
+        $error(
+            "gate: control output unknown %0d cycles after reset: singularity %b, valid %b, status %b",
+            cycle, mimo_singularity, llr_valid, status);
+      end
+    end
+
+    // Report the beat payload, which counts only beside its valid
+    $display(
+        "gate: %0d unknown bits in the symbols, %0d in mask, pilot and reference, %0d in start and tag",
+        $countbits(llr_symbol, 'x, 'z), $countbits({llr_mask, llr_pilot, llr_reference}, 'x, 'z),
+        $countbits({llr_sf_start, llr_tag}, 'x, 'z));
+
+    if (errors == 0) $display("gate: PASS, every control output known after reset");
+    else $fatal(1, "gate: FAIL, %0d cycles with an unknown control output", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (ResetCycles + CheckCycles + 100) @(posedge clk);
+    $fatal(1, "gate: watchdog expired");
+  end
+
+endmodule

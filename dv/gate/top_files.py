@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""File list of a top-level test on the units' synthesized netlists"""
+
+import argparse
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+UNITS = ["fe", "cdc", "tr", "mimo", "foe", "cpr", "fsync", "llr", "mon", "ctl"]
+
+
+def read_list(path):
+    """Expand a file list with its -F includes, relative to each list's folder"""
+    files = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "-F":
+            files.append(("list", (path.parent / words[1]).resolve()))
+        else:
+            files.append(("file", (path.parent / words[0]).resolve()))
+    return files
+
+
+def flatten(path):
+    out = []
+    for kind, item in read_list(path):
+        out.extend(flatten(item) if kind == "list" else [item])
+    return out
+
+
+def prefix_modules(text, unit):
+    """Give each inner module of a unit netlist the unit's name in front"""
+    top = f"chd_{unit}"
+    names = [name for name in re.findall(r"^module\s+([\w$]+)", text, re.M) if name != top]
+    for name in names:
+        pattern = re.compile(r"^(\s*(?:module\s+)?)" + re.escape(name) + r"(?=[\s#(;])", re.M)
+        text = pattern.sub(lambda match: match.group(1) + f"{top}__{name}", text)
+    return text, len(names)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlists", required=True, help="folder of make synth")
+    parser.add_argument("--symbols-per-beat", type=int, required=True)
+    parser.add_argument("--hierarchy", required=True)
+    parser.add_argument("--test", required=True, help="test folder with its test.f")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    netlists = pathlib.Path(args.netlists).resolve()
+
+    # Copy each netlist with its inner modules renamed
+    netlist_files = []
+    for unit in UNITS:
+        source = netlists / f"chd_{unit}_p{args.symbols_per_beat}_{args.hierarchy}.v"
+        if not source.is_file():
+            sys.exit(f"gate-top: no netlist {source}")
+        text, renamed = prefix_modules(source.read_text(), unit)
+        target = out / f"chd_{unit}.v"
+        target.write_text(text)
+        netlist_files.append(target)
+        print(f"gate-top: chd_{unit} from {source.name}, {renamed} inner modules renamed")
+
+    # Take the top's RTL with the size left off the unit instances, which the netlists fix
+    top_text = (ROOT / "rtl" / "chd_top.sv").read_text()
+    top_text, count = re.subn(r"\b(chd_(?:" + "|".join(UNITS) + r"))\s*#\(\s*\.SymbolsPerBeat\(P\)\s*\)",
+                              r"\1", top_text)
+    if count != len(UNITS):
+        sys.exit(f"gate-top: found {count} unit instances in chd_top.sv, expected {len(UNITS)}")
+    top_copy = out / "chd_top.sv"
+    top_copy.write_text(top_text)
+
+    # Packages of the RTL in their order, the top's own reset synchronizer, then
+    # the netlists and the testbench
+    rtl_files = flatten(ROOT / "rtl" / "chd_top.f")
+    packages = [path for path in rtl_files if path.name.endswith("_pkg.sv")]
+    packages.append(ROOT / "rtl" / "chd_reset_sync.sv")
+    test_files = flatten(pathlib.Path(args.test).resolve() / "test.f")
+    bench = [path for path in test_files if path not in rtl_files]
+    lines = [str(path) for path in packages + netlist_files + [top_copy] + bench]
+    (out / "gate_top.f").write_text("\n".join(lines) + "\n")
+    print(f"gate-top: {len(packages) - 1} packages, {len(netlist_files)} netlists, "
+          f"{len(bench)} testbench files in {out / 'gate_top.f'}")
+
+
+if __name__ == "__main__":
+    main()
