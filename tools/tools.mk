@@ -18,5 +18,11 @@ TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -versi
 # Synthesis of one unit: top module, symbols per beat, output folder
 SYNTH_UNIT = bash tools/synth.sh
 
+# Reset check of one netlist: testbench, netlist, build folder
+GATE_SIM = bash tools/gate_sim.sh
+
+# Top-level test on the unit netlists: test folder, netlist folder, size, hierarchy, build folder
+GATE_TOP = bash tools/gate_top.sh
+
 # Layout of one unit: unit name, symbols per beat, build folder
 PNR_UNIT = NUM_CORES=4 bash tools/pnr.sh
