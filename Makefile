@@ -16,7 +16,7 @@ SYNTH_HIERARCHY ?= flat
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
-	mutants-draw coverage formal synth pnr perf clean
+	mutants-draw coverage formal synth gate gate-top pnr perf clean
 
 all: lint test elab
 
@@ -74,6 +74,48 @@ synth:
 	    $(SYNTH_UNIT) chd_$$unit $$size $(BUILD)/synth $(SYNTH_HIERARCHY) | tee -a $(BUILD)/synth/summary.txt; \
 	  done; \
 	done
+
+# Reset each unit's synthesized netlist from X in the simulator, on the
+# netlists of an earlier make synth at the same size and hierarchy
+GATE_SIZE ?= 16
+
+gate:
+	@mkdir -p $(BUILD)/gate
+	@passed=0; failed=0; \
+	for unit in $(UNITS); do \
+	  netlist=$(BUILD)/synth/chd_$${unit}_p$(GATE_SIZE)_$(SYNTH_HIERARCHY).v; \
+	  log=$(BUILD)/gate/$${unit}_$(SYNTH_HIERARCHY).log; \
+	  if [ ! -f "$$netlist" ]; then \
+	    echo "gate: $$unit FAIL, no netlist $$netlist (run make synth first)"; \
+	    failed=$$((failed + 1)); continue; \
+	  fi; \
+	  if $(GATE_SIM) dv/gate/tb_$${unit}_reset.sv "$$netlist" $(BUILD)/gate/$$unit >"$$log" 2>&1 \
+	    && grep -q "^gate: PASS" "$$log"; then \
+	    passed=$$((passed + 1)); result=pass; \
+	  else \
+	    failed=$$((failed + 1)); result=FAIL; \
+	  fi; \
+	  grep "^gate:" "$$log" | sed "s/^gate:/gate: $$unit/" || tail -5 "$$log"; \
+	  echo "gate: $$unit $$result"; \
+	done; \
+	echo "gate: $$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ]
+
+# Top-level tests on chd_top built from the units' netlists of an earlier make synth
+GATE_TOP_TESTS ?= top_regs
+
+gate-top:
+	@passed=0; failed=0; \
+	for test in $(GATE_TOP_TESTS); do \
+	  if $(GATE_TOP) dv/top/$$test $(BUILD)/synth $(GATE_SIZE) $(SYNTH_HIERARCHY) \
+	    $(BUILD)/gate/$${test}_$(SYNTH_HIERARCHY); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "gate-top: $$test FAIL"; \
+	  fi; \
+	done; \
+	echo "gate-top: $$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ]
 
 # Prove the small-size properties, then run their twins in the simulator
 FORMAL_BUILD := $(BUILD)/formal
