@@ -10,6 +10,7 @@ top=chd_$unit
 root=$(cd "$(dirname "$0")/.." && pwd)
 lib_dir=${FLOW_HOME:?FLOW_HOME must point to the layout flow}/platforms/asap7/lib/NLDM
 threads=${NUM_CORES:-4}
+resume=${PNR_RESUME:-0}
 work=$(mkdir -p "$build/$unit" && cd "$build/$unit" && pwd)
 syn=$work/syn
 flow=$work/flow
@@ -34,18 +35,31 @@ for lib in "${lib_files[@]}"; do
 done
 sources=(-F "$root/rtl/chd_common.f" -F "$root/rtl/$top.f" "$root"/dv/macros/*.sv)
 
+# With PNR_RESUME=1 the flow goes on from its last finished stage, on the
+# netlist and reference of the run that stopped
+if [ "$resume" = 1 ]; then
+  for needed in "$syn/$top.v" "$syn/synth.log" "$eq/in/ref.v" "$flow/flow.log"; do
+    [ -e "$needed" ] || { echo "pnr: cannot resume $top, no $needed"; exit 1; }
+  done
+  echo "pnr: $top resumed from the stages finished before, started $(date -u +%H:%M)"
+  echo "resumed $(date -u +%Y-%m-%dT%H:%M)" >>"$work/resumed.txt"
+fi
+
 # Synthesize with the stages kept for the equivalence hints
-echo "pnr: $top synthesis at SymbolsPerBeat=$symbols"
-rm -rf "$eq/in/stages"
-gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$root/syn/chd.sdc" --same-polarity --threads "$threads" \
-  --stages "$eq/in/stages" -o "$syn/$top.v" --stat "$syn/$top.stat" \
-  "${sources[@]}" >"$syn/synth.log" 2>&1 || { tail -20 "$syn/synth.log"; exit 1; }
-grep -h "\[FLOW-040\]" "$syn/synth.log" | sed 's/^[^]]*] /pnr: synthesis /'
+if [ "$resume" != 1 ]; then
+  echo "pnr: $top synthesis at SymbolsPerBeat=$symbols"
+  rm -rf "$eq/in/stages" "$work/resumed.txt"
+  gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --sdc "$root/syn/chd.sdc" --same-polarity --threads "$threads" \
+    --stages "$eq/in/stages" -o "$syn/$top.v" --stat "$syn/$top.stat" \
+    "${sources[@]}" >"$syn/synth.log" 2>&1 || { tail -20 "$syn/synth.log"; exit 1; }
+  grep -h "\[FLOW-040\]" "$syn/synth.log" | sed 's/^[^]]*] /pnr: synthesis /'
+  rm -rf "$flow"
+fi
 
 # Refuse a netlist too large for one run of the flow
-rm -rf "$flow" "$eq/result.txt" "$work/gate/result.txt" "$work/too_large.txt"
+rm -rf "$eq/result.txt" "$work/gate/result.txt" "$work/too_large.txt"
 limit=${PNR_MAX_CELLS:-400000}
 cells=$(grep -h "\[FLOW-040\]" "$syn/synth.log" | sed -E 's/.*] ([0-9]+) cells.*/\1/')
 [[ $cells =~ ^[0-9]+$ ]] || { echo "pnr: no cell count in $syn/synth.log"; exit 1; }
@@ -56,7 +70,7 @@ if [ "$cells" -gt "$limit" ]; then
 fi
 
 # Write the reference for the equivalence check
-gatesyn ref --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}" \
+[ "$resume" = 1 ] || gatesyn ref --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}" \
   --findings "$eq/in/ref.findings" -o "$eq/in/ref.v" \
   "${sources[@]}" >"$eq/ref.log" 2>&1 || { tail -20 "$eq/ref.log"; exit 1; }
 
@@ -64,6 +78,7 @@ gatesyn ref --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}"
 results=$flow/results/asap7/$unit/base
 mkdir -p "$flow"
 echo "pnr: $top place and route (log in $flow/flow.log)"
+[ "$resume" != 1 ] || mv "$flow/flow.log" "$flow/flow_before_resume.log"
 make -C "$flow" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" NETLIST="$syn/$top.v" \
   WORK_HOME="$flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$threads" \
