@@ -78,8 +78,14 @@ fi
 results=$flow/results/asap7/$unit/base
 mkdir -p "$flow"
 echo "pnr: $top place and route (log in $flow/flow.log)"
-[ "$resume" != 1 ] || mv "$flow/flow.log" "$flow/flow_before_resume.log"
-make -C "$flow" -f "$FLOW_HOME/Makefile" \
+# The flow takes the netlist anew at every call, so a resumed call holds the
+# copies it made before as up to date
+keep_stages=()
+if [ "$resume" = 1 ]; then
+  mv "$flow/flow.log" "$flow/flow_before_resume.log"
+  keep_stages=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
+fi
+make -C "$flow" -f "$FLOW_HOME/Makefile" "${keep_stages[@]}" \
   DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" NETLIST="$syn/$top.v" \
   WORK_HOME="$flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$threads" \
   >"$flow/flow.log" 2>&1 || { tail -30 "$flow/flow.log"; exit 1; }
