@@ -48,7 +48,12 @@ def main():
     parser.add_argument("--hierarchy", required=True)
     parser.add_argument("--test", required=True, help="test folder with its test.f")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--rtl-units", nargs="*", default=[],
+                        help="units that stay RTL, for a run that does not fit in memory")
     args = parser.parse_args()
+    unknown = set(args.rtl_units) - set(UNITS)
+    if unknown:
+        sys.exit(f"gate-top: unknown units {sorted(unknown)}")
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     netlists = pathlib.Path(args.netlists).resolve()
@@ -56,6 +61,9 @@ def main():
     # Copy each netlist with its inner modules renamed
     netlist_files = []
     for unit in UNITS:
+        if unit in args.rtl_units:
+            print(f"gate-top: chd_{unit} stays RTL")
+            continue
         source = netlists / f"chd_{unit}_p{args.symbols_per_beat}_{args.hierarchy}.v"
         if not source.is_file():
             sys.exit(f"gate-top: no netlist {source}")
@@ -67,23 +75,29 @@ def main():
 
     # Take the top's RTL with the size left off the unit instances, which the netlists fix
     top_text = (ROOT / "rtl" / "chd_top.sv").read_text()
-    top_text, count = re.subn(r"\b(chd_(?:" + "|".join(UNITS) + r"))\s*#\(\s*\.SymbolsPerBeat\(P\)\s*\)",
+    gate_units = [unit for unit in UNITS if unit not in args.rtl_units]
+    top_text, count = re.subn(r"\b(chd_(?:" + "|".join(gate_units) + r"))\s*#\(\s*\.SymbolsPerBeat\(P\)\s*\)",
                               r"\1", top_text)
-    if count != len(UNITS):
-        sys.exit(f"gate-top: found {count} unit instances in chd_top.sv, expected {len(UNITS)}")
+    if count != len(gate_units):
+        sys.exit(f"gate-top: found {count} unit instances in chd_top.sv, expected {len(gate_units)}")
     top_copy = out / "chd_top.sv"
     top_copy.write_text(top_text)
 
-    # Packages of the RTL in their order, the top's own reset synchronizer, then
-    # the netlists and the testbench
+    # Packages of the RTL in their order, the top's own reset synchronizer and
+    # the units that stay RTL, then the netlists and the testbench
     rtl_files = flatten(ROOT / "rtl" / "chd_top.f")
     packages = [path for path in rtl_files if path.name.endswith("_pkg.sv")]
     packages.append(ROOT / "rtl" / "chd_reset_sync.sv")
+    for unit in args.rtl_units:
+        packages += [path for path in flatten(ROOT / "rtl" / f"chd_{unit}.f")
+                     if path not in packages]
+    if args.rtl_units:
+        packages += [path for path in flatten(ROOT / "rtl" / "chd_common.f") if path not in packages]
     test_files = flatten(pathlib.Path(args.test).resolve() / "test.f")
     bench = [path for path in test_files if path not in rtl_files]
     lines = [str(path) for path in packages + netlist_files + [top_copy] + bench]
     (out / "gate_top.f").write_text("\n".join(lines) + "\n")
-    print(f"gate-top: {len(packages) - 1} packages, {len(netlist_files)} netlists, "
+    print(f"gate-top: {len(packages)} RTL files, {len(netlist_files)} netlists, "
           f"{len(bench)} testbench files in {out / 'gate_top.f'}")
 
 
