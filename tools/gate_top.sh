@@ -22,8 +22,10 @@ if [ -f "$test_dir/gen.py" ]; then
 fi
 
 # Netlists, the top's wiring and the testbench
+# GATE_RTL_UNITS names units that stay RTL, for a run that does not fit in memory
+read -r -a rtl_units <<<"${GATE_RTL_UNITS:-}"
 python3 "$root/dv/gate/top_files.py" --netlists "$netlists" --symbols-per-beat "$symbols" \
-  --hierarchy "$hierarchy" --test "$test_dir" --out "$build/files"
+  --hierarchy "$hierarchy" --test "$test_dir" --out "$build/files" --rtl-units "${rtl_units[@]}"
 
 # Cell models without timing, from unknown values
 echo "gate-top: simulation started $(date -u +%H:%M)"
