@@ -101,14 +101,17 @@ gate:
 	echo "gate: $$passed passed, $$failed failed"; \
 	[ "$$failed" -eq 0 ]
 
-# Top-level tests on chd_top built from the units' netlists of an earlier make synth
+# Top-level tests on chd_top built from the units' netlists of an earlier make
+# synth, with the units of GATE_RTL_UNITS left as RTL
 GATE_TOP_TESTS ?= top_regs
+GATE_RTL_UNITS ?=
+export GATE_RTL_UNITS
 
 gate-top:
 	@passed=0; failed=0; \
 	for test in $(GATE_TOP_TESTS); do \
 	  if $(GATE_TOP) dv/top/$$test $(BUILD)/synth $(GATE_SIZE) $(SYNTH_HIERARCHY) \
-	    $(BUILD)/gate/$${test}_$(SYNTH_HIERARCHY); then \
+	    $(BUILD)/gate/$${test}_$(SYNTH_HIERARCHY)$(if $(GATE_RTL_UNITS),_mixed); then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "gate-top: $$test FAIL"; \
