@@ -34,11 +34,15 @@ def flatten(path):
 def prefix_modules(text, unit):
     """Give each inner module of a unit netlist the unit's name in front"""
     top = f"chd_{unit}"
-    names = [name for name in re.findall(r"^module\s+([\w$]+)", text, re.M) if name != top]
-    for name in names:
-        pattern = re.compile(r"^(\s*(?:module\s+)?)" + re.escape(name) + r"(?=[\s#(;])", re.M)
-        text = pattern.sub(lambda match: match.group(1) + f"{top}__{name}", text)
-    return text, len(names)
+    names = set(re.findall(r"^module\s+([\w$]+)", text, re.M)) - {top}
+
+    # Rename definitions and instances in one pass over the text
+    def rename(match):
+        name = match.group(2)
+        return match.group(1) + (f"{top}__{name}" if name in names else name)
+
+    pattern = re.compile(r"^([ \t]*(?:module[ \t]+)?)([\w$]+)(?=[\s#(;])", re.M)
+    return pattern.sub(rename, text), len(names)
 
 
 def main():
