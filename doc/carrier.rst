@@ -249,6 +249,14 @@ loaded into the frequency register and the loop integrator, and ``coarse_done``
 is set. It stays set until the next ``coarse_load``, ``loop_reset`` or soft
 reset. A ``coarse_load`` during a window restarts the window.
 
+The frequency register takes the estimate and ``coarse_done`` rises
+``44 + log2(2P)`` cycles after the last beat of the window is presented to
+chd_foe (49 at P = 16). This is the sum of the stages in the order above: 17
+for the polar conversion, 1 for the phase differences, 1 for the table,
+``log2(2P)`` for the adder tree, 1 for the accumulator, 1 for the
+normalization, 22 for the uncompensated angle CORDIC and 1 for the frequency
+register. The ``foe`` tests check this cycle for every coarse estimate.
+
 Fine loop
 ~~~~~~~~~
 

@@ -93,14 +93,15 @@ def main():
     state = {"mode": 0, "fine": 0, "slope": 0, "true": 0}
     coarse_expected = []
 
-    def cycle(valid=0, coarse=0, loop_reset=0, dp_reset=0, commit=0, check=0, value=0):
+    def cycle(valid=0, coarse=0, loop_reset=0, dp_reset=0, commit=0, check=0, value=0,
+              window_last=-1):
         beat = -1
         if valid:
             beat = len(beats)
             beats.append(stream.beat())
         schedule.append([valid, beat, coarse, loop_reset, dp_reset, state["fine"],
                          state["slope"], commit, state["mode"], KP_SHIFT, KI_SHIFT,
-                         BEATS_LOG2, check, value, state["true"]])
+                         BEATS_LOG2, check, value, state["true"], window_last])
         return beat
 
     def idle(count):
@@ -151,7 +152,7 @@ def main():
             raise SystemExit("foe gen: model coarse estimate is off by more than 0.001 turn")
         coarse_expected.append({"mode": mode, "offset": offset, "estimate": estimate})
         idle(80)
-        cycle(check=1, value=estimate)
+        cycle(check=1, value=estimate, window_last=first + (1 << BEATS_LOG2) - 1)
         if offset == 0.0123:
             # Clear the loop in mid-traffic
             traffic(15, gaps=True)

@@ -11,7 +11,8 @@ module tb
   localparam int MaxCycles = 8192;
   localparam int Latency = 19;
   localparam int SlopeDelay = 40 + $clog2(P / 8);
-  localparam int Columns = 15;
+  localparam int CoarseLatency = 44 + $clog2(2 * P);
+  localparam int Columns = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -133,6 +134,9 @@ module tb
   int sent_cycle[MaxBeats];
   int received;
   longint peak_freq;
+  logic coarse_done_q;
+  int coarse_rise_cycle;
+  freq_t coarse_rise_freq;
 
   task automatic fail(string message);
     failures++;
@@ -202,6 +206,16 @@ module tb
         if (!foe_ctl_status.coarse_done) fail("coarse_done not set");
         if (longint'(foe_cdc_freq) != schedule[c][13]) fail("coarse estimate differs from model");
         if (foe_ctl_status.nco_freq != foe_cdc_freq) fail("status frequency differs from port");
+
+        // Check the cycle of coarse_done and the frequency load against the window's last beat
+        begin
+          automatic int delay = coarse_rise_cycle - sent_cycle[int'(schedule[c][15])];
+          $display("foe: coarse_done rose %0d cycles after the last window beat, expected %0d",
+                   delay, CoarseLatency);
+          if (delay != CoarseLatency) fail("coarse_done at the wrong cycle");
+          if (longint'(coarse_rise_freq) != schedule[c][13])
+            fail("frequency not loaded with coarse_done");
+        end
       end
 
       // Check fine loop convergence
@@ -241,8 +255,15 @@ module tb
       cycle <= 0;
       received <= 0;
       last_freq <= '0;
+      coarse_done_q <= 1'b0;
+      coarse_rise_cycle <= -1;
     end else begin
       cycle <= cycle + 1;
+      coarse_done_q <= foe_ctl_status.coarse_done;
+      if (foe_ctl_status.coarse_done && !coarse_done_q) begin
+        coarse_rise_cycle <= cycle;
+        coarse_rise_freq  <= foe_cdc_freq;
+      end
       if (slope_on && longint'(foe_cdc_freq) > peak_freq) peak_freq <= longint'(foe_cdc_freq);
       if (cycle == 0 || foe_cdc_freq != last_freq)
         $fdisplay(freq_log, "%0d %0d", cycle, foe_cdc_freq);
