@@ -12,7 +12,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 TITLE = ("# Deliberate test bugs (mutants). Each row is applied to a copy of the tree by "
-         "run_mutants.py, never to the product.")
+         "run_mutants.py, never to the product. A row whose last column begins with proved: "
+         "is checked by the equivalence proof it names instead of the tests.")
 
 
 def candidates(unit, wanted):

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 KILLING = ("simulation exit", "check.py exit", "no TEST PASSED")
+PROOF = re.compile(r"^proved:\s*(\S+\.eqy)")
 
 
 def load_rows():
@@ -43,10 +45,46 @@ def prepare_copy(row, build):
     return copy
 
 
-def run_row(row, build, tests):
+def run_proof(row, copy, build, eqy_file, jobs, timeout):
+    # Link the original tree as gold and the mutated copy as gate, as the eqy file expects
+    folder = build / row["id"] / "equiv"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    (folder / "gold").symlink_to(ROOT)
+    (folder / "gate").symlink_to(copy)
+    config = ROOT / eqy_file
+    if not config.is_file():
+        return f"proof file {eqy_file} missing"
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(config)]
+    print(f"{row['id']}: proving with {eqy_file}", flush=True)
+    try:
+        with open(folder / "eqy.log", "w") as log:
+            result = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except FileNotFoundError:
+        return "proof not run, eqy not found"
+    except subprocess.TimeoutExpired:
+        return f"proof timed out after {timeout} s"
+    text = (folder / "eqy.log").read_text(errors="replace")
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+
+    # Only an eqy pass counts, with every partition proved
+    if result.returncode == 0 and done and done[-1] == ("PASS", "0") \
+            and (folder / "work" / "PASS").exists():
+        return "proved equivalent"
+    status = done[-1][0] if done else f"no result, exit {result.returncode}"
+    return f"proof {status.lower()} (see {folder.relative_to(build)}/eqy.log)"
+
+
+def run_row(row, build, tests, options):
     copy = prepare_copy(row, build)
     if copy is None:
         return row, "line gone"
+    proof = PROOF.match(row.get("waiver", "").strip())
+    if proof:
+        return row, run_proof(row, copy, build, proof.group(1), options.eqy_jobs,
+                              options.eqy_timeout)
     sys.path.insert(0, str(copy / "dv"))
     import run_tests  # noqa: E402  (the copy's runner, loaded once per process)
     simulator = os.environ["CHD_SIM_RUN"]
@@ -80,6 +118,8 @@ def main():
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--eqy-jobs", type=int, default=2)
+    parser.add_argument("--eqy-timeout", type=int, default=1800)
     options = parser.parse_args()
 
     sys.path.insert(0, str(ROOT / "dv"))
@@ -100,8 +140,9 @@ def main():
     print(f"mutants: running {len(rows)} deliberate test bugs", flush=True)
     bad = []
     known = []
+    proved = []
     with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
-        jobs = [pool.submit(run_row, r, build, tests) for r in rows]
+        jobs = [pool.submit(run_row, r, build, tests, options) for r in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome = job.result()
             note = row.get("waiver", "").strip()
@@ -111,14 +152,22 @@ def main():
             if killed:
                 continue
 
+            # A proof counts only when eqy passed, whatever the row's reason says
+            if PROOF.match(note):
+                if outcome == "proved equivalent":
+                    proved.append(row["id"])
+                else:
+                    bad.append(row["id"])
+
             # A survivor listed as a known issue is reported, a waived one accepted
-            if note.startswith("known:") and outcome == "survived":
+            elif note.startswith("known:") and outcome == "survived":
                 known.append(row["id"])
             elif not note or note.startswith("known:"):
                 bad.append(row["id"])
     for row_id in sorted(known):
         print(f"mutants: known issue, survivor awaiting a test or a proof: {row_id}")
-    print(f"mutants: {len(rows) - len(bad) - len(known)} killed or waived, "
+    waived = len(rows) - len(bad) - len(known) - len(proved)
+    print(f"mutants: {waived} killed or waived, {len(proved)} proved equivalent, "
           f"{len(known)} known survivors, {len(bad)} not")
     sys.exit(1 if bad else 0)
 
