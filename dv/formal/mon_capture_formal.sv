@@ -9,7 +9,9 @@ module mon_capture_formal
     parameter int ProgressBound = 160,
     parameter bit CheckProgress = 1'b0,
     localparam int RowWords = RowWidth / 128,
-    localparam int WordIndexWidth = $clog2(RowWords + 1)
+    localparam int WordIndexWidth = $clog2(RowWords + 1),
+    localparam int StallLimit = ReadyWait + 1,
+    localparam int WorkMax = MaxBeats + 3 * MaxBeats * RowWords
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -212,6 +214,40 @@ module mon_capture_formal
     end
   end
 
+  // Count the steps left in a capture: each row written, and for each word
+  // not yet addressed at most an address, a data beat and a response
+  logic [15:0] work;
+
+  always_comb begin
+    unique case (state)
+      3'd1: work = 16'(dut.beats_q - dut.row_count_q) + 16'(3 * dut.beats_q * dut.words_q);
+      3'd2: work = 16'(3 * dut.remaining_q);
+      3'd3: work = 16'(dut.burst_left_q) + 16'd1 + 16'(3 * dut.remaining_q);
+      3'd4: work = 16'd1 + 16'(3 * dut.remaining_q);
+      default: work = '0;
+    endcase
+  end
+
+  // Count the cycles since the work last went down
+  logic busy_before_q;
+  logic [15:0] work_before_q;
+  logic [8:0] stall_before_q;
+  logic [8:0] stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_before_q <= 1'b0;
+      work_before_q <= '0;
+      stall_before_q <= '0;
+    end else begin
+      busy_before_q <= capture_busy;
+      work_before_q <= work;
+      stall_before_q <= stall;
+    end
+  end
+
+  assign stall = (!busy_before_q || work != work_before_q) ? '0 : stall_before_q + 1'b1;
+
   // Properties
   logic [12:0] burst_end;
 
@@ -232,6 +268,23 @@ module mon_capture_formal
     end
     if (started && rst_n && CheckProgress) begin
       capture_ends: assert (busy_cycles_q < 9'(ProgressBound));
+
+      // Rank the capture: the work never grows and falls at least every StallLimit + 1 cycles
+      work_bounded: assert (work <= 16'(WorkMax));
+      work_while_busy: assert (!capture_busy || work != '0);
+      work_never_grows: assert (!(busy_before_q && capture_busy) || work <= work_before_q);
+      stall_in_capture: assert (state != 3'd1 || 9'(tap_wait_q) == stall);
+      stall_in_address: assert (state != 3'd2 || 9'(aw_wait_q) == stall);
+      stall_in_response: assert (state != 3'd4 || 9'(b_wait_q) == stall);
+      stall_row_idle: assert (state != 3'd3 || dut.row_loaded_q || dut.row_requested_q
+          || stall == '0);
+      stall_row_requested: assert (state != 3'd3 || dut.row_loaded_q || stall <= 9'd1);
+      stall_row_loaded: assert (state != 3'd3 || !dut.row_loaded_q
+          || stall <= 9'(w_wait_q) + 9'd2);
+      row_single: assert (!(dut.row_loaded_q && dut.row_requested_q));
+      stall_bounded: assert (stall <= 9'(StallLimit));
+      cycles_ranked: assert (!capture_busy || 32'(busy_cycles_q) + (StallLimit + 1) * 32'(work)
+          <= (StallLimit + 1) * WorkMax + 32'(stall));
     end
   end
 
