@@ -51,7 +51,8 @@ Ports
      - Output beats, ``symbol[pol][0 .. P−1]``, with the input beat's tag
    * - ``mimo_ctl_status``
      - out
-     - Tap readback, error power and singularity count (``mimo_status_t``)
+     - Tap readback, error power of each output and singularity count
+       (``mimo_status_t``)
 
 There is no backpressure. A valid input beat is accepted in any cycle, and its
 output beat is valid exactly 8 cycles later with the same tag. Every pipeline
@@ -197,11 +198,19 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 0
      - Samples, history and sample sums ``a + b``
    * - 1
-     - Filter products
-   * - 2 to 6
-     - Five 4:2 compressor levels (61 operands)
+     - Filter partial products and the first three 4:2 compressor levels of
+       the k1, k2 and k3 trees
+   * - 2 and 3
+     - Two compressor levels each
+   * - 4
+     - Last compressor level, merge into the pairs of ``k1 − k3`` and
+       ``k1 + k2``
+   * - 5
+     - Carry-propagate add, fraction dropped
+   * - 6
+     - Saturation
    * - 7
-     - Carry-propagate add, round and saturate, output symbol
+     - Output symbol
    * - 8
      - ``zr²``, ``zi²``, ``zg``
    * - 9
@@ -211,9 +220,11 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 11
      - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
    * - 12
-     - Gradient products
+     - Gradient partial products and the first three 4:2 compressor levels
+       of the k1, k2 and k3 trees
    * - 13 to 12 + ⌈L/2⌉
-     - L 4:2 compressor levels (2P operands), two per stage
+     - The remaining compressor levels, spread evenly, and in the last stage
+       the merge into the pairs of ``k1 + k3`` and ``k1 + k2``
    * - 13 + ⌈L/2⌉
      - Carry-propagate add and step shift
    * - 14 + ⌈L/2⌉
@@ -242,42 +253,58 @@ not be used.
 Error power
 ~~~~~~~~~~~
 
-``error_power`` is a smoothed mean of ``|dg|``, the dispersion of ``|z|²``
+Each output polarization ``o`` has its own ``error_power[o]``, a smoothed mean
+of ``|dg|`` over that output's symbols, which is the dispersion of ``|z|²``
 around the target radius in the error actually used. For every valid beat::
 
-    m  = (Σ over both polarizations and all n of |dg|) · 2^(7 − L)
-    EP = EP + ((m − EP) >>> 4)
+    m[o]  = (Σ over all n of |dg_o[n]|) · 2^(8 − L)
+    EP[o] = EP[o] + ((m[o] − EP[o]) >>> 4)
 
-``m`` is 256 times the mean ``|dg|`` of the beat, so ``error_power`` reads 256
-per unit of ``|R² − |z|²| / 2^14`` and never exceeds 7,936. It is cleared by
-reset and soft reset.
+``m[o]`` is 256 times the mean ``|dg|`` of the output over the beat, so each
+``error_power`` reads 256 per unit of ``|R² − |z|²| / 2^14`` and never exceeds
+7,936. Both are cleared by reset and soft reset. The value for a beat is
+loaded at the end of cycle ``13 + ⌊L/2⌋`` of the beat (15 at P = 16 and 32, 16
+at P = 128), and the status shows it from the next cycle.
+
+The two outputs converge at their own pace. One of them can stay far from
+its target while the other has converged (after a soft reset in 16QAM, for
+example, or with a large polarization-dependent loss), so the sequencer
+judges each output on its own power.
 
 .. list-table:: Error power on the unit-test channels (``make test``)
    :header-rows: 1
 
    * - Condition
-     - ``error_power``
+     - ``error_power`` of X and Y
      - Printed by
    * - QPSK, 20 dB SNR, taps held at the centre spike (model)
-     - about 4,600
+     - about 4,400 and 4,900
      - ``mimo_cma`` generator
    * - QPSK, 20 dB SNR, after CMA convergence
-     - about 900
+     - about 850 and 870
      - ``mimo_cma`` testbench
+   * - QPSK, 20 dB SNR, Y input 12 dB down, after 410 beats
+     - about 880 and 4,800
+     - ``mimo_cma_late`` testbench
+   * - The same after 830 beats
+     - about 860 and 2,600
+     - ``mimo_cma_late`` testbench
    * - 16QAM, 25 dB SNR, taps held at the centre spike (model)
-     - about 6,200
+     - about 6,300 and 6,100
      - ``mimo_rde`` generator
    * - 16QAM, 25 dB SNR, after CMA convergence
-     - about 4,700
+     - about 4,600 and 4,800
      - ``mimo_rde`` testbench
    * - 16QAM, 25 dB SNR, after RDE convergence
-     - about 640
+     - about 670 and 610
      - ``mimo_rde`` testbench
 
 On QPSK the sequencer's default threshold of 4,096 therefore separates
-converged from unconverged outputs. 16QAM under CMA keeps a dispersion of its
-own close to that threshold, so in 16QAM mode you should raise the CMA exit
-threshold (about 5,200) or judge convergence after RDE is switched on.
+converged from unconverged outputs. In ``mimo_cma_late`` at P = 16 the model
+puts output Y below it only from beat 584, while X is below it throughout.
+16QAM under CMA keeps a dispersion of its own close to that threshold, so in
+16QAM mode you should raise the CMA exit threshold (about 5,200) or judge
+convergence after RDE is switched on.
 
 Singularity
 -----------
@@ -393,8 +420,8 @@ time.
      - Clear ``singularity_count``
    * - ``status.tap``
      - Selected 12-bit tap, registered, one cycle after the selection
-   * - ``status.error_power``
-     - Smoothed dispersion, see Error power
+   * - ``status.error_power[o]``
+     - Smoothed dispersion of output ``o``, see Error power
    * - ``status.singularity_count``
      - Re-seeds, saturating
 
@@ -433,23 +460,31 @@ Limits
 Timing and size
 ---------------
 
-Every multiply takes one stage. The largest are 12 × 11 and 13 × 10 bits in
-the filter, 14 × 9 and 13 × 10 bits in the gradient, 12 × 12 bits for the
-squares of the error path and the correlation, and 22 × 8 bits for the
-correlation threshold. Adder trees use 4:2 compressor levels with the
-carry-propagate add in its own stage (followed only by saturation or a
-shift). The filter and correlation trees register every level. The gradient
-and error power trees register every second level, which keeps the tap loop
-within budget with the extra stages of the error path and the tap copies. The
-squares are added in one stage and the distance ``d`` is formed from their sum
-in the next, so no stage carries a three-operand add.
+The filter and gradient multiplies have no adder of their own. Their partial
+products, each the AND of the multiplicand with one multiplier bit, go
+straight into 4:2 compressor trees, one tree for each of k1, k2 and k3, and
+the carry-save rows are registered between stages. The multiplier is the
+narrower operand (the sample or its sum in the filter, the reduced sample in
+the gradient). A short merge of 3:2 levels forms the carry-save pair of each
+component, so only one carry-propagate add remains per output, in the filter's
+stage 5 and in the tap's step stage. Stages 1 and 12 hold the partial
+products and three compressor levels, and no later stage holds more than three
+levels. The other multiplies take one stage each: 12 × 12 bits for the squares
+of the error path and the correlation, and 22 × 8 bits for the correlation
+threshold. The other adder trees also use 4:2 compressor levels with the
+carry-propagate add in its own stage (followed only by saturation or a shift).
+The correlation tree registers every level and the error power tree every
+second level. The squares are added in one stage and the distance ``d`` is
+formed from their sum in the next, so no stage carries a three-operand add.
 
-The tree operands have their sign bit inverted and are zero-extended rather
-than sign-extended, and the offset this adds is folded into the rounding
-constant of the filter. In the gradient trees the 2P offsets sum to a
-multiple of ``2^(22 + L)`` and vanish. Only the bits of ``d`` from bit 14 up
-are kept, and the gradient delay line holds only the sample bits that form
-``xg``.
+In a partial product row the top bit is inverted, and for the multiplier's
+sign bit the whole row, so that every row is a non-negative number that needs
+no sign extension. The offsets this adds, with the rounding constant, form one
+constant row in each of the filter's k2 and k3 trees and one constant in the
+gradient merge. The filter's real part ``k1 − k3`` is merged from the inverted
+k3 pair, and the k3 constant also holds the two ones that complete the
+negation. Only the bits of ``d`` from bit 14 up are kept, and the gradient
+delay line holds only the sample bits that form ``xg``.
 
 The tap update stage only adds ``ΔA`` to the accumulator and checks the range.
 In the next stage each tap loads a copy of its filter operands (the 12-bit
@@ -461,10 +496,10 @@ history and sums, and the reduced samples ``xg`` with their sums, are held once
 per output polarization.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
-polarization) and the error path from ``2P`` error slices. The gradient is
-formed by ``P`` per-symbol gradient slices, each holding the 180 real products
-of one symbol, and summed by 120 trees of ``2P`` operands, one per filter, tap
-and component.
+polarization), each with trees of 330, 301 and 301 rows for the 30 terms of
+its symbol, and the error path from ``2P`` error slices. The gradient is
+formed by 60 gradient slices, one per filter and tap, each with trees of
+``9P``, ``10P`` and ``10P`` rows over the ``P`` symbols of the beat.
 
 Verification
 ------------
@@ -494,7 +529,7 @@ budget of 20, and the re-seed handshake and count steps.
      - 1,500 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble every
        seventh beat, re-seed on
      - EVM of each output below 16 % over beats 1,200 to 1,500, outputs on
-       different polarizations, final error power
+       different polarizations, final error power of each output
    * - ``mimo_rde``
      - 1,200 beats of 16QAM CMA then 800 of RDE, T/2 DGD, random SOP,
        25 dB SNR
@@ -507,11 +542,17 @@ budget of 20, and the re-seed handshake and count steps.
      - At least one re-seed in the singular phase, EVM below 16 % and
        different polarizations over beats 1,300 to 1,500, all taps read back
        after the frozen re-seed, count before and after ``counter_clear``
+   * - ``mimo_cma_late``
+     - 1,200 QPSK beats, 20 dB SNR, no DGD and no SOP rotation, the Y input
+       12 dB below X, a bubble every fifth beat
+     - Both error powers against the model every fourth beat, at the cycle
+       given in Error power. The generator refuses a stimulus in which Y
+       falls below 4,096 less than 200 beats after X
    * - ``mimo_reset``
      - QPSK traffic with soft resets of 3 and 1 cycles while beats keep
        arriving, and a beat in the first cycle after each release
-     - Output valid low during reset, centre tap, error power and count read
-       in the first cycle after release
+     - Output valid low during reset, centre tap, both error powers and count
+       read in the first cycle after release
    * - ``mimo_overflow``
      - Full-scale random samples with ``mu_cma_shift = 0``, so taps run into
        the accumulator limits
@@ -523,12 +564,12 @@ budget of 20, and the re-seed handshake and count steps.
      - The exact output match shows the switch on the tagged beat (a model
        that switches one beat later mismatches)
 
-Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``.
-At P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered,
-because a run at that size can take minutes. Between them they cover CMA and
-RDE with the ring decision, the correlation windows, the re-seed and the
-longest tap loop. ``mimo_filter``, ``mimo_cma``, ``mimo_reset``,
-``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 16 registered
+Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
+P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because
+a run at that size can take minutes. Between them they cover CMA and RDE with
+the ring decision, the correlation windows, the re-seed and the longest tap
+loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
+``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
 runs passed. At P = 128 the tap loop is 19 cycles, within the budget of 20,
 and the checker and the exact match confirm it. The unit is lint clean under
 Verilator ``-Wall`` and slang at P = 16 and 128.
@@ -536,17 +577,16 @@ Verilator ``-Wall`` and slang at P = 16 and 128.
 The testbench also builds under Verilator (``--binary --timing --assert``),
 which ``make coverage`` uses.
 
-``make synth`` (``UNITS=mimo``, P = 16) gives 2,646,795 cells, 308,502 of
-them registers, and misses the 1,739 ps clock by an estimated 69 ps at the
-slow corner. The worst path runs from the input sample registers through a
-13 × 10 bit filter multiply (stage 1), so the multiply rule above is not yet
-met there.
+``make synth`` (``UNITS=mimo``, P = 16) gave 2,646,795 cells, 308,502 of
+them registers, and missed the 1,739 ps clock by an estimated 69 ps at the
+slow corner, in the filter multiply of stage 1. That run predates the present
+filter and gradient trees, and ``make synth`` has not been run on them.
 
 Known limitations
 -----------------
 
-* Timing at the slow corner is not met yet. The filter multiply of stage 1
-  misses by an estimated 69 ps (see Verification).
+* ``make synth`` has not yet timed the whole unit with the present filter and
+  gradient trees (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a

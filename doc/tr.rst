@@ -354,8 +354,9 @@ one window to the next at every P.
    ``a(k) = (Σ d) >> log2(W)`` over those edges is formed, and
    ``c(k) = a(k) · conj(a(k − 1)) >> 4``, with ``a`` zero before the first
    window.
-#. ``R ← R + (c >> 4) − (R >> 4)`` for the real and imaginary parts, once per
-   window, which is a time constant of 16 windows or 8,192/P band edges.
+#. ``R ← R + (c >> L) − (R >> L)`` with ``L = log2 P``, for the real and
+   imaginary parts, once per window. That is a time constant of P windows,
+   which is 512 band edges at every P and half the shortest hold.
 #. An iterative divider forms ``q = floor(|Im R| · 2^20 / Re R)``, one bit per
    cycle, restarting as soon as it finishes. ``q`` is zero when ``Re R ≤ 0``
    and is limited to 2^20 − 1.
@@ -365,6 +366,27 @@ one window to the next at every P.
 #. The preload value is ``sign(Im R) · min((φ · 5215) >> (16 − log2 P), L)``
    with the limit ``L = min(80,531 P, 2^23 − 1)``, which is a drift of 150 ppm
    or the integrator rail, whichever is lower.
+
+The time constant is set in band edges rather than in windows because the
+noise of the turn falls with the number of band edges averaged. At P = 128 a
+window holds four band edges, so a time constant of 16 windows would use
+only 64 of the 1,024 band edges of the hold. On use case 2's channel at low
+SNR, where a carrier 2.5 GHz off the centre of the matched filter weakens the
+clock tone, such a preload misses the drift by more than the pull-in range
+and the loop slips in the clock step. With 512 band edges the model's
+preload on that sweep (``make perf``, model half, zero clock offset) is
+within 0.0026 sample per beat at every point but one, and 0.0035 at 5 dB
+with differential encoding, where the loop slips once before it locks.
+
+The rotation average, the window sum, the window count and the previous
+window are cleared by a soft reset and in the first cycle of a loop reset,
+that is a cycle with ``loop_reset`` high after one with it low. While the
+loop was closed the determinant hardly turned, and with a time constant of
+512 band edges such turns would still hold about 12 % of the average after
+a hold of 1,088 beats, so the preload would fall short of the drift by that
+much. A sample that arrives in the clearing cycle is dropped. The window
+count starts again from zero, so the first window after the clear is a full
+one.
 
 In every cycle in which ``rate_preload`` is high the integrator takes the
 preload value and the phase is not changed. The sequencer must hold
@@ -378,9 +400,9 @@ the hold is 32 band edges after a reset, the preload is zero because only one
 window has been seen, and the loop pulls in at +100 ppm without it.
 
 The preload must land within the proportional pull-in range of about 0.003
-sample per beat. In ``make test`` it came within 0.0004 sample per beat of
-the drift in ``tr_loop`` at P = 16, 32 and 128 and in the ``tr_chain`` tests
-at 20 dB, and within 0.001 sample per beat at 10 dB and P = 16.
+sample per beat. In ``make test`` it came within 0.0001 sample per beat of
+the drift in ``tr_loop`` at P = 16, 32 and 128, within 0.0004 in the
+``tr_chain`` tests at 20 dB, and within 0.001 at 10 dB and P = 16.
 
 Controls and status
 -------------------
@@ -396,6 +418,8 @@ Controls and status
    * - ``loop_reset``
      - Clears ``phase``, ``rate``, the lock state and any pending slip, and
        sends a strobe with ``τ`` = 0 and no slip in every cycle it is high.
+       Its first cycle after a cycle low also restarts the rotation average
+       (see Rate preload).
    * - ``rate_preload``
      - Loads the integrator with the preload value.
    * - ``counter_clear``
@@ -441,7 +465,8 @@ dwells near the lock point between slips. At P = 16 and 20 dB such a loop
 (``tr_loop``, 0.0256 sample per beat without the preload) held ``E/512`` at
 1,000 to 1,650 for some hundreds of updates, so the entry threshold is set
 above that. At P = 16 and 10 dB with a 2.5 GHz carrier offset the margin is
-gone, and the loop of ``tr_chain_cd`` is reported locked only late.
+gone unless chd_cdc centres its matched filter on the carrier, and the loop
+of ``tr_chain_cd`` was then reported locked only late.
 
 Resets
 ------
@@ -482,8 +507,11 @@ from the NumPy model in ``dv/unit/tr/tr_model.py``, which follows this page.
 
 The loop test requires a mean timing error within 0.05 sample of the model's
 lock point, no error beyond 0.25 sample (a loop cycle slip would exceed 0.5),
-the expected number and direction of slips and a preload within 0.0025 sample
-per beat of the drift. After the lost slip it runs 2,400 blocks at +100 ppm
+the expected number and direction of slips and a preload within 0.0005 sample
+per beat of the drift. Each hold begins with a pulse of ``loop_reset`` after
+the loop has tracked the opposite drift or a fixed delay, so the bound fails
+if the rotation average is not restarted. After the lost slip it runs 2,400
+blocks at +100 ppm
 and requires the slips to resume. It also runs 0.0256 sample per block
 without the preload (beyond 100 ppm below P = 128), reports whether the loop
 locks, and requires ``locked`` to stay low throughout if the loop slips
@@ -530,9 +558,9 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
      - locked after 177 edges, no slip
      - locked after 129 edges, no slip
    * - ``tr_chain_cd``
-     - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD
-     - fails, see below
-     - locked after 545 edges, no slip
+     - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD, centre searched
+     - locked after 605 edges, no slip
+     - locked after 423 edges, no slip
    * - ``tr_chain_cd_centred``
      - as ``tr_chain_cd`` without carrier offset
      - locked after 236 edges, no slip
@@ -544,11 +572,11 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
    * - ``tr_chain_fast``
      - +100 ppm, 20 dB, +1 GHz, 5 ps DGD
      - locked after 223 edges, 12 slips for 12.4
-     - locked after 276 edges, 25 slips for 24.4
+     - locked after 275 edges, 25 slips for 24.4
    * - ``tr_chain_slow``
      - −100 ppm, 10 dB, −1.5 GHz, 3 ps DGD
      - locked after 397 edges, 12 slips for 11.8
-     - locked after 285 edges, 25 slips for 24.4
+     - locked after 286 edges, 25 slips for 24.4
    * - ``tr_chain_short``
      - as ``tr_chain_fast`` at +2.5 GHz, held for 32 edges only
      - preload 0, locked after 262 edges, 15 slips for 15.4
@@ -562,14 +590,14 @@ offset, for which the receiver takes fewer samples than were sent, raises
 ``τ`` and is answered with ``SlipAdvance``, whose blocks deliver S + 1
 samples.
 
-No run overflowed the gearbox or lost a sample. ``tr_chain_cd`` at P = 16 is
-a known failure. ``locked`` comes only after 3,006 band edges, ``τ`` wanders
-by 0.19 sample, and one slip is taken during the pull-in, because the lock
-point lies near half a sample. The same link without the carrier offset
-(``tr_chain_cd_centred``) passes. The matched filter of chd_cdc is not centred on the carrier
-(Dispersion compensation, section Band centring), so a 2.5 GHz offset moves
-the signal's roll-off band away from the filter's and weakens the clock tone,
-which lowers ``E/512`` in lock from 8,400 to 1,900 in this case.
+No run overflowed the gearbox or lost a sample. In ``tr_chain_cd`` the
+testbench runs chd_cdc's centre search from the first band edge, as the
+centring step does, without being told the offset (Dispersion compensation,
+section Band centring). The search stops at bin -1 after 123 band edges, well
+inside the hold, so the clock step starts with the matched filter on the
+carrier. Without the search the same link locked only after 3,006 band edges,
+because a filter centred on zero at 2.5 GHz offset moves the signal's
+roll-off band away from the filter's and weakens the clock tone.
 
 ``dv/bind/chd_tr_chk.sv`` checks sample conservation (samples in equal samples
 out plus buffered plus dropped), the fill bound, that no second slip is sent

@@ -10,13 +10,13 @@ module chd_ctl_regfile
     input logic clk,
     input logic rst_n,
 
-    // Addresses as the slave takes them
+    // Slave addresses
     input logic        aw_take,
     input logic [15:2] aw_address,
     input logic        ar_take,
     input logic [15:2] ar_address,
 
-    // Register access, whose addresses only pick the skew tap here
+    // Register access
     input  logic        reg_write_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:2] reg_write_address,
@@ -81,7 +81,7 @@ module chd_ctl_regfile
   assign shadow_set = shadow_q;
   assign live_set   = live_q;
 
-  // Decode each address when the slave takes it, a cycle ahead of the access
+  // Decode addresses a cycle early
   reg_select_t write_select_q;
   reg_select_t read_select_q;
   logic write_allowed_q;
@@ -120,7 +120,7 @@ module chd_ctl_regfile
   assign skew_read_lane = skew_read_offset[4:3];
   assign skew_read_tap = skew_read_offset[2:0];
 
-  // Register words as software reads them
+  // Register words
   logic [RegCount-1:0][31:0] reg_word;
 
   always_comb begin
@@ -134,7 +134,8 @@ module chd_ctl_regfile
     reg_word[SelCdFixed] = {16'd0, live_q.cd_fixed_value};
     reg_word[SelSeqControl] = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
     reg_word[SelStatus] = {
-      25'd0,
+      24'd0,
+      seq_report.centre_timeout,
       seq_report.step,
       seq_report.signal_lost,
       seq_report.frame_locked,
@@ -151,6 +152,7 @@ module chd_ctl_regfile
     reg_word[SelTimeoutCma] = live_q.timeout[2];
     reg_word[SelTimeoutFoe] = live_q.timeout[3];
     reg_word[SelTimeoutFrame] = live_q.timeout[4];
+    reg_word[SelTimeoutCentre] = live_q.timeout[TimeoutCentre];
     reg_word[SelSettleBeats] = {16'd0, live_q.settle_beats};
     reg_word[SelIntegrateBeats] = {16'd0, live_q.integrate_beats};
     reg_word[SelCmaThreshold] = {live_q.cma_threshold_16qam, live_q.cma_threshold};
@@ -165,6 +167,7 @@ module chd_ctl_regfile
     reg_word[SelStepBeatsFoe] = seq_report.step_beats[3];
     reg_word[SelStepBeatsFrame] = seq_report.step_beats[4];
     reg_word[SelStepBeatsTrack] = seq_report.step_beats[5];
+    reg_word[SelStepBeatsCentre] = seq_report.step_beats[6];
     reg_word[SelAcqBeats] = seq_report.acq_beats;
     reg_word[SelFeControl] = {
       23'd0, shadow_q.fe.gsop_enable, shadow_q.fe.dc_leak_shift, 3'd0, shadow_q.fe.dc_enable
@@ -178,12 +181,15 @@ module chd_ctl_regfile
     reg_word[SelFeClipCountYi] = {16'd0, fe_ctl_status.clip_count[LaneYi]};
     reg_word[SelFeClipCountYq] = {16'd0, fe_ctl_status.clip_count[LaneYq]};
     reg_word[SelFePower] = {fe_ctl_status.power_valid, 7'd0, fe_ctl_status.power};
-    reg_word[SelCdcControl] = {31'd0, shadow_q.cdc.centre_enable};
+    reg_word[SelCdcControl] = {
+      25'd0, shadow_q.cdc.centre_blocks_log2, 3'd0, shadow_q.cdc.centre_enable
+    };
     reg_word[SelCdcSampleRate] = {14'd0, shadow_q.cdc.sample_rate_mhz};
     reg_word[SelCdcWavelength] = {16'd0, shadow_q.cdc.wavelength_pm};
     reg_word[SelCdcStatus] = {
       8'd0, cdc_ctl_status.fft_saturated, 3'd0, cdc_ctl_status.coef_busy, cdc_ctl_status.cd_active
     };
+    reg_word[SelCdcCentre] = {23'd0, cdc_ctl_status.centre_done, cdc_ctl_status.centre};
     reg_word[SelTrLoop] = {
       20'd0, shadow_q.tr.metric_shift, shadow_q.tr.ki_shift, shadow_q.tr.kp_shift
     };
@@ -204,7 +210,7 @@ module chd_ctl_regfile
     reg_word[SelMimoSingularity] = {24'd0, shadow_q.mimo.singularity_threshold};
     reg_word[SelMimoTapSelect] = {20'd0, live_q.tap_index, 6'd0, live_q.tap_filter};
     reg_word[SelMimoTap] = {4'd0, mimo_ctl_status.tap.im, 4'd0, mimo_ctl_status.tap.re};
-    reg_word[SelMimoErrorPower] = {16'd0, mimo_ctl_status.error_power};
+    reg_word[SelMimoErrorPower] = {mimo_ctl_status.error_power[1], mimo_ctl_status.error_power[0]};
     reg_word[SelMimoSingularityCount] = {16'd0, mimo_ctl_status.singularity_count};
     reg_word[SelFoeControl] = {
       20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
@@ -254,7 +260,7 @@ module chd_ctl_regfile
 
   assign reg_read_error = !read_mapped_q;
 
-  // Old value of each register with the strobed bytes replaced
+  // Merge strobed bytes
   logic [31:0] write_mask;
   logic [RegCount-1:0][31:0] write_value;
 
@@ -270,7 +276,7 @@ module chd_ctl_regfile
         ) | (reg_write_data & write_mask);
   end
 
-  // Check each refused value against its own register only
+  // Refusal checks
   cd_t write_cd;
   logic [2:0] write_relock_step;
   logic [2:0] write_capture_tap;
@@ -355,6 +361,9 @@ module chd_ctl_regfile
       if (write_enable[SelTimeoutCma]) live_q.timeout[2] <= write_value[SelTimeoutCma];
       if (write_enable[SelTimeoutFoe]) live_q.timeout[3] <= write_value[SelTimeoutFoe];
       if (write_enable[SelTimeoutFrame]) live_q.timeout[4] <= write_value[SelTimeoutFrame];
+      if (write_enable[SelTimeoutCentre]) begin
+        live_q.timeout[TimeoutCentre] <= write_value[SelTimeoutCentre];
+      end
       if (write_enable[SelSettleBeats]) begin
         live_q.settle_beats <= write_value[SelSettleBeats][15:0];
       end
@@ -383,6 +392,7 @@ module chd_ctl_regfile
       if (write_enable[SelFeGainYq]) shadow_q.fe.gain[LaneYq] <= write_value[SelFeGainYq][9:0];
       if (write_enable[SelCdcControl]) begin
         shadow_q.cdc.centre_enable <= write_value[SelCdcControl][0];
+        shadow_q.cdc.centre_blocks_log2 <= write_value[SelCdcControl][6:4];
       end
       if (write_enable[SelCdcSampleRate]) begin
         shadow_q.cdc.sample_rate_mhz <= write_value[SelCdcSampleRate][17:0];

@@ -14,6 +14,7 @@ module chd_ctl_seq
     input live_set_t     live_set,
     input logic          command_restart,
     input mode_t         mimo_mode,
+    input logic          centre_enable,
     input logic          gearbox_event,
     input fe_status_t    fe_ctl_status,
     input cdc_status_t   cdc_ctl_status,
@@ -56,17 +57,19 @@ module chd_ctl_seq
   logic [15:0] metric_q;
   logic metric_valid_q;
   logic tr_locked_q;
-  logic [15:0] error_power_q;
+  logic [Pols-1:0][15:0] error_power_q;
   logic coarse_done_q;
   logic fsync_locked_q;
   logic [7:0] pilot_increment_q;
   logic [7:0] pilot_error_increment_q;
   logic [15:0] los_limit_q;
+  logic centre_done_q;
 
   // State
   acq_step_t step_q;
   phase_t phase_q;
   logic signal_lost_q;
+  logic centre_timeout_q;
   logic [31:0] step_beats_q;
   logic [15:0] phase_beats_q;
   logic [15:0] signal_beats_q;
@@ -101,6 +104,7 @@ module chd_ctl_seq
       pilot_increment_q <= '0;
       pilot_error_increment_q <= '0;
       los_limit_q <= live_reset_value().los_beats - 1'b1;
+      centre_done_q <= 1'b0;
     end else begin
       beat_q <= fe_ctl_status.power_valid;
       power_q <= fe_ctl_status.power;
@@ -113,13 +117,15 @@ module chd_ctl_seq
       fsync_locked_q <= fsync_ctl_status.locked;
       pilot_increment_q <= fsync_ctl_status.pilot_increment;
       pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
+      centre_done_q <= cdc_ctl_status.centre_done;
 
-      // Keep the loss-of-signal limit one below the count, with 0 taken as 1
+      // Loss-of-signal limit
       los_limit_q <= (live_set.los_beats == '0) ? '0 : live_set.los_beats - 1'b1;
     end
   end
 
   // Step limits
+  acq_step_t scan_step;
   acq_step_t first_step;
   acq_step_t relock_step;
   logic in_acquisition;
@@ -129,20 +135,24 @@ module chd_ctl_seq
   logic held;
   logic phase_beat;
   logic [15:0] cma_threshold;
+  logic [Pols-1:0] output_converged;
+  logic cma_converged;
   logic low_beat;
   logic signal_count_done;
   logic loss_detect;
   logic signal_back;
 
-  assign first_step = live_set.cd_fixed ? StepClock : StepCdScan;
+  assign scan_step = live_set.cd_fixed ? StepClock : StepCdScan;
+  assign first_step = centre_enable ? StepCentre : scan_step;
   assign relock_step = (live_set.relock_step == StepCdScan) ? first_step : live_set.relock_step;
-  assign in_acquisition = (step_q >= StepCdScan) && (step_q <= StepFrame);
+  assign in_acquisition = ((step_q >= StepCdScan) && (step_q <= StepFrame)) || (step_q == StepCentre);
 
   always_comb begin
     step_timeout = '0;
-    for (int step = 0; step < StepCount - 1; step++) begin
+    for (int step = 0; step < StepCount - 2; step++) begin
       if (step_q == acq_step_t'(step + 1)) step_timeout = live_set.timeout[step];
     end
+    if (step_q == StepCentre) step_timeout = live_set.timeout[TimeoutCentre];
   end
 
   // The timeout and pilot error compares are registered to keep them off the next-step path
@@ -153,18 +163,25 @@ module chd_ctl_seq
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
-  // Skip beats of stale coefficients in the scan settle and the clock hold
+  // Skip stale coefficient beats
   assign phase_beat = beat_q && !(coef_busy_q && ((step_q == StepCdScan) || (step_q == StepClock)));
   assign cma_threshold = (mimo_mode == Mode16qam) ? live_set.cma_threshold_16qam
       : live_set.cma_threshold;
 
-  // Signal presence counts consecutive beats on one side of the threshold
+  // Judge each output alone
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_converged
+    assign output_converged[pol] = (error_power_q[pol] < cma_threshold);
+  end
+
+  assign cma_converged = &output_converged;
+
+  // Signal presence count
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
   assign signal_count_done = (signal_beats_q >= los_limit_q);
   assign loss_detect = (step_q != StepIdle) && low_beat && signal_count_done;
   assign signal_back = signal_lost_q && beat_q && !low_beat && signal_count_done;
 
-  // Pilot error rate over a window of pilots
+  // Pilot error rate
   logic window_off;
   logic window_end;
   logic rate_lost;
@@ -213,9 +230,10 @@ module chd_ctl_seq
       go_step = StepIdle;
       go_lost = 1'b1;
     end else if (timeout_hit) begin
+      // Go on after a centring timeout, because a new search would start again from bin 0
       event_timeout = 1'b1;
       go = 1'b1;
-      go_step = first_step;
+      go_step = (step_q == StepCentre) ? scan_step : first_step;
     end else if (gearbox_event && (step_q >= StepFrame)) begin
       go = 1'b1;
       go_step = StepFrame;
@@ -225,6 +243,18 @@ module chd_ctl_seq
       go_step = relock_step;
     end else begin
       unique case (step_q)
+        StepCentre: begin
+          if (phase_q == PhaseHold) begin
+            if (settled) begin
+              phase_go   = 1'b1;
+              phase_next = PhaseRun;
+            end
+          end else if (centre_done_q && (phase_beats_q >= 16'd2)) begin
+            // Skip the previous search's stop flag, which reads for two cycles after a restart
+            go = 1'b1;
+            go_step = scan_step;
+          end
+        end
         StepCdScan: begin
           unique case (phase_q)
             PhaseHold: begin
@@ -281,7 +311,7 @@ module chd_ctl_seq
               phase_go   = 1'b1;
               phase_next = PhaseRun;
             end
-          end else if (settled && beat_q && (error_power_q < cma_threshold)) begin
+          end else if (settled && beat_q && cma_converged) begin
             go = 1'b1;
             go_step = StepFoe;
           end
@@ -359,6 +389,7 @@ module chd_ctl_seq
       step_q <= StepIdle;
       phase_q <= PhaseHold;
       signal_lost_q <= 1'b0;
+      centre_timeout_q <= 1'b0;
       step_beats_q <= '0;
       phase_beats_q <= '0;
       signal_beats_q <= '0;
@@ -417,7 +448,7 @@ module chd_ctl_seq
         first_point_q <= 1'b0;
       end
 
-      // Count pilots and errors of the window, which starts again with the beat at its end
+      // Pilot window counts
       if (window_off) begin
         window_pilots_q <= '0;
         window_errors_q <= '0;
@@ -458,8 +489,14 @@ module chd_ctl_seq
         for (int step = 0; step < StepCount; step++) begin
           if (go_step == acq_step_t'(step + 1)) step_record_q[step] <= '0;
         end
-        if ((step_q == StepIdle) || (step_q == StepTrack) || event_timeout || command_restart) begin
+        if ((step_q == StepIdle) || (step_q == StepTrack) || command_restart
+            || (event_timeout && (step_q != StepCentre))) begin
           acq_beats_q <= '0;
+        end
+        if (go_step == StepCentre) begin
+          centre_timeout_q <= 1'b0;
+        end else if (event_timeout && (step_q == StepCentre)) begin
+          centre_timeout_q <= 1'b1;
         end
         if (go_step == StepCdScan) begin
           cd_q <= cd_t'(-CdLimitPsNm);
@@ -500,6 +537,8 @@ module chd_ctl_seq
     seq_outputs.fsync_search_restart = !(step_q == StepTrack)
         && !((step_q == StepFrame) && (phase_q == PhaseRun));
     seq_outputs.llr_frame_locked = (step_q == StepTrack);
+    seq_outputs.cdc_centre_search = (step_q == StepCentre) && (phase_q == PhaseRun);
+    seq_outputs.cdc_centre_track = step_after_foe && centre_enable;
   end
 
   assign seq_cd = live_set.cd_fixed ? live_set.cd_fixed_value : cd_q;
@@ -508,6 +547,7 @@ module chd_ctl_seq
   assign seq_report.step = step_q;
   assign seq_report.signal_lost = signal_lost_q;
   assign seq_report.frame_locked = seq_outputs.llr_frame_locked;
+  assign seq_report.centre_timeout = centre_timeout_q;
   assign seq_report.outputs = seq_outputs;
   assign seq_report.cd = seq_cd;
   assign seq_report.step_beats = step_record_q;

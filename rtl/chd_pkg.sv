@@ -18,6 +18,7 @@ package chd_pkg;
   localparam int CounterWidth = 16;
   localparam int FreqWidth = 24;
   localparam int MetricWidth = 24;
+  localparam int CentreWidth = 8;
 
   // Framing
   localparam int SuperframeSymbols = 8192;
@@ -25,7 +26,7 @@ package chd_pkg;
   localparam int PilotSpacing = 64;
   localparam int CdLimitPsNm = 2600;
 
-  // Nominal symbol scale after the equalizer
+  // Equalizer symbol scale
   localparam int QamUnit = 256;
   localparam int QpskLevel = 512;
 
@@ -77,7 +78,7 @@ package chd_pkg;
     phase_t phase;
   } polar_t;
 
-  // Beat tags travel beside every beat
+  // Beat tags
   typedef struct packed {
     beat_number_t in_beat;
     beat_number_t out_beat;
@@ -109,10 +110,11 @@ package chd_pkg;
     StepCma = 3'd3,
     StepFoe = 3'd4,
     StepFrame = 3'd5,
-    StepTrack = 3'd6
+    StepTrack = 3'd6,
+    StepCentre = 3'd7
   } acq_step_t;
 
-  // Commit of the frozen register set
+  // Frozen set commit
   typedef struct packed {
     logic request;
     logic immediate;
@@ -133,6 +135,7 @@ package chd_pkg;
     logic [17:0] sample_rate_mhz;
     logic [15:0] wavelength_pm;
     logic centre_enable;
+    logic [2:0] centre_blocks_log2;
   } cdc_cfg_t;
 
   typedef struct packed {
@@ -180,10 +183,14 @@ package chd_pkg;
     logic [1:0] hist_source;
   } mon_cfg_t;
 
-  // Live controls from the sequencer and command registers
+  // Live controls
   typedef struct packed {logic counter_clear;} fe_ctrl_t;
 
-  typedef struct packed {cd_t cd_ps_nm;} cdc_ctrl_t;
+  typedef struct packed {
+    cd_t  cd_ps_nm;
+    logic centre_search;
+    logic centre_track;
+  } cdc_ctrl_t;
 
   typedef struct packed {
     logic loop_enable;
@@ -224,7 +231,7 @@ package chd_pkg;
     logic counter_clear;
   } mon_ctrl_t;
 
-  // Histogram access from the register file
+  // Histogram access
   typedef struct packed {
     logic valid;
     logic clear;
@@ -248,6 +255,8 @@ package chd_pkg;
     logic [3:0] fft_saturated;
     logic coef_busy;
     cd_t cd_active;
+    logic signed [CentreWidth-1:0] centre;
+    logic centre_done;
   } cdc_status_t;
 
   typedef struct packed {
@@ -263,7 +272,7 @@ package chd_pkg;
 
   typedef struct packed {
     tap_t tap;
-    logic [15:0] error_power;
+    logic [Pols-1:0][15:0] error_power;
     counter_t singularity_count;
   } mimo_status_t;
 

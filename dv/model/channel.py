@@ -34,8 +34,10 @@ class Channel:
     adc_rms: float = 28.0
     start_symbol: int = None
     phase_jumps: tuple = ()
+    freq_steps: tuple = ()
     signal_loss: tuple = ()
     saturation: tuple = ()
+    same_symbols: tuple = ()
 
     def to_json(self):
         return json.dumps(dataclasses.asdict(self), indent=1)
@@ -163,6 +165,13 @@ def emulate(channel, points, seed):
     phase_noise = np.cumsum(steps) if channel.linewidth_hz else np.zeros(received)
     carrier = 2 * np.pi * channel.freq_offset_hz * seconds + phase_noise
 
+    # Change the offset at each (stream symbol, new offset in Hz), keeping the phase continuous
+    previous_hz = channel.freq_offset_hz
+    for symbol, hertz in channel.freq_steps:
+        start = 2 * symbol
+        carrier[start:] += 2 * np.pi * (hertz - previous_hz) * (seconds[start:] - seconds[start])
+        previous_hz = hertz
+
     # Add phase jumps, each (stream symbol, radians) and held to the end
     for symbol, radians in channel.phase_jumps:
         carrier[2 * symbol:] += radians
@@ -235,6 +244,11 @@ def build(channel, superframes, seed, switch=None):
     for name in ("points", "bits", "sent", "kinds"):
         tx[name] = np.roll(tx[name], -start, axis=1)
     tx["start_symbol"] = start
+
+    # Send the X symbols on Y in each window, given as (stream symbol, length)
+    for first, length in channel.same_symbols:
+        for name in ("points", "bits", "sent"):
+            tx[name][1, first:first + length] = tx[name][0, first:first + length]
     adc, truth = emulate(channel, tx["points"], seed)
     tx.update(truth)
     return adc, tx

@@ -20,9 +20,12 @@ module chd_top_harness
   localparam logic [15:0] RegStatus = 16'h001C;
   localparam logic [15:0] RegIrqStatus = 16'h0020;
   localparam logic [15:0] RegCommitHold = 16'h0028;
+  localparam logic [15:0] RegCdcControl = 16'h0200;
+  localparam logic [15:0] RegCdcCentre = 16'h0210;
   localparam logic [15:0] RegCmaThreshold = 16'h005C;
   localparam logic [15:0] RegLosThreshold = 16'h0060;
   localparam logic [15:0] RegLosBeats = 16'h0064;
+  localparam logic [15:0] RegStepBeats = 16'h0080;
   localparam logic [15:0] RegAcqBeats = 16'h0098;
   localparam logic [15:0] RegFeClipCountXi = 16'h01A0;
   localparam logic [15:0] RegFeGainXi = 16'h0104;
@@ -45,6 +48,7 @@ module chd_top_harness
   localparam logic [15:0] RegMonStatus = 16'h0910;
   localparam logic [15:0] RegMonSnr = 16'h0914;
 
+  localparam int StepCdScan = 1;
   localparam int StepTrack = 6;
 
   logic clk = 1'b0;
@@ -71,7 +75,7 @@ module chd_top_harness
   logic m_axi_bvalid, m_axi_bready;
   logic [3:0] m_axi_awid, m_axi_awcache, m_axi_bid;
   logic [31:0] m_axi_awaddr;
-  logic [7:0] m_axi_awlen;
+  logic [ 7:0] m_axi_awlen;
   logic [2:0] m_axi_awsize, m_axi_awprot;
   logic [1:0] m_axi_awburst, m_axi_bresp;
   logic [127:0] m_axi_wdata;
@@ -88,23 +92,23 @@ module chd_top_harness
       .clk,
       .awvalid(s_axil_awvalid),
       .awready(s_axil_awready),
-      .awaddr(s_axil_awaddr),
-      .awprot(s_axil_awprot),
-      .wvalid(s_axil_wvalid),
-      .wready(s_axil_wready),
-      .wdata(s_axil_wdata),
-      .wstrb(s_axil_wstrb),
-      .bvalid(s_axil_bvalid),
-      .bready(s_axil_bready),
-      .bresp(s_axil_bresp),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
       .arvalid(s_axil_arvalid),
       .arready(s_axil_arready),
-      .araddr(s_axil_araddr),
-      .arprot(s_axil_arprot),
-      .rvalid(s_axil_rvalid),
-      .rready(s_axil_rready),
-      .rdata(s_axil_rdata),
-      .rresp(s_axil_rresp)
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
   );
 
   chd_axi_mem u_mem (
@@ -142,6 +146,77 @@ module chd_top_harness
     if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
+  // Cover points of the test plan
+  acq_step_t cover_step;
+  logic [1:0] cover_llr_mode;
+  logic cover_tracking;
+  logic cover_soft_reset;
+  logic cover_commit;
+  logic cover_signal_lost;
+  logic cover_clip;
+  logic cover_carrier_slip;
+  slip_t cover_timing_slip;
+  logic cover_overflow;
+  logic cover_aw_stall;
+  logic cover_w_stall;
+  logic cover_lost_q = 1'b0;
+  logic [Lanes-1:0][CounterWidth-1:0] cover_clip_q = '0;
+  counter_t cover_slips_q = '0;
+
+  covergroup chain_cover;
+    step: coverpoint cover_step {
+      bins idle = {StepIdle};
+      bins cd_scan = {StepCdScan};
+      bins clock = {StepClock};
+      bins cma = {StepCma};
+      bins foe = {StepFoe};
+      bins frame = {StepFrame};
+      bins track = {StepTrack};
+    }
+    llr_mode: coverpoint cover_llr_mode {
+      bins qpsk = {2'd0};
+      bins qam = {2'd1};
+      bins qpsk_differential = {2'd2};
+    }
+    soft_reset_in_lock: coverpoint cover_soft_reset {bins hit = {1'b1};}
+    commit_in_lock: coverpoint cover_commit {bins hit = {1'b1};}
+    signal_lost_in_lock: coverpoint cover_signal_lost {bins hit = {1'b1};}
+    clip_in_lock: coverpoint cover_clip {bins hit = {1'b1};}
+    carrier_slip_in_lock: coverpoint cover_carrier_slip {bins hit = {1'b1};}
+    timing_slip_in_lock: coverpoint cover_timing_slip {
+      bins advance = {SlipAdvance};
+      bins retard = {SlipRetard};
+    }
+    gearbox_overflow: coverpoint cover_overflow {bins hit = {1'b1};}
+    capture_address_stall: coverpoint cover_aw_stall {bins hit = {1'b1};}
+    capture_data_stall: coverpoint cover_w_stall {bins hit = {1'b1};}
+  endgroup
+
+  chain_cover chain_cover_inst = new();
+
+  // Sample on the clock edge from the values ahead of it
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      cover_step = dut.u_ctl.seq_report.step;
+      cover_tracking = cover_step == StepTrack;
+      cover_llr_mode = fec_valid ? {dut.ctl_fsync_cfg.diff_decode, fec_mode} : 2'd3;
+      cover_soft_reset = dut.ctl_dp_reset && dut.fsync_ctl_status.locked;
+      cover_commit = dut.ctl_dp_commit.request && dut.fsync_ctl_status.locked;
+      cover_signal_lost = dut.u_ctl.seq_report.signal_lost && !cover_lost_q
+          && dut.fsync_ctl_status.locked;
+      cover_clip = cover_tracking && (dut.fe_ctl_status.clip_count != cover_clip_q);
+      cover_carrier_slip = cover_tracking && (dut.fsync_ctl_status.slip_count != cover_slips_q);
+      cover_timing_slip = cover_tracking ? dut.tr_cdc_slip : SlipNone;
+      cover_overflow = dut.tr_ctl_status.overflow;
+      cover_aw_stall = m_axi_awvalid && !m_axi_awready;
+      cover_w_stall = m_axi_wvalid && !m_axi_wready;
+      chain_cover_inst.sample();
+      cover_lost_q = dut.u_ctl.seq_report.signal_lost;
+      cover_clip_q = dut.fe_ctl_status.clip_count;
+      cover_slips_q = dut.fsync_ctl_status.slip_count;
+    end
+  end
+
   task automatic check(input bit condition, input string what);
     checks++;
     if (!condition) begin
@@ -167,7 +242,9 @@ module chd_top_harness
     longint value;
     file = $fopen(data_path("settings.txt"), "r");
     if (file == 0) return fallback;
-    while ($fscanf(file, "%s %d\n", name, value) == 2) begin
+    while ($fscanf(
+        file, "%s %d\n", name, value
+    ) == 2) begin
       if (name == key) begin
         $fclose(file);
         return value;
@@ -199,9 +276,9 @@ module chd_top_harness
                              input logic [31:0] expected, input string what);
     logic [31:0] data;
     read(address, data);
-    check((data & mask) == (expected & mask),
-          $sformatf("%s: register %h reads %h, expected %h under mask %h", what, address, data,
-                    expected, mask));
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s: register %h reads %h, expected %h under mask %h", what, address, data, expected, mask
+          ));
   endtask
 
   // Fix the dispersion, skip the scan and restart acquisition
@@ -214,6 +291,7 @@ module chd_top_harness
     write(RegMode, {30'b0, diff_decode, mode});
     for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
+    if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
     // Replace only the CMA exit threshold of the test's mode
     if (setting("cma_threshold", -1) >= 0) begin
@@ -236,6 +314,7 @@ module chd_top_harness
       repeat (64) @(posedge clk);
       read(RegStatus, status);
       if (int'(status[6:4]) != last_step) begin
+        report_step_beats(last_step, "lasted");
         last_step = status[6:4];
         $display("[%0d] acquisition step %0d after %0d ADC beats", cycle, last_step,
                  u_adc.beats_played);
@@ -246,6 +325,16 @@ module chd_top_harness
       end
       if ($test$plusargs("trace") && (cycle / 64) % 8 == 0) trace_loops();
     end
+    if (!locked) report_step_beats(last_step, "held for");
+  endtask
+
+  // Print the beats of an acquisition step from its STEP_BEATS register
+  task automatic report_step_beats(input int step, input string what);
+    logic [31:0] value;
+    if (step < StepCdScan || step > StepTrack) return;
+    read(RegStepBeats + 16'(4 * (step - StepCdScan)), value);
+    note($sformatf("step_%0d_beats", step), value);
+    $display("[%0d] acquisition step %0d %s %0d beats", cycle, step, what, value);
   endtask
 
   // Loop states, for runs with +trace
@@ -259,9 +348,9 @@ module chd_top_harness
     read(RegFoeNcoFreq, frequency);
     read(16'h0508, foe_status);
     read(16'h002C, controls);
-    $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d nco %0d", cycle,
-             $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power,
-             $signed(frequency[23:0]));
+    $display("[%0d] tau %0d rate %0d slips %0d tr_status %h error_power %0d %0d nco %0d", cycle,
+             $signed(tau[11:0]), $signed(rate[23:0]), slips, tr_status, error_power[15:0],
+             error_power[31:16], $signed(frequency[23:0]));
     $display("[%0d] seq_outputs %h foe_status %h", cycle, controls[11:0], foe_status[0]);
   endtask
 
@@ -278,7 +367,7 @@ module chd_top_harness
     read(RegTrOverflowCount, value);
     $display("  TR_OVERFLOW_COUNT %0d", value);
     read(RegMimoErrorPower, value);
-    $display("  MIMO_ERROR_POWER %0d", value);
+    $display("  MIMO_ERROR_POWER x %0d y %0d", value[15:0], value[31:16]);
     read(RegFoeNcoFreq, value);
     $display("  FOE_NCO_FREQ %0d", $signed(value[23:0]));
     read(RegFsyncStatus, value);
@@ -328,8 +417,8 @@ module chd_top_harness
     // Valid only in the track step
     while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
     read(RegStatus, status);
-    check(status[2] && status[6:4] == StepTrack,
-          $sformatf("LLR port valid with STATUS %h", status));
+    check(status[2] && status[6:4] == StepTrack, $sformatf("LLR port valid with STATUS %h", status
+          ));
   endtask
 
   // Wait for the end of the file, drain the chain and check the LLR framing
@@ -344,8 +433,8 @@ module chd_top_harness
              u_adc.beats_played, u_llr.beats, u_llr.superframes);
     report_status();
     note("beats_played", u_adc.beats_played);
-    check(u_llr.superframes >= 2, $sformatf("%0d superframes received, at least 2 needed",
-                                            u_llr.superframes));
+    check(u_llr.superframes >= 2, $sformatf(
+          "%0d superframes received, at least 2 needed", u_llr.superframes));
     check(u_llr.mismatches == 0, $sformatf("%0d LLR framing mismatches", u_llr.mismatches));
     check(u_llr.checks > 0, "no LLR beat checked against the framing");
   endtask

@@ -84,12 +84,14 @@ module tb #(
     int wavelength;
     int rate;
     int centre;
-    if ($fscanf(cfg_file, "%d %d %d", wavelength, rate, centre) != 3) begin
+    int blocks_log2;
+    if ($fscanf(cfg_file, "%d %d %d %d", wavelength, rate, centre, blocks_log2) != 4) begin
       $fatal(1, "cfg.txt: short configuration record");
     end
-    ctl_cdc_cfg.wavelength_pm   = 16'(wavelength);
+    ctl_cdc_cfg.wavelength_pm = 16'(wavelength);
     ctl_cdc_cfg.sample_rate_mhz = 18'(rate);
-    ctl_cdc_cfg.centre_enable   = centre[0];
+    ctl_cdc_cfg.centre_enable = centre[0];
+    ctl_cdc_cfg.centre_blocks_log2 = 3'(blocks_log2);
   endtask
 
   // Compare one value given in sixteenths against the design within a tolerance
@@ -113,11 +115,11 @@ module tb #(
         failures++;
       end
       if (cdc_tr_tag.in_beat != beat_number_t'(tag) || cdc_tr_window != slip_t'(window)) begin
-        $error("cycle %0d: tag %0d window %0d, expected %0d %0d", cycle, cdc_tr_tag.in_beat,
+        $error("cycle %0d: tag %0d window %0d, expected %0d %0d", cycle, int'(cdc_tr_tag.in_beat),
                cdc_tr_window, tag, window);
         failures++;
       end
-      $fwrite(dump_file, "%0d %0d %0d", cycle, cdc_tr_tag.in_beat, cdc_tr_window);
+      $fwrite(dump_file, "%0d %0d %0d", cycle, int'(cdc_tr_tag.in_beat), cdc_tr_window);
       for (int pol = 0; pol < Pols; pol++) begin
         for (int n = 0; n <= Samples; n++) begin
           void'($fscanf(out_file, "%d", expected));
@@ -125,7 +127,7 @@ module tb #(
           worst_out = error > worst_out ? error : worst_out;
           if (error > tolerance_out) begin
             $error("cycle %0d: pol %0d sample %0d I %0d, expected %0d/16", cycle, pol, n,
-                   $signed(cdc_tr_sample[pol][n].re), expected);
+                   int'(cdc_tr_sample[pol][n].re), expected);
             failures++;
           end
           void'($fscanf(out_file, "%d", expected));
@@ -133,11 +135,11 @@ module tb #(
           worst_out = error > worst_out ? error : worst_out;
           if (error > tolerance_out) begin
             $error("cycle %0d: pol %0d sample %0d Q %0d, expected %0d/16", cycle, pol, n,
-                   $signed(cdc_tr_sample[pol][n].im), expected);
+                   int'(cdc_tr_sample[pol][n].im), expected);
             failures++;
           end
-          $fwrite(dump_file, " %0d %0d", $signed(cdc_tr_sample[pol][n].re),
-                  $signed(cdc_tr_sample[pol][n].im));
+          $fwrite(dump_file, " %0d %0d", int'(cdc_tr_sample[pol][n].re),
+                  int'(cdc_tr_sample[pol][n].im));
         end
       end
       $fwrite(dump_file, "\n");
@@ -165,7 +167,7 @@ module tb #(
             worst_edge = error > worst_edge ? error : worst_edge;
             if (error > tolerance_edge) begin
               $error("cycle %0d: edge %0d pol %0d bin %0d re %0d, expected %0d/16", cycle, side,
-                     pol, bin, $signed(value.re), expected);
+                     pol, bin, int'(value.re), expected);
               failures++;
             end
             void'($fscanf(edge_file, "%d", expected));
@@ -173,7 +175,7 @@ module tb #(
             worst_edge = error > worst_edge ? error : worst_edge;
             if (error > tolerance_edge) begin
               $error("cycle %0d: edge %0d pol %0d bin %0d im %0d, expected %0d/16", cycle, side,
-                     pol, bin, $signed(value.im), expected);
+                     pol, bin, int'(value.im), expected);
               failures++;
             end
           end
@@ -193,20 +195,27 @@ module tb #(
     int when;
     int busy;
     int cd_active;
+    int centre;
     int phase;
-    if ($fscanf(status_file, "%d %d %d", when, busy, cd_active) != 3 || when != cycle) begin
+    if ($fscanf(
+            status_file, "%d %d %d %d", when, busy, cd_active, centre
+        ) != 4 || when != cycle) begin
       $fatal(1, "expect_status.txt: record for cycle %0d unreadable", cycle);
     end
     checks++;
     // The stimulus stays well inside the transforms' range
     if (cdc_ctl_status.fft_saturated != '0) begin
       $error("cycle %0d: fft_saturated %b on traffic that fits", cycle,
-             cdc_ctl_status.fft_saturated);
+             int'(cdc_ctl_status.fft_saturated));
       failures++;
     end
     if (cdc_ctl_status.coef_busy != busy[0] || cdc_ctl_status.cd_active != cd_t'(cd_active)) begin
       $error("cycle %0d: coef_busy %0b cd_active %0d, expected %0d %0d", cycle,
-             cdc_ctl_status.coef_busy, $signed(cdc_ctl_status.cd_active), busy, cd_active);
+             int'(cdc_ctl_status.coef_busy), int'(cdc_ctl_status.cd_active), busy, cd_active);
+      failures++;
+    end
+    if (cdc_ctl_status.centre != CentreWidth'(centre)) begin
+      $error("cycle %0d: centre %0d, expected %0d", cycle, $signed(cdc_ctl_status.centre), centre);
       failures++;
     end
     if ($fscanf(bank_file, "%d", when) != 1 || when != cycle) begin
@@ -232,6 +241,7 @@ module tb #(
     int tau;
     int slip;
     int freq;
+    int track;
     int re;
     int im;
 
@@ -276,7 +286,7 @@ module tb #(
     for (cycle = 0; cycle < cycles; cycle++) begin
       if ($fscanf(
               stim_file,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d",
               valid,
               reset,
               commit,
@@ -284,8 +294,9 @@ module tb #(
               strobe,
               tau,
               slip,
-              freq
-          ) != 8) begin
+              freq,
+              track
+          ) != 9) begin
         $fatal(1, "stim.txt: cycle %0d unreadable", cycle);
       end
       fe_cdc_valid = valid[0];
@@ -295,6 +306,7 @@ module tb #(
       tr_cdc_tau = tau_t'(tau);
       tr_cdc_slip = slip_t'(slip);
       foe_cdc_freq = freq_t'(freq);
+      ctl_cdc_ctrl.centre_track = track[0];
       ctl_dp_commit = '0;
       if (commit != 0) begin
         read_config();

@@ -123,7 +123,7 @@ module tb #(
         failures++;
       end
       if (fe_cdc_tag.in_beat != beat_number_t'(next_out_tag) || fe_cdc_tag.out_beat != '0) begin
-        $error("cycle %0d: tag %0d, expected %0d", cycle, fe_cdc_tag.in_beat, next_out_tag);
+        $error("cycle %0d: tag %0d, expected %0d", cycle, int'(fe_cdc_tag.in_beat), next_out_tag);
         failures++;
       end
       for (int pol = 0; pol < Pols; pol++) begin
@@ -131,13 +131,13 @@ module tb #(
           void'($fscanf(out_file, "%d", expected));
           if (fe_cdc_sample[pol][n].re != SampleWidth'(expected)) begin
             $error("cycle %0d: pol %0d sample %0d I %0d, expected %0d", cycle, pol, n,
-                   $signed(fe_cdc_sample[pol][n].re), expected);
+                   int'(fe_cdc_sample[pol][n].re), expected);
             failures++;
           end
           void'($fscanf(out_file, "%d", expected));
           if (fe_cdc_sample[pol][n].im != SampleWidth'(expected)) begin
             $error("cycle %0d: pol %0d sample %0d Q %0d, expected %0d", cycle, pol, n,
-                   $signed(fe_cdc_sample[pol][n].im), expected);
+                   int'(fe_cdc_sample[pol][n].im), expected);
             failures++;
           end
         end
@@ -151,8 +151,8 @@ module tb #(
     if (next_power_cycle == cycle) begin
       checks++;
       if (!fe_ctl_status.power_valid || fe_ctl_status.power != 24'(next_power)) begin
-        $error("cycle %0d: power %0d valid %0b, expected %0d", cycle, fe_ctl_status.power,
-               fe_ctl_status.power_valid, next_power);
+        $error("cycle %0d: power %0d valid %0b, expected %0d", cycle, int'(fe_ctl_status.power),
+               int'(fe_ctl_status.power_valid), next_power);
         failures++;
       end
       read_next_power();
@@ -166,7 +166,7 @@ module tb #(
         checks++;
         if (fe_ctl_status.clip_count[lane] != CounterWidth'(next_clip[lane])) begin
           $error("cycle %0d: lane %0d clip count %0d, expected %0d", cycle, lane,
-                 fe_ctl_status.clip_count[lane], next_clip[lane]);
+                 int'(fe_ctl_status.clip_count[lane]), next_clip[lane]);
           failures++;
         end
       end

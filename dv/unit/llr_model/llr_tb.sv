@@ -57,6 +57,7 @@ module tb
 
   string data_dir;
   int params[string];
+  bit params_ready = 1'b0;
   int errors = 0;
   int checks = 0;
   int applied_cycle = -1;
@@ -105,6 +106,7 @@ module tb
     int status_handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
     read_params();
+    params_ready = 1'b1;
     total = params["cycles"];
     ctl_llr_cfg.mode = mode_t'(params["initial_mode"]);
     stimulus = $fopen({data_dir, "/stimulus.hex"}, "r");
@@ -152,7 +154,8 @@ module tb
       end
       if (cycle % 1000 == 0) begin
         $display("tb: cycle %0d of %0d, %0d output beats, noise variance %0d (valid %0d)", cycle,
-                 total, beats_out, llr_ctl_status.noise_variance, llr_ctl_status.noise_valid);
+                 total, beats_out, int'(llr_ctl_status.noise_variance),
+                 int'(llr_ctl_status.noise_valid));
       end
       @(posedge clk);
     end
@@ -160,10 +163,11 @@ module tb
     repeat (100) @(posedge clk);
     $fclose(dump_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d", llr_ctl_status.noise_variance, llr_ctl_status.noise_valid);
+    $fdisplay(status_handle, "%0d %0d", int'(llr_ctl_status.noise_variance),
+              int'(llr_ctl_status.noise_valid));
     $fclose(status_handle);
     $display("tb: %0d output beats, final noise variance %0d", beats_out,
-             llr_ctl_status.noise_variance);
+             int'(llr_ctl_status.noise_variance));
     if (dut.u_llr_chk.failures > 0) begin
       errors += dut.u_llr_chk.failures;
       $display("tb: %0d assertion failures in the bound checker", dut.u_llr_chk.failures);
@@ -176,8 +180,8 @@ module tb
   // Stop a run that hangs
   initial begin
     int limit;
-    #1;
-    wait (params.exists("cycles"));
+    // Wait on a flag, since Verilator writes a string key in a wait condition into unquoted C++
+    wait (params_ready);
     limit = params["cycles"] + 1000;
     repeat (limit) @(posedge clk);
     $fatal(1, "watchdog: %0d cycles passed", limit);

@@ -266,26 +266,30 @@ module tb #(
   // Log the status and the symbols at each unit boundary
   always @(posedge clk) begin
     if (mimo_foe_valid && status_file != 0) begin
-      $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
-                beats, mimo_ctl_status.error_power, mimo_ctl_status.singularity_count,
-                $signed(foe_ctl_status.nco_freq), foe_ctl_status.coarse_done,
-                $signed(cpr_ctl_status.phase_slope), fsync_ctl_status.word_found,
-                fsync_ctl_status.locked, fsync_ctl_status.quadrant_x, fsync_ctl_status.quadrant_y,
-                fsync_ctl_status.slip_count, fsync_ctl_status.pilot_error_count,
-                fsync_ctl_status.pilot_count, llr_ctl_status.noise_variance);
+      $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                cycle, beats, int'(mimo_ctl_status.error_power[0]),
+                int'(mimo_ctl_status.singularity_count), int'(foe_ctl_status.nco_freq),
+                int'(foe_ctl_status.coarse_done), int'(cpr_ctl_status.phase_slope),
+                int'(fsync_ctl_status.word_found), int'(fsync_ctl_status.locked),
+                int'(fsync_ctl_status.quadrant_x), int'(fsync_ctl_status.quadrant_y),
+                int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_error_count),
+                int'(fsync_ctl_status.pilot_count), int'(llr_ctl_status.noise_variance),
+                int'(mimo_ctl_status.error_power[1]));
     end
     if (mimo_foe_valid && mimo_file != 0) begin
       $fwrite(mimo_file, "%0d", cycle);
       for (int pol = 0; pol < Pols; pol++)
       for (int n = 0; n < P; n++)
-      $fwrite(mimo_file, " %0d %0d", mimo_foe_symbol[pol][n].re, mimo_foe_symbol[pol][n].im);
+      $fwrite(mimo_file, " %0d %0d", int'(mimo_foe_symbol[pol][n].re),
+              int'(mimo_foe_symbol[pol][n].im));
       $fwrite(mimo_file, "\n");
     end
     if (cpr_fsync_valid && cpr_file != 0) begin
       $fwrite(cpr_file, "%0d", cycle);
       for (int pol = 0; pol < Pols; pol++)
       for (int n = 0; n < P; n++)
-      $fwrite(cpr_file, " %0d %0d", cpr_fsync_symbol[pol][n].re, cpr_fsync_symbol[pol][n].im);
+      $fwrite(cpr_file, " %0d %0d", int'(cpr_fsync_symbol[pol][n].re),
+              int'(cpr_fsync_symbol[pol][n].im));
       $fwrite(cpr_file, "\n");
     end
     if (fsync_llr_valid && fsync_file != 0) begin
@@ -296,8 +300,8 @@ module tb #(
       $fwrite(
           fsync_file,
           " %0d %0d %0d",
-          fsync_llr_symbol[pol][n].re,
-          fsync_llr_symbol[pol][n].im,
+          int'(fsync_llr_symbol[pol][n].re),
+          int'(fsync_llr_symbol[pol][n].im),
           fsync_llr_reference[pol][n]
       );
       $fwrite(fsync_file, "\n");
@@ -325,9 +329,12 @@ module tb #(
     ctl_mimo_ctrl.tap_reset <= 1'b0;
     ctl_mimo_ctrl.update_enable <= 1'b1;
     wait_beats(SettleBeats);
-    while (mimo_ctl_status.error_power >= cma_threshold) @(posedge clk);
-    $display("[%0d] CMA converged at beat %0d, error power %0d", cycle, beats,
-             mimo_ctl_status.error_power);
+    while ((mimo_ctl_status.error_power[0] >= cma_threshold)
+        || (mimo_ctl_status.error_power[1] >= cma_threshold)) begin
+      @(posedge clk);
+    end
+    $display("[%0d] CMA converged at beat %0d, error power %0d and %0d", cycle, beats,
+             int'(mimo_ctl_status.error_power[0]), int'(mimo_ctl_status.error_power[1]));
     note("cma_done_beat", beats);
     ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
 
@@ -345,7 +352,7 @@ module tb #(
       if (beats - start > lock_timeout_beats) $fatal(1, "tb: coarse_done never came");
     end
     $display("[%0d] coarse estimate loaded at beat %0d, NCO %0d", cycle, beats,
-             $signed(foe_ctl_status.nco_freq));
+             int'(foe_ctl_status.nco_freq));
     note("coarse_done_beat", beats);
     note("coarse_freq", $signed(foe_ctl_status.nco_freq));
 

@@ -17,7 +17,7 @@ module tb
   localparam int WatchdogCycles = 40000;
   localparam real Pi = 3.14159265358979;
   // 0.0025 sample per block in integrator units, inside the proportional pull-in range
-  localparam longint PreloadTolerance = 671089;
+  localparam longint PreloadTolerance = 134218;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -165,12 +165,12 @@ module tb
   always @(posedge clk) begin
     if (rst_n && loop_log != 0) begin
       $fdisplay(loop_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                ctl_dp_reset, ctl_tr_ctrl.loop_enable, ctl_tr_ctrl.loop_reset,
-                ctl_tr_ctrl.rate_preload, int'($signed(dut.u_rotation.preload_rate)),
+                ctl_dp_reset, int'(ctl_tr_ctrl.loop_enable), int'(ctl_tr_ctrl.loop_reset),
+                int'(ctl_tr_ctrl.rate_preload), int'($signed(dut.u_rotation.preload_rate)),
                 dut.u_detect.error_valid, dut.u_detect.error_valid ? int'(dut.u_detect.error) : 0,
                 dut.u_detect.error_valid ? int'(dut.u_detect.error_real) : 0,
                 cdc_tr_valid && cdc_tr_window != SlipNone, tr_cdc_valid, int'($signed(tr_cdc_tau)),
-                tr_cdc_slip, tr_ctl_status.locked, int'($signed(tr_ctl_status.rate)),
+                tr_cdc_slip, int'(tr_ctl_status.locked), int'(int'(tr_ctl_status.rate)),
                 dut.u_detect.rotation_valid,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_re) : 0,
                 dut.u_detect.rotation_valid ? int'(dut.u_detect.rotation_im) : 0, cdc_tr_valid);
@@ -267,9 +267,9 @@ module tb
       owner = blocks - 1;
       while (owner > 0 && block_start[owner] > last_value) owner--;
       check(int'(tr_mimo_tag.in_beat) == (owner & 16'hFFFF), $sformatf(
-            "in_beat %0d, expected %0d", tr_mimo_tag.in_beat, owner));
+            "in_beat %0d, expected %0d", int'(tr_mimo_tag.in_beat), owner));
       check(int'(tr_mimo_tag.out_beat) == expected_out_beat, $sformatf(
-            "out_beat %0d, expected %0d", tr_mimo_tag.out_beat, expected_out_beat));
+            "out_beat %0d, expected %0d", int'(tr_mimo_tag.out_beat), expected_out_beat));
       expected_out_beat = (expected_out_beat + 1) & 16'hFFFF;
       beats_out++;
     end
@@ -357,6 +357,11 @@ module tb
     signed_mean = (measured > 0) ? total_signed / real'(measured) : 0.0;
   endtask
 
+  // Leave out a strobe of this cycle, because the slip counter takes it at the next edge
+  function automatic int settled_slips();
+    return advances + retards - int'(tr_cdc_valid && tr_cdc_slip != SlipNone);
+  endfunction
+
   task automatic pulse(input int which);
     if (which == 0) ctl_tr_ctrl.loop_reset = 1'b1;
     if (which == 1) ctl_tr_ctrl.rate_preload = 1'b1;
@@ -414,7 +419,7 @@ module tb
     ctl_tr_ctrl.loop_enable = 1'b1;
     run_blocks(800, 200, worst, mean);
     $display("tr_loop: tracking error worst %f mean %f (signed %f), tau %0d, locked %0d", worst,
-             mean, signed_mean, tr_ctl_status.tau, tr_ctl_status.locked);
+             mean, signed_mean, int'(tr_ctl_status.tau), int'(tr_ctl_status.locked));
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "fixed delay not tracked");
     check(tr_ctl_status.locked, "not locked on a fixed delay");
     check(advances + retards == 0, "slip on a fixed delay");
@@ -440,7 +445,7 @@ module tb
       check(
           preloaded - expected_rate < PreloadTolerance
             && preloaded - expected_rate > -PreloadTolerance,
-          "preloaded rate off by more than 0.0025 sample per block");
+          "preloaded rate off by more than 0.0005 sample per block");
       ctl_tr_ctrl.loop_enable = 1'b1;
       slips_before = advances + retards;
       advances_before = advances;
@@ -451,7 +456,7 @@ module tb
       $display(
           "tr_loop: tracking error worst %f mean %f (signed %f), advances %0d, retards %0d, locked %0d",
           worst, mean, signed_mean, advances - advances_before, retards - retards_before,
-          tr_ctl_status.locked);
+          int'(tr_ctl_status.locked));
       check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25, "clock offset not tracked");
       check(tr_ctl_status.locked, "not locked on a clock offset");
       check(real'(slips_seen) > expected_slips - 2.0 && real'(slips_seen) < expected_slips + 2.0,
@@ -473,7 +478,9 @@ module tb
     check(real'(retards - retards_before) > 2400.0 * drift - 4.0, "slips did not resume");
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "clock offset not tracked after a lost slip");
-    check(int'(tr_ctl_status.slip_count) == advances + retards, "slip count differs from strobes");
+    check(int'(tr_ctl_status.slip_count) == settled_slips(), $sformatf(
+          "slip count %0d differs from %0d strobes", int'(tr_ctl_status.slip_count),
+          settled_slips()));
 
     // Soft reset in mid-traffic, then lock again on a fixed delay
     drift = 0.0;
@@ -492,12 +499,13 @@ module tb
     advances_before = advances + retards;
     run_blocks(800, 200, worst, mean);
     $display("tr_loop: after soft reset worst %f mean %f (signed %f), locked %0d", worst, mean,
-             signed_mean, tr_ctl_status.locked);
+             signed_mean, int'(tr_ctl_status.locked));
     check(signed_mean < 0.05 && signed_mean > -0.05 && worst < 0.25,
           "fixed delay not tracked after soft reset");
     check(tr_ctl_status.locked, "not locked after soft reset");
-    check(int'(tr_ctl_status.slip_count) == advances + retards - advances_before,
-          "slip count after soft reset differs from strobes");
+    check(int'(tr_ctl_status.slip_count) == settled_slips() - advances_before, $sformatf(
+          "slip count %0d after soft reset differs from %0d strobes",
+          int'(tr_ctl_status.slip_count), settled_slips() - advances_before));
 
     // Same drift without the preload, reported only
     drift = 0.0256;
