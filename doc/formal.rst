@@ -60,7 +60,11 @@ The table lists every property that is proved, with the unit test in which
 its simulation twin runs. Helper invariants, which make a k-induction proof
 go through, are proved as well and are listed after the table. The results
 are those of one run of ``make formal`` on a clean copy of the repository,
-which took four and a half minutes with three proofs at a time.
+which took four and a half minutes with three proofs at a time. The
+fair-slave proof of ``capture_ends`` was added after that run. It passed in
+23 seconds in a run of the proof tasks alone, two at a time
+(``run_formal.py --no-sim``), and its simulation twin, which did not change,
+was not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -167,12 +171,12 @@ which took four and a half minutes with three proofs at a time.
      - Unbounded, induction at 12
      - Pass
      - ``mon_capture_props``
-   * - ``capture_ends``: a capture ends within 48 cycles when the slave is
-       always ready and the tap valid in every cycle
+   * - ``capture_ends``: a capture ends within 312 cycles when every slave
+       channel and the tap answer within 4 cycles
      - ``chd_mon_capture``
      - 4 rows of 4 words
-     - smtbmc yices (BMC)
-     - Bounded, depth 64
+     - smtbmc yices
+     - Unbounded, induction at 12
      - Pass
      - ``mon_capture_props.capture_ends``, with a bound of one million cycles
    * - ``ready_low_in_reset``
@@ -219,7 +223,9 @@ Helper invariants, proved with the properties above: in the gearbox, the
 residue and the input stage hold zeros past their fill, the stage length is
 S − 1 to S + 1 and the chosen sample sits at its position in the residue or
 stage; in the capture master, the burst model agrees with the state, the
-sizes are in range and the address is 16-byte aligned; in the register slave,
+sizes are in range and the address is 16-byte aligned, and for
+``capture_ends`` a count of the steps left in the capture never grows and
+falls at least every ``N + 2`` cycles; in the register slave,
 the request counts agree with the holding slots, the slots keep their
 contents and a histogram access keeps its slots until it completes.
 
@@ -250,7 +256,8 @@ Assumptions
    * - ``chd_mon_capture``
      - ``tap_words`` is 1 to the row's word count. The slave answers only a
        finished burst and holds BVALID until taken. For ``capture_ends``,
-       AWREADY, WREADY, BVALID and the tap's valid each come within 2 cycles
+       AWREADY, WREADY, BVALID and the tap's valid each come within
+       ``N = 4`` cycles, that is after at most 3 wait cycles
    * - ``chd_ctl_axil``
      - The master holds VALID and the payload until READY. chd_mon answers a
        histogram request at most once, within 40 cycles or never. Read data
@@ -259,7 +266,7 @@ Assumptions
 Checks of the proofs
 --------------------
 
-Four proofs were checked against deliberate faults, each applied to a copy
+The proofs were checked against deliberate faults, each applied to a copy
 of the block in the build folder, never to the design.
 
 .. list-table::
@@ -277,6 +284,14 @@ of the block in the build folder, never to the design.
    * - ``chd_mon_capture``
      - The 4 KB limit allows one word more
      - ``no_page_crossing``, step 3
+   * - ``chd_mon_capture``
+     - Rows are fetched only in the address phase, so a burst that spans two
+       rows stops
+     - ``stall_row_idle``, step 8
+   * - ``chd_mon_capture``
+     - ``capture_ends`` with a bound of 30 cycles instead of 312 (a check that
+       the fair slave allows long captures)
+     - ``capture_ends``, step 32
    * - ``chd_cfg_commit``
      - The design before its fix of the lost commit (see below)
      - ``change_only_on_cause``, step 4
@@ -312,16 +327,16 @@ Known issues and limits
        sizes hold 640 or more words and are not affected. The proofs use 16
        words.
    * - 3. Progress in simulation
-     - The testbench slave waits longer than 2 cycles, so the simulation twin
-       of ``capture_ends`` only checks a bound of one million cycles.
-   * - 4. Progress is bounded and needs a ready slave
-     - ``capture_ends`` is a bounded proof of depth 64, so it covers every
-       capture that starts within the first 16 cycles after reset, and it
-       assumes a slave without wait states. A 30-cycle bound fails at step
-       32, so the bound is not loose. With slave and tap waits of up to two
-       cycles and a 100-cycle bound, PDR did not converge in 20 minutes and
-       BMC had reached depth 66 of 120 after 9 minutes, so that version is
-       not part of ``make formal``.
+     - The testbench slave is not held to the 4-cycle bound of the proof, so
+       the simulation twin of ``capture_ends`` only checks a bound of one
+       million cycles.
+   * - 4. The progress bound is loose
+     - The 312 cycles of ``capture_ends`` come from the ranking, which
+       allows ``N + 2`` cycles for each of the at most 52 steps of a capture
+       of 4 rows of 4 words (a row written, or an address, data beat or
+       response per word). The longest capture that the fair slave allows
+       was not searched for. The proof holds only while the slave and the
+       tap keep the assumed bound.
    * - 5. Sizes
      - The gearbox is proved at P = 2, 4 and 16, the capture master at 16
        words and the histogram at P = 2. The histogram RAM and the capture RAM are
