@@ -198,19 +198,11 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 0
      - Samples, history and sample sums ``a + b``
    * - 1
-     - Filter partial products and the first three 4:2 compressor levels of
-       the k1, k2 and k3 trees
-   * - 2 and 3
-     - Two compressor levels each
-   * - 4
-     - Last compressor level, merge into the pairs of ``k1 − k3`` and
-       ``k1 + k2``
-   * - 5
-     - Carry-propagate add, fraction dropped
-   * - 6
-     - Saturation
+     - Filter products
+   * - 2 to 6
+     - Five 4:2 compressor levels (61 operands)
    * - 7
-     - Output symbol
+     - Carry-propagate add, round and saturate, output symbol
    * - 8
      - ``zr²``, ``zi²``, ``zg``
    * - 9
@@ -220,11 +212,9 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 11
      - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
    * - 12
-     - Gradient partial products and the first three 4:2 compressor levels
-       of the k1, k2 and k3 trees
+     - Gradient products
    * - 13 to 12 + ⌈L/2⌉
-     - The remaining compressor levels, spread evenly, and in the last stage
-       the merge into the pairs of ``k1 + k3`` and ``k1 + k2``
+     - L 4:2 compressor levels (2P operands), two per stage
    * - 13 + ⌈L/2⌉
      - Carry-propagate add and step shift
    * - 14 + ⌈L/2⌉
@@ -460,31 +450,23 @@ Limits
 Timing and size
 ---------------
 
-The filter and gradient multiplies have no adder of their own. Their partial
-products, each the AND of the multiplicand with one multiplier bit, go
-straight into 4:2 compressor trees, one tree for each of k1, k2 and k3, and
-the carry-save rows are registered between stages. The multiplier is the
-narrower operand (the sample or its sum in the filter, the reduced sample in
-the gradient). A short merge of 3:2 levels forms the carry-save pair of each
-component, so only one carry-propagate add remains per output, in the filter's
-stage 5 and in the tap's step stage. Stages 1 and 12 hold the partial
-products and three compressor levels, and no later stage holds more than three
-levels. The other multiplies take one stage each: 12 × 12 bits for the squares
-of the error path and the correlation, and 22 × 8 bits for the correlation
-threshold. The other adder trees also use 4:2 compressor levels with the
-carry-propagate add in its own stage (followed only by saturation or a shift).
-The correlation tree registers every level and the error power tree every
-second level. The squares are added in one stage and the distance ``d`` is
-formed from their sum in the next, so no stage carries a three-operand add.
+Every multiply takes one stage. The largest are 12 × 11 and 13 × 10 bits in
+the filter, 14 × 9 and 13 × 10 bits in the gradient, 12 × 12 bits for the
+squares of the error path and the correlation, and 22 × 8 bits for the
+correlation threshold. Adder trees use 4:2 compressor levels with the
+carry-propagate add in its own stage (followed only by saturation or a
+shift). The filter and correlation trees register every level. The gradient
+and error power trees register every second level, which keeps the tap loop
+within budget with the extra stages of the error path and the tap copies. The
+squares are added in one stage and the distance ``d`` is formed from their sum
+in the next, so no stage carries a three-operand add.
 
-In a partial product row the top bit is inverted, and for the multiplier's
-sign bit the whole row, so that every row is a non-negative number that needs
-no sign extension. The offsets this adds, with the rounding constant, form one
-constant row in each of the filter's k2 and k3 trees and one constant in the
-gradient merge. The filter's real part ``k1 − k3`` is merged from the inverted
-k3 pair, and the k3 constant also holds the two ones that complete the
-negation. Only the bits of ``d`` from bit 14 up are kept, and the gradient
-delay line holds only the sample bits that form ``xg``.
+The tree operands have their sign bit inverted and are zero-extended rather
+than sign-extended, and the offset this adds is folded into the rounding
+constant of the filter. In the gradient trees the 2P offsets sum to a
+multiple of ``2^(22 + L)`` and vanish. Only the bits of ``d`` from bit 14 up
+are kept, and the gradient delay line holds only the sample bits that form
+``xg``.
 
 The tap update stage only adds ``ΔA`` to the accumulator and checks the range.
 In the next stage each tap loads a copy of its filter operands (the 12-bit
@@ -496,10 +478,10 @@ history and sums, and the reduced samples ``xg`` with their sums, are held once
 per output polarization.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
-polarization), each with trees of 330, 301 and 301 rows for the 30 terms of
-its symbol, and the error path from ``2P`` error slices. The gradient is
-formed by 60 gradient slices, one per filter and tap, each with trees of
-``9P``, ``10P`` and ``10P`` rows over the ``P`` symbols of the beat.
+polarization) and the error path from ``2P`` error slices. The gradient is
+formed by ``P`` per-symbol gradient slices, each holding the 180 real products
+of one symbol, and summed by 120 trees of ``2P`` operands, one per filter, tap
+and component.
 
 Verification
 ------------
@@ -577,16 +559,17 @@ Verilator ``-Wall`` and slang at P = 16 and 128.
 The testbench also builds under Verilator (``--binary --timing --assert``),
 which ``make coverage`` uses.
 
-``make synth`` (``UNITS=mimo``, P = 16) gave 2,646,795 cells, 308,502 of
-them registers, and missed the 1,739 ps clock by an estimated 69 ps at the
-slow corner, in the filter multiply of stage 1. That run predates the present
-filter and gradient trees, and ``make synth`` has not been run on them.
+``make synth`` (``UNITS=mimo``, P = 16) gives 2,646,795 cells, 308,502 of
+them registers, and misses the 1,739 ps clock by an estimated 69 ps at the
+slow corner. The worst path runs from the input sample registers through a
+13 × 10 bit filter multiply (stage 1), so the multiply rule above is not yet
+met there.
 
 Known limitations
 -----------------
 
-* ``make synth`` has not yet timed the whole unit with the present filter and
-  gradient trees (see Verification).
+* Timing at the slow corner is not met yet. The filter multiply of stage 1
+  misses by an estimated 69 ps (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a

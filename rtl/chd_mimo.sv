@@ -269,7 +269,54 @@ module chd_mimo
     assign xg_diff[out_pol] = xg_diff_q;
   end
 
+  // Gradient slices
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k1;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k2;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k3;
+
+  for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_nsum;
+    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_diff;
+    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_re;
+    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_im;
+    logic [Pols-1:0][ErrorSumWidth-1:0] symbol_error_sum;
+
+    always_comb begin
+      for (int pol = 0; pol < Pols; pol++) begin
+        symbol_error_re[pol]  = error_re[pol][symbol];
+        symbol_error_im[pol]  = error_im[pol][symbol];
+        symbol_error_sum[pol] = error_sum[pol][symbol];
+        for (int in_pol = 0; in_pol < Pols; in_pol++) begin
+          for (int index = 0; index < Taps; index++) begin
+            sample_re[pol][in_pol][index]   = xg_re[pol][in_pol][2*symbol+index];
+            sample_nsum[pol][in_pol][index] = xg_nsum[pol][in_pol][2*symbol+index];
+            sample_diff[pol][in_pol][index] = xg_diff[pol][in_pol][2*symbol+index];
+          end
+        end
+      end
+    end
+
+    chd_mimo_gradient_slice u_gradient (
+        .clk        (clk),
+        .enable     (valid_q[ErrorStage]),
+        .error_re   (symbol_error_re),
+        .error_im   (symbol_error_im),
+        .error_sum  (symbol_error_sum),
+        .sample_re  (sample_re),
+        .sample_nsum(sample_nsum),
+        .sample_diff(sample_diff),
+        .k1         (k1[symbol]),
+        .k2         (k2[symbol]),
+        .k3         (k3[symbol])
+    );
+  end
+
   // Beat gradient trees and taps
+  function automatic logic [GradientTermWidth-1:0] offset_term(logic [GradientTermWidth-1:0] term);
+    return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
+  endfunction
+
   logic [3:0] mu;
   logic update;
   logic reseed_busy;
@@ -284,9 +331,8 @@ module chd_mimo
 
   for (genvar filter = 0; filter < Filters; filter++) begin : g_filter
     for (genvar index = 0; index < Taps; index++) begin : g_tap
-      logic [P-1:0][XgWidth-1:0] sample_re;
-      logic [P-1:0][XgWidth:0] sample_nsum;
-      logic [P-1:0][XgWidth:0] sample_diff;
+      logic [GradientOperands-1:0][GradientWidth-1:0] operand_re;
+      logic [GradientOperands-1:0][GradientWidth-1:0] operand_im;
       logic [GradientWidth-1:0] sum_re;
       logic [GradientWidth-1:0] carry_re;
       logic [GradientWidth-1:0] sum_im;
@@ -296,30 +342,39 @@ module chd_mimo
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
 
-      // Gather the reduced samples of this tap
+      // Invert each sign bit and zero-extend instead of sign-extending. The 2P offsets of
+      // -2^21 add up to -2^GradientWidth, which vanishes in the tree's width.
       always_comb begin
         for (int symbol = 0; symbol < P; symbol++) begin
-          sample_re[symbol]   = xg_re[filter/Pols][filter%Pols][2*symbol+index];
-          sample_nsum[symbol] = xg_nsum[filter/Pols][filter%Pols][2*symbol+index];
-          sample_diff[symbol] = xg_diff[filter/Pols][filter%Pols][2*symbol+index];
+          operand_re[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
+          operand_re[2*symbol+1] = GradientWidth'(offset_term(k3[symbol][filter][index]));
+          operand_im[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
+          operand_im[2*symbol+1] = GradientWidth'(offset_term(k2[symbol][filter][index]));
         end
       end
 
-      chd_mimo_gradient_slice #(
-          .SymbolsPerBeat(P)
-      ) u_gradient (
+      chd_mimo_csa_tree #(
+          .Operands      (GradientOperands),
+          .Width         (GradientWidth),
+          .LevelsPerStage(GradientLevelsPerStage)
+      ) u_tree_re (
           .clk         (clk),
-          .stage_enable(valid_q[ErrorStage+GradientStages:ErrorStage]),
-          .error_re    (error_re[filter/Pols]),
-          .error_im    (error_im[filter/Pols]),
-          .error_sum   (error_sum[filter/Pols]),
-          .sample_re   (sample_re),
-          .sample_nsum (sample_nsum),
-          .sample_diff (sample_diff),
-          .sum_re      (sum_re),
-          .carry_re    (carry_re),
-          .sum_im      (sum_im),
-          .carry_im    (carry_im)
+          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
+          .operand     (operand_re),
+          .sum_vector  (sum_re),
+          .carry_vector(carry_re)
+      );
+
+      chd_mimo_csa_tree #(
+          .Operands      (GradientOperands),
+          .Width         (GradientWidth),
+          .LevelsPerStage(GradientLevelsPerStage)
+      ) u_tree_im (
+          .clk         (clk),
+          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
+          .operand     (operand_im),
+          .sum_vector  (sum_im),
+          .carry_vector(carry_im)
       );
 
       if (filter == FilterYx) begin : g_load_yx

@@ -6,9 +6,8 @@ module chd_mimo_csa_tree
     parameter int Operands = 61,
     parameter int Width = 27,
     parameter int LevelsPerStage = 1,
-    parameter logic [31:0] RegisterMask = csa_register_mask(csa_levels(Operands), LevelsPerStage),
     localparam int Levels = csa_levels(Operands),
-    localparam int Stages = csa_registers_below(RegisterMask, Levels)
+    localparam int Stages = (Levels + LevelsPerStage - 1) / LevelsPerStage
 ) (
     input  logic                           clk,
     input  logic [  Stages-1:0]            level_enable,
@@ -68,11 +67,11 @@ module chd_mimo_csa_tree
     end
 
     // Register the last level of each stage
-    if (RegisterMask[level]) begin : g_register
+    if ((level % LevelsPerStage == LevelsPerStage - 1) || (level == Levels - 1)) begin : g_register
       logic [OutCount-1:0][Width-1:0] level_q;
 
       always_ff @(posedge clk) begin
-        if (level_enable[csa_registers_below(RegisterMask, level)]) begin
+        if (level_enable[level/LevelsPerStage]) begin
           level_q <= level_d;
         end
       end

@@ -21,7 +21,9 @@ package chd_mimo_pkg;
 
   // Filter arithmetic
   localparam int SampleSumWidth = 11;
+  localparam int FilterProductWidth = 23;
   localparam int FilterSumWidth = 27;
+  localparam int FilterOperands = 61;
   localparam int FilterRoundBit = 8;
 
   // Error arithmetic
@@ -99,26 +101,6 @@ package chd_mimo_pkg;
   // Registered stages of a tree
   function automatic int csa_stages(int operands, int levels_per_stage);
     return (csa_levels(operands) + levels_per_stage - 1) / levels_per_stage;
-  endfunction
-
-  // Register every few levels and the last one
-  function automatic logic [31:0] csa_register_mask(int levels, int levels_per_stage);
-    logic [31:0] mask;
-    mask = '0;
-    for (int level = 0; level < levels; level++) begin
-      mask[level] = (level % levels_per_stage == levels_per_stage - 1) || (level == levels - 1);
-    end
-    return mask;
-  endfunction
-
-  // Count registered levels below a level
-  function automatic int csa_registers_below(logic [31:0] mask, int level);
-    int count;
-    count = 0;
-    for (int index = 0; index < level; index++) begin
-      count = count + int'(mask[index]);
-    end
-    return count;
   endfunction
 
 endpackage
