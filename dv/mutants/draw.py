@@ -49,7 +49,7 @@ def main():
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else [TITLE, "\t".join(COLUMNS)]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing[2:] if r.strip()}
-    next_id = len(existing) - 1
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in existing[2:] if r.strip()), default=0)
     added = []
     for wanted, count in (("control", options.control), ("datapath", options.datapath)):
         pool = [c for c in candidates(options.unit, wanted) if tuple(c.split(":")) not in taken]
