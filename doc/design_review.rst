@@ -3,6 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before any RTL was
 written, and a second reading of the plan added five more cases (S1 to S5).
+A review of the later changes to acquisition, slip decisions and layout added
+C1 to C3.
 Each row gives the case that failed, its severity, the fix now in the design
 and the test or run that covers it. A row whose test does not exist yet says
 so.
@@ -37,7 +39,7 @@ so.
      - serious
      - The specification states the capacity limit. Overflow drops a beat,
        counts it and has its own status, and re-acquisition follows.
-     - ``tr_gearbox`` (overflow drop, status and counter), ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus`` (87 % duty). The full-rate +100 ppm run with re-acquisition is not written yet.
+     - ``tr_gearbox`` (overflow drop, status and counter), ``top_qpsk_ppm_plus`` and ``top_qpsk_ppm_minus`` (87 % duty), ``top_qpsk_overflow`` (full rate at +100 ppm, overflow status, count and re-acquisition)
    * - R4
      - A shadow commit reaches the sample-domain units after the superframe
        has passed them, and a mode change hits symbols of the old superframe.
@@ -51,7 +53,7 @@ so.
      - serious
      - Reflection about the X taps' energy centroid, per-output detection and
        deskew in chd_fsync, one word on both outputs treated as singular.
-     - ``mimo_reseed`` (forced singular start), ``fsync_singularity``. Use case 4 over 50 seeded SOPs is not written yet.
+     - ``mimo_reseed`` (forced singular start), ``fsync_singularity``, ``top_qpsk_singular`` (both outputs on one polarization at the top level). Use case 4 over 50 seeded SOPs is ``make perf`` run ``uc4``, of which 2 SOPs have run to their end
    * - R6
      - Godard products over both band edges make det M real, and a band
        centred on N/4 loses the tone at ±2.5 GHz offset.
@@ -91,7 +93,7 @@ so.
      - moderate
      - Every unit reloads the committed set in its first cycle after release
        (``chd_cfg_commit``).
-     - ``fe_reset``, ``mimo_commit`` (commit pending across a soft reset), ``top_soft_reset_traffic`` (known issue, see README)
+     - ``fe_reset``, ``mimo_commit`` (commit pending across a soft reset), ``top_soft_reset_traffic``, ``top_reset_lock``
    * - R12
      - A software histogram access competes with the update for the single
        RAM port and either never completes or corrupts a count.
@@ -109,7 +111,7 @@ so.
      - Two units were said to compute the CD scan metric.
      - moderate
      - chd_tr owns the clock-tone metric.
-     - ``tr`` (metric against the model), ``ctl`` (scan over a synthetic metric). The cold acquisition test at P = 128 is not written yet.
+     - ``tr`` (metric against the model), ``ctl`` (scan over a synthetic metric). The cold acquisition at P = 128 is ``make perf`` run ``uc3``, which has not run to its end
    * - R15
      - The full design is too large for flat synthesis and each unit at P = 16
        is past 40,000 cells.
@@ -167,3 +169,33 @@ so.
      - Any step timeout sets a sticky status bit and restarts from the CD scan
        (or the clock step with the CD fixed), taps and loops reset.
      - ``ctl`` (a step timeout restarts from the CD scan, or the clock step with the CD fixed)
+   * - C1
+     - Carrier at +10 bins with the centre at 0: the upper band-edge window
+       sits on the flat part of the spectrum and is the stronger one, so
+       stepping toward the weaker edge runs away, and a return from loss of
+       signal with the offset's sign flipped starts from a stale centre.
+     - serious
+     - The centre search steps one bin toward the stronger window, stops when
+       the imbalance changes sign and restarts from bin 0 on every entry of
+       the centring step, which is now the first step of the sequencer.
+     - ``cdc_search_minus``, ``cdc_search_zero`` and ``cdc_search_plus`` at P = 16, 32 and 128 (the centre's path logged, ``cdc_search_minus_p128`` a known issue), ``cdc_search_return``, ``top_los_flip``, ``ctl``, ``tr_chain_cd`` and ``tr_chain_cd_centre_late``
+   * - C2
+     - A phase-noise burst slips +π/2 just after a pilot and back before the
+       fifth, so no eight-pilot window holds more than four rotated pilots and
+       a one-change test neither corrects nor counts either slip. A slip
+       3 symbols after a pilot whose next pilot is misread is corrected a
+       pilot late.
+     - serious
+     - A four-state quadrant trellis over the soft pilot metrics of the
+       window, several changes allowed, a change located at a sub-block that
+       chd_cpr flags as marginal, the data held for the whole window.
+     - ``fsync_burst`` at P = 16, 32 and 128 (excursions over one to four pilots, slips 0 to 8 symbols after a pilot, at the QPSK threshold SNR, against the model), ``fsync_burst_count`` (known issue: 80 of 82 slips counted), ``cpr_marginal``, ``fsync_false_slip``
+   * - C3
+     - A per-symbol cut of chd_mimo for layout leaves a remainder with about
+       19,000 gradient inputs and crosses the CMA loop twice, and the size
+       estimate missed that chd_mimo alone is about 21 million cells at
+       P = 128.
+     - moderate
+     - Units are laid out whole where the flow can take them, otherwise cut
+       by butterfly branch or output polarization with both sides registered.
+     - ``make pnr`` at P = 16 (six units whole, the four largest not yet laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (seven units, see README)
