@@ -65,12 +65,17 @@ module chd_ctl_irq
     end
   end
 
+  // Gearbox overflow event
+  // Form it apart from the event vector, because the sequencer reads it and feeds the
+  // vector back, which Verilator would otherwise take for a combinational loop.
+  assign gearbox_event = (current_q.overflow && !previous_q.overflow)
+      || (current_q.overflow_count > previous_q.overflow_count);
+
   // Events
   always_comb begin
     events = '0;
     events[IrqFftSaturation] = |(current_q.fft_saturated & ~previous_q.fft_saturated);
-    events[IrqGearboxOverflow] = (current_q.overflow && !previous_q.overflow)
-        || (current_q.overflow_count > previous_q.overflow_count);
+    events[IrqGearboxOverflow] = gearbox_event;
     events[IrqLossOfSignal] = event_loss_of_signal;
     events[IrqLossOfLock] = event_loss_of_lock;
     events[IrqSingularity] = (current_q.singularity_count > previous_q.singularity_count)
@@ -91,7 +96,6 @@ module chd_ctl_irq
   end
 
   assign irq_status = status_q;
-  assign gearbox_event = events[IrqGearboxOverflow];
   // Gate with the reset for a start with the synchronized reset already low. It then has no
   // falling edge, and the flops keep their power-up values until the first clock edge.
   assign irq = rst_n && |(status_q & irq_enable);
