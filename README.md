@@ -32,18 +32,22 @@ layout and 16 or 32 in most simulations.
   orthogonalization, clip counters and input power for loss of signal.
 - Overlap-save dispersion compensation with four fully parallel radix-2²
   FFTs, a quadratic-phase response generated in hardware from the ps/nm
-  setting, the timing term, a root-raised-cosine matched filter and optional
-  band centring on the carrier.
+  setting, the timing term and a root-raised-cosine matched filter centred on
+  the carrier, first by a blind band-edge power search and then from the
+  fine frequency loop.
 - Frequency-domain Godard timing recovery on det M with rate preload,
   whole-sample slips and a gearbox.
 - 2x2 butterfly equalizer with 15 T/2-spaced taps, CMA and RDE updates once
-  per beat, and singularity re-seeding about the X taps' centroid.
+  per beat, an error power per output for the CMA exit, and singularity
+  re-seeding about the X taps' centroid.
 - Feed-forward coarse and loop fine frequency offset correction with a
   P-phase NCO in polar form, Viterbi-Viterbi (QPSK) and two-stage blind phase
   search (16QAM) carrier recovery with log-depth unwrapping.
 - Training-word frame search at all P alignments, swap and quadrant
-  resolution, feed-forward pilot cycle-slip correction over an eight-pilot
-  window, optional differential decoding.
+  resolution, feed-forward pilot cycle-slip correction by a four-state
+  quadrant trellis over an eight-pilot window with changes placed at the
+  sub-blocks that carrier recovery flags as marginal, optional differential
+  decoding.
 - Max-log Gray demapper with pilot noise estimation and a sign-exact LLR rule.
 - AXI4-Lite register file with shadow commits at superframe boundaries,
   acquisition sequencer, interrupt, constellation histograms, pilot SNR and
@@ -73,13 +77,15 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage of every test in Verilator |
-| `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default) |
+| `make coverage` | Line and branch coverage and the cover points of every test in Verilator, one build per testbench and size (`doc/coverage.rst`) |
+| `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
+| `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
-| `make perf` | The P = 128 performance runs (`dv/perf/`) |
+| `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 
-CI (`.ci/run`) runs `make mutants-ci`, `make formal` and then
-`make lint elab test`. The other targets run outside CI. Layout runs unit by
+CI (`.ci/run`) runs `make mutants-ci`, `make formal`, `make lint elab` and
+`make test`, and prints the time of each. The other targets, `make coverage`
+among them, run outside CI (see Known issues). Layout runs unit by
 unit at P = 16 (`SymbolsPerBeat = 16`) from the one config `syn/config.mk` and
 the one SDC `syn/chd.sdc`, because every unit is past 40,000 cells even at that
 size.
@@ -103,10 +109,12 @@ Simulation figures are at P = 16 unless stated.
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
-| Formal proofs | 9 proof tasks pass (8 unbounded, 1 bounded at depth 64), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 24 of 30 killed, 2 waived as equivalent, 4 survivors listed as known issues | every one killed, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_cdc, chd_tr, chd_foe, chd_cpr, chd_fsync, chd_llr, chd_mon and chd_ctl; chd_mimo misses by 69 ps | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
-| Layout at P = 16 | chd_ctl, chd_llr and chd_foe routed, no DRC, met at both corners, equivalent; other units as in the known issues | every unit clean | `make pnr` (`syn/README.rst`) |
+| Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
+| Deliberate test bugs | 30 in the table: 26 killed, M22 proved equivalent by eqy, M02 and M03 waived as equivalent, M30 a known survivor | every one killed or proved, at most two waived | `make mutants-ci` |
+| Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_tr, chd_foe, chd_cpr, chd_llr, chd_mon and chd_ctl, chd_fsync with the slip trellis by 24 ps; chd_mimo misses by 69 ps; chd_cdc with the centre search not resynthesized | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
+| Layout at P = 16 | chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe laid out whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_ctl, chd_tr and chd_fsync were laid out from their RTL before this release's changes to them; the other four units as in the known issues | every unit clean | `make pnr` (`syn/README.rst`) |
+| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
+| Netlist checks at P = 16 | all ten unit netlists leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists. Both ran on netlists of the RTL before this release's changes to chd_cdc, chd_cpr, chd_ctl, chd_fsync, chd_mimo and chd_tr | pass | `make gate`, `make gate-top` (with `SYNTH_HIERARCHY=kept`) |
 | CI run, clean clone, empty HOME | 17 minutes on 8 cores | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
@@ -117,20 +125,21 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use-case targets at P = 128 are not met or not measured | `make perf` (use case 2's channel: 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL, 2.5 GHz) stays in the clock step at six of eight SNR points, so the BER targets of use cases 1 and 2 are unmeasured. Use cases 3 (cold acquisition with the CD scan), 4 (SOP rotation, 50 seeded SOPs), 6 with noise bursts and the SNR and CD accuracy of use case 7 have no test yet. The P = 16 figures above do not stand in for them |
-| `top_soft_reset_traffic` fails (known) | After a datapath soft reset in 16QAM the CMA step ends on the combined error power of both outputs once X has converged, so RDE can start on a half-converged Y and the relock is degraded (about 6 % bit errors with seed 1). The CMA exit condition of the sequencer needs a per-output criterion |
-| `tr_chain_cd` and `tr_chain_cd_centre_late` fail (known) | At P = 16, 10 dB, 200 ps/nm and -2.5 GHz the timing loop locks only after 3,006 band edges, because the matched filter is centred on the carrier only once chd_foe's estimate exists, which comes after the clock step. With the offset known from the start (`tr_chain_cd_centre`) it locks in 625 |
-| chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells) |
-| Layout incomplete | `make pnr` at P = 16: chd_ctl, chd_llr and chd_foe are routed with no DRC, met at both corners and proved equivalent. chd_mon, chd_fsync and chd_tr are routed and equivalent but miss hold (input ports with a 0 ps minimum input delay against the clock tree, and a few register paths) and, for chd_mon and chd_fsync, setup from input ports. chd_mimo, chd_cpr, chd_cdc and chd_fe are over the flow's 400,000-cell limit and are not laid out. See `syn/README.rst` |
-| Synthesis margins are small and P = 128 is mostly unsynthesized | The units meet 1,739 ps at P = 16 by 1 to 46 ps in the synthesis estimate. Only chd_tr and chd_ctl were synthesized at P = 128 |
-| Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million. The full P = 128 design is not synthesized |
-| chd_fsync look-ahead | 16 beats at P = 128 (80,405 flops of hold line) against about three in the plan, because the eight-pilot slip window and the training-tail sums need it |
+| Use-case targets at P = 128 are not measured | `make perf` now has the seven use cases as named runs with their criteria, but no run of 5,000 beats or more has reached its end, because the runs were made on a machine shared by the whole team, where the simulator slowed to 50 to 500 beats a minute and restarted runs from time 0. Two of the 50 SOPs of `uc4` finished (locked after 2,146 and 2,192 ADC beats, no singular convergence), on the RTL before band centring. No use case and no P = 128 latency is measured, and the P = 16 figures above do not stand in for them. A model sweep of use case 2 now leaves the clock step at all eight points and interpolates 6.71 dB (plain) and 7.71 dB (differential) at BER 2×10⁻² (`doc/verification.rst`, Performance runs) |
+| `cdc_search_minus_p128` fails (known) | At P = 128, -2.5 GHz (-10 bins) and 6.3 dB Es/N0 the centre search stops at bin -9, because the imbalance of 32 blocks near the carrier is smaller than its own spread at that SNR. The model stops at the same bin. A residual of one bin (250 MHz) misses the plan's half a bin |
+| `fsync_burst_count` fails (known) | With excursions of one to four pilots at the QPSK threshold SNR, 80 of 82 injected slips are counted at P = 16 (most corrupted symbols per slip 53, 41 and 70 at P = 16, 32 and 128, within 128). A one-pilot excursion is sometimes missed. chd_cpr flags only 9 of 25 slips from abrupt phase steps (`cpr_marginal`), because its 32-symbol window spreads a step over four sub-blocks, and the rate of spurious flags in noise is not measured |
+| chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells). A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice synthesis estimate with 29 % fewer registers, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB (3 GB before) and the unit tests ran two to three times slower, so it was not kept. This is the second attempt at this clock |
+| Layout incomplete | `make pnr` at P = 16 lays out chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe whole with every net routed, no DRC, no negative slack at WC and BC and an equivalent routed netlist. chd_mimo, chd_cpr, chd_cdc and chd_fe are over the flow's 400,000-cell limit and no layout of them has been tried. The layouts of chd_ctl, chd_tr and chd_fsync predate the centring step and per-output CMA exit, the longer rotation average and the slip trellis, and have not been redone. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input (`syn/README.rst`) |
+| Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
+| Changed units not resynthesized at P = 16 | The centre search (chd_cdc) and the per-output error power (chd_mimo) have not been synthesized. chd_fsync with the trellis meets 1,739 ps by 24 ps at P = 16 (264,018 cells) |
+| Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain |
+| Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
+| chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
-| Band centring | Whole bins only, and the static delay term Dλ²Δf/c is not implemented |
-| Coverage is not in CI | `make coverage` builds each test in Verilator, 1 to 20 minutes a build, so the whole suite does not fit CI. A partial run (30 tests) gave 85.0 % of lines and 72.4 % of branches. The chd_fsync and chd_llr testbenches do not build in Verilator, several carrier, compensator and timing tests give other results there, and no testbench has cover points yet. See `doc/coverage.rst` |
-| Four mutants survive | M15, M18, M22 and M30 of `dv/mutants/mutants.tsv` need a new test or an equivalence proof. M02 and M03 are waived as equivalent by reasoning, each with its reason in the table |
-| Formal progress proof | The capture progress property is bounded (depth 64) with a slave that never waits. The fair-slave version did not finish and is not in `make formal` |
+| Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
+| One mutant survives | M30 (the width of the error-power mean in chd_mimo) survives as a known issue. Each term of the sum is 5 bits, so the narrowed width drops nothing for any P up to 128, but that is reasoning, not a proof. M02 and M03 are waived as equivalent by reasoning. M22 is proved equivalent by eqy. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines, and M31 and M32 were drawn in their place |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | CI took 17 minutes on 8 cores, against the ten-minute aim for lint, elab and test; Verilator lint of the largest units at P = 128 takes several minutes each, and a later machine may have only 2 cores |
-| Not yet tested | A full-rate +100 ppm run with gearbox overflow and re-acquisition, a timing slip inside a training word, a pilot straddling a beat edge after a slip, both equalizer outputs locking to one polarization at the top level, the top-level test on a synthesized netlist, and reset-from-X of any netlist but chd_mon's and chd_ctl's |
-| Comment style | About a third of the comments are bare labels, fewer than the house style asks for |
+| CI time | CI_TIME_PLACEHOLDER |
+| Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
+| Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
+| Comment style | The comments of the files changed in this release were brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
