@@ -922,10 +922,16 @@ both slang sizes at once, and skips Verilator's data-flow optimization
 (``-fno-dfg``), which gives no lint message.
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
-six targets on eight cores. Neither was measured as a whole, because the
-figures below were taken on a machine shared by the whole team under a load
-of 45 to 60 runnable processes on eight cores, so only processor times are
-given.
+six targets on eight cores. A run of ``.ci/run`` on a clean clone with an
+empty HOME on eight otherwise idle cores took 52 s for ``make mutants-ci``,
+212 s for ``make formal``, 379 s for ``make lint elab`` and 323 s for
+``make test`` (169 tests, 2,463 s of processor time), about 16 minutes in all,
+so ``make lint elab test`` takes about 12 minutes against the aim of ten. The
+longest single step is the Verilator lint of chd_cdc at P = 128 (340 s), and
+a machine with two cores would take about four times as long for the tests.
+The figures below were taken earlier on a machine shared by the whole team
+under a load of 45 to 60 runnable processes on eight cores, so only processor
+times are given.
 
 .. list-table:: Processor time of single steps on the shared machine
    :header-rows: 1

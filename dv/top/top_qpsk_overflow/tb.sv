@@ -37,15 +37,19 @@ module tb #(
       // Poll the gearbox status and the sequencer to the end of the file
       while (!h.u_adc.file_ended) begin
         repeat (32) @(posedge h.clk);
-        h.read(h.RegTrOverflowCount, count);
-        h.read(h.RegTrStatus, tr_status);
+        // Read the step, the flag and then the count, because a drop can fall between two
+        // reads of one poll. Whatever an earlier read shows is then in the later ones.
         h.read(h.RegStatus, status);
+        h.read(h.RegTrStatus, tr_status);
+        h.read(h.RegTrOverflowCount, count);
 
         // Check the sticky flag and the counter against each other
         h.check(int'(count[15:0]) >= last_count, $sformatf(
                 "TR_OVERFLOW_COUNT fell from %0d to %0d", last_count, count[15:0]));
-        h.check(tr_status[1] == (count[15:0] != 0), $sformatf(
+        h.check(!tr_status[1] || count[15:0] != 0, $sformatf(
                 "TR_STATUS.overflow %0d with TR_OVERFLOW_COUNT %0d", tr_status[1], count[15:0]));
+        h.check(last_count == 0 || tr_status[1], $sformatf(
+                "TR_STATUS.overflow %0d after TR_OVERFLOW_COUNT %0d", tr_status[1], last_count));
         if (int'(count[15:0]) != last_count) begin
           h.check(int'(count[15:0]) == last_count + 1, $sformatf(
                   "TR_OVERFLOW_COUNT jumped from %0d to %0d", last_count, count[15:0]));

@@ -101,13 +101,17 @@ Simulation figures are at P = 16 unless stated.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Tests | 141 pass, 3 fail as listed known issues (144 in `dv/tests.list`) | all pass | `make test` |
-| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate | BER 1.17×10⁻³ against a reference bound of 1.46×10⁻³, frame lock after 3,182 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
-| The same at 87 % beat duty | BER 1.16×10⁻³, bound 1.53×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel | BER 1.41×10⁻⁴, bound 6.19×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd` |
-| Latency from an ADC beat to the LLR beat holding its symbols | 180 cycles at full rate, 186 to 188 at 87 % duty | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
+| Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
+| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.27×10⁻³ against a reference bound of 1.38×10⁻³, frame lock after 3,132 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
+| The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
+| DP-16QAM, 20 dB, same channel | BER 1.28×10⁻⁴, bound 6.41×10⁻⁴ with centring off, 1.44×10⁻⁴, bound 5.69×10⁻⁴ with it on | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
+| Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows at ADC beats 21,551 and 31,558, counted and flagged, frame lock again 1,580 and 756 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
+| Soft reset in 16QAM traffic | relock with BER 2.37×10⁻⁴ against a bound of 6.46×10⁻⁴ | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | locked 605 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
+| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | at most 53, 41 and 70 corrupted symbols per slip at P = 16, 32 and 128; 80 of 82 slips counted at P = 16 | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 30 in the table: 26 killed, M22 proved equivalent by eqy, M02 and M03 waived as equivalent, M30 a known survivor | every one killed or proved, at most two waived | `make mutants-ci` |
@@ -139,7 +143,7 @@ begins with `known:` is handled the same way.
 | Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
 | One mutant survives | M30 (the width of the error-power mean in chd_mimo) survives as a known issue. Each term of the sum is 5 bits, so the narrowed width drops nothing for any P up to 128, but that is reasoning, not a proof. M02 and M03 are waived as equivalent by reasoning. M22 is proved equivalent by eqy. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines, and M31 and M32 were drawn in their place |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | CI_TIME_PLACEHOLDER |
+| CI time | `.ci/run` took about 16 minutes on 8 idle cores (mutants 52 s, formal 212 s, lint and elab 379 s, test 323 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
 | Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
 | Comment style | The comments of the files changed in this release were brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
