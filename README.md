@@ -108,7 +108,7 @@ Simulation figures are at P = 16 unless stated.
 | Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
-| Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows at ADC beats 21,551 and 31,558, counted and flagged, frame lock again 1,580 and 756 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
+| Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Soft reset in 16QAM traffic | relock with BER 2.37×10⁻⁴ against a bound of 6.46×10⁻⁴ | within the reference bound | `make test`, `top_soft_reset_traffic` |
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | locked 605 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
 | Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | at most 53, 41 and 70 corrupted symbols per slip at P = 16, 32 and 128; 80 of 82 slips counted at P = 16 | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
