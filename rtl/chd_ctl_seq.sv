@@ -234,7 +234,7 @@ module chd_ctl_seq
       event_timeout = 1'b1;
       go = 1'b1;
       go_step = (step_q == StepCentre) ? scan_step : first_step;
-    end else if (gearbox_event && (step_q >= StepFrame)) begin
+    end else if (gearbox_event && ((step_q == StepFrame) || (step_q == StepTrack))) begin
       go = 1'b1;
       go_step = StepFrame;
     end else if (lock_lost) begin

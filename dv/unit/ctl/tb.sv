@@ -1340,9 +1340,14 @@ module tb
     centre_allow = 1'b0;
     write_ok(RegTimeoutCentre, 32'd100);
     write_ok(RegCommand, 32'h2);
+
+    // Raise a gearbox overflow inside the step, which must not send it to the frame step
+    wait_step(StepCentreValue, 50, "centring step before a gearbox overflow");
+    @(negedge clk);
+    tr_status.overflow_count++;
     trace_steps(StepClockValue, 400, trace);
-    check(trace_text(trace) == "7 2 " || trace_text(trace) == "6 7 2 ", $sformatf(
-          "centring time-out path %s", trace_text(trace)));
+    check(trace_text(trace) == "7 2 ", $sformatf("centring time-out path %s with an overflow",
+                                                  trace_text(trace)));
     read_value(RegIrqStatus, value);
     check(value[8], "time-out status not set by the centring step");
     read_value(RegStatus, value);
