@@ -923,9 +923,9 @@ both slang sizes at once, and skips Verilator's data-flow optimization
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
 six targets on eight cores. A run of ``.ci/run`` on a clean clone with an
-empty HOME on eight otherwise idle cores took 52 s for ``make mutants-ci``,
-212 s for ``make formal``, 379 s for ``make lint elab`` and 323 s for
-``make test`` (169 tests, 2,463 s of processor time), about 16 minutes in all,
+empty HOME on eight otherwise idle cores took 39 s for ``make mutants-ci``,
+216 s for ``make formal``, 387 s for ``make lint elab`` and 335 s for
+``make test`` (169 tests, 2,583 s of processor time), 16 minutes in all,
 so ``make lint elab test`` takes about 12 minutes against the aim of ten. The
 longest single step is the Verilator lint of chd_cdc at P = 128 (340 s), and
 a machine with two cores would take about four times as long for the tests.

@@ -115,11 +115,11 @@ Simulation figures are at P = 16 unless stated.
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 30 in the table: 26 killed, M22 proved equivalent by eqy, M02 and M03 waived as equivalent, M30 a known survivor | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_tr, chd_foe, chd_cpr, chd_llr, chd_mon and chd_ctl, chd_fsync with the slip trellis by 24 ps; chd_mimo misses by 69 ps; chd_cdc with the centre search not resynthesized | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
+| Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_foe, chd_llr and chd_mon, and for chd_tr, chd_cpr and chd_ctl before this release's changes to them; chd_fsync with the slip trellis met by 24 ps; chd_mimo misses by 69 ps; chd_cdc with the centre search not resynthesized | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
 | Layout at P = 16 | chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe laid out whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_ctl, chd_tr and chd_fsync were laid out from their RTL before this release's changes to them; the other four units as in the known issues | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Netlist checks at P = 16 | all ten unit netlists leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists. Both ran on netlists of the RTL before this release's changes to chd_cdc, chd_cpr, chd_ctl, chd_fsync, chd_mimo and chd_tr | pass | `make gate`, `make gate-top` (with `SYNTH_HIERARCHY=kept`) |
-| CI run, clean clone, empty HOME | 17 minutes on 8 cores | well inside 120 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | 16 minutes 17 s on 8 cores | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -135,7 +135,7 @@ begins with `known:` is handled the same way.
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells). A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice synthesis estimate with 29 % fewer registers, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB (3 GB before) and the unit tests ran two to three times slower, so it was not kept. This is the second attempt at this clock |
 | Layout incomplete | `make pnr` at P = 16 lays out chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe whole with every net routed, no DRC, no negative slack at WC and BC and an equivalent routed netlist. chd_mimo, chd_cpr, chd_cdc and chd_fe are over the flow's 400,000-cell limit and no layout of them has been tried. The layouts of chd_ctl, chd_tr and chd_fsync predate the centring step and per-output CMA exit, the longer rotation average and the slip trellis, and have not been redone. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input (`syn/README.rst`) |
 | Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
-| Changed units not resynthesized at P = 16 | The centre search (chd_cdc) and the per-output error power (chd_mimo) have not been synthesized. chd_fsync with the trellis meets 1,739 ps by 24 ps at P = 16 (264,018 cells) |
+| Changed units not resynthesized at P = 16 | The centre search (chd_cdc), the per-output error power (chd_mimo), the longer rotation average (chd_tr), the marginal flags (chd_cpr) and the centring step (chd_ctl) have not been synthesized. chd_fsync with the trellis meets 1,739 ps by 24 ps at P = 16 (264,018 cells) |
 | Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain |
 | Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
@@ -143,7 +143,7 @@ begins with `known:` is handled the same way.
 | Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
 | One mutant survives | M30 (the width of the error-power mean in chd_mimo) survives as a known issue. Each term of the sum is 5 bits, so the narrowed width drops nothing for any P up to 128, but that is reasoning, not a proof. M02 and M03 are waived as equivalent by reasoning. M22 is proved equivalent by eqy. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines, and M31 and M32 were drawn in their place |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` took about 16 minutes on 8 idle cores (mutants 52 s, formal 212 s, lint and elab 379 s, test 323 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
+| CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
 | Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
-| Comment style | The comments of the files changed in this release were brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
+| Comment style | Several of the files changed in this release had their comments brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
