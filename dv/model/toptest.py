@@ -107,13 +107,16 @@ def qpsk_snr_of_ber(ber):
 
 def poisson_upper(mean, tail=1e-3):
     """Smallest count whose upper tail probability is below tail."""
-    count, term, cumulative = 0, math.exp(-mean), 0.0
+    # Form each term from its logarithm, because exp(-mean) underflows past a mean of about 700
+    count, cumulative = 0, 0.0
     while True:
-        cumulative += term
+        if mean > 0:
+            cumulative += math.exp(count * math.log(mean) - mean - math.lgamma(count + 1))
+        else:
+            cumulative = 1.0
         if 1 - cumulative < tail:
             return count
         count += 1
-        term *= mean / count
 
 
 def lock_segments(record, gap=64):
