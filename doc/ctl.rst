@@ -210,9 +210,16 @@ mean of the two outputs can start RDE on an output that is still far from its
 target while the other has converged, and RDE can then hold that output in a
 degraded state, as it did after a soft reset in 16QAM.
 
+After the CMA step a 16QAM equalizer stays on CMA unless
+``SEQ_CONTROL.rde_enable`` is set. RDE decides the ring of every symbol, and
+near the 16QAM threshold SNR the wrong decisions pull the equalizer gain
+below the nominal level, against which chd_llr places its fixed decision
+thresholds. Set ``rde_enable`` only for a link well above threshold.
+
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
-(``rde`` is 0x020 when the frozen mode is 16QAM and 0 otherwise, and
-``track`` is 0x2000 when the frozen ``centre_enable`` is set and 0 otherwise):
+(``rde`` is 0x020 when the frozen mode is 16QAM and ``SEQ_CONTROL.rde_enable``
+is set, and 0 otherwise, and ``track`` is 0x2000 when the frozen
+``centre_enable`` is set and 0 otherwise):
 
 .. list-table::
    :header-rows: 1

@@ -501,6 +501,13 @@ Block control and acquisition, 0x0000
      - RW
      - 3
      - Step entered on loss of lock, 1 to 5 (refused otherwise)
+   * - 0x0018
+     - SEQ_CONTROL
+     - 8
+     - rde_enable
+     - RW
+     - 0
+     - Switch the equalizer of a 16QAM link from CMA to RDE after the CMA step
    * - 0x001C
      - STATUS
      - 0

@@ -59,6 +59,7 @@ package chd_ctl_pkg;
     logic seq_enable;
     logic cd_fixed;
     acq_step_t relock_step;
+    logic rde_enable;
     irq_vector_t irq_enable;
     logic [7:0] commit_hold;
     logic [StepCount-2:0][31:0] timeout;

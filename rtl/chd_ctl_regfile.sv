@@ -132,7 +132,9 @@ module chd_ctl_regfile
     reg_word[SelMode] = {30'd0, shadow_q.fsync.diff_decode, shadow_q.mimo.mode};
     reg_word[SelCommand] = '0;
     reg_word[SelCdFixed] = {16'd0, live_q.cd_fixed_value};
-    reg_word[SelSeqControl] = {25'd0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable};
+    reg_word[SelSeqControl] = {
+      23'd0, live_q.rde_enable, 1'b0, live_q.relock_step, 2'd0, live_q.cd_fixed, live_q.seq_enable
+    };
     reg_word[SelStatus] = {
       24'd0,
       seq_report.centre_timeout,
@@ -351,6 +353,7 @@ module chd_ctl_regfile
         live_q.seq_enable <= write_value[SelSeqControl][0];
         live_q.cd_fixed <= write_value[SelSeqControl][1];
         live_q.relock_step <= acq_step_t'(write_relock_step);
+        live_q.rde_enable <= write_value[SelSeqControl][8];
       end
       if (write_enable[SelIrqEnable]) begin
         live_q.irq_enable <= write_value[SelIrqEnable][IrqSources-1:0];

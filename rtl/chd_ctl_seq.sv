@@ -528,7 +528,7 @@ module chd_ctl_seq
     seq_outputs.tr_rate_preload = (step_q == StepClock) && (phase_q == PhasePreload);
     seq_outputs.mimo_tap_reset = !step_after_cma && !((step_q == StepCma) && (phase_q == PhaseRun));
     seq_outputs.mimo_update_enable = !seq_outputs.mimo_tap_reset;
-    seq_outputs.mimo_rde_enable = step_after_cma && (mimo_mode == Mode16qam);
+    seq_outputs.mimo_rde_enable = step_after_cma && (mimo_mode == Mode16qam) && live_set.rde_enable;
     seq_outputs.foe_coarse_load = (step_q == StepFoe) && (phase_q == PhaseLoad);
     seq_outputs.foe_fine_enable = step_after_foe || ((step_q == StepFoe) && (phase_q == PhaseRun));
     seq_outputs.foe_loop_reset = !step_after_foe

@@ -478,7 +478,7 @@ module tb
   function automatic bit outputs_allowed(input int step, input logic [13:0] outputs);
     logic [13:0] rde;
     logic [13:0] track;
-    rde   = (mimo_cfg.mode == Mode16qam) ? OutRde : 14'h0000;
+    rde   = (mimo_cfg.mode == Mode16qam && model[RegSeqControl[15:2]][8]) ? OutRde : 14'h0000;
     track = cdc_cfg.centre_enable ? OutTrack : 14'h0000;
     case (step)
       StepIdleValue, StepCdScanValue: return outputs == OutIdle;
@@ -1529,10 +1529,10 @@ module tb
     check(cdc_ctrl.cd_ps_nm == -16'sd200, "fixed CD not sent to chd_cdc");
     read_value(RegSeqOutputs, value);
 
-    $display("tb: acquisition with a CD scan over a synthetic metric");
+    $display("tb: acquisition with a CD scan over a synthetic metric, RDE after CMA");
     cd_true = 1234;
     expected_cd = expected_scan_cd(16);
-    write_ok(RegSeqControl, 32'h31);
+    write_ok(RegSeqControl, 32'h131);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 8000, trace);
     check(trace_text(trace) == "1 2 3 4 5 6 ", $sformatf("scan path %s", trace_text(trace)));
