@@ -9,7 +9,8 @@ polarization from chd_tr at two samples per symbol and delivers beats of P
 symbols per polarization to chd_foe at one sample per symbol. The taps adapt
 once per beat, blindly, by the constant modulus algorithm (CMA) during
 acquisition and, for 16QAM, by the radius-directed equalizer (RDE) once the
-sequencer asks for it.
+sequencer asks for it, which it does only while ``SEQ_CONTROL.rde_enable`` is
+set.
 
 Throughout this page ``P`` is ``SymbolsPerBeat``, ``L = log2(P)``, the
 polarizations are ``x`` (0) and ``y`` (1), and every index 0 is the earliest
@@ -177,7 +178,8 @@ part ``k1 + k3``, imaginary part ``k1 + k2``). Each term fits 22 bits, and
 
     ΔA = (G · 2^(11 − L)) >>> μ
 
-with ``μ = mu_rde_shift`` under RDE and ``mu_cma_shift`` otherwise, and while
+with ``μ = mu_rde_shift`` under RDE, ``mu_cma_shift`` under CMA in QPSK mode
+and ``mu_cma_shift + 1`` (at most 15) under CMA in 16QAM mode, and while
 ``update_enable`` is high every accumulator becomes ``A + ΔA``. If either
 component of ``A + ΔA`` falls outside the 28-bit range, that tap keeps its
 value for the beat, so a runaway tap freezes instead of wrapping. Filter
@@ -234,11 +236,12 @@ decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because th
 gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
 ``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
 ``κ < 2 sin(π / (4D + 2))``, which is 0.080 at D = 19, and ``κ·D = 0.59`` rad
-leaves a phase margin of about 56°. On 16QAM the same setting gives 1.65 times
-the gain (``κ = 0.052``, still stable but underdamped), so use
-``mu_cma_shift = 9`` there. ``mu_rde_shift = 10`` (reset value) gives ``κ ≈
-1/78`` for tracking. Settings of 6 and below are unstable at D = 19 and must
-not be used.
+leaves a phase margin of about 56°. On 16QAM the same shift gives 1.65 times
+the gain (``κ = 0.052``), a loop that is stable but underdamped. Its tap jitter
+then costs about 0.6 dB near the 16QAM threshold SNR, so the unit takes one
+more shift in 16QAM mode (``κ = 0.026`` at the reset value).
+``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` for tracking. Settings
+of 6 and below are unstable at D = 19 and must not be used.
 
 Error power
 ~~~~~~~~~~~

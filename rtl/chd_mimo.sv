@@ -317,7 +317,8 @@ module chd_mimo
     return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
   endfunction
 
-  logic [3:0] mu;
+  logic [3:0] cma_shift;
+  logic [3:0] mu_q;
   logic update;
   logic reseed_busy;
   logic reseed_load;
@@ -325,7 +326,21 @@ module chd_mimo
   tap_t [Taps-1:0] reseed_yy;
   logic tap_clear;
 
-  assign mu = rde_q[StepStage-1] ? cfg_q[StepStage-1].mu_rde_shift : cfg_q[StepStage-1].mu_cma_shift;
+  // Halve the CMA step in 16QAM mode, where the same shift gives 1.65 times the QPSK loop gain
+  // and the loop rings with its delay of 17 to 19 beats. Choose the shift a stage ahead.
+  always_comb begin
+    cma_shift = cfg_q[StepStage-2].mu_cma_shift;
+    if (cfg_q[StepStage-2].mode == Mode16qam && cma_shift != 4'd15) begin
+      cma_shift = cma_shift + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StepStage-2]) begin
+      mu_q <= rde_q[StepStage-2] ? cfg_q[StepStage-2].mu_rde_shift : cma_shift;
+    end
+  end
+
   assign update = valid_q[StepStage] && ctl_mimo_ctrl.update_enable;
   assign tap_clear = ctl_dp_reset || ctl_mimo_ctrl.tap_reset;
 
@@ -397,7 +412,7 @@ module chd_mimo
           .carry_re   (carry_re),
           .sum_im     (sum_im),
           .carry_im   (carry_im),
-          .mu         (mu),
+          .mu         (mu_q),
           .update     (update),
           .load       (reseed_load && (filter == FilterYx || filter == FilterYy)),
           .load_value (load_value),
