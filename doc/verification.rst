@@ -179,10 +179,11 @@ model's rate preload averages the normalized determinant over windows of
      - The log-magnitude arithmetic, the divider and the arctangent
        approximation
    * - chd_mimo
-     - *Adaptive equalizer*, window, butterfly, CMA error with its clamp,
-       beat gradient, step size and re-seed about the centroid
-     - RDE and the fixed-point singularity test (a zero-lag correlation stands
-       in)
+     - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
+       clamp, beat gradient, step size with the extra shift of 16QAM, the loop
+       delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
+     - The fixed-point formats and the singularity test (a zero-lag
+       correlation stands in)
    * - chd_foe
      - *Carrier recovery*, coarse fourth-power estimator, NCO and fine loop
      - CORDIC precision
@@ -222,7 +223,8 @@ The model's own figures on the sample files of the chain tests at P = 16
 (seed as in ``dv/tests.list``) are below. They come from
 ``reference.chain_ber``, which the check of each chain test calls, run on the
 files that the test's generator writes. The first superframe after frame
-lock is left out.
+lock is left out. They were taken before the model had the equalizer's loop
+delay and have not been taken again.
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +257,9 @@ lock is left out.
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
 model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
 and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
-CMA only, because it leaves out RDE, and reaches the bit error rate of Gray
-16QAM at 17.2 dB on the 20 dB file.
+CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
+clear, and reached the bit error rate of Gray 16QAM at 17.2 dB on the 20 dB
+file.
 
 Tests
 -----

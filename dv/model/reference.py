@@ -303,14 +303,25 @@ class TimingRecovery:
 
 
 class Equalizer:
-    """chd_mimo: 2x2 butterfly of 15 T/2 taps, CMA averaged over the beat."""
+    """chd_mimo: 2x2 butterfly of 15 T/2 taps, CMA or RDE averaged over the beat."""
 
     TAPS = 15
+    RING_POWERS = 256.0 ** 2 * np.array([2.0, 10.0, 18.0])
+    RING_THRESHOLDS = 256.0 ** 2 * np.array([6.0, 14.0])
 
-    def __init__(self, symbols, mode="qpsk", mu_shift=8):
+    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10):
         self.symbols = symbols
         self.mode = mode
+
+        # The unit halves the CMA step in 16QAM mode
+        if mode != "qpsk":
+            mu_shift = min(mu_shift + 1, 15)
         self.mu = 2.0 ** -mu_shift
+        self.rde_mu = 2.0 ** -rde_mu_shift
+        self.rde = False
+
+        # A beat's gradient first reaches the taps that filter the beat this many beats later
+        self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
         self.taps = np.zeros((2, 2, self.TAPS), dtype=complex)
         self.reset_taps()
         self.history = np.zeros((2, 13), dtype=complex)
@@ -322,12 +333,17 @@ class Equalizer:
         self.index = positions + 13
 
     def reset_taps(self):
+        self.pending = []
         self.taps[:] = 0
         self.taps[0, 0, 7] = 1.0
         self.taps[1, 1, 7] = 1.0
 
-    def radius(self):
-        return 2 * 512.0 ** 2 if self.mode == "qpsk" else 13.2 * 256.0 ** 2
+    def radius(self, power):
+        if self.mode == "qpsk":
+            return 2 * 512.0 ** 2
+        if not self.rde:
+            return 13.2 * 256.0 ** 2
+        return self.RING_POWERS[np.searchsorted(self.RING_THRESHOLDS, power, side="right")]
 
     def process(self, beat):
         """beat (2, S) complex at the nominal +-128 level; returns (2, P) symbols."""
@@ -336,13 +352,18 @@ class Equalizer:
         windows = extended[:, self.index]
         out = 4 * np.einsum("oik,ink->on", self.taps, windows)
 
-        # Constant-modulus error and beat gradient
-        distance = self.radius() - np.abs(out) ** 2
+        # Modulus error and beat gradient
+        power = np.abs(out) ** 2
+        distance = self.radius(power) - power
         step = np.clip(distance / 2 ** 14, -31, 31)
         error = (out / 16) * step
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
-        if self.update_enable:
-            self.taps += gradient * 2.0 ** (11 - math.log2(self.symbols)) * self.mu / 2 ** 26
+        mu = self.rde_mu if self.rde and self.mode != "qpsk" else self.mu
+        self.pending.append(gradient * 2.0 ** (11 - math.log2(self.symbols)) * mu / 2 ** 26)
+        if len(self.pending) >= self.loop_delay:
+            delayed = self.pending.pop(0)
+            if self.update_enable:
+                self.taps += delayed
         self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
@@ -757,7 +778,8 @@ class Chain:
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
-                 clock_hold=1088, wait_timing_lock=True, centring=True, centre_blocks_log2=5):
+                 clock_hold=1088, wait_timing_lock=True, centring=True, centre_blocks_log2=5,
+                 rde_enable=False):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -774,6 +796,7 @@ class Chain:
         self.clock_hold = clock_hold
         self.wait_timing_lock = wait_timing_lock
         self.centring = BandCentring(2 * symbols, centre_blocks_log2) if centring else None
+        self.rde_enable = rde_enable
         self.timing.enabled = False
         self.step = "centre" if centring else "clock"
         self.step_beats = 0
@@ -824,6 +847,9 @@ class Chain:
             self.step = following
             self.step_beats = 0
 
+        # Switch a 16QAM equalizer to RDE after the CMA step when SEQ_CONTROL asks for it
+        self.equalizer.rde = self.rde_enable and self.step in ("foe", "frame", "track")
+
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle
 
@@ -853,12 +879,13 @@ class Chain:
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
-              bulk_delay=None, wait_timing_lock=True, cma_threshold=None, centring=True):
+              bulk_delay=None, wait_timing_lock=True, cma_threshold=None, centring=True,
+              rde_enable=False):
     if cma_threshold is None:
         cma_threshold = 4096 if mode == "qpsk" else 5200
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
                   wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold,
-                  centring=centring)
+                  centring=centring, rde_enable=rde_enable)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):
