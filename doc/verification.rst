@@ -310,6 +310,12 @@ Tests
        in the design and the model
    * - ``top_16qam_centred``
      - The same link and checks with band centring on, its reset state
+   * - ``top_16qam_threshold``
+     - DP-16QAM with the DGD, PDL, SOP, offset and linewidth of use case 1,
+       but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
+       20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
+       counted. The design's bit error rate must be within the model's at
+       0.3 dB less SNR, with the Poisson allowance
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -409,6 +415,10 @@ interrupt that was high in reset.
    * - ``top_16qam_fixed_cd``
      - 3,182 beats
      - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
+   * - ``top_16qam_threshold``
+     - 3,202 beats
+     - 2.86×10\ :sup:`-2` against the model's 2.75×10\ :sup:`-2` (0.09 dB),
+       bound 3.14×10\ :sup:`-2`
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -542,7 +552,8 @@ of ``make test`` at P = 16.
        after slips, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM
        and 0.3 dB of the model
      - ``make perf``, run ``uc1``. ``make test``, ``top_16qam_fixed_cd``
-       checks the model bound at 20 dB and P = 16
+       checks the model bound at 20 dB and ``top_16qam_threshold`` at
+       13.46 dB, both at P = 16
    * - 2, DP-QPSK, with and without differential decoding
      - Same channel and bounds as use case 1
      - ``make perf``, run ``uc2``
