@@ -1071,7 +1071,7 @@ Equalizer (chd_mimo), 0x0400
      - mu_cma_shift
      - RW-S
      - 8
-     - CMA step size as a right shift, taken one larger in 16QAM mode, 6 or less unstable
+     - CMA step size as a right shift, taken two larger in 16QAM mode, 6 or less unstable
    * - 0x0400
      - MIMO_CONTROL
      - 7:4

@@ -179,7 +179,7 @@ part ``k1 + k3``, imaginary part ``k1 + k2``). Each term fits 22 bits, and
     ΔA = (G · 2^(11 − L)) >>> μ
 
 with ``μ = mu_rde_shift`` under RDE, ``mu_cma_shift`` under CMA in QPSK mode
-and ``mu_cma_shift + 1`` (at most 15) under CMA in 16QAM mode, and while
+and ``mu_cma_shift + 2`` (at most 15) under CMA in 16QAM mode, and while
 ``update_enable`` is high every accumulator becomes ``A + ΔA``. If either
 component of ``A + ΔA`` falls outside the 28-bit range, that tap keeps its
 value for the beat, so a runaway tap freezes instead of wrapping. Filter
@@ -237,9 +237,12 @@ gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
 ``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
 ``κ < 2 sin(π / (4D + 2))``, which is 0.080 at D = 19, and ``κ·D = 0.59`` rad
 leaves a phase margin of about 56°. On 16QAM the same shift gives 1.65 times
-the gain (``κ = 0.052``), a loop that is stable but underdamped. Its tap jitter
-then costs about 0.6 dB near the 16QAM threshold SNR, so the unit takes one
-more shift in 16QAM mode (``κ = 0.026`` at the reset value).
+the gain (``κ = 0.052``), a loop that is stable but underdamped, and its tap
+jitter costs about 0.6 dB near the 16QAM threshold SNR. The unit therefore
+takes two more shifts in 16QAM mode (``κ = 0.013`` at the reset value). In
+``top_16qam_threshold`` (``make test``) one more shift gave a bit error rate
+of 2.86×10\ :sup:`-2` and two gave 2.59×10\ :sup:`-2`. The cost is a slower
+CMA step, 600 to 1,300 beats in the 16QAM chain tests at P = 16.
 ``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` for tracking. Settings
 of 6 and below are unstable at D = 19 and must not be used.
 

@@ -180,7 +180,7 @@ model's rate preload averages the normalized determinant over windows of
        approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the extra shift of 16QAM, the loop
+       clamp, beat gradient, step size with the two extra shifts of 16QAM, the loop
        delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
@@ -417,8 +417,8 @@ interrupt that was high in reset.
      - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
    * - ``top_16qam_threshold``
      - 3,202 beats
-     - 2.86×10\ :sup:`-2` against the model's 2.75×10\ :sup:`-2` (0.09 dB),
-       bound 3.14×10\ :sup:`-2`
+     - 2.59×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.08 dB),
+       bound 2.85×10\ :sup:`-2`
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips

@@ -326,12 +326,13 @@ module chd_mimo
   tap_t [Taps-1:0] reseed_yy;
   logic tap_clear;
 
-  // Halve the CMA step in 16QAM mode, where the same shift gives 1.65 times the QPSK loop gain
-  // and the loop rings with its delay of 17 to 19 beats. Choose the shift a stage ahead.
+  // Quarter the CMA step in 16QAM mode, where the same shift gives 1.65 times the QPSK loop gain
+  // and the tap jitter of the loop with its delay of 17 to 19 beats costs 0.6 dB at threshold.
+  // Choose the shift a stage ahead.
   always_comb begin
     cma_shift = cfg_q[StepStage-2].mu_cma_shift;
-    if (cfg_q[StepStage-2].mode == Mode16qam && cma_shift != 4'd15) begin
-      cma_shift = cma_shift + 4'd1;
+    if (cfg_q[StepStage-2].mode == Mode16qam) begin
+      cma_shift = (cma_shift > 4'd13) ? 4'd15 : cma_shift + 4'd2;
     end
   end
 

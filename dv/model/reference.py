@@ -313,9 +313,9 @@ class Equalizer:
         self.symbols = symbols
         self.mode = mode
 
-        # The unit halves the CMA step in 16QAM mode
+        # The unit quarters the CMA step in 16QAM mode
         if mode != "qpsk":
-            mu_shift = min(mu_shift + 1, 15)
+            mu_shift = min(mu_shift + 2, 15)
         self.mu = 2.0 ** -mu_shift
         self.rde_mu = 2.0 ** -rde_mu_shift
         self.rde = False

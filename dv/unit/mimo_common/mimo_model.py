@@ -114,7 +114,7 @@ class MimoModel:
             v = win[i, :, :, 1]
             grad[f, :, 0] = np.sum(er * u + ei * v, axis=0)
             grad[f, :, 1] = np.sum(ei * u - er * v, axis=0)
-        mu = mu_rde if use_rde else (min(mu_cma + 1, 15) if qam else mu_cma)
+        mu = mu_rde if use_rde else (min(mu_cma + 2, 15) if qam else mu_cma)
         step = (grad << (11 - self.log2p)) >> mu
         self.pending[cycle + self.delay] = step
         for pol in range(2):
