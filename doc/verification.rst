@@ -390,11 +390,14 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
-output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
-against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred``
-gave 46 bit errors in 320,040 (1.4×10\ :sup:`-4`) against a bound of
-5.7×10\ :sup:`-4` once each equalizer output had its own CMA exit, where it
-had failed with 445 errors before. The slip, overflow, singularity and
+output on its own error power. With 16QAM tracked by CMA at two extra shifts,
+it gave 72 bit errors in 192,024 (3.8×10\ :sup:`-4`) after the relock
+against 79 allowed (bound 2.9×10\ :sup:`-4`), and ``top_16qam_centred`` gave
+48 in 192,024 (2.5×10\ :sup:`-4`) against 75 allowed (bound
+2.7×10\ :sup:`-4`). At 20 dB the design's CMA tracking is 0.25 to 0.5 dB
+from the model, so these tests pass on the Poisson allowance and not on the
+bound itself. RDE tracked better at 20 dB, but is off by default for its loss
+near threshold (*Control unit*, section Acquisition sequencer). The slip, overflow, singularity and
 reset-in-lock tests run at P = 16 only. At P = 128 a superframe is 64 beats
 and a block holds 128 symbols, so the training word sits in one or two
 blocks, but a run long enough for the slips and the overflow takes too long
@@ -413,8 +416,9 @@ interrupt that was high in reset.
      - 1.3×10\ :sup:`-3` against a bound of 1.4×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,182 beats
-     - 1.3×10\ :sup:`-4` against a bound of 6.2×10\ :sup:`-4`
+     - 3,676 beats
+     - 3.1×10\ :sup:`-4` (79 bit errors) against a bound of
+       2.6×10\ :sup:`-4` with 92 errors allowed
    * - ``top_16qam_threshold``
      - 3,202 beats
      - 2.59×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.08 dB),
