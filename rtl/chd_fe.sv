@@ -45,7 +45,7 @@ module chd_fe
       .cfg_active   (cfg)
   );
 
-  // Take the beat and number it
+  // Take and number the beat
   logic accept;
   adc_sample_t [Lanes-1:0][Samples-1:0] sample_s1;
 
@@ -83,7 +83,7 @@ module chd_fe
     end
   end
 
-  // Tag, clip and orthogonalizer enable travel with the beat
+  // Delay tag, clip and enable
   beat_number_t tag_q[Stages+1];
   logic [Stages:2] clip_q;
   logic [Stages:2] gsop_q;
@@ -164,7 +164,7 @@ module chd_fe
   assign fe_cdc_valid = valid[Stages] && !ctl_dp_reset;
   assign fe_cdc_tag   = '{in_beat: tag_q[Stages], out_beat: '0};
 
-  // Clip counters saturate at the maximum
+  // Count clipped samples
   counter_t [Lanes-1:0] clip_total_q;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_counter
@@ -224,7 +224,7 @@ module chd_fe
 
   assign power_scaled = {power_sum, 8'd0} >> (SamplesLog2 + 2);
 
-  // Report zero until the first beat after a reset
+  // Hold zero until first beat
   logic power_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,7 +15,7 @@ module chd_fe_gsop
     input logic rst_n,
     input logic clear,
 
-    // Skew filter output at stage 9
+    // Skew filter, stage 9
     input logic                   valid_s8,
     input logic                   enable_s8,
     input logic                   valid_s9,
@@ -48,7 +48,7 @@ module chd_fe_gsop
   logic signed [11:0] b_coef;
   logic enable_s9;
 
-  // Pick the coefficients one stage ahead, so they reach the multipliers from a register
+  // Register coefficients a stage ahead
   always_ff @(posedge clk) begin
     if (valid_s8) begin
       a_coef <= enable_s8 ? 12'(a_q >>> 10) : 12'sd1024;
@@ -57,7 +57,7 @@ module chd_fe_gsop
     end
   end
 
-  // Split the coefficient products over two stages
+  // Multiply coefficients over two stages
   high_t [Samples-1:0] aq_high_s10;
   low_t [Samples-1:0] aq_low_s10;
   high_t [Samples-1:0] bi_high_s10;
@@ -94,7 +94,7 @@ module chd_fe_gsop
     end
   end
 
-  // Round and clamp to the output width
+  // Round and clamp output
   function automatic out_t clamp_out(input logic signed [31:0] value);
     if (value > 32'sd511) begin
       return 10'sd511;
@@ -252,7 +252,7 @@ module chd_fe_gsop
     end
   end
 
-  // Normalize by the exponent of an earlier beat's I power
+  // Normalize by earlier beat's exponent
   stat_t average_q;
   logic primed_q;
   stat_t reference;
@@ -315,7 +315,7 @@ module chd_fe_gsop
     end
   end
 
-  // Keep the I power of the latest beat that updated
+  // Hold last update's I power
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       average_q <= '0;
@@ -334,7 +334,7 @@ module chd_fe_gsop
     end
   end
 
-  // Update the coefficients once per beat
+  // Update coefficients per beat
   function automatic state_t clamp_state(input sum_t value);
     if (value > sum_t'(StateMax)) begin
       return StateMax;

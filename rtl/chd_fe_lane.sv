@@ -1,4 +1,4 @@
-// Front-end lane: DC removal, gain and skew filter
+// Front-end lane
 
 module chd_fe_lane
   import chd_pkg::*;
@@ -17,7 +17,7 @@ module chd_fe_lane
     input logic rst_n,
     input logic clear,
 
-    // Stage 1 beat and its settings
+    // Stage 1 beat and settings
     input logic                                       valid_s1,
     input adc_sample_t [  Samples-1:0]                sample_s1,
     input logic                                       clip_s1,
@@ -27,7 +27,7 @@ module chd_fe_lane
     input logic        [ SkewTaps-1:0][CoefWidth-1:0] skew_tap_s1,
     input logic        [          8:2]                valid_stage,
 
-    // Skew filter output at stage 9
+    // Skew filter, stage 9
     output fe_data_t [Samples-1:0] filter_s9,
 
     // Rail samples of the beat
@@ -71,7 +71,7 @@ module chd_fe_lane
   // Leak with two shifts and one three-input add, to keep a single carry chain
   assign dc_step = (dc_mean >>> sum_side[3:0]) - (dc_q >>> sum_side[3:0]);
 
-  // Update once per beat, frozen on a clipped beat
+  // Update on unclipped beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_q <= '0;
@@ -119,7 +119,7 @@ module chd_fe_lane
     end
   end
 
-  // Multiply by the gain in two partial products
+  // Multiply gain in two halves
   logic signed [Samples-1:0][15:0] scaled_high_s3;
   logic signed [Samples-1:0][17:0] scaled_low_s3;
   logic [SkewTaps-1:0][CoefWidth-1:0] tap_s3;
@@ -134,7 +134,7 @@ module chd_fe_lane
     end
   end
 
-  // Add, round and clamp the gained sample
+  // Round and clamp gained sample
   fe_data_t [Samples-1:0] gained_s4;
   logic [SkewTaps-1:0][CoefWidth-1:0] tap_s4;
 
@@ -152,7 +152,7 @@ module chd_fe_lane
     end
   end
 
-  // Keep the tail of the previous beat
+  // Keep previous beat's tail
   fe_data_t [History-1:0] history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,7 +167,7 @@ module chd_fe_lane
     end
   end
 
-  // Split each filter product over two stages
+  // Multiply taps over two stages
   fe_data_t [Samples+History-1:0] window;
   fe_high_t [Samples-1:0][SkewTaps-1:0] high_s5;
   fe_low_t [Samples-1:0][SkewTaps-1:0] low_s5;

@@ -15,7 +15,7 @@ package chd_fe_pkg;
   typedef logic signed [FeProductWidth:0] fe_pair_t;
   typedef logic signed [FeProductWidth+1:0] fe_quad_t;
 
-  // Clamp to the 12-bit data range
+  // Clamp to data range
   function automatic fe_data_t fe_saturate(input logic signed [31:0] value);
     if (value > 32'sd2047) begin
       return 12'sd2047;

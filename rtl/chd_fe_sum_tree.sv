@@ -23,7 +23,7 @@ module chd_fe_sum_tree #(
   assign valid[0] = in_valid;
   assign side[0]  = in_side;
 
-  // Valid and side bits per level
+  // Valid and side bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid[Levels:1] <= '0;
