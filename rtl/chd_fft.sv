@@ -70,7 +70,7 @@ module chd_fft
     return 1'b0;
   endfunction
 
-  // Pipeline register index of each butterfly stage
+  // Locate butterfly register slots
   function automatic int butterfly_slot(int stage);
     int slot = stage;
     for (int earlier = 0; earlier < stage; earlier++) begin
@@ -81,7 +81,7 @@ module chd_fft
     return slot;
   endfunction
 
-  // Quarter turns folded into the butterfly that reads a wire
+  // Fold quarter turns into butterflies
   function automatic int input_turns(int stage, int position);
     if (stage == 0 || !is_trivial(stage - 1, position)) begin
       return 0;
@@ -155,7 +155,7 @@ module chd_fft
     localparam int Slot = butterfly_slot(stage);
     localparam bit Multiplied = has_multipliers(stage);
 
-    // Butterflies
+    // Place the butterflies
     for (genvar pair = 0; pair < Points / 2; pair++) begin : g_butterfly
       localparam int Top = (pair / Span) * 2 * Span + pair % Span;
       localparam int Bottom = Top + Span;
@@ -180,7 +180,7 @@ module chd_fft
       );
     end
 
-    // Twiddles, with trivial ones delayed to match the multipliers
+    // Apply twiddles, delay trivial ones
     for (genvar position = 0; position < Points; position++) begin : g_wire
       if (!Multiplied) begin : g_pass
         assign stage_re[stage+1][position] = butterfly_re[stage][position];
@@ -252,7 +252,7 @@ module chd_fft
     assign out_im[bin] = $unsigned(stage_im[Stages][bit_reverse(bin)]);
   end
 
-  // Sticky flags, an event in the clearing cycle is kept
+  // Keep an event of the clearing cycle in the sticky flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_flag <= '0;

@@ -38,7 +38,7 @@ module chd_fft_butterfly #(
   logic signed [Width-1:0] diff_im_clipped;
   logic [3:0] clip;
 
-  // Rotate by (-j)^turns, exact in the wider format
+  // Rotate by (-j)^turns
   function automatic sum_t rotated_re(logic signed [Width-1:0] re, logic signed [Width-1:0] im,
                                       int turns);
     case (turns % 4)
@@ -64,7 +64,7 @@ module chd_fft_butterfly #(
   assign bottom_rot_re = rotated_re(bottom_re, bottom_im, BottomTurns);
   assign bottom_rot_im = rotated_im(bottom_re, bottom_im, BottomTurns);
 
-  // Add, subtract and halve with round half up
+  // Add, subtract and halve
   assign sum_re = (top_rot_re + bottom_rot_re + RoundBias) >>> Scale;
   assign sum_im = (top_rot_im + bottom_rot_im + RoundBias) >>> Scale;
   assign diff_re = (top_rot_re - bottom_rot_re + RoundBias) >>> Scale;

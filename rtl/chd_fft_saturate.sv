@@ -1,4 +1,4 @@
-// FFT saturation to the output width
+// FFT output saturation
 
 module chd_fft_saturate #(
     parameter int InWidth  = 16,
@@ -14,7 +14,7 @@ module chd_fft_saturate #(
 
   logic [InWidth-OutWidth:0] head;
 
-  // Flag any head bit that differs from the sign
+  // Detect overflowed head bits
   assign head = value[InWidth-1:OutWidth-1];
   assign saturated = !((&head) || !(|head));
 

@@ -24,7 +24,7 @@ module chd_fft_twiddle #(
   localparam int K2 = CoefIm - CoefRe;
   localparam int K3 = CoefRe + CoefIm;
 
-  // Each constant is split so that a product spans two stages
+  // Split constants for two-stage products
   localparam int LowMask = (1 << SplitBits) - 1;
   localparam int K1High = K1 >>> SplitBits;
   localparam int K2High = K2 >>> SplitBits;
@@ -72,7 +72,7 @@ module chd_fft_twiddle #(
   logic re_saturated;
   logic im_saturated;
 
-  // Pre-add
+  // Pre-add the operands
   always_ff @(posedge clk) begin
     if (pre_enable) begin
       pre_sum_q <= PreWidth'(in_re) + PreWidth'(in_im);
