@@ -90,7 +90,7 @@ module chd_llr
     end
   end
 
-  // Take a new scale at a superframe start
+  // Take scale at superframe start
   assign scale_taken = fsync_llr_valid && fsync_llr_sf_start && scale_ready && !ctl_dp_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,7 +122,7 @@ module chd_llr
       .variance_valid(llr_ctl_status.noise_valid)
   );
 
-  // Carry beat flags along the slices
+  // Delay the beat flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -157,7 +157,7 @@ module chd_llr
     );
   end
 
-  // Drive the port only while the frame is locked and out of soft reset
+  // Gate output on frame lock
   assign llr_fec_valid = valid_q[Latency] && ctl_llr_ctrl.frame_locked && !ctl_dp_reset;
   assign llr_fec_mask = mask_q[Latency];
   assign llr_fec_sf_start = sf_start_q[Latency];

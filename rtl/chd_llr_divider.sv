@@ -38,7 +38,7 @@ module chd_llr_divider #(
 
   assign last_phase = (Halves == 1) || phase_q;
 
-  // Shift in one numerator bit and try the subtraction
+  // Shift and trial subtract
   assign remainder_shift = {remainder_q, numerator_q[NumeratorWidth-1]};
   assign low_trial = {1'b0, remainder_shift[LowWidth-1:0]} - {1'b0, denominator_q[LowWidth-1:0]};
 
@@ -65,7 +65,7 @@ module chd_llr_divider #(
     assign borrow = low_trial[LowWidth];
   end
 
-  // Take the difference when the shifted bit above the divisor is set or nothing was borrowed
+  // Take difference unless borrowed
   assign take = remainder_shift[DenominatorWidth] || !borrow;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +111,7 @@ module chd_llr_divider #(
     end
   end
 
-  // Saturate a quotient wider than the result or a zero divisor
+  // Saturate overflow and zero divisor
   always_comb begin
     quotient = quotient_q[QuotientWidth-1:0];
     if (denominator_q == '0) begin

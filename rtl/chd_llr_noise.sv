@@ -74,7 +74,7 @@ module chd_llr_noise
   logic tree_valid;
   logic tree_sf_start;
 
-  // Form the errors of the known points
+  // Form pilot point errors
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int index = 0; index < P; index++) begin
@@ -144,7 +144,7 @@ module chd_llr_noise
     beat_sum <= (BeatSumWidth'(tree_high) << ErrorWidth) + BeatSumWidth'(tree_low);
   end
 
-  // Carry beat flags beside the tree
+  // Delay flags beside tree
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -171,7 +171,7 @@ module chd_llr_noise
   assign high_sum = {1'b0, energy_high_q} + (HalfEnergy + 1)'(beat_sum >> HalfEnergy)
       + (HalfEnergy + 1)'(energy_carry_q);
 
-  // Close the superframe sum at each superframe start
+  // Close sum at superframe start
   assign divide_start = tree_valid && tree_sf_start && started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,7 +211,7 @@ module chd_llr_noise
     end
   end
 
-  // Add the last carry of the closed sum and saturate it
+  // Add last carry and saturate
   assign closed_high = {1'b0, energy_high_q} + (HalfEnergy + 1)'(energy_carry_q);
   assign divide_energy = (energy_full_q || closed_high[HalfEnergy]) ? '1
       : {closed_high[HalfEnergy-1:0], energy_low_q};

@@ -1,4 +1,4 @@
-// Demapper slice for one symbol of both polarizations
+// Demapper slice
 
 module chd_llr_slice
   import chd_pkg::*;
@@ -90,7 +90,7 @@ module chd_llr_slice
     end
   end
 
-  // Multiply the magnitude by the two halves of the scale
+  // Multiply by scale halves
   always_ff @(posedge clk) begin
     mask_s3 <= mask_s2;
     for (int pol = 0; pol < Pols; pol++) begin
@@ -127,7 +127,7 @@ module chd_llr_slice
     end
   end
 
-  // Shift, saturate at the code range and apply the zero rule
+  // Shift, saturate, apply zero rule
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int position = 0; position < 4; position++) begin

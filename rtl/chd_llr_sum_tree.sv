@@ -23,7 +23,7 @@ module chd_llr_sum_tree #(
     end
   end
 
-  // Add pairs, one registered level at a time
+  // Add pairs per level
   always_ff @(posedge clk) begin
     for (int node = 0; node < Leaves / 2; node++) begin
       node_q[0][node] <= leaf[2*node] + leaf[2*node+1];
