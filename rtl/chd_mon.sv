@@ -121,7 +121,7 @@ module chd_mon
       .capture_error  (mon_ctl_status.capture_error)
   );
 
-  // Fixed burst attributes: 16-byte INCR, normal non-cacheable bufferable
+  // Fix the burst attributes
   assign m_axi_awid = '0;
   assign m_axi_awsize = 3'b100;
   assign m_axi_awburst = 2'b01;
@@ -156,7 +156,7 @@ module chd_mon
 
   assign mon_ctl_status.pilot_bit_errors = fsync_mon_status.pilot_error_count;
 
-  // Unused inputs of the monitor taps
+  // Sink unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{m_axi_bid, ctl_mon_ctrl.counter_clear, fsync_mon_status};
 

@@ -69,7 +69,7 @@ module chd_mon_capture
   logic row_requested_q;
   logic abort_q;
 
-  // Burst length: up to 16 words, never across a 4 KB page
+  // Size bursts inside pages
   logic [PageWordBits:0] page_words_left;
   logic [BurstWidth-1:0] burst_words;
 
@@ -96,13 +96,13 @@ module chd_mon_capture
   assign w_handshake = m_axi_wvalid && m_axi_wready;
   assign row_end = (word_q == words_q - 1'b1);
 
-  // Fetch the next row once the previous one is spent
+  // Fetch next row when spent
   logic row_fetch;
 
   assign row_fetch = (state_q == StateAddress || state_q == StateData)
       && !row_loaded_q && !row_requested_q;
 
-  // Control
+  // Step the capture state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= StateIdle;
@@ -121,7 +121,7 @@ module chd_mon_capture
       capture_error <= 1'b0;
     end else begin
       unique case (state_q)
-        // Done and error hold until the next start
+        // Hold done and error
         StateIdle: begin
           abort_q <= 1'b0;
           if (capture_start && !ctl_dp_reset) begin
@@ -199,7 +199,7 @@ module chd_mon_capture
         default: state_q <= StateIdle;
       endcase
 
-      // Row fetch ahead of the data phase
+      // Fetch rows ahead of data
       if (state_q == StateAddress || state_q == StateData) begin
         if (row_fetch) begin
           row_requested_q <= 1'b1;
@@ -220,7 +220,7 @@ module chd_mon_capture
     end
   end
 
-  // Capture RAM, one row per beat
+  // Store one row per beat
   logic ram_enable;
   logic [RowAddressWidth-1:0] ram_address;
   logic [RowWidth-1:0] ram_read_data;
@@ -240,7 +240,7 @@ module chd_mon_capture
       .read_data (ram_read_data)
   );
 
-  // Empty strobes after a soft reset, changed only between beats
+  // Blank strobes after soft reset
   logic strobe_zero_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +251,7 @@ module chd_mon_capture
     end
   end
 
-  // Pad the row so every word index is in range
+  // Pad row to index range
   logic [(2**WordIndexWidth)*WordWidth-1:0] row_padded;
 
   assign row_padded = ((2 ** WordIndexWidth) * WordWidth)'(ram_read_data);

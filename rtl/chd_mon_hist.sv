@@ -42,12 +42,12 @@ module chd_mon_hist
   assign source_valid  = (hist_source == SourceMimo) ? mimo_mon_valid : cpr_mon_valid;
   assign source_symbol = (hist_source == SourceMimo) ? mimo_mon_symbol : cpr_mon_symbol;
 
-  // Quantize one component to a 5-bit bin
+  // Quantize component to bin
   function automatic logic [BinBits-1:0] component_bin(logic signed [EqWidth-1:0] value);
     return {!value[EqWidth-1], value[EqWidth-2-:BinBits-1]};
   endfunction
 
-  // Sample one symbol per polarization per valid beat, rotating the index
+  // Sample one symbol per beat
   logic [IndexWidth-1:0] sample_index_q;
   logic sample_pending_q;
   bin_t [Pols-1:0] sample_bin_q;
@@ -78,7 +78,7 @@ module chd_mon_hist
     end
   end
 
-  // Slot phase: read in phase 0, write back in phase 1
+  // Read, then write back
   typedef enum logic [1:0] {
     SlotIdle   = 2'd0,
     SlotSample = 2'd1,
@@ -165,7 +165,7 @@ module chd_mon_hist
     assign count = read_word[pol][lane*CountWidth+:CountWidth];
     assign this_pol = (slot_pol_q == pol[0]);
 
-    // Update one count field of the word
+    // Update one count field
     always_comb begin
       write_word[pol] = read_word[pol];
       unique case (slot_kind_q)
@@ -210,7 +210,7 @@ module chd_mon_hist
 
   assign response_count = read_word[slot_pol_q][slot_bin_q[0][LaneWidth-1:0]*CountWidth+:CountWidth];
 
-  // Answer a software read or clear in its write-back cycle
+  // Answer software in write-back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_ctl_hist_response <= '0;

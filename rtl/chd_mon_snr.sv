@@ -53,7 +53,7 @@ module chd_mon_snr
     end
   end
 
-  // Normalize and look up the fraction
+  // Normalize, look up fraction
   logic valid_s2;
   logic zero_s2;
   logic [LogWidth-1:0] log2_s2;
@@ -75,7 +75,7 @@ module chd_mon_snr
     end
   end
 
-  // Scale by 10 log10(2) in two adder stages
+  // Scale by 10 log10(2)
   logic valid_s3;
   logic zero_s3;
   logic [ProductWidth-1:0] high_s3;
@@ -118,7 +118,7 @@ module chd_mon_snr
     end
   end
 
-  // Subtract from full scale and hold
+  // Subtract from full scale
   logic [15:0] snr_db;
 
   assign snr_db = 16'((FullScale - noise_db_s4 + Rounding) >> OutputShift);
