@@ -1,4 +1,4 @@
-// Godard timing detector on det M
+// Godard timing detector
 
 module chd_tr_detect
   import chd_pkg::*;
@@ -55,7 +55,7 @@ module chd_tr_detect
   logic valid_magnitude_s6;
   logic valid_log_s7;
 
-  // Sum tones of the four pairs
+  // Sum the pair tones
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
     localparam int PolLow = (pair == PairXx || pair == PairXy) ? PolX : PolY;
     localparam int PolHigh = (pair == PairXx || pair == PairYx) ? PolX : PolY;
@@ -99,7 +99,7 @@ module chd_tr_detect
     end
   end
 
-  // Find the block exponent of M
+  // Find M's block exponent
   logic [WidthTone-1:0] tone_or;
   logic [WidthExponent-1:0] tone_lead;
   logic tone_any;
@@ -247,7 +247,7 @@ module chd_tr_detect
     if (valid_magnitude_s6) exponent_double_s7 <= exponent_double_s6;
   end
 
-  // Sum the determinant, four operands per part
+  // Sum the determinant
   logic signed [WidthDet-1:0] det_re_s5;
   logic signed [WidthDet-1:0] det_im_s5;
 
@@ -274,7 +274,7 @@ module chd_tr_detect
     end
   end
 
-  // Take the larger part as magnitude
+  // Take larger part as magnitude
   logic [WidthDet-2:0] magnitude_re;
   logic [WidthDet-2:0] magnitude_im;
   logic [WidthDet-2:0] magnitude_s6;
@@ -292,7 +292,7 @@ module chd_tr_detect
     end
   end
 
-  // Take log2 and the 16-bit determinant
+  // Take log2 and determinant
   localparam int WidthLead = $clog2(WidthDet);
   logic [WidthLead-1:0] lead;
   // Normalizing shifts keep only the bits below the leading one
@@ -336,7 +336,7 @@ module chd_tr_detect
     end
   end
 
-  // Flag one rotation sample per determinant
+  // Flag rotation samples
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rotation_valid <= 1'b0;
@@ -374,7 +374,7 @@ module chd_tr_detect
   assign metric = average_q;
   assign metric_valid = average_count_q >= (16'd1 << metric_shift);
 
-  // Normalize by the integer part of the average
+  // Normalize by average's integer
   logic [WidthLog-1:0] average_integer;
   logic signed [WidthLog+1:0] error_shift_signed;
   logic [5:0] error_shift;

@@ -1,4 +1,4 @@
-// Gearbox from variable blocks to S-sample beats
+// Timing gearbox
 
 module chd_tr_gearbox
   import chd_pkg::*;
@@ -29,7 +29,7 @@ module chd_tr_gearbox
     output counter_t                             overflow_count
 );
 
-  // Register the block and clear entries past its window
+  // Register and trim block
   logic valid_s1;
   sample_t [Pols-1:0][Samples:0] sample_s1;
   logic [Options-1:0] option_s1;
@@ -45,7 +45,7 @@ module chd_tr_gearbox
     endcase
   end
 
-  // Select one length option, none while no block arrives
+  // Select one length option
   always_comb begin
     block_option = '0;
     if (!block_valid || clear) begin
@@ -80,7 +80,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Append the block behind the residue
+  // Append block to residue
   sample_t [Pols-1:0][Residue-1:0] residue_q;
   logic [WidthFill-1:0] fill_q;
   sample_t [Pols-1:0][Combined-1:0] combined;
@@ -98,7 +98,7 @@ module chd_tr_gearbox
   logic [WidthFill-1:0] newest_left;
   logic [WidthFill-1:0] older_left;
 
-  // Work out every length option from the registered counts in parallel
+  // Evaluate all length options
   logic [Options-1:0] option_fire;
   logic [Options-1:0] option_drop;
   logic [Options-1:0][WidthFill-1:0] option_remaining;
@@ -117,16 +117,16 @@ module chd_tr_gearbox
     logic below_one;
     logic below_two;
 
-    // Add the length less zero, one or two beats
+    // Form fills per beat count
     assign kept = fill_q + WidthFill'(Length);
     assign one_out = fill_q + WidthFill'(Length - Samples);
     assign two_out = fill_q + WidthFill'(Length - 2 * Samples);
 
-    // Compare the fill with constants of this length
+    // Compare fill with constants
     assign option_fire[option] = (Length >= Samples) || (fill_q >= WidthFill'(Samples - Length));
     assign option_drop[option] = fill_q > WidthFill'(3 * Samples - Length);
 
-    // Count older samples against the fill with a new block, else against the older count
+    // Count older samples
     assign base = (option == OptionNone) ? older_count_q : fill_q;
     assign base_one_out = base - WidthFill'(Samples);
     assign base_two_out = base - WidthFill'(2 * Samples);
@@ -144,7 +144,7 @@ module chd_tr_gearbox
         option_remaining[option] = kept;
         option_older[option] = base;
       end
-      // Cut the newest count down to the samples that stay
+      // Trim the newest count
       if (option == OptionNone) begin
         option_newest[option] = newest_count_q;
       end else begin
@@ -156,7 +156,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Pick the option of the registered block
+  // Pick the block's option
   always_comb begin
     fire = 1'b0;
     drop = 1'b0;
@@ -174,7 +174,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Take the tag of the newest block with samples in the beat
+  // Tag beat by newest block
   always_comb begin
     if (valid_s1 && fill_q < WidthFill'(Samples)) begin
       beat_in_beat = in_beat_s1;
@@ -209,7 +209,7 @@ module chd_tr_gearbox
   for (genvar pol = 0; pol < Pols; pol++) begin : g_append
     sample_t [Combined-1:0] shifted;
 
-    // Shift the block by the fill, one fill bit per level
+    // Shift block by fill
     always_comb begin
       for (int index = 0; index < Combined; index++) begin
         shifted[index] = (index <= Samples) ? sample_s1[pol][index%(Samples+1)] : '0;
@@ -268,7 +268,7 @@ module chd_tr_gearbox
     end
   end
 
-  // Register the beat and its number
+  // Register beat and number
   beat_number_t out_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

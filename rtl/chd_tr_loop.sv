@@ -1,4 +1,4 @@
-// Timing loop filter, slips and lock
+// Timing loop filter
 
 module chd_tr_loop
   import chd_pkg::*;
@@ -106,7 +106,7 @@ module chd_tr_loop
     end
   end
 
-  // Decide slips on the previous phase
+  // Decide slips on previous phase
   slip_t slip_next;
 
   always_comb begin

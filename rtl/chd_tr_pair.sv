@@ -1,4 +1,4 @@
-// Clock-tone sum of one polarization pair
+// Clock-tone pair sum
 
 module chd_tr_pair
   import chd_pkg::*;

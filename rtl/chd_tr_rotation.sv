@@ -1,4 +1,4 @@
-// Determinant rotation rate for the integrator preload
+// Determinant rotation rate
 
 module chd_tr_rotation
   import chd_pkg::*;
