@@ -53,7 +53,7 @@ module chd_foe
 
   assign loop_clear = ctl_dp_reset || ctl_foe_ctrl.loop_reset;
 
-  // Convert every symbol to polar form
+  // Convert symbols to polar
   logic   [Pols-1:0][P-1:0] polar_valid;
   polar_t [Pols-1:0][P-1:0] polar;
 
@@ -148,7 +148,7 @@ module chd_foe
       .freq       (freq)
   );
 
-  // Derotate
+  // Derotate the symbols
   logic nco_valid;
 
   chd_foe_nco #(

@@ -121,7 +121,7 @@ module chd_foe_coarse
     end
   end
 
-  // Sum the beat in a registered tree
+  // Sum the beat
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     for (genvar term = 0; term < (Terms >> level); term++) begin : g_term
       always_ff @(posedge clk) begin
@@ -221,7 +221,7 @@ module chd_foe_coarse
     end
   end
 
-  // Normalize by the window length, taking in the last carry
+  // Normalize by window length
   logic norm_valid_q;
   logic signed [AngleInputWidth-1:0] norm_x_q;
   logic signed [AngleInputWidth-1:0] norm_y_q;
@@ -278,7 +278,7 @@ module chd_foe_coarse
       .out_side (angle_side)
   );
 
-  // Divide the fourth-power angle by four
+  // Quarter the fourth-power angle
   assign estimate_valid = angle_valid && !collecting_q && !clear && !start;
   assign estimate = freq_t'($signed(angle)) <<< 2;
 

@@ -35,7 +35,7 @@ module chd_foe_loop
     return value[FreqWidth-1:0];
   endfunction
 
-  // Scale the slope to a frequency error and shift it for both paths
+  // Scale slope to frequency error
   freq_t error;
   freq_t integral_step_q;
   freq_t proportional_step_q;

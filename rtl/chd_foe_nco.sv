@@ -103,7 +103,7 @@ module chd_foe_nco
     end
   end
 
-  // Derotate
+  // Derotate the symbols
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       polar_valid_q <= 1'b0;
