@@ -57,7 +57,7 @@ module chd_ctl
     output hist_request_t  ctl_mon_hist_request,
     input  hist_response_t mon_ctl_hist_response,
 
-    // Status
+    // Unit status
     input fe_status_t    fe_ctl_status,
     input cdc_status_t   cdc_ctl_status,
     input tr_status_t    tr_ctl_status,

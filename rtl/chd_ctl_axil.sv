@@ -8,7 +8,7 @@ module chd_ctl_axil
     input logic clk,
     input logic rst_n,
 
-    // AXI4-Lite
+    // AXI4-Lite slave
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
     // Accesses are to whole words, so the two low address bits are not used
@@ -168,7 +168,7 @@ module chd_ctl_axil
     end
   end
 
-  // Responses
+  // Send the responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
@@ -202,7 +202,7 @@ module chd_ctl_axil
     end
   end
 
-  // Histogram access, one outstanding, reads first
+  // Access histograms, reads first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_state_q <= HistIdle;

@@ -51,7 +51,7 @@ module chd_ctl_commit
   logic issue_immediate;
   logic issue_tagged;
 
-  // Hold distance, capped below half the beat number range
+  // Cap hold below half range
   assign hold_product = ProductWidth'(commit_hold) << SuperframeShift;
 
   // Register the hold and the tag distance, so each has a cycle before the compare

@@ -54,7 +54,7 @@ module chd_ctl_irq
           capture_error: mon_ctl_status.capture_error
       };
 
-  // Sample twice to find rising flags and rising counts
+  // Find rising flags and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_q  <= '0;
@@ -65,13 +65,12 @@ module chd_ctl_irq
     end
   end
 
-  // Gearbox overflow event
-  // Form it apart from the event vector, because the sequencer reads it and feeds the
-  // vector back, which Verilator would otherwise take for a combinational loop.
+  // Form the gearbox overflow event apart from the event vector, because the sequencer
+  // reads it and feeds the vector back, which Verilator would take for a combinational loop.
   assign gearbox_event = (current_q.overflow && !previous_q.overflow)
       || (current_q.overflow_count > previous_q.overflow_count);
 
-  // Events
+  // Collect the events
   always_comb begin
     events = '0;
     events[IrqFftSaturation] = |(current_q.fft_saturated & ~previous_q.fft_saturated);
@@ -86,7 +85,7 @@ module chd_ctl_irq
     events[IrqAcqTimeout] = event_timeout;
   end
 
-  // Sticky status, a new event wins over a clear
+  // Hold sticky status, events win
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;

@@ -39,7 +39,7 @@ module chd_ctl_regfile
     output logic        capture_start_q,
     output irq_vector_t irq_clear,
 
-    // Status
+    // Unit status
     input logic          commit_busy,
     input logic          commit_waiting,
     input irq_vector_t   irq_status,

@@ -65,7 +65,7 @@ module chd_ctl_seq
   logic [15:0] los_limit_q;
   logic centre_done_q;
 
-  // State
+  // Sequencer state
   acq_step_t step_q;
   phase_t phase_q;
   logic signal_lost_q;
