@@ -45,7 +45,7 @@ module chd_top
     output logic [31:0] s_axil_rdata,
     output logic [ 1:0] s_axil_rresp,
 
-    // AXI4 capture master, write channels only
+    // AXI4 capture master
     output logic         m_axi_awvalid,
     input  logic         m_axi_awready,
     output logic [  3:0] m_axi_awid,
@@ -108,7 +108,7 @@ module chd_top
   hist_request_t ctl_mon_hist_request;
   hist_response_t mon_ctl_hist_response;
 
-  // Chain
+  // Datapath chain
   adc_sample_t [Lanes-1:0][Samples-1:0] adc_fe_sample;
 
   logic fe_cdc_valid;
