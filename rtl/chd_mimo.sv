@@ -513,7 +513,7 @@ module chd_mimo
     end
   end
 
-  // Status
+  // Read back status
   tap_t tap_readback_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -66,7 +66,7 @@ module chd_mimo_csa_tree
       end
     end
 
-    // Register the last level of each stage
+    // Register each stage's last level
     if ((level % LevelsPerStage == LevelsPerStage - 1) || (level == Levels - 1)) begin : g_register
       logic [OutCount-1:0][Width-1:0] level_q;
 

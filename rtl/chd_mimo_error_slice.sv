@@ -1,4 +1,4 @@
-// CMA and RDE error for one symbol
+// CMA and RDE error
 
 module chd_mimo_error_slice
   import chd_pkg::*;
@@ -85,7 +85,7 @@ module chd_mimo_error_slice
     end
   end
 
-  // Distance to the CMA radius and to every ring
+  // Distances to radius and rings
   assign radius_cma = (mode == Mode16qam) ? DistanceWidth'(RadiusQam) : DistanceWidth'(RadiusQpsk);
 
   always_ff @(posedge clk) begin
@@ -102,7 +102,7 @@ module chd_mimo_error_slice
     end
   end
 
-  // Select the radius, clamp dg and scale the symbol
+  // Select radius, clamp, scale
   always_comb begin
     if (!rde) begin
       dg_full = distance_cma_q;

@@ -50,7 +50,7 @@ module chd_mimo_filter_slice
     return shifted[EqWidth-1:0];
   endfunction
 
-  // Multiply each sample by its tap, three products per term
+  // Multiply samples by taps
   always_ff @(posedge clk) begin
     if (stage_enable[1]) begin
       for (int pol = 0; pol < Pols; pol++) begin
@@ -63,7 +63,7 @@ module chd_mimo_filter_slice
     end
   end
 
-  // Gather tree operands with inverted sign bits, zero-extended
+  // Offset the tree operands
   function automatic logic [FilterSumWidth-1:0] offset_product(
       logic [FilterProductWidth-1:0] product);
     return FilterSumWidth'({~product[FilterProductWidth-1], product[FilterProductWidth-2:0]});

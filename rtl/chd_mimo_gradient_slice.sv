@@ -21,7 +21,7 @@ module chd_mimo_gradient_slice
   logic signed [GradientTermWidth-1:0] k2_d[Filters][Taps];
   logic signed [GradientTermWidth-1:0] k3_d[Filters][Taps];
 
-  // Form e times conj(xg) with three multiplies
+  // Form e times conj(xg)
   always_comb begin
     for (int out_pol = 0; out_pol < Pols; out_pol++) begin
       for (int in_pol = 0; in_pol < Pols; in_pol++) begin

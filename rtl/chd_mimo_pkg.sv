@@ -55,7 +55,7 @@ package chd_mimo_pkg;
   localparam int RingLowLimit = 393216;
   localparam int RingHighLimit = 917504;
 
-  // Pipeline
+  // Pipeline stages
   localparam int FilterLatency = 8;
   localparam int MagnitudeStage = 9;
   localparam int DistanceStage = 10;
@@ -63,12 +63,12 @@ package chd_mimo_pkg;
   localparam int GradientStage = 12;
   localparam int GradientLevelsPerStage = 2;
 
-  // Singularity
+  // Singularity detector
   localparam int WindowLog2Max = 24;
   localparam int CrossWidth = 41;
   localparam int NormWidth = 11;
 
-  // Operand count after one 4:2 compressor level
+  // Count operands after a level
   function automatic int csa_next(int count);
     int rest;
     rest = count % 4;
@@ -85,7 +85,7 @@ package chd_mimo_pkg;
     return count;
   endfunction
 
-  // Levels that reduce the operands to two vectors
+  // Count levels to two vectors
   function automatic int csa_levels(int operands);
     int count;
     int levels;

@@ -1,4 +1,4 @@
-// Y tap re-seed about the X centroid
+// Y tap re-seed
 
 module chd_mimo_reseed
   import chd_pkg::*;
@@ -59,7 +59,7 @@ module chd_mimo_reseed
     return (value == {1'b1, {(TapWidth - 1) {1'b0}}}) ? TapWidth'(TapMax) : -value;
   endfunction
 
-  // Sequence
+  // Step the sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= StateIdle;
@@ -118,7 +118,7 @@ module chd_mimo_reseed
   assign busy = state_q != StateIdle;
   assign load = state_q == StateLoad;
 
-  // Reduce and square the X taps of one index
+  // Square one index's X taps
   always_comb begin
     tap_t energy_xx;
     tap_t energy_xy;
@@ -160,7 +160,7 @@ module chd_mimo_reseed
     tap_energy_s2 <= tap_energy_q;
   end
 
-  // Accumulate E and W, then count the rounding steps
+  // Accumulate E and W
   assign threshold = (index_q == IndexWidth'(1)) ? energy_q : threshold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +180,7 @@ module chd_mimo_reseed
     end
   end
 
-  // Reflect the X taps about the centre
+  // Reflect X taps about centre
   assign centre = (energy_q == '0) ? IndexWidth'(CentreTap) : count_q;
 
   always_ff @(posedge clk) begin

@@ -68,7 +68,7 @@ module chd_mimo_singularity
   logic [CrossWidth-1:0] next_sum[Quantities];
   logic [CrossWidth-1:0] next_carry[Quantities];
 
-  // Evaluation
+  // Evaluate the window
   logic [NormSteps+5:0] eval_valid_q;
   logic [7:0] eval_threshold_q[NormSteps+5];
   logic [CrossWidth-1:0] final_sum_q[Quantities];
@@ -161,7 +161,7 @@ module chd_mimo_singularity
     end
   end
 
-  // Count beats and accumulate in carry-save form
+  // Count beats and accumulate
   assign window_clamped = (window_log2 > 5'(WindowLog2Max)) ? 5'(WindowLog2Max) : window_log2;
   assign last_count = (window_clamped > 5'(Log2Symbols))
       ? (CountWidth'(1) << (window_clamped - 5'(Log2Symbols))) - 1'b1 : '0;
@@ -199,7 +199,7 @@ module chd_mimo_singularity
     end
   end
 
-  // Resolve the window sums in two halves, normalize, multiply and compare
+  // Resolve, normalize and compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_valid_q <= '0;

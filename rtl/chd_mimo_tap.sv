@@ -49,7 +49,7 @@ module chd_mimo_tap
   logic signed [TapSumWidth-1:0] tap_sum_d;
   logic signed [TapSumWidth-1:0] tap_diff_d;
 
-  // Resolve the beat gradient and scale it by the step size
+  // Resolve and scale gradient
   assign gradient_re = sum_re + carry_re;
   assign gradient_im = sum_im + carry_im;
   assign scaled_re   = (StepWidth'(gradient_re) <<< ScaleShift) >>> mu;
@@ -107,7 +107,7 @@ module chd_mimo_tap
     end
   end
 
-  // Form the filter operands from the accumulator a cycle later
+  // Form filter operands
   assign tap.re = acc_re_q[AccWidth-1:AccFracBits];
   assign tap.im = acc_im_q[AccWidth-1:AccFracBits];
   assign tap_sum_d = TapSumWidth'(tap.re) + TapSumWidth'(tap.im);
