@@ -26,7 +26,7 @@ module chd_cfg_commit
   assign beat_number = OutDomain ? beat_tag.out_beat : beat_tag.in_beat;
   assign tag_hit = beat_valid && pending_q && (beat_number == pending_beat_q);
 
-  // Load after any reset, on an immediate commit, or at the tagged beat
+  // Load on reset, commit, tag
   assign load = !loaded_q || ctl_dp_reset || tag_hit
       || (ctl_dp_commit.request && ctl_dp_commit.immediate);
 

@@ -35,7 +35,7 @@ module chd_cordic #(
   typedef logic signed [XWidth-1:0] coord_t;
   typedef logic signed [ZWidth-1:0] angle_t;
 
-  // Arctangent of 2^-i in turns scaled by 2^ZWidth
+  // Arctangent table in turns
   function automatic angle_t arctan_entry(int index);
     real turns;
     turns = $atan(2.0 ** (-index)) / (2.0 * 3.14159265358979323846);
@@ -79,7 +79,7 @@ module chd_cordic #(
     side_q[0] <= in_side;
   end
 
-  // Micro-rotations
+  // Rotate one step per stage
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
     localparam angle_t Arctan = arctan_entry(stage);
     logic counter_clockwise;
@@ -160,7 +160,7 @@ module chd_cordic #(
       side_q_c <= side_q[Stages];
     end
 
-    // Sum the three parts and round
+    // Sum parts and round
     assign x_final = ((wide_t'(x_high_q) <<< 10) + wide_t'(x_middle_q) + wide_t'(x_low_q)
         + ProductHalf) >>> (GainShift + Guard);
     assign y_final = ((wide_t'(y_high_q) <<< 10) + wide_t'(y_middle_q) + wide_t'(y_low_q)

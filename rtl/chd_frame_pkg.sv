@@ -16,7 +16,7 @@ package chd_frame_pkg;
   typedef quadrant_t [WordSymbols-1:0] word_t;
   typedef quadrant_t [PilotSymbols-1:0] pilots_t;
 
-  // Map one bit pair to its quadrant
+  // Map bits to quadrant
   function automatic quadrant_t bits_to_quadrant(input logic b0, input logic b1);
     case ({
       b0, b1
@@ -28,7 +28,7 @@ package chd_frame_pkg;
     endcase
   endfunction
 
-  // Run the generator from a seed
+  // Run the generator
   function automatic pilots_t lfsr_quadrants(input logic [14:0] seed, input int count);
     logic [14:0] state;
     logic [1:0] pair;
@@ -46,7 +46,7 @@ package chd_frame_pkg;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The word takes only the first 64 symbols of the generator run
+  // Take first 64 generator symbols
   function automatic word_t training_word(input logic pol);
     pilots_t full;
     full = lfsr_quadrants(pol ? SeedWordY : SeedWordX, WordSymbols);
@@ -62,7 +62,7 @@ package chd_frame_pkg;
 
   typedef quadrant_t [SlotCount-1:0] slot_pilots_t;
 
-  // Index the pilots by slot, slot 0 being the training word
+  // Index pilots by slot
   function automatic slot_pilots_t slot_pilots(input logic pol);
     pilots_t pilots;
     slot_pilots_t by_slot;

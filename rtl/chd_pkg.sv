@@ -20,7 +20,7 @@ package chd_pkg;
   localparam int MetricWidth = 24;
   localparam int CentreWidth = 8;
 
-  // Framing
+  // Framing constants
   localparam int SuperframeSymbols = 8192;
   localparam int TrainingSymbols = 64;
   localparam int PilotSpacing = 64;

@@ -22,7 +22,7 @@ module chd_ram_sp #(
   if (Depth * Width <= FlopLimitBits) begin : g_flops
     logic [Width-1:0] storage[Depth];
 
-    // Write or read in one cycle, read data one cycle later
+    // Model a one-cycle read
     always_ff @(posedge clk) begin
       if (enable && write) begin
         storage[address] <= write_data;

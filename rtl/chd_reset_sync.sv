@@ -10,7 +10,7 @@ module chd_reset_sync
 
   logic [ResetSyncStages-1:0] sync_q;
 
-  // Assert at once, release after the chain fills
+  // Assert async, release synchronously
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_q <= '0;
