@@ -1,4 +1,4 @@
-// Symbol count from the ADC lanes to the equalizer
+// Chain symbol count checker
 
 module chd_chain_chk
   import chd_pkg::*;
@@ -28,7 +28,7 @@ module chd_chain_chk
 
   assign in_reset = !rst_n;
 
-  // Count beats, slips and symbols since the last reset
+  // Count beats, slips and symbols
   longint beats_taken;
   longint blocks;
   longint net_slips;
@@ -66,7 +66,7 @@ module chd_chain_chk
     end
   end
 
-  // Split what has been taken but has not left yet
+  // Split samples in flight
   longint samples_in_flight;
   longint samples_held;
   int block_length_s1;
@@ -83,7 +83,7 @@ module chd_chain_chk
         (fire_q ? longint'(Samples) : 0);
   end
 
-  // Check every beat taken becomes exactly one block
+  // Check one block per beat
   a_block_per_beat :
   assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                    blocks <= beats_taken && beats_taken - blocks <= FlightBeats)
@@ -97,7 +97,7 @@ module chd_chain_chk
         "chain: %0d ADC beats taken but %0d blocks after the input stopped", beats_taken, blocks
     );
 
-  // Check two samples per symbol out, after slips and dropped beats
+  // Check symbol conservation
   a_symbols_conserved :
   assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                    longint'(Samples) * beats_taken + net_slips ==

@@ -41,7 +41,7 @@ module chd_ctl_chk
     input logic [RegCount-1:0] read_select
 );
 
-  // Select bits as the register table gives them
+  // Decode register selects
   function automatic logic [RegCount-1:0] select_of(input logic [15:2] address);
     logic [RegCount-1:0] select;
     for (int index = 0; index < RegCount; index++) begin
@@ -52,7 +52,7 @@ module chd_ctl_chk
     return select;
   endfunction
 
-  // Count requests that still owe a response
+  // Count unanswered requests
   int unsigned aw_count;
   int unsigned w_count;
   int unsigned b_count;
@@ -81,7 +81,7 @@ module chd_ctl_chk
   a_response_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
-  // Valid held until ready, payload stable
+  // Check handshake holds
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
@@ -125,14 +125,14 @@ module chd_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});
 
-  // Slot depth: one request beside the one being answered
+  // Check slot depth
   a_write_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       (aw_count - b_count <= 2) && (w_count - b_count <= 2));
   a_read_depth :
   assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 2);
 
-  // Registered selects match the address held in each slot
+  // Check registered selects
   a_write_select :
   assert property (@(posedge clk) disable iff (!rst_n) aw_full |-> write_select == select_of(
       aw_address
@@ -142,13 +142,13 @@ module chd_ctl_chk
       ar_address
   ));
 
-  // Interrupt equation, and no interrupt in reset
+  // Check the interrupt
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
   a_irq_in_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
 
-  // Coarse load and rate preload last one cycle
+  // Check one-cycle load pulses
   a_coarse_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_foe_ctrl.coarse_load |=> !ctl_foe_ctrl.coarse_load);
@@ -156,7 +156,7 @@ module chd_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_tr_ctrl.rate_preload |=> !ctl_tr_ctrl.rate_preload);
 
-  // Preload with the loop held, and the loop enabled only after a preload
+  // Check preload ordering
   a_preload_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_tr_ctrl.rate_preload |-> !ctl_tr_ctrl.loop_enable && !ctl_tr_ctrl.loop_reset);

@@ -27,13 +27,13 @@ module chd_fe_chk
   assert property (beat_leaves)
   else $error("chd_fe: a beat taken did not leave after %0d cycles", Latency);
 
-  // No output without an input beat the latency before
+  // Check no spurious output
   assert property (@(posedge clk) disable iff (!rst_n) fe_cdc_valid |-> $past(
       adc_fe_valid && !ctl_dp_reset, Latency
   ) && !ctl_dp_reset)
   else $error("chd_fe: output beat without an input beat");
 
-  // Output tags count up by one between consecutive beats without a reset
+  // Check tags count up
   beat_number_t last_tag_q;
   logic last_valid_q;
 

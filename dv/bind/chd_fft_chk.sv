@@ -19,7 +19,7 @@ module chd_fft_chk #(
   logic [Latency-1:0] expect_valid_q;
   logic [TagWidth-1:0] expect_tag_q[Latency];
 
-  // Track every accepted beat for exactly Latency cycles
+  // Track beats for Latency cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_valid_q <= '0;

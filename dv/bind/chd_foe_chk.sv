@@ -32,7 +32,7 @@ module chd_foe_chk
 
   assign flushing = ctl_dp_reset;
 
-  // Track every input beat for exactly Latency cycles
+  // Track beats for Latency cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_valid_q <= '0;
@@ -48,7 +48,7 @@ module chd_foe_chk
     for (int i = 1; i < Latency; i++) expect_tag_q[i] <= expect_tag_q[i-1];
   end
 
-  // Output beats follow input beats at a fixed latency with their tags
+  // Check latency and tags
   a_valid_latency :
   assert property (@(posedge clk) disable iff (in_reset)
                    foe_cpr_valid == (expect_valid_q[Latency-1] && !ctl_dp_reset));
@@ -57,11 +57,11 @@ module chd_foe_chk
   assert property (@(posedge clk) disable iff (in_reset)
                    foe_cpr_valid |-> foe_cpr_tag == expect_tag_q[Latency-1]);
 
-  // Nothing leaves while the datapath is held in reset
+  // Check quiet in reset
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (in_reset) ctl_dp_reset |-> !foe_cpr_valid);
 
-  // Loop delay: a slope reaches the NCO within UpdateCycles cycles
+  // Check the loop delay
   a_loop_update :
   assert property (@(posedge clk) disable iff (in_reset)
                    (cpr_foe_valid && fine_enable && !loop_reset

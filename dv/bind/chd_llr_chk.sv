@@ -25,12 +25,12 @@ module chd_llr_chk
 
   symbol_t [Latency:1][Pols-1:0][P-1:0] symbol_q;
 
-  // Keep the input symbols for the output beat they become
+  // Delay the input symbols
   always_ff @(posedge clk) begin
     symbol_q <= {symbol_q[Latency-1:1], fsync_llr_symbol};
   end
 
-  // Valid only while frame lock is reported and out of soft reset
+  // Check valid gating
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_fec_valid |-> ctl_llr_ctrl.frame_locked && !ctl_dp_reset)
   else begin
@@ -38,7 +38,7 @@ module chd_llr_chk
     $error("llr: output valid without frame lock");
   end
 
-  // Each LLR sign equals the hard decision, zero only where exempt
+  // Check LLR signs
   for (genvar index = 0; index < P; index++) begin : g_symbol
     for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
       logic signed [EqWidth-1:0] in_phase;

@@ -32,13 +32,13 @@ module chd_mon_chk
   assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata)
                    && $stable(m_axi_wstrb) && $stable(m_axi_wlast));
 
-  // Bursts of at most 16 beats inside one 4 KB page
+  // Check burst size and page
   assert property (m_axi_awvalid |-> m_axi_awlen <= 8'd15);
   assert property (m_axi_awvalid |-> ({20'd0, m_axi_awaddr[11:0]} + (32'(m_axi_awlen) + 1) * 16)
                    <= 32'd4096);
   assert property (m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0);
 
-  // Every histogram request answered within three cycles
+  // Check histogram answer time
   assert property (ctl_mon_hist_request.valid |-> ##[1:3] mon_ctl_hist_response.valid);
 
 endmodule

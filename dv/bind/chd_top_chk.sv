@@ -161,7 +161,7 @@ module chd_top_chk
                    m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + 13'((m_axi_awlen + 1) << m_axi_awsize) <= 13'd4096)
   else $error("axi: burst at %h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
 
-  // AXI4 data beats against their bursts
+  // Match data beats to bursts
   int burst_lengths[$];
   int burst_beat;
   int bursts_accepted;
@@ -222,7 +222,7 @@ module chd_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) response_age < BurstBound)
   else $error("axi: BREADY held low for %0d cycles", BurstBound);
 
-  // Reset release, counted in edges with rst_n sampled high
+  // Count edges since release
   int released_edges;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +230,7 @@ module chd_top_chk
     else if (released_edges < 3) released_edges <= released_edges + 1;
   end
 
-  // Ports idle up to and including edge 2
+  // Check idle through edge 2
   logic in_reset;
   assign in_reset = !rst_n || (CheckResetRelease && released_edges < 2);
 
@@ -249,14 +249,14 @@ module chd_top_chk
   assert property (quiet_in_reset(fec_valid)) else $error("llr: valid in reset");
   assert property (quiet_in_reset(irq)) else $error("irq in reset");
 
-  // Ready in the cycle between edge 2 and edge 3
+  // Check ready after edge 2
   assert property (@(posedge clk) CheckResetRelease && rst_n && released_edges == 2 |->
                    s_axil_awready && s_axil_wready && s_axil_arready)
   else $error("axil: not ready in the first cycle after reset");
   assert property (@(posedge clk) CheckResetRelease && rst_n && released_edges >= 2 |-> m_axi_bready)
   else $error("axi: BREADY low out of reset");
 
-  // Soft reset as performed by writes to CONTROL, in response order
+  // Track CONTROL soft resets
   localparam logic [15:0] ControlAddress = 16'h0008;
 
   logic [15:0] pending_address[$];
@@ -311,7 +311,7 @@ module chd_top_chk
     end
   end
 
-  // The port is idle from the cycle after the reset is performed
+  // Check idle after soft reset
   assert property (@(posedge clk) disable iff (!rst_n) soft_reset && soft_reset_edges >= 1 |-> !fec_valid)
   else $error("llr: valid during the datapath soft reset");
 

@@ -68,7 +68,7 @@ module chd_tr_chk
     end
   end
 
-  // Check samples in equal out plus buffered plus dropped
+  // Check sample conservation
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset)
                    samples_in == samples_out + samples_buffered + samples_dropped);
@@ -76,7 +76,7 @@ module chd_tr_chk
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= WidthFill'(2 * Samples));
 
-  // Check the gearbox option against the block valid, and the split of the fill by block age
+  // Check gearbox option and split
   a_option_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(
       block_option_s1
@@ -93,7 +93,7 @@ module chd_tr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctl_dp_reset |=> !tr_mimo_valid && !tr_cdc_valid);
 
-  // Allow one slip outstanding towards chd_cdc, until its block returns or 64 blocks pass
+  // Track the outstanding slip
   logic slip_pending_q;
   logic [6:0] slip_blocks_q;
 
@@ -119,7 +119,7 @@ module chd_tr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    slip_pending_q && tr_cdc_valid |-> tr_cdc_slip == SlipNone);
 
-  // Check the share of the timing loop: every strobe comes from a band edge
+  // Check strobes follow band edges
   a_loop_latency :
   assert property (@(posedge clk) disable iff (!rst_n) tr_cdc_valid && !$past(
       ctl_tr_ctrl.loop_reset
