@@ -62,7 +62,7 @@ module chd_adc_player
     duty_credit = 0;
   endtask
 
-  // Read one beat of four lanes; returns 0 at the end of the file
+  // Read a beat, zero at end
   function automatic bit read_beat();
     int count;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -106,7 +106,7 @@ module chd_adc_player
     adc_yq <= lane_word[LaneYq];
   endtask
 
-  // Play up to beats beats from the file at the set pace
+  // Play beats at the set pace
   task automatic play(input int beats);
     int played = 0;
     while (played < beats && !file_ended) begin
@@ -127,7 +127,7 @@ module chd_adc_player
     end
   endtask
 
-  // Present one beat from the file in the next cycle only
+  // Play one beat
   task automatic play_one();
     @(posedge clk);
     if (!read_beat()) $fatal(1, "adc player: sample file ended");
@@ -136,7 +136,7 @@ module chd_adc_player
     beats_played++;
   endtask
 
-  // Drive a beat of one value on every sample until the next edge only
+  // Drive a constant beat
   task automatic drive_value(input logic [7:0] value, input bit valid = 1);
     adc_valid <= valid;
     for (int index = 0; index < Samples; index++) begin

@@ -29,12 +29,12 @@ module chd_axi_mem #(
     int          beats;
   } burst_t;
 
-  // Backpressure, as percent of cycles with ready low, and response delay
+  // Backpressure percent and response delay
   int aw_stall_percent = 30;
   int w_stall_percent = 30;
   int b_max_delay = 8;
 
-  // Response error injection, counted in bursts from the start
+  // Inject error at burst
   int error_burst = -1;
 
   logic [7:0] memory[longint unsigned];
@@ -92,7 +92,7 @@ module chd_axi_mem #(
         address_queue.push_back(burst);
       end
 
-      // Take a data beat of the oldest burst
+      // Take oldest burst's data beat
       if (wvalid && wready) begin
         head = address_queue[0];
         for (int lane = 0; lane < DataBytes; lane++)
@@ -111,7 +111,7 @@ module chd_axi_mem #(
         end
       end
 
-      // Answer the oldest complete burst after a random delay
+      // Answer oldest burst after delay
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         bursts_done++;

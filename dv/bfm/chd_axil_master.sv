@@ -29,7 +29,7 @@ module chd_axil_master (
   int timeout_cycles = 2000;
   longint unsigned cycle = 0;
 
-  // Cycles of the last handshakes, for first-cycle checks
+  // Record handshake cycles
   longint unsigned aw_cycle = 0;
   longint unsigned w_cycle = 0;
   longint unsigned ar_cycle = 0;
@@ -83,7 +83,7 @@ module chd_axil_master (
     at = cycle;
   endtask
 
-  // Write one word; the address and data channels start independently
+  // Write one word, channels independent
   task automatic write(input logic [15:0] address, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strobe = 4'hf, input bit first_cycle = 0);
     longint unsigned at;
@@ -132,7 +132,7 @@ module chd_axil_master (
     rready <= 1'b0;
   endtask
 
-  // Checked forms that stop the test on an error response
+  // Stop on error responses
   task automatic write_ok(input logic [15:0] address, input logic [31:0] data);
     logic [1:0] resp;
     write(address, data, resp);

@@ -27,7 +27,7 @@ module chd_llr_sink
   longint unsigned first_valid_cycle = 0;
   longint unsigned last_valid_cycle = 0;
 
-  // Framing position, -1 until the first superframe start
+  // Framing position, -1 unknown
   int position = -1;
   bit check_mode = 0;
   mode_t expected_mode = ModeQpsk;
@@ -49,7 +49,7 @@ module chd_llr_sink
     check_mode = 1;
   endtask
 
-  // Forget the framing position, for re-acquisition after a reset
+  // Forget the framing position
   task automatic restart();
     position = -1;
   endtask
@@ -95,7 +95,7 @@ module chd_llr_sink
         position = 0;
       end
 
-      // Check mask and mode against the framing
+      // Check mask and mode
       if (position >= 0) begin
         checks++;
         if (fec_data_mask !== framing_mask(position)) begin

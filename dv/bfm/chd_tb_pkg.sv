@@ -2,7 +2,7 @@
 
 package chd_tb_pkg;
 
-  // Beat pacing of the ADC player
+  // ADC player pacing
   typedef enum int {
     PaceEvery,
     PaceDuty,

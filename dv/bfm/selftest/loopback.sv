@@ -1,6 +1,6 @@
 // Peers for the testbench self-test
 
-// Register slave with eight words; the last is read-only, past them SLVERR
+// Eight-word register slave. The last word is read-only, and addresses past it answer SLVERR.
 module selftest_axil_slave (
     input  logic        clk,
     input  logic        rst_n,
@@ -44,7 +44,7 @@ module selftest_axil_slave (
       have_data <= 1'b0;
       for (int index = 0; index < 8; index++) words[index] <= 32'hA000_0000 + index;
     end else begin
-      // Accept address and data with random stalls
+      // Accept with random stalls
       awready <= !have_address && !awready && $urandom_range(3) != 0;
       wready <= !have_data && !wready && $urandom_range(3) != 0;
       if (awvalid && awready) begin
@@ -76,7 +76,7 @@ module selftest_axil_slave (
         have_data <= 1'b0;
       end
 
-      // Read
+      // Answer reads
       arready <= !rvalid && !arready && !(arvalid && arready) && $urandom_range(3) != 0;
       if (arvalid && arready) begin
         arready <= 1'b0;
@@ -90,7 +90,7 @@ module selftest_axil_slave (
 
 endmodule
 
-// Burst writer of a counting pattern
+// Counting burst writer
 module selftest_axi_writer (
     input  logic         clk,
     input  logic         rst_n,
@@ -144,7 +144,7 @@ module selftest_axi_writer (
     bready <= rst_n && $urandom_range(3) != 0;
   end
 
-  // Write one burst; the address goes first, data may overlap it
+  // Write one burst
   task automatic burst(input logic [31:0] address, input int beats);
     fork
       begin

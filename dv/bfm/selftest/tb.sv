@@ -29,7 +29,7 @@ module tb
   logic fec_sf_start = 1'b0;
   mode_t fec_mode = ModeQpsk;
 
-  // AXI4-Lite
+  // AXI4-Lite bus
   logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
   logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
   logic s_axil_rvalid, s_axil_rready;
@@ -39,7 +39,7 @@ module tb
   logic [3:0] s_axil_wstrb;
   logic [1:0] s_axil_bresp, s_axil_rresp;
 
-  // AXI4
+  // AXI4 write bus
   logic m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
   logic m_axi_bvalid, m_axi_bready;
   logic [3:0] m_axi_awid, m_axi_awcache, m_axi_bid;
@@ -142,7 +142,7 @@ module tb
       .bresp(m_axi_bresp)
   );
 
-  // Port checker on the loopback, without bind
+  // Check loopback ports
   logic irq = 1'b0;
   chd_top_chk #(
       .SymbolsPerBeat(SymbolsPerBeat),
@@ -151,7 +151,7 @@ module tb
       .*
   );
 
-  // Record the ADC bus on valid cycles
+  // Record valid ADC beats
   int seen_file;
   always @(posedge clk) begin
     if (adc_valid && seen_file != 0) begin
@@ -167,7 +167,7 @@ module tb
     end
   endtask
 
-  // Stand-in LLR source with framing-correct mask and starts
+  // Send framed LLR beats
   task automatic send_llr(input int beats, input int first_position);
     int position = first_position;
     for (int beat = 0; beat < beats; beat++) begin
@@ -221,7 +221,7 @@ module tb
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    // Play the sample file at three paces
+    // Play at three paces
     $display("selftest: ADC player, every cycle");
     u_adc.set_pace(chd_tb_pkg::PaceEvery);
     u_adc.play(100);
@@ -242,7 +242,7 @@ module tb
     $fclose(seen_file);
     seen_file = 0;
 
-    // Register writes, reads and error responses
+    // Test register accesses
     $display("selftest: AXI4-Lite master");
     for (int index = 0; index < 7; index++) u_axil.write_ok(16'(4 * index), 32'h1234_0000 + index);
     u_axil.write(16'h0008, 32'hFFFF_FFFF, resp, 4'b0010);
@@ -257,7 +257,7 @@ module tb
     u_axil.read(16'h0040, data, resp);
     check(resp == 2'b10, "read past the registers not refused");
 
-    // Bursts into the memory slave, one answered with an error
+    // Test memory slave bursts
     $display("selftest: AXI4 memory slave");
     u_mem.error_burst = 3;
     for (int index = 0; index < 8; index++) u_writer.burst(32'h1000 + 256 * index, 1 + 2 * index);
@@ -275,7 +275,7 @@ module tb
     check(!u_mem.byte_written(32'h1000 + 16), "memory written past a one-beat burst");
     check(u_mem.protocol_errors == 0, "memory slave saw protocol errors");
 
-    // Framing-correct LLR beats through the sink
+    // Test the LLR sink
     $display("selftest: LLR sink");
     send_llr(BeatsPerSuperframe + 20, 0);
     repeat (5) @(posedge clk);
