@@ -1,4 +1,4 @@
-// Timing slip log for the slip corner tests
+// Timing slip log
 
 module chd_slip_log
   import chd_pkg::*;
@@ -23,7 +23,7 @@ module chd_slip_log
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Write the block number since reset, the window and the cycle of every slipped block
+  // Log every slipped block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocks <= 0;

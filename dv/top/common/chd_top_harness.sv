@@ -55,7 +55,7 @@ module chd_top_harness
   logic rst_n;
   always #1 clk = ~clk;
 
-  // Design under test and its ports
+  // Design under test
   logic adc_valid;
   adc_sample_t [Samples-1:0] adc_xi, adc_xq, adc_yi, adc_yq;
   logic fec_valid;
@@ -132,7 +132,7 @@ module chd_top_harness
       .bresp(m_axi_bresp)
   );
 
-  // Results
+  // Test results
   string data_dir;
   int checks = 0;
   int failures = 0;
@@ -146,7 +146,7 @@ module chd_top_harness
     if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
-  // Cover points of the test plan
+  // Test plan cover points
   acq_step_t cover_step;
   logic [1:0] cover_llr_mode;
   logic cover_tracking;
@@ -194,7 +194,7 @@ module chd_top_harness
 
   chain_cover chain_cover_inst = new();
 
-  // Sample on the clock edge from the values ahead of it
+  // Sample before the edge
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       cover_step = dut.u_ctl.seq_report.step;
@@ -230,12 +230,12 @@ module chd_top_harness
     return {data_dir, "/", name};
   endfunction
 
-  // Output files of this harness instance
+  // Name own output files
   function automatic string own_path(input string name);
     return data_path({FilePrefix, name});
   endfunction
 
-  // Read an integer setting written by the test's generator
+  // Read a generator setting
   function automatic longint setting(input string key, input longint fallback);
     int file;
     string name;
@@ -254,7 +254,7 @@ module chd_top_harness
     return fallback;
   endfunction
 
-  // Hold reset, release it and return just after edge 2
+  // Reset, return after edge 2
   task automatic hard_reset(input int cycles_low = 5);
     // Fall from 1 so that an asynchronous reset sees an edge in a two-state start
     if (rst_n !== 1'b0) rst_n = 1'b1;
@@ -281,19 +281,19 @@ module chd_top_harness
           ));
   endtask
 
-  // Fix the dispersion, skip the scan and restart acquisition
+  // Set up fixed dispersion
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
     int fe_gain = int'(setting("fe_gain", 256));
     logic [31:0] thresholds;
 
-    // Run the fine frequency loop with kp_shift 4 and ki_shift 7, as the carrier page asks
+    // Set the fine loop gains
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
     write(RegMode, {30'b0, diff_decode, mode});
     for (int lane = 0; lane < Lanes; lane++) write(RegFeGainXi + 16'(4 * lane), 32'(fe_gain));
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
     if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
-    // Replace only the CMA exit threshold of the test's mode
+    // Override the CMA threshold
     if (setting("cma_threshold", -1) >= 0) begin
       read(RegCmaThreshold, thresholds);
       if (mode == Mode16qam) thresholds[31:16] = 16'(setting("cma_threshold", 0));
@@ -305,7 +305,7 @@ module chd_top_harness
     write(RegCommand, 32'h2);
   endtask
 
-  // Wait for frame lock, reporting each step; returns the ADC beats played
+  // Wait for frame lock
   task automatic wait_lock(input int max_beats, output bit locked);
     logic [31:0] status;
     int last_step = -1;
@@ -328,7 +328,7 @@ module chd_top_harness
     if (!locked) report_step_beats(last_step, "held for");
   endtask
 
-  // Print the beats of an acquisition step from its STEP_BEATS register
+  // Print a step's beats
   task automatic report_step_beats(input int step, input string what);
     logic [31:0] value;
     if (step < StepCdScan || step > StepTrack) return;
@@ -337,7 +337,7 @@ module chd_top_harness
     $display("[%0d] acquisition step %0d %s %0d beats", cycle, step, what, value);
   endtask
 
-  // Loop states, for runs with +trace
+  // Trace the loop states
   task automatic trace_loops();
     logic [31:0] tau, rate, slips, error_power, frequency, tr_status, controls, foe_status;
     read(16'h030C, tau);
@@ -386,7 +386,7 @@ module chd_top_harness
     $display("  CDC_STATUS %h", value);
   endtask
 
-  // Reset, start the sample file and wait for frame lock; the file keeps playing
+  // Start the chain
   task automatic start_chain(input chd_tb_pkg::pace_t pace, output bit locked);
     logic [31:0] status;
     int cd_ps_nm = int'(setting("cd_ps_nm", 0));
@@ -414,14 +414,14 @@ module chd_top_harness
     $display("[%0d] frame lock after %0d ADC beats", cycle, u_adc.beats_played);
     note("lock_beat", u_adc.beats_played);
 
-    // Valid only in the track step
+    // Check the track step
     while (u_llr.beats == 0 && !u_adc.file_ended) @(posedge clk);
     read(RegStatus, status);
     check(status[2] && status[6:4] == StepTrack, $sformatf("LLR port valid with STATUS %h", status
           ));
   endtask
 
-  // Wait for the end of the file, drain the chain and check the LLR framing
+  // Drain and check the chain
   task automatic end_chain();
     while (!u_adc.file_ended) @(posedge clk);
     u_adc.stop();
@@ -439,34 +439,34 @@ module chd_top_harness
     check(u_llr.checks > 0, "no LLR beat checked against the framing");
   endtask
 
-  // Play the sample file, wait for lock and collect every LLR beat
+  // Run the whole chain
   task automatic run_chain(input chd_tb_pkg::pace_t pace);
     bit locked;
     start_chain(pace, locked);
     end_chain();
   endtask
 
-  // Wait for a number of superframe starts at the LLR port, or the end of the file
+  // Wait for superframe starts
   task automatic wait_superframes(input int count);
     int target = u_llr.superframes + count;
     while (u_llr.superframes < target && !u_adc.file_ended) @(posedge clk);
   endtask
 
-  // Record a named value for the checker
+  // Note a named value
   task automatic note(input string name, input longint value);
     int file = $fopen(own_path("notes.txt"), "a");
     $fwrite(file, "%s %0d\n", name, value);
     $fclose(file);
   endtask
 
-  // Record a register's value for the checker
+  // Note a register value
   task automatic note_register(input string name, input logic [15:0] address);
     logic [31:0] value;
     read(address, value);
     note(name, value);
   endtask
 
-  // Hold the datapath in soft reset and release it
+  // Pulse the soft reset
   task automatic soft_reset(input int cycles_held);
     write(RegControl, 32'h1);
     repeat (cycles_held) @(posedge clk);
