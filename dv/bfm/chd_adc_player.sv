@@ -62,7 +62,7 @@ module chd_adc_player
     duty_credit = 0;
   endtask
 
-  // Read a beat, zero at end
+  // Read beat, zero at end
   function automatic bit read_beat();
     int count;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -106,7 +106,7 @@ module chd_adc_player
     adc_yq <= lane_word[LaneYq];
   endtask
 
-  // Play beats at the set pace
+  // Play beats at set pace
   task automatic play(input int beats);
     int played = 0;
     while (played < beats && !file_ended) begin
