@@ -42,7 +42,7 @@ module chd_fe_sum_tree #(
     end
   end
 
-  // Heap of nodes, root at 0
+  // Node heap, root at 0
   logic [Width-1:0] node_q[Count-1];
 
   for (genvar node = 0; node < Count - 1; node++) begin : g_node
