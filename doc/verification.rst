@@ -929,6 +929,10 @@ empty HOME on eight otherwise idle cores took 39 s for ``make mutants-ci``,
 so ``make lint elab test`` takes about 12 minutes against the aim of ten. The
 longest single step is the Verilator lint of chd_cdc at P = 128 (340 s), and
 a machine with two cores would take about four times as long for the tests.
+The equivalence proof of M30 in ``make mutants-ci`` came after that run. By
+itself (``python3 dv/mutants/run_mutants.py --only M30``) it took 116 s and
+under 1 GB on the shared machine, and ``make mutants-ci`` has not been timed
+with it.
 The figures below were taken earlier on a machine shared by the whole team
 under a load of 45 to 60 runnable processes on eight cores, so only processor
 times are given.
