@@ -114,7 +114,7 @@ Simulation figures are at P = 16 unless stated.
 | Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | at most 53, 41 and 70 corrupted symbols per slip at P = 16, 32 and 128; 80 of 82 slips counted at P = 16 | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 30 in the table: 26 killed, M22 proved equivalent by eqy, M02 and M03 waived as equivalent, M30 a known survivor | every one killed or proved, at most two waived | `make mutants-ci` |
+| Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_foe, chd_llr and chd_mon, and for chd_tr, chd_cpr and chd_ctl before this release's changes to them; chd_fsync with the slip trellis met by 24 ps; chd_mimo misses by 69 ps; chd_cdc with the centre search not resynthesized | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
 | Layout at P = 16 | chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe laid out whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_ctl, chd_tr and chd_fsync were laid out from their RTL before this release's changes to them; the other four units as in the known issues | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
@@ -141,9 +141,9 @@ begins with `known:` is handled the same way.
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
-| One mutant survives | M30 (the width of the error-power mean in chd_mimo) survives as a known issue. Each term of the sum is 5 bits, so the narrowed width drops nothing for any P up to 128, but that is reasoning, not a proof. M02 and M03 are waived as equivalent by reasoning. M22 is proved equivalent by eqy. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines, and M31 and M32 were drawn in their place |
+| Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
 | Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
-| Comment style | Several of the files changed in this release had their comments brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
+| Comment style | About 80 % of the comments of chd_fe, chd_fft, chd_llr, chd_mon, chd_tr, chd_foe, chd_ctl, chd_mimo, chd_top and the common files are bare labels (`dv/comment_labels.py`), and 70 % over all of `rtl/`. The chd_cdc, chd_cpr and chd_fsync files were brought toward the style only where they changed in this release |
