@@ -29,7 +29,9 @@ module chd_cdc_search
   localparam int Span = Points / 16;
   localparam int BlockWidth = 24;
   localparam int SumWidth = BlockWidth + 7;
-  localparam int CountWidth = 8;
+  localparam int SettleShift = 4;
+  localparam int MostBlocksLog2 = 10;
+  localparam int CountWidth = MostBlocksLog2 + 1;
   localparam int HalfBinShift = FreqWidth - PointsLog2;
   localparam int QuarterBinShift = HalfBinShift - 1;
   localparam int BinWidth = PointsLog2;
@@ -46,16 +48,28 @@ module chd_cdc_search
 
   search_state_t state_q;
   logic search_q;
+  logic settling_q;
   logic signed [CentreBits-1:0] centre_q;
-  logic [CountWidth-1:0] blocks;
+  logic [3:0] settle_log2;
+  logic [CountWidth-1:0] blocks_q;
   logic [CountWidth-1:0] entered_q;
   logic [CountWidth-1:0] summed_q;
   logic entering;
 
-  assign blocks   = CountWidth'(1) << blocks_log2;
-  assign entering = (state_q == SearchIntegrate) && (entered_q != blocks);
+  // Integrate longer while settling
+  assign settle_log2 = (4'(blocks_log2) + 4'(SettleShift) > 4'(MostBlocksLog2)) ?
+      4'(MostBlocksLog2) : 4'(blocks_log2) + 4'(SettleShift);
+  assign entering = (state_q == SearchIntegrate) && (entered_q != blocks_q);
 
-  // Window powers of each block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks_q <= '0;
+    end else begin
+      blocks_q <= CountWidth'(1) << (settling_q ? settle_log2 : 4'(blocks_log2));
+    end
+  end
+
+  // Measure window powers
   logic power_valid;
   logic [BlockWidth-1:0] power_upper;
   logic [BlockWidth-1:0] power_lower;
@@ -76,7 +90,7 @@ module chd_cdc_search
       .out_lower(power_lower)
   );
 
-  // Accumulate over the blocks of one step
+  // Accumulate one decision
   logic [SumWidth-1:0] upper_q;
   logic [SumWidth-1:0] lower_q;
 
@@ -103,7 +117,7 @@ module chd_cdc_search
     end
   end
 
-  // Imbalance, its sign and size
+  // Form imbalance and size
   logic signed [SumWidth:0] imbalance_q;
   logic [SumWidth-1:0] size_q;
   logic [SumWidth-1:0] last_size_q;
@@ -124,7 +138,7 @@ module chd_cdc_search
 
   assign better_back = last_size_q < size_q;
 
-  // Next centre of the search
+  // Choose next centre
   localparam logic [1:0] SignZero = 2'b00;
   localparam logic [1:0] SignUp = 2'b01;
 
@@ -141,7 +155,7 @@ module chd_cdc_search
   assign keep_going = first_q || (sign_q == last_sign_q);
   assign move = (sign_q != SignZero) && stepped_in_range && (keep_going || better_back);
 
-  // Follow the NCO frequency from three quarters of a bin off, so the move back is half a bin away
+  // Follow the NCO frequency
   freq_t freq_q;
   freq_t up_limit_q;
   freq_t down_limit_q;
@@ -195,11 +209,12 @@ module chd_cdc_search
     end
   end
 
-  // Search state and centre
+  // Step the search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q     <= SearchIdle;
       search_q    <= 1'b0;
+      settling_q  <= 1'b0;
       centre_q    <= '0;
       first_q     <= 1'b0;
       last_size_q <= '0;
@@ -207,6 +222,7 @@ module chd_cdc_search
     end else if (clear) begin
       state_q     <= SearchIdle;
       search_q    <= 1'b0;
+      settling_q  <= 1'b0;
       centre_q    <= '0;
       first_q     <= 1'b0;
       last_size_q <= '0;
@@ -217,9 +233,10 @@ module chd_cdc_search
         state_q  <= search ? SearchDone : SearchIdle;
         centre_q <= '0;
       end else if (search && !search_q) begin
-        state_q  <= SearchSettle;
-        centre_q <= '0;
-        first_q  <= 1'b1;
+        state_q    <= SearchSettle;
+        settling_q <= 1'b0;
+        centre_q   <= '0;
+        first_q    <= 1'b1;
       end else if (!search) begin
         if (state_q != SearchDone) begin
           state_q <= SearchIdle;
@@ -231,26 +248,36 @@ module chd_cdc_search
         unique case (state_q)
           SearchSettle: state_q <= SearchIntegrate;
           SearchIntegrate: begin
-            if (summed_q == blocks) begin
+            if (summed_q == blocks_q) begin
               state_q <= SearchDifference;
             end
           end
           SearchDifference: state_q <= SearchMagnitude;
           SearchMagnitude: state_q <= SearchDecide;
           SearchDecide: begin
-            if (move) begin
-              centre_q <= CentreBits'(stepped);
-            end
-
-            // Stop unless the sign holds
-            if (move && keep_going) begin
+            // The first sign change of the walk starts the settling walk in place, because
+            // near the carrier the imbalance of K blocks is no larger than its spread
+            if (!settling_q && !keep_going) begin
               state_q <= SearchSettle;
+              settling_q <= 1'b1;
+              first_q <= 1'b1;
+              last_size_q <= '0;
+              last_sign_q <= SignZero;
             end else begin
-              state_q <= SearchDone;
+              if (move) begin
+                centre_q <= CentreBits'(stepped);
+              end
+
+              // Stop unless the sign holds
+              if (move && keep_going) begin
+                state_q <= SearchSettle;
+              end else begin
+                state_q <= SearchDone;
+              end
+              first_q <= 1'b0;
+              last_size_q <= size_q;
+              last_sign_q <= sign_q;
             end
-            first_q <= 1'b0;
-            last_size_q <= size_q;
-            last_sign_q <= sign_q;
           end
           default: ;
         endcase

@@ -117,20 +117,34 @@ class Dispersion:
 
 class BandCentring:
     """chd_cdc band centring: window powers of the uncompensated spectrum, the one-bin search
-    toward the stronger window and the handover to chd_foe's frequency."""
+    toward the stronger window with a longer integration near the stop, and the handover to
+    chd_foe's frequency."""
+
+    # Blocks of a settling decision, 2^SETTLE_SHIFT times the programmed number, at most
+    # 2^MOST_BLOCKS_LOG2
+    SETTLE_SHIFT = 4
+    MOST_BLOCKS_LOG2 = 10
 
     def __init__(self, samples, blocks_log2=5):
         self.points = 2 * samples
         self.log2 = int(math.log2(self.points))
         self.span = self.points // 16
-        self.blocks = 2 ** blocks_log2
+        self.blocks_log2 = blocks_log2
         self.path = []
         self.centre = 0
         self.restart()
 
+    @property
+    def blocks(self):
+        """Blocks of the next decision."""
+        if self.settling:
+            return 2 ** min(self.blocks_log2 + self.SETTLE_SHIFT, self.MOST_BLOCKS_LOG2)
+        return 2 ** self.blocks_log2
+
     def restart(self):
         self.centre = 0
         self.first = True
+        self.settling = False
         self.done = False
         self.last_sign = 0
         self.last_size = 0
@@ -168,13 +182,25 @@ class BandCentring:
             self.decide()
 
     def decide(self):
+        """One decision. The walk steps toward the stronger window while the sign holds. Its
+        first sign change or zero starts the settling walk on 2^SETTLE_SHIFT times as many blocks,
+        which stops on its own sign change at the bin of the smaller imbalance."""
         imbalance = self.upper - self.lower
         sign = int(np.sign(imbalance))
         size = abs(imbalance)
         stepped = self.centre + sign
         in_range = -self.span <= stepped < self.span
         keep_going = self.first or sign == self.last_sign
-        move = sign != 0 and in_range and (keep_going or self.last_size < size)
+        if not self.settling and not keep_going:
+            self.settling = True
+            self.first = True
+            self.last_sign = 0
+            self.last_size = 0
+            self.path.append((self.centre, self.upper, self.lower))
+            self.clear_sums()
+            return
+        back = self.settling and self.last_size < size
+        move = sign != 0 and in_range and (keep_going or back)
         if move:
             self.centre = stepped
         self.path.append((self.centre, self.upper, self.lower))

@@ -53,13 +53,23 @@ def main():
     decisions = np.loadtxt(out / "decisions.txt", dtype=np.int64, ndmin=2).reshape(-1, 7)
     samples = 2 * args.symbols_per_beat
     model = reference.BandCentring(samples, meta["blocks_log2"])
-    expected_blocks = 2 ** meta["blocks_log2"]
     print("check: %d decisions over %d blocks, %d beats played"
           % (len(decisions), len(blocks), len(beats)), flush=True)
 
+    # Find the blocks each decision needs by replaying the rule on the design's sums
+    expected = []
+    rule = None
+    for cycle, index, before, after, upper, lower, stopped in decisions:
+        if rule is None or rule.done:
+            rule = reference.BandCentring(samples, meta["blocks_log2"])
+        expected.append(rule.blocks)
+        rule.upper, rule.lower, rule.count = int(upper), int(lower), rule.blocks
+        rule.decide()
+
     # Compare the window sums of every step with the model's on the same blocks
     worst = 0.0
-    for cycle, index, before, after, upper, lower, stopped in decisions:
+    for (cycle, index, before, after, upper, lower, stopped), expected_blocks in zip(decisions,
+                                                                                     expected):
         tags = blocks[blocks[:, 2] == index, 1]
         model_upper = model_lower = 0
         for tag in tags:
@@ -72,9 +82,9 @@ def main():
             model_upper + model_lower, 1)
         worst = max(worst, error)
         imbalance = (model_upper - model_lower) / max(model_upper + model_lower, 1)
-        print("check: step %d, centre %d to %d%s, upper %d lower %d, model %d %d, imbalance %+.4f"
-              % (index, before, after, " stopped" if stopped else "", upper, lower, model_upper,
-                 model_lower, imbalance), flush=True)
+        print("check: step %d, %d blocks, centre %d to %d%s, upper %d lower %d, model %d %d, "
+              "imbalance %+.4f" % (index, len(tags), before, after, " stopped" if stopped else "",
+                                   upper, lower, model_upper, model_lower, imbalance), flush=True)
         checks.expect(len(tags) == expected_blocks, "step %d integrates %d blocks" % (index, len(tags)))
         rtl_sign = int(np.sign(upper - lower))
         checks.expect(abs(imbalance) < TIE or rtl_sign == int(np.sign(imbalance)),
@@ -91,7 +101,7 @@ def main():
         path = [0]
         for cycle, index, before, after, upper, lower, stopped in run:
             checks.expect(before == rule.centre, "step %d starts at bin %d" % (index, rule.centre))
-            rule.upper, rule.lower, rule.count = int(upper), int(lower), expected_blocks
+            rule.upper, rule.lower, rule.count = int(upper), int(lower), rule.blocks
             rule.decide()
             checks.expect(after == rule.centre and bool(stopped) == rule.done,
                           "step %d leaves bin %d%s as the rule does"

@@ -9,12 +9,14 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
+import reference  # noqa: E402
 
 BLOCKS_LOG2 = 5
 SNR_DB = 6.3
 DUTY = 0.87
 WARM_BEATS = 8
 GAP_BEATS = 40
+SETTLE_DECISIONS = 6
 
 # Dispersion each size reaches, the product's at P = 128
 CD_PS_NM = {16: 200.0, 32: 400.0, 128: 2400.0}
@@ -42,9 +44,11 @@ def carrier_bins(offset_hz, symbols_per_beat, symbol_rate):
 
 
 def search_beats(offset_hz, symbols_per_beat):
-    """Beats for the steps to the carrier and four more, at full integration."""
+    """Beats for the walk to the carrier and four steps more, then six settling decisions."""
     steps = abs(carrier_bins(offset_hz, symbols_per_beat, 64e9)) + 4
-    return int(steps * (2 ** BLOCKS_LOG2 + 16) / DUTY)
+    rule = reference.BandCentring
+    settle = 2 ** min(BLOCKS_LOG2 + rule.SETTLE_SHIFT, rule.MOST_BLOCKS_LOG2)
+    return int((steps * (2 ** BLOCKS_LOG2 + 16) + SETTLE_DECISIONS * (settle + 16)) / DUTY)
 
 
 def segment(offset_hz, beats, symbols_per_beat, seed):
