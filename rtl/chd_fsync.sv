@@ -288,6 +288,7 @@ module chd_fsync
         .step          (step),
         .symbol_a0     (symbol_a0[pol]),
         .late_a0       (late_a0[pol]),
+        .flag_a0       (marginal_a0[pol]),
         .beat_a0       (beat_a0),
         .tracked_a0    (tracked_a0),
         .start_a0      (start_a0),

@@ -16,6 +16,7 @@ module chd_fsync_slip
     input  logic                              step,
     input  symbol_t [SymbolsPerBeat-1:0]      symbol_a0,
     input  logic    [SymbolsPerBeat-1:0]      late_a0,
+    input  logic    [SymbolsPerBeat-1:0]      flag_a0,
     input  logic    [     BeatWidth-1:0]      beat_a0,
     input  logic                              tracked_a0,
     input  logic                              start_a0,
@@ -36,15 +37,15 @@ module chd_fsync_slip
   localparam int RingWidth = $clog2(RingSlots);
   localparam int SlotShift = $clog2(SlotSymbols);
   localparam int LaneLast = (P > SlotSymbols) ? SlotSymbols : P;
+  localparam int PilotReach = 7;
   localparam int ReadDepth = 2;
   localparam int DecideDepth = ReadDepth + 2 * Steps + 2;
 
   // Change penalties in soft-value units, where a clean QPSK pilot scores 1,024.
-  // The slip penalty keeps false changes below 1.4e-9 per slot at the QPSK bit
-  // error rate of 2e-2. A change in a pilot interval that carrier recovery
-  // flagged as marginal costs little, because the flag is evidence of a slip.
+  // A flag stands for one quarter turn, so the second quarter of a half turn
+  // costs the slip penalty even where the slot is flagged.
   localparam int SlipPenalty = 1152;
-  localparam int MarginalPenalty = 64;
+  localparam int MarginalPenalty = 32;
 
   typedef logic signed [SoftWidth-1:0] soft_t;
   typedef logic signed [SoftWidth+1:0] part_t;
@@ -65,6 +66,7 @@ module chd_fsync_slip
   logic [3:1][SlotLanes-1:0] lane_training_q;
   logic [4:1][SlotLanes-1:0] flag_valid_q;
   logic [4:1][SlotLanes-1:0] flag_q;
+  logic [4:1][SlotLanes-1:0] early_q;
   ring_index_t [4:1][SlotLanes-1:0] lane_slot_q;
   logic [4:1] start_q;
   soft_t [SlotLanes-1:0] value_u_q;
@@ -162,6 +164,7 @@ module chd_fsync_slip
       lane_training_q <= '0;
       flag_valid_q <= '0;
       flag_q <= '0;
+      early_q <= '0;
       lane_slot_q <= '0;
       start_q <= '0;
     end else if (clear) begin
@@ -169,6 +172,7 @@ module chd_fsync_slip
       lane_training_q <= '0;
       flag_valid_q <= '0;
       flag_q <= '0;
+      early_q <= '0;
       lane_slot_q <= '0;
       start_q <= '0;
     end else if (step) begin
@@ -185,6 +189,8 @@ module chd_fsync_slip
         end
         flag_valid_q[1][lane] <= tracked_a0;
         flag_q[1][lane] <= late_a0[lane*SlotSymbols+LaneLast-1];
+        early_q[1][lane] <= (position % SlotSymbols == 0)
+            && (|flag_a0[lane*SlotSymbols%P+:PilotReach+1]);
         lane_slot_q[1][lane] <= RingWidth'(position >> SlotShift);
       end
       start_q[1] <= start_a0;
@@ -192,6 +198,7 @@ module chd_fsync_slip
       lane_training_q[3:2] <= lane_training_q[2:1];
       flag_valid_q[4:2] <= flag_valid_q[3:1];
       flag_q[4:2] <= flag_q[3:1];
+      early_q[4:2] <= early_q[3:1];
       lane_slot_q[4:2] <= lane_slot_q[3:1];
       start_q[4:2] <= start_q[3:1];
     end
@@ -272,6 +279,13 @@ module chd_fsync_slip
           if (count < 4'(Window)) count = count + 4'd1;
         end
       end
+
+      // Flag the slot before a pilot whose sub-block may hold the slip
+      for (int lane = 0; lane < SlotLanes; lane++) begin
+        if (flag_valid_q[4][lane] && early_q[4][lane] && !(start_q[4] && lane == 0)) begin
+          ring_flag_q[lane_slot_q[4][lane]-1'b1] <= 1'b1;
+        end
+      end
       written_q <= count;
     end
   end
@@ -329,7 +343,7 @@ module chd_fsync_slip
             down = metric_q[trellis_step-1][lane][(state+3)%4];
             here = metric_q[trellis_step-1][lane][state];
             across = metric_q[trellis_step-1][lane][(state+2)%4];
-            stay_margin = here - across + (cost <<< 1);
+            stay_margin = here - across + cost + PathWidth'(SlipPenalty);
             high_q[trellis_step][lane][state] <= (up >= down) ? up : down;
             high_up_q[trellis_step][lane][state] <= up >= down;
             slot_score_q[trellis_step][lane][state] <= score(
@@ -366,9 +380,9 @@ module chd_fsync_slip
             path_t high_sum;
             here = PathWidth'(slot_score_q[trellis_step][lane][state]);
             margin = even_q[trellis_step][lane][state] - high_q[trellis_step][lane][state]
-                + (far_q[trellis_step][lane][state] ? -cost : cost);
+                + (far_q[trellis_step][lane][state] ? -PathWidth'(SlipPenalty) : cost);
             even_sum = here + even_q[trellis_step][lane][state]
-                - (far_q[trellis_step][lane][state] ? cost <<< 1 : '0);
+                - (far_q[trellis_step][lane][state] ? cost + PathWidth'(SlipPenalty) : '0);
             high_sum = here + high_q[trellis_step][lane][state] - cost;
             metric_q[trellis_step][lane][state] <= (margin >= 0) ? even_sum : high_sum;
           end
@@ -390,7 +404,7 @@ module chd_fsync_slip
           logic  keep_even;
           far = far_q[Steps+1][lane][current];
           margin = even_q[Steps+1][lane][current] - high_q[Steps+1][lane][current]
-              + (far ? -cost : cost);
+              + (far ? -PathWidth'(SlipPenalty) : cost);
           keep_even = far ? margin > 0 : margin >= 0;
           if (keep_even) next_q[lane][current] <= 2'(current) + (far ? 2'd2 : 2'd0);
           else if (high_up_q[Steps+1][lane][current]) next_q[lane][current] <= 2'(current) + 2'd1;

@@ -158,12 +158,18 @@ def score(u, v, offset):
 
 
 SLIP_PENALTY = 1152
-MARGINAL_PENALTY = 64
+MARGINAL_PENALTY = 32
 PILOT_REACH = 7
 
 
 def penalty(flag):
     return MARGINAL_PENALTY if flag else SLIP_PENALTY
+
+
+def half_turn(cost):
+    """Cost of a half turn. A flag stands for one quarter-turn slip, so the second quarter
+    turn costs the full slip penalty."""
+    return cost + SLIP_PENALTY
 
 
 def select(metric, state, cost):
@@ -172,7 +178,7 @@ def select(metric, state, cost):
     down = metric[(state + 3) % 4]
     here = metric[state]
     across = metric[(state + 2) % 4]
-    far = here - across + 2 * cost < 0
+    far = here - across + half_turn(cost) < 0
     return max(up, down), up >= down, across if far else here, far
 
 
@@ -185,21 +191,30 @@ def next_offset(u, v, flags, slot, current):
         for state in range(4):
             high, _, even, far = select(metric, state, cost)
             here = score(u[slot + k], v[slot + k], state)
-            margin = even - high + (-cost if far else cost)
-            new.append(here + even - (2 * cost if far else 0) if margin >= 0 else here + high - cost)
+            kept = even - half_turn(cost) if far else even
+            margin = kept - high + cost
+            new.append(here + kept if margin >= 0 else here + high - cost)
         metric = new
     cost = penalty(flags[slot - 1] if slot >= 1 else False)
     high, high_up, even, far = select(metric, current, cost)
-    margin = even - high + (-cost if far else cost)
+    kept = even - half_turn(cost) if far else even
+    margin = kept - high + cost
     if (margin > 0) if far else (margin >= 0):
         return (current + 2) % 4 if far else current
     return (current + 1) % 4 if high_up else (current + 3) % 4
 
 
 def marginal_slots(marginal):
-    """Slots whose pilot interval holds a marginal flag after its pilot."""
+    """Slots whose pilot interval holds a marginal flag, and the slots before a pilot that
+    has a flag within PILOT_REACH symbols after it, because a sub-block holding the pilot
+    may carry a slip on either side of it."""
+    marginal = np.asarray(marginal, dtype=bool)
     late = late_marks(marginal)
-    return late[SLOT - 1::SLOT].copy()
+    flagged = late[SLOT - 1::SLOT].copy()
+    for slot in range(len(flagged)):
+        pilot = (slot + 1) * SLOT
+        flagged[slot] |= bool(marginal[pilot:pilot + PILOT_REACH + 1].any())
+    return flagged
 
 
 def late_marks(marginal):
