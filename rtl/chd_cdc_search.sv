@@ -29,7 +29,7 @@ module chd_cdc_search
   localparam int Span = Points / 16;
   localparam int BlockWidth = 24;
   localparam int SumWidth = BlockWidth + 7;
-  localparam int SettleShift = 4;
+  localparam int SettleShift = (PointsLog2 > 8) ? PointsLog2 - 5 : 3;
   localparam int MostBlocksLog2 = 10;
   localparam int CountWidth = MostBlocksLog2 + 1;
   localparam int HalfBinShift = FreqWidth - PointsLog2;
@@ -56,7 +56,8 @@ module chd_cdc_search
   logic [CountWidth-1:0] summed_q;
   logic entering;
 
-  // Integrate longer while settling
+  // Integrate longer while settling. The spread of the imbalance grows with the window
+  // width, and the small sizes must resolve a quarter of their wider bin.
   assign settle_log2 = (4'(blocks_log2) + 4'(SettleShift) > 4'(MostBlocksLog2)) ?
       4'(MostBlocksLog2) : 4'(blocks_log2) + 4'(SettleShift);
   assign entering = (state_q == SearchIntegrate) && (entered_q != blocks_q);

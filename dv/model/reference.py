@@ -120,9 +120,9 @@ class BandCentring:
     toward the stronger window with a longer integration near the stop, and the handover to
     chd_foe's frequency."""
 
-    # Blocks of a settling decision, 2^SETTLE_SHIFT times the programmed number, at most
-    # 2^MOST_BLOCKS_LOG2
-    SETTLE_SHIFT = 4
+    # Blocks of a settling decision, max(8, N/32) times the programmed number and at most
+    # 2^MOST_BLOCKS_LOG2. The spread of the imbalance grows with the window's width, and the
+    # small sizes must resolve a quarter of their wider bin.
     MOST_BLOCKS_LOG2 = 10
 
     def __init__(self, samples, blocks_log2=5):
@@ -130,16 +130,18 @@ class BandCentring:
         self.log2 = int(math.log2(self.points))
         self.span = self.points // 16
         self.blocks_log2 = blocks_log2
+        self.settle_shift = max(3, self.log2 - 5)
         self.path = []
         self.centre = 0
         self.restart()
 
+    def settle_blocks(self):
+        return 2 ** min(self.blocks_log2 + self.settle_shift, self.MOST_BLOCKS_LOG2)
+
     @property
     def blocks(self):
         """Blocks of the next decision."""
-        if self.settling:
-            return 2 ** min(self.blocks_log2 + self.SETTLE_SHIFT, self.MOST_BLOCKS_LOG2)
-        return 2 ** self.blocks_log2
+        return self.settle_blocks() if self.settling else 2 ** self.blocks_log2
 
     def restart(self):
         self.centre = 0
@@ -183,7 +185,7 @@ class BandCentring:
 
     def decide(self):
         """One decision. The walk steps toward the stronger window while the sign holds. Its
-        first sign change or zero starts the settling walk on 2^SETTLE_SHIFT times as many blocks,
+        first sign change or zero starts the settling walk on max(8, N/32) times as many blocks,
         which stops on its own sign change at the bin of the smaller imbalance."""
         imbalance = self.upper - self.lower
         sign = int(np.sign(imbalance))

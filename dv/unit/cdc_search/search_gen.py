@@ -46,8 +46,7 @@ def carrier_bins(offset_hz, symbols_per_beat, symbol_rate):
 def search_beats(offset_hz, symbols_per_beat):
     """Beats for the walk to the carrier and four steps more, then six settling decisions."""
     steps = abs(carrier_bins(offset_hz, symbols_per_beat, 64e9)) + 4
-    rule = reference.BandCentring
-    settle = 2 ** min(BLOCKS_LOG2 + rule.SETTLE_SHIFT, rule.MOST_BLOCKS_LOG2)
+    settle = reference.BandCentring(2 * symbols_per_beat, BLOCKS_LOG2).settle_blocks()
     return int((steps * (2 ** BLOCKS_LOG2 + 16) + SETTLE_DECISIONS * (settle + 16)) / DUTY)
 
 

@@ -140,6 +140,7 @@ module tb #(
   int centre_search_edge;
   int centre_file;
   int centre_last = 0;
+  logic done_last = 1'b0;
   freq_t foe_cdc_freq = '0;
 
   logic [8*Samples-1:0] lane_word[Lanes];
@@ -238,13 +239,16 @@ module tb #(
     end
   end
 
-  // Log every move of the centre
+  // Log every move of the centre and the stop of the search
   always @(posedge clk) begin
-    if (rst_n && (int'($signed(cdc_ctl_status.centre)) != centre_last)) begin
+    if (rst_n && (int'($signed(cdc_ctl_status.centre)) != centre_last
+        || cdc_ctl_status.centre_done != done_last)) begin
       centre_last = int'($signed(cdc_ctl_status.centre));
+      done_last = cdc_ctl_status.centre_done;
       $fdisplay(centre_file, "%0d %0d %0d %0d %0d", cycle, edges, centre_last,
                 cdc_ctl_status.centre_done, ctl_cdc_ctrl.centre_search);
-      $display("tb: centre at bin %0d after %0d band edges", centre_last, edges);
+      $display("tb: centre at bin %0d after %0d band edges%s", centre_last, edges,
+               cdc_ctl_status.centre_done ? ", search stopped" : "");
     end
   end
 
