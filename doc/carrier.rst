@@ -419,21 +419,51 @@ For each beat:
 read as the nearest one, so a real step of that size shows as a π/2 slip,
 which chd_fsync corrects.
 
-A decision with ``|d_b| ≥ 6,144`` (3π/16, within π/16 of the ambiguity) is
-marginal, and sub-block ``b`` is flagged on ``cpr_fsync_marginal``. The flag
-of sub-block 0 of a restarted beat is cleared, because its difference is taken
-against zero. The flag travels with the first symbol of its sub-block through
-the output CORDIC, so it leaves with the beat's symbols. chd_fsync uses the
-flags to weigh and locate quadrant changes (Frame synchronizer, section
-Marginal flags).
+The 32-symbol window spreads an abrupt phase step over the sub-blocks whose
+windows straddle it, so no single difference shows its size. The marginal
+flag therefore looks at the sums of neighbouring differences,
+``s_b = |d_(b-1) + d_b|``, where ``d_(-1)`` is the last difference of the
+previous beat. Pair ``b`` is a peak when
 
-The 32-symbol window spreads an abrupt phase step over four sub-blocks, so
-the differences of a step just beyond π/4 usually stay below the limit, and
-the slip that it causes is then not flagged. In ``cpr_marginal`` (P = 16,
-16 dB), 21 steps of 0.21π to 0.29π caused 25 quadrant slips over both
-polarizations, of which 9 were flagged, and none of the 14 slips caused by
-steps of 0.266π or more was flagged. chd_fsync locates an unflagged change at
-the next pilot. The phase slope of the beat is
+* ``s_b ≥ 3,584`` (7π/64),
+* ``s_b ≥ s_(b-1)``, where ``s_(-1)`` is the last pair of the previous beat,
+* and ``s_b > s_(b+1)``, where the last pair of a beat has no right
+  neighbour, because the next beat's differences are not yet formed.
+
+A peak flags sub-block ``b - 1`` when ``b > 0`` and ``|d_(b-1)| > |d_b|``,
+and sub-block ``b`` otherwise, and the flag is raised on
+``cpr_fsync_marginal``. In a restarted beat ``d_0`` counts as zero in the
+pairs and ``s_(-1)`` and ``d_(-1)`` as zero, because the first difference is
+taken against zero. The pair sums and the compare of neighbouring ``|d_b|``
+are registered in the stage after the differences, and the peaks and flags
+in the next, so the flag keeps the latency of the unwrap (at ``P = 16``,
+with one prefix level, the flags go straight to the output register). The
+flag travels with the first symbol of its sub-block through the output
+CORDIC, so it leaves with the beat's symbols. chd_fsync uses the flags to
+weigh and locate quadrant changes (Frame synchronizer, section Marginal
+flags).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Marginal flags
+   * - ``cpr_marginal`` (``P = 16``, 16 dB, 21 steps of 0.21π to 0.29π on
+       both polarizations)
+     - every one of the 42 steps flagged, 22 in the sub-block that holds the
+       step and 20 in the next one, 13 other flags
+   * - ``cpr_marginal_p128``
+     - every one of the 42 steps flagged, 23 in the sub-block that holds the
+       step and 19 in the next one, 4 other flags
+   * - ``cpr_marginal_noise`` (``P = 16``, 6.3 dB, no step)
+     - 15 flags in 9,396 sub-blocks, 1.6×10\ :sup:`-3` per sub-block
+   * - ``cpr_marginal_noise_p128``
+     - 206 flags in 75,232 sub-blocks, 2.7×10\ :sup:`-3` per sub-block
+
+A step is flagged in the next sub-block when it lies in the second half of
+the sub-block that holds it, because the window of a sub-block is centred on
+it. chd_fsync then starts its correction up to 15 symbols after the step.
+The phase slope of the beat is
 ``sat_16((D_X + D_Y) >>> 1)``, where ``D_X`` and ``D_Y`` are the
 ``D_(P/8-1)`` of the two polarizations.
 
@@ -539,8 +569,9 @@ Errors and limits
      - ``cpr_foe_slope`` saturates at ±32,767
    * - phase step above π/4 between sub-blocks
      - unwrapped as a π/2 slip
-   * - wrapped step of 3π/16 or more between sub-blocks
-     - sub-block flagged as marginal
+   * - sum of two neighbouring wrapped steps of 7π/64 or more, larger than
+       its neighbours' sums
+     - sub-block of the larger step flagged as marginal
    * - corrected coordinate beyond 12 bits
      - saturates
 
@@ -601,11 +632,15 @@ this page.
    * - ``cpr``
      - QPSK output, marginal flags and slopes against the model with 500 kHz
        combined linewidth at 64 GBd, phase continuity over a long run,
-       ``loop_reset`` and soft reset in traffic. At 16 dB the run raises only
-       one marginal flag, so the flag path is checked on few events
+       ``loop_reset`` and soft reset in traffic
    * - ``cpr_marginal``, ``cpr_marginal_p128``
      - QPSK at 16 dB with 21 carrier phase steps of 0.21π to 0.29π, output and
-       marginal flags against the model, and at least 10 flagged sub-blocks
+       marginal flags against the model, and every step flagged in the
+       sub-block that holds it or the next one
+   * - ``cpr_marginal_noise``, ``cpr_marginal_noise_p128``
+     - QPSK at 6.3 dB with no step, output and marginal flags against the
+       model, and at most 1/256 flags per sub-block, the rate that the frame
+       synchronizer's burst tests assume
    * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
        ``cpr_loop_qam_p32``
      - the same runs at P = 32

@@ -25,12 +25,18 @@ module chd_cpr_unwrap #(
   typedef logic signed [EstimateWidth-1:0] estimate_t;
   typedef logic signed [AdvanceWidth-1:0] advance_t;
   typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic [EstimateWidth-1:0] size_t;
+  typedef logic signed [EstimateWidth:0] pair_t;
+  typedef logic [EstimateWidth:0] pair_size_t;
 
   localparam phase_t RoundHalf = phase_t'(1 << (PhaseWidth - RotationWidth - 1));
 
-  // Flag a wrapped difference of 3*pi/16 (33.75 degrees) or more, within pi/16
-  // of the quarter-turn ambiguity, as a marginal unwrap decision
-  localparam int MarginLimit = 3 << (EstimateWidth - 3);
+  // A step near the quarter-turn ambiguity is spread over the sub-blocks whose
+  // windows straddle it. Flag the pair of wrapped differences whose sum is the
+  // largest of its neighbours' and at least 7*pi/64 (19.7 degrees), at the
+  // sub-block of the larger difference of the pair.
+  localparam int PairLimit = 7 << (EstimateWidth - 5);
+  localparam int PairWidth = EstimateWidth + 1;
 
   // A loop reset restarts the unwrap at the next beat to reach the differences
   logic restart_pending_q;
@@ -55,7 +61,7 @@ module chd_cpr_unwrap #(
   advance_t [Levels:0][Blocks-1:0] prefix_q;
   logic [Levels:0] valid_q;
   logic [Levels:0] restart_q;
-  logic [Levels:0][Blocks-1:0] marginal_q;
+  size_t [Blocks-1:0] size_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,14 +88,125 @@ module chd_cpr_unwrap #(
 
     always_ff @(posedge clk) begin
       prefix_q[0][b] <= advance_t'(difference);
-      marginal_q[0][b] <= (b != 0 || !restart)
-          && (difference >= estimate_t'(MarginLimit) || difference <= -estimate_t'(MarginLimit));
+    end
+
+    // Take the size, zero for a restarted first block
+    always_ff @(posedge clk) begin
+      if (estimate_valid) begin
+        size_q[b] <= (b == 0 && restart) ? '0
+            : difference[EstimateWidth-1] ? size_t'(-difference) : size_t'(difference);
+      end
+    end
+  end
+
+  // Sum neighbouring differences
+  pair_t last_difference_q;
+  pair_size_t [Blocks-1:0] pair_size_q;
+  logic [Blocks-1:0] earlier_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_difference_q <= '0;
+    end else if (flush) begin
+      last_difference_q <= '0;
+    end else if (valid_q[0]) begin
+      last_difference_q <= pair_t'(prefix_q[0][Blocks-1]);
+    end
+  end
+
+  for (genvar b = 0; b < Blocks; b++) begin : g_pair
+    pair_t current;
+    pair_t preceding;
+    pair_t sum;
+    pair_t negated;
+
+    if (b == 0) begin : g_first
+      assign current   = restart_q[0] ? '0 : pair_t'(prefix_q[0][0]);
+      assign preceding = restart_q[0] ? '0 : last_difference_q;
+    end else if (b == 1) begin : g_second
+      assign current   = pair_t'(prefix_q[0][1]);
+      assign preceding = restart_q[0] ? '0 : pair_t'(prefix_q[0][0]);
+    end else begin : g_next
+      assign current   = pair_t'(prefix_q[0][b]);
+      assign preceding = pair_t'(prefix_q[0][b-1]);
+    end
+
+    assign sum = current + preceding;
+    assign negated = -current - preceding;
+
+    always_ff @(posedge clk) begin
+      if (valid_q[0]) begin
+        pair_size_q[b] <= pair_size_t'(sum[PairWidth-1] ? negated : sum);
+        earlier_q[b]   <= (b != 0) && (size_q[(b+Blocks-1)%Blocks] > size_q[b]);
+      end
+    end
+  end
+
+  // Keep the last pair of the previous beat
+  pair_size_t last_pair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pair_q <= '0;
+    end else if (flush) begin
+      last_pair_q <= '0;
+    end else if (valid_q[1]) begin
+      last_pair_q <= pair_size_q[Blocks-1];
+    end
+  end
+
+  // Find peaks. The last pair has no right neighbour inside the beat.
+  logic [Blocks-1:0] peak;
+  logic [Blocks-1:0] flag;
+
+  for (genvar b = 0; b < Blocks; b++) begin : g_peak
+    pair_size_t left;
+    pair_size_t right;
+
+    if (b == 0) begin : g_first
+      assign left = restart_q[1] ? '0 : last_pair_q;
+    end else begin : g_left
+      assign left = pair_size_q[b-1];
+    end
+
+    if (b == Blocks - 1) begin : g_last
+      assign right = '0;
+    end else begin : g_right
+      assign right = pair_size_q[b+1];
+    end
+
+    assign peak[b] = (pair_size_q[b] >= pair_size_t'(PairLimit)) && (pair_size_q[b] >= left)
+        && (pair_size_q[b] > right);
+  end
+
+  // Place each flag at the larger difference
+  for (genvar b = 0; b < Blocks; b++) begin : g_flag
+    if (b == Blocks - 1) begin : g_last
+      assign flag[b] = peak[b] && !earlier_q[b];
+    end else begin : g_next
+      assign flag[b] = (peak[b] && !earlier_q[b]) || (peak[b+1] && earlier_q[b+1]);
     end
   end
 
   // Carry the marginal flags
-  always_ff @(posedge clk) begin
-    marginal_q[Levels:1] <= marginal_q[Levels-1:0];
+  logic [Blocks-1:0] marginal_flag;
+
+  if (Levels == 1) begin : g_direct
+    assign marginal_flag = flag;
+  end else begin : g_carry
+    logic [Levels:2][Blocks-1:0] marginal_q;
+
+    always_ff @(posedge clk) begin
+      marginal_q[2] <= flag;
+    end
+
+    for (genvar level = 3; level <= Levels; level++) begin : g_level
+      always_ff @(posedge clk) begin
+        marginal_q[level] <= marginal_q[level-1];
+      end
+    end
+
+    assign marginal_flag = marginal_q[Levels];
   end
 
   // Sum the prefixes
@@ -150,7 +267,7 @@ module chd_cpr_unwrap #(
     if (valid_q[Levels]) begin
       for (int b = 0; b < Blocks; b++) begin
         unwrapped[b] <= base + phase_t'(prefix_q[Levels][b]);
-        marginal[b] <= marginal_q[Levels][b];
+        marginal[b] <= marginal_flag[b];
         rotation[b] <= RotationWidth'((base + phase_t'(prefix_q[Levels][b]) + RoundHalf)
             >> (PhaseWidth - RotationWidth));
       end

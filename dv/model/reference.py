@@ -457,7 +457,7 @@ class FrequencyOffset:
 class CarrierPhase:
     """chd_cpr: Viterbi-Viterbi (QPSK) or blind phase search (16QAM), unwrapped."""
 
-    MARGIN_LIMIT = 3 * math.pi / 16
+    PAIR_LIMIT = 7 * math.pi / 64
 
     def __init__(self, symbols, mode="qpsk"):
         self.symbols = symbols
@@ -466,6 +466,8 @@ class CarrierPhase:
         self.previous_tail = np.zeros((2, 12), dtype=complex)
         self.held = None
         self.last_estimate = np.zeros(2)
+        self.last_difference = np.zeros(2)
+        self.last_pair = np.zeros(2)
         self.carry = np.zeros(2)
         self.slope = 0.0
         self.marginal = None
@@ -523,7 +525,19 @@ class CarrierPhase:
         # Unwrap across sub-blocks and beats
         steps = wrap(np.diff(np.concatenate((self.last_estimate[:, None], estimates), axis=1),
                              axis=1), np.pi / 2)
-        self.marginal = np.abs(steps) >= self.MARGIN_LIMIT
+
+        # Flag the pair of steps whose sum is the largest of its neighbours', at the larger step
+        preceding = np.concatenate((self.last_difference[:, None], steps[:, :-1]), axis=1)
+        pair = np.abs(steps + preceding)
+        left = np.concatenate((self.last_pair[:, None], pair[:, :-1]), axis=1)
+        right = np.concatenate((pair[:, 1:], np.zeros((2, 1))), axis=1)
+        peak = (pair >= self.PAIR_LIMIT) & (pair >= left) & (pair > right)
+        earlier = np.concatenate((np.zeros((2, 1), dtype=bool),
+                                  np.abs(steps[:, :-1]) > np.abs(steps[:, 1:])), axis=1)
+        self.marginal = peak & ~earlier
+        self.marginal[:, :-1] |= peak[:, 1:] & earlier[:, 1:]
+        self.last_difference = steps[:, -1]
+        self.last_pair = pair[:, -1]
         cumulative = np.cumsum(steps, axis=1)
         unwrapped = self.carry[:, None] + cumulative
         self.carry = unwrapped[:, -1]

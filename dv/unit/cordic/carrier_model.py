@@ -16,7 +16,7 @@ CPR_OUTPUT = (False, 13, 14, 12, 5, 4, True)
 PHASOR_INPUT = 291
 INNER_LIMIT = 586
 OUTER_LIMIT = 948
-MARGIN_LIMIT = 6144
+PAIR_LIMIT = 3584
 
 
 def wrap(value, bits):
@@ -222,11 +222,33 @@ class CprPol:
         self.tail_x = np.zeros(3, dtype=np.int64)
         self.tail_y = np.zeros(3, dtype=np.int64)
         self.last_estimate = 0
+        self.last_difference = 0
+        self.last_pair = 0
         self.carry = 0
 
     def loop_reset(self):
         self.last_estimate = 0
         self.carry = 0
+
+    def marginal(self, difference, restart):
+        """Flags of the pair of differences whose sum is the largest of its neighbours', at
+        the sub-block of the larger difference. The last pair of a beat has no right
+        neighbour, and a restarted first difference counts as zero."""
+        current = difference.copy()
+        if restart:
+            current[0] = 0
+        preceding = np.concatenate([[0 if restart else self.last_difference], current[:-1]])
+        pair = np.abs(current + preceding)
+        left = np.concatenate([[0 if restart else self.last_pair], pair[:-1]])
+        right = np.concatenate([pair[1:], [0]])
+        peak = (pair >= PAIR_LIMIT) & (pair >= left) & (pair > right)
+        size = np.abs(current)
+        earlier = np.concatenate([[False], size[:-1] > size[1:]])
+        flag = peak & ~earlier
+        flag[:-1] |= peak[1:] & earlier[1:]
+        self.last_difference = int(current[-1])
+        self.last_pair = int(pair[-1])
+        return flag
 
     def push(self, mag, phase, qam, restart=False):
         """Present one beat; returns (symbols, advance) of the released beat or None.
@@ -255,9 +277,8 @@ class CprPol:
                 self.carry = 0
             previous = np.concatenate([[self.last_estimate], estimate[:-1]])
             difference = wrap(estimate - previous, 14)
-            marginal = np.abs(difference) >= MARGIN_LIMIT
-            if restart:
-                marginal[0] = False
+
+            marginal = self.marginal(difference, restart)
             prefix = np.cumsum(difference)
             unwrapped = (self.carry + prefix) & 0xFFFF
             self.carry = int(unwrapped[-1])

@@ -38,7 +38,7 @@ def transmitted(rng, total, qam):
     return points, quadrant
 
 
-def main(qam=False, jumps=()):
+def main(qam=False, jumps=(), snr_db=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -64,7 +64,8 @@ def main(qam=False, jumps=()):
           f"carrier moves {(carrier[-1] - carrier[0]) / (2 * np.pi):+.2f} turns")
     points, quadrant = transmitted(rng, total, qam)
     static = rng.uniform(0, 2 * np.pi, 2)
-    snr_db = QAM_SNR_DB if qam else SNR_DB
+    if snr_db is None:
+        snr_db = QAM_SNR_DB if qam else SNR_DB
     noise_sigma = np.sqrt(np.mean(np.abs(points) ** 2) / (2 * 10 ** (snr_db / 10)))
     received = points * np.exp(1j * (carrier[None, :] + static[:, None]))
     received += noise_sigma * (rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total)))

@@ -1,0 +1,4 @@
+-F ../../../rtl/chd_common.f
+-F ../../../rtl/chd_cpr.f
+../../bind/chd_cpr_chk.sv
+../cpr/tb.sv
