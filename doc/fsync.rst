@@ -210,6 +210,14 @@ carries it can start before the pilot. Slot ``j`` is flagged when its pilot
 interval holds a flag, and each symbol of the interval from the first flag on
 is marked. The training slot (``j = 0``) is treated the same way.
 
+A flag on pilot ``j`` or on one of the seven symbols after it also flags slot
+``j - 1``, without marking any of its symbols. The sub-block that holds a
+pilot, or starts just after it, can carry a slip on either side of the pilot,
+and a slip on the pilot itself turns that pilot, which makes the change fall
+between slots ``j - 1`` and ``j``. A flag in the seven symbols before the pilot
+already flags both slots through the rules above. The slot before the first
+slot decided after lock takes no flag this way.
+
 Offset decision
 ^^^^^^^^^^^^^^^
 
@@ -218,21 +226,22 @@ found at the peak. Slot ``p`` is decided once slots ``p`` to ``p + 7`` are
 known (a window of ``W = 8`` slots). The decision is the first state of the
 best path through a four-state trellis over the window, one state per offset,
 which allows any number of changes inside the window. A path ``r_0 … r_7``
-scores ``Σ s_(p+k)(r_k)`` less a penalty for every change. A change between
-slots ``k`` and ``k + 1`` costs ``T_k`` per quarter turn (a half turn costs
-``2 T_k``), with ``T_k = 64`` when slot ``k`` is flagged and ``T_k = 1,152``
-otherwise. The change from ``c`` to ``r_0`` costs ``T_(p-1)`` in the same way.
+scores ``Σ s_(p+k)(r_k)`` less a penalty for every change. A quarter turn
+between slots ``k`` and ``k + 1`` costs ``T_k``, with ``T_k = 32`` when slot
+``k`` is flagged and ``T_k = 1,152`` otherwise. A half turn costs
+``T_k + 1,152``, because a flag stands for one quarter-turn slip. The change
+from ``c`` to ``r_0`` costs ``T_(p-1)`` in the same way.
 
 The trellis runs backwards from the last slot. With ``F_7(r) = s_(p+7)(r)``,
 each step forms
 
-``F_k(r) = s_(p+k)(r) + max(F_(k+1)(r), F_(k+1)(r ± 1) - T, F_(k+1)(r + 2) - 2 T)``
+``F_k(r) = s_(p+k)(r) + max(F_(k+1)(r), F_(k+1)(r ± 1) - T, F_(k+1)(r + 2) - T - 1,152)``
 
 with ``T = T_(p+k)``, in two stages. The first takes the larger of
 ``F(r + 1)`` and ``F(r - 1)``, and the larger of ``F(r)`` and
-``F(r + 2) - 2 T``. The second compares the two with ``T`` and adds the
+``F(r + 2) - T - 1,152``. The second compares the two with ``T`` and adds the
 slot's score. The next offset is the ``r`` with the largest
-``F_0(r) - T_(p-1) · d(c, r)``, where ``d`` is the circular distance. On a tie
+``F_0(r)`` less the cost of the change from ``c`` to ``r`` at ``T_(p-1)``. On a tie
 the smaller change wins, and ``c + 1`` wins over ``c - 1``. The sums stay
 within 18 bits. The decision is formed for all four values of ``c`` at once,
 and the decisions are applied in slot order, as every slot needs the offset
@@ -241,7 +250,7 @@ decided for the slot before it.
 If the offset of slot ``p`` differs from that of slot ``p - 1``, the slip
 count rises by the circular distance (1, or 2 for a half turn). The change
 takes effect at the first marked symbol of slot ``p - 1``, or at pilot ``p``
-when slot ``p - 1`` is not flagged. Every symbol of slot ``p - 1`` before
+when slot ``p - 1`` holds no marked symbol. Every symbol of slot ``p - 1`` before
 that point keeps the offset of slot ``p - 1``.
 
 The decisions start at the first superframe that begins after lock, with
@@ -260,17 +269,23 @@ change needs the sum over the window to exceed ``T``. With ``T = 1,152`` the
 sum of these probabilities over ``m = 1 … 7`` and both directions is
 1.4×10\ :sup:`-9` per slot. A genuine excursion of ``m`` pilots without flags
 is missed with a probability of 0.995, 0.64, 0.19 and 0.036 for ``m`` = 1 to
-4. With both ends flagged (``T = 64``) a single-pilot excursion is missed with
-a probability of 0.036 and a two-pilot one with 0.003, and a noisy pilot can
+4. With both ends flagged (``T = 32``) a single-pilot excursion is missed with
+a probability of 0.027 and a two-pilot one with 0.0024, and a noisy pilot can
 also turn a single-pilot excursion into the wrong change. These figures are
 computed, not measured.
 
 The unit test ``fsync_false_slip`` (``make test``) runs 40 superframes of
 QPSK at this bit error rate without flags and requires a slip count of zero.
 Its generator also applies a rule that confirms a change at the next pilot to
-the same pilots, which counts 22 false slips there (``P = 16``, seed 1). The
-rate of marginal flags that carrier recovery raises in noise alone has not
-been measured, so the false-slip rate with spurious flags is not known.
+the same pilots, which counts 22 false slips there (``P = 16``, seed 1).
+
+Carrier recovery raises about 1.6×10\ :sup:`-3` spurious flags per sub-block
+at this SNR (``cpr_marginal_noise``). A flag near a pilot flags the slots on
+both sides of it, so a single spurious flag there lets a pilot that reads a
+quarter turn off by more than ``2 T`` become a false single-pilot excursion,
+which counts two slips. ``fsync_false_slip_flags`` runs the link of
+``fsync_false_slip`` with spurious flags at that rate and requires no slip. It
+fails and is listed as a known issue (see the results below).
 
 A real slip between pilots ``p - 1`` and ``p`` with a flag in its interval is
 corrected from that flag, so only the symbols between the slip and the flag
@@ -455,6 +470,9 @@ beat with it, together with the status at the end of the run.
        more than 128
    * - ``fsync_burst_count``
      - the run of ``fsync_burst``, which must also count every injected slip
+   * - ``fsync_false_slip_flags``
+     - the run of ``fsync_false_slip`` with spurious flags on one sub-block in
+       625, the rate of ``cpr_marginal_noise``, which must count no slip
 
 The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
 
@@ -467,26 +485,39 @@ The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
      - Most corrupted data symbols per slip
    * - ``fsync_burst``
      - 82
-     - 80
-     - 53
+     - 82
+     - 19
    * - ``fsync_burst_p32``
      - 82
-     - 80
+     - 82
      - 41
    * - ``fsync_burst_p128``
      - 82
-     - 84
+     - 86
      - 70
+   * - ``fsync_false_slip_flags``
+     - 0
+     - 2
+     - 3 in all, with no slip injected
 
-The design and the model agree on every symbol and count. The counts differ
-from the injected slips because a few single-pilot excursions are missed or
-read as a half turn and back, as the error rates above predict, and at
-``P = 128`` one three-pilot excursion is read as a half turn and back.
-``fsync_burst_count`` therefore fails and is listed as a known issue.
+In ``fsync_false_slip_flags`` a spurious flag three symbols before a pilot
+flags the slots on both sides of it, and that pilot reads a quarter turn off
+by 160, more than ``2 T = 64``, so one output counts a false single-pilot
+excursion. The rule before this flag placement would have counted it too,
+but carrier recovery now raises more spurious flags than it did.
+
+The design and the model agree on every symbol and count. At ``P = 128`` the
+count exceeds the injected slips because noisy pilots inside excursions
+whose ends are flagged split them into extra changes. The tests differ only
+in their seed, which sets the position of the sub-block grid and the noise.
+With other seeds the model also counts a few slips more or fewer at
+``P = 16``, so ``fsync_burst_count`` passes on its seed but does not show
+that every slip is always counted.
 
 The flags in these tests are placed by the test at every slip. Carrier
-recovery flags only some of the slips that abrupt phase steps cause
-(Carrier recovery, section Unwrapping), and its flag rate under phase-noise
-bursts at this SNR has not been measured. An excursion without flags is
-detected only as the unflagged error rates above state, so a burst over one
-or two pilots through the whole chain is likely to be missed.
+recovery now flags every abrupt step of ``cpr_marginal`` in the sub-block
+that holds it or the next one (Carrier recovery, section Unwrapping), but
+its flag rate under phase-noise bursts at this SNR has not been measured. An
+excursion without flags is detected only as the unflagged error rates above
+state, so a burst over one or two pilots that carrier recovery does not flag
+is likely to be missed.

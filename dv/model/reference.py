@@ -627,7 +627,7 @@ class FrameSync:
             self.next_output = by_word[0][1] + 2 * framing.SUPERFRAME
 
     SLIP_PENALTY = 1.125
-    MARGINAL_PENALTY = 1.0 / 16
+    MARGINAL_PENALTY = 1.0 / 32
     PILOT_REACH = 7
 
     @staticmethod
@@ -652,10 +652,15 @@ class FrameSync:
         window holds the eight slots' scores per offset, flagged[k] the interval that ends at slot k."""
         distance = np.array([[min((a - b) % 4, (b - a) % 4) for b in range(4)] for a in range(4)])
         costs = scale * np.where(flagged, FrameSync.MARGINAL_PENALTY, FrameSync.SLIP_PENALTY)
+
+        # A flag stands for one quarter turn, so a half turn pays the slip penalty once
+        def change(cost):
+            return np.where(distance == 2, cost + scale * FrameSync.SLIP_PENALTY, cost * distance)
+
         metric = window[-1].astype(float)
         for k in range(len(window) - 2, -1, -1):
-            metric = window[k] + np.max(metric[None, :] - costs[k + 1] * distance, axis=1)
-        total = metric - costs[0] * distance[current]
+            metric = window[k] + np.max(metric[None, :] - change(costs[k + 1]), axis=1)
+        total = metric - change(costs[0])[current]
         return int(np.argmax(total)) if total.max() > total[current] else current
 
     def scores(self, symbols, quadrants):
@@ -675,9 +680,16 @@ class FrameSync:
             lead = 64 if base >= 64 else 0
             flags = np.array(self.flags[pol][base - lead:base + framing.SUPERFRAME + 9 * 64], dtype=bool)
             late = self.late_marks(flags)
-            previous_flag = bool(late[lead - 1]) if lead else False
+            raw = flags[lead:]
+
+            # A flag on a pilot or up to PILOT_REACH symbols after it also flags the slot
+            # before the pilot, because the sub-block that holds the pilot may carry the slip
+            # on either side of it
+            early = [bool(raw[64 * slot:64 * slot + self.PILOT_REACH + 1].any())
+                     for slot in range(len(raw) // 64 + 1)]
+            previous_flag = bool(late[lead - 1] or early[0]) if lead else False
             late = late[lead:]
-            slot_flags = late[63::64]
+            slot_flags = late[63::64] | np.array(early[1:len(late[63::64]) + 1], dtype=bool)
             slot_scores = []
             for slot in range(128 + 9):
                 index = 64 * slot
