@@ -16,7 +16,7 @@ SYNTH_HIERARCHY ?= flat
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
-	mutants-draw coverage formal synth gate gate-top pnr perf clean
+	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep clean
 
 all: lint test elab
 
@@ -57,6 +57,14 @@ elab:
 	@for size in $(LINT_SIZES); do \
 	  echo "elab: SymbolsPerBeat=$$size"; \
 	  $(ELAB_CHECK)$$size; \
+	done
+
+# Centre search of the reference model over 40 seeds at each size and offset
+SWEEP_SIZES ?= 16 32 128
+
+centre-sweep:
+	@for size in $(SWEEP_SIZES); do \
+	  (cd dv/unit/cdc_search && $(PYTHON) search_sweep.py --symbols-per-beat $$size) | grep -v "^gen:"; \
 	done
 
 # Deliberate test bugs, each applied to a copy of the tree

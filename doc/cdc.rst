@@ -119,7 +119,8 @@ Registers
      - Band centring on (see Band centring)
    * - ``centre_blocks_log2``
      - frozen set
-     - Blocks integrated per search step, ``K = 2^centre_blocks_log2``
+     - Blocks integrated per decision of the fast walk of the centre search,
+       ``K = 2^centre_blocks_log2``
 
 Datapath
 --------
@@ -380,30 +381,84 @@ For every bin of a window and each polarization the forward transform output
 ``x = floor(X / 16)`` for the real and imaginary parts, and
 ``x_re² + x_im²`` is added over both polarizations. A block's window sum is
 the sum over the window's bins, divided by ``2^(L - 3)`` and rounded down.
-The search adds the window sums of ``K`` blocks into ``U`` (upper) and ``D``
-(lower), each 31 bits wide, and then decides:
+The search adds the window sums of the blocks of one decision into ``U``
+(upper) and ``D`` (lower), each 31 bits wide, and takes the imbalance
+``U - D``. It runs in two walks with the same stepping rule, a fast walk on
+``K`` blocks per decision and a settling walk on
+``K_s = 2^min(c + g, 10)`` blocks, where ``c`` is ``centre_blocks_log2`` and
+``g = max(3, L - 5)``. At the reset value ``c = 5`` that is 256 blocks at
+``P = 16`` and 32 and 512 at ``P = 128``:
 
-* The imbalance is ``U - D``. If it is zero, the search stops.
-* On the first decision of a search, or while the imbalance keeps the sign of
+* The search stops at once on a zero imbalance in the first decision of the
+  fast walk or in any decision of the settling walk.
+* On the first decision of a walk, or while the imbalance keeps the sign of
   the previous decision, the centre steps one bin toward the stronger window
-  (up when ``U > D``) and the next ``K`` blocks are integrated.
-* When the sign has changed, the search stops. It first steps once more toward
-  the stronger window, back to the previous centre, if the previous decision's
-  ``|U - D|`` was smaller than the present one, so the centre ends on the
-  better of the two bins.
+  (up when ``U > D``) and the next decision follows.
+* When the sign changes in the fast walk, or the imbalance is zero there, the
+  centre stays and the settling walk starts from it with its own first
+  decision.
+* When the sign changes in the settling walk, the search stops. It first
+  steps once more toward the stronger window, back to the previous centre, if
+  the previous decision's ``|U - D|`` was smaller than the present one, so the
+  centre ends on the better of the two bins.
 * A step that would leave the centre range is not taken, and the search stops.
+
+The settling walk is needed because one bin from the carrier the imbalance of
+``K`` blocks is about as large as its own spread at the QPSK threshold SNR.
+At ``P = 128`` and 6.3 dB Es/N0 the fast walk alone stopped one bin short of
+a carrier at -10 bins. The spread grows with the square root of the window
+width while the change per bin does not, so ``K_s`` grows with ``N`` above
+``P = 32``. The smaller sizes have wider bins and must place a carrier a
+quarter of a bin from the nearest one (±1.25 bins at ``P = 16``), which the
+floor of eight times ``K`` covers. The fast walk keeps the far steps short.
 
 Every rising edge of ``centre_search`` restarts the search from centre 0 with
 its first decision, so a return from loss of signal with the opposite offset
 takes no more steps than a cold start. ``centre_done`` is high from the stop
 until the next rising edge. While ``centre_search`` is low the search waits.
 
-The blocks of one decision are the first ``K`` blocks that leave the forward
-transforms after the centre has reached the window selection. The decision
-follows once the last of them has passed the power pipeline, and the next
-blocks are taken from the second cycle after a step. At ``P = 16``, 87 % beat
-duty and ``K = 32`` a step took 42 to 46 cycles (``cdc_search_return``,
-``make test``).
+The blocks of one decision are the first ``K`` (or ``K_s``) blocks that
+leave the forward transforms after the centre has reached the window
+selection. The decision follows once the last of them has passed the power
+pipeline, and the next blocks are taken from the second cycle after a step.
+At ``P = 16``, 87 % beat duty and ``K = 32`` a fast step took 42 to 46 cycles
+(``cdc_search_return``, ``make test``).
+
+The centring step's beat count comes mostly from the settling walk, which
+takes two to four decisions. ``make centre-sweep`` runs the reference model's
+search on the link of the search tests (below) for 40 seeds at each of
+-2.5, 0 and +2.5 GHz with ``K = 32``. It counts the valid beats from the
+start of the search to its stop, with 12 blocks skipped after every
+decision for the power pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Searches more than half a bin off
+     - Valid beats, mean
+     - Valid beats, most
+     - Most at 87 % duty
+   * - 16
+     - 0 of 120
+     - 684
+     - 968
+     - 1,113
+   * - 32
+     - 0 of 120
+     - 723
+     - 1,012
+     - 1,163
+   * - 128
+     - 0 of 120
+     - 1,641
+     - 2,656
+     - 3,053
+
+At ``P = 128`` the centring step therefore takes up to about 3,100 of the
+20,000 beats of the acquisition bound, and with about 11,500 beats of CD scan
+about 5,400 remain for the steps after it. The sequencer's centring timeout
+(``TIMEOUT_CENTRE``, 8,192 beats after reset) is well above this.
 
 Frequency handover
 ~~~~~~~~~~~~~~~~~~
@@ -488,7 +543,8 @@ the centre's path and both window sums per step, as the testbench prints
 them, and checks them against
 the reference model on the same blocks: the window sums within 1 % of the
 model's, the sign of every imbalance outside 1 % of the window total, every
-step and stop against the rule, ``K`` blocks per decision, and the final
+step and stop against the rule, ``K`` or ``K_s`` blocks per decision as the rule
+gives, and the final
 centre within half a bin of the carrier.
 
 ``cdc_centre`` (``P = 16`` and 32) runs the handover with the NCO frequency
@@ -511,11 +567,11 @@ hands the offset over from the first band edge without a search.
      - Centre path
      - Timing lock after loop enable
    * - ``tr_chain_cd``
-     - 0, -1, -2, -1 (stopped after 123 band edges)
-     - 605 band edges
+     - 0, -1, -2, -1 (stopped after 650 band edges)
+     - 680 band edges
    * - ``tr_chain_cd_centre_late``
      - the same, unchanged by the handover
-     - 605 band edges
+     - 680 band edges
    * - ``tr_chain_cd_centre``
      - -1 from band edge 6
      - 625 band edges

@@ -903,7 +903,8 @@ Dispersion compensation (chd_cdc), 0x0200
      - centre_blocks_log2
      - RW-S
      - 5
-     - Blocks integrated per step of the centre search, as a power of two
+     - Blocks integrated per decision of the centre search's fast walk, as a power of
+       two. The settling walk integrates 16 times as many, at most 1,024
    * - 0x0204
      - CDC_SAMPLE_RATE
      - 17:0
