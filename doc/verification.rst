@@ -563,11 +563,12 @@ of ``make test`` at P = 16.
        than noise bursts): at most 32 corrupted symbols per slip, every slip
        counted. ``fsync_burst``, ``fsync_burst_p32`` and ``fsync_burst_p128``
        (the frame synchronizer alone, excursions over one to four pilots at
-       the QPSK threshold SNR, flags placed by the test): at most 53, 41 and
-       70 corrupted symbols per slip, and 80, 80 and 84 slips counted against
-       82 injected, so not every slip is counted (``fsync_burst_count``,
-       known issue). Noise bursts through carrier recovery are not yet
-       measured
+       the QPSK threshold SNR, flags placed by the test): at most 19, 41 and
+       70 corrupted symbols per slip, and 82, 82 and 86 slips counted against
+       82 injected (``fsync_burst_count`` requires the count at P = 16).
+       Spurious flags at the rate carrier recovery raises in noise cause
+       false slips (``fsync_false_slip_flags``, known issue). Noise bursts
+       through carrier recovery are not yet measured
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
@@ -990,17 +991,6 @@ Known issues
      - Expected
      - Observed
      - Unit and section
-   * - ``cdc_search_minus_p128``
-     - P = 128, -2.5 GHz (-10 bins), 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL,
-       6.3 dB Es/N0, 32 blocks per step
-     - The search stops within half a bin of the carrier
-     - It stops at bin -9, where the imbalance of 32 blocks is +0.9 % of the
-       window total and turns the sign one bin early. Window sums and every
-       step agree with the model, so the model stops there too. Near the
-       carrier the imbalance of 32 blocks is smaller than its own spread at
-       this SNR, so a residual of one bin (250 MHz) is to be expected until
-       the search integrates longer near its stop
-     - chd_cdc, *Dispersion compensation* (Centre search)
    * - ``make perf``
      - The use-case runs of Performance runs at P = 128
      - Every run to its end, and each use case's criterion
@@ -1012,15 +1002,16 @@ Known issues
        the model of *Timing recovery* never set lock at four of them. With the rotation average over 512 band edges the model leaves the clock step at all eight points (Model sweep of use case 2), and the design half has not been rerun since. With
        1 GHz offset, or 2.5 GHz without DGD and PDL, the same channel locks
      - chd_tr, *Timing recovery* (Rate preload, Lock detector)
-   * - ``fsync_burst_count``
-     - The phase excursions and slips of ``fsync_burst`` at a bit error rate
-       of 2×10\ :sup:`-2`, P = 16, seed 1
-     - Every injected slip counted (82)
-     - 80 counted. Two single-pilot excursions are missed and one is read as
-       a half turn and back, because one pilot of evidence at this SNR
-       cannot always outweigh the change penalty, even a flagged one. The
-       design and the model agree on every symbol and count
-     - chd_fsync, *Frame synchronizer* (Offset decision, Error rates)
+   * - ``fsync_false_slip_flags``
+     - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
+       P = 16, spurious marginal flags on one sub-block in 625, no slip
+     - No slip counted
+     - 2 slips counted, a false single-pilot excursion on one output, with 3
+       data symbols turned. A spurious flag three symbols before a pilot
+       flags the slots on both sides of it, and that pilot reads a quarter
+       turn off by more than twice the flagged penalty. The design and the
+       model agree on every symbol and count
+     - chd_fsync, *Frame synchronizer* (Error rates)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.32 and 0.49 before the pilot error
