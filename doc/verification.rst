@@ -393,6 +393,12 @@ for ``make test``, and these cases have not been run at that size.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
+The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_cycle_slip`` and
+``top_los_flip`` come from runs with the settling walk of the centre search
+(*Dispersion compensation*, Centre search), which lengthens the centring
+step at this size by about 500 beats. The other rows that lock with band
+centring on come from earlier runs and have not been rerun since.
+
 .. list-table:: Chain test results at P = 16
    :header-rows: 1
 
@@ -400,8 +406,8 @@ interrupt that was high in reset.
      - Frame lock after
      - Result
    * - ``top_qpsk_fixed_cd``
-     - 3,182 beats
-     - 1.3×10\ :sup:`-3` against a bound of 1.4×10\ :sup:`-3`, latency
+     - 3,691 beats
+     - 1.2×10\ :sup:`-3` against a bound of 1.3×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,182 beats
@@ -410,16 +416,16 @@ interrupt that was high in reset.
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
    * - ``top_qpsk_cycle_slip``
-     - 3,042 beats
+     - 3,619 beats
      - 8, 0, 32 and 15 corrupted symbols for the four slips,
        ``FSYNC_SLIP_COUNT`` 10
    * - ``top_commit_locked``, ``top_commit_mode``
      - 3,182 beats
      - the new configuration from the first superframe after the commit
    * - ``top_los_flip``
-     - 2,691 beats, and 2,900 after the return
+     - 3,746 beats, and 3,425 after the return
      - centre at bin 1 before the cut and -1 after it, the centring step
-       taking about 70 beats after the return, no bit error
+       taking 617 beats after the return, no bit error
    * - ``top_adc_saturation``
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and

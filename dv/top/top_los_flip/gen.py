@@ -10,12 +10,13 @@ import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 22
+SUPERFRAMES = 24
 START_SYMBOL = 500
 OFFSET_HZ = 2.5e9
 
-# Signal cut for 600 beats at P = 16 from the middle of superframe 8, and back at -2.5 GHz
-LOSS_FIRST = 8 * framing.SUPERFRAME + 4100 - START_SYMBOL
+# Cut the signal for 600 beats at P = 16 from the middle of superframe 10, which leaves two whole
+# superframes after the first lock, and bring it back at -2.5 GHz
+LOSS_FIRST = 10 * framing.SUPERFRAME + 4100 - START_SYMBOL
 LOSS_SYMBOLS = 9600
 
 LINK = channel.Channel(
