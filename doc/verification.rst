@@ -396,7 +396,7 @@ interrupt that was high in reset.
 The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_cycle_slip`` and
 ``top_los_flip`` come from runs with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
-step at this size by about 500 beats. The other rows that lock with band
+step at this size by 500 to 600 beats. The other rows that lock with band
 centring on come from earlier runs and have not been rerun since.
 
 .. list-table:: Chain test results at P = 16

@@ -156,7 +156,8 @@ module chd_cdc_search
   assign keep_going = first_q || (sign_q == last_sign_q);
   assign move = (sign_q != SignZero) && stepped_in_range && (keep_going || better_back);
 
-  // Follow the NCO frequency
+  // Follow the NCO frequency. A move needs three quarters of a bin, so the move
+  // back lies half a bin away.
   freq_t freq_q;
   freq_t up_limit_q;
   freq_t down_limit_q;
