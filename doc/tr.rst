@@ -560,7 +560,7 @@ for 1,024 band edges, pulses ``rate_preload`` and then raises
    * - ``tr_chain_cd``
      - 0 ppm, 10 dB, 200 ps/nm, −2.5 GHz, 4 ps DGD, centre searched
      - locked after 680 edges, no slip
-     - locked after 423 edges, no slip
+     - locked after 430 edges, no slip
    * - ``tr_chain_cd_centred``
      - as ``tr_chain_cd`` without carrier offset
      - locked after 236 edges, no slip
