@@ -292,8 +292,9 @@ Tests
        the soft reset
    * - ``top_random_init``
      - Start from a random state (``sim.opts``), then reset values of the
-       control and status registers, idle ports, and 400 beats of traffic
-       under the port checker with the sequencer in a valid step
+       control and status registers, idle ports, and 1,200 beats of traffic
+       under the port checker with the sequencer past the centring step in a
+       valid step
    * - ``top_regs``
      - Every register of the map in *Ports and registers*, parsed from that
        page by the test's generator: reset value, RW and RW-S readback with

@@ -10,4 +10,4 @@ import toptest  # noqa: E402
 LINK = channel.Channel(mode="qpsk", cd_ps_nm=100.0, freq_offset_hz=0.5e9, snr_db=12.0, adc_rms=32.0)
 
 if __name__ == "__main__":
-    toptest.generate(sys.argv[1:], LINK, 1, {"watchdog_cycles": 20000, "fe_gain": 512})
+    toptest.generate(sys.argv[1:], LINK, 3, {"watchdog_cycles": 20000, "fe_gain": 512})

@@ -34,9 +34,9 @@ module tb
     h.check(h.fec_valid === 1'b0 && h.irq === 1'b0 && h.m_axi_awvalid === 1'b0,
             "LLR valid, interrupt or capture request active after reset");
 
-    // Run traffic through the chain and watch the port checkers
-    $display("[%0d] 400 ADC beats", h.cycle);
-    h.u_adc.play(400);
+    // Run traffic past the centring step and watch the port checkers
+    $display("[%0d] 1,200 ADC beats", h.cycle);
+    h.u_adc.play(1200);
     h.u_adc.stop();
     h.read(h.RegFePower, value);
     h.check(value[23:0] != 0, "FE_POWER is zero after traffic");
