@@ -9,9 +9,9 @@ import toptest  # noqa: E402
 
 SUPERFRAMES = 20
 
-# Y carries the X symbols from after the clock step (about 2,150 beats at P = 16 with
+# Y carries the X symbols from after the clock step (about 1,980 beats at P = 16 with
 # seed 1) for 1,500 beats, because the timing detector needs both polarizations
-SAME_FIRST = 36800
+SAME_FIRST = 32000
 SAME_SYMBOLS = 24000
 
 LINK = channel.Channel(
