@@ -241,10 +241,11 @@ module tb #(
 
   // Log every move of the centre and the stop of the search
   always @(posedge clk) begin
-    if (rst_n && (int'($signed(cdc_ctl_status.centre)) != centre_last
-        || cdc_ctl_status.centre_done != done_last)) begin
-      centre_last = int'($signed(cdc_ctl_status.centre));
-      done_last = cdc_ctl_status.centre_done;
+    int centre_now;
+    centre_now = int'($signed(cdc_ctl_status.centre));
+    if (rst_n && (centre_now != centre_last || cdc_ctl_status.centre_done != done_last)) begin
+      centre_last = centre_now;
+      done_last   = cdc_ctl_status.centre_done;
       $fdisplay(centre_file, "%0d %0d %0d %0d %0d", cycle, edges, centre_last,
                 cdc_ctl_status.centre_done, ctl_cdc_ctrl.centre_search);
       $display("tb: centre at bin %0d after %0d band edges%s", centre_last, edges,
