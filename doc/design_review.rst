@@ -178,7 +178,7 @@ so.
      - The centre search steps one bin toward the stronger window, stops when
        the imbalance changes sign and restarts from bin 0 on every entry of
        the centring step, which is now the first step of the sequencer.
-     - ``cdc_search_minus``, ``cdc_search_zero`` and ``cdc_search_plus`` at P = 16, 32 and 128 (the centre's path logged, ``cdc_search_minus_p128`` a known issue), ``cdc_search_return``, ``top_los_flip``, ``ctl``, ``tr_chain_cd`` and ``tr_chain_cd_centre_late``
+     - ``cdc_search_minus``, ``cdc_search_zero`` and ``cdc_search_plus`` at P = 16, 32 and 128 (the centre's path logged), ``make centre-sweep`` (40 seeds at each size and offset in the model), ``cdc_search_return``, ``top_los_flip``, ``ctl``, ``tr_chain_cd`` and ``tr_chain_cd_centre_late``
    * - C2
      - A phase-noise burst slips +π/2 just after a pilot and back before the
        fifth, so no eight-pilot window holds more than four rotated pilots and
@@ -189,7 +189,7 @@ so.
      - A four-state quadrant trellis over the soft pilot metrics of the
        window, several changes allowed, a change located at a sub-block that
        chd_cpr flags as marginal, the data held for the whole window.
-     - ``fsync_burst`` at P = 16, 32 and 128 (excursions over one to four pilots, slips 0 to 8 symbols after a pilot, at the QPSK threshold SNR, against the model), ``fsync_burst_count`` (known issue: 80 of 82 slips counted), ``cpr_marginal``, ``fsync_false_slip``
+     - ``fsync_burst`` at P = 16, 32 and 128 (excursions over one to four pilots, slips 0 to 8 symbols after a pilot, at the QPSK threshold SNR, against the model), ``fsync_burst_count`` (82 of 82 slips counted at P = 16), ``cpr_marginal`` and ``cpr_marginal_noise`` at P = 16 and 128, ``fsync_false_slip``, ``fsync_false_slip_flags`` (known issue: 2 false slips with spurious flags)
    * - C3
      - A per-symbol cut of chd_mimo for layout leaves a remainder with about
        19,000 gradient inputs and crosses the CMA loop twice, and the size

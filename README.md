@@ -82,6 +82,7 @@ make lint elab test
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
+| `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
 
 CI (`.ci/run`) runs `make mutants-ci`, `make formal`, `make lint elab` and
 `make test`, and prints the time of each. The other targets, `make coverage`
@@ -110,8 +111,10 @@ Simulation figures are at P = 16 unless stated.
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
 | Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Soft reset in 16QAM traffic | relock with BER 2.37×10⁻⁴ against a bound of 6.46×10⁻⁴ | within the reference bound | `make test`, `top_soft_reset_traffic` |
-| Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | locked 605 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
-| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | at most 53, 41 and 70 corrupted symbols per slip at P = 16, 32 and 128; 80 of 82 slips counted at P = 16 | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
+| Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
+| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 32, 86 at P = 128 (four false slips), at most 19, 41 and 70 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
+| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends on the carrier's bin at P = 16, 32 and 128, in 684, 723 and 1,641 beats on average and at most 1,113, 1,163 and 3,053 (at 87 % duty) | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
+| Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block in noise | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
@@ -130,8 +133,8 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Use-case targets at P = 128 are not measured | `make perf` now has the seven use cases as named runs with their criteria, but no run of 5,000 beats or more has reached its end, because the runs were made on a machine shared by the whole team, where the simulator slowed to 50 to 500 beats a minute and restarted runs from time 0. Two of the 50 SOPs of `uc4` finished (locked after 2,146 and 2,192 ADC beats, no singular convergence), on the RTL before band centring. No use case and no P = 128 latency is measured, and the P = 16 figures above do not stand in for them. A model sweep of use case 2 now leaves the clock step at all eight points and interpolates 6.71 dB (plain) and 7.71 dB (differential) at BER 2×10⁻² (`doc/verification.rst`, Performance runs) |
-| `cdc_search_minus_p128` fails (known) | At P = 128, -2.5 GHz (-10 bins) and 6.3 dB Es/N0 the centre search stops at bin -9, because the imbalance of 32 blocks near the carrier is smaller than its own spread at that SNR. The model stops at the same bin. A residual of one bin (250 MHz) misses the plan's half a bin |
-| `fsync_burst_count` fails (known) | With excursions of one to four pilots at the QPSK threshold SNR, 80 of 82 injected slips are counted at P = 16 (most corrupted symbols per slip 53, 41 and 70 at P = 16, 32 and 128, within 128). A one-pilot excursion is sometimes missed. chd_cpr flags only 9 of 25 slips from abrupt phase steps (`cpr_marginal`), because its 32-symbol window spreads a step over four sub-blocks, and the rate of spurious flags in noise is not measured |
+| `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
+| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells). A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice synthesis estimate with 29 % fewer registers, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB (3 GB before) and the unit tests ran two to three times slower, so it was not kept. This is the second attempt at this clock |
 | Layout incomplete | `make pnr` at P = 16 lays out chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe whole with every net routed, no DRC, no negative slack at WC and BC and an equivalent routed netlist. chd_mimo, chd_cpr, chd_cdc and chd_fe are over the flow's 400,000-cell limit and no layout of them has been tried. The layouts of chd_ctl, chd_tr and chd_fsync predate the centring step and per-output CMA exit, the longer rotation average and the slip trellis, and have not been redone. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input (`syn/README.rst`) |
 | Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
