@@ -103,7 +103,7 @@ Simulation figures are at P = 16 unless stated.
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
-| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.27×10⁻³ against a reference bound of 1.38×10⁻³, frame lock after 3,132 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
+| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel | BER 1.28×10⁻⁴, bound 6.41×10⁻⁴ with centring off, 1.44×10⁻⁴, bound 5.69×10⁻⁴ with it on | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
