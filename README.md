@@ -82,6 +82,7 @@ make lint elab test
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
+| `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
 
 CI (`.ci/run`) runs `make mutants-ci`, `make formal`, `make lint elab` and
 `make test`, and prints the time of each. The other targets, `make coverage`
@@ -102,7 +103,7 @@ Simulation figures are at P = 16 unless stated.
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
-| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.27×10⁻³ against a reference bound of 1.38×10⁻³, frame lock after 3,132 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
+| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel | BER 1.28×10⁻⁴, bound 6.41×10⁻⁴ with centring off, 1.44×10⁻⁴, bound 5.69×10⁻⁴ with it on | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
@@ -110,11 +111,13 @@ Simulation figures are at P = 16 unless stated.
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
 | Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Soft reset in 16QAM traffic | relock with BER 2.37×10⁻⁴ against a bound of 6.46×10⁻⁴ | within the reference bound | `make test`, `top_soft_reset_traffic` |
-| Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | locked 605 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
-| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | at most 53, 41 and 70 corrupted symbols per slip at P = 16, 32 and 128; 80 of 82 slips counted at P = 16 | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
+| Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
+| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 32, 86 at P = 128 (four false slips), at most 19, 41 and 70 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
+| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends on the carrier's bin at P = 16, 32 and 128, in 684, 723 and 1,641 beats on average and at most 1,113, 1,163 and 3,053 (at 87 % duty) | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
+| Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block in noise | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 30 in the table: 26 killed, M22 proved equivalent by eqy, M02 and M03 waived as equivalent, M30 a known survivor | every one killed or proved, at most two waived | `make mutants-ci` |
+| Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps | met by 1 to 46 ps for chd_fe, chd_foe, chd_llr and chd_mon, and for chd_tr, chd_cpr and chd_ctl before this release's changes to them; chd_fsync with the slip trellis met by 24 ps; chd_mimo misses by 69 ps; chd_cdc with the centre search not resynthesized | no negative slack | `make synth` (each unit's last run of its synthesis step in this release) |
 | Layout at P = 16 | chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe laid out whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_ctl, chd_tr and chd_fsync were laid out from their RTL before this release's changes to them; the other four units as in the known issues | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
@@ -130,8 +133,8 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Use-case targets at P = 128 are not measured | `make perf` now has the seven use cases as named runs with their criteria, but no run of 5,000 beats or more has reached its end, because the runs were made on a machine shared by the whole team, where the simulator slowed to 50 to 500 beats a minute and restarted runs from time 0. Two of the 50 SOPs of `uc4` finished (locked after 2,146 and 2,192 ADC beats, no singular convergence), on the RTL before band centring. No use case and no P = 128 latency is measured, and the P = 16 figures above do not stand in for them. A model sweep of use case 2 now leaves the clock step at all eight points and interpolates 6.71 dB (plain) and 7.71 dB (differential) at BER 2×10⁻² (`doc/verification.rst`, Performance runs) |
-| `cdc_search_minus_p128` fails (known) | At P = 128, -2.5 GHz (-10 bins) and 6.3 dB Es/N0 the centre search stops at bin -9, because the imbalance of 32 blocks near the carrier is smaller than its own spread at that SNR. The model stops at the same bin. A residual of one bin (250 MHz) misses the plan's half a bin |
-| `fsync_burst_count` fails (known) | With excursions of one to four pilots at the QPSK threshold SNR, 80 of 82 injected slips are counted at P = 16 (most corrupted symbols per slip 53, 41 and 70 at P = 16, 32 and 128, within 128). A one-pilot excursion is sometimes missed. chd_cpr flags only 9 of 25 slips from abrupt phase steps (`cpr_marginal`), because its 32-symbol window spreads a step over four sub-blocks, and the rate of spurious flags in noise is not measured |
+| `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
+| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells). A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice synthesis estimate with 29 % fewer registers, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB (3 GB before) and the unit tests ran two to three times slower, so it was not kept. This is the second attempt at this clock |
 | Layout incomplete | `make pnr` at P = 16 lays out chd_mon, chd_ctl, chd_tr, chd_fsync, chd_llr and chd_foe whole with every net routed, no DRC, no negative slack at WC and BC and an equivalent routed netlist. chd_mimo, chd_cpr, chd_cdc and chd_fe are over the flow's 400,000-cell limit and no layout of them has been tried. The layouts of chd_ctl, chd_tr and chd_fsync predate the centring step and per-output CMA exit, the longer rotation average and the slip trellis, and have not been redone. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input (`syn/README.rst`) |
 | Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
@@ -141,9 +144,9 @@ begins with `known:` is handled the same way.
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
-| One mutant survives | M30 (the width of the error-power mean in chd_mimo) survives as a known issue. Each term of the sum is 5 bits, so the narrowed width drops nothing for any P up to 128, but that is reasoning, not a proof. M02 and M03 are waived as equivalent by reasoning. M22 is proved equivalent by eqy. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines, and M31 and M32 were drawn in their place |
+| Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
 | Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
-| Comment style | Several of the files changed in this release had their comments brought toward bare labels. Elsewhere about a third of the comments are bare labels, fewer than the house style asks for |
+| Comment style | About 80 % of the comments of chd_fe, chd_fft, chd_llr, chd_mon, chd_tr, chd_foe, chd_ctl, chd_mimo, chd_top and the common files are bare labels (`dv/comment_labels.py`), and 70 % over all of `rtl/`. The chd_cdc, chd_cpr and chd_fsync files were brought toward the style only where they changed in this release |
