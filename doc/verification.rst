@@ -391,14 +391,17 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
-output on its own error power. With 16QAM tracked by CMA at two extra shifts,
-it gave 72 bit errors in 192,024 (3.8×10\ :sup:`-4`) after the relock
-against 79 allowed (bound 2.9×10\ :sup:`-4`), and ``top_16qam_centred`` gave
-48 in 192,024 (2.5×10\ :sup:`-4`) against 75 allowed (bound
-2.7×10\ :sup:`-4`). At 20 dB the design's CMA tracking is 0.25 to 0.5 dB
-from the model, so these tests pass on the Poisson allowance and not on the
-bound itself. RDE tracked better at 20 dB, but is off by default for its loss
-near threshold (*Control unit*, section Acquisition sequencer). The slip, overflow, singularity and
+output on its own error power. With 16QAM tracked by CMA at two extra shifts
+it fails, and is listed as a known issue. It gave 183 bit errors in 512,064
+(3.6×10\ :sup:`-4`) after the relock against 144 allowed (bound
+2.2×10\ :sup:`-4`), and ``top_16qam_centred`` gave 96 in 448,056
+(2.1×10\ :sup:`-4`) against 113 allowed (bound 1.9×10\ :sup:`-4`). Both
+files were lengthened, to 28 and 16 superframes, because the slower 16QAM CMA
+step and the longer centring step left too few superframes after lock. At
+20 dB the design's CMA tracking is 0.25 to 0.55 dB from the model, so the
+16QAM tests at 20 dB pass on the Poisson allowance at best. RDE tracked
+better at 20 dB, but is off by default for its loss near threshold
+(*Control unit*, section Acquisition sequencer). The slip, overflow, singularity and
 reset-in-lock tests run at P = 16 only. At P = 128 a superframe is 64 beats
 and a block holds 128 symbols, so the training word sits in one or two
 blocks, but a run long enough for the slips and the overflow takes too long

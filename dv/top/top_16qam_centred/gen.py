@@ -7,7 +7,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 12
+SUPERFRAMES = 16
 
 LINK = channel.Channel(
     mode="16qam",
@@ -22,4 +22,4 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512})
+                     {"lock_beats": 5000, "watchdog_cycles": 80000, "fe_gain": 512})

@@ -7,7 +7,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 22
+SUPERFRAMES = 28
 
 LINK = channel.Channel(
     mode="16qam",
@@ -22,5 +22,5 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 110000,
+                     {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 140000,
                       "fe_gain": 512})
