@@ -241,7 +241,8 @@ the gain (``κ = 0.052``), a loop that is stable but underdamped, and its tap
 jitter costs about 0.6 dB near the 16QAM threshold SNR. The unit therefore
 takes two more shifts in 16QAM mode (``κ = 0.013`` at the reset value). In
 ``top_16qam_threshold`` (``make test``) one more shift gave a bit error rate
-of 2.86×10\ :sup:`-2` and two gave 2.59×10\ :sup:`-2`. The cost is a slower
+of 2.86×10\ :sup:`-2` and two gave 2.59×10\ :sup:`-2`, both before the
+longer centring step. The cost is a slower
 CMA step, 600 to 1,300 beats in the 16QAM chain tests at P = 16.
 ``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` for tracking. Settings
 of 6 and below are unstable at D = 19 and must not be used.

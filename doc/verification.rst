@@ -430,9 +430,9 @@ centring on come from earlier runs and have not been rerun since.
      - 3.1×10\ :sup:`-4` (79 bit errors) against a bound of
        2.6×10\ :sup:`-4` with 92 errors allowed
    * - ``top_16qam_threshold``
-     - 3,202 beats
-     - 2.59×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.08 dB),
-       bound 2.85×10\ :sup:`-2`
+     - 3,691 beats
+     - 2.60×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
+       bound 2.86×10\ :sup:`-2`
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
