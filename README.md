@@ -37,9 +37,10 @@ layout and 16 or 32 in most simulations.
   fine frequency loop.
 - Frequency-domain Godard timing recovery on det M with rate preload,
   whole-sample slips and a gearbox.
-- 2x2 butterfly equalizer with 15 T/2-spaced taps, CMA and RDE updates once
-  per beat, an error power per output for the CMA exit, and singularity
-  re-seeding about the X taps' centroid.
+- 2x2 butterfly equalizer with 15 T/2-spaced taps, CMA updates once per
+  beat (with a smaller step for 16QAM), RDE for 16QAM when
+  `SEQ_CONTROL.rde_enable` is set, an error power per output for the CMA
+  exit, and singularity re-seeding about the X taps' centroid.
 - Feed-forward coarse and loop fine frequency offset correction with a
   P-phase NCO in polar form, Viterbi-Viterbi (QPSK) and two-stage blind phase
   search (16QAM) carrier recovery with log-depth unwrapping.
@@ -105,12 +106,13 @@ Simulation figures are at P = 16 unless stated.
 | Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel | BER 1.28×10⁻⁴, bound 6.41×10⁻⁴ with centring off, 1.44×10⁻⁴, bound 5.69×10⁻⁴ with it on | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.5×10⁻⁴ (48 errors, 75 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 2.7×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.60×10⁻² against the model's 2.49×10⁻² (0.09 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
 | Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
-| Soft reset in 16QAM traffic | relock with BER 2.37×10⁻⁴ against a bound of 6.46×10⁻⁴ | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| Soft reset in 16QAM traffic | relocks, but 183 bit errors after the relock against 144 allowed (known issue) | within the reference bound | `make test`, `top_soft_reset_traffic` |
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
 | Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 32, 86 at P = 128 (four false slips), at most 19, 41 and 70 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
 | Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends on the carrier's bin at P = 16, 32 and 128, in 684, 723 and 1,641 beats on average and at most 1,113, 1,163 and 3,053 (at 87 % duty) | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
