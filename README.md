@@ -135,6 +135,8 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Use-case targets at P = 128 are not measured | `make perf` now has the seven use cases as named runs with their criteria, but no run of 5,000 beats or more has reached its end, because the runs were made on a machine shared by the whole team, where the simulator slowed to 50 to 500 beats a minute and restarted runs from time 0. Two of the 50 SOPs of `uc4` finished (locked after 2,146 and 2,192 ADC beats, no singular convergence), on the RTL before band centring. No use case and no P = 128 latency is measured, and the P = 16 figures above do not stand in for them. A model sweep of use case 2 now leaves the clock step at all eight points and interpolates 6.71 dB (plain) and 7.71 dB (differential) at BER 2×10⁻² (`doc/verification.rst`, Performance runs) |
+| RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
+| `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
 | Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 69 ps in the first filter multiply stage (2.65 million cells). A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice synthesis estimate with 29 % fewer registers, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB (3 GB before) and the unit tests ran two to three times slower, so it was not kept. This is the second attempt at this clock |
