@@ -32,8 +32,8 @@ def read_list(path):
     return tests
 
 
-def run_step(command, cwd, log, timeout, env, usage=None):
-    """Run one step into the log; add its processor seconds to usage."""
+def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
+    """Run one step into the log; add its processor seconds to usage and its peak memory to peaks."""
     log.write(f"$ {' '.join(map(str, command))}\n")
     log.flush()
     start = time.time()
@@ -55,7 +55,10 @@ def run_step(command, cwd, log, timeout, env, usage=None):
     seconds = resources.ru_utime + resources.ru_stime
     if usage is not None:
         usage.append(seconds)
-    log.write(f"step took {time.time() - start:.1f} s, {seconds:.1f} s of processor time\n")
+    if peaks is not None:
+        peaks.append(resources.ru_maxrss / 1e6)
+    log.write(f"step took {time.time() - start:.1f} s, {seconds:.1f} s of processor time, "
+              f"{resources.ru_maxrss / 1e6:.2f} GB peak\n")
     return None if process.returncode == 0 else f"exit {process.returncode}"
 
 

@@ -13,6 +13,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
+sys.path.insert(0, str(HERE))
+import run_coverage  # noqa: E402
 
 TARGET = 90.0
 
@@ -132,13 +134,18 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
     parser.add_argument("--recorded", default=str(HERE / "recorded.txt"))
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32])
     options = parser.parse_args()
     build = pathlib.Path(options.build).resolve()
     broken = []
     misses = []
 
     # Find every test's result and coverage file
-    tests = run_tests.read_list(run_tests.TEST_LIST)
+    tests, left, orphans = run_coverage.choose_tests(run_tests.read_list(run_tests.TEST_LIST),
+                                                     options.sizes)
+    for name in orphans:
+        broken.append(f"test {name} has no twin of the sizes {options.sizes}")
+    print(f"coverage: {len(left)} tests of other sizes left out, their twins run instead")
     results = {}
     summary = build / "results.txt"
     if not summary.is_file():

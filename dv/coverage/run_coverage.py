@@ -17,6 +17,10 @@ import run_tests  # noqa: E402
 
 TOP_FOLDER = ROOT / "dv" / "top"
 HARNESS_LINE = re.compile(r"^\s*chd_top_harness\s*#\(\.SymbolsPerBeat\(SymbolsPerBeat\)\)\s+h\s*\(\);\s*$")
+# Estimated peak memory of one compile job in GB, and the C++ statements per file that hold it
+TOP_JOB_MEMORY = 1.5
+UNIT_JOB_MEMORY = 0.8
+OUTPUT_SPLIT = 5000
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -118,6 +122,15 @@ def write_top(tests, folder):
     return folder / "test.f"
 
 
+def choose_tests(tests, sizes):
+    """Split the tests into those of the given sizes and the rest, each of which must have a twin."""
+    chosen = [test for test in tests if test["symbols"] in sizes]
+    left = [test for test in tests if test["symbols"] not in sizes]
+    folders = {test["folder"] for test in chosen}
+    orphans = [test["name"] for test in left if test["folder"] not in folders]
+    return chosen, left, orphans
+
+
 def write_if_changed(path, text):
     """Keep the file's time when its text is the same, so that a kept build stays valid."""
     if not path.is_file() or path.read_text() != text:
@@ -167,6 +180,25 @@ def up_to_date(group):
     return all(source.stat().st_mtime < built for source in sources)
 
 
+def available_memory():
+    """MemAvailable of the machine in GB."""
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1e6
+    return 0.0
+
+
+def wait_for_memory(group, jobs, reserve):
+    """Hold a build back until the machine has room for its compile jobs and the reserve."""
+    need = reserve + jobs * (TOP_JOB_MEMORY if group["top_level"] else UNIT_JOB_MEMORY)
+    told = False
+    while available_memory() < need:
+        if not told:
+            print(f"coverage: {group['name']} waits for {need:.1f} GB of free memory", flush=True)
+            told = True
+        time.sleep(10)
+
+
 def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
@@ -182,17 +214,20 @@ def build_one(group, jobs, optimize, timeout, reuse):
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs),
                "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
                "-MAKEFLAGS", f"OPT_GLOBAL=-O{optimize}", "--top-module", "tb",
-               f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb"]
+               f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb",
+               "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT)]
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
     command += ["-F", str(group["file_list"])]
     start = time.time()
     usage = []
+    peaks = []
     with open(folder / "build.log", "w") as log:
-        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage)
+        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage, peaks)
     group["seconds"] = time.time() - start
     group["processor_seconds"] = sum(usage)
+    group["peak"] = max(peaks, default=0.0)
     if failure:
         return f"build {failure}, log: {folder / 'build.log'}"
     return None
@@ -221,7 +256,7 @@ def record(build, groups, results):
     for group in groups:
         if "seconds" in group:
             rows[group["name"]] = (f"{group['name']} {group['seconds']:.0f} "
-                                   f"{group['processor_seconds']:.0f} "
+                                   f"{group['processor_seconds']:.0f} {group.get('peak', 0.0):.1f} "
                                    f"{' '.join(test['name'] for test in group['tests'])}")
     (build / "builds.txt").write_text("".join(f"{row}\n" for row in rows.values()))
 
@@ -244,14 +279,28 @@ def main():
     parser.add_argument("--builds", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each build")
     parser.add_argument("--jobs", type=int, default=3, help="test runs at a time")
+    parser.add_argument("--memory-reserve", type=float, default=4.0,
+                        help="GB of memory to leave free when a build starts")
     parser.add_argument("--optimize", default="0", help="C++ optimization level")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32],
+                        help="sizes to build; a test of another size needs a twin of these")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build that is newer than its sources")
     options = parser.parse_args()
 
     tests = run_tests.read_list(run_tests.TEST_LIST)
+
+    # Leave out the other sizes, whose lines their twins run
+    tests, left, orphans = choose_tests(tests, options.sizes)
+    if orphans:
+        sys.exit(f"coverage: no test of the sizes {options.sizes} runs the testbench of "
+                 f"{' '.join(orphans)}")
+    if left:
+        print(f"coverage: {len(left)} tests of other sizes are left out, each with a twin of "
+              f"the sizes {' '.join(map(str, options.sizes))}: "
+              f"{' '.join(test['name'] for test in left)}", flush=True)
     if options.only:
         unknown = set(options.only) - {test["name"] for test in tests}
         if unknown:
@@ -284,13 +333,36 @@ def main():
 
     # Start each test's run as soon as its build is done
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as run_pool:
+        pending = list(groups)
+        top_level_busy = [False]
+        ready = threading.Condition()
+
+        def next_group():
+            """Take the first waiting build, with one top-level build at a time, the largest by far."""
+            with ready:
+                while pending:
+                    for group in pending:
+                        if not (group["top_level"] and top_level_busy[0]):
+                            pending.remove(group)
+                            top_level_busy[0] |= group["top_level"]
+                            return group
+                    ready.wait()
+            return None
+
         def build_group(group):
-            compile_jobs = options.build_jobs * (2 if group["top_level"] else 1)
-            failure = build_one(group, compile_jobs, options.optimize, options.timeout,
-                                options.reuse)
+            try:
+                wait_for_memory(group, options.build_jobs, options.memory_reserve)
+                failure = build_one(group, options.build_jobs, options.optimize, options.timeout,
+                                    options.reuse)
+            finally:
+                with ready:
+                    if group["top_level"]:
+                        top_level_busy[0] = False
+                    ready.notify_all()
             print(f"coverage: built {group['name']} for {len(group['tests'])} tests in "
-                  f"{group['seconds']:.0f} s, {group['processor_seconds']:.0f} s of processor time"
-                  + (f", {failure}" if failure else ""), flush=True)
+                  f"{group['seconds']:.0f} s, {group['processor_seconds']:.0f} s of processor time, "
+                  f"{group.get('peak', 0.0):.1f} GB peak" + (f", {failure}" if failure else ""),
+                  flush=True)
             jobs = []
             for test in group["tests"]:
                 if failure or "build_only" in test["features"]:
@@ -300,9 +372,15 @@ def main():
                 jobs.append(run_pool.submit(run_test, group, test))
             return jobs
 
+        def build_worker():
+            jobs = []
+            while (group := next_group()) is not None:
+                jobs += build_group(group)
+            return jobs
+
         with concurrent.futures.ThreadPoolExecutor(options.builds) as build_pool:
-            builds = [build_pool.submit(build_group, group) for group in groups]
-            runs = [job for build_job in builds for job in build_job.result()]
+            workers = [build_pool.submit(build_worker) for _ in range(options.builds)]
+            runs = [job for worker in workers for job in worker.result()]
         for job in runs:
             job.result()
 
