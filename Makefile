@@ -138,11 +138,12 @@ COVERAGE_BUILDS ?= 2
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_JOBS ?= 3
 COVERAGE_SIZES ?= 16 32
+COVERAGE_OPTIONS ?=
 
 coverage:
 	@status=0; \
 	$(PYTHON) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --builds $(COVERAGE_BUILDS) \
-	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) $(if $(TESTS),--only $(TESTS)) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) $(COVERAGE_OPTIONS) $(if $(TESTS),--only $(TESTS)) \
 	  || status=1; \
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --sizes $(COVERAGE_SIZES) || status=1; \
 	exit $$status

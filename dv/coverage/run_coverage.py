@@ -17,10 +17,13 @@ import run_tests  # noqa: E402
 
 TOP_FOLDER = ROOT / "dv" / "top"
 HARNESS_LINE = re.compile(r"^\s*chd_top_harness\s*#\(\.SymbolsPerBeat\(SymbolsPerBeat\)\)\s+h\s*\(\);\s*$")
-# Estimated peak memory of one compile job in GB, and the C++ statements per file that hold it
+# Estimated peak memory of one compile job in GB, with the C++ split into small files and
+# joined into several compile units per job; by default Verilator joins them into one unit
+# per job, which takes 1.8 GB a job for the top-level testbench
 TOP_JOB_MEMORY = 1.5
 UNIT_JOB_MEMORY = 0.8
 OUTPUT_SPLIT = 5000
+OUTPUT_GROUPS = 4
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -205,6 +208,7 @@ def build_one(group, jobs, optimize, timeout, reuse):
     objects = folder / "verilator"
     if reuse and up_to_date(group):
         group["seconds"] = group["processor_seconds"] = 0.0
+        group["reused"] = True
         print(f"coverage: {group['name']} is up to date, so it is not built again", flush=True)
         return None
     if objects.exists():
@@ -215,7 +219,8 @@ def build_one(group, jobs, optimize, timeout, reuse):
                "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
                "-MAKEFLAGS", f"OPT_GLOBAL=-O{optimize}", "--top-module", "tb",
                f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb",
-               "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT)]
+               "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT),
+               "--output-groups", str(OUTPUT_GROUPS * jobs)]
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
@@ -240,6 +245,27 @@ def read_rows(path):
     return {line.split()[0]: line for line in path.read_text().splitlines() if line.strip()}
 
 
+def read_results(build, tests):
+    """Results of an earlier run into this folder, as the runs give them."""
+    by_name = {test["name"]: test for test in tests}
+    results = {}
+    for name, row in read_rows(build / "results.txt").items():
+        words = row.split()
+        if name in by_name and len(words) == 6:
+            by_name[name]["processor_seconds"] = float(words[5])
+            failure = None if words[3] == "pass" else "failed in the last run"
+            results[name] = (by_name[name], failure, float(words[4]))
+    return results
+
+
+def kept(group, test, earlier, build):
+    """Whether a test of a kept build ran from that binary and left its data."""
+    data = build / "tests" / test["name"] / "coverage.dat"
+    binary = group["folder"] / "verilator" / "tb"
+    return (test["name"] in earlier and data.is_file()
+            and data.stat().st_mtime > binary.stat().st_mtime)
+
+
 def record(build, groups, results):
     """Write the results and build times so far, keeping the rows of tests not run this time."""
     rows = read_rows(build / "results.txt")
@@ -254,7 +280,7 @@ def record(build, groups, results):
     (build / "results.txt").write_text("".join(f"{row}\n" for row in rows.values()))
     rows = read_rows(build / "builds.txt")
     for group in groups:
-        if "seconds" in group:
+        if "seconds" in group and not group.get("reused"):
             rows[group["name"]] = (f"{group['name']} {group['seconds']:.0f} "
                                    f"{group['processor_seconds']:.0f} {group.get('peak', 0.0):.1f} "
                                    f"{' '.join(test['name'] for test in group['tests'])}")
@@ -287,7 +313,8 @@ def main():
     parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32],
                         help="sizes to build; a test of another size needs a twin of these")
     parser.add_argument("--reuse", action="store_true",
-                        help="keep a build that is newer than its sources")
+                        help="keep a build that is newer than its sources, and the results and "
+                        "data of its tests that ran from it")
     options = parser.parse_args()
 
     tests = run_tests.read_list(run_tests.TEST_LIST)
@@ -317,6 +344,7 @@ def main():
           f"{options.build_jobs} jobs and {options.jobs} runs at a time", flush=True)
 
     results = {}
+    earlier = read_results(build, tests)
     lock = threading.Lock()
     start = time.time()
 
@@ -368,6 +396,12 @@ def main():
                 if failure or "build_only" in test["features"]:
                     with lock:
                         results[test["name"]] = (test, failure, 0.0)
+                    continue
+                if group.get("reused") and kept(group, test, earlier, build):
+                    with lock:
+                        results[test["name"]] = earlier[test["name"]]
+                    print(f"coverage: {test['name']} keeps its result and data from the last run",
+                          flush=True)
                     continue
                 jobs.append(run_pool.submit(run_test, group, test))
             return jobs
