@@ -75,7 +75,7 @@ module tb #(
   // Log every decision with its sums and the centre it leaves
   always @(posedge clk) begin
     int centre_before;
-    if (rst_n && dut.u_search.state_q == dut.u_search.SearchDecide) begin
+    if (rst_n && dut.u_search.state_q.name() == "SearchDecide") begin
       centre_before = int'($signed(dut.u_search.centre_q));
       @(negedge clk);
       $fdisplay(decide_file, "%0d %0d %0d %0d %0d %0d %0d", cycle, decisions, centre_before,
