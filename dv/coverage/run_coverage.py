@@ -202,10 +202,32 @@ def wait_for_memory(group, jobs, reserve):
         time.sleep(10)
 
 
+def wait_for_other_build(objects):
+    """Wait while a process of an earlier, stopped run still builds into this folder."""
+    marker = f"-Mdir\0{objects}\0".encode()
+    told = False
+    while True:
+        busy = False
+        for entry in pathlib.Path("/proc").iterdir():
+            try:
+                busy = entry.name.isdigit() and marker in (entry / "cmdline").read_bytes()
+            except OSError:
+                continue
+            if busy:
+                break
+        if not busy:
+            return
+        if not told:
+            print(f"coverage: waits for an earlier run's build into {objects}", flush=True)
+            told = True
+        time.sleep(10)
+
+
 def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
     objects = folder / "verilator"
+    wait_for_other_build(objects)
     if reuse and up_to_date(group):
         group["seconds"] = group["processor_seconds"] = 0.0
         group["reused"] = True
@@ -379,7 +401,9 @@ def main():
 
         def build_group(group):
             try:
-                wait_for_memory(group, options.build_jobs, options.memory_reserve)
+                wait_for_other_build(group["folder"] / "verilator")
+                if not (options.reuse and up_to_date(group)):
+                    wait_for_memory(group, options.build_jobs, options.memory_reserve)
                 failure = build_one(group, options.build_jobs, options.optimize, options.timeout,
                                     options.reuse)
             finally:
