@@ -79,10 +79,10 @@ module tb #(
       centre_before = int'($signed(dut.u_search.centre_q));
       @(negedge clk);
       $fdisplay(decide_file, "%0d %0d %0d %0d %0d %0d %0d", cycle, decisions, centre_before,
-                $signed(cdc_ctl_status.centre), dut.u_search.upper_q, dut.u_search.lower_q,
+                int'($signed(cdc_ctl_status.centre)), dut.u_search.upper_q, dut.u_search.lower_q,
                 dut.u_search.done);
       $display("tb: step %0d at cycle %0d, centre %0d to %0d, upper %0d lower %0d%s", decisions,
-               cycle, centre_before, $signed(cdc_ctl_status.centre), dut.u_search.upper_q,
+               cycle, centre_before, int'($signed(cdc_ctl_status.centre)), dut.u_search.upper_q,
                dut.u_search.lower_q, dut.u_search.done ? ", search stopped" : "");
       decisions++;
     end
@@ -134,15 +134,15 @@ module tb #(
       ctl_cdc_ctrl.centre_search = search[0];
       if (valid != 0) fe_cdc_tag.in_beat = fe_cdc_tag.in_beat + 1'b1;
       if (cycle % 2000 == 0) begin
-        $display("tb: cycle %0d, centre %0d, stopped %0d", cycle, $signed(cdc_ctl_status.centre),
-                 cdc_ctl_status.centre_done);
+        $display("tb: cycle %0d, centre %0d, stopped %0d", cycle, int'($signed
+                 (cdc_ctl_status.centre)), cdc_ctl_status.centre_done);
       end
       @(negedge clk);
     end
     $fclose(block_file);
     $fclose(decide_file);
     $display("tb: %0d decisions over %0d blocks, centre %0d, stopped %0d", decisions,
-             blocks_entered, $signed(cdc_ctl_status.centre), cdc_ctl_status.centre_done);
+             blocks_entered, int'($signed(cdc_ctl_status.centre)), cdc_ctl_status.centre_done);
     $finish;
   end
 
