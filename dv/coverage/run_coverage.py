@@ -47,8 +47,22 @@ def expand(file_list, seen=None):
     return seen
 
 
+def shared_sources(test):
+    """Sources that a top-level test adds to the common list, or None if one is not shared."""
+    folder = test["folder"]
+    common = TOP_FOLDER / "common"
+    sources = expand(folder / "test.f")
+    plain = set(expand(common / "files.f")) | {(folder / "tb.sv").resolve()}
+    extra = [source for source in sources if source not in plain]
+    if any(source.parent != common.resolve() for source in extra):
+        return None
+    return extra
+
+
 def merge_body(test):
     """Return a top-level test's module body as a generate block, or None with a reason."""
+    if shared_sources(test) is None:
+        return None, "its file list names a source outside dv/top/common"
     source = test["folder"] / "tb.sv"
     text = source.read_text()
     header = HEADER.search(text)
@@ -119,9 +133,15 @@ def write_top(tests, folder):
         "",
     ]
     folder.mkdir(parents=True, exist_ok=True)
+    # Add the observers that some tests add from the common folder, such as the slip log,
+    # to the shared build, so that they run in every test of it
     common = TOP_FOLDER / "common" / "files.f"
+    extra = []
+    for test in tests:
+        extra += [source for source in shared_sources(test) if source not in extra]
     write_if_changed(folder / "tb.sv", "\n".join(text))
-    write_if_changed(folder / "test.f", f"-F {common}\n{folder / 'tb.sv'}\n")
+    write_if_changed(folder / "test.f", "".join(f"{line}\n" for line in [
+        f"-F {common}", *map(str, extra), str(folder / "tb.sv")]))
     return folder / "test.f"
 
 
