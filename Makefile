@@ -26,7 +26,7 @@ lint: lint-verilator lint-slang lint-header
 # the product size, where a whole-top run needs more memory than the machine has.
 # The runs share one pool, the longest first.
 LINT_JOBS ?= 4
-LINT_ORDER := top mimo cpr cdc fsync fe tr llr mon ctl foe
+LINT_ORDER := cdc top mimo cpr fsync foe fe llr tr ctl mon
 VERILATOR_LINT = verilator --lint-only -Wall -fno-dfg $(LINT_WAIVERS) -F $(MACRO_MODELS)
 
 lint-verilator:

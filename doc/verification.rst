@@ -908,32 +908,54 @@ lists the hits of every bin (see *Coverage*).
 Continuous integration
 ----------------------
 
-CI (``.ci/run``) runs ``make mutants-ci``, ``make formal``, ``make lint elab``
-and ``make test``, and each target prints its time. CI fails if any target
-fails. ``make coverage`` is not in CI yet, because no whole run of it has
-passed its report (see the end of this section), so you run it by hand.
+CI (``.ci/run``) runs ``make test`` in the foreground while ``make lint``
+and then ``make elab`` run beside it, and then ``make mutants-ci`` and
+``make formal``, each target timed on its own. The lint runs with
+``LINT_JOBS=2`` beside the tests to keep its memory near 6 GB, because the
+lint of a large unit at P = 128 needs up to 3.1 GB. The lines of the targets beside the tests carry the tag
+``[lint-elab]``. CI fails if any target fails, and it names every failed
+target at the end. ``make coverage`` is not in CI, because no whole run of it
+has passed its report yet (see *Coverage*, Results), so you run it by hand.
 
 ``make test`` starts the tests that took longest in the last run into the same
 build folder first (``build/tests/times.txt``), or, without that file, the
 top-level tests and the larger sizes first. Each test's ``run.log`` gives the
-time and processor time of each step. ``make lint`` runs the Verilator lint of
-the top and of the units in one pool of ``LINT_JOBS`` (4) runs, longest first,
-both slang sizes at once, and skips Verilator's data-flow optimization
-(``-fno-dfg``), which gives no lint message.
+time, processor time and peak memory of each step. ``make lint`` runs the
+Verilator lint of the top and of the units in one pool of ``LINT_JOBS`` (4)
+runs, longest first, both slang sizes at once, and skips Verilator's
+data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
 six targets on eight cores. A run of ``.ci/run`` on a clean clone with an
-empty HOME on eight otherwise idle cores took 39 s for ``make mutants-ci``,
-216 s for ``make formal``, 387 s for ``make lint elab`` and 335 s for
-``make test`` (169 tests, 2,583 s of processor time), 16 minutes in all,
-so ``make lint elab test`` takes about 12 minutes against the aim of ten. The
-longest single step is the Verilator lint of chd_cdc at P = 128 (340 s), and
-a machine with two cores would take about four times as long for the tests.
-The figures below were taken earlier on a machine shared by the whole team
-under a load of 45 to 60 runnable processes on eight cores, so only processor
-times are given.
+empty HOME on eight otherwise idle cores, with the targets one after
+another, took 39 s for ``make mutants-ci``, 216 s for ``make formal``, 387 s
+for ``make lint elab`` and 335 s for ``make test`` (169 tests, 2,583 s of
+processor time), 16 minutes in all without coverage, so ``make lint elab
+test`` took about 12 minutes. The present ``.ci/run`` has not been run as a
+whole, so its time is not measured.
 
-.. list-table:: Processor time of single steps on the shared machine
+The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
+(340 s on one core), which is as long as all the tests together on eight
+cores. Its time is spread over Verilator's passes, none of which takes more
+than about 7 % of it at P = 32. Turning off the optional optimizations that
+a lint does not need (``-fno-life``, ``-fno-localize``, ``-fno-combine``,
+``-fno-subst``, ``-fno-split``, ``-fno-reorder`` and others) saved under
+10 % at P = 32, and ``-O0`` made it longer (72 s against 53 s of processor
+time), because the modules are then not inlined. These options are not used.
+Instead the lint starts with chd_cdc and runs beside the tests, which keep
+the other cores busy, so ``make lint elab test`` should take little more
+than the longer of the two, an estimate of 7 to 8 minutes that the next CI
+run will measure. The other units
+lint at P = 128 in 0.3 s (chd_mon) to 15 s (chd_fsync) of processor time.
+
+``make coverage`` builds 40 testbenches and runs 138 tests (see *Coverage*).
+Its builds and runs need about 9,500 s of processor time on the shared
+machine (measured in part, see *Coverage*, Results), which is about 20
+minutes on eight idle cores if every core is kept busy. Beside the other
+targets (about 12 minutes one after another) this is near or over the half
+hour, and with ``COVERAGE_SIZES=16`` it is about half as much.
+
+.. list-table:: Processor time of single steps
    :header-rows: 1
 
    * - Step
@@ -942,12 +964,13 @@ times are given.
    * - Verilator lint of ``chd_top`` at P = 16
      - 204 s
      - 1.0 GB
-   * - Verilator lint of ``chd_fe`` at P = 128, without and with ``-fno-dfg``
-     - 7.6 s and 6.5 s
-     - 0.1 GB
    * - Verilator lint of ``chd_cdc`` at P = 128
-     - over 310 s (stopped after 47 minutes)
+     - 340 s
      - 3.1 GB
+   * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
+       ``chd_ctl``, ``chd_foe`` and ``chd_fsync`` at P = 128
+     - 7.7, 2.7, 5.3, 0.3, 0.5, 12.4 and 15.0 s
+     - 0.1 to 0.34 GB
    * - slang at P = 16 and 128, and the register header check
      - 12 s
      -
@@ -957,27 +980,6 @@ times are given.
    * - A unit test in the simulator
      - 1 to 25 s
      -
-   * - A unit test run in Verilator (coverage build, 43 tests)
-     - 0.5 to 82 s, 500 s in all
-     -
-   * - Coverage build of a unit testbench at P = 16
-     - 48 s (``fsync_acquire``) to 280 s (``cdc_cd``)
-     -
-   * - Coverage build of the top-level testbench at P = 16
-     - Not measured as a whole, because the kernel stopped one compile job for
-       lack of memory on the shared machine and the compile was resumed by hand
-     - 1.9 to 2.6 GB for each compile job
-
-``make coverage`` is not expected to fit the half hour beside the other
-targets. It makes 50 builds, one per testbench and size, with
-``top_capture_backpressure`` on its own. The unit testbenches at P = 16 took
-48 to 280 s of processor time each, and the larger sizes and the two top-level builds
-take longer (the top-level testbench is about 200 MB of C++ at P = 16). From
-these figures the builds alone need an estimated two to three hours of
-processor time, about 15 to 25 minutes on eight cores if every core is kept
-busy and several hours on two cores. This estimate was not checked by a
-whole run. The Verilator lint of the largest units at P = 128 needs 3 to 4 GB
-each, which limits ``LINT_JOBS``.
 
 Known issues
 ------------
