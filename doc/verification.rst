@@ -949,9 +949,9 @@ run will measure. The other units
 lint at P = 128 in 0.3 s (chd_mon) to 15 s (chd_fsync) of processor time.
 
 ``make coverage`` builds 40 testbenches and runs 138 tests (see *Coverage*).
-Its builds and runs need about 9,500 s of processor time on the shared
-machine (measured in part, see *Coverage*, Results), which is about 20
-minutes on eight idle cores if every core is kept busy. Beside the other
+Its builds and runs took about 8,400 s of processor time on the shared
+machine (see *Coverage*, Results), which would be about 18 minutes on eight
+idle cores if every core were kept busy. Beside the other
 targets (about 12 minutes one after another) this is near or over the half
 hour, and with ``COVERAGE_SIZES=16`` it is about half as much.
 
