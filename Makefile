@@ -26,7 +26,7 @@ lint: lint-verilator lint-slang lint-header
 # the product size, where a whole-top run needs more memory than the machine has.
 # The runs share one pool, the longest first.
 LINT_JOBS ?= 4
-LINT_ORDER := top mimo cpr cdc fsync fe tr llr mon ctl foe
+LINT_ORDER := cdc top mimo cpr fsync foe fe llr tr ctl mon
 VERILATOR_LINT = verilator --lint-only -Wall -fno-dfg $(LINT_WAIVERS) -F $(MACRO_MODELS)
 
 lint-verilator:
@@ -145,13 +145,15 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_BUILDS ?= 2
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_JOBS ?= 3
+COVERAGE_SIZES ?= 16 32
+COVERAGE_OPTIONS ?=
 
 coverage:
 	@status=0; \
 	$(PYTHON) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --builds $(COVERAGE_BUILDS) \
-	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) $(if $(TESTS),--only $(TESTS)) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) $(COVERAGE_OPTIONS) $(if $(TESTS),--only $(TESTS)) \
 	  || status=1; \
-	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --sizes $(COVERAGE_SIZES) || status=1; \
 	exit $$status
 
 # Lay out each unit at P = 16, largest first, then check every result

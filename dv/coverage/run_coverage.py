@@ -17,6 +17,13 @@ import run_tests  # noqa: E402
 
 TOP_FOLDER = ROOT / "dv" / "top"
 HARNESS_LINE = re.compile(r"^\s*chd_top_harness\s*#\(\.SymbolsPerBeat\(SymbolsPerBeat\)\)\s+h\s*\(\);\s*$")
+# Estimated peak memory of one compile job in GB, with the C++ split into small files and
+# joined into several compile units per job; by default Verilator joins them into one unit
+# per job, which takes 1.8 GB a job for the top-level testbench
+TOP_JOB_MEMORY = 1.5
+UNIT_JOB_MEMORY = 0.8
+OUTPUT_SPLIT = 5000
+OUTPUT_GROUPS = 4
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -40,8 +47,22 @@ def expand(file_list, seen=None):
     return seen
 
 
+def shared_sources(test):
+    """Sources that a top-level test adds to the common list, or None if one is not shared."""
+    folder = test["folder"]
+    common = TOP_FOLDER / "common"
+    sources = expand(folder / "test.f")
+    plain = set(expand(common / "files.f")) | {(folder / "tb.sv").resolve()}
+    extra = [source for source in sources if source not in plain]
+    if any(source.parent != common.resolve() for source in extra):
+        return None
+    return extra
+
+
 def merge_body(test):
     """Return a top-level test's module body as a generate block, or None with a reason."""
+    if shared_sources(test) is None:
+        return None, "its file list names a source outside dv/top/common"
     source = test["folder"] / "tb.sv"
     text = source.read_text()
     header = HEADER.search(text)
@@ -112,10 +133,25 @@ def write_top(tests, folder):
         "",
     ]
     folder.mkdir(parents=True, exist_ok=True)
+    # Add the observers that some tests add from the common folder, such as the slip log,
+    # to the shared build, so that they run in every test of it
     common = TOP_FOLDER / "common" / "files.f"
+    extra = []
+    for test in tests:
+        extra += [source for source in shared_sources(test) if source not in extra]
     write_if_changed(folder / "tb.sv", "\n".join(text))
-    write_if_changed(folder / "test.f", f"-F {common}\n{folder / 'tb.sv'}\n")
+    write_if_changed(folder / "test.f", "".join(f"{line}\n" for line in [
+        f"-F {common}", *map(str, extra), str(folder / "tb.sv")]))
     return folder / "test.f"
+
+
+def choose_tests(tests, sizes):
+    """Split the tests into those of the given sizes and the rest, each of which must have a twin."""
+    chosen = [test for test in tests if test["symbols"] in sizes]
+    left = [test for test in tests if test["symbols"] not in sizes]
+    folders = {test["folder"] for test in chosen}
+    orphans = [test["name"] for test in left if test["folder"] not in folders]
+    return chosen, left, orphans
 
 
 def write_if_changed(path, text):
@@ -167,12 +203,54 @@ def up_to_date(group):
     return all(source.stat().st_mtime < built for source in sources)
 
 
+def available_memory():
+    """MemAvailable of the machine in GB."""
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1e6
+    return 0.0
+
+
+def wait_for_memory(group, jobs, reserve):
+    """Hold a build back until the machine has room for its compile jobs and the reserve."""
+    need = reserve + jobs * (TOP_JOB_MEMORY if group["top_level"] else UNIT_JOB_MEMORY)
+    told = False
+    while available_memory() < need:
+        if not told:
+            print(f"coverage: {group['name']} waits for {need:.1f} GB of free memory", flush=True)
+            told = True
+        time.sleep(10)
+
+
+def wait_for_other_build(objects):
+    """Wait while a process of an earlier, stopped run still builds into this folder."""
+    marker = f"-Mdir\0{objects}\0".encode()
+    told = False
+    while True:
+        busy = False
+        for entry in pathlib.Path("/proc").iterdir():
+            try:
+                busy = entry.name.isdigit() and marker in (entry / "cmdline").read_bytes()
+            except OSError:
+                continue
+            if busy:
+                break
+        if not busy:
+            return
+        if not told:
+            print(f"coverage: waits for an earlier run's build into {objects}", flush=True)
+            told = True
+        time.sleep(10)
+
+
 def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
     objects = folder / "verilator"
+    wait_for_other_build(objects)
     if reuse and up_to_date(group):
         group["seconds"] = group["processor_seconds"] = 0.0
+        group["reused"] = True
         print(f"coverage: {group['name']} is up to date, so it is not built again", flush=True)
         return None
     if objects.exists():
@@ -182,17 +260,21 @@ def build_one(group, jobs, optimize, timeout, reuse):
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs),
                "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
                "-MAKEFLAGS", f"OPT_GLOBAL=-O{optimize}", "--top-module", "tb",
-               f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb"]
+               f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb",
+               "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT),
+               "--output-groups", str(OUTPUT_GROUPS * jobs)]
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
     command += ["-F", str(group["file_list"])]
     start = time.time()
     usage = []
+    peaks = []
     with open(folder / "build.log", "w") as log:
-        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage)
+        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage, peaks)
     group["seconds"] = time.time() - start
     group["processor_seconds"] = sum(usage)
+    group["peak"] = max(peaks, default=0.0)
     if failure:
         return f"build {failure}, log: {folder / 'build.log'}"
     return None
@@ -203,6 +285,27 @@ def read_rows(path):
     if not path.is_file():
         return {}
     return {line.split()[0]: line for line in path.read_text().splitlines() if line.strip()}
+
+
+def read_results(build, tests):
+    """Results of an earlier run into this folder, as the runs give them."""
+    by_name = {test["name"]: test for test in tests}
+    results = {}
+    for name, row in read_rows(build / "results.txt").items():
+        words = row.split()
+        if name in by_name and len(words) == 6:
+            by_name[name]["processor_seconds"] = float(words[5])
+            failure = None if words[3] == "pass" else "failed in the last run"
+            results[name] = (by_name[name], failure, float(words[4]))
+    return results
+
+
+def kept(group, test, earlier, build):
+    """Whether a test of a kept build ran from that binary and left its data."""
+    data = build / "tests" / test["name"] / "coverage.dat"
+    binary = group["folder"] / "verilator" / "tb"
+    return (test["name"] in earlier and data.is_file()
+            and data.stat().st_mtime > binary.stat().st_mtime)
 
 
 def record(build, groups, results):
@@ -219,9 +322,9 @@ def record(build, groups, results):
     (build / "results.txt").write_text("".join(f"{row}\n" for row in rows.values()))
     rows = read_rows(build / "builds.txt")
     for group in groups:
-        if "seconds" in group:
+        if "seconds" in group and not group.get("reused"):
             rows[group["name"]] = (f"{group['name']} {group['seconds']:.0f} "
-                                   f"{group['processor_seconds']:.0f} "
+                                   f"{group['processor_seconds']:.0f} {group.get('peak', 0.0):.1f} "
                                    f"{' '.join(test['name'] for test in group['tests'])}")
     (build / "builds.txt").write_text("".join(f"{row}\n" for row in rows.values()))
 
@@ -244,14 +347,29 @@ def main():
     parser.add_argument("--builds", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each build")
     parser.add_argument("--jobs", type=int, default=3, help="test runs at a time")
+    parser.add_argument("--memory-reserve", type=float, default=4.0,
+                        help="GB of memory to leave free when a build starts")
     parser.add_argument("--optimize", default="0", help="C++ optimization level")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32],
+                        help="sizes to build; a test of another size needs a twin of these")
     parser.add_argument("--reuse", action="store_true",
-                        help="keep a build that is newer than its sources")
+                        help="keep a build that is newer than its sources, and the results and "
+                        "data of its tests that ran from it")
     options = parser.parse_args()
 
     tests = run_tests.read_list(run_tests.TEST_LIST)
+
+    # Leave out the other sizes, whose lines their twins run
+    tests, left, orphans = choose_tests(tests, options.sizes)
+    if orphans:
+        sys.exit(f"coverage: no test of the sizes {options.sizes} runs the testbench of "
+                 f"{' '.join(orphans)}")
+    if left:
+        print(f"coverage: {len(left)} tests of other sizes are left out, each with a twin of "
+              f"the sizes {' '.join(map(str, options.sizes))}: "
+              f"{' '.join(test['name'] for test in left)}", flush=True)
     if options.only:
         unknown = set(options.only) - {test["name"] for test in tests}
         if unknown:
@@ -268,6 +386,7 @@ def main():
           f"{options.build_jobs} jobs and {options.jobs} runs at a time", flush=True)
 
     results = {}
+    earlier = read_results(build, tests)
     lock = threading.Lock()
     start = time.time()
 
@@ -284,25 +403,62 @@ def main():
 
     # Start each test's run as soon as its build is done
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as run_pool:
+        pending = list(groups)
+        top_level_busy = [False]
+        ready = threading.Condition()
+
+        def next_group():
+            """Take the first waiting build, with one top-level build at a time, the largest by far."""
+            with ready:
+                while pending:
+                    for group in pending:
+                        if not (group["top_level"] and top_level_busy[0]):
+                            pending.remove(group)
+                            top_level_busy[0] |= group["top_level"]
+                            return group
+                    ready.wait()
+            return None
+
         def build_group(group):
-            compile_jobs = options.build_jobs * (2 if group["top_level"] else 1)
-            failure = build_one(group, compile_jobs, options.optimize, options.timeout,
-                                options.reuse)
+            try:
+                wait_for_other_build(group["folder"] / "verilator")
+                if not (options.reuse and up_to_date(group)):
+                    wait_for_memory(group, options.build_jobs, options.memory_reserve)
+                failure = build_one(group, options.build_jobs, options.optimize, options.timeout,
+                                    options.reuse)
+            finally:
+                with ready:
+                    if group["top_level"]:
+                        top_level_busy[0] = False
+                    ready.notify_all()
             print(f"coverage: built {group['name']} for {len(group['tests'])} tests in "
-                  f"{group['seconds']:.0f} s, {group['processor_seconds']:.0f} s of processor time"
-                  + (f", {failure}" if failure else ""), flush=True)
+                  f"{group['seconds']:.0f} s, {group['processor_seconds']:.0f} s of processor time, "
+                  f"{group.get('peak', 0.0):.1f} GB peak" + (f", {failure}" if failure else ""),
+                  flush=True)
             jobs = []
             for test in group["tests"]:
                 if failure or "build_only" in test["features"]:
                     with lock:
                         results[test["name"]] = (test, failure, 0.0)
                     continue
+                if group.get("reused") and kept(group, test, earlier, build):
+                    with lock:
+                        results[test["name"]] = earlier[test["name"]]
+                    print(f"coverage: {test['name']} keeps its result and data from the last run",
+                          flush=True)
+                    continue
                 jobs.append(run_pool.submit(run_test, group, test))
             return jobs
 
+        def build_worker():
+            jobs = []
+            while (group := next_group()) is not None:
+                jobs += build_group(group)
+            return jobs
+
         with concurrent.futures.ThreadPoolExecutor(options.builds) as build_pool:
-            builds = [build_pool.submit(build_group, group) for group in groups]
-            runs = [job for build_job in builds for job in build_job.result()]
+            workers = [build_pool.submit(build_worker) for _ in range(options.builds)]
+            runs = [job for worker in workers for job in worker.result()]
         for job in runs:
             job.result()
 
