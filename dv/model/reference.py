@@ -780,6 +780,7 @@ class Chain:
         self.steps = []
         self.tau = 0.0
         self.slip = 0
+        self.slip_blocks = []
         self.beat = 0
         self.superframes = []
 
@@ -831,6 +832,10 @@ class Chain:
         self.sequence()
         self.beat += 1
         samples = self.front_end.process(lanes)
+
+        # Log the block that takes each slip, numbered from the first beat as in the design
+        if self.slip:
+            self.slip_blocks.append((self.beat - 1, 1 if self.slip == 1 else -1))
         block, low, high = self.dispersion.process(samples, self.tau, self.slip)
         if self.centring is not None:
             if self.step == "centre" and self.step_beats > self.settle:
@@ -912,4 +917,4 @@ def chain_ber(out, meta):
     print("reference: %d bit errors in %d bits, %d slips corrected, %d timing slips"
           % (errors, bits, chain.frame.slips, chain.timing.slips))
     return {"ber": errors / bits, "bits": bits, "errors": errors, "steps": dict(chain.steps),
-            "preload": preload}
+            "preload": preload, "slip_blocks": chain.slip_blocks}

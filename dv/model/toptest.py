@@ -376,3 +376,33 @@ def slip_positions(out, meta):
         symbol = int(round(centre / 2 + meta["start_symbol"])) % framing.SUPERFRAME
         slips.append((block, direction, symbol))
     return slips
+
+
+def model_slip_checks(design, model, first, last, meta, drift_samples=0.1):
+    """Pair the design's timing slips in blocks first to last with the model's.
+
+    design and model hold (block, direction). Two slips pair when they have
+    one direction and lie within the blocks in which the clock offset drifts
+    by drift_samples, which covers the noise of the loop phase.
+    """
+    failures = []
+    drift = abs(meta["clock_ppm"]) * 1e-6 * 2 * meta["symbols_per_beat"]
+    window = math.ceil(drift_samples / drift) if drift else 0
+
+    def partner(block, direction, others):
+        return any(abs(block - other) <= window and sign == direction for other, sign in others)
+
+    inside = [(block, direction) for block, direction in design if first <= block < last]
+    unpaired = [block for block, direction in inside if not partner(block, direction, model)]
+    expected = [(block, direction) for block, direction in model
+                if first + window <= block < last - window]
+    missing = [block for block, direction in expected if not partner(block, direction, design)]
+    print("check: %d design slips and %d model slips in blocks %d to %d, paired within %d blocks"
+          % (len(inside), len(expected), first, last, window))
+    if unpaired:
+        failures.append("design slips in blocks %s have no model slip within %d blocks"
+                        % (unpaired, window))
+    if missing:
+        failures.append("model slips in blocks %s have no design slip within %d blocks"
+                        % (missing, window))
+    return failures
