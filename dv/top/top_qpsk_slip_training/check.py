@@ -5,7 +5,16 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import framing  # noqa: E402
+import reference  # noqa: E402
 import toptest  # noqa: E402
+
+# Results of the model on the same samples, kept for the slip checks
+model = {}
+
+
+def model_bound(out, meta):
+    model.update(reference.chain_ber(out, meta))
+    return model
 
 
 def training_slip_checks(out, matched, record, meta):
@@ -24,9 +33,11 @@ def training_slip_checks(out, matched, record, meta):
     hits = 0
     received = {index for _, index, _, _ in matched}
     symbols = meta["symbols_per_beat"]
+    last = played - 2 * framing.SUPERFRAME // symbols
     for block, direction, symbol in slips:
-        in_lock = locked <= block < played - 2 * framing.SUPERFRAME // symbols
+        in_lock = locked <= block < last
         in_word = symbol < framing.TRAINING
+        whole = symbol - symbols // 2 <= 0 and symbol + symbols // 2 >= framing.TRAINING
         superframe = int(round(block * symbols * (1 + meta["clock_ppm"] * 1e-6)
                                + meta["start_symbol"])) // framing.SUPERFRAME
         if in_lock and in_word:
@@ -36,10 +47,16 @@ def training_slip_checks(out, matched, record, meta):
                                 % superframe)
         print("check: %s slip in block %d, centred on symbol %d%s%s"
               % ("advance" if direction > 0 else "retard", block, symbol,
-                 ", in lock" if in_lock else "", ", training word" if in_word else ""))
+                 ", in lock" if in_lock else "",
+                 (", whole training word" if whole else ", training word") if in_word else ""))
     print("check: %d slips in lock in a training-word block" % hits)
     if not hits:
         failures.append("no timing slip in lock fell in a block of the training word")
+
+    # Compare the slips in lock with the model's
+    if "slip_blocks" in model:
+        design = [(block, direction) for block, direction, _ in slips]
+        failures += toptest.model_slip_checks(design, model["slip_blocks"], locked, last, meta)
 
     # One lock to the end, and every beat of it in place
     if len(set(toptest.lock_segments(record).tolist())) != 1:
@@ -49,4 +66,4 @@ def training_slip_checks(out, matched, record, meta):
 
 
 if __name__ == "__main__":
-    toptest.check_chain(sys.argv[1:], extra=training_slip_checks)
+    toptest.check_chain(sys.argv[1:], reference=model_bound, extra=training_slip_checks)

@@ -8,27 +8,45 @@ import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 24
+# Superframes, clock offset in ppm and start symbol per size.
+#
+# At P = 16 one sample of drift per superframe keeps the slips in one place of it, and the start
+# puts them on the training word for seed 1. At P = 128 a block is 128 symbols, so the slip falls
+# 48 symbols earlier in the superframe at each slip and walks over about ten blocks in lock. The
+# start puts a block centre on symbol 32, which holds the whole word, and the walk across that
+# block in the middle of the lock for seed 3.
+PLACEMENT = {
+    16: (24, -1e6 / (2 * framing.SUPERFRAME), 1344),
+    128: (72, -1e6 / (2 * (framing.SUPERFRAME - 48)), 3644),
+}
 
-# One sample of drift per superframe, so that the slips keep their place in it
-CLOCK_PPM = -1e6 / (2 * framing.SUPERFRAME)
+# Lock limit and watchdog per size
+LIMITS = {
+    16: {"lock_beats": 5000, "watchdog_cycles": 30000},
+    128: {"lock_beats": 3600, "watchdog_cycles": 12000},
+}
 
-# Start the stream where the slips of seed 1 at P = 16 fall on the training word
-START_SYMBOL = 1344
 
-LINK = channel.Channel(
-    mode="qpsk",
-    cd_ps_nm=100.0,
-    dgd_ps=5.0,
-    sop="random",
-    freq_offset_hz=1.0e9,
-    linewidth_hz=500e3,
-    clock_ppm=CLOCK_PPM,
-    snr_db=20.0,
-    adc_rms=32.0,
-    start_symbol=START_SYMBOL,
-)
+def link(clock_ppm, start_symbol):
+    return channel.Channel(
+        mode="qpsk",
+        cd_ps_nm=100.0,
+        dgd_ps=5.0,
+        sop="random",
+        freq_offset_hz=1.0e9,
+        linewidth_hz=500e3,
+        clock_ppm=clock_ppm,
+        snr_db=20.0,
+        adc_rms=32.0,
+        start_symbol=start_symbol,
+    )
+
 
 if __name__ == "__main__":
-    toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 30000, "fe_gain": 512})
+    argv = sys.argv[1:]
+    symbols = toptest.options(argv).symbols_per_beat
+    if symbols not in PLACEMENT:
+        sys.exit("gen: no slip placement for %d symbols per beat" % symbols)
+    superframes, clock_ppm, start_symbol = PLACEMENT[symbols]
+    settings = dict(LIMITS[symbols], fe_gain=512)
+    toptest.generate(argv, link(clock_ppm, start_symbol), superframes, settings)
