@@ -5,22 +5,61 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
+import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 30
+CLOCK_PPM = -100.0
 
-LINK = channel.Channel(
-    mode="qpsk",
-    cd_ps_nm=100.0,
-    dgd_ps=5.0,
-    sop="random",
-    freq_offset_hz=1.0e9,
-    linewidth_hz=500e3,
-    clock_ppm=-100.0,
-    snr_db=20.0,
-    adc_rms=32.0,
-)
+# Superframes, lock limit and watchdog per size
+RUNS = {
+    16: (30, {"lock_beats": 5000, "watchdog_cycles": 40000}),
+    128: (72, {"lock_beats": 3600, "watchdog_cycles": 12000}),
+}
+
+# ADC beat at which a block edge should sit on a pilot at P = 128, halfway through the lock
+STRADDLE_BEAT = 3500
+
+
+def straddle_start(symbols, beat):
+    """Start symbol that puts the edge ahead of block beat on a pilot's centre sample.
+
+    Block k begins at ADC sample kS - S/2, which is transmitted sample
+    (kS - S/2)(1 + ppm) of the stream, and pilots sit on every 128th
+    transmitted sample counted from the superframe start.
+    """
+    samples = 2 * symbols
+    spacing = 2 * framing.PILOT_SPACING
+    edge = (beat * samples - samples // 2) * (1 + CLOCK_PPM * 1e-6)
+    return int(round((-edge % spacing) / 2)) % framing.PILOT_SPACING
+
+
+def link(start_symbol):
+    return channel.Channel(
+        mode="qpsk",
+        cd_ps_nm=100.0,
+        dgd_ps=5.0,
+        sop="random",
+        freq_offset_hz=1.0e9,
+        linewidth_hz=500e3,
+        clock_ppm=CLOCK_PPM,
+        snr_db=20.0,
+        adc_rms=32.0,
+        start_symbol=start_symbol,
+    )
+
 
 if __name__ == "__main__":
-    toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 40000, "fe_gain": 512})
+    argv = sys.argv[1:]
+    symbols = toptest.options(argv).symbols_per_beat
+    if symbols not in RUNS:
+        sys.exit("gen: no run length for %d symbols per beat" % symbols)
+    superframes, limits = RUNS[symbols]
+
+    # Sweep every block-edge phase at P = 16, and place the straddle where pilots sit at two
+    # places of every block
+    start_symbol = None
+    if symbols >= framing.PILOT_SPACING:
+        start_symbol = straddle_start(symbols, STRADDLE_BEAT)
+        print("gen: start symbol %d puts a block edge on a pilot at ADC beat %d"
+              % (start_symbol, STRADDLE_BEAT))
+    toptest.generate(argv, link(start_symbol), superframes, dict(limits, fe_gain=512))
