@@ -147,6 +147,10 @@ control registers that drive the steps: the fine frequency loop shifts
 ``kp_shift`` 4 and ``ki_shift`` 7, the CMA exit threshold of the mode (4,096
 for QPSK, 5,200 for 16QAM) and the clock hold of 1,088 beats.
 
+``Chain`` also lists the block that takes each timing slip, numbered from the
+first ADC beat as the slip log numbers the design's blocks, so that the slip
+tests can pair the design's slips with the model's.
+
 The clock step ends on the timing lock flag, as in the control unit. The
 model's rate preload averages the normalized determinant over windows of
 ``512/P`` band edges and its lock detector averages the real part, both as
@@ -320,6 +324,34 @@ Tests
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
        quarter turns applied on each of the two outputs (10) and
        ``IRQ_STATUS.cycle_slip`` set
+   * - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
+     - DP-QPSK at 20 dB and full rate with a slow symbol clock, so that
+       timing slips fall in the blocks that carry the training word. At
+       P = 16 the clock is 61.04 ppm slow (one sample per superframe) and
+       the slips keep their place in the superframe. At P = 128 it is
+       61.39 ppm slow, so each slip falls 48 symbols earlier in the
+       superframe than the one before, and the start symbol puts a block
+       centre near symbol 32 and the model's slips into that block in the
+       middle of the lock. At least one slip in lock in a block centred on
+       the training word, the superframe of that word received, one lock to
+       the end, at most 16 bit errors in every superframe and in every part
+       of one at the edges of the lock, ``TR_SLIP_COUNT`` within two of the
+       drift, no overflow, ``FSYNC_SLIP_COUNT`` and
+       ``FSYNC_PILOT_ERROR_COUNT`` zero, the bit error rate against the
+       reference bound, and every timing slip in lock paired with a slip of
+       the model in the same direction, at most 0.1 sample of drift away,
+       and every slip of the model with one of the design
+   * - ``top_qpsk_slip_pilot_edge``, ``top_qpsk_slip_pilot_edge_p128``
+     - The same checks at -100 ppm and full rate, with the pilots split
+       across two blocks. At P = 16 a pilot keeps one place in the blocks,
+       and the net slip count in lock must take all 32 block-edge phases,
+       each for a pilot spacing or more. At P = 128 two pilots sit in every
+       block and all 128 phases would take 128 slips, so the generator
+       places a block edge on a pilot's centre sample at ADC beat 3,500, and
+       the edges estimated from the block positions of *Dispersion
+       compensation* must pass a pilot with 8 samples to spare on each side,
+       with a block that begins within a sample of a pilot in a received
+       superframe
    * - ``top_capture_backpressure``
      - Two chains on one sample file, one of them taking a capture of 64
        beats from every tap into a memory that stalls 60 % of AW and W
@@ -385,11 +417,8 @@ output on its own error power, with a bit error rate of 2.2×10\ :sup:`-4`
 against its bound of 6.6×10\ :sup:`-4` after the relock. ``top_16qam_centred``
 gave 46 bit errors in 320,040 (1.4×10\ :sup:`-4`) against a bound of
 5.7×10\ :sup:`-4` once each equalizer output had its own CMA exit, where it
-had failed with 445 errors before. The slip, overflow, singularity and
-reset-in-lock tests run at P = 16 only. At P = 128 a superframe is 64 beats
-and a block holds 128 symbols, so the training word sits in one or two
-blocks, but a run long enough for the slips and the overflow takes too long
-for ``make test``, and these cases have not been run at that size.
+had failed with 445 errors before. The corner cases that depend on the beat
+size also run at P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -424,6 +453,96 @@ interrupt that was high in reset.
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+
+Corner cases at P = 128
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat and a block hold P symbols, while the training word and the pilots are
+placed by symbol. A corner case therefore runs at P = 128 as well when the
+beat size changes where it falls on the block edges. A case whose rules are
+given per clock edge, per event or per tap runs at P = 16 only, and the table
+gives the reason for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Depends on P
+     - Reason
+     - Tests
+   * - A slip in the same block as the training word
+     - Yes
+     - At P = 16 the 64-symbol word spans four blocks, and a slipped block of
+       S ± 1 samples holds a quarter of it. At P = 128 the word lies in one
+       block or across two, and a slipped block can hold all of it. The
+       superframe is 512 beats at P = 16 and 64 at P = 128
+     - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
+   * - A pilot straddling a beat edge after a slip
+     - Yes
+     - With a pilot every 64 symbols, a pilot keeps one place in every fourth
+       block at P = 16, and two pilots sit in every block at P = 128. A block
+       edge meets a pilot at one of 32 edge phases at P = 16 and at one of
+       128 at P = 128
+     - ``top_qpsk_slip_pilot_edge``, ``top_qpsk_slip_pilot_edge_p128``
+   * - Both equalizer outputs on one polarization
+     - No
+     - The correlation window is ``2^w`` symbols rounded up to whole beats,
+       256 symbols at both sizes with the reset value of
+       ``singularity_window_log2`` (8), and the re-seed works on the 15 taps
+       at any P (*Adaptive equalizer*, Singularity). ``mimo_reseed_p128``
+       and ``fsync_singularity_p128`` run the re-seed and chd_fsync's
+       singularity detection at P = 128
+     - ``top_qpsk_singular``
+   * - Gearbox overflow at full rate and +100 ppm
+     - No
+     - The sequencer returns to the frame step on the overflow event
+       (*Control unit*), and the drop, the count and the flag are per beat
+       (*Timing recovery*, Gearbox), which ``tr_gearbox_p128`` checks. The
+       residue grows by 2P×10\ :sup:`-4` samples a beat and the first drop
+       needs 2S + 1 of them, so it comes after about 20,000 beats at every
+       P. A run at P = 128 would take about 23,000 beats, 10 to 20 minutes
+       in the simulator, which does not fit ``make test``, and it has not
+       been run. Note that a dropped beat at P = 128 removes exactly two
+       pilot spacings, which the P = 16 test does not reproduce
+     - ``top_qpsk_overflow``
+   * - Hard and soft reset in lock
+     - No
+     - The reset rules of *Ports and registers* (Reset) are given in clock
+       edges, and ``chd_top_chk`` checks them at every size. A run at
+       P = 128 would need three locks, about 8,000 beats. ``fsync_reset_p128``
+       and ``llr_reset_p128`` reset those units at P = 128
+     - ``top_reset_lock``
+
+At P = 128 a slip test plays 72 superframes (4,608 beats), of which about
+2,300 come after frame lock, and its check runs the reference model on the
+same samples in about 15 s. The start symbol of
+``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
+training word halfway through the lock, and that of
+``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
+*Dispersion compensation*. The run times below were measured with ``make
+test TESTS=...`` on the shared machine at a load of 20 to 28 on 8 cores.
+
+.. list-table:: Corner-case results at P = 128
+   :header-rows: 1
+
+   * - Test
+     - Frame lock after
+     - Result
+     - Run time
+   * - ``top_qpsk_slip_training_p128``
+     - 2,363 beats
+     - 50 timing slips, 33 of them in lock and each paired with a slip of
+       the model. Two in a block that holds the whole training word (blocks
+       3,364 and 3,428). No bit error in 1,152,144 bits against a bound of
+       3, latency 189 cycles
+     - 233 s, 201 s of it in the simulator
+   * - ``top_qpsk_slip_pilot_edge_p128``
+     - 2,225 beats
+     - 83 timing slips, 57 of them in lock and each paired with a slip of
+       the model. Block starts from 33.1 to -24.6 samples after the nearest
+       pilot, 78 blocks starting within a sample of one, in superframes 54
+       and 55. No bit error in 1,248,156 bits, latency 189 cycles
+     - 255 s, 217 s of it in the simulator
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -848,10 +967,11 @@ Invariants and corner cases
      - ``chd_cpr_chk``, every top-level test
    * - A slip in the same block as the training word
      - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word),
-       ``top_qpsk_slip_training`` (timing slips in the blocks of the training
-       word)
+       ``top_qpsk_slip_training`` and ``top_qpsk_slip_training_p128``
+       (timing slips in the blocks of the training word)
    * - A pilot straddling a beat edge after a slip
-     - ``top_qpsk_slip_pilot_edge`` (a pilot's two samples in two blocks)
+     - ``top_qpsk_slip_pilot_edge`` and ``top_qpsk_slip_pilot_edge_p128``
+       (a pilot's two samples in two blocks)
    * - Both equalizer outputs locking to one polarization
      - ``top_qpsk_singular``
    * - Gearbox overflow at full rate with the symbol clock 100 ppm fast
