@@ -395,6 +395,11 @@ Tests
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
        end, at least two superframes after the burst and at most 16 bit
        errors in every superframe away from it
+   * - ``top_checker_probe``
+     - One fault forced into each of ``chd_cpr_chk``, ``chd_llr_chk`` and
+       ``chd_chain_chk`` at P = 128 after lock, each followed by its own
+       assertion (see Corner cases at P = 128). Run by hand, because the
+       simulation ends with assertion failures
    * - ``top_qpsk_p128_short``
      - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
        3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
@@ -543,6 +548,57 @@ test TESTS=...`` on the shared machine at a load of 20 to 28 on 8 cores.
        pilot, 78 blocks starting within a sample of one, in superframes 54
        and 55. No bit error in 1,248,156 bits, latency 189 cycles
      - 255 s, 217 s of it in the simulator
+
+Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
+``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
+unit they are bound to. slang elaborates the top-level testbench at P = 128
+with every bind and reports no width mismatch on a bound port, and no checker
+fired in the two slip tests at P = 128.
+
+``top_checker_probe`` shows that the three invariant checkers can fire at
+P = 128. It locks on a short DP-QPSK file at 20 dB (48 superframes), lets 128
+LLR beats pass and then forces one fault into each checker, 64 cycles apart.
+Its simulation ends with these assertion failures, so it is not in
+``dv/tests.list``. Run it by hand from the top of the repository, with the
+simulator's output kept as ``sim.log`` in the data folder::
+
+   python3 dv/top/top_checker_probe/gen.py --out $PWD/build/probe --seed 3 --symbols-per-beat 128
+   cd build/probe
+   ../../tools/sim_run.sh ../../dv/top/top_checker_probe/test.f 128 $PWD 3 > sim.log
+   cd ../..
+   python3 dv/top/top_checker_probe/check.py --out build/probe
+
+The check requires that no checker fired before the first fault and that
+each fault was followed by its own assertion. It passed by hand with seed 3
+and frame lock after 2,293 beats. ``a_beat_continuity`` fired on both
+polarizations (with ``a_carry``), the sign assertion on 2,132 bit positions
+of the beats after the cleared copy, and ``a_symbols_conserved`` in each of
+the 7 cycles to the end, with nothing before the first fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Fault
+     - Assertion expected
+   * - Phase continuity across beats
+     - The carry that ``chd_cpr_chk`` sees turned by half a turn for one
+       cycle
+     - ``a_beat_continuity`` on both polarizations
+   * - LLR sign rule
+     - ``chd_llr_chk``'s own copy of the demapper's input symbols cleared for
+       four cycles
+     - The sign assertion of ``chd_llr_chk``
+   * - Symbol conservation
+     - ``chd_chain_chk``'s count of dropped beats raised by one
+     - ``a_symbols_conserved`` in every later cycle
+
+The simulator joins a bound checker's input port to the design's net, so a
+force on the port reaches the design as well. A first version of the probe
+forced the symbols at the port of ``chd_llr_chk``, chd_llr then put out LLRs
+of +1 for those beats, and nothing fired. The probe therefore forces a
+checker's own state where it has one. ``chd_cpr_chk`` keeps no copy of the
+carry, so that force may reach chd_cpr as well.
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~

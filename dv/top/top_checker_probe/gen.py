@@ -1,0 +1,25 @@
+# Stimulus for the checker probe, a short DP-QPSK run at 128 symbols per beat
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import channel  # noqa: E402
+import toptest  # noqa: E402
+
+SUPERFRAMES = 48
+
+LINK = channel.Channel(
+    mode="qpsk",
+    cd_ps_nm=100.0,
+    dgd_ps=5.0,
+    sop="random",
+    freq_offset_hz=1.0e9,
+    linewidth_hz=500e3,
+    snr_db=20.0,
+    adc_rms=32.0,
+)
+
+if __name__ == "__main__":
+    toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
+                     {"lock_beats": 2900, "watchdog_cycles": 8000, "fe_gain": 512})

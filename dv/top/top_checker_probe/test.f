@@ -1,0 +1,3 @@
+-F ../common/files.f
+chd_checker_probe.sv
+tb.sv
