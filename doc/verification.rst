@@ -342,8 +342,8 @@ Tests
        the model in the same direction, at most 0.1 sample of drift away,
        and every slip of the model with one of the design
    * - ``top_qpsk_slip_pilot_edge``, ``top_qpsk_slip_pilot_edge_p128``
-     - The same checks at -100 ppm and full rate, with the pilots split
-       across two blocks. At P = 16 a pilot keeps one place in the blocks,
+     - The checks of the test above but the training-word slip, at -100 ppm
+       and full rate, with the pilots split across two blocks. At P = 16 a pilot keeps one place in the blocks,
        and the net slip count in lock must take all 32 block-edge phases,
        each for a pilot spacing or more. At P = 128 two pilots sit in every
        block and all 128 phases would take 128 slips, so the generator
@@ -513,9 +513,11 @@ gives the reason for each.
    * - Hard and soft reset in lock
      - No
      - The reset rules of *Ports and registers* (Reset) are given in clock
-       edges, and ``chd_top_chk`` checks them at every size. A run at
-       P = 128 would need three locks, about 8,000 beats. ``fsync_reset_p128``
-       and ``llr_reset_p128`` reset those units at P = 128
+       edges. ``chd_top_chk`` checks the hard reset rules at the start of
+       every top-level test, those at P = 128 included, but no top-level
+       test applies a soft reset or a reset in lock at P = 128. Such a run
+       would need three locks, about 8,000 beats. ``fsync_reset_p128`` and
+       ``llr_reset_p128`` reset those units at P = 128
      - ``top_reset_lock``
 
 At P = 128 a slip test plays 72 superframes (4,608 beats), of which about
