@@ -600,7 +600,8 @@ force on the port reaches the design as well. A first version of the probe
 forced the symbols at the port of ``chd_llr_chk``, chd_llr then put out LLRs
 of +1 for those beats, and nothing fired. The probe therefore forces a
 checker's own state where it has one. ``chd_cpr_chk`` keeps no copy of the
-carry, so that force may reach chd_cpr as well.
+carry, so that force may reach chd_cpr as well, but the two superframes
+decoded after it had no bit error.
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~
