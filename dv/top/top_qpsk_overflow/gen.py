@@ -7,7 +7,13 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 64
+# Superframes and limits per size. The first drop needs 2S + 1 surplus samples, about 20,000
+# beats after the loop closes at any size, so the run at P = 128 is 400 superframes and too long
+# for the test list.
+RUNS = {
+    16: (64, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000}),
+    128: (400, {"lock_beats": 3600, "relock_beats": 3000, "watchdog_cycles": 32000}),
+}
 
 LINK = channel.Channel(
     mode="qpsk",
@@ -22,6 +28,9 @@ LINK = channel.Channel(
 )
 
 if __name__ == "__main__":
-    toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000,
-                      "fe_gain": 512})
+    argv = sys.argv[1:]
+    symbols = toptest.options(argv).symbols_per_beat
+    if symbols not in RUNS:
+        sys.exit("gen: no run length for %d symbols per beat" % symbols)
+    superframes, limits = RUNS[symbols]
+    toptest.generate(argv, LINK, superframes, dict(limits, fe_gain=512))
