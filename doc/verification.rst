@@ -505,10 +505,11 @@ gives the reason for each.
        (*Timing recovery*, Gearbox), which ``tr_gearbox_p128`` checks. The
        residue grows by 2P×10\ :sup:`-4` samples a beat and the first drop
        needs 2S + 1 of them, so it comes after about 20,000 beats at every
-       P. A run at P = 128 would take about 23,000 beats, 10 to 20 minutes
-       in the simulator, which does not fit ``make test``, and it has not
-       been run. Note that a dropped beat at P = 128 removes exactly two
-       pilot spacings, which the P = 16 test does not reproduce
+       P. Note that a dropped beat at P = 128 removes exactly two pilot
+       spacings, which the P = 16 test does not reproduce. The generator
+       therefore also takes P = 128, with 400 superframes (25,597 beats),
+       which is too long for ``make test``, and you run it by hand (see
+       below)
      - ``top_qpsk_overflow``
    * - Hard and soft reset in lock
      - No
@@ -550,6 +551,14 @@ test TESTS=...`` on the shared machine at a load of 20 to 28 on 8 cores.
        pilot, 78 blocks starting within a sample of one, in superframes 54
        and 55. No bit error in 1,248,156 bits, latency 189 cycles
      - 255 s, 217 s of it in the simulator
+
+``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
+Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
+the shared machine. It passed: frame lock after 2,155 beats, one gearbox
+overflow seen at ADC beat 21,464, frame lock again 292 beats later,
+``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
+superframes (11,585,448 bits), the parts of superframes at the edges of both
+locks clean, and a latency of 186 to 187 cycles.
 
 Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
 ``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
