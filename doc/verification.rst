@@ -528,7 +528,8 @@ same samples in about 15 s. The start symbol of
 training word halfway through the lock, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
 *Dispersion compensation*. The run times below were measured with ``make
-test TESTS=...`` on the shared machine at a load of 20 to 28 on 8 cores.
+test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores. Each
+simulation took about 3.5 GB.
 
 .. list-table:: Corner-case results at P = 128
    :header-rows: 1
@@ -543,14 +544,14 @@ test TESTS=...`` on the shared machine at a load of 20 to 28 on 8 cores.
        the model. Two in a block that holds the whole training word (blocks
        3,364 and 3,428). No bit error in 1,152,144 bits against a bound of
        3, latency 189 cycles
-     - 233 s, 201 s of it in the simulator
+     - 233 s and 379 s in two runs, 201 s and 322 s of it in the simulator
    * - ``top_qpsk_slip_pilot_edge_p128``
      - 2,225 beats
      - 83 timing slips, 57 of them in lock and each paired with a slip of
        the model. Block starts from 33.1 to -24.6 samples after the nearest
        pilot, 78 blocks starting within a sample of one, in superframes 54
        and 55. No bit error in 1,248,156 bits, latency 189 cycles
-     - 255 s, 217 s of it in the simulator
+     - 255 s and 264 s in two runs, 217 s and 227 s of it in the simulator
 
 ``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
 Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
