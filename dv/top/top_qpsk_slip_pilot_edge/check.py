@@ -1,5 +1,6 @@
 # Pilots split across two blocks after timing slips
 
+import math
 import pathlib
 import sys
 
@@ -80,7 +81,16 @@ def pilot_edge_checks(out, matched, record, meta):
                      if abs(distance) <= 1]
         print("check: block starts from %.1f to %.1f samples after the nearest pilot in lock"
               % (distances[0], distances[-1]))
-        if max(distances) < EDGE_MARGIN or min(distances) > -EDGE_MARGIN:
+
+        # Unwrap the distances over the pilot spacing and look for a pilot inside the sweep
+        spacing = 2 * framing.PILOT_SPACING
+        unwrapped = [distances[0]]
+        for previous, distance in zip(distances, distances[1:]):
+            step = (distance - previous + spacing / 2) % spacing - spacing / 2
+            unwrapped.append(unwrapped[-1] + step)
+        low = math.ceil((min(unwrapped) + EDGE_MARGIN) / spacing)
+        high = math.floor((max(unwrapped) - EDGE_MARGIN) / spacing)
+        if low > high:
             failures.append("the block edges passed no pilot with %d samples on each side"
                             % EDGE_MARGIN)
         received = {index for _, index, _, _ in matched}
