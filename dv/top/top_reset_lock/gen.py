@@ -7,7 +7,12 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 30
+# Superframes and limits per size. The run holds three locks, which at P = 128 need about
+# 8,000 beats, too long for the test list.
+RUNS = {
+    16: (30, {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 40000}),
+    128: (140, {"lock_beats": 3600, "relock_beats": 3600, "watchdog_cycles": 14000}),
+}
 
 LINK = channel.Channel(
     mode="qpsk",
@@ -21,6 +26,9 @@ LINK = channel.Channel(
 )
 
 if __name__ == "__main__":
-    toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 40000,
-                      "fe_gain": 512})
+    argv = sys.argv[1:]
+    symbols = toptest.options(argv).symbols_per_beat
+    if symbols not in RUNS:
+        sys.exit("gen: no run length for %d symbols per beat" % symbols)
+    superframes, limits = RUNS[symbols]
+    toptest.generate(argv, LINK, superframes, dict(limits, fe_gain=512))
