@@ -515,10 +515,12 @@ gives the reason for each.
      - No
      - The reset rules of *Ports and registers* (Reset) are given in clock
        edges. ``chd_top_chk`` checks the hard reset rules at the start of
-       every top-level test, those at P = 128 included, but no top-level
-       test applies a soft reset or a reset in lock at P = 128. Such a run
-       would need three locks, about 8,000 beats. ``fsync_reset_p128`` and
-       ``llr_reset_p128`` reset those units at P = 128
+       every top-level test, those at P = 128 included. A run with a reset
+       in lock needs three locks, which at P = 128 is 140 superframes
+       (8,960 beats), too long for ``make test``, so the generator also
+       takes P = 128 and you run it by hand (see below).
+       ``fsync_reset_p128`` and ``llr_reset_p128`` reset those units at
+       P = 128
      - ``top_reset_lock``
 
 At P = 128 a slip test plays 72 superframes (4,608 beats), of which about
@@ -560,6 +562,13 @@ overflow seen at ADC beat 21,464, frame lock again 292 beats later,
 ``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
 superframes (11,585,448 bits), the parts of superframes at the edges of both
 locks clean, and a latency of 186 to 187 cycles.
+
+``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
+simulation took 323 s and 4.2 GB on the shared machine, and it passed with
+every check of the testbench (17) and of ``check.py``: frame lock after
+2,293 beats and again about 2,300 beats after each reset, no LLR beat during either reset, the read in the first cycle after
+each reset taken at its edge, two superframes before the hard reset, two
+between the resets and 28 after the soft reset, and no bit error.
 
 Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
 ``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
