@@ -7,30 +7,37 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 20
+# Superframes, first symbol and length of the window in which Y carries the X symbols, and
+# limits, per size. The window opens after the clock step, because the timing detector needs both
+# polarizations (about 1,520 beats at P = 16 with seed 1 and 1,590 at P = 128 with seed 3), and
+# lasts 1,500 beats. The run at P = 128 is too long for the test list.
+RUNS = {
+    16: (20, 25600, 24000, {"lock_beats": 9000, "watchdog_cycles": 40000}),
+    128: (96, 1700 * 128, 1500 * 128, {"lock_beats": 6000, "watchdog_cycles": 14000}),
+}
 
-# Y carries the X symbols from after the clock step (about 1,520 beats at P = 16 with
-# seed 1) for 1,500 beats, because the timing detector needs both polarizations
-SAME_FIRST = 25600
-SAME_SYMBOLS = 24000
 
-LINK = channel.Channel(
-    mode="qpsk",
-    cd_ps_nm=100.0,
-    dgd_ps=5.0,
-    sop="random",
-    freq_offset_hz=1.0e9,
-    linewidth_hz=500e3,
-    snr_db=20.0,
-    adc_rms=32.0,
-    start_symbol=0,
-    same_symbols=((SAME_FIRST, SAME_SYMBOLS),),
-)
+def link(same_first, same_symbols):
+    return channel.Channel(
+        mode="qpsk",
+        cd_ps_nm=100.0,
+        dgd_ps=5.0,
+        sop="random",
+        freq_offset_hz=1.0e9,
+        linewidth_hz=500e3,
+        snr_db=20.0,
+        adc_rms=32.0,
+        start_symbol=0,
+        same_symbols=((same_first, same_symbols),),
+    )
+
 
 if __name__ == "__main__":
     argv = sys.argv[1:]
     symbols = toptest.options(argv).symbols_per_beat
-    toptest.generate(argv, LINK, SUPERFRAMES,
-                     {"lock_beats": 9000, "watchdog_cycles": 40000, "fe_gain": 512,
-                      "same_first_beat": SAME_FIRST // symbols,
-                      "same_end_beat": (SAME_FIRST + SAME_SYMBOLS) // symbols})
+    if symbols not in RUNS:
+        sys.exit("gen: no run length for %d symbols per beat" % symbols)
+    superframes, same_first, same_symbols, limits = RUNS[symbols]
+    settings = dict(limits, fe_gain=512, same_first_beat=same_first // symbols,
+                    same_end_beat=(same_first + same_symbols) // symbols)
+    toptest.generate(argv, link(same_first, same_symbols), superframes, settings)
