@@ -496,7 +496,8 @@ gives the reason for each.
        ``singularity_window_log2`` (8), and the re-seed works on the 15 taps
        at any P (*Adaptive equalizer*, Singularity). ``mimo_reseed_p128``
        and ``fsync_singularity_p128`` run the re-seed and chd_fsync's
-       singularity detection at P = 128
+       singularity detection at P = 128. The generator also takes P = 128,
+       with 96 superframes (6,144 beats), which you run by hand (see below)
      - ``top_qpsk_singular``
    * - Gearbox overflow at full rate and +100 ppm
      - No
@@ -562,6 +563,13 @@ overflow seen at ADC beat 21,464, frame lock again 292 beats later,
 ``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
 superframes (11,585,448 bits), the parts of superframes at the edges of both
 locks clean, and a latency of 186 to 187 cycles.
+
+``top_qpsk_singular`` at P = 128 was run once by hand with seed 3, with Y
+carrying the X symbols from ADC beat 1,700 to 3,200. The simulation took
+233 s and 3.5 GB, and it passed: both polarizations carried X in the CMA
+step, ``MIMO_SINGULARITY_COUNT`` rose from 0 to 2 before they parted and
+stayed at 2 from frame lock (after 3,592 beats) to the end,
+``IRQ_STATUS.singularity`` was set, and 41 superframes had no bit error.
 
 ``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
 simulation took 323 s and 4.2 GB on the shared machine, and it passed with
