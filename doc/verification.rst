@@ -465,8 +465,9 @@ Corner cases at P = 128
 A beat and a block hold P symbols, while the training word and the pilots are
 placed by symbol. A corner case therefore runs at P = 128 as well when the
 beat size changes where it falls on the block edges. A case whose rules are
-given per clock edge, per event or per tap runs at P = 16 only, and the table
-gives the reason for each.
+given per clock edge, per event or per tap runs at P = 16 in ``make test``,
+and the table gives the reason for each. Its generator also takes P = 128
+for a run by hand, each of which was made once.
 
 .. list-table::
    :header-rows: 1
