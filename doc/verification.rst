@@ -575,15 +575,16 @@ stayed at 2 from frame lock (after 3,592 beats) to the end,
 ``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
 simulation took 323 s and 4.2 GB on the shared machine, and it passed with
 every check of the testbench (17) and of ``check.py``: frame lock after
-2,293 beats and again about 2,300 beats after each reset, no LLR beat during either reset, the read in the first cycle after
-each reset taken at its edge, two superframes before the hard reset, two
-between the resets and 28 after the soft reset, and no bit error.
+2,293 beats and again about 2,300 beats after each reset, no LLR beat during
+either reset, the read in the first cycle after each reset taken at its
+edge, two superframes before the hard reset, two between the resets and 28
+after the soft reset, and no bit error.
 
 Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
 ``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
 unit they are bound to. slang elaborates the top-level testbench at P = 128
 with every bind and reports no width mismatch on a bound port, and no checker
-fired in the two slip tests at P = 128.
+fired in any of the five runs at P = 128 above.
 
 ``top_checker_probe`` shows that the three invariant checkers can fire at
 P = 128. It locks on a short DP-QPSK file at 20 dB (48 superframes), lets 128
