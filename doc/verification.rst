@@ -555,7 +555,8 @@ simulation took about 3.5 GB.
        the model. Block starts from 33.1 to -24.6 samples after the nearest
        pilot, 78 blocks starting within a sample of one, in superframes 54
        and 55. No bit error in 1,248,156 bits, latency 189 cycles
-     - 255 s and 264 s in two runs, 217 s and 227 s of it in the simulator
+     - 255 s, 264 s and 303 s in three runs, 217 s to 261 s of it in the
+       simulator
 
 ``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
 Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
