@@ -23,7 +23,7 @@ module chd_fe_sum_tree #(
   assign valid[0] = in_valid;
   assign side[0]  = in_side;
 
-  // Valid and side bits per level
+  // Valid and side bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid[Levels:1] <= '0;
@@ -42,7 +42,7 @@ module chd_fe_sum_tree #(
     end
   end
 
-  // Heap of nodes, node 0 is the root and the leaves are the inputs
+  // Node heap, root at 0
   logic [Width-1:0] node_q[Count-1];
 
   for (genvar node = 0; node < Count - 1; node++) begin : g_node

@@ -117,20 +117,36 @@ class Dispersion:
 
 class BandCentring:
     """chd_cdc band centring: window powers of the uncompensated spectrum, the one-bin search
-    toward the stronger window and the handover to chd_foe's frequency."""
+    toward the stronger window with a longer integration near the stop, and the handover to
+    chd_foe's frequency."""
+
+    # Blocks of a settling decision, max(8, N/32) times the programmed number and at most
+    # 2^MOST_BLOCKS_LOG2. The spread of the imbalance grows with the window's width, and the
+    # small sizes must resolve a quarter of their wider bin.
+    MOST_BLOCKS_LOG2 = 10
 
     def __init__(self, samples, blocks_log2=5):
         self.points = 2 * samples
         self.log2 = int(math.log2(self.points))
         self.span = self.points // 16
-        self.blocks = 2 ** blocks_log2
+        self.blocks_log2 = blocks_log2
+        self.settle_shift = max(3, self.log2 - 5)
         self.path = []
         self.centre = 0
         self.restart()
 
+    def settle_blocks(self):
+        return 2 ** min(self.blocks_log2 + self.settle_shift, self.MOST_BLOCKS_LOG2)
+
+    @property
+    def blocks(self):
+        """Blocks of the next decision."""
+        return self.settle_blocks() if self.settling else 2 ** self.blocks_log2
+
     def restart(self):
         self.centre = 0
         self.first = True
+        self.settling = False
         self.done = False
         self.last_sign = 0
         self.last_size = 0
@@ -168,13 +184,25 @@ class BandCentring:
             self.decide()
 
     def decide(self):
+        """One decision. The walk steps toward the stronger window while the sign holds. Its
+        first sign change or zero starts the settling walk on max(8, N/32) times as many blocks,
+        which stops on its own sign change at the bin of the smaller imbalance."""
         imbalance = self.upper - self.lower
         sign = int(np.sign(imbalance))
         size = abs(imbalance)
         stepped = self.centre + sign
         in_range = -self.span <= stepped < self.span
         keep_going = self.first or sign == self.last_sign
-        move = sign != 0 and in_range and (keep_going or self.last_size < size)
+        if not self.settling and not keep_going:
+            self.settling = True
+            self.first = True
+            self.last_sign = 0
+            self.last_size = 0
+            self.path.append((self.centre, self.upper, self.lower))
+            self.clear_sums()
+            return
+        back = self.settling and self.last_size < size
+        move = sign != 0 and in_range and (keep_going or back)
         if move:
             self.centre = stepped
         self.path.append((self.centre, self.upper, self.lower))
@@ -429,7 +457,7 @@ class FrequencyOffset:
 class CarrierPhase:
     """chd_cpr: Viterbi-Viterbi (QPSK) or blind phase search (16QAM), unwrapped."""
 
-    MARGIN_LIMIT = 3 * math.pi / 16
+    PAIR_LIMIT = 7 * math.pi / 64
 
     def __init__(self, symbols, mode="qpsk"):
         self.symbols = symbols
@@ -438,6 +466,8 @@ class CarrierPhase:
         self.previous_tail = np.zeros((2, 12), dtype=complex)
         self.held = None
         self.last_estimate = np.zeros(2)
+        self.last_difference = np.zeros(2)
+        self.last_pair = np.zeros(2)
         self.carry = np.zeros(2)
         self.slope = 0.0
         self.marginal = None
@@ -495,7 +525,19 @@ class CarrierPhase:
         # Unwrap across sub-blocks and beats
         steps = wrap(np.diff(np.concatenate((self.last_estimate[:, None], estimates), axis=1),
                              axis=1), np.pi / 2)
-        self.marginal = np.abs(steps) >= self.MARGIN_LIMIT
+
+        # Flag the pair of steps whose sum is the largest of its neighbours', at the larger step
+        preceding = np.concatenate((self.last_difference[:, None], steps[:, :-1]), axis=1)
+        pair = np.abs(steps + preceding)
+        left = np.concatenate((self.last_pair[:, None], pair[:, :-1]), axis=1)
+        right = np.concatenate((pair[:, 1:], np.zeros((2, 1))), axis=1)
+        peak = (pair >= self.PAIR_LIMIT) & (pair >= left) & (pair > right)
+        earlier = np.concatenate((np.zeros((2, 1), dtype=bool),
+                                  np.abs(steps[:, :-1]) > np.abs(steps[:, 1:])), axis=1)
+        self.marginal = peak & ~earlier
+        self.marginal[:, :-1] |= peak[:, 1:] & earlier[:, 1:]
+        self.last_difference = steps[:, -1]
+        self.last_pair = pair[:, -1]
         cumulative = np.cumsum(steps, axis=1)
         unwrapped = self.carry[:, None] + cumulative
         self.carry = unwrapped[:, -1]
@@ -585,7 +627,7 @@ class FrameSync:
             self.next_output = by_word[0][1] + 2 * framing.SUPERFRAME
 
     SLIP_PENALTY = 1.125
-    MARGINAL_PENALTY = 1.0 / 16
+    MARGINAL_PENALTY = 1.0 / 32
     PILOT_REACH = 7
 
     @staticmethod
@@ -610,10 +652,15 @@ class FrameSync:
         window holds the eight slots' scores per offset, flagged[k] the interval that ends at slot k."""
         distance = np.array([[min((a - b) % 4, (b - a) % 4) for b in range(4)] for a in range(4)])
         costs = scale * np.where(flagged, FrameSync.MARGINAL_PENALTY, FrameSync.SLIP_PENALTY)
+
+        # A flag stands for one quarter turn, so a half turn pays the slip penalty once
+        def change(cost):
+            return np.where(distance == 2, cost + scale * FrameSync.SLIP_PENALTY, cost * distance)
+
         metric = window[-1].astype(float)
         for k in range(len(window) - 2, -1, -1):
-            metric = window[k] + np.max(metric[None, :] - costs[k + 1] * distance, axis=1)
-        total = metric - costs[0] * distance[current]
+            metric = window[k] + np.max(metric[None, :] - change(costs[k + 1]), axis=1)
+        total = metric - change(costs[0])[current]
         return int(np.argmax(total)) if total.max() > total[current] else current
 
     def scores(self, symbols, quadrants):
@@ -633,9 +680,16 @@ class FrameSync:
             lead = 64 if base >= 64 else 0
             flags = np.array(self.flags[pol][base - lead:base + framing.SUPERFRAME + 9 * 64], dtype=bool)
             late = self.late_marks(flags)
-            previous_flag = bool(late[lead - 1]) if lead else False
+            raw = flags[lead:]
+
+            # A flag on a pilot or up to PILOT_REACH symbols after it also flags the slot
+            # before the pilot, because the sub-block that holds the pilot may carry the slip
+            # on either side of it
+            early = [bool(raw[64 * slot:64 * slot + self.PILOT_REACH + 1].any())
+                     for slot in range(len(raw) // 64 + 1)]
+            previous_flag = bool(late[lead - 1] or early[0]) if lead else False
             late = late[lead:]
-            slot_flags = late[63::64]
+            slot_flags = late[63::64] | np.array(early[1:len(late[63::64]) + 1], dtype=bool)
             slot_scores = []
             for slot in range(128 + 9):
                 index = 64 * slot

@@ -11,7 +11,7 @@ import toptest  # noqa: E402
 # beats after the loop closes at any size, so the run at P = 128 is 400 superframes and too long
 # for the test list.
 RUNS = {
-    16: (64, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000}),
+    16: (68, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000}),
     128: (400, {"lock_beats": 3600, "relock_beats": 3000, "watchdog_cycles": 32000}),
 }
 
