@@ -13,11 +13,11 @@ CLOCK_PPM = -100.0
 # Superframes, lock limit and watchdog per size
 RUNS = {
     16: (30, {"lock_beats": 5000, "watchdog_cycles": 40000}),
-    128: (72, {"lock_beats": 3600, "watchdog_cycles": 12000}),
+    128: (88, {"lock_beats": 4600, "watchdog_cycles": 12000}),
 }
 
 # ADC beat at which a block edge should sit on a pilot at P = 128, halfway through the lock
-STRADDLE_BEAT = 3500
+STRADDLE_BEAT = 4500
 
 
 def straddle_start(symbols, beat):

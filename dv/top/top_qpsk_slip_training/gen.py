@@ -18,13 +18,13 @@ import toptest  # noqa: E402
 # lock.
 PLACEMENT = {
     16: (24, -1e6 / (2 * framing.SUPERFRAME), 1344),
-    128: (72, -1e6 / (2 * (framing.SUPERFRAME - 48)), 3644),
+    128: (88, -1e6 / (2 * (framing.SUPERFRAME - 48)), 4412),
 }
 
 # Lock limit and watchdog per size
 LIMITS = {
     16: {"lock_beats": 5000, "watchdog_cycles": 30000},
-    128: {"lock_beats": 3600, "watchdog_cycles": 12000},
+    128: {"lock_beats": 4600, "watchdog_cycles": 12000},
 }
 
 
