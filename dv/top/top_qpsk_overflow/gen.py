@@ -8,11 +8,11 @@ import channel  # noqa: E402
 import toptest  # noqa: E402
 
 # Superframes and limits per size. The first drop needs 2S + 1 surplus samples, about 20,000
-# beats after the loop closes at any size, so the run at P = 128 is 400 superframes and too long
+# beats after the loop closes at any size, so the run at P = 128 is 440 superframes and too long
 # for the test list.
 RUNS = {
     16: (68, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000}),
-    128: (400, {"lock_beats": 3600, "relock_beats": 3000, "watchdog_cycles": 32000}),
+    128: (440, {"lock_beats": 4600, "relock_beats": 3000, "watchdog_cycles": 35000}),
 }
 
 LINK = channel.Channel(

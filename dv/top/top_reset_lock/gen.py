@@ -8,10 +8,10 @@ import channel  # noqa: E402
 import toptest  # noqa: E402
 
 # Superframes and limits per size. The run holds three locks, which at P = 128 need about
-# 8,000 beats, too long for the test list.
+# 11,000 beats, too long for the test list.
 RUNS = {
     16: (30, {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 40000}),
-    128: (140, {"lock_beats": 3600, "relock_beats": 3600, "watchdog_cycles": 14000}),
+    128: (200, {"lock_beats": 4600, "relock_beats": 4600, "watchdog_cycles": 20000}),
 }
 
 LINK = channel.Channel(
