@@ -7,7 +7,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 48
+SUPERFRAMES = 64
 
 LINK = channel.Channel(
     mode="qpsk",
@@ -22,4 +22,4 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 2900, "watchdog_cycles": 8000, "fe_gain": 512})
+                     {"lock_beats": 3900, "watchdog_cycles": 10000, "fe_gain": 512})
