@@ -348,7 +348,7 @@ Tests
        and the net slip count in lock must take all 32 block-edge phases,
        each for a pilot spacing or more. At P = 128 two pilots sit in every
        block and all 128 phases would take 128 slips, so the generator
-       places a block edge on a pilot's centre sample at ADC beat 3,500, and
+       places a block edge on a pilot's centre sample at ADC beat 4,500, and
        the edges estimated from the block positions of *Dispersion
        compensation* must pass a pilot with 8 samples to spare on each side,
        with a block that begins within a sample of a pilot in a received
@@ -505,7 +505,7 @@ for a run by hand, each of which was made once.
        at any P (*Adaptive equalizer*, Singularity). ``mimo_reseed_p128``
        and ``fsync_singularity_p128`` run the re-seed and chd_fsync's
        singularity detection at P = 128. The generator also takes P = 128,
-       with 96 superframes (6,144 beats), which you run by hand (see below)
+       with 120 superframes (7,680 beats), which you run by hand (see below)
      - ``top_qpsk_singular``
    * - Gearbox overflow at full rate and +100 ppm
      - No
@@ -516,25 +516,25 @@ for a run by hand, each of which was made once.
        needs 2S + 1 of them, so it comes after about 20,000 beats at every
        P. Note that a dropped beat at P = 128 removes exactly two pilot
        spacings, which the P = 16 test does not reproduce. The generator
-       therefore also takes P = 128, with 400 superframes (25,597 beats),
-       which is too long for ``make test``, and you run it by hand (see
-       below)
+       therefore also takes P = 128, with 440 superframes (about 28,150
+       beats), which is too long for ``make test``, and you run it by hand
+       (see below)
      - ``top_qpsk_overflow``
    * - Hard and soft reset in lock
      - No
      - The reset rules of *Ports and registers* (Reset) are given in clock
        edges. ``chd_top_chk`` checks the hard reset rules at the start of
        every top-level test, those at P = 128 included. A run with a reset
-       in lock needs three locks, which at P = 128 is 140 superframes
-       (8,960 beats), too long for ``make test``, so the generator also
+       in lock needs three locks, which at P = 128 is 200 superframes
+       (12,800 beats), too long for ``make test``, so the generator also
        takes P = 128 and you run it by hand (see below).
        ``fsync_reset_p128`` and ``llr_reset_p128`` reset those units at
        P = 128
      - ``top_reset_lock``
 
-At P = 128 a slip test plays 72 superframes (4,608 beats), of which about
-2,300 come after frame lock, and its check runs the reference model on the
-same samples in about 15 s. The start symbol of
+At P = 128 a slip test plays 88 superframes (5,632 beats), of which about
+2,000 come after frame lock, and its check runs the reference model on the
+same samples in about 20 s. The start symbol of
 ``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
 training word halfway through the lock, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
@@ -557,13 +557,20 @@ simulation took about 3.5 GB.
        3, latency 189 cycles
      - 233 s and 379 s in two runs, 201 s and 322 s of it in the simulator
    * - ``top_qpsk_slip_pilot_edge_p128``
-     - 2,225 beats
-     - 83 timing slips, 57 of them in lock and each paired with a slip of
-       the model. Block starts from 33.1 to -24.6 samples after the nearest
-       pilot, 78 blocks starting within a sample of one, in superframes 54
-       and 55. No bit error in 1,248,156 bits, latency 189 cycles
-     - 255 s, 264 s and 303 s in three runs, 217 s to 261 s of it in the
-       simulator
+     - 3,614 beats
+     - 82 timing slips, 48 of them in lock and each paired with a slip of
+       the model. Block starts from 23.5 to -24.9 samples after the nearest
+       pilot, 78 blocks starting within a sample of one, in superframes 70
+       and 71. No bit error in 1,056,132 bits against a bound of 3, latency
+       189 cycles
+     - 255 s, 191 s of it in the simulator
+
+The three runs by hand below were made before the centring step grew, when
+frame lock at P = 128 came after about 2,200 to 2,300 beats. They used 400,
+96 and 140 superframes and a shared-polarization window from beat 1,700 to
+3,200. With the longer centring step, frame lock at P = 128 comes after about
+3,550 beats, and the generators now hold the longer runs given in the table
+above, which have not been run.
 
 ``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
 Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
@@ -595,7 +602,7 @@ with every bind and reports no width mismatch on a bound port, and no checker
 fired in any of the five runs at P = 128 above.
 
 ``top_checker_probe`` shows that the three invariant checkers can fire at
-P = 128. It locks on a short DP-QPSK file at 20 dB (48 superframes), lets 128
+P = 128. It locks on a short DP-QPSK file at 20 dB (64 superframes), lets 128
 LLR beats pass and then forces one fault into each checker, 64 cycles apart.
 Its simulation ends with these assertion failures, so it is not in
 ``dv/tests.list``. Run it by hand from the top of the repository, with the
@@ -609,7 +616,9 @@ simulator's output kept as ``sim.log`` in the data folder::
 
 The check requires that no checker fired before the first fault and that
 each fault was followed by its own assertion. It passed by hand with seed 3
-and frame lock after 2,293 beats. ``a_beat_continuity`` fired on both
+and frame lock after 2,293 beats, on the RTL before the centring step grew and
+with 48 superframes, which no longer reach frame lock. The file now holds 64
+superframes, and that length has not been run. ``a_beat_continuity`` fired on both
 polarizations (with ``a_carry``), the sign assertion on 2,132 bit positions
 of the beats after the cleared copy, and ``a_symbols_conserved`` in each of
 the 7 cycles to the end, with nothing before the first fault.
