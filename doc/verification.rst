@@ -565,12 +565,12 @@ simulation took about 3.5 GB.
        189 cycles
      - 255 s, 191 s of it in the simulator
 
-The three runs by hand below were made before the centring step grew, when
-frame lock at P = 128 came after about 2,200 to 2,300 beats. They used 400,
-96 and 140 superframes and a shared-polarization window from beat 1,700 to
-3,200. With the longer centring step, frame lock at P = 128 comes after about
-3,550 beats, and the generators now hold the longer runs given in the table
-above, which have not been run.
+The overflow and reset runs by hand below were made before the centring step
+grew, when frame lock at P = 128 came after about 2,200 to 2,300 beats, with
+400 and 140 superframes. With the longer centring step, frame lock at
+P = 128 comes after about 3,550 beats, and their generators now hold the
+longer runs given in the table above, which have not been run. The singular
+run was made after the change.
 
 ``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
 Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
@@ -580,12 +580,12 @@ overflow seen at ADC beat 21,464, frame lock again 292 beats later,
 superframes (11,585,448 bits), the parts of superframes at the edges of both
 locks clean, and a latency of 186 to 187 cycles.
 
-``top_qpsk_singular`` at P = 128 was run once by hand with seed 3, with Y
-carrying the X symbols from ADC beat 1,700 to 3,200. The simulation took
-233 s and 3.5 GB, and it passed: both polarizations carried X in the CMA
-step, ``MIMO_SINGULARITY_COUNT`` rose from 0 to 2 before they parted and
-stayed at 2 from frame lock (after 3,592 beats) to the end,
-``IRQ_STATUS.singularity`` was set, and 41 superframes had no bit error.
+``top_qpsk_singular`` at P = 128 was run by hand with seed 3, with Y carrying
+the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
+3.6 GB, and it passed: both polarizations carried X from the CMA step on,
+``MIMO_SINGULARITY_COUNT`` rose from 0 to 24 before they parted and to 26
+by frame lock (after 4,489 beats) and stayed there to the end,
+``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error.
 
 ``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
 simulation took 323 s and 4.2 GB on the shared machine, and it passed with

@@ -9,11 +9,11 @@ import toptest  # noqa: E402
 
 # Superframes, first symbol and length of the window in which Y carries the X symbols, and
 # limits, per size. The window opens after the clock step, because the timing detector needs both
-# polarizations (about 1,980 beats at P = 16 with seed 1 and 2,830 at P = 128 with seed 3), and
+# polarizations (about 1,980 beats at P = 16 with seed 1 and 2,570 at P = 128 with seed 3), and
 # lasts 1,500 beats. The run at P = 128 is too long for the test list.
 RUNS = {
     16: (20, 32000, 24000, {"lock_beats": 9000, "watchdog_cycles": 40000}),
-    128: (120, 3000 * 128, 1500 * 128, {"lock_beats": 7600, "watchdog_cycles": 16000}),
+    128: (120, 2600 * 128, 1500 * 128, {"lock_beats": 7600, "watchdog_cycles": 16000}),
 }
 
 
