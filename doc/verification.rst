@@ -539,8 +539,9 @@ same samples in about 20 s. The start symbol of
 training word halfway through the lock, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
 *Dispersion compensation*. The run times below were measured with ``make
-test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores. Each
-simulation took about 3.5 GB.
+test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores, and
+earlier runs of the same tests before the centring step grew took 233 to
+379 s. Each simulation took about 3.5 GB.
 
 .. list-table:: Corner-case results at P = 128
    :header-rows: 1
@@ -550,12 +551,12 @@ simulation took about 3.5 GB.
      - Result
      - Run time
    * - ``top_qpsk_slip_training_p128``
-     - 2,363 beats
-     - 50 timing slips, 33 of them in lock and each paired with a slip of
-       the model. Two in a block that holds the whole training word (blocks
-       3,364 and 3,428). No bit error in 1,152,144 bits against a bound of
-       3, latency 189 cycles
-     - 233 s and 379 s in two runs, 201 s and 322 s of it in the simulator
+     - 3,678 beats
+     - 44 timing slips, 29 of them in lock and each paired with a slip of
+       the model. Three in a block that holds the whole training word
+       (blocks 4,382, 4,446 and 4,510). No bit error in 1,024,128 bits
+       against a bound of 3, latency 189 cycles
+     - 1,163 s, 1,104 s of it in the simulator, at a load of about 25
    * - ``top_qpsk_slip_pilot_edge_p128``
      - 3,614 beats
      - 82 timing slips, 48 of them in lock and each paired with a slip of
