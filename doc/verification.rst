@@ -617,12 +617,11 @@ simulator's output kept as ``sim.log`` in the data folder::
 
 The check requires that no checker fired before the first fault and that
 each fault was followed by its own assertion. It passed by hand with seed 3
-and frame lock after 2,293 beats, on the RTL before the centring step grew and
-with 48 superframes, which no longer reach frame lock. The file now holds 64
-superframes, and that length has not been run. ``a_beat_continuity`` fired on both
-polarizations (with ``a_carry``), the sign assertion on 2,132 bit positions
+and frame lock after 3,265 beats. ``a_beat_continuity`` fired on both
+polarizations (with ``a_carry``), the sign assertion on 2,308 bit positions
 of the beats after the cleared copy, and ``a_symbols_conserved`` in each of
-the 7 cycles to the end, with nothing before the first fault.
+the 7 cycles to the end, with nothing before the first fault. The simulation
+took 172 s and 3.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -647,8 +646,8 @@ force on the port reaches the design as well. A first version of the probe
 forced the symbols at the port of ``chd_llr_chk``, chd_llr then put out LLRs
 of +1 for those beats, and nothing fired. The probe therefore forces a
 checker's own state where it has one. ``chd_cpr_chk`` keeps no copy of the
-carry, so that force may reach chd_cpr as well, but the two superframes
-decoded after it had no bit error.
+carry, so that force may reach chd_cpr as well, but the superframes decoded
+after it had no bit error.
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~
