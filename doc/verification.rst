@@ -147,6 +147,10 @@ control registers that drive the steps: the fine frequency loop shifts
 ``kp_shift`` 4 and ``ki_shift`` 7, the CMA exit threshold of the mode (4,096
 for QPSK, 5,200 for 16QAM) and the clock hold of 1,088 beats.
 
+``Chain`` also lists the block that takes each timing slip, numbered from the
+first ADC beat as the slip log numbers the design's blocks, so that the slip
+tests can pair the design's slips with the model's.
+
 The clock step ends on the timing lock flag, as in the control unit. The
 model's rate preload averages the normalized determinant over windows of
 ``512/P`` band edges and its lock detector averages the real part, both as
@@ -330,6 +334,34 @@ Tests
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
        quarter turns applied on each of the two outputs (10) and
        ``IRQ_STATUS.cycle_slip`` set
+   * - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
+     - DP-QPSK at 20 dB and full rate with a slow symbol clock, so that
+       timing slips fall in the blocks that carry the training word. At
+       P = 16 the clock is 61.04 ppm slow (one sample per superframe) and
+       the slips keep their place in the superframe. At P = 128 it is
+       61.39 ppm slow, so each slip falls 48 symbols earlier in the
+       superframe than the one before, and the start symbol puts a block
+       centre near symbol 32 and the model's slips into that block in the
+       middle of the lock. At least one slip in lock in a block centred on
+       the training word, the superframe of that word received, one lock to
+       the end, at most 16 bit errors in every superframe and in every part
+       of one at the edges of the lock, ``TR_SLIP_COUNT`` within two of the
+       drift, no overflow, ``FSYNC_SLIP_COUNT`` and
+       ``FSYNC_PILOT_ERROR_COUNT`` zero, the bit error rate against the
+       reference bound, and every timing slip in lock paired with a slip of
+       the model in the same direction, at most 0.1 sample of drift away,
+       and every slip of the model with one of the design
+   * - ``top_qpsk_slip_pilot_edge``, ``top_qpsk_slip_pilot_edge_p128``
+     - The checks of the test above but the training-word slip, at -100 ppm
+       and full rate, with the pilots split across two blocks. At P = 16 a pilot keeps one place in the blocks,
+       and the net slip count in lock must take all 32 block-edge phases,
+       each for a pilot spacing or more. At P = 128 two pilots sit in every
+       block and all 128 phases would take 128 slips, so the generator
+       places a block edge on a pilot's centre sample at ADC beat 4,500, and
+       the edges estimated from the block positions of *Dispersion
+       compensation* must pass a pilot with 8 samples to spare on each side,
+       with a block that begins within a sample of a pilot in a received
+       superframe
    * - ``top_capture_backpressure``
      - Two chains on one sample file, one of them taking a capture of 64
        beats from every tap into a memory that stalls 60 % of AW and W
@@ -373,6 +405,11 @@ Tests
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
        end, at least two superframes after the burst and at most 16 bit
        errors in every superframe away from it
+   * - ``top_checker_probe``
+     - One fault forced into each of ``chd_cpr_chk``, ``chd_llr_chk`` and
+       ``chd_chain_chk`` at P = 128 after lock, each followed by its own
+       assertion (see Corner cases at P = 128). Run by hand, because the
+       simulation ends with assertion failures
    * - ``top_qpsk_p128_short``
      - The chain of ``top_qpsk_fixed_cd`` at P = 128 with 800 ps/nm over
        3,072 beats. It is not in ``dv/tests.list`` because a P = 128 top-level
@@ -401,11 +438,8 @@ step and the longer centring step left too few superframes after lock. At
 20 dB the design's CMA tracking is 0.25 to 0.55 dB from the model, so the
 16QAM tests at 20 dB pass on the Poisson allowance at best. RDE tracked
 better at 20 dB, but is off by default for its loss near threshold
-(*Control unit*, section Acquisition sequencer). The slip, overflow, singularity and
-reset-in-lock tests run at P = 16 only. At P = 128 a superframe is 64 beats
-and a block holds 128 symbols, so the training word sits in one or two
-blocks, but a run long enough for the slips and the overflow takes too long
-for ``make test``, and these cases have not been run at that size.
+(*Control unit*, section Acquisition sequencer). The corner cases that depend on the beat
+size also run at P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -451,6 +485,189 @@ centring on come from earlier runs and have not been rerun since.
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+
+Corner cases at P = 128
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat and a block hold P symbols, while the training word and the pilots are
+placed by symbol. A corner case therefore runs at P = 128 as well when the
+beat size changes where it falls on the block edges. A case whose rules are
+given per clock edge, per event or per tap runs at P = 16 in ``make test``,
+and the table gives the reason for each. Its generator also takes P = 128
+for a run by hand, each of which was made once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Depends on P
+     - Reason
+     - Tests
+   * - A slip in the same block as the training word
+     - Yes
+     - At P = 16 the 64-symbol word spans four blocks, and a slipped block of
+       S ± 1 samples holds a quarter of it. At P = 128 the word lies in one
+       block or across two, and a slipped block can hold all of it. The
+       superframe is 512 beats at P = 16 and 64 at P = 128
+     - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
+   * - A pilot straddling a beat edge after a slip
+     - Yes
+     - With a pilot every 64 symbols, a pilot keeps one place in every fourth
+       block at P = 16, and two pilots sit in every block at P = 128. A block
+       edge meets a pilot at one of 32 edge phases at P = 16 and at one of
+       128 at P = 128
+     - ``top_qpsk_slip_pilot_edge``, ``top_qpsk_slip_pilot_edge_p128``
+   * - Both equalizer outputs on one polarization
+     - No
+     - The correlation window is ``2^w`` symbols rounded up to whole beats,
+       256 symbols at both sizes with the reset value of
+       ``singularity_window_log2`` (8), and the re-seed works on the 15 taps
+       at any P (*Adaptive equalizer*, Singularity). ``mimo_reseed_p128``
+       and ``fsync_singularity_p128`` run the re-seed and chd_fsync's
+       singularity detection at P = 128. The generator also takes P = 128,
+       with 120 superframes (7,680 beats), which you run by hand (see below)
+     - ``top_qpsk_singular``
+   * - Gearbox overflow at full rate and +100 ppm
+     - No
+     - The sequencer returns to the frame step on the overflow event
+       (*Control unit*), and the drop, the count and the flag are per beat
+       (*Timing recovery*, Gearbox), which ``tr_gearbox_p128`` checks. The
+       residue grows by 2P×10\ :sup:`-4` samples a beat and the first drop
+       needs 2S + 1 of them, so it comes after about 20,000 beats at every
+       P. Note that a dropped beat at P = 128 removes exactly two pilot
+       spacings, which the P = 16 test does not reproduce. The generator
+       therefore also takes P = 128, with 440 superframes (about 28,150
+       beats), which is too long for ``make test``, and you run it by hand
+       (see below)
+     - ``top_qpsk_overflow``
+   * - Hard and soft reset in lock
+     - No
+     - The reset rules of *Ports and registers* (Reset) are given in clock
+       edges. ``chd_top_chk`` checks the hard reset rules at the start of
+       every top-level test, those at P = 128 included. A run with a reset
+       in lock needs three locks, which at P = 128 is 200 superframes
+       (12,800 beats), too long for ``make test``, so the generator also
+       takes P = 128 and you run it by hand (see below).
+       ``fsync_reset_p128`` and ``llr_reset_p128`` reset those units at
+       P = 128
+     - ``top_reset_lock``
+
+At P = 128 a slip test plays 88 superframes (5,632 beats), of which about
+2,000 come after frame lock, and its check runs the reference model on the
+same samples in about 20 s. The start symbol of
+``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
+training word halfway through the lock, and that of
+``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
+*Dispersion compensation*. The run times below were measured with ``make
+test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores, and
+earlier runs of the same tests before the centring step grew took 233 to
+379 s. Each simulation took about 3.5 GB.
+
+.. list-table:: Corner-case results at P = 128
+   :header-rows: 1
+
+   * - Test
+     - Frame lock after
+     - Result
+     - Run time
+   * - ``top_qpsk_slip_training_p128``
+     - 3,678 beats
+     - 44 timing slips, 29 of them in lock and each paired with a slip of
+       the model. Three in a block that holds the whole training word
+       (blocks 4,382, 4,446 and 4,510). No bit error in 1,024,128 bits
+       against a bound of 3, latency 189 cycles
+     - 1,163 s, 1,104 s of it in the simulator, at a load of about 25
+   * - ``top_qpsk_slip_pilot_edge_p128``
+     - 3,614 beats
+     - 82 timing slips, 48 of them in lock and each paired with a slip of
+       the model. Block starts from 23.5 to -24.9 samples after the nearest
+       pilot, 78 blocks starting within a sample of one, in superframes 70
+       and 71. No bit error in 1,056,132 bits against a bound of 3, latency
+       189 cycles
+     - 255 s, 191 s of it in the simulator
+
+The overflow and reset runs by hand below were made before the centring step
+grew, when frame lock at P = 128 came after about 2,200 to 2,300 beats, with
+400 and 140 superframes. With the longer centring step, frame lock at
+P = 128 comes after about 3,550 beats, and their generators now hold the
+longer runs given in the table above, which have not been run. The singular
+run was made after the change.
+
+``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
+Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
+the shared machine. It passed: frame lock after 2,155 beats, one gearbox
+overflow seen at ADC beat 21,464, frame lock again 292 beats later,
+``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
+superframes (11,585,448 bits), the parts of superframes at the edges of both
+locks clean, and a latency of 186 to 187 cycles.
+
+``top_qpsk_singular`` at P = 128 was run by hand with seed 3, with Y carrying
+the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
+3.6 GB, and it passed: both polarizations carried X from the CMA step on,
+``MIMO_SINGULARITY_COUNT`` rose from 0 to 24 before they parted and to 26
+by frame lock (after 4,489 beats) and stayed there to the end,
+``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error.
+
+``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
+simulation took 323 s and 4.2 GB on the shared machine, and it passed with
+every check of the testbench (17) and of ``check.py``: frame lock after
+2,293 beats and again about 2,300 beats after each reset, no LLR beat during
+either reset, the read in the first cycle after each reset taken at its
+edge, two superframes before the hard reset, two between the resets and 28
+after the soft reset, and no bit error.
+
+Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
+``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
+unit they are bound to. slang elaborates the top-level testbench at P = 128
+with every bind and reports no width mismatch on a bound port, and no checker
+fired in any of the five runs at P = 128 above.
+
+``top_checker_probe`` shows that the three invariant checkers can fire at
+P = 128. It locks on a short DP-QPSK file at 20 dB (64 superframes), lets 128
+LLR beats pass and then forces one fault into each checker, 64 cycles apart.
+Its simulation ends with these assertion failures, so it is not in
+``dv/tests.list``. Run it by hand from the top of the repository, with the
+simulator's output kept as ``sim.log`` in the data folder::
+
+   python3 dv/top/top_checker_probe/gen.py --out $PWD/build/probe --seed 3 --symbols-per-beat 128
+   cd build/probe
+   ../../tools/sim_run.sh ../../dv/top/top_checker_probe/test.f 128 $PWD 3 > sim.log
+   cd ../..
+   python3 dv/top/top_checker_probe/check.py --out build/probe
+
+The check requires that no checker fired before the first fault and that
+each fault was followed by its own assertion. It passed by hand with seed 3
+and frame lock after 3,265 beats. ``a_beat_continuity`` fired on both
+polarizations (with ``a_carry``), the sign assertion on 2,308 bit positions
+of the beats after the cleared copy, and ``a_symbols_conserved`` in each of
+the 7 cycles to the end, with nothing before the first fault. The simulation
+took 172 s and 3.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Fault
+     - Assertion expected
+   * - Phase continuity across beats
+     - The carry that ``chd_cpr_chk`` sees turned by half a turn for one
+       cycle
+     - ``a_beat_continuity`` on both polarizations
+   * - LLR sign rule
+     - ``chd_llr_chk``'s own copy of the demapper's input symbols cleared for
+       four cycles
+     - The sign assertion of ``chd_llr_chk``
+   * - Symbol conservation
+     - ``chd_chain_chk``'s count of dropped beats raised by one
+     - ``a_symbols_conserved`` in every later cycle
+
+The simulator joins a bound checker's input port to the design's net, so a
+force on the port reaches the design as well. A first version of the probe
+forced the symbols at the port of ``chd_llr_chk``, chd_llr then put out LLRs
+of +1 for those beats, and nothing fired. The probe therefore forces a
+checker's own state where it has one. ``chd_cpr_chk`` keeps no copy of the
+carry, so that force may reach chd_cpr as well, but the superframes decoded
+after it had no bit error.
 
 Equalizer to LLR chain
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -877,10 +1094,11 @@ Invariants and corner cases
      - ``chd_cpr_chk``, every top-level test
    * - A slip in the same block as the training word
      - ``top_qpsk_cycle_slip`` (a carrier slip inside the training word),
-       ``top_qpsk_slip_training`` (timing slips in the blocks of the training
-       word)
+       ``top_qpsk_slip_training`` and ``top_qpsk_slip_training_p128``
+       (timing slips in the blocks of the training word)
    * - A pilot straddling a beat edge after a slip
-     - ``top_qpsk_slip_pilot_edge`` (a pilot's two samples in two blocks)
+     - ``top_qpsk_slip_pilot_edge`` and ``top_qpsk_slip_pilot_edge_p128``
+       (a pilot's two samples in two blocks)
    * - Both equalizer outputs locking to one polarization
      - ``top_qpsk_singular``
    * - Gearbox overflow at full rate with the symbol clock 100 ppm fast
