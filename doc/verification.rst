@@ -427,7 +427,7 @@ The chain tests at 20 dB separate the datapath from the acquisition limit at
 stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
-``top_soft_reset_traffic`` passes since the CMA step judges each equalizer
+``top_soft_reset_traffic`` relocks since the CMA step judges each equalizer
 output on its own error power. With 16QAM tracked by CMA at two extra shifts
 it fails, and is listed as a known issue. It gave 183 bit errors in 512,064
 (3.6×10\ :sup:`-4`) after the relock against 144 allowed (bound

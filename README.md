@@ -106,7 +106,7 @@ Simulation figures are at P = 16 unless stated.
 | Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.5×10⁻⁴ (48 errors, 75 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 2.7×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.1×10⁻⁴ (96 errors, 113 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 1.9×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.60×10⁻² against the model's 2.49×10⁻² (0.09 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 198 cycles at full rate, 207 to 209 at 87 % duty (P = 16, with a slip look-ahead of 61 beats) | at most 200 cycles plus the look-ahead beats (at P = 128) | `make test`, `top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
