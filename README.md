@@ -151,6 +151,6 @@ begins with `known:` is handled the same way.
 | Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
-| Corner cases at P = 128 | The slip, overflow, singularity and reset-in-lock tests run at P = 16 only, because runs long enough for them at P = 128 do not fit `make test` |
+| Corner cases at P = 128 | The two cases that depend on the beat size, a timing slip in the training word's block and a pilot straddling a block edge after slips, run in `make test` at P = 128 (`top_qpsk_slip_training_p128`, `top_qpsk_slip_pilot_edge_p128`). The overflow, singular start and reset-in-lock tests do not depend on the size and run at P = 16 in `make test`. Their P = 128 versions were run by hand only (`doc/verification.rst`, Corner cases at P = 128), and the overflow and reset-in-lock runs predate the longer centring step. The training-word placement at P = 128 was chosen from the model's slips on one seed, so a change of the timing loop can move the slips out of the word's block, which the test then reports as a failure |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
 | Comment style | About 80 % of the comments of chd_fe, chd_fft, chd_llr, chd_mon, chd_tr, chd_foe, chd_ctl, chd_mimo, chd_top and the common files are bare labels (`dv/comment_labels.py`), and 70 % over all of `rtl/`. The chd_cdc, chd_cpr and chd_fsync files were brought toward the style only where they changed in this release |
