@@ -664,8 +664,9 @@ impulse response in samples, which these runs do not cover. A superframe is
      - DP-16QAM at 22 dB and +2,400 ps/nm, +100 and -100 ppm, 87 % beat duty,
        100 superframes
      - Consecutive superframes, LLR symbols equal to the superframes they
-       carry, no superframe with more than 64 bit errors, timing slips after
-       lock within 10 % (plus 2) of the drift, no overflow
+       carry, no window of 32 data symbols that agrees better with the
+       transmitted stream shifted by one or two symbols than in place, timing
+       slips after lock within 10 % (plus 2) of the drift, no overflow
      - Every data symbol after lock
    * - ``uc6``
      - DP-16QAM at 22 dB and +2,400 ps/nm with six carrier phase-noise bursts

@@ -268,6 +268,33 @@ def conservation(matched, record, symbols):
             "superframes_symbols": (matched[-1][1] - matched[0][1] + 1) * SUPERFRAME}
 
 
+def shifted_windows(matched, record, tx, meta, symbols, window=32):
+    """Windows of data symbols that match the transmitted stream one or two symbols off.
+
+    Returns (transmitted superframe, output, first symbol, shift) for every window of
+    window data symbols in which a shifted copy of the stream agrees with more symbols
+    than the stream in place, and with at least half of them.
+    """
+    stream = toptest.transmitted_superframes(tx, meta).reshape(2, -1, 4)
+    total = stream.shape[1]
+    data = np.flatnonzero(framing.symbol_kinds() == framing.KIND_DATA)
+    shifts = (-2, -1, 1, 2)
+    found = []
+    for start, index, _, _ in matched:
+        got = toptest.decoded_bits(record, start, symbols, 4)[:, data]
+        place = index * SUPERFRAME + data
+        for output in range(2):
+            agree = {shift: np.all(got[output] == stream[output, (place + shift) % total], axis=1)
+                     for shift in (0,) + shifts}
+            for first in range(0, len(data) - window + 1, window // 2):
+                span = slice(first, first + window)
+                in_place = int(agree[0][span].sum())
+                count, shift = max((int(agree[shift][span].sum()), shift) for shift in shifts)
+                if count > in_place and count >= window // 2:
+                    found.append((index, output, int(data[first]), shift))
+    return found
+
+
 def mon_snr_by_segment(notes, matched, record, schedule):
     """Median MON_SNR read while each segment's settled superframes left the LLR port."""
     values = np.array(notes.get("mon_snr", []), dtype=float) / 256
@@ -704,10 +731,14 @@ class UseCase5(Run):
                 if abs(slips - drift) > 2 + 0.1 * drift:
                     self.fail("%s: %d timing slips after lock, about %.1f expected"
                               % (case.name, slips, drift))
-            # A lost or repeated symbol shifts the rest of its superframe, about half its bits
-            if worst is not None and worst > 64:
-                self.fail("%s: a superframe with %d bit errors, a lost or repeated symbol"
-                          % (case.name, worst))
+            # Look for symbols that arrive one or two places early or late
+            tx, _ = vectors.load_truth(folder)
+            shifted = shifted_windows(matched, record, tx, meta, self.symbols)
+            figures["shifted_windows"] = shifted
+            for index, output, first, shift in shifted[:8]:
+                self.fail("%s: output %d of superframe %d matches the stream shifted by %+d "
+                          "symbols from data symbol %d, a lost or repeated symbol"
+                          % (case.name, output, index, shift, first))
             if counted is None:
                 self.fail("%s: no single lock holds the matched superframes" % case.name)
             elif counted["llr_symbols"] != counted["superframes_symbols"]:
@@ -715,8 +746,8 @@ class UseCase5(Run):
                           % (case.name, counted["llr_symbols"], counted["superframes_symbols"]))
             if figures["tr_overflow_count"]:
                 self.fail("%s: TR_OVERFLOW_COUNT %d" % (case.name, figures["tr_overflow_count"]))
-            say("%s: %d superframes in sequence, worst %s bit errors, %d timing slips after lock"
-                % (case.name, len(matched), worst, slips))
+            say("%s: %d superframes in sequence, worst %s bit errors, %d timing slips after lock, "
+                "%d shifted windows" % (case.name, len(matched), worst, slips, len(shifted)))
             self.figures[case.name] = figures
 
 
