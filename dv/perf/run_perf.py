@@ -141,12 +141,34 @@ def stepped(link, start_symbol, schedule):
                                start_symbol=start_symbol)
 
 
-def generate(case, folder, symbols):
+def case_record(case, symbols):
+    """Everything that goes into the files of one case, to tell whether they can be reused."""
+    return json.loads(json.dumps({"link": json.loads(case.link.to_json()), "seed": case.seed,
+                                  "superframes": case.superframes, "symbols_per_beat": symbols,
+                                  "schedule": list(case.schedule), "settings": case.settings,
+                                  "los_threshold": case.los_threshold}, default=float))
+
+
+def reusable(case, folder, symbols):
+    """Beats of the files that an earlier call wrote for exactly this case, or None."""
+    names = ("case.json", "run.json", "adc.hex", "tx.npz", "settings.txt")
+    if not all((folder / name).exists() for name in names):
+        return None
+    if json.loads((folder / "case.json").read_text()) != case_record(case, symbols):
+        return None
+    return json.loads((folder / "run.json").read_text())["beats"]
+
+
+def generate(case, folder, symbols, reuse=False):
     """Write the sample file, the truth and the testbench settings of one case."""
     folder.mkdir(parents=True, exist_ok=True)
     for pattern in ("*llr.txt", "*adc_log.txt", "notes.txt", "capture_*.txt", "result.json"):
         for stale in folder.glob(pattern):
             stale.unlink()
+    beats = reusable(case, folder, symbols) if reuse else None
+    if beats is not None:
+        return beats
+    (folder / "case.json").unlink(missing_ok=True)
     adc, tx = channel.build(case.link, case.superframes, case.seed)
     beats = vectors.write_adc(folder / "adc.hex", adc, 2 * symbols)
     vectors.save_truth(folder, tx, case.link, {"seed": case.seed,
@@ -159,6 +181,7 @@ def generate(case, folder, symbols):
         settings["los_threshold"] = int(256 * np.mean(adc.astype(float) ** 2) / 10)
     settings.update(case.settings)
     toptest.write_settings(folder, settings)
+    (folder / "case.json").write_text(json.dumps(case_record(case, symbols), indent=1))
     return beats
 
 
@@ -942,8 +965,15 @@ def execute(run, shard, options):
     folders = [run.folder / case.name for case in shard.cases]
     beats = 0
     for case, folder in zip(shard.cases, folders):
-        say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
-        beats += generate(case, folder, run.symbols)
+        if options.reuse_files and reusable(case, folder, run.symbols) is not None:
+            say("%s/%s: reusing the files of %d superframes" % (run.name, case.name,
+                                                                 case.superframes))
+        else:
+            say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
+        beats += generate(case, folder, run.symbols, options.reuse_files)
+    if options.generate_only:
+        say("%s/%s: files written in %.0f s" % (run.name, shard.name, time.time() - start))
+        return
     stamp = run.folder / (("capture" if shard.testbench == CAPTURE_TEST else shard.name) + "_sim")
     stamp.mkdir(parents=True, exist_ok=True)
     (stamp / "commit.txt").write_text("%s %s\n" % (commit(), head()))
@@ -993,6 +1023,11 @@ def main():
                              "seed_33) and check each run with the others' earlier results")
     parser.add_argument("--check-only", action="store_true",
                         help="check the folders of an earlier run without simulating")
+    parser.add_argument("--generate-only", action="store_true",
+                        help="write the sample files of the chosen parts without simulating")
+    parser.add_argument("--reuse-files", action="store_true",
+                        help="keep the sample files that an earlier call wrote for exactly the "
+                             "same case instead of writing them again")
     options = parser.parse_args()
     names = options.runs or list(RUNS)
     unknown = [name for name in names if name not in RUNS]
@@ -1031,8 +1066,13 @@ def main():
                     errors[run.name].append("%s: %s" % (shard.name, error))
                     say("%s/%s: could not complete: %s" % (run.name, shard.name, error))
                 remaining[run.name] -= 1
-                if not remaining[run.name]:
+                if not remaining[run.name] and not options.generate_only:
                     check_run(run, plan[run.name], errors[run.name], summary, path)
+        if options.generate_only:
+            failed = [error for run in runs for error in errors[run.name]]
+            say("files written for %d parts, %d failed" % (
+                sum(len(shards) for shards in chosen.values()), len(failed)))
+            sys.exit(1 if failed else 0)
     for name, entry in summary["runs"].items():
         say("%s %s" % (entry["verdict"], name))
     say("summary in %s" % path)
