@@ -106,6 +106,7 @@ class Shard:
     name: str
     cases: list
     testbench: pathlib.Path = PERF_TEST
+    parts: tuple = ()
 
 
 class Run:
@@ -977,6 +978,9 @@ def execute(run, shard, options):
     stamp = run.folder / (("capture" if shard.testbench == CAPTURE_TEST else shard.name) + "_sim")
     stamp.mkdir(parents=True, exist_ok=True)
     (stamp / "commit.txt").write_text("%s %s\n" % (commit(), head()))
+    for part in shard.parts:
+        (run.folder / (part + "_sim")).mkdir(parents=True, exist_ok=True)
+        (run.folder / (part + "_sim") / "commit.txt").write_text("%s %s\n" % (commit(), head()))
     cycles = int(beats * 100 / min(case.settings.get("duty_percent", 100)
                                     for case in shard.cases)) + 20000 * len(shard.cases)
     if shard.testbench == CAPTURE_TEST:
@@ -1021,6 +1025,8 @@ def main():
     parser.add_argument("--shards", nargs="*", default=None,
                         help="simulate only these parts of the runs (such as uc1_plus or "
                              "seed_33) and check each run with the others' earlier results")
+    parser.add_argument("--merge", action="store_true",
+                        help="play the chosen parts of each run in one simulation, in order")
     parser.add_argument("--check-only", action="store_true",
                         help="check the folders of an earlier run without simulating")
     parser.add_argument("--generate-only", action="store_true",
@@ -1053,6 +1059,12 @@ def main():
         chosen = {run.name: [shard for shard in plan[run.name]
                              if options.shards is None or shard.name in options.shards]
                   for run in runs}
+        if options.merge:
+            for name, shards in chosen.items():
+                if len(shards) > 1 and all(shard.testbench == PERF_TEST for shard in shards):
+                    chosen[name] = [Shard("+".join(shard.name for shard in shards),
+                                          [case for shard in shards for case in shard.cases],
+                                          parts=tuple(shard.name for shard in shards))]
         errors = {run.name: [] for run in runs}
         remaining = {run.name: len(chosen[run.name]) for run in runs}
         with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
