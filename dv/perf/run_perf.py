@@ -202,7 +202,7 @@ def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
                                      str(seed)], cwd=data, stdout=log, stderr=subprocess.STDOUT)
         text = pathlib.Path(log_path).read_text(errors="replace")
         finished = "TEST PASSED" in text or "TEST FAILED" in text
-        if result.returncode != -9 or attempt:
+        if result.returncode != -9 or attempt or finished:
             return result.returncode, finished, text
         say("%s: the simulator was killed (signal 9), starting it once more" % name)
     return result.returncode, finished, text
