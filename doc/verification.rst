@@ -682,8 +682,10 @@ impulse response in samples, which these runs do not cover. A superframe is
        five captures of 8 beats under 60 % AXI4 stalls, beside an identical
        chain without capture
      - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
-       ``MON_SNR`` of each level within 0.3 dB of its Es/N0, every capture
-       complete and the LLR output identical line for line
+       ``MON_SNR`` of each level less 2.55 dB (the 16QAM pilots' gain over
+       the average symbol power, *Monitor*, section SNR) within 0.3 dB of its
+       Es/N0, every capture complete and the LLR output identical line for
+       line
      - One reading per superframe, eight per level
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so

@@ -38,6 +38,8 @@ SOP_COUNT = 50
 COLD_SEEDS = 10
 CORRUPTED_PER_SLIP = 128
 SNR_ACCURACY_DB = 0.3
+# MON_SNR is referred to the pilots, which sit on the 16QAM corners (18 against 10)
+PILOT_GAIN_DB = {"qpsk": 0.0, "16qam": 10 * math.log10(18 / 10)}
 CD_ACCURACY_PS_NM = 100
 SETTLE_SUPERFRAMES = 2
 WORST_CD_PS_NM = 2400.0
@@ -906,13 +908,17 @@ class UseCase7(Run):
                 if number == 0:
                     continue
                 reading = readings[number]
-                figures["snr"].append({"snr_db": snr, "mon_snr_db": reading})
-                say("%s: emulator %.1f dB, MON_SNR %s" % (case.name, snr, "%.2f dB" % reading
-                                                           if reading is not None else "none"))
-                if reading is None:
+                estimate = reading - PILOT_GAIN_DB[case.link.mode] if reading is not None else None
+                figures["snr"].append({"snr_db": snr, "mon_snr_db": reading,
+                                       "es_n0_db": estimate})
+                say("%s: emulator %.1f dB, MON_SNR %s, Es/N0 %s" % (
+                    case.name, snr, "%.2f dB" % reading if reading is not None else "none",
+                    "%.2f dB" % estimate if estimate is not None else "none"))
+                if estimate is None:
                     self.fail("%s: no MON_SNR reading at %.1f dB" % (case.name, snr))
-                elif abs(reading - snr) > SNR_ACCURACY_DB:
-                    self.fail("%s: MON_SNR %.2f dB at %.1f dB" % (case.name, reading, snr))
+                elif abs(estimate - snr) > SNR_ACCURACY_DB:
+                    self.fail("%s: Es/N0 %.2f dB from MON_SNR at %.1f dB" % (case.name, estimate,
+                                                                            snr))
             self.figures[case.name] = figures
 
         # Capture beside the chain without capture
