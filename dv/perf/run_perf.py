@@ -1097,12 +1097,32 @@ def main():
     sys.exit(0 if all(summary["runs"][run.name]["verdict"] == "PASS" for run in runs) else 1)
 
 
+def assertion_errors(run, shards):
+    """Assertion errors in the simulator logs of a run's parts, merged parts included."""
+    names = {shard.name for shard in shards}
+    found = []
+    for log in sorted(run.folder.glob("*_sim/sim.log")):
+        parts = set(log.parent.name[:-len("_sim")].split("+"))
+        if not parts & (names | {"capture"}):
+            continue
+        lines = log.read_text(errors="replace").splitlines() + [""]
+        found += ["%s: %s (%s)" % (log.parent.name, line[len("ERROR: "):].split(": ", 1)[-1],
+                                   following.strip().split("  ")[0])
+                  for line, following in zip(lines, lines[1:]) if line.startswith("ERROR:")]
+    return found
+
+
 def check_run(run, shards, errors, summary, path):
     """Check one run against its criterion and add it to the summary file."""
     start = time.time()
     complete = not errors
     for error in errors:
         run.fail("could not complete: %s" % error)
+    asserted = assertion_errors(run, shards)
+    for error in asserted[:8]:
+        run.fail("assertion: %s" % error)
+    if len(asserted) > 8:
+        run.fail("%d more assertion errors" % (len(asserted) - 8))
     if complete:
         try:
             run.check(shards)
