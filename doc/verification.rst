@@ -566,8 +566,7 @@ of ``make test`` at P = 16.
        the QPSK threshold SNR, flags placed by the test): at most 53, 41 and
        70 corrupted symbols per slip, and 80, 80 and 84 slips counted against
        82 injected, so not every slip is counted (``fsync_burst_count``,
-       known issue). Noise bursts through carrier recovery are not yet
-       measured
+       known issue). ``uc6`` puts noise bursts through carrier recovery
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
@@ -589,6 +588,14 @@ needs, fails. ``--quick`` shortens every file and cuts the seed counts, so
 that you can try the runs in a few minutes. A quick run fails its counts and
 does not measure a use case. ``--limit N`` runs only the first N seeds of
 ``uc3`` and SOPs of ``uc4``, which then fail their counts.
+``--shards`` simulates only the named parts of the runs (such as
+``uc1_plus`` or ``seed_33``) and checks each run with the other parts'
+earlier results. ``--merge`` plays the named parts of a run in one
+simulation, ``--generate-only`` writes their sample files without
+simulating, and ``--reuse-files`` keeps the files that an earlier call wrote
+for exactly the same case. On a loaded machine a new simulation was seen to
+run several times slower for its first 10 to 30 minutes, so a few long
+simulations finish sooner than many short ones.
 
 The runs use the top-level testbench ``dv/top/top_perf``, which plays a list
 of cases in one simulation, each from its own sample file. A case starts from
@@ -703,58 +710,180 @@ memory does, since a P = 128 simulation takes about 2.7 GB.
 Results
 ^^^^^^^
 
-No use case has been measured in full at P = 128 yet. Every run below was
-started with ``make perf`` on RTL commit bb1f5bc (the merge of the main branch
-before the last runs changed no RTL). The machine ran other jobs at a load of 50 to 70
-on 8 cores with its memory full, and the simulator then ran at 50 to 500 beats
-a minute and started most runs afresh after 300 to 14,000 beats, at a slower
-setting. No run of 5,000 beats or more reached its end. Only the first two
-SOP cases of ``uc4`` finished.
+The runs below were made with ``make perf`` at P = 128 on RTL commit
+ba3f98d, the RTL of tree commit b4edd9c. ``uc1``, ``uc2``, ``uc5``, ``uc6``
+and ``uc7`` were simulated from that tree. ``uc3`` and ``uc4`` were simulated
+part by part from later commits that change only the runner in ``dv/perf``
+(``PERF_OPTIONS="--merge --reuse-files --shards seed_33 seed_34 seed_35"``
+and the like). The verdicts of ``uc3`` to ``uc7`` come from
+``PERF_OPTIONS=--check-only`` with the runner of this commit, after the
+checks of ``uc5`` and ``uc7`` were corrected (Pass criterion above) and an
+assertion error in a simulator log was made to fail its run. ``uc1`` and
+``uc2`` keep the verdicts of their first check, whose logs hold no assertion
+error. The machine ran other jobs at a load of 18 to 37 on 8
+cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Status
-     - What was seen
+     - Figure at P = 128
+     - Requirement
+     - Verdict
+     - Statistics
    * - ``uc1``
-     - Did not finish
-     - ``uc1_minus`` reached frame lock after 2,168 ADC beats (``ACQ_BEATS``
-       2,061, DP-16QAM at 20 dB and -2,400 ps/nm) and played 13,800 of its
-       15,936 beats before the simulator started it afresh, which wrote over
-       its LLR record and notes. It was then stopped. ``uc1_plus`` was
-       started twice, was started afresh by the simulator both times, and
-       was stopped before the end of its clock hold
+     - SNR at BER 2×10\ :sup:`-2` 14.10 dB (``uc1_plus``) and 14.11 dB
+       (``uc1_minus``), 1.39 and 1.40 dB above Gray 16QAM (12.71 dB) and
+       0.46 and 0.47 dB above the model (13.64 dB). 2,039,808 symbols in each
+       sweep with no overflow and no loss of lock. The 211 superframes
+       matched in each sweep are consecutive and have as many LLR symbols as
+       they carry
+     - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
+     - FAIL
+     - 2,240,280 bits per level and sweep for the design and the model
+       (2,176,272 for the design at 14.46 dB in ``uc1_plus``, whose file ends
+       inside the last superframe)
    * - ``uc2``
-     - Did not finish
-     - Both sweeps were started afresh within 300 beats and stopped
+     - Plain 6.61 dB, 0.36 dB above Gray QPSK (6.25 dB) and 0.01 dB above
+       the model (6.60 dB). Differential 7.69 dB, 0.37 dB above 2p(1 − p)
+       (7.32 dB) and 0.01 dB above the model (7.68 dB). No overflow or loss
+       of lock, and 98 consecutive superframes in each sweep
+     - As ``uc1``
+     - PASS
+     - 448,056 bits per level and sweep (416,052 for the design at 8.0 dB,
+       plain)
    * - ``uc3``
-     - Not run
-     -
+     - All ten cold seeds lock after 11,966 to 12,650 ADC beats, with the
+       scanned CD within 39 ps/nm of the emulator's, but at a BER of
+       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` after lock. After the return
+       of signal seed 32 locks after 12,388 beats at 5.3×10\ :sup:`-2`, and
+       seed 31 does not lock within 20,000 beats and raises two assertion
+       errors of the centre search
+     - Lock and BER at most 2×10\ :sup:`-2` within 20,000 beats, cold and
+       after the return of signal, ten seeds
+     - FAIL
+     - 448,056 bits per acquisition (the seven superframes after lock, eight
+       for seed 37), eleven acquisitions with a lock
    * - ``uc4``
-     - Did not finish
-     - Two of the 50 SOPs finished (``make perf RUNS=uc4 PERF_OPTIONS="--limit
-       2"``, seeds 101 and 102, DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz).
-       Both reached frame lock, after 2,192 and 2,146 ADC beats (``ACQ_BEATS``
-       2,071 and 2,026), with ``FSYNC_STATUS.singularity`` clear. In each of
-       their four superframes after lock output X carried polarization X and
-       output Y polarization Y, at bit error rates of 3×10\ :sup:`-5` to
-       5.3×10\ :sup:`-4`. Seed 101 ran before the merge and seed 102 after
-       it. Three more SOPs were started afresh by the simulator and stopped
-       before lock, and the rotation sweeps were not run
+     - 43 of the 50 SOPs ran, and each locks after 2,395 to 3,049 ADC beats
+       with its outputs on different polarizations, each at a BER of at most
+       2.9×10\ :sup:`-2`, and ``FSYNC_STATUS.singularity`` clear. Seeds
+       117, 122, 127, 132, 137, 142 and 147 did not run in the time. The
+       still sweep crosses 2×10\ :sup:`-2` at 14.08 dB, and with rotation
+       the BER stays at 3.4×10\ :sup:`-2` or above up to 14.46 dB, so the
+       penalty is more than 0.38 dB and not measured. No loss of lock
+     - Rotation penalty at most 0.5 dB with no loss of lock, no singular
+       convergence over 50 SOPs
+     - FAIL, did not finish
+     - 896,112 bits per level and sweep, three superframes per SOP
    * - ``uc5``
-     - Not run
-     -
+     - +100 ppm: 101 timing slips after lock against 101.1 from the drift,
+       62 consecutive superframes. -100 ppm: 96 slips against 96.0, 59
+       consecutive superframes. No window of symbols shifted against the
+       transmitted stream, no overflow, LLR symbols equal to the superframes
+       they carry
+     - No lost or repeated symbol
+     - PASS
+     - Every data symbol of the 121 superframes after lock, both outputs
    * - ``uc6``
-     - Did not finish
-     - Started afresh by the simulator, then stopped after 1,040 of 4,992
-       beats, in the clock hold
+     - At most 68 corrupted symbols per burst and output.
+       ``FSYNC_SLIP_COUNT`` rose by 10, where the bursts hold 12 quarter
+       turns over both outputs. 4,998 corrupted symbols outside the burst
+       windows
+     - At most 128 corrupted symbols per slip, every slip counted
+     - FAIL
+     - 2,048 symbols after each of the six bursts on both outputs, and
+       every data symbol of the 37 superframes after lock
    * - ``uc7``
-     - Not run
-     -
+     - ``SEQ_CD`` 1,400 ps/nm against 1,398 and -2,040 against -2,073.
+       Es/N0 from ``MON_SNR`` 12.47, 15.92 and 18.93 dB at 14, 17 and 20 dB
+       (``monitor_plus``, +0.32 GHz), and 9.86, 11.40 and 13.42 dB
+       (``monitor_minus``, -2.40 GHz). Five captures complete under 60 %
+       stalls, with the LLR output identical to the chain without capture
+       over 137 superframes
+     - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
+       LLR output unchanged
+     - FAIL (SNR)
+     - Median of eight readings per level, one per superframe
 
-The latency at P = 128, at full rate and at 87 % duty, was therefore not
-measured either.
+The latency from an ADC beat to the LLR beat that holds the last symbol of
+that beat is measured on every matched superframe. It must stay within 200
+cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (30 at
+P = 128).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat rate
+     - Run
+     - Latency in cycles
+   * - Full rate
+     - ``uc1`` (``uc1_plus``, ``uc1_minus``)
+     - 187 and 188, the same on every beat
+   * - Full rate
+     - ``uc2`` (both sweeps)
+     - 188
+   * - 87 % duty
+     - ``uc5`` (``ppm_plus``, ``ppm_minus``)
+     - 191 to 192 and 193 to 194
+
+Each run's folder under ``build/perf`` keeps its ``result.json``, which has
+every figure above with the RTL and tree commit of each simulated part.
+
+Findings
+^^^^^^^^
+
+The cases below were found by the runs above. The design was not changed.
+
+* ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
+  the same channel agrees with the model within 0.01 dB, so the loss is in
+  the 16QAM path. After each step of the noise level the design's errors
+  per superframe drift for about 15 superframes (about 1,000 beats). At
+  12.46 dB in ``uc1_plus`` (seed 11) the first counted superframe has 2,279
+  bit errors (3.6×10\ :sup:`-2`, the model's level average is
+  3.6×10\ :sup:`-2`) and the last ones about 3,800 (5.9×10\ :sup:`-2`).
+  After each step up the errors fall over a similar span.
+* At 22 dB the first 18 superframes after frame lock carry scattered
+  errors in ``uc6`` and in ``ppm_minus`` of ``uc5``. In ``uc6`` (seed 61)
+  superframe 40, the first after lock, has 899 corrupted data symbols on
+  output X and none on output Y, falling to zero by superframe 58. In
+  ``ppm_minus`` (seed 52) the first two superframes have 95 and 98 bit
+  errors on isolated symbols of both outputs, falling to about 15.
+* In ``uc6`` the burst inside the training word of superframe 66 (symbol 20,
+  net -1 quarter turn) corrupts no symbol, and ``FSYNC_SLIP_COUNT`` does not
+  count it. The other four bursts with a net turn are counted, 10 in all.
+  ``FSYNC_STATUS`` shows ``quadrant_x`` going from 0 to 2 and
+  ``quadrant_y`` from 2 to 0 between lock and the end, which is the net of
+  all five bursts (+2), so the offset was changed for that burst as well
+  (*Frame synchronizer*, section Offset decision, counts every applied
+  change).
+* ``monitor_minus`` of ``uc7`` (seed 72, -2,073 ps/nm, -2.40 GHz, CD scan)
+  locks after 12,701 ADC beats, and ``FSYNC_SLIP_COUNT`` then rises from 3
+  to 78 over the 5,200 beats that follow. The bit error rate is
+  2.3×10\ :sup:`-2` at 18 dB and 6.8×10\ :sup:`-3` at 20 dB, and
+  ``MON_SNR`` follows that loss. In ``monitor_plus`` the Es/N0 read from
+  ``MON_SNR`` is 1.1 to 1.5 dB below the emulator's, close to the 1.4 dB
+  that ``uc1`` loses against Gray 16QAM, so the monitor reads the SNR after
+  the equalizer and carrier recovery rather than the channel's.
+* In ``uc3`` every acquisition spends 9,796 beats in the CD scan step and
+  locks well inside 20,000 beats, but the BER counted over the superframes
+  right after lock is above 2×10\ :sup:`-2` at 13.71 dB for every seed. That
+  span holds the convergence after lock seen in ``uc6``. A case stops eight
+  superframes after lock, so the BER later within the 20,000 beats is not
+  measured, but ``uc1`` interpolates about 2.6×10\ :sup:`-2` at 13.71 dB
+  even when settled.
+* After the return of signal of seed 31 in ``uc3`` (1,435 ps/nm,
+  -2.05 GHz, seed 131) the CMA step runs from ADC beat 11,643 to 15,787
+  without its exit, and the sequencer starts again with centring. The bound
+  checker of the centre search reports twice that the search moved the
+  centre by more than one bin (``dv/bind/chd_cdc_chk.sv``, simulation times
+  28,543 and 59,825), the first while the signal is lost and the second in
+  the centring step entered again. The case ends without lock at 20,096
+  beats.
+* With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
+  3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
+  ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
+  a loss of lock. The still channel crosses 2×10\ :sup:`-2` at 14.08 dB.
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -798,7 +927,7 @@ differential encoding it is still in the CMA step when the file ends. The
 plain sweep brackets BER 2×10\ :sup:`-2` between 6 and 7 dB and
 interpolates 6.71 dB, where Gray QPSK needs 6.25 dB. The differential sweep
 interpolates 7.71 dB between 7 and 8 dB. Each figure rests on 160,000 to
-256,000 bits only. Use case 2 stays unmeasured until the design half is run.
+256,000 bits only. ``uc2`` in Results runs the design beside the model.
 
 Invariants and corner cases
 ---------------------------
@@ -1004,17 +1133,54 @@ Known issues
        this SNR, so a residual of one bin (250 MHz) is to be expected until
        the search integrates longer near its stop
      - chd_cdc, *Dispersion compensation* (Centre search)
-   * - ``make perf``
-     - The use-case runs of Performance runs at P = 128
-     - Every run to its end, and each use case's criterion
-     - No run of 5,000 beats or more has reached its end on a loaded
-       machine (see Results), so no use case is measured at P = 128. An
-       earlier DP-QPSK sweep at use case 2's channel (2,400 ps/nm, 50 ps DGD,
-       1.5 dB PDL, 2.5 GHz, no clock offset) at 5 to 8 dB never left the
-       clock step at six of its eight points, with 10 to 35 timing slips, and
-       the model of *Timing recovery* never set lock at four of them. With the rotation average over 512 band edges the model leaves the clock step at all eight points (Model sweep of use case 2), and the design half has not been rerun since. With
-       1 GHz offset, or 2.5 GHz without DGD and PDL, the same channel locks
-     - chd_tr, *Timing recovery* (Rate preload, Lock detector)
+   * - ``make perf``, ``uc1``
+     - DP-16QAM at full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL,
+       500 kHz linewidth, 12.46 to 14.46 dB, P = 128, seeds 11 and 12
+     - SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM and 0.3 dB of
+       the model
+     - 14.10 and 14.11 dB, 1.39 and 1.40 dB above Gray 16QAM and 0.46 and
+       0.47 dB above the model. The errors per superframe drift for about
+       1,000 beats after each noise step (Performance runs, Findings).
+       DP-QPSK on the same channel (``uc2``) agrees with the model
+     - Not located, in the 16QAM path
+   * - ``make perf``, ``uc3``
+     - DP-16QAM from reset with the CD scan at 13.71 dB, seeds 31 to 40,
+       and the return of signal with a new CD and offset for seeds 31 and 32
+     - Frame lock and BER at most 2×10\ :sup:`-2` within 20,000 beats
+     - Every cold seed locks after 11,966 to 12,650 beats at a BER of
+       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` over the superframes after
+       lock. After the return of signal seed 32 locks at
+       5.3×10\ :sup:`-2`, and seed 31 does not lock and raises two
+       assertion errors of the centre search (Performance runs, Findings)
+     - As ``uc1``, and chd_cdc, *Dispersion compensation* (Centre search)
+       for seed 31
+   * - ``make perf``, ``uc4``
+     - DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz, 50 seeded SOPs, and the
+       rotation sweeps at 100 krad/s
+     - Every SOP locked with distinct outputs, rotation penalty at most
+       0.5 dB
+     - With rotation the BER stays at 3.4×10\ :sup:`-2` to
+       4.1×10\ :sup:`-2` from 12.96 to 14.46 dB with 127 slips counted, so
+       it never reaches 2×10\ :sup:`-2`. 43 of the 50 SOPs ran, all locked
+       with distinct outputs
+     - Not located
+   * - ``make perf``, ``uc6``
+     - DP-16QAM at 22 dB, +2,400 ps/nm, six phase-noise bursts of 16
+       symbols, one inside the training word of superframe 66, seed 61
+     - Every quarter turn counted (12), no corrupted symbol outside the
+       bursts
+     - 10 counted. The burst inside the training word is corrected without a
+       corrupted symbol but not counted. Output X carries 4,998 corrupted
+       symbols in the 18 superframes after lock, before the first burst
+     - chd_fsync, *Frame synchronizer* (Offset decision), and the
+       convergence after lock
+   * - ``make perf``, ``uc7``
+     - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
+       (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
+     - Es/N0 from ``MON_SNR`` within 0.3 dB of the emulator's
+     - 1.1 to 1.5 dB low for seed 71, as the SNR after the DSP is. Seed 72
+       slips 75 times after lock and reads 4.1 to 6.6 dB low
+     - chd_mon, *Monitor* (SNR), and the slips of seed 72 not located
    * - ``fsync_burst_count``
      - The phase excursions and slips of ``fsync_burst`` at a bit error rate
        of 2×10\ :sup:`-2`, P = 16, seed 1
