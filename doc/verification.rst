@@ -768,14 +768,15 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
      - 43 of the 50 SOPs ran, and each locks after 2,395 to 3,049 ADC beats
        with its outputs on different polarizations, each at a BER of at most
        2.9×10\ :sup:`-2`, and ``FSYNC_STATUS.singularity`` clear. Seeds
-       117, 122, 127, 132, 137, 142 and 147 did not run in the time. The
+       117, 122, 127, 132, 137, 142 and 147 did not run to their end. The
        still sweep crosses 2×10\ :sup:`-2` at 14.08 dB, and with rotation
        the BER stays at 3.4×10\ :sup:`-2` or above up to 14.46 dB, so the
        penalty is more than 0.38 dB and not measured. No loss of lock
      - Rotation penalty at most 0.5 dB with no loss of lock, no singular
        convergence over 50 SOPs
      - FAIL, did not finish
-     - 896,112 bits per level and sweep, three superframes per SOP
+     - 896,112 bits per level and sweep, and the four or five superframes
+       after lock of each SOP
    * - ``uc5``
      - +100 ppm: 101 timing slips after lock against 101.1 from the drift,
        62 consecutive superframes. -100 ppm: 96 slips against 96.0, 59
