@@ -38,6 +38,8 @@ SOP_COUNT = 50
 COLD_SEEDS = 10
 CORRUPTED_PER_SLIP = 128
 SNR_ACCURACY_DB = 0.3
+# MON_SNR is referred to the pilots, which sit on the 16QAM corners (18 against 10)
+PILOT_GAIN_DB = {"qpsk": 0.0, "16qam": 10 * math.log10(18 / 10)}
 CD_ACCURACY_PS_NM = 100
 SETTLE_SUPERFRAMES = 2
 WORST_CD_PS_NM = 2400.0
@@ -106,6 +108,7 @@ class Shard:
     name: str
     cases: list
     testbench: pathlib.Path = PERF_TEST
+    parts: tuple = ()
 
 
 class Run:
@@ -141,12 +144,34 @@ def stepped(link, start_symbol, schedule):
                                start_symbol=start_symbol)
 
 
-def generate(case, folder, symbols):
+def case_record(case, symbols):
+    """Everything that goes into the files of one case, to tell whether they can be reused."""
+    return json.loads(json.dumps({"link": json.loads(case.link.to_json()), "seed": case.seed,
+                                  "superframes": case.superframes, "symbols_per_beat": symbols,
+                                  "schedule": list(case.schedule), "settings": case.settings,
+                                  "los_threshold": case.los_threshold}, default=float))
+
+
+def reusable(case, folder, symbols):
+    """Beats of the files that an earlier call wrote for exactly this case, or None."""
+    names = ("case.json", "run.json", "adc.hex", "tx.npz", "settings.txt")
+    if not all((folder / name).exists() for name in names):
+        return None
+    if json.loads((folder / "case.json").read_text()) != case_record(case, symbols):
+        return None
+    return json.loads((folder / "run.json").read_text())["beats"]
+
+
+def generate(case, folder, symbols, reuse=False):
     """Write the sample file, the truth and the testbench settings of one case."""
     folder.mkdir(parents=True, exist_ok=True)
     for pattern in ("*llr.txt", "*adc_log.txt", "notes.txt", "capture_*.txt", "result.json"):
         for stale in folder.glob(pattern):
             stale.unlink()
+    beats = reusable(case, folder, symbols) if reuse else None
+    if beats is not None:
+        return beats
+    (folder / "case.json").unlink(missing_ok=True)
     adc, tx = channel.build(case.link, case.superframes, case.seed)
     beats = vectors.write_adc(folder / "adc.hex", adc, 2 * symbols)
     vectors.save_truth(folder, tx, case.link, {"seed": case.seed,
@@ -159,6 +184,7 @@ def generate(case, folder, symbols):
         settings["los_threshold"] = int(256 * np.mean(adc.astype(float) ** 2) / 10)
     settings.update(case.settings)
     toptest.write_settings(folder, settings)
+    (folder / "case.json").write_text(json.dumps(case_record(case, symbols), indent=1))
     return beats
 
 
@@ -178,7 +204,7 @@ def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
                                      str(seed)], cwd=data, stdout=log, stderr=subprocess.STDOUT)
         text = pathlib.Path(log_path).read_text(errors="replace")
         finished = "TEST PASSED" in text or "TEST FAILED" in text
-        if result.returncode != -9 or attempt:
+        if result.returncode != -9 or attempt or finished:
             return result.returncode, finished, text
         say("%s: the simulator was killed (signal 9), starting it once more" % name)
     return result.returncode, finished, text
@@ -266,6 +292,33 @@ def conservation(matched, record, symbols):
         return None
     return {"llr_symbols": int(final + beats - first) * symbols,
             "superframes_symbols": (matched[-1][1] - matched[0][1] + 1) * SUPERFRAME}
+
+
+def shifted_windows(matched, record, tx, meta, symbols, window=32):
+    """Windows of data symbols that match the transmitted stream one or two symbols off.
+
+    Returns (transmitted superframe, output, first symbol, shift) for every window of
+    window data symbols in which a shifted copy of the stream agrees with more symbols
+    than the stream in place, and with at least half of them.
+    """
+    stream = toptest.transmitted_superframes(tx, meta).reshape(2, -1, 4)
+    total = stream.shape[1]
+    data = np.flatnonzero(framing.symbol_kinds() == framing.KIND_DATA)
+    shifts = (-2, -1, 1, 2)
+    found = []
+    for start, index, _, _ in matched:
+        got = toptest.decoded_bits(record, start, symbols, 4)[:, data]
+        place = index * SUPERFRAME + data
+        for output in range(2):
+            agree = {shift: np.all(got[output] == stream[output, (place + shift) % total], axis=1)
+                     for shift in (0,) + shifts}
+            for first in range(0, len(data) - window + 1, window // 2):
+                span = slice(first, first + window)
+                in_place = int(agree[0][span].sum())
+                count, shift = max((int(agree[shift][span].sum()), shift) for shift in shifts)
+                if count > in_place and count >= window // 2:
+                    found.append((index, output, int(data[first]), shift))
+    return found
 
 
 def mon_snr_by_segment(notes, matched, record, schedule):
@@ -704,10 +757,14 @@ class UseCase5(Run):
                 if abs(slips - drift) > 2 + 0.1 * drift:
                     self.fail("%s: %d timing slips after lock, about %.1f expected"
                               % (case.name, slips, drift))
-            # A lost or repeated symbol shifts the rest of its superframe, about half its bits
-            if worst is not None and worst > 64:
-                self.fail("%s: a superframe with %d bit errors, a lost or repeated symbol"
-                          % (case.name, worst))
+            # Look for symbols that arrive one or two places early or late
+            tx, _ = vectors.load_truth(folder)
+            shifted = shifted_windows(matched, record, tx, meta, self.symbols)
+            figures["shifted_windows"] = shifted
+            for index, output, first, shift in shifted[:8]:
+                self.fail("%s: output %d of superframe %d matches the stream shifted by %+d "
+                          "symbols from data symbol %d, a lost or repeated symbol"
+                          % (case.name, output, index, shift, first))
             if counted is None:
                 self.fail("%s: no single lock holds the matched superframes" % case.name)
             elif counted["llr_symbols"] != counted["superframes_symbols"]:
@@ -715,8 +772,8 @@ class UseCase5(Run):
                           % (case.name, counted["llr_symbols"], counted["superframes_symbols"]))
             if figures["tr_overflow_count"]:
                 self.fail("%s: TR_OVERFLOW_COUNT %d" % (case.name, figures["tr_overflow_count"]))
-            say("%s: %d superframes in sequence, worst %s bit errors, %d timing slips after lock"
-                % (case.name, len(matched), worst, slips))
+            say("%s: %d superframes in sequence, worst %s bit errors, %d timing slips after lock, "
+                "%d shifted windows" % (case.name, len(matched), worst, slips, len(shifted)))
             self.figures[case.name] = figures
 
 
@@ -851,13 +908,17 @@ class UseCase7(Run):
                 if number == 0:
                     continue
                 reading = readings[number]
-                figures["snr"].append({"snr_db": snr, "mon_snr_db": reading})
-                say("%s: emulator %.1f dB, MON_SNR %s" % (case.name, snr, "%.2f dB" % reading
-                                                           if reading is not None else "none"))
-                if reading is None:
+                estimate = reading - PILOT_GAIN_DB[case.link.mode] if reading is not None else None
+                figures["snr"].append({"snr_db": snr, "mon_snr_db": reading,
+                                       "es_n0_db": estimate})
+                say("%s: emulator %.1f dB, MON_SNR %s, Es/N0 %s" % (
+                    case.name, snr, "%.2f dB" % reading if reading is not None else "none",
+                    "%.2f dB" % estimate if estimate is not None else "none"))
+                if estimate is None:
                     self.fail("%s: no MON_SNR reading at %.1f dB" % (case.name, snr))
-                elif abs(reading - snr) > SNR_ACCURACY_DB:
-                    self.fail("%s: MON_SNR %.2f dB at %.1f dB" % (case.name, reading, snr))
+                elif abs(estimate - snr) > SNR_ACCURACY_DB:
+                    self.fail("%s: Es/N0 %.2f dB from MON_SNR at %.1f dB" % (case.name, estimate,
+                                                                            snr))
             self.figures[case.name] = figures
 
         # Capture beside the chain without capture
@@ -911,11 +972,21 @@ def execute(run, shard, options):
     folders = [run.folder / case.name for case in shard.cases]
     beats = 0
     for case, folder in zip(shard.cases, folders):
-        say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
-        beats += generate(case, folder, run.symbols)
+        if options.reuse_files and reusable(case, folder, run.symbols) is not None:
+            say("%s/%s: reusing the files of %d superframes" % (run.name, case.name,
+                                                                 case.superframes))
+        else:
+            say("%s/%s: generating %d superframes" % (run.name, case.name, case.superframes))
+        beats += generate(case, folder, run.symbols, options.reuse_files)
+    if options.generate_only:
+        say("%s/%s: files written in %.0f s" % (run.name, shard.name, time.time() - start))
+        return
     stamp = run.folder / (("capture" if shard.testbench == CAPTURE_TEST else shard.name) + "_sim")
     stamp.mkdir(parents=True, exist_ok=True)
     (stamp / "commit.txt").write_text("%s %s\n" % (commit(), head()))
+    for part in shard.parts:
+        (run.folder / (part + "_sim")).mkdir(parents=True, exist_ok=True)
+        (run.folder / (part + "_sim") / "commit.txt").write_text("%s %s\n" % (commit(), head()))
     cycles = int(beats * 100 / min(case.settings.get("duty_percent", 100)
                                     for case in shard.cases)) + 20000 * len(shard.cases)
     if shard.testbench == CAPTURE_TEST:
@@ -960,8 +1031,15 @@ def main():
     parser.add_argument("--shards", nargs="*", default=None,
                         help="simulate only these parts of the runs (such as uc1_plus or "
                              "seed_33) and check each run with the others' earlier results")
+    parser.add_argument("--merge", action="store_true",
+                        help="play the chosen parts of each run in one simulation, in order")
     parser.add_argument("--check-only", action="store_true",
                         help="check the folders of an earlier run without simulating")
+    parser.add_argument("--generate-only", action="store_true",
+                        help="write the sample files of the chosen parts without simulating")
+    parser.add_argument("--reuse-files", action="store_true",
+                        help="keep the sample files that an earlier call wrote for exactly the "
+                             "same case instead of writing them again")
     options = parser.parse_args()
     names = options.runs or list(RUNS)
     unknown = [name for name in names if name not in RUNS]
@@ -987,6 +1065,12 @@ def main():
         chosen = {run.name: [shard for shard in plan[run.name]
                              if options.shards is None or shard.name in options.shards]
                   for run in runs}
+        if options.merge:
+            for name, shards in chosen.items():
+                if len(shards) > 1 and all(shard.testbench == PERF_TEST for shard in shards):
+                    chosen[name] = [Shard("+".join(shard.name for shard in shards),
+                                          [case for shard in shards for case in shard.cases],
+                                          parts=tuple(shard.name for shard in shards))]
         errors = {run.name: [] for run in runs}
         remaining = {run.name: len(chosen[run.name]) for run in runs}
         with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
@@ -1000,12 +1084,32 @@ def main():
                     errors[run.name].append("%s: %s" % (shard.name, error))
                     say("%s/%s: could not complete: %s" % (run.name, shard.name, error))
                 remaining[run.name] -= 1
-                if not remaining[run.name]:
+                if not remaining[run.name] and not options.generate_only:
                     check_run(run, plan[run.name], errors[run.name], summary, path)
+        if options.generate_only:
+            failed = [error for run in runs for error in errors[run.name]]
+            say("files written for %d parts, %d failed" % (
+                sum(len(shards) for shards in chosen.values()), len(failed)))
+            sys.exit(1 if failed else 0)
     for name, entry in summary["runs"].items():
         say("%s %s" % (entry["verdict"], name))
     say("summary in %s" % path)
     sys.exit(0 if all(summary["runs"][run.name]["verdict"] == "PASS" for run in runs) else 1)
+
+
+def assertion_errors(run, shards):
+    """Assertion errors in the simulator logs of a run's parts, merged parts included."""
+    names = {shard.name for shard in shards}
+    found = []
+    for log in sorted(run.folder.glob("*_sim/sim.log")):
+        parts = set(log.parent.name[:-len("_sim")].split("+"))
+        if not parts & (names | {"capture"}):
+            continue
+        lines = log.read_text(errors="replace").splitlines() + [""]
+        found += ["%s: %s (%s)" % (log.parent.name, line[len("ERROR: "):].split(": ", 1)[-1],
+                                   following.strip().split("  ")[0])
+                  for line, following in zip(lines, lines[1:]) if line.startswith("ERROR:")]
+    return found
 
 
 def check_run(run, shards, errors, summary, path):
@@ -1014,6 +1118,11 @@ def check_run(run, shards, errors, summary, path):
     complete = not errors
     for error in errors:
         run.fail("could not complete: %s" % error)
+    asserted = assertion_errors(run, shards)
+    for error in asserted[:8]:
+        run.fail("assertion: %s" % error)
+    if len(asserted) > 8:
+        run.fail("%d more assertion errors" % (len(asserted) - 8))
     if complete:
         try:
             run.check(shards)
