@@ -4,9 +4,6 @@ module tb_ctl_reset;
   import chd_pkg::*;
   import chd_ctl_pkg::*;
 
-  localparam int ResetCycles = 8;
-  localparam int CheckCycles = 64;
-
   logic clk = 1'b0;
   logic rst_n;
 
@@ -101,8 +98,6 @@ module tb_ctl_reset;
       .mon_ctl_status       (mon_status)
   );
 
-  always #1 clk = ~clk;
-
   // Every output but the read data drives control
   function automatic bit controls_unknown();
     return $isunknown({awready, wready, bvalid, bresp, arready, rvalid, rresp, irq, dp_reset,
@@ -111,35 +106,12 @@ module tb_ctl_reset;
                        foe_ctrl, cpr_ctrl, fsync_ctrl, llr_ctrl, mon_ctrl, hist_request});
   endfunction
 
-  int errors = 0;
-
-  initial begin
-    rst_n = 1'bx;
-    repeat (2) @(negedge clk);
-    $display("gate: reset asserted for %0d cycles from an unknown state", ResetCycles);
-    rst_n = 1'b0;
-    repeat (ResetCycles) @(negedge clk);
-    rst_n = 1'b1;
-    $display("gate: reset released, checking control outputs for %0d cycles", CheckCycles);
-
-    for (int cycle = 0; cycle < CheckCycles; cycle++) begin
-      @(negedge clk);
-      if (controls_unknown()) begin
-        errors++;
-        $error("gate: control output unknown %0d cycles after reset", cycle);
-      end
-    end
+  // Read data counts only beside its valid
+  function automatic void report_unchecked();
     $display("gate: read data %s after reset", $isunknown(rdata) ? "unknown" : "known");
+  endfunction
 
-    if (errors == 0) $display("gate: PASS, every control output known after reset");
-    else $fatal(1, "gate: FAIL, %0d cycles with an unknown control output", errors);
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (ResetCycles + CheckCycles + 100) @(posedge clk);
-    $fatal(1, "gate: watchdog expired");
-  end
+  // Clock, reset, checks and watchdog
+  `include "tb_reset_check.svh"
 
 endmodule

@@ -4,8 +4,6 @@ module tb_llr_reset;
   import chd_pkg::*;
 
   localparam int SymbolsPerBeat = 16;
-  localparam int ResetCycles = 8;
-  localparam int CheckCycles = 64;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -48,46 +46,18 @@ module tb_llr_reset;
       .llr_ctl_status     (status)
   );
 
-  always #1 clk = ~clk;
-
   // The FEC port counts only beside its valid, so only the valid and the status are control
   function automatic bit controls_unknown();
     return $isunknown({fec_valid, status});
   endfunction
 
-  int errors = 0;
-
-  initial begin
-    rst_n = 1'bx;
-    repeat (2) @(negedge clk);
-    $display("gate: reset asserted for %0d cycles from an unknown state", ResetCycles);
-    rst_n = 1'b0;
-    repeat (ResetCycles) @(negedge clk);
-    rst_n = 1'b1;
-    $display("gate: reset released, checking control outputs for %0d cycles", CheckCycles);
-
-    for (int cycle = 0; cycle < CheckCycles; cycle++) begin
-      @(negedge clk);
-      if (controls_unknown()) begin
-        errors++;
-        $error("gate: control output unknown %0d cycles after reset: valid %b, status %b", cycle,
-               fec_valid, status);
-      end
-    end
-
-    // Report the FEC payload
+  // Report the FEC payload
+  function automatic void report_unchecked();
     $display("gate: %0d unknown bits in the LLRs, %0d in mask, start and mode",
              $countbits(fec_llr, 'x, 'z), $countbits({fec_mask, fec_sf_start, fec_mode}, 'x, 'z));
+  endfunction
 
-    if (errors == 0) $display("gate: PASS, every control output known after reset");
-    else $fatal(1, "gate: FAIL, %0d cycles with an unknown control output", errors);
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (ResetCycles + CheckCycles + 100) @(posedge clk);
-    $fatal(1, "gate: watchdog expired");
-  end
+  // Clock, reset, checks and watchdog
+  `include "tb_reset_check.svh"
 
 endmodule

@@ -5,8 +5,6 @@ module tb_mon_reset;
 
   localparam int SymbolsPerBeat = 16;
   localparam int Samples = 2 * SymbolsPerBeat;
-  localparam int ResetCycles = 8;
-  localparam int CheckCycles = 64;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -25,15 +23,15 @@ module tb_mon_reset;
   hist_response_t hist_response;
   mon_status_t status;
   logic awvalid, wvalid, wlast, bready;
-  logic [3:0] awid;
-  logic [31:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
+  logic [  3:0] awid;
+  logic [ 31:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic [  3:0] awcache;
+  logic [  2:0] awprot;
   logic [127:0] wdata;
-  logic [15:0] wstrb;
+  logic [ 15:0] wstrb;
 
   chd_mon dut (
       .clk                  (clk),
@@ -76,50 +74,20 @@ module tb_mon_reset;
       .mon_ctl_status       (status)
   );
 
-  always #1 clk = ~clk;
-
   // Control outputs that must be known once reset is released
-  function automatic logic [40:0] controls();
-    return {awvalid, wvalid, wlast, bready, hist_response.valid,
-            status.capture_busy, status.capture_done, status.capture_error,
-            awid, awlen, awsize, awburst, wstrb};
+  function automatic bit controls_unknown();
+    return $isunknown({awvalid, wvalid, wlast, bready, hist_response.valid, status.capture_busy,
+                       status.capture_done, status.capture_error, awid, awlen, awsize, awburst,
+                       wstrb});
   endfunction
 
-  int errors = 0;
-  int unknown_data_bits;
+  // Data outputs may stay unknown until written, report them only
+  function automatic void report_unchecked();
+    $display("gate: %0d unknown bits on the write data and address, which carry no control",
+             $countbits({wdata, awaddr}, 'x, 'z));
+  endfunction
 
-  initial begin
-    rst_n = 1'bx;
-    repeat (2) @(negedge clk);
-    $display("gate: reset asserted for %0d cycles from an unknown state", ResetCycles);
-    rst_n = 1'b0;
-    repeat (ResetCycles) @(negedge clk);
-    rst_n = 1'b1;
-    $display("gate: reset released, checking control outputs for %0d cycles", CheckCycles);
-
-    for (int cycle = 0; cycle < CheckCycles; cycle++) begin
-      @(negedge clk);
-      if ($isunknown(controls())) begin
-        errors++;
-        $error("gate: control output unknown %0d cycles after reset: %b", cycle, controls());
-      end
-    end
-
-    // Data outputs may stay unknown until written, report them only
-    unknown_data_bits = 0;
-    foreach (wdata[bit_index]) unknown_data_bits += $isunknown(wdata[bit_index]);
-    foreach (awaddr[bit_index]) unknown_data_bits += $isunknown(awaddr[bit_index]);
-    $display("gate: %0d unknown bits on the write data and address, which carry no control", unknown_data_bits);
-
-    if (errors == 0) $display("gate: PASS, every control output known after reset");
-    else $fatal(1, "gate: FAIL, %0d cycles with an unknown control output", errors);
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (ResetCycles + CheckCycles + 100) @(posedge clk);
-    $fatal(1, "gate: watchdog expired");
-  end
+  // Clock, reset, checks and watchdog
+  `include "tb_reset_check.svh"
 
 endmodule
