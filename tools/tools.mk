@@ -25,4 +25,5 @@ GATE_SIM = bash tools/gate_sim.sh
 GATE_TOP = bash tools/gate_top.sh
 
 # Layout of one unit: unit name, symbols per beat, build folder
-PNR_UNIT = NUM_CORES=4 bash tools/pnr.sh
+PNR_THREADS ?= 4
+PNR_UNIT = NUM_CORES=$(PNR_THREADS) bash tools/pnr.sh
