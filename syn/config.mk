@@ -34,5 +34,10 @@ export PLACE_DENSITY ?= 0.55
 # Repair hold past zero, so that the routed wires do not undo it
 export HOLD_SLACK_MARGIN ?= 20
 
+# Let hold repair insert up to half as many buffers as there are instances
+export HOLD_BUFFER_PERCENT ?= 50
+export PRE_CTS_TCL = $(SYN_DIR)hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)hold_repair.tcl
+
 # Routing and per-corner slack report after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
