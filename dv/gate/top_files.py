@@ -99,7 +99,23 @@ def main():
         packages += [path for path in flatten(ROOT / "rtl" / "chd_common.f") if path not in packages]
     test_files = flatten(pathlib.Path(args.test).resolve() / "test.f")
     bench = [path for path in test_files if path not in rtl_files]
-    lines = [str(path) for path in packages + netlist_files + [top_copy] + bench]
+
+    # Leave out the checkers bound into a unit that is now a netlist, whose
+    # parameters and inner signals are gone
+    rtl_modules = {"chd_top"}
+    for path in packages:
+        rtl_modules.update(re.findall(r"^module\s+(\w+)", path.read_text(), re.M))
+    kept_bench = []
+    for path in bench:
+        targets = set(re.findall(r"^bind\s+(\w+)", path.read_text(), re.M))
+        if targets - rtl_modules:
+            print(f"gate-top: {path.name} left out, it binds into {', '.join(sorted(targets - rtl_modules))}")
+        else:
+            kept_bench.append(path)
+    bench = kept_bench
+    # Tell the harness that the units are netlists
+    lines = ["+define+CHD_GATE_NETLIST"]
+    lines += [str(path) for path in packages + netlist_files + [top_copy] + bench]
     (out / "gate_top.f").write_text("\n".join(lines) + "\n")
     print(f"gate-top: {len(packages)} RTL files, {len(netlist_files)} netlists, "
           f"{len(bench)} testbench files in {out / 'gate_top.f'}")

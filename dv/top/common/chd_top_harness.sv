@@ -194,6 +194,9 @@ module chd_top_harness
 
   chain_cover chain_cover_inst = new();
 
+  // Sample nothing on unit netlists, where the sequencer's report inside
+  // chd_ctl is gone
+`ifndef CHD_GATE_NETLIST
   // Sample on the clock edge from the values ahead of it
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
@@ -216,6 +219,7 @@ module chd_top_harness
       cover_slips_q = dut.fsync_ctl_status.slip_count;
     end
   end
+`endif
 
   task automatic check(input bit condition, input string what);
     checks++;
