@@ -194,6 +194,9 @@ module chd_top_harness
 
   chain_cover chain_cover_inst = new();
 
+  // Skip sampling on unit netlists, where the sequencer's report inside
+  // chd_ctl is gone
+`ifndef CHD_GATE_NETLIST
   // Sample before the edge
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
@@ -216,6 +219,7 @@ module chd_top_harness
       cover_slips_q = dut.fsync_ctl_status.slip_count;
     end
   end
+`endif
 
   task automatic check(input bit condition, input string what);
     checks++;
