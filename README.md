@@ -85,9 +85,10 @@ make lint elab test
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
 
-CI (`.ci/run`) runs `make mutants-ci`, `make formal`, `make lint elab` and
-`make test`, and prints the time of each. The other targets, `make coverage`
-among them, run outside CI (see Known issues). Layout runs unit by
+CI (`.ci/run`) runs `make test` with `make lint` and `make elab` beside it,
+then `make mutants-ci` and `make formal`, and prints the time of each. The
+other targets, `make coverage` among them, run outside CI (see Known
+issues). Layout runs unit by
 unit at P = 16 (`SymbolsPerBeat = 16`) from the one config `syn/config.mk` and
 the one SDC `syn/chd.sdc`, because every unit is past 40,000 cells even at that
 size.
@@ -154,7 +155,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
-| Coverage is not in CI | `make coverage` now builds each testbench once per size and runs every test from that build, with the test plan's cover points as a covergroup in the top-level harness, but no whole run has been made. A partial run of 57 unit tests gave 96.6 % of lines and 93.1 % of branches over the units with data, without chd_ctl, chd_foe and chd_mon, and the top-level build has not run in Verilator yet. The builds need an estimated two to three hours of processor time. See `doc/coverage.rst` |
+| Coverage is not in CI | `make coverage` builds each testbench once at P = 16 and 32 (a P = 128 test counts through its twin at a smaller size) and runs every test from that build. Its first near-whole run, on a machine shared by the team, gave data for 135 of its 138 tests: 98.5 % of lines and 96.2 % of branches over the RTL, every unit at 90 % or more except the branches of chd_fe (83.7 %, the saturation arms of its clamp functions, which no test drives), and 17 of 20 cover point bins. `top_capture_backpressure` did not build in Verilator (the compile failed and its log was lost), so the two capture stall bins have no hit, and the overflow bin stays a recorded miss because `top_qpsk_overflow` did not run. The report therefore fails, and coverage is not in CI. It needed about 8,400 s of processor time, about 18 minutes on 8 idle cores (`doc/coverage.rst`). The tests added late in this release have not run in Verilator |
 | Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
