@@ -1316,6 +1316,11 @@ test`` took about 12 minutes. The equivalence proof of M30 in ``make
 mutants-ci`` came after that run. By itself (``python3
 dv/mutants/run_mutants.py --only M30``) it took 116 s and under 1 GB on the
 shared machine.
+The present ``.ci/run``, with lint and elab beside the tests, took
+1,151 s on a clean clone with an empty HOME on eight idle cores: 560 s for
+``make test`` (175 tests, 3,886 s of processor time), 766 s for ``make lint``
+and 48 s for ``make elab`` beside it, 84 s for ``make mutants-ci`` and 253 s
+for ``make formal``.
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 (340 s on one core), which is as long as all the tests together on eight

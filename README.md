@@ -111,7 +111,7 @@ Simulation figures are at P = 16 unless stated.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
-| Tests | 167 pass, 2 fail as listed known issues (169 in `dv/tests.list`) | all pass | `make test` |
+| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`) | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.1×10⁻⁴ (96 errors, 113 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 1.9×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -132,7 +132,7 @@ Simulation figures are at P = 16 unless stated.
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync laid out again from the RTL at the start of this release, and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe (707,204 cells, 976,384 after repair) routed whole with no DRC and setup and hold met at both corners, but its equivalence proof was stopped without a result | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Netlist checks at P = 16 | all ten unit netlists of the RTL at the start of this release leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists (612 register accesses, 629 checks), without the unit checkers and cover points, which bind to RTL internals | pass | `make gate`, `make gate-top` |
-| CI run, clean clone, empty HOME | 16 minutes 17 s on 8 cores | well inside 120 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | 19 minutes 12 s on 8 idle cores | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -158,7 +158,7 @@ begins with `known:` is handled the same way.
 | Coverage is not in CI | `make coverage` builds each testbench once at P = 16 and 32 (a P = 128 test counts through its twin at a smaller size) and runs every test from that build. Its first near-whole run, on a machine shared by the team, gave data for 135 of its 138 tests: 98.5 % of lines and 96.2 % of branches over the RTL, every unit at 90 % or more except the branches of chd_fe (83.7 %, the saturation arms of its clamp functions, which no test drives), and 17 of 20 cover point bins. `top_capture_backpressure` did not build in Verilator (the compile failed and its log was lost), so the two capture stall bins have no hit, and the overflow bin stays a recorded miss because `top_qpsk_overflow` did not run. The report therefore fails, and coverage is not in CI. It needed about 8,400 s of processor time, about 18 minutes on 8 idle cores (`doc/coverage.rst`). The tests added late in this release have not run in Verilator |
 | Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` took 16 minutes 17 s on 8 idle cores (mutants 39 s, formal 216 s, lint and elab 387 s, test 335 s), so lint, elab and test take about 12 minutes against the ten-minute aim. The Verilator lint of chd_cdc at P = 128 alone takes 340 s, and a machine with 2 cores would take about four times as long for the tests. Coverage is not in that time |
+| CI time | `.ci/run` took 19 minutes 12 s on 8 idle cores. `make test` took 560 s (3,886 s of processor time, more than before because of the two P = 128 slip tests and the longer 16QAM runs), and `make lint` beside it 766 s, so lint, elab and test together took 814 s against the ten-minute aim. `make mutants-ci` took 84 s (with the M30 proof) and `make formal` 253 s. The Verilator lint of chd_cdc and of the top is the longest path, and options that skip Verilator's optional passes saved under 10 % (`doc/verification.rst`, Continuous integration). Coverage is not in that time |
 | Corner cases at P = 128 | The two cases that depend on the beat size, a timing slip in the training word's block and a pilot straddling a block edge after slips, run in `make test` at P = 128 (`top_qpsk_slip_training_p128`, `top_qpsk_slip_pilot_edge_p128`). The overflow, singular start and reset-in-lock tests do not depend on the size and run at P = 16 in `make test`. Their P = 128 versions were run by hand only (`doc/verification.rst`, Corner cases at P = 128), and the overflow and reset-in-lock runs predate the longer centring step. The training-word placement at P = 128 was chosen from the model's slips on one seed, so a change of the timing loop can move the slips out of the word's block, which the test then reports as a failure |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
 | Comment style | About 80 % of the comments of chd_fe, chd_fft, chd_llr, chd_mon, chd_tr, chd_foe, chd_ctl, chd_mimo, chd_top and the common files are bare labels (`dv/comment_labels.py`), and 70 % over all of `rtl/`. The chd_cdc, chd_cpr and chd_fsync files were brought toward the style only where they changed in this release |
