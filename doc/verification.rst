@@ -1307,7 +1307,7 @@ runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
-six targets on eight cores. A run of ``.ci/run`` on a clean clone with an
+six targets on eight cores. An earlier run of ``.ci/run`` on a clean clone with an
 empty HOME on eight otherwise idle cores, with the targets one after
 another, took 39 s for ``make mutants-ci``, 216 s for ``make formal``, 387 s
 for ``make lint elab`` and 335 s for ``make test`` (169 tests, 2,583 s of
@@ -1331,9 +1331,8 @@ a lint does not need (``-fno-life``, ``-fno-localize``, ``-fno-combine``,
 10 % at P = 32, and ``-O0`` made it longer (72 s against 53 s of processor
 time), because the modules are then not inlined. These options are not used.
 Instead the lint starts with chd_cdc and runs beside the tests, which keep
-the other cores busy, so ``make lint elab test`` should take little more
-than the longer of the two, an estimate of 7 to 8 minutes that the next CI
-run will measure. The other units
+the other cores busy, but ``make lint elab test`` still took 814 s in the
+last run, because the lint itself slowed down beside the tests. The other units
 lint at P = 128 in 0.3 s (chd_mon) to 15 s (chd_fsync) of processor time.
 
 ``make coverage`` builds 40 testbenches and runs 138 tests (see *Coverage*).
