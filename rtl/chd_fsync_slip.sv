@@ -177,20 +177,21 @@ module chd_fsync_slip
       start_q <= '0;
     end else if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        int position;
+        int   position;
+        logic at_pilot;
         position = lane_position(beat_a0, lane);
+        at_pilot = (position & (SlotSymbols - 1)) == 0;
         if (P >= SlotSymbols) begin
           lane_valid_q[1][lane] <= tracked_a0;
           lane_training_q[1][lane] <= position == 0;
         end else begin
           lane_valid_q[1][lane] <= tracked_a0
-              && (int'(beat_a0) == TrainingBeat || (position % SlotSymbols == 0 && position != 0));
+              && (int'(beat_a0) == TrainingBeat || (at_pilot && position != 0));
           lane_training_q[1][lane] <= int'(beat_a0) == TrainingBeat;
         end
         flag_valid_q[1][lane] <= tracked_a0;
         flag_q[1][lane] <= late_a0[lane*SlotSymbols+LaneLast-1];
-        early_q[1][lane] <= (position % SlotSymbols == 0)
-            && (|flag_a0[lane*SlotSymbols%P+:PilotReach+1]);
+        early_q[1][lane] <= at_pilot && (|flag_a0[lane*SlotSymbols%P+:PilotReach+1]);
         lane_slot_q[1][lane] <= RingWidth'(position >> SlotShift);
       end
       start_q[1] <= start_a0;
