@@ -38,6 +38,7 @@ module chd_fsync_slip
   localparam int SlotShift = $clog2(SlotSymbols);
   localparam int LaneLast = (P > SlotSymbols) ? SlotSymbols : P;
   localparam int PilotReach = 7;
+  localparam int PilotShift = 3;
   localparam int ReadDepth = 2;
   localparam int DecideDepth = ReadDepth + 2 * Steps + 2;
 
@@ -67,6 +68,8 @@ module chd_fsync_slip
   logic [4:1][SlotLanes-1:0] flag_valid_q;
   logic [4:1][SlotLanes-1:0] flag_q;
   logic [4:1][SlotLanes-1:0] early_q;
+  logic [3:1][SlotLanes-1:0] lone_q;
+  logic [PilotReach-1:0] flag_tail_q;
   ring_index_t [4:1][SlotLanes-1:0] lane_slot_q;
   logic [4:1] start_q;
   soft_t [SlotLanes-1:0] value_u_q;
@@ -165,6 +168,8 @@ module chd_fsync_slip
       flag_valid_q <= '0;
       flag_q <= '0;
       early_q <= '0;
+      lone_q <= '0;
+      flag_tail_q <= '0;
       lane_slot_q <= '0;
       start_q <= '0;
     end else if (clear) begin
@@ -173,14 +178,18 @@ module chd_fsync_slip
       flag_valid_q <= '0;
       flag_q <= '0;
       early_q <= '0;
+      lone_q <= '0;
+      flag_tail_q <= '0;
       lane_slot_q <= '0;
       start_q <= '0;
     end else if (step) begin
       for (int lane = 0; lane < SlotLanes; lane++) begin
-        int   position;
+        int position;
         logic at_pilot;
+        logic [PilotReach+P-1:0] history;
         position = lane_position(beat_a0, lane);
         at_pilot = (position & (SlotSymbols - 1)) == 0;
+        history  = {flag_a0, flag_tail_q};
         if (P >= SlotSymbols) begin
           lane_valid_q[1][lane] <= tracked_a0;
           lane_training_q[1][lane] <= position == 0;
@@ -192,6 +201,9 @@ module chd_fsync_slip
         flag_valid_q[1][lane] <= tracked_a0;
         flag_q[1][lane] <= late_a0[lane*SlotSymbols+LaneLast-1];
         early_q[1][lane] <= at_pilot && (|flag_a0[lane*SlotSymbols%P+:PilotReach+1]);
+        lone_q[1][lane] <= at_pilot && position != 0 && $onehot(
+            history[lane*SlotSymbols%P+:2*PilotReach+1]
+        );
         lane_slot_q[1][lane] <= RingWidth'(position >> SlotShift);
       end
       start_q[1] <= start_a0;
@@ -200,6 +212,8 @@ module chd_fsync_slip
       flag_valid_q[4:2] <= flag_valid_q[3:1];
       flag_q[4:2] <= flag_q[3:1];
       early_q[4:2] <= early_q[3:1];
+      lone_q[3:2] <= lone_q[2:1];
+      flag_tail_q <= flag_a0[P-1-:PilotReach];
       lane_slot_q[4:2] <= lane_slot_q[3:1];
       start_q[4:2] <= start_q[3:1];
     end
@@ -234,6 +248,9 @@ module chd_fsync_slip
         if (lane_training_q[3][lane]) begin
           value_u_q[lane] <= SoftWidth'(train_u_p3 >>> 3);
           value_v_q[lane] <= SoftWidth'(train_v_p3 >>> 3);
+        end else if (lone_q[3][lane]) begin
+          value_u_q[lane] <= pilot_u_q[3][lane] >>> PilotShift;
+          value_v_q[lane] <= pilot_v_q[3][lane] >>> PilotShift;
         end else begin
           value_u_q[lane] <= pilot_u_q[3][lane];
           value_v_q[lane] <= pilot_v_q[3][lane];

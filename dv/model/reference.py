@@ -650,6 +650,7 @@ class FrameSync:
     SLIP_PENALTY = 1.125
     MARGINAL_PENALTY = 1.0 / 32
     PILOT_REACH = 7
+    PILOT_SHIFT = 3
 
     @staticmethod
     def late_marks(flags):
@@ -720,7 +721,12 @@ class FrameSync:
                     slot_scores.append(self.scores(known, reference).mean(axis=1))
                 else:
                     reference = self.pilot_quadrants[word][slot % 128 - 1]
-                    slot_scores.append(self.scores(symbols[index:index + 1], reference)[:, 0])
+                    score = self.scores(symbols[index:index + 1], reference)[:, 0]
+                    # Weaken a pilot that sits by exactly one flag
+                    near = raw[index - self.PILOT_REACH:index + self.PILOT_REACH + 1]
+                    if int(near.sum()) == 1:
+                        score = score / 2 ** self.PILOT_SHIFT
+                    slot_scores.append(score)
             slot_scores = np.array(slot_scores)
             scale = float(np.mean(np.max(np.abs(slot_scores), axis=1)))
             offset = self.offsets[word]

@@ -135,7 +135,7 @@ def soft_value(re, im, known):
     return u, v
 
 
-def slot_values(rx_re, rx_im, pol):
+def slot_values(rx_re, rx_im, pol, marginal=None):
     """Soft values of every slot of a stream that starts at a superframe start."""
     frames = len(rx_re) // SUPERFRAME
     u = np.zeros(frames * 128, dtype=np.int64)
@@ -150,7 +150,26 @@ def slot_values(rx_re, rx_im, pol):
         pu, pv = soft_value(rx_re[pos], rx_im[pos], PILOT_Q[pol])
         u[frame * 128 + 1:(frame + 1) * 128] = pu
         v[frame * 128 + 1:(frame + 1) * 128] = pv
+    if marginal is not None:
+        # Weaken a pilot that sits by exactly one flag
+        lone = lone_pilots(marginal, frames * 128)
+        u[lone] >>= PILOT_SHIFT
+        v[lone] >>= PILOT_SHIFT
     return u, v
+
+
+def lone_pilots(marginal, slots):
+    """Pilot slots with exactly one marginal flag from PILOT_REACH symbols before the pilot to
+    PILOT_REACH after it. A single flag there makes the changes on both sides of the pilot
+    cheap, so the pilot alone would decide a one-pilot excursion."""
+    marginal = np.asarray(marginal, dtype=bool)
+    lone = np.zeros(slots, dtype=bool)
+    for slot in range(slots):
+        if slot % 128 == 0:
+            continue
+        pilot = slot * SLOT
+        lone[slot] = int(marginal[pilot - PILOT_REACH:pilot + PILOT_REACH + 1].sum()) == 1
+    return lone
 
 
 def score(u, v, offset):
@@ -160,6 +179,7 @@ def score(u, v, offset):
 SLIP_PENALTY = 1152
 MARGINAL_PENALTY = 32
 PILOT_REACH = 7
+PILOT_SHIFT = 3
 
 
 def penalty(flag):

@@ -120,7 +120,7 @@ def build(scenario, out, seed, symbols_per_beat):
     final_offset = [0, 0]
     applied = np.zeros((2, length), dtype=np.int8)
     for pol in range(2):
-        u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol)
+        u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
         slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
