@@ -218,6 +218,17 @@ between slots ``j - 1`` and ``j``. A flag in the seven symbols before the pilot
 already flags both slots through the rules above. The slot before the first
 slot decided after lock takes no flag this way.
 
+A pilot with exactly one flag from 7 symbols before it to 7 symbols after it
+(``n = 64 j - 7`` to ``64 j + 7``) is weakened: its ``u`` and ``v`` are shifted
+right by 3 (arithmetic) before they are written to the slot ring. That one
+flag makes the changes on both sides of the pilot cheap, so the pilot alone
+would otherwise decide a one-pilot excursion, and a pilot read a quarter turn
+off by more than ``2 T = 64`` would count two false slips. Weakened, it must
+read off by more than 512. A pilot with two flags in that span keeps its full
+value, because each flag can stand for one of the two changes. The flag count
+takes the flags of the previous beat for the symbols before a pilot at index 0.
+The training slot is never weakened.
+
 Offset decision
 ^^^^^^^^^^^^^^^
 
@@ -280,12 +291,17 @@ Its generator also applies a rule that confirms a change at the next pilot to
 the same pilots, which counts 22 false slips there (``P = 16``, seed 1).
 
 Carrier recovery raises about 1.6×10\ :sup:`-3` spurious flags per sub-block
-at this SNR (``cpr_marginal_noise``). A flag near a pilot flags the slots on
-both sides of it, so a single spurious flag there lets a pilot that reads a
-quarter turn off by more than ``2 T`` become a false single-pilot excursion,
-which counts two slips. ``fsync_false_slip_flags`` runs the link of
-``fsync_false_slip`` with spurious flags at that rate and requires no slip. It
-fails and is listed as a known issue (see the results below).
+at this SNR at ``P = 16`` and 2.7×10\ :sup:`-3` at ``P = 128``
+(``cpr_marginal_noise``). A lone flag near a pilot flags the slots on both
+sides of it, and the weakened pilot then makes a false single-pilot excursion
+with a probability of 2.1×10\ :sup:`-3`, against 0.029 at full value. The
+price is a genuine single-pilot excursion whose two slips share one flag,
+which is missed with a probability of 0.15 instead of 0.027. Two slips of
+carrier recovery fall on different sub-blocks, and so normally carry two
+flags. Two spurious flags in neighbouring pilot intervals still make a cheap
+excursion over the pilots between them. ``fsync_false_slip_flags`` runs the
+link of ``fsync_false_slip`` with spurious flags at these rates and requires no
+slip (see the results below).
 
 A real slip between pilots ``p - 1`` and ``p`` with a flag in its interval is
 corrected from that flag, so only the symbols between the slip and the flag
@@ -470,9 +486,11 @@ beat with it, together with the status at the end of the run.
        more than 128
    * - ``fsync_burst_count``
      - the run of ``fsync_burst``, which must also count every injected slip
-   * - ``fsync_false_slip_flags``
+   * - ``fsync_false_slip_flags``, ``fsync_false_slip_flags_p32``,
+       ``fsync_false_slip_flags_p128``
      - the run of ``fsync_false_slip`` with spurious flags on one sub-block in
-       625, the rate of ``cpr_marginal_noise``, which must count no slip
+       625 at ``P = 16`` and one in 370 at ``P = 32`` and 128, the rates of
+       ``cpr_marginal_noise`` at ``P = 16`` and 128, which must count no slip
 
 The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
 
@@ -489,30 +507,45 @@ The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
      - 19
    * - ``fsync_burst_p32``
      - 82
-     - 82
+     - 80
      - 41
    * - ``fsync_burst_p128``
      - 82
-     - 86
-     - 70
+     - 82
+     - 30
    * - ``fsync_false_slip_flags``
      - 0
+     - 0
+     - 0
+   * - ``fsync_false_slip_flags_p32``
+     - 0
+     - 0
+     - 0
+   * - ``fsync_false_slip_flags_p128``
+     - 0
      - 2
-     - 3 in all, with no slip injected
+     - 156 in all, with no slip injected
 
-In ``fsync_false_slip_flags`` a spurious flag three symbols before a pilot
-flags the slots on both sides of it, and that pilot reads a quarter turn off
-by 160, more than ``2 T = 64``, so one output counts a false single-pilot
-excursion. The rule before this flag placement would have counted it too,
-but carrier recovery now raises more spurious flags than it did.
+The design and the model agree on every symbol and count. In
+``fsync_burst_p32`` one output misses a single-pilot excursion whose ends
+are flagged, because its one rotated pilot reads the old quadrant 146 higher
+than the new one. No rule on the pilots can see that excursion. Before the
+pilot weakening the test counted 82 there only because a lone spurious flag
+gave a false excursion on the other output. ``fsync_false_slip_flags_p128``
+fails and is listed as a known issue. Two spurious flags, 3 symbols before
+one pilot and 31 symbols after the next, make a two-pilot excursion cheap,
+and the second pilot reads a quarter turn off by 672, so the two pilots
+together favour the excursion.
 
-The design and the model agree on every symbol and count. At ``P = 128`` the
-count exceeds the injected slips because noisy pilots inside excursions
-whose ends are flagged split them into extra changes. The tests differ only
-in their seed, which sets the position of the sub-block grid and the noise.
-With other seeds the model also counts a few slips more or fewer at
-``P = 16``, so ``fsync_burst_count`` passes on its seed but does not show
-that every slip is always counted.
+The tests differ only in their seed, which sets the position of the
+sub-block grid and the noise. A model sweep over seeds 1 to 8 counts
+exactly 82 in ``fsync_burst`` at ``P = 16``, 32 and 128 on every seed but
+seed 2, which counts 80 at each size. The same sweep of
+``fsync_false_slip_flags`` counts no slip on any seed at the ``P = 16`` rate,
+and a false two-pilot excursion (2 slips) on seeds 1 and 3 at the ``P = 128``
+rate, at both ``P = 32`` and 128. Before the weakening it counted 2 to 4
+false slips on each of seeds 1 to 4 at ``P = 16``. These sweeps are not
+part of ``make test``.
 
 The flags in these tests are placed by the test at every slip. Carrier
 recovery now flags every abrupt step of ``cpr_marginal`` in the sub-block

@@ -809,11 +809,13 @@ of ``make test`` at P = 16.
        counted. ``fsync_burst``, ``fsync_burst_p32`` and ``fsync_burst_p128``
        (the frame synchronizer alone, excursions over one to four pilots at
        the QPSK threshold SNR, flags placed by the test): at most 19, 41 and
-       70 corrupted symbols per slip, and 82, 82 and 86 slips counted against
+       30 corrupted symbols per slip, and 82, 80 and 82 slips counted against
        82 injected (``fsync_burst_count`` requires the count at P = 16).
-       Spurious flags at the rate carrier recovery raises in noise cause
-       false slips (``fsync_false_slip_flags``, known issue). ``uc6`` puts noise
-       bursts through carrier recovery
+       Spurious flags at the rates carrier recovery raises in noise give no
+       false slip at P = 16 and 32 and one false excursion at P = 128
+       (``fsync_false_slip_flags`` at each size, a known issue at P = 128).
+       ``top_16qam_slip_bursts`` (P = 16) puts the bursts of ``uc6`` through
+       the chain. ``uc6`` puts noise bursts through carrier recovery
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
@@ -1431,15 +1433,15 @@ Known issues
      - 1.1 to 1.5 dB low for seed 71, as the SNR after the DSP is. Seed 72
        slips 75 times after lock and reads 4.1 to 6.6 dB low
      - chd_mon, *Monitor* (SNR), and the slips of seed 72 not located
-   * - ``fsync_false_slip_flags``
+   * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
-       P = 16, spurious marginal flags on one sub-block in 625, no slip
+       P = 128, spurious marginal flags on one sub-block in 370, no slip
      - No slip counted
-     - 2 slips counted, a false single-pilot excursion on one output, with 3
-       data symbols turned. A spurious flag three symbols before a pilot
-       flags the slots on both sides of it, and that pilot reads a quarter
-       turn off by more than twice the flagged penalty. The design and the
-       model agree on every symbol and count
+     - 2 slips counted, a false two-pilot excursion on one output, with 156
+       data symbols turned. Two spurious flags in neighbouring pilot
+       intervals make the excursion cheap, and one of its pilots reads a
+       quarter turn off by 672. The design and the model agree on every
+       symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
