@@ -1,4 +1,4 @@
-// Pilot offset decisions for one output polarization
+// Pilot offset decisions
 
 module chd_fsync_slip
   import chd_pkg::*;
@@ -84,7 +84,7 @@ module chd_fsync_slip
   ring_index_t [DecideDepth:1][SlotLanes-1:0] window_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Synthesis drops the slots and flags that later stages no longer read
+  // Synthesis drops unread stages
   soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_u_q;
   soft_t [DecideDepth-1:ReadDepth][SlotLanes-1:0][Window-1:0] window_v_q;
   logic [DecideDepth:ReadDepth][SlotLanes-1:0][Window-1:0] window_flag_q;
@@ -201,6 +201,8 @@ module chd_fsync_slip
         flag_valid_q[1][lane] <= tracked_a0;
         flag_q[1][lane] <= late_a0[lane*SlotSymbols+LaneLast-1];
         early_q[1][lane] <= at_pilot && (|flag_a0[lane*SlotSymbols%P+:PilotReach+1]);
+
+        // Find pilots beside one flag
         lone_q[1][lane] <= at_pilot && position != 0 && $onehot(
             history[lane*SlotSymbols%P+:2*PilotReach+1]
         );
@@ -249,6 +251,8 @@ module chd_fsync_slip
           value_u_q[lane] <= SoftWidth'(train_u_p3 >>> 3);
           value_v_q[lane] <= SoftWidth'(train_v_p3 >>> 3);
         end else if (lone_q[3][lane]) begin
+          // Weaken a pilot with a lone flag beside it, because that one flag makes the changes
+          // on both sides of the pilot cheap, and the pilot alone would decide an excursion.
           value_u_q[lane] <= pilot_u_q[3][lane] >>> PilotShift;
           value_v_q[lane] <= pilot_v_q[3][lane] >>> PilotShift;
         end else begin
@@ -298,7 +302,7 @@ module chd_fsync_slip
         end
       end
 
-      // Flag the slot before a pilot whose sub-block may hold the slip
+      // Flag the preceding slot
       for (int lane = 0; lane < SlotLanes; lane++) begin
         if (flag_valid_q[4][lane] && early_q[4][lane] && !(start_q[4] && lane == 0)) begin
           ring_flag_q[lane_slot_q[4][lane]-1'b1] <= 1'b1;
