@@ -1,0 +1,73 @@
+# Corrupted symbols per phase-noise burst, the stray errors and the slip count
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import framing  # noqa: E402
+import toptest  # noqa: E402
+from gen import PLACEMENT, bursts  # noqa: E402
+
+CORRUPTED_PER_SLIP = 128
+WINDOW = 2048
+
+
+def burst_checks(out, matched, record, meta):
+    failures = []
+    symbols = meta["symbols_per_beat"]
+    placed = bursts(PLACEMENT[symbols][0])
+    tx, _ = toptest.vectors.load_truth(out)
+    sent = toptest.transmitted_superframes(tx, meta)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+
+    # Mark corrupted data symbols per received superframe, by transmitted index
+    corrupted = {}
+    for start, index, _, _ in matched:
+        got = toptest.decoded_bits(record, start, symbols, 4)
+        corrupted[index] = np.any(got != sent[:, index], axis=2) & data[None, :]
+    print("check: corrupted data symbols per received superframe (X, Y): %s"
+          % ", ".join("%d: %s" % (index, wrong.sum(axis=1).tolist())
+                      for index, wrong in sorted(corrupted.items())))
+
+    # Count the symbols each burst corrupts, per polarization
+    counted = np.zeros(2, dtype=int)
+    for superframe, position, quarters in placed:
+        following = superframe + 1
+        if superframe not in corrupted or following not in corrupted:
+            failures.append("superframes %d and %d around the burst were not both received"
+                            % (superframe, following))
+            continue
+        joined = np.concatenate((corrupted[superframe], corrupted[following]), axis=1)
+        count = joined[:, position:position + WINDOW].sum(axis=1)
+        counted += count
+        print("check: burst of %d quarter turns at symbol %d of superframe %d corrupts %s symbols"
+              % (quarters, position, superframe, count.tolist()))
+        if count.max() > CORRUPTED_PER_SLIP:
+            failures.append("burst at superframe %d symbol %d corrupts %d symbols, at most %d"
+                            % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
+
+    # Allow only noise errors away from the bursts
+    total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else np.zeros(2)
+    stray = int(np.max(total - counted)) if corrupted else 0
+    print("check: %d corrupted symbols away from the bursts" % stray)
+    if stray > 4 * len(corrupted):
+        failures.append("%d corrupted symbols away from the bursts" % stray)
+
+    # Count every net quarter turn on each output after lock
+    notes = toptest.read_notes(out)
+    expected = 2 * sum(abs(quarters) for _, _, quarters in placed)
+    slips = toptest.note(notes, "fsync_slip_count", failures)
+    at_lock = toptest.note(notes, "fsync_slip_count_at_lock", failures)
+    if slips is not None and at_lock is not None:
+        print("check: FSYNC_SLIP_COUNT rose by %d after lock, %d quarter turns over both outputs"
+              % (slips - at_lock, expected))
+        if slips - at_lock != expected:
+            failures.append("FSYNC_SLIP_COUNT rose by %d after lock, expected %d"
+                            % (slips - at_lock, expected))
+    return failures
+
+
+if __name__ == "__main__":
+    toptest.check_chain(sys.argv[1:], extra=burst_checks)
