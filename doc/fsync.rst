@@ -471,6 +471,10 @@ beat with it, together with the status at the end of the run.
    * - ``fsync_slip``, ``fsync_slip_p32``, ``fsync_slip_p128``
      - noise-free slips just after and before a pilot, across a superframe
        boundary, in the training word and a half turn, without flags
+   * - ``fsync_slip_lock``, ``fsync_slip_lock_p128``
+     - noise-free slips inside training words, at symbols 4 to 63 and in the
+       first superframe after lock, one a half turn, each flagged on the
+       sub-block grid. Every slip must be counted
    * - ``fsync_false_slip``, ``fsync_false_slip_p32``,
        ``fsync_false_slip_p128``
      - 40 superframes at a bit error rate of 2×10\ :sup:`-2` without flags,

@@ -334,6 +334,18 @@ Tests
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
        quarter turns applied on each of the two outputs (10) and
        ``IRQ_STATUS.cycle_slip`` set
+   * - ``top_16qam_slip_bursts``
+     - The six phase-noise bursts of ``uc6`` (16 symbols, a random walk of
+       0.3 rad RMS per sample tied to net changes of +1, -1, +2, +1, 0 and -1
+       quarter turns, two superframes apart, the second inside a training
+       word) on use case 6's link with 100 ps/nm, from two superframes after
+       lock. At most 128 corrupted data symbols per burst and polarization,
+       at most four per superframe elsewhere, and ``FSYNC_SLIP_COUNT``
+       rising by 12 after lock. The test logs ``FSYNC_SLIP_COUNT`` and
+       ``FSYNC_STATUS`` once a superframe. The count assumes that carrier
+       recovery slips by the net turn of every burst. A burst that it
+       follows instead is no slip and corrupts nothing, so with another
+       seed the test can fail on the count alone
    * - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
      - DP-QPSK at 20 dB and full rate with a slow symbol clock, so that
        timing slips fall in the blocks that carry the training word. At
@@ -474,6 +486,12 @@ centring on come from earlier runs and have not been rerun since.
      - 3,619 beats
      - 8, 0, 32 and 15 corrupted symbols for the four slips,
        ``FSYNC_SLIP_COUNT`` 10
+   * - ``top_16qam_slip_bursts``
+     - 4,107 beats
+     - 4, 0, 31, 8, 14 and 40 corrupted symbols on output X for the six
+       bursts (7, 0, 31, 10, 16 and 39 on Y), 17 elsewhere in 15
+       superframes, ``FSYNC_SLIP_COUNT`` 12. The burst inside the training
+       word is counted on both outputs
    * - ``top_commit_locked``, ``top_commit_mode``
      - 3,182 beats
      - the new configuration from the first superframe after the commit
@@ -1424,8 +1442,16 @@ Known issues
      - 10 counted. The burst inside the training word is corrected without a
        corrupted symbol but not counted. Output X carries 4,998 corrupted
        symbols in the 18 superframes after lock, before the first burst
-     - chd_fsync, *Frame synchronizer* (Offset decision), and the
-       convergence after lock
+     - Not located. At P = 16, ``top_16qam_slip_bursts`` counts the burst
+       inside the training word on both outputs, and ``fsync_slip_lock``
+       and ``fsync_slip_lock_p128`` count flagged slips inside training
+       words. In a run of ``top_16qam_slip_bursts`` with the bursts moved
+       two superframes earlier, carrier recovery followed the training-word
+       burst, so no offset changed and nothing was corrupted. The ``uc6``
+       criterion counts the net turn of every burst, which holds only when
+       carrier recovery slips on each. The tail after lock was not seen at P = 16 with 100 ps/nm.
+       chd_fsync and chd_cpr hold no state that settles over superframes, so
+       the equalizer's convergence after lock is the likely source
    * - ``make perf``, ``uc7``
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
        (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
