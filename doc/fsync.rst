@@ -533,7 +533,7 @@ The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
 The design and the model agree on every symbol and count. In
 ``fsync_burst_p32`` one output misses a single-pilot excursion whose ends
 are flagged, because its one rotated pilot reads the old quadrant 146 higher
-than the new one. No rule on the pilots can see that excursion. Before the
+than the new one, which hides the excursion from the trellis. Before the
 pilot weakening the test counted 82 there only because a lone spurious flag
 gave a false excursion on the other output. ``fsync_false_slip_flags_p128``
 fails and is listed as a known issue. Two spurious flags, 3 symbols before
@@ -546,8 +546,8 @@ sub-block grid and the noise. A model sweep over seeds 1 to 8 counts
 exactly 82 in ``fsync_burst`` at ``P = 16``, 32 and 128 on every seed but
 seed 2, which counts 80 at each size. The same sweep of
 ``fsync_false_slip_flags`` counts no slip on any seed at the ``P = 16`` rate,
-and a false two-pilot excursion (2 slips) on seeds 1 and 3 at the ``P = 128``
-rate, at both ``P = 32`` and 128. Before the weakening it counted 2 to 4
+and 2 false slips on seeds 1 and 3 at the ``P = 128`` rate, at both
+``P = 32`` and 128. Before the weakening it counted 2 to 4
 false slips on each of seeds 1 to 4 at ``P = 16``. These sweeps are not
 part of ``make test``.
 
