@@ -60,7 +60,7 @@ module chd_cdc
       .cfg_active   (cfg)
   );
 
-  // Form the block from the previous and the current beat
+  // Form the overlap block
   logic accept;
   sample_t [Pols-1:0][Samples-1:0] previous_q;
   logic valid_s1;
@@ -134,7 +134,7 @@ module chd_cdc
     );
   end
 
-  // Latch the delay and the slip from timing recovery
+  // Latch timing delay and slip
   logic  valid_h0;
   tau_t  tau_q;
   slip_t slip_pending_q;
@@ -160,7 +160,7 @@ module chd_cdc
     end
   end
 
-  // Track stage valid bits of the response multiply
+  // Track response stage valids
   logic [7:1] valid_h_q;
   logic [7:0] valid_h;
 
@@ -176,7 +176,7 @@ module chd_cdc
     end
   end
 
-  // Tag and slip travel beside the block
+  // Carry tag and slip
   logic [TagWidth+1:0] side_h[8];
 
   assign side_h[0] = {forward_tag[PolX], slip_pending_q};
@@ -208,7 +208,7 @@ module chd_cdc
       .coef_busy      (coef_busy)
   );
 
-  // Find the band centre, then follow the carrier frequency
+  // Search and follow band centre
   localparam int CentreRange = Points / 16;
   localparam int CentreBits = PointsLog2 - 3;
   logic signed [CentreBits-1:0] centre;

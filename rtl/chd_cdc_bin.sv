@@ -47,14 +47,14 @@ module chd_cdc_bin
     end
   end
 
-  // The phase is truncated to the table's ten bits
+  // Combine the phase terms
   /* verilator lint_off UNUSEDSIGNAL */
   logic [19:0] theta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ 9:0] phase_h2;
 
-  // A fixed delay of S/2 samples is a quarter turn per bin. It centres the
-  // two-sided dispersion response in the half of the block that is kept.
+  // Subtract a quarter turn per bin (a fixed delay of S/2 samples) to centre the two-sided
+  // dispersion response in the half of the block that is kept.
   localparam logic [19:0] Centre = 20'(32'(Signed) <<< 18);
 
   assign theta = {phase_h1, 4'd0} - 20'(32'(linear_h1) <<< (10 - PointsLog2)) - Centre;
@@ -65,7 +65,7 @@ module chd_cdc_bin
     end
   end
 
-  // Look up cosine and sine in the quarter-wave table
+  // Look up cosine and sine
   logic [7:0] table_index;
   logic signed [11:0] sine;
   logic signed [11:0] cosine;
@@ -99,7 +99,7 @@ module chd_cdc_bin
     end
   end
 
-  // Pre-add for the three-multiply complex product
+  // Pre-add the complex product
   logic signed [11:0] cos_h4;
   logic signed [12:0] sin_minus_cos_h4;
   logic signed [12:0] cos_plus_sin_h4;
@@ -112,7 +112,7 @@ module chd_cdc_bin
     end
   end
 
-  // Bins that no centring shift reaches keep a constant magnitude
+  // Select centred or fixed magnitude
   logic signed [12:0] gain_h0;
 
   if (Centring) begin : g_centring
@@ -176,7 +176,7 @@ module chd_cdc_bin
       end
     end
 
-    // Form three real products over two stages
+    // Form three real products
     logic signed [Width+12:0] k1_h6;
     logic signed [Width+12:0] k2_h6;
     logic signed [Width+12:0] k3_h6;

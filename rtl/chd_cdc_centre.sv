@@ -18,7 +18,8 @@ module chd_cdc_centre
 
   localparam int Range = Points / 16;
 
-  // Add Range to the centre by inverting its sign
+  // Invert the sign bit to add Range to the signed centre, because Range is half the span
+  // of the offset.
   logic [ShiftBits-1:0] offset_c1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -31,7 +32,7 @@ module chd_cdc_centre
     end
   end
 
-  // Carry the offset beside the shifter stages
+  // Carry offset beside shifter
   logic [ShiftBits-1:0] offset_stage[ShiftBits];
 
   assign offset_stage[0] = offset_c1;
@@ -48,7 +49,7 @@ module chd_cdc_centre
     end
   end
 
-  // Rotate the table by one power of two per stage
+  // Rotate the magnitude table
   logic [ShiftBits:0][Points-1:0][11:0] table_stage;
 
   for (genvar bin = 0; bin < Points; bin++) begin : g_base
@@ -72,7 +73,7 @@ module chd_cdc_centre
     end
   end
 
-  // Hold the applied table, centred after a reset
+  // Hold the applied table
   for (genvar bin = 0; bin < Points; bin++) begin : g_applied
     localparam logic [11:0] Centred = cdc_bin_magnitude(Points, bin);
 

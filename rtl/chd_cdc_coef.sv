@@ -61,7 +61,7 @@ module chd_cdc_coef
   logic product_done;
   logic [15:0] cd_magnitude;
 
-  // Each step keeps its own slice of the product
+  // Slice the product per step
   /* verilator lint_off UNUSEDSIGNAL */
   logic [McandWidth+MplierWidth-1:0] product;
   logic [39:0] step_magnitude;
@@ -109,7 +109,7 @@ module chd_cdc_coef
 
   assign step_magnitude = product[55:16];
 
-  // Sequence the scale and the recurrences
+  // Sequence scale and recurrences
   logic change;
   logic optics_change;
 
@@ -212,7 +212,7 @@ module chd_cdc_coef
     end
   end
 
-  // Seed the lanes by doubling, then run the second-difference recurrences
+  // Run second-difference recurrences
   logic [EngineLanes-1:0][31:0] phase_q;
   logic [EngineLanes-1:0][31:0] linear_q;
   logic [EngineLanes-1:0][31:0] delta_q;
@@ -243,7 +243,7 @@ module chd_cdc_coef
     end
   end
 
-  // Write the idle bank of two
+  // Write the idle bank
   logic [Entries-1:0][15:0] bank0_q;
   logic [Entries-1:0][15:0] bank1_q;
 

@@ -14,7 +14,7 @@ module chd_cdc_mult #(
     output logic signed [WidthA+WidthB-1:0] product_s2
 );
 
-  // Split the wider operand so each stage holds a short product
+  // Multiply in two halves
   logic signed [HighBits+WidthB-1:0] high_s1;
   logic signed [LowBits+WidthB:0] low_s1;
 

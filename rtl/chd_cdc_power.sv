@@ -59,7 +59,7 @@ module chd_cdc_power
     end
   end
 
-  // Mark the window bins of the centre
+  // Mark the window bins
   logic [Region-1:0] window_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,7 +72,7 @@ module chd_cdc_power
     end
   end
 
-  // Square each part and add them
+  // Square and add parts
   logic [1:0][Region-1:0][Pols-1:0][PowerWidth-1:0] power_p1;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
@@ -101,7 +101,7 @@ module chd_cdc_power
     end
   end
 
-  // Add both polarizations inside the window
+  // Add polarizations inside window
   logic [1:0][Region-1:0][TreeWidth-1:0] bin_p2;
 
   always_ff @(posedge clk) begin

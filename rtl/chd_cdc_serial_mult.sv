@@ -23,7 +23,7 @@ module chd_cdc_serial_mult #(
   logic [MplierWidth-1:0] low_q;
   logic [McandWidth:0] partial;
 
-  // One multiplier bit per cycle, least significant first
+  // Add one bit per cycle
   assign partial = {1'b0, high_q} + (low_q[0] ? {1'b0, mcand_q} : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

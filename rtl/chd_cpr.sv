@@ -35,7 +35,7 @@ module chd_cpr
   localparam int ReleaseToOutput = 40 + Levels;
   localparam int SlopeWidth = 16;
 
-  // Committed configuration
+  // Take the committed settings
   cpr_cfg_t cfg;
 
   chd_cfg_commit #(
@@ -52,7 +52,7 @@ module chd_cpr
       .cfg_active   (cfg)
   );
 
-  // One recovery slice per polarization
+  // Recover each polarization
   logic [Pols-1:0] release_beat;
   logic [Pols-1:0] slope_valid;
   logic [Pols-1:0][AdvanceWidth-1:0] advance;
@@ -78,7 +78,7 @@ module chd_cpr
     );
   end
 
-  // Average the advance of both polarizations into the beat slope
+  // Average advance into slope
   logic signed [AdvanceWidth:0] advance_sum;
   logic signed [AdvanceWidth:0] advance_mean;
   logic signed [SlopeWidth-1:0] slope_q;
@@ -119,7 +119,7 @@ module chd_cpr
   assign cpr_foe_slope = slope_q;
   assign cpr_ctl_status.phase_slope = slope_q;
 
-  // Carry the tags beside the held beat
+  // Carry tags beside held beat
   beat_tag_t arrival_tag;
   beat_tag_t held_tag_q;
   beat_tag_t released_tag_q;
@@ -166,7 +166,7 @@ module chd_cpr
   assign cpr_fsync_tag   = released_tag_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Polarization 0 paces the unit because both run in step
+  // Pace the unit from polarization 0, because both polarizations run in step.
   logic unused_pol;
   assign unused_pol = ^{release_beat, slope_valid[1], out_valid[1]};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -20,7 +20,7 @@ module chd_cpr_argmax #(
     assign index_q[0][n] = IndexWidth'(n);
   end
 
-  // Keep the earlier entry on a tie
+  // Keep earlier entry on ties
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     for (genvar n = 0; n < (Count >> level); n++) begin : g_node
       always_ff @(posedge clk) begin
@@ -42,7 +42,7 @@ module chd_cpr_argmax #(
   assign index = index_q[Levels][0];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the index of the winner leaves the tree
+  // Drop the winning value
   logic unused_best;
   assign unused_best = ^best_q[Levels];
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,4 +1,4 @@
-// Two-stage blind phase search for one polarization
+// Two-stage blind phase search
 
 module chd_cpr_bps
   import chd_pkg::*;
@@ -38,7 +38,7 @@ module chd_cpr_bps
   typedef logic signed [QuarterWidth-1:0] quarter_t;
   typedef logic [WindowWidth-1:0] window_t;
 
-  // Align the symbols with the phasor path
+  // Align symbols with phasors
   polar_t [P-1:0] scored_polar;
 
   chd_cpr_delay #(
@@ -51,7 +51,7 @@ module chd_cpr_bps
       .out_data(scored_polar)
   );
 
-  // Coarse scores of every symbol at 16 test phases over a quarter turn
+  // Score coarse test phases
   logic [CoarseTests-1:0][P-1:0][ScoreWidth-1:0] coarse_score;
 
   for (genvar test = 0; test < CoarseTests; test++) begin : g_coarse_test
@@ -66,7 +66,7 @@ module chd_cpr_bps
     end
   end
 
-  // Quarter sums and windows of the coarse scores, two test phases per window unit
+  // Sum coarse score windows
   logic [Blocks-1:0][CoarseTests-1:0][WindowWidth-1:0] coarse_window;
 
   for (genvar unit = 0; unit < CoarseTests / 2; unit++) begin : g_coarse_window
@@ -114,13 +114,13 @@ module chd_cpr_bps
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // These strobes duplicate those of the phasor path
+    // Drop duplicate strobes
     logic unused_strobe;
     assign unused_strobe = ^{release_beat, window_valid};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Coarse winner per sub-block
+  // Pick coarse winners
   logic [Blocks-1:0][3:0] coarse_index;
 
   for (genvar b = 0; b < Blocks; b++) begin : g_coarse_argmax
@@ -134,7 +134,7 @@ module chd_cpr_bps
     );
   end
 
-  // Keep the symbols around the held beat for the fine search
+  // Keep symbols around held beat
   polar_t [Context-1:0] tail_q;
   polar_t [Extended-1:0] extended_q;
   polar_t [Extended-1:0] fine_polar;
@@ -167,7 +167,7 @@ module chd_cpr_bps
       .out_data(fine_polar)
   );
 
-  // Fine scores at 8 test phases around each coarse winner
+  // Score fine test phases
   logic [Blocks-1:0][3:0] coarse_index_late;
 
   chd_cpr_delay #(
@@ -205,7 +205,7 @@ module chd_cpr_bps
         assign sum_q[0][s] = WindowWidth'(score);
       end
 
-      // Sum the window four terms per stage
+      // Sum four terms per stage
       for (genvar level = 1; level <= SumLevels; level++) begin : g_level
         localparam int Inputs = WindowSymbols >> (2 * (level - 1));
         localparam int Radix = (Inputs >= SumRadix) ? SumRadix : Inputs;
@@ -236,7 +236,7 @@ module chd_cpr_bps
         .index(fine_index)
     );
 
-    // Winning phase within a quarter turn, scaled to the unwrap units
+    // Scale winner to unwrap units
     assign best_phase = 10'(CoarseStep * coarse_index_late[b] + FineStep * fine_index - 544);
     always_ff @(posedge clk) begin
       estimate[b] <= {best_phase, 4'b0000};

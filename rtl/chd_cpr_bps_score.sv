@@ -27,7 +27,7 @@ module chd_cpr_bps_score
     RingOuter  = 2'd2
   } ring_t;
 
-  // Angle within a quarter turn, ring and scaled magnitude
+  // Fold angle, ring and magnitude
   logic [9:0] offset_q;
   ring_t ring;
   ring_t ring_q;
@@ -44,11 +44,11 @@ module chd_cpr_bps_score
     end
   end
 
-  // Keep eight bits of the magnitude, clamped at 2,047, for an 8 x 9 weight multiply
+  // Clamp the magnitude at 2,047 and keep eight bits to fit an 8 x 9 weight multiply.
   assign scaled_mag = mag[MagWidth-1] ? '1 : mag[MagWidth-2-:ScaledWidth];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The low magnitude bits lie below the score resolution
+  // Drop low magnitude bits
   logic unused_mag;
   assign unused_mag = ^mag[ScaleShift-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -59,7 +59,7 @@ module chd_cpr_bps_score
     mag_q <= scaled_mag;
   end
 
-  // Signed step to the nearest point of the ring
+  // Step to nearest ring point
   logic [9:0] nearest;
   logic signed [9:0] step_q;
   ring_t ring_s_q;
@@ -81,7 +81,7 @@ module chd_cpr_bps_score
     mag_s_q  <= mag_q;
   end
 
-  // Look up the ring table, folding negative steps without a carry
+  // Fold a negative step by inverting it instead of negating it, to avoid a carry.
   logic [RingTableBits-1:0] index;
   ring_weight_t weight_q;
   logic [ScaledWidth-1:0] mag_w_q;
@@ -89,7 +89,7 @@ module chd_cpr_bps_score
   assign index = step_q[9] ? ~step_q[8:2] : step_q[8:2];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The two low bits of the step fall inside one table entry
+  // Drop low step bits
   logic unused_step;
   assign unused_step = ^step_q[1:0];
   /* verilator lint_on UNUSEDSIGNAL */

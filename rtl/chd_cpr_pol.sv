@@ -41,7 +41,7 @@ module chd_cpr_pol
   typedef logic signed [PhasorWidth-1:0] phasor_t;
   typedef logic signed [QuarterWidth-1:0] quarter_t;
 
-  // Fourth-power phasors with the polar symbol in the side band
+  // Raise to the fourth power
   logic [P-1:0] phasor_valid;
   phasor_t [P-1:0] phasor_x;
   phasor_t [P-1:0] phasor_y;
@@ -84,7 +84,7 @@ module chd_cpr_pol
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The residual angle of a rotation is not needed
+    // Drop the CORDIC residual
     logic unused_residual;
     assign unused_residual = ^residual;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -194,7 +194,7 @@ module chd_cpr_pol
     assign estimate[b] = EstimateWidth'($signed(angle) >>> 2);
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the angle of the window sum is needed
+    // Keep only the angle
     logic unused_angle;
     assign unused_angle = ^{magnitude, residual, side, angle[1:0]};
     /* verilator lint_on UNUSEDSIGNAL */
@@ -296,7 +296,7 @@ module chd_cpr_pol
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The full unwrapped phase and the restart flag are kept for the bound checker
+  // Keep the full unwrapped phase and the restart flag for the bound checker.
   logic unused_unwrapped;
   assign unused_unwrapped = ^{unwrapped, unwrap_restarted};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -343,7 +343,7 @@ module chd_cpr_pol
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The residual angle of a rotation is not needed
+    // Drop the CORDIC residual
     logic unused_cartesian;
     assign unused_cartesian = ^{residual, side};
     /* verilator lint_on UNUSEDSIGNAL */
@@ -380,7 +380,7 @@ module chd_cpr_pol
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // One valid stands for each kind of CORDIC because they run in step
+  // Use one valid for each kind of CORDIC, because the instances run in step.
   logic unused_valid;
   assign unused_valid = ^{phasor_valid, angle_valid, cartesian_valid};
   /* verilator lint_on UNUSEDSIGNAL */

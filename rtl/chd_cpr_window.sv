@@ -1,4 +1,4 @@
-// Phasor quarter sums, look-ahead hold and window sums
+// Phasor window sums
 
 module chd_cpr_window #(
     parameter int SymbolsPerBeat = 16,
@@ -26,7 +26,7 @@ module chd_cpr_window #(
 
   typedef logic signed [WindowWidth-1:0] sum_t;
 
-  // Hold one beat of quarter sums and the tail of the beat before it
+  // Hold beat and previous tail
   logic held_q;
   sum_t [Quarters-1:0] hold_x_q;
   sum_t [Quarters-1:0] hold_y_q;
@@ -62,7 +62,7 @@ module chd_cpr_window #(
     end
   end
 
-  // Extend the held beat by three quarters on each side
+  // Extend the held beat
   sum_t [Extended-1:0] extended_x;
   sum_t [Extended-1:0] extended_y;
 

@@ -362,7 +362,7 @@ module chd_fsync
     end
   end
 
-  // Drop the output in the first cycle of a soft reset too
+  // Drop output during soft reset
   assign fsync_llr_valid = output_valid_q && !ctl_dp_reset;
 
   // Count slips and pilot errors

@@ -52,7 +52,7 @@ module chd_fsync_align
     end
   end
 
-  // Pick the tag of symbol 0
+  // Pick the first tag
   always_comb begin
     if (delay_x == '0) begin
       tag_next = tag_s1;

@@ -1,4 +1,4 @@
-// Training-word detector for one input polarization
+// Training-word detector
 
 module chd_fsync_detect
   import chd_pkg::*;
@@ -51,7 +51,7 @@ module chd_fsync_detect
   logic [1:0][1:0] pair_index_q;
   logic [1:0][6:0] pair_count_q;
 
-  // Slice quadrants into the window after the last 64 symbols
+  // Slice quadrants into window
   always_comb begin
     window[WordSymbols-1:0] = history_q;
     for (int index = 0; index < P; index++) begin
@@ -72,7 +72,7 @@ module chd_fsync_detect
     end
   end
 
-  // Compare the differential sequence with both words at every position
+  // Compare words at every position
   always_ff @(posedge clk) begin
     if (step) begin
       for (int word = 0; word < SequenceWords; word++) begin
@@ -109,7 +109,7 @@ module chd_fsync_detect
     end
   end
 
-  // Take the lowest hit position, X before Y
+  // Take lowest hit, X first
   always_comb begin
     found_d6 = 1'b0;
     word_d6  = 1'b0;
@@ -123,7 +123,7 @@ module chd_fsync_detect
     end
   end
 
-  // Count the quadrant offsets of the winning word
+  // Count winning word offsets
   always_ff @(posedge clk) begin
     if (step) begin
       for (int symbol = 0; symbol < WordSymbols; symbol++) begin
@@ -146,7 +146,7 @@ module chd_fsync_detect
     );
   end
 
-  // Pick the most frequent offset in two compare levels, lower offset on a tie
+  // Pick most frequent offset
   always_ff @(posedge clk) begin
     if (step) begin
       pair_index_q[0] <= (offset_count[1] > offset_count[0]) ? 2'd1 : 2'd0;
@@ -158,7 +158,7 @@ module chd_fsync_detect
 
   assign rotation = (pair_count_q[1] > pair_count_q[0]) ? pair_index_q[1] : pair_index_q[0];
 
-  // Carry beat index, window and hits along the pipeline
+  // Carry beat, window and hits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;

@@ -1,4 +1,4 @@
-// Offset correction, differential decoding and symbol marking
+// Offset correction and decoding
 
 module chd_fsync_output
   import chd_pkg::*;

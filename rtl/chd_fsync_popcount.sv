@@ -14,7 +14,7 @@ module chd_fsync_popcount (
   logic spare_q;
   logic [Triples-1:0][4:0] triple_q;
 
-  // Add three values in one carry-save level and one carry-propagate add
+  // Add three in carry-save
   function automatic logic [6:0] add_three(input logic [6:0] first, input logic [6:0] second,
                                            input logic [6:0] third, input logic carry_in);
     logic [6:0] sum;
@@ -24,7 +24,7 @@ module chd_fsync_popcount (
     return sum + carry + 7'(carry_in);
   endfunction
 
-  // Count groups of seven bits, the seventh as carry-in
+  // Count seven-bit groups
   always_ff @(posedge clk) begin
     if (step) begin
       for (int group = 0; group < Groups; group++) begin
@@ -38,7 +38,7 @@ module chd_fsync_popcount (
     end
   end
 
-  // Add the group counts in threes
+  // Add group counts in threes
   always_ff @(posedge clk) begin
     if (step) begin
       for (int triple = 0; triple < Triples; triple++) begin

@@ -59,7 +59,7 @@ module chd_fsync_track
 
   assign limit = (missing_limit == 4'd0) ? 4'd1 : missing_limit;
 
-  // Check each candidate at the position of its last word symbol
+  // Check candidates at last symbol
   always_comb begin
     for (int pol = 0; pol < Pols; pol++) begin
       expected[pol] = candidate_q[pol] && (detect_beat == last_q[pol][PositionWidth-1:IndexWidth]);
@@ -68,7 +68,7 @@ module chd_fsync_track
     end
   end
 
-  // Lock on two confirmed candidates with different words
+  // Lock on two confirmed candidates
   assign x_stream = word_q[0];
   assign lock_ready = &confirmed_q && (word_q[0] != word_q[1])
       && (skew_q <= PositionWidth'(MaxSkew)) && (skew_q >= -PositionWidth'(MaxSkew));
@@ -84,7 +84,7 @@ module chd_fsync_track
     end
   end
 
-  // Form both delays ahead of the lock, so the lock step only decodes them
+  // Form both delays early
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_x_q <= '0;
@@ -146,7 +146,7 @@ module chd_fsync_track
     end
   end
 
-  // Align both superframe starts to a beat boundary
+  // Align starts to beat boundary
   assign sf_position = last_q[x_stream] + PositionWidth'(barrel_q)
       - PositionWidth'(WordSymbols - 1 - MaxSkew);
 
@@ -170,7 +170,7 @@ module chd_fsync_track
     end
   end
 
-  // Report one polarization's word on both outputs
+  // Flag a repeated word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       singularity_q <= 1'b0;
