@@ -31,14 +31,12 @@ module chd_cpr_unwrap #(
 
   localparam phase_t RoundHalf = phase_t'(1 << (PhaseWidth - RotationWidth - 1));
 
-  // A step near the quarter-turn ambiguity is spread over the sub-blocks whose
-  // windows straddle it. Flag the pair of wrapped differences whose sum is the
-  // largest of its neighbours' and at least 7*pi/64 (19.7 degrees), at the
-  // sub-block of the larger difference of the pair.
+  // Flag on sums of neighbouring differences at 7*pi/64 (19.7 degrees), because the
+  // windows that straddle a step near the quarter-turn ambiguity spread it over sub-blocks.
   localparam int PairLimit = 7 << (EstimateWidth - 5);
   localparam int PairWidth = EstimateWidth + 1;
 
-  // A loop reset restarts the unwrap at the next beat to reach the differences
+  // Restart after a loop reset
   logic restart_pending_q;
   logic restart;
 
@@ -90,7 +88,7 @@ module chd_cpr_unwrap #(
       prefix_q[0][b] <= advance_t'(difference);
     end
 
-    // Take the size, zero for a restarted first block
+    // Take each difference size
     always_ff @(posedge clk) begin
       if (estimate_valid) begin
         size_q[b] <= (b == 0 && restart) ? '0
@@ -142,7 +140,7 @@ module chd_cpr_unwrap #(
     end
   end
 
-  // Keep the last pair of the previous beat
+  // Keep the last pair
   pair_size_t last_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,7 +153,7 @@ module chd_cpr_unwrap #(
     end
   end
 
-  // Find peaks. The last pair has no right neighbour inside the beat.
+  // Find the peaks
   logic [Blocks-1:0] peak;
   logic [Blocks-1:0] flag;
 
@@ -179,7 +177,7 @@ module chd_cpr_unwrap #(
         && (pair_size_q[b] > right);
   end
 
-  // Place each flag at the larger difference
+  // Flag the larger difference
   for (genvar b = 0; b < Blocks; b++) begin : g_flag
     if (b == Blocks - 1) begin : g_last
       assign flag[b] = peak[b] && !earlier_q[b];
@@ -238,8 +236,7 @@ module chd_cpr_unwrap #(
     end
   end
 
-  // Add the carry from the previous beat, or zero on a restart. A restarted beat
-  // reports its advance without the step from the previous beat, which is unknown.
+  // Add the beat carry
   phase_t carry_q;
   phase_t base;
 
