@@ -1,4 +1,4 @@
-# Corrupted symbols per phase-noise burst, the stray errors and the slip count
+# Burst damage and slip count
 
 import pathlib
 import sys
@@ -22,7 +22,7 @@ def burst_checks(out, matched, record, meta):
     sent = toptest.transmitted_superframes(tx, meta)
     data = framing.symbol_kinds() == framing.KIND_DATA
 
-    # Mark corrupted data symbols per received superframe, by transmitted index
+    # Mark corrupted data symbols
     corrupted = {}
     for start, index, _, _ in matched:
         got = toptest.decoded_bits(record, start, symbols, 4)
@@ -31,7 +31,7 @@ def burst_checks(out, matched, record, meta):
           % ", ".join("%d: %s" % (index, wrong.sum(axis=1).tolist())
                       for index, wrong in sorted(corrupted.items())))
 
-    # Count the symbols each burst corrupts, per polarization
+    # Count each burst's symbols
     counted = np.zeros(2, dtype=int)
     for superframe, position, quarters in placed:
         following = superframe + 1
@@ -48,14 +48,14 @@ def burst_checks(out, matched, record, meta):
             failures.append("burst at superframe %d symbol %d corrupts %d symbols, at most %d"
                             % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
 
-    # Allow only noise errors away from the bursts
+    # Bound the stray errors
     total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else np.zeros(2)
     stray = int(np.max(total - counted)) if corrupted else 0
     print("check: %d corrupted symbols away from the bursts" % stray)
     if stray > 4 * len(corrupted):
         failures.append("%d corrupted symbols away from the bursts" % stray)
 
-    # Count every net quarter turn on each output after lock
+    # Check the slip count
     notes = toptest.read_notes(out)
     expected = 2 * sum(abs(quarters) for _, _, quarters in placed)
     slips = toptest.note(notes, "fsync_slip_count", failures)

@@ -1,4 +1,4 @@
-# Stimulus for carrier phase-noise bursts in DP-16QAM, one of them inside a training word
+# Stimulus for phase-noise bursts
 
 import math
 import pathlib
@@ -13,14 +13,14 @@ START_SYMBOL = 3000
 BURST_SYMBOLS = 16
 STEP_RMS = 0.3
 
-# First burst superframe, superframes and limits per size. Lock comes after about 4,100 beats, so
-# the bursts start two superframes later at P = 16, and where use case 6 places them at P = 128.
+# Start the bursts after lock, which comes after about 4,100 beats, at P = 128 where use case 6
+# starts them
 PLACEMENT = {
     16: (10, 24, {"lock_beats": 5000, "watchdog_cycles": 90000}),
     128: (64, 78, {"lock_beats": 6144, "watchdog_cycles": 40000}),
 }
 
-# Net quarter turns and symbol in superframe of each burst, one inside a training word
+# Place the bursts
 TURNS = ((3000, 1), (20, -1), (4128, 2), (6001, 1), (1000, 0), (7000, -1))
 
 

@@ -1,4 +1,4 @@
-// Carrier phase-noise bursts in DP-16QAM
+// Phase-noise bursts
 
 module tb #(
     parameter int SymbolsPerBeat = 16
@@ -15,7 +15,7 @@ module tb #(
     h.read(h.RegFsyncStatus, status);
     $display("[%0d] FSYNC_STATUS %h at lock", h.cycle, status);
 
-    // Log the slip count and quadrants once a superframe
+    // Log slips each superframe
     while (locked && !h.u_adc.file_ended) begin
       h.wait_superframes(1);
       h.read(h.RegFsyncSlipCount, slips);

@@ -1,5 +1,4 @@
-"""Flagged slips inside training words, in the first superframe after lock and later, each
-counted."""
+"""Flagged slips inside training words, each counted."""
 
 import os
 import sys
