@@ -94,7 +94,7 @@ module tb #(
     ctl_cdc_cfg.centre_blocks_log2 = 3'(blocks_log2);
   endtask
 
-  // Compare one value given in sixteenths against the design within a tolerance
+  // Measure distance in sixteenths
   function automatic int distance(int actual, int expected_sixteenths);
     int difference;
     difference = actual * 16 - expected_sixteenths;
@@ -190,7 +190,7 @@ module tb #(
     end
   endtask
 
-  // Engine status and the active bank, exact
+  // Check status and bank
   task automatic check_status();
     int when;
     int busy;
@@ -203,7 +203,7 @@ module tb #(
       $fatal(1, "expect_status.txt: record for cycle %0d unreadable", cycle);
     end
     checks++;
-    // The stimulus stays well inside the transforms' range
+    // Check no transform saturation
     if (cdc_ctl_status.fft_saturated != '0) begin
       $error("cycle %0d: fft_saturated %b on traffic that fits", cycle,
              int'(cdc_ctl_status.fft_saturated));
@@ -281,7 +281,7 @@ module tb #(
     $display("cdc: %0d cycles at P = %0d, tolerance %0d/16 and %0d/16 LSB", cycles, SymbolsPerBeat,
              tolerance_out, tolerance_edge);
 
-    // Cycle 0 is the first cycle after the reset ends
+    // Release reset at cycle 0
     rst_n = 1'b1;
     for (cycle = 0; cycle < cycles; cycle++) begin
       if ($fscanf(

@@ -16,7 +16,7 @@ module tb
   localparam logic [1:0] Slverr = 2'b10;
   localparam int Words = 16384;
 
-  // Register addresses used by name, from the interface specification
+  // Register addresses
   localparam logic [15:0] RegId = 16'h0000;
   localparam logic [15:0] RegControl = 16'h0008;
   localparam logic [15:0] RegMode = 16'h000C;
@@ -54,7 +54,7 @@ module tb
   localparam logic [15:0] RegHistX = 16'h1000;
   localparam logic [15:0] RegHistY = 16'h2000;
 
-  // Sequencer steps and live-control patterns per step
+  // Steps and live-control patterns
   localparam int StepIdleValue = 0;
   localparam int StepCdScanValue = 1;
   localparam int StepClockValue = 2;
@@ -68,7 +68,7 @@ module tb
   localparam logic [13:0] OutSearch = 14'h1000;
   localparam logic [13:0] OutTrack = 14'h2000;
 
-  // Timing recovery needs this many band edges of hold before the rate preload
+  // Timing hold limits
   localparam int MinClockHold = 1024;
   localparam int SlowestLockEdges = 3006;
   localparam int CoarseWindowBeats = 10;
@@ -215,7 +215,7 @@ module tb
       .mon_ctl_status       (mon_status)
   );
 
-  // Live controls as one vector, in SEQ_OUTPUTS order
+  // Pack live controls
   logic [13:0] seq_outputs;
   assign seq_outputs = {
     cdc_ctrl.centre_track,
@@ -234,8 +234,7 @@ module tb
     tr_ctrl.loop_enable
   };
 
-  // ---------------------------------------------------------------------------
-  // Register model from the specification table
+  // Register model
 
   typedef struct packed {
     mimo_cfg_t mimo;
@@ -308,7 +307,7 @@ module tb
         || (address == RegSeqCd) || ((address >= 16'h0080) && (address <= 16'h009C));
   endfunction
 
-  // Status as it was at the edge that performed the read
+  // Status before the read
   fe_status_t fe_before;
   cdc_status_t cdc_before;
   tr_status_t tr_before;
@@ -319,7 +318,7 @@ module tb
   llr_status_t llr_before;
   mon_status_t mon_before;
 
-  // Live status fields as the specification places them
+  // Place live status fields
   function automatic logic [31:0] expected_status(input logic [15:0] address);
     logic [31:0] value;
     fe_status_t fe_status = fe_before;
@@ -396,7 +395,7 @@ module tb
     endcase
   endfunction
 
-  // Apply a performed write to the model and return whether it must fail
+  // Model a performed write
   function automatic bit model_write(input logic [15:0] address, input logic [31:0] data,
                                      input logic [3:0] strobe);
     int word = address[15:2];
@@ -411,8 +410,7 @@ module tb
     return 1'b0;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // AXI4-Lite master with independent channels and random stalls
+  // AXI4-Lite master, random stalls
 
   logic [15:0] aw_queue[$];
   logic [35:0] w_queue[$];
@@ -451,8 +449,7 @@ module tb
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Port monitor: a write or read is performed at the edge that loads its response
+  // Monitor the port. A write or read is performed at the edge that loads its response.
 
   logic [15:0] monitor_aw[$];
   logic [35:0] monitor_w[$];
@@ -583,7 +580,7 @@ module tb
     mon_before = mon_status;
   end
 
-  // Transactions
+  // Issue transactions
   task automatic post_write(input logic [15:0] address, input logic [31:0] data,
                             input logic [3:0] strobe = 4'hF);
     aw_queue.push_back(address);
@@ -630,8 +627,7 @@ module tb
     repeat (2) @(posedge clk);
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Histogram responder in place of chd_mon
+  // Histogram responder
 
   logic [15:0] hist_counts[2][1024];
   bit hist_mute = 1'b0;
@@ -655,8 +651,7 @@ module tb
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Behavioural model of the units' status
+  // Model unit status
 
   bit plant_enable = 1'b0;
   bit signal_on = 1'b1;
@@ -731,7 +726,7 @@ module tb
             : mimo_open_power);
       end
 
-      // Restart the coarse window on every load, as chd_foe does
+      // Restart the coarse window
       if (foe_ctrl.loop_reset) foe_count = -1;
       else if (foe_ctrl.coarse_load) foe_count = 0;
       else if ((foe_count >= 0) && (foe_count < CoarseWindowBeats) && fe_status.power_valid)
@@ -746,7 +741,7 @@ module tb
       fsync_status.sf_in_beat = fsync_status.sf_out_beat + 16'd7;
       fsync_status.sf_tag_valid = fsync_status.locked;
 
-      // Count pilots as chd_fsync does, saturating, with the increments of the same edge
+      // Count pilots, saturating
       fsync_status.pilot_increment = '0;
       fsync_status.pilot_error_increment = '0;
       if (fsync_status.locked && (out_beat % PilotBeats == 0)) begin
@@ -760,8 +755,7 @@ module tb
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Clock step and coarse load monitor
+  // Monitor hold and coarse load
 
   int hold_beats = 0;
   bit hold_from_rise = 1'b0;
@@ -783,14 +777,14 @@ module tb
     if (rst_n && plant_enable && !ctl_dp_reset) begin
       hold_now = int'(model[RegClockHold[15:2]][15:0]);
 
-      // Beats held in loop reset with the coefficients in place
+      // Count hold beats
       if (tr_ctrl.loop_reset && !reset_before) begin
         hold_beats = 0;
         hold_from_rise = 1'b1;
       end
       if (tr_ctrl.loop_reset && fe_status.power_valid && !cdc_status.coef_busy) hold_beats++;
 
-      // Check the preload pulse against the hold
+      // Check preload against hold
       if (tr_ctrl.rate_preload) begin
         check(!preload_before, "rate_preload high for two cycles");
         check(!tr_ctrl.loop_enable && !tr_ctrl.loop_reset, $sformatf(
@@ -813,7 +807,7 @@ module tb
         enable_cycle = cycle;
       end
 
-      // Check the coarse load pulse and the start of the fine loop
+      // Check coarse load pulse
       if (foe_ctrl.coarse_load) begin
         check(!coarse_load_before, "coarse_load high for two cycles");
         coarse_load_count++;
@@ -832,8 +826,7 @@ module tb
     fine_before = foe_ctrl.fine_enable;
   end
 
-  // ---------------------------------------------------------------------------
-  // Helpers
+  // Test helpers
 
   task automatic hard_reset();
     rst_n_raw = 1'b0;
@@ -869,7 +862,7 @@ module tb
     llr_status = llr_status_t'($urandom);
     mon_status = mon_status_t'({$urandom, $urandom});
 
-    // No beats and no interrupt events
+    // Clear beats and events
     fe_status.power_valid = 1'b0;
     cdc_status.fft_saturated = '0;
     tr_status.overflow = 1'b0;
@@ -914,7 +907,7 @@ module tb
           ));
   endtask
 
-  // Record the steps visited until the given step is reached
+  // Trace visited steps
   task automatic trace_steps(input int last, input int limit, output int trace[$]);
     logic [31:0] value;
     int step;
@@ -933,7 +926,7 @@ module tb
     return text;
   endfunction
 
-  // Expected outcome of the CD scan for the synthetic metric
+  // Expect the CD scan result
   function automatic int expected_scan_cd(input int integrate);
     longint best_sum = -1;
     int best = -2600;
@@ -959,8 +952,7 @@ module tb
     return best;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Scenarios
+  // Test scenarios
 
   task automatic scenario_reset_values();
     logic [31:0] value;
@@ -995,7 +987,7 @@ module tb
     $display("tb: %0d random accesses with stalls on every channel", count);
     model_enable = 1'b1;
 
-    // Every register written and read back once
+    // Write and read every register
     foreach (mapped_list[index]) begin
       logic [15:0] address = mapped_list[index];
       if (random_safe && address < 16'h0100) continue;
@@ -1129,7 +1121,7 @@ module tb
       end
     end
 
-    // Read and clear of one bin together: the read goes first
+    // Read and clear together
     hist_counts[1][5] = 16'd1234;
     stall_percent = 0;
     drain();
@@ -1143,12 +1135,12 @@ module tb
           "read with clear returned %h", read_data_log[read_ticket]));
     check(write_resp_log[write_ticket] == Okay && hist_counts[1][5] == 0, "clear with read failed");
 
-    // A write with no strobes is no access at all
+    // Write with no strobes
     hist_counts[0][9] = 16'd99;
     write_reg(RegHistX + 16'd36, 32'h0, resp, 4'b0000);
     check(resp == Okay && hist_counts[0][9] == 16'd99, "strobeless hist write cleared the bin");
 
-    // No answer: SLVERR within the stated bound
+    // Check SLVERR on no answer
     hist_mute = 1'b1;
     start = cycle;
     read_reg(RegHistX, value, resp);
@@ -1160,7 +1152,7 @@ module tb
     repeat (4) @(posedge clk);
     hist_countdown = -1;
 
-    // A late answer must not be taken for the next access
+    // Check a late answer
     hist_late = 1'b1;
     read_reg(RegHistX + 16'd8, value, resp);
     check(resp == Slverr, "hist read answered after the time limit not SLVERR");
@@ -1208,7 +1200,7 @@ module tb
       write_ok(RegIrqEnable, 32'd0);
     end
 
-    // Falling flags and a counter clear raise nothing
+    // Check falling flags raise nothing
     @(negedge clk);
     cdc_status.fft_saturated = '0;
     mon_status.capture_done  = 1'b0;
@@ -1219,7 +1211,7 @@ module tb
     read_value(RegIrqStatus, value);
     check(value == 0, $sformatf("status %h after falling flags", value));
 
-    // An event at every edge wins over the clear
+    // Check event wins over clear
     write_ok(RegIrqEnable, 32'h020);
     fork
       begin
@@ -1241,7 +1233,7 @@ module tb
     read_value(RegIrqStatus, value);
     check(value == 0, "clear after the events stopped");
 
-    // One event timed to land at the edge that performs the clear
+    // Land an event on clear
     fsync_status.slip_count++;
     repeat (4) @(posedge clk);
     read_value(RegIrqStatus, value);
@@ -1282,7 +1274,7 @@ module tb
     $display("tb: interrupt %s", (errors == failures) ? "passed" : "FAILED");
   endtask
 
-  // Capture the next commit request and the configuration it carries
+  // Capture the next commit
   commit_t seen_commit;
   mimo_cfg_t seen_mimo;
   tr_cfg_t seen_tr;
@@ -1341,7 +1333,7 @@ module tb
     write_ok(RegTimeoutCentre, 32'd100);
     write_ok(RegCommand, 32'h2);
 
-    // Raise a gearbox overflow inside the step, which must not send it to the frame step
+    // Raise an overflow while centring
     wait_step(StepCentreValue, 50, "centring step before a gearbox overflow");
     @(negedge clk);
     tr_status.overflow_count++;
@@ -1548,7 +1540,7 @@ module tb
     write_ok(RegIrqStatus, 32'h1FF);
     write_ok(RegLosBeats, 32'd16);
 
-    // Short dips never reach the count of consecutive beats
+    // Check short dips ignored
     repeat (8) begin
       @(negedge clk);
       signal_on = 1'b0;
@@ -1609,7 +1601,7 @@ module tb
     pilot_errors_on = 1'b0;
     trace_steps(StepTrackValue, 400, trace);
 
-    // Every pilot wrong fills a window with exactly LOL_WINDOW errors
+    // Fill a window with errors
     $display("tb: pilot error rate with the chd_fsync pilot counters saturated");
     write_ok(RegLolErrors, 32'd16);
     write_ok(RegIrqStatus, 32'h1FF);
@@ -1637,7 +1629,7 @@ module tb
     pilot_errors_on = 1'b0;
     trace_steps(StepTrackValue, 400, trace);
 
-    // A dip of exactly LOS_BEATS beats is a loss of signal, one beat less is not
+    // Check the LOS_BEATS boundary
     $display("tb: loss of signal at exactly LOS_BEATS low beats");
     write_ok(RegIrqStatus, 32'h1FF);
     for (int beats = 15; beats <= 16; beats++) begin
@@ -1781,7 +1773,7 @@ module tb
     read_value(RegIrqStatus, value);
     check(!value[8], "16QAM CMA step timed out");
 
-    // The same error power in QPSK mode keeps the CMA step until its time-out
+    // Check QPSK keeps CMA step
     write_ok(RegSeqControl, 32'h32);
     wait_step(StepIdleValue, 50, "sequencer disabled");
     write_ok(RegMode, 32'h0);
@@ -1804,7 +1796,7 @@ module tb
     $display("tb: CMA threshold %s", (errors == failures) ? "passed" : "FAILED");
   endtask
 
-  // Converge one equalizer output long after the other
+  // Converge one output late
   task automatic scenario_cma_per_output();
     logic [31:0] value;
     int failures = errors;
@@ -1814,7 +1806,7 @@ module tb
     $display("tb: CMA exit waits for each output");
     model_enable = 1'b1;
     check_step_outputs = 1'b1;
-    // Keep the mean of the two outputs below the 16QAM threshold while one is above it
+    // Keep the mean below threshold
     mimo_converged_power = 16'd1000;
     mimo_open_power = 16'd6000;
     write_ok(RegTimeoutCma, 32'd4096);
@@ -1825,7 +1817,7 @@ module tb
       mimo_converge_count[pol] = late;
       mimo_converge_count[1-pol] = 20;
 
-      // Restart and follow the path to track
+      // Restart and run to track
       write_ok(RegSeqControl, 32'h32);
       wait_step(StepIdleValue, 50, "sequencer disabled");
       write_ok(RegCommand, 32'h1);
@@ -1925,7 +1917,7 @@ module tb
           && tr_cfg == frozen_before.tr,
         "frozen set changed by the soft reset");
 
-    // Release, with a read handshake in the first cycle after
+    // Release with an early read
     stall_percent = 0;
     drain();
     driver_enable = 1'b0;
@@ -1994,7 +1986,7 @@ module tb
     @(negedge clk);
     rst_n_raw = 1'b1;
 
-    // Present every request from the first edge on
+    // Request from the first edge
     awvalid = 1'b1;
     awaddr = RegLosBeats;
     wvalid = 1'b1;
@@ -2031,8 +2023,7 @@ module tb
     $display("tb: resets %s", (errors == failures) ? "passed" : "FAILED");
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Main
+  // Run the scenarios
 
   initial begin
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");

@@ -50,7 +50,7 @@ module tb #(
   int failures = 0;
   int cycle = 0;
 
-  // Expected events, read ahead by one
+  // Read expected events ahead
   int next_out_cycle;
   int next_out_tag;
   int next_power_cycle;
@@ -113,7 +113,7 @@ module tb #(
     end
   endtask
 
-  // Compare what the unit shows in this cycle
+  // Compare this cycle's outputs
   task automatic check_outputs();
     int expected;
     if (next_out_cycle == cycle) begin

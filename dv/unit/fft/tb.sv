@@ -84,7 +84,7 @@ module tb #(
     $error("%s", message);
   endtask
 
-  // Read the run description and the references
+  // Read plan and references
   task automatic load_vectors();
     int file;
     int points;
@@ -128,7 +128,7 @@ module tb #(
     $display("chd_fft_tb: N = %0d, %0d vectors", Points, vector_count);
   endtask
 
-  // Drive the next vector of every transform
+  // Drive the next vectors
   task automatic drive_vector();
     int code;
     int check;
@@ -153,7 +153,7 @@ module tb #(
     next_vector++;
   endtask
 
-  // Compare one output beat against its reference
+  // Compare one output beat
   task automatic check_beat(int which);
     int  vector;
     real error;
@@ -204,7 +204,7 @@ module tb #(
     end
   endtask
 
-  // Score outputs, then account for the beat entering on this edge
+  // Score outputs before new beats
   always @(posedge clk) begin
     if (rst_n) begin
       for (int which = 0; which < Transforms; which++) begin
@@ -317,7 +317,7 @@ module tb #(
     end
     load_vectors();
 
-    // Reset
+    // Release the reset
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -329,7 +329,7 @@ module tb #(
       end
     end
 
-    // Summary
+    // Report the summary
     for (int which = 0; which < Transforms; which++) begin
       checks += compared[which];
       if (in_flight[which].size() != 0) begin

@@ -95,7 +95,7 @@ module tb
     $display("foe: %0d beats over %0d cycles, P = %0d", beats, cycles, P);
   end
 
-  // Behavioural slope source: the residual of each beat, returned after the chd_cpr delay
+  // Model the slope source
   logic [15:0] slope_beat_q;
   longint true_freq;
   logic slope_on;
@@ -207,7 +207,7 @@ module tb
         if (longint'(foe_cdc_freq) != schedule[c][13]) fail("coarse estimate differs from model");
         if (foe_ctl_status.nco_freq != foe_cdc_freq) fail("status frequency differs from port");
 
-        // Check the cycle of coarse_done and the frequency load against the window's last beat
+        // Check coarse done timing
         begin
           automatic int delay = coarse_rise_cycle - sent_cycle[int'(schedule[c][15])];
           $display("foe: coarse_done rose %0d cycles after the last window beat, expected %0d",
@@ -296,7 +296,7 @@ module tb
     end
   end
 
-  // Watchdog
+  // Cycle watchdog
   initial begin
     repeat (MaxCycles + 1000) @(posedge clk);
     $fatal(1, "foe: watchdog expired");

@@ -74,7 +74,7 @@ module tb
     $fclose(handle);
   endtask
 
-  // Record every output beat with the cycle it appeared in
+  // Record output beats and cycles
   always @(posedge clk) begin
     if (rst_n && applied_cycle >= 0) begin
       if (llr_fec_valid) begin

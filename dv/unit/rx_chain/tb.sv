@@ -266,7 +266,7 @@ module tb #(
     while (beats < target) @(posedge clk);
   endtask
 
-  // Log the status and the symbols at each unit boundary
+  // Log status and boundary symbols
   always @(posedge clk) begin
     if (mimo_foe_valid && status_file != 0) begin
       $fdisplay(status_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
@@ -311,7 +311,7 @@ module tb #(
     end
   end
 
-  // Sequence the controls as the acquisition sequencer does
+  // Sequence acquisition controls
   task automatic acquire();
     int start;
 
@@ -326,7 +326,7 @@ module tb #(
     ctl_fsync_ctrl.search_restart <= 1'b1;
     wait_beats(SettleBeats);
 
-    // Run CMA until the error power falls below the threshold
+    // Run CMA to threshold
     $display("[%0d] CMA run at beat %0d", cycle, beats);
     note("cma_beat", beats);
     ctl_mimo_ctrl.tap_reset <= 1'b0;
@@ -341,7 +341,7 @@ module tb #(
     note("cma_done_beat", beats);
     ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
 
-    // Hold the FOE loop, load the coarse estimate once, wait for it
+    // Load the coarse estimate
     wait_beats(foe_hold_beats);
     @(posedge clk);
     ctl_foe_ctrl.loop_reset  <= 1'b0;
@@ -359,7 +359,7 @@ module tb #(
     note("coarse_done_beat", beats);
     note("coarse_freq", $signed(foe_ctl_status.nco_freq));
 
-    // Close the fine loop and let it settle
+    // Close and settle fine loop
     ctl_foe_ctrl.fine_enable <= 1'b1;
     ctl_cpr_ctrl.loop_reset  <= 1'b0;
     wait_beats(SettleBeats);
@@ -382,7 +382,7 @@ module tb #(
     ctl_llr_ctrl.frame_locked <= 1'b1;
   endtask
 
-  // Pulse the soft reset in traffic, then acquire again
+  // Soft reset and reacquire
   task automatic soft_reset();
     while (beats < soft_reset_beat) @(posedge clk);
     $display("[%0d] soft reset in traffic at beat %0d", cycle, beats);
@@ -418,7 +418,7 @@ module tb #(
     u_sink.open_file({data_dir, "/llr.txt"});
     u_sink.expect_mode(mode);
 
-    // Set the registers at their reset values
+    // Set registers to reset values
     ctl_mimo_cfg = '0;
     ctl_mimo_cfg.mode = mode;
     ctl_mimo_cfg.mu_cma_shift = 4'd8;

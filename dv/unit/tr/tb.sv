@@ -105,7 +105,7 @@ module tb
     $display("tr: %0d band edges, P = %0d, metric_shift %0d", beats, P, metric_shift);
   end
 
-  // Drive band edges with random gaps
+  // Drive edges with random gaps
   int sent;
 
   initial begin
@@ -154,7 +154,7 @@ module tb
     cdc_tr_edge_valid = 1'b0;
   end
 
-  // Compare error and metric per band edge
+  // Compare error and metric
   int received;
   int checks;
   int failures;

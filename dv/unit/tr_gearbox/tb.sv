@@ -1,4 +1,4 @@
-// chd_tr gearbox testbench: slips, bubbles, surplus beats, overflow and soft reset
+// Gearbox testbench
 
 module tb
   import chd_pkg::*;
@@ -61,7 +61,7 @@ module tb
   );
 
 
-  // Reference gearbox: a sample queue with the drop rule
+  // Model the gearbox queue
   int queue_value[$];
   int queue_tag[$];
   int expected_out_beat;
@@ -69,7 +69,7 @@ module tb
   bit expected_overflow;
   int stream_next;
 
-  // Blocks in flight: driven, captured, combined
+  // Track blocks in flight
   int pipe_length[2];
   int pipe_start[2];
   int pipe_tag[2];
@@ -94,7 +94,7 @@ module tb
     end
   endtask
 
-  // One cycle at the falling edge: check the output, advance the model, drive the next block
+  // Step at the falling edge
   task automatic step(input int length, input bit reset);
     bit expect_beat;
     int beat_values[S];
@@ -106,7 +106,7 @@ module tb
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "tr_gearbox: watchdog at %0d cycles", cycle);
 
-    // Model the combine of the block captured one cycle earlier
+    // Model the previous block's combine
     expect_beat = 1'b0;
     processed   = 1'b0;
     if (reset_pipe[0]) begin
@@ -181,7 +181,7 @@ module tb
     pipe_start[1] = pipe_start[0];
     pipe_tag[1] = pipe_tag[0];
 
-    // Drive this cycle's block and reset
+    // Drive block and reset
     ctl_dp_reset = reset;
     reset_pipe[0] = reset;
     cdc_tr_valid = length > 0;
@@ -199,7 +199,7 @@ module tb
         cdc_tr_sample[PolY][index].re = SampleWidth'(~value);
         cdc_tr_sample[PolY][index].im = SampleWidth'((~value) >> SampleWidth);
       end
-      // Unused entries carry junk that the unit must ignore
+      // Fill unused entries with junk
       for (int index = length; index <= S; index++) begin
         cdc_tr_sample[PolX][index] = sample_t'($urandom());
         cdc_tr_sample[PolY][index] = sample_t'($urandom());
@@ -255,7 +255,7 @@ module tb
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    // Random traffic at 85 % duty with slips both ways
+    // Run random traffic with slips
     $display("tr_gearbox: random traffic with slips, P = %0d", P);
     for (int index = 0; index < 3000; index++) begin
       step(($urandom_range(99) < 85) ? random_length(10, 10) : 0, 1'b0);
@@ -263,7 +263,7 @@ module tb
     $display("tr_gearbox: %0d beats, %0d bubbles, %0d surplus beats", beats_out, bubbles, surplus);
     check(bubbles > 0 && surplus > 0, "no bubble or no surplus beat seen");
 
-    // Runs of advances and retards at full duty, then idle to drain
+    // Run slip sequences
     $display("tr_gearbox: slip sequences");
     for (int run = 0; run < 6; run++) begin
       for (int index = 0; index < 8; index++) step((run % 2 == 0) ? S + 1 : S - 1, 1'b0);
@@ -272,7 +272,7 @@ module tb
     repeat (4) step(0, 1'b0);
     check(drops == 0, "drop without overflow traffic");
 
-    // Full duty with frequent advances overflows
+    // Overflow at full duty
     $display("tr_gearbox: overflow at full duty");
     start_drops = drops;
     for (int index = 0; index < 40 * S; index++) step(random_length(50, 0), 1'b0);
@@ -280,7 +280,7 @@ module tb
     check(drops - start_drops >= 2, "no overflow drop seen");
     check(tr_ctl_status.overflow, "overflow flag not raised");
 
-    // Counter clear keeps the sticky flag
+    // Check clear keeps sticky flag
     ctl_tr_ctrl.counter_clear = 1'b1;
     expected_overflow_count   = 0;
     step(0, 1'b0);

@@ -1,4 +1,4 @@
-// chd_tr closed-loop testbench with a behavioural chd_cdc
+// Timing loop testbench
 
 module tb
   import chd_pkg::*;
@@ -68,7 +68,7 @@ module tb
       .tr_ctl_status    (tr_ctl_status)
   );
 
-  // Base band edges at zero delay
+  // Base edges at zero delay
   int base[MaxBase][4*2*B];
   int base_count;
   int metric_shift;
@@ -128,7 +128,7 @@ module tb
     return value - $floor(value + 0.5);
   endfunction
 
-  // Apply the delay to one block's band edge
+  // Delay one block's band edge
   task automatic make_edges(input int block, input real delay,
                             output spectrum_t [Pols-1:0][B-1:0] low,
                             output spectrum_t [Pols-1:0][B-1:0] high);
@@ -153,7 +153,7 @@ module tb
     end
   endtask
 
-  // Log the loop inputs and outputs of every cycle for check.py
+  // Log loop inputs and outputs
   int loop_log;
 
   initial begin
@@ -203,7 +203,7 @@ module tb
     end
   endtask
 
-  // One cycle of the behavioural chd_cdc, run at the falling edge
+  // Step the behavioural compensator
   task automatic cycle_step();
     spectrum_t [Pols-1:0][B-1:0] low;
     spectrum_t [Pols-1:0][B-1:0] high;
@@ -212,7 +212,7 @@ module tb
     if (cycle > WatchdogCycles) $fatal(1, "tr_loop: watchdog at %0d cycles", cycle);
     if (tr_ctl_status.locked) locked_cycles++;
 
-    // Note the first block taken after a soft reset
+    // Note the restart block
     if (restart_pending && driven_block >= 0 && !ctl_dp_reset) begin
       restart_block = driven_block;
       restart_pending = 1'b0;
@@ -235,7 +235,7 @@ module tb
       if (tr_cdc_slip == SlipRetard) retards++;
     end
 
-    // Check the output stream, restarting it after a soft reset
+    // Check the output stream
     if (tr_mimo_valid) begin
       automatic int last_value;
       automatic int owner;
@@ -306,7 +306,7 @@ module tb
       block_index_pipe[stage] = block_index_pipe[stage-1];
     end
 
-    // New block at the H multiply
+    // Start a new block
     edge_valid_pipe[0]  = 1'b0;
     block_valid_pipe[0] = 1'b0;
     if ($urandom_range(99) < duty_percent) begin
@@ -329,7 +329,7 @@ module tb
     end
   endtask
 
-  // Run a number of blocks and measure the tracking error over the last ones
+  // Run blocks, measure tracking error
   real signed_mean;
 
   task automatic run_blocks(input int count, input int tail, output real worst, output real mean);
@@ -424,7 +424,7 @@ module tb
     check(tr_ctl_status.locked, "not locked on a fixed delay");
     check(advances + retards == 0, "slip on a fixed delay");
 
-    // Acquire a clock offset in both directions: hold, preload, close, track through slips
+    // Acquire clock offsets both ways
     for (int step = 0; step < 3; step++) begin
       automatic int slips_before = advances + retards;
       automatic longint preloaded;
@@ -467,7 +467,7 @@ module tb
         check(retards == retards_before, "retard slip with a negative drift");
       end
     end
-    // Lose one slip on the way: later slips resume once the pending slip expires
+    // Lose one slip
     $display("tr_loop: one slip lost by the behavioural chd_cdc");
     lose_next_slip = 1'b1;
     retards_before = retards;
@@ -482,7 +482,7 @@ module tb
           "slip count %0d differs from %0d strobes", int'(tr_ctl_status.slip_count),
           settled_slips()));
 
-    // Soft reset in mid-traffic, then lock again on a fixed delay
+    // Soft reset in mid-traffic
     drift = 0.0;
     $display("tr_loop: soft reset in mid-traffic");
     ctl_dp_reset = 1'b1;
@@ -507,7 +507,7 @@ module tb
           "slip count %0d after soft reset differs from %0d strobes",
           int'(tr_ctl_status.slip_count), settled_slips() - advances_before));
 
-    // Same drift without the preload, reported only
+    // Report drift without preload
     drift = 0.0256;
     ctl_tr_ctrl.loop_enable = 1'b0;
     pulse(0);
