@@ -23,7 +23,7 @@ module chd_chain_chk
     input logic                  drop
 );
 
-  // Read the reset through a net of its own, as the unit checkers do
+  // Copy the reset to a net
   logic in_reset;
 
   assign in_reset = !rst_n;
