@@ -13,7 +13,7 @@ module chd_cdc_chk
     input cdc_status_t cdc_ctl_status
 );
 
-  // One band edge per output block, and the edge comes first
+  // Check edge before each block
   int pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -33,12 +33,12 @@ module chd_cdc_chk
       cdc_tr_valid |-> cdc_tr_window inside {SlipNone, SlipAdvance, SlipRetard})
   else $error("chd_cdc: invalid window");
 
-  // No output while the soft reset is high
+  // Check quiet in soft reset
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_dp_reset |-> !cdc_tr_valid && !cdc_tr_edge_valid)
   else $error("chd_cdc: output during soft reset");
 
-  // The active setting changes only when a regeneration ends
+  // Check setting changes after regeneration
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) $changed(
       cdc_ctl_status.cd_active
   ) |-> $past(
@@ -93,7 +93,7 @@ module chd_cdc_centre_chk
     end
   end
 
-  // A zero centre leaves the centred table once it has passed the shifter
+  // Check centred table at zero
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       zero_cycles_q == ShiftBits + 2 |-> magnitude == centred)
   else $error("chd_cdc: magnitude not centred at a zero centre");

@@ -33,14 +33,14 @@ module chd_cpr_chk
 
   assign in_reset = !rst_n;
 
-  // Fine frequency loop fits its budget with beats on every cycle
+  // Check the loop budget
   initial begin
     a_loop_budget :
     assert (LoopBeats <= LoopBudget)
     else $error("chd_cpr: fine loop delay %0d beats over the budget of %0d", LoopBeats, LoopBudget);
   end
 
-  // Expected strobes: every beat that releases a held beat
+  // Expect strobes per released beat
   logic held_q;
   logic [SlopeLatency-1:0] expect_slope_q;
   logic [OutputLatency-1:0] expect_output_q;
@@ -64,7 +64,7 @@ module chd_cpr_chk
     end
   end
 
-  // Slope and output follow the releasing beat at fixed delays
+  // Check slope and output delays
   a_slope_delay :
   assert property (@(posedge clk) disable iff (in_reset)
                    cpr_foe_valid == (expect_slope_q[SlopeLatency-1] && !ctl_dp_reset));
@@ -91,7 +91,7 @@ module chd_cpr_chk
   endfunction
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
-    // Phase continuity across beats and sub-blocks
+    // Check phase continuity
     a_beat_continuity :
     assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                      unwrap_valid[pol] && !restarted[pol]
@@ -105,7 +105,7 @@ module chd_cpr_chk
         unwrapped[pol]
     ));
 
-    // The carry is the last unwrapped phase of the beat
+    // Check the beat carry
     a_carry :
     assert property (@(posedge clk) disable iff (in_reset || ctl_dp_reset)
                      unwrap_valid[pol] |-> carry[pol] == unwrapped[pol][Blocks-1]);

@@ -22,14 +22,14 @@ module chd_fsync_chk
 
   int failures = 0;
 
-  // No output during a soft reset
+  // Check quiet in soft reset
   assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |-> !fsync_llr_valid)
   else begin
     failures++;
     $error("fsync: output valid during soft reset");
   end
 
-  // Every symbol is data, known or untracked
+  // Check data and pilot exclusive
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_llr_valid |-> (fsync_llr_mask & fsync_llr_pilot) == '0)
   else begin
@@ -44,7 +44,7 @@ module chd_fsync_chk
     $error("fsync: beat partly tracked");
   end
 
-  // A superframe starts with training symbol 0
+  // Check superframe start symbol
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_llr_valid && fsync_llr_sf_start |-> fsync_llr_pilot[0] && !fsync_llr_mask[0])
   else begin
@@ -63,7 +63,7 @@ module chd_fsync_chk
     end
   end
 
-  // Lock and singularity exclude each other
+  // Check lock excludes singularity
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_ctl_status.locked |-> !fsync_ctl_status.singularity && !fsync_mimo_singularity)
   else begin
@@ -71,7 +71,7 @@ module chd_fsync_chk
     $error("fsync: singularity while locked");
   end
 
-  // The slip count only rises between clears
+  // Check slip count rises
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset || ctl_fsync_ctrl.counter_clear)
       ##1 !$past(
       ctl_dp_reset || ctl_fsync_ctrl.counter_clear

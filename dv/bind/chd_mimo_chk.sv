@@ -23,10 +23,11 @@ module chd_mimo_chk
   localparam int OutputLatency = 8;
   localparam int LoopBudget = 20;
 
-  // The filter reads tap copies loaded a cycle after the accumulators
+  // Add a cycle to the loop, because the filter reads tap copies loaded a cycle after the
+  // accumulators.
   localparam int LoopDelay = UpdateLatency + 1;
 
-  // The loop is fixed in cycles, so it is at most that many beats
+  // Check the loop budget
   if (LoopDelay > LoopBudget) begin : g_budget
     $error("chd_mimo_chk: tap loop of %0d cycles exceeds %0d beats", LoopDelay, LoopBudget);
   end
