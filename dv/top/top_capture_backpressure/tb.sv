@@ -1,4 +1,4 @@
-// Captures under AXI4 backpressure beside an identical chain that never captures
+// Capture under AXI4 backpressure
 
 module tb #(
     parameter int SymbolsPerBeat = 16
@@ -10,7 +10,7 @@ module tb #(
   localparam int DefaultCaptureBeats = 64;
   localparam int Captures = 5;
 
-  // 128-bit words per beat of each tap
+  // Count words per tap beat
   function automatic int tap_words(input int tap);
     case (tap)
       0: return SymbolsPerBeat / 2;
@@ -19,7 +19,7 @@ module tb #(
     endcase
   endfunction
 
-  // Write a capture's memory image, one word a line with its highest byte first
+  // Save a capture's memory image
   task automatic save_capture(input int number, input longint unsigned address, input int words);
     int file = $fopen(h.own_path($sformatf("capture_%0d.txt", number)), "w");
     int missing = 0;
@@ -55,8 +55,7 @@ module tb #(
       h.write(h.RegIrqStatus, 32'h1FF);
       h.write(h.RegMonCommand, 32'h1);
 
-      // Wait for it to finish under backpressure, allowing more time for the wider beats of a
-      // large build
+      // Wait for the capture
       waited = 0;
       do begin
         repeat (32) @(posedge h.clk);
@@ -79,7 +78,7 @@ module tb #(
   endtask
 
   initial begin
-    // Keep register timing identical in both chains, and stall the memory often
+    // Match register timing, stall memory
     h.u_axil.max_delay = 0;
     plain.u_axil.max_delay = 0;
     h.u_mem.aw_stall_percent = 60;

@@ -14,7 +14,7 @@ module tb #(
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Commit in the middle of a superframe at the port
+      // Commit mid-superframe
       h.wait_superframes(2);
       h.u_llr.wait_beats(BeatsPerSuperframe / 3);
       $display("[%0d] commit of differential decoding", h.cycle);
@@ -22,7 +22,7 @@ module tb #(
       h.write(h.RegMode, 32'h2);
       h.write(h.RegCommand, 32'h1);
 
-      // Wait for the tagged commit to finish
+      // Wait for the commit
       do begin
         repeat (64) @(posedge h.clk);
         h.read(h.RegStatus, status);

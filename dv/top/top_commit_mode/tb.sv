@@ -1,4 +1,4 @@
-// Mode commit in lock, timed to the superframe where the transmitter turns to 16QAM
+// Mode commit in lock
 
 module tb #(
     parameter int SymbolsPerBeat = 16
@@ -16,7 +16,7 @@ module tb #(
     switch_beat = int'(h.setting("switch_beat", 0));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Commit in the middle of the superframe ahead of the switch, at the ADC port
+      // Commit before the switch
       h.check(h.u_adc.beats_played < switch_beat - BeatsPerSuperframe / 2,
               $sformatf("lock after ADC beat %0d, too late for the switch at %0d",
                         h.u_adc.beats_played, switch_beat));
@@ -26,7 +26,7 @@ module tb #(
       h.write(h.RegMode, 32'h1);
       h.write(h.RegCommand, 32'h1);
 
-      // Wait for the tagged commit to finish
+      // Wait for the commit
       do begin
         repeat (64) @(posedge h.clk);
         h.read(h.RegStatus, status);

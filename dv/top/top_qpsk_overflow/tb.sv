@@ -1,4 +1,4 @@
-// Gearbox overflow at full rate with the symbol clock 100 ppm fast
+// Gearbox overflow at full rate
 
 module tb #(
     parameter int SymbolsPerBeat = 16
@@ -23,7 +23,7 @@ module tb #(
     relock_beats = int'(h.setting("relock_beats", 3000));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Check no overflow has been seen yet
+      // Check no overflow yet
       h.read(h.RegIrqStatus, irq);
       h.note("irq_at_lock", irq);
       h.read(h.RegTrOverflowCount, count);
@@ -34,7 +34,7 @@ module tb #(
       relocks = 0;
       waiting_relock = 0;
 
-      // Poll the gearbox status and the sequencer to the end of the file
+      // Poll gearbox and sequencer
       while (!h.u_adc.file_ended) begin
         repeat (32) @(posedge h.clk);
         // Read the step, the flag and then the count, because a drop can fall between two
@@ -43,7 +43,7 @@ module tb #(
         h.read(h.RegTrStatus, tr_status);
         h.read(h.RegTrOverflowCount, count);
 
-        // Check the sticky flag and the counter against each other
+        // Check flag against counter
         h.check(int'(count[15:0]) >= last_count, $sformatf(
                 "TR_OVERFLOW_COUNT fell from %0d to %0d", last_count, count[15:0]));
         h.check(!tr_status[1] || count[15:0] != 0, $sformatf(
@@ -63,7 +63,7 @@ module tb #(
           last_count = int'(count[15:0]);
         end
 
-        // Follow the sequencer out of track and back
+        // Follow the sequencer
         if (int'(status[6:4]) != last_step) begin
           $display("[%0d] step %0d after %0d ADC beats", h.cycle, status[6:4],
                    h.u_adc.beats_played);

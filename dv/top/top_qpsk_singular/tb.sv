@@ -1,4 +1,4 @@
-// Both equalizer outputs on one polarization during acquisition, resolved by a re-seed
+// Singular equalizer and re-seed
 
 module tb
   import chd_pkg::*;
@@ -27,7 +27,7 @@ module tb
     h.u_llr.expect_mode(ModeQpsk);
     h.u_adc.set_pace(chd_tb_pkg::PaceEvery);
 
-    // Start acquisition as the chain tests do
+    // Start acquisition
     $display("[%0d] reset", h.cycle);
     h.hard_reset();
     fork
@@ -35,7 +35,7 @@ module tb
     join_none
     h.setup_fixed_cd(int'(h.setting("cd_ps_nm", 0)), ModeQpsk, 0);
 
-    // Follow the steps and the re-seeds until lock
+    // Follow steps and re-seeds
     locked = 0;
     merged = 0;
     parted = 0;

@@ -15,7 +15,7 @@ module tb
     h.u_adc.open_files(h.data_path("adc.hex"), "");
     h.u_adc.set_pace(chd_tb_pkg::PaceEvery);
 
-    // Reset from whatever state the simulator drew
+    // Reset from random state
     $display("[%0d] reset from a random initial state", h.cycle);
     h.hard_reset();
 
@@ -34,7 +34,7 @@ module tb
     h.check(h.fec_valid === 1'b0 && h.irq === 1'b0 && h.m_axi_awvalid === 1'b0,
             "LLR valid, interrupt or capture request active after reset");
 
-    // Run traffic past the centring step and watch the port checkers
+    // Run traffic past centring
     $display("[%0d] 1,200 ADC beats", h.cycle);
     h.u_adc.play(1200);
     h.u_adc.stop();

@@ -1,4 +1,4 @@
-// Register reset values, access types and error responses
+// Register access test
 
 module tb
   import chd_pkg::*;
@@ -28,7 +28,7 @@ module tb
     $display("[%0d] reset", h.cycle);
     h.hard_reset();
 
-    // Run the accesses derived from the register map
+    // Run the register map accesses
     while (!$feof(file)) begin
       count = $fscanf(file, "%s %h %h %h %d %s\n", kind, address, first, second, expected_resp, note);
       if (count != 6) begin

@@ -1,4 +1,4 @@
-// Hard and soft reset in mid-traffic, and a transfer in the first cycle after each
+// Resets in mid-traffic
 
 module tb
   import chd_pkg::*;
@@ -9,7 +9,7 @@ module tb
   localparam int Samples = 2 * SymbolsPerBeat;
   localparam logic [7:0] BeatLevel = 8'd100;
 
-  // Power of a beat of +-BeatLevel on every sample, per the chd_fe rule
+  // Expected beat power
   localparam int BeatPower = 256 * 100 * 100;
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
@@ -33,14 +33,14 @@ module tb
                                                value[23:0], expected));
   endtask
 
-  // Release reset and return at edge 2
+  // Release reset to edge 2
   task automatic release_reset();
     h.rst_n <= 1'b1;
     repeat (2) @(posedge h.clk);
     edge2 = h.cycle;
   endtask
 
-  // Assert reset between edges, as an asynchronous source would
+  // Assert reset between edges
   task automatic assert_reset_async();
     @(negedge h.clk);
     h.rst_n = 1'b0;
@@ -51,21 +51,21 @@ module tb
     h.u_adc.open_files(h.data_path("adc.hex"), "");
     h.u_adc.set_pace(chd_tb_pkg::PaceEvery);
 
-    // Start up and write a non-default mode
+    // Start with a non-default mode
     $display("[%0d] reset and start traffic", h.cycle);
     h.hard_reset();
     h.write(h.RegMode, 32'h1);
     h.write(h.RegCdFixed, 32'h0064);
     traffic(200);
 
-    // Hard reset in mid-traffic, beats still flowing
+    // Hard reset in mid-traffic
     repeat (120) @(posedge h.clk);
     $display("[%0d] hard reset with ADC beats flowing", h.cycle);
     assert_reset_async();
     wait fork;
     repeat (3) @(posedge h.clk);
 
-    // Beats at edges 1 and 2 must be ignored
+    // Check early beats ignored
     $display("[%0d] release; beats at edges 1 and 2, none after", h.cycle);
     h.rst_n <= 1'b1;
     h.u_adc.drive_value(BeatLevel);
@@ -76,7 +76,7 @@ module tb
     h.expect_read(h.RegMode, 32'h3, 32'h0, "MODE after reset");
     h.expect_read(h.RegCdFixed, 32'hFFFF, 32'h0, "CD_FIXED after reset");
 
-    // Transfers in the first cycle after reset ends
+    // Transfer right after reset
     traffic(100);
     repeat (60) @(posedge h.clk);
     $display("[%0d] hard reset, then a write, a read and a beat in the first cycle", h.cycle);
@@ -118,7 +118,7 @@ module tb
     expect_power(0, "beats during the soft reset");
     h.expect_read(h.RegId, 32'hFFFF_FFFF, 32'h4348_4453, "ID during the soft reset");
 
-    // Beats up to and including the releasing edge must be ignored
+    // Check beats to release ignored
     $display("[%0d] soft reset release with beats up to the releasing edge", h.cycle);
     fork
       h.write(h.RegControl, 32'h0);
@@ -132,7 +132,7 @@ module tb
     join
     expect_power(0, "beats up to the edge that clears the soft reset");
 
-    // A beat in the first cycle after the soft reset ends
+    // Beat right after soft reset
     $display("[%0d] soft reset release with a beat in the first cycle after it", h.cycle);
     h.write(h.RegControl, 32'h1);
     repeat (10) @(posedge h.clk);

@@ -1,4 +1,4 @@
-// Hard reset and datapath soft reset, each alone in lock, with an access and a beat right after
+// Resets in lock
 
 module tb
   import chd_pkg::*;
@@ -14,7 +14,7 @@ module tb
   int cd_ps_nm;
   mode_t mode;
 
-  // Wait for lock again and check the LLR port came back in the track step
+  // Relock and check the port
   task automatic relock(input string after);
     bit locked;
     h.wait_lock(h.u_adc.beats_played + relock_beats, locked);
@@ -22,7 +22,7 @@ module tb
     if (locked) $display("[%0d] frame lock again after the %s", h.cycle, after);
   endtask
 
-  // Present a read at once and check it is taken at the edge numbered taken_at
+  // Check a first-cycle read
   task automatic first_cycle_read(input logic [15:0] address, input logic [31:0] expected,
                                   input longint unsigned taken_at, input string what);
     logic [31:0] data;
@@ -50,7 +50,7 @@ module tb
     mode = mode_t'(h.setting("mode", 0));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Hard reset in the middle of a superframe at the port, beats still flowing
+      // Hard reset mid-superframe
       h.wait_superframes(3);
       h.u_llr.wait_beats(BeatsPerSuperframe / 2 + 5);
       @(negedge h.clk);
@@ -74,7 +74,7 @@ module tb
       h.setup_fixed_cd(cd_ps_nm, mode, 0);
       relock("hard reset");
 
-      // Soft reset in the middle of a superframe at the port
+      // Soft reset mid-superframe
       h.wait_superframes(3);
       h.u_llr.wait_beats(BeatsPerSuperframe / 2 + 9);
       $display("[%0d] soft reset in lock", h.cycle);
@@ -84,7 +84,7 @@ module tb
       repeat (12) @(posedge h.clk);
       h.check(h.u_llr.beats == llr_beats, "LLR beats during the soft reset");
 
-      // Clear it and read in the first cycle after the clearing write is performed
+      // Clear and read at once
       fork
         h.write(h.RegControl, 32'h0);
         begin
