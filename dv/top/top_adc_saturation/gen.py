@@ -13,7 +13,7 @@ import toptest  # noqa: E402
 SUPERFRAMES = 24
 START_SYMBOL = 1000
 
-# Eight times the level for 2,000 symbols, from symbol 2,000 of superframe 8
+# Place the saturation burst
 BURST_FIRST = 8 * framing.SUPERFRAME + 2000 - START_SYMBOL
 BURST_SYMBOLS = 2000
 BURST_GAIN = 8.0

@@ -1,4 +1,4 @@
-# Stimulus for captures under AXI4 backpressure beside an identical chain without capture
+# Stimulus for captures under backpressure
 
 import pathlib
 import sys

@@ -1,4 +1,4 @@
-# Stimulus for a shadow commit in lock: plain DP-QPSK, decoded differentially after the commit
+# Stimulus for a shadow commit in lock
 
 import pathlib
 import sys

@@ -1,4 +1,4 @@
-# Stimulus for a mode commit in lock: DP-QPSK that turns into DP-16QAM at a superframe
+# Stimulus for a mode commit in lock
 
 import pathlib
 import sys
@@ -28,7 +28,7 @@ if __name__ == "__main__":
     argv = sys.argv[1:]
     symbols = toptest.options(argv).symbols_per_beat
 
-    # First ADC beat of the 16QAM superframe, two samples per symbol
+    # Find the switch beat
     switch_beat = (SWITCH_SUPERFRAME * framing.SUPERFRAME - START_SYMBOL) // symbols
     toptest.generate(argv, LINK, SUPERFRAMES,
                      {"lock_beats": 4000, "watchdog_cycles": 70000, "fe_gain": 512,

@@ -1,4 +1,4 @@
-# Stimulus for forced cycle slips: carrier phase jumps of quarter and half turns
+# Stimulus for forced cycle slips
 
 import math
 import pathlib
@@ -12,7 +12,7 @@ import toptest  # noqa: E402
 SUPERFRAMES = 14
 START_SYMBOL = 3000
 
-# Jumps as (superframe, symbol in superframe, quarter turns); one lands in a training word
+# Place the phase jumps
 JUMPS = ((8, 3000, 1), (9, 20, -1), (10, 4128, 2), (11, 6001, 1))
 
 

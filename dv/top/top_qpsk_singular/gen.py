@@ -1,4 +1,4 @@
-# Stimulus that puts both equalizer outputs on one polarization during acquisition
+# Stimulus for singular equalizer outputs
 
 import pathlib
 import sys

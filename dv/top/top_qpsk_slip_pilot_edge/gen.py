@@ -1,4 +1,4 @@
-# Stimulus for pilots split across two blocks after timing slips
+# Stimulus for pilots split across blocks
 
 import pathlib
 import sys
@@ -10,7 +10,7 @@ import toptest  # noqa: E402
 
 CLOCK_PPM = -100.0
 
-# Superframes, lock limit and watchdog per size
+# Run limits per size
 RUNS = {
     16: (30, {"lock_beats": 5000, "watchdog_cycles": 40000}),
     128: (88, {"lock_beats": 4600, "watchdog_cycles": 12000}),

@@ -21,7 +21,7 @@ PLACEMENT = {
     128: (88, -1e6 / (2 * (framing.SUPERFRAME - 48)), 4412),
 }
 
-# Lock limit and watchdog per size
+# Run limits per size
 LIMITS = {
     16: {"lock_beats": 5000, "watchdog_cycles": 30000},
     128: {"lock_beats": 4600, "watchdog_cycles": 12000},

@@ -11,11 +11,11 @@ DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
 OKAY = 0
 SLVERR = 2
 
-# Fields that the sequencer and the CD scan drive from the first cycle after reset
+# Fields live after reset
 LIVE_AFTER_RESET = {("STATUS", "step"), ("SEQ_OUTPUTS", "controls"), ("SEQ_CD", "cd_ps_nm"),
                     ("CDC_STATUS", "cd_active"), ("CDC_STATUS", "coef_busy")}
 
-# Legal ranges of fields whose other values are refused
+# Legal field ranges
 LEGAL = {
     ("CD_FIXED", "cd_ps_nm"): (-2600, 2600),
     ("SEQ_CONTROL", "relock_step"): (1, 5),
@@ -26,7 +26,7 @@ LEGAL = {
     ("MON_HIST_CONTROL", "hist_source"): (0, 1),
 }
 
-# Values the map refuses, as (register, field, value)
+# Refused field values
 REFUSED = [
     ("CD_FIXED", "cd_ps_nm", 2601), ("CD_FIXED", "cd_ps_nm", -2601),
     ("CD_FIXED", "cd_ps_nm", 32767), ("SEQ_CONTROL", "relock_step", 0),
@@ -142,7 +142,7 @@ def main():
     def write(address, data, strobe, resp, note):
         ops.append("W %04x %08x %x %d %s" % (address, data & 0xFFFFFFFF, strobe, resp, note))
 
-    # Reset values
+    # Read reset values
     for address, fields in sorted(table.items()):
         name = fields[0].register
         mask = 0xFFFFFFFF
@@ -153,7 +153,7 @@ def main():
                 mask &= ~field.mask
         read(address, mask, expected, OKAY, "reset:" + name)
 
-    # Access types
+    # Test access types
     for address, fields in sorted(table.items()):
         name = fields[0].register
         kinds = {field.access for field in fields}
@@ -175,7 +175,7 @@ def main():
             read(address, 0xFFFFFFFF, 0, OKAY, "w1c-clear:" + name)
             continue
 
-        # Writable fields take a legal value; reserved bits must read 0
+        # Write and read back fields
         data = 0
         expected = 0
         mask = 0xFFFFFFFF
@@ -193,7 +193,7 @@ def main():
         write(address, data | reserved, 0xF, OKAY, "rw:" + name)
         read(address, mask, expected, OKAY, "rw-readback:" + name)
 
-        # Byte strobes leave the other bytes unchanged
+        # Check byte strobes
         if name not in ("CONTROL",):
             changed = 0
             for field in fields:
@@ -207,7 +207,7 @@ def main():
                 read(address, mask, low_byte, OKAY, "strobe-readback:" + name)
                 expected = low_byte
 
-        # Refused values leave every field unchanged
+        # Check refused values
         for register, field_name, value in REFUSED:
             if register != name:
                 continue
@@ -221,12 +221,12 @@ def main():
                     if field.access in ("RW", "RW-S"))
         write(address, reset, 0xF, OKAY, "restore:" + name)
 
-    # Unmapped addresses
+    # Access unmapped addresses
     for address in UNMAPPED:
         read(address, 0xFFFFFFFF, 0, SLVERR, "unmapped-read")
         write(address, 0x5A5A5A5A, 0xF, SLVERR, "unmapped-write")
 
-    # Histogram bins clear on a write and read back zero
+    # Clear histogram bins
     for address in (0x1000, 0x1FFC, 0x2000, 0x2FFC):
         write(address, 0, 0xF, OKAY, "hist-clear")
         read(address, 0xFFFFFFFF, 0, OKAY, "hist-read")
