@@ -13,11 +13,11 @@ START_SYMBOL = 3000
 BURST_SYMBOLS = 16
 STEP_RMS = 0.3
 
-# Start the bursts after lock, which comes after about 4,100 beats, at P = 128 where use case 6
-# starts them
+# Start the bursts two superframes after the frame synchronizer locks, which at P = 128 is after
+# the superframe where use case 6 starts them
 PLACEMENT = {
     16: (10, 24, {"lock_beats": 5000, "watchdog_cycles": 90000}),
-    128: (64, 78, {"lock_beats": 6144, "watchdog_cycles": 40000}),
+    128: (68, 82, {"lock_beats": 6144, "watchdog_cycles": 40000}),
 }
 
 # Place the bursts
