@@ -334,12 +334,13 @@ Tests
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
        quarter turns applied on each of the two outputs (10) and
        ``IRQ_STATUS.cycle_slip`` set
-   * - ``top_16qam_slip_bursts``
+   * - ``top_16qam_slip_bursts``, ``top_16qam_slip_bursts_p128``
      - The six phase-noise bursts of ``uc6`` (16 symbols, a random walk of
        0.3 rad RMS per sample tied to net changes of +1, -1, +2, +1, 0 and -1
        quarter turns, two superframes apart, the second inside a training
        word) on use case 6's link with 100 ps/nm, from two superframes after
-       lock. At most 128 corrupted data symbols per burst and polarization,
+       the frame synchronizer locks (superframe 10 at P = 16, 68 at
+       P = 128). At most 128 corrupted data symbols per burst and polarization,
        at most four per superframe elsewhere, and ``FSYNC_SLIP_COUNT``
        rising by 12 after lock. The test logs ``FSYNC_SLIP_COUNT`` and
        ``FSYNC_STATUS`` once a superframe. The count assumes that carrier
@@ -492,6 +493,13 @@ centring on come from earlier runs and have not been rerun since.
        bursts (7, 0, 31, 10, 16 and 39 on Y), 17 elsewhere in 15
        superframes, ``FSYNC_SLIP_COUNT`` 12. The burst inside the training
        word is counted on both outputs
+   * - ``top_16qam_slip_bursts_p128``
+     - 4,375 beats
+     - 9, 0, 32, 11, 6 and 39 corrupted symbols on output X (10, 0, 31, 10,
+       6 and 35 on Y), 4 elsewhere in 15 superframes, ``FSYNC_SLIP_COUNT``
+       12, the training-word burst counted on both outputs. The frame
+       synchronizer tracks from superframe 66, so a burst at superframe 64,
+       where ``uc6`` puts its first, comes before lock
    * - ``top_commit_locked``, ``top_commit_mode``
      - 3,182 beats
      - the new configuration from the first superframe after the commit
@@ -1442,16 +1450,22 @@ Known issues
      - 10 counted. The burst inside the training word is corrected without a
        corrupted symbol but not counted. Output X carries 4,998 corrupted
        symbols in the 18 superframes after lock, before the first burst
-     - Not located. At P = 16, ``top_16qam_slip_bursts`` counts the burst
-       inside the training word on both outputs, and ``fsync_slip_lock``
-       and ``fsync_slip_lock_p128`` count flagged slips inside training
-       words. In a run of ``top_16qam_slip_bursts`` with the bursts moved
-       two superframes earlier, carrier recovery followed the training-word
-       burst, so no offset changed and nothing was corrupted. The ``uc6``
-       criterion counts the net turn of every burst, which holds only when
-       carrier recovery slips on each. The tail after lock was not seen at P = 16 with 100 ps/nm.
-       chd_fsync and chd_cpr hold no state that settles over superframes, so
-       the equalizer's convergence after lock is the likely source
+     - Not located. ``top_16qam_slip_bursts`` (P = 16) and
+       ``top_16qam_slip_bursts_p128`` count the burst inside the training
+       word on both outputs, and ``fsync_slip_lock`` and
+       ``fsync_slip_lock_p128`` count flagged slips inside training words.
+       In ``top_16qam_slip_bursts_p128`` the frame synchronizer tracks from
+       superframe 66 (4,375 beats to lock), after superframe 64, where
+       ``uc6`` puts its first burst, so a ``uc6`` run on this RTL can miss
+       that burst's count for this reason alone. In a run of
+       ``top_16qam_slip_bursts`` with the bursts moved two superframes
+       earlier, carrier recovery followed the training-word burst, so no
+       offset changed and nothing was corrupted. The ``uc6`` criterion
+       counts the net turn of every burst, which holds only when carrier
+       recovery slips on each. The tail after lock was not seen at P = 16 or
+       128 with 100 ps/nm. chd_fsync and chd_cpr hold no state that settles
+       over superframes, so the equalizer's convergence after lock is the
+       likely source
    * - ``make perf``, ``uc7``
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
        (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB

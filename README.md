@@ -119,7 +119,7 @@ Simulation figures are at P = 16 unless stated.
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate, 191 to 194 at 87 % duty at P = 128 (30 beats of slip look-ahead); 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats (at P = 128) | `make perf` (`uc1`, `uc2` at full rate, `uc5` at 87 %), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` at P = 16) |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
-| Phase-noise bursts of use case 6 at P = 16 (DP-16QAM, 22 dB, 100 ps/nm, six bursts, one in a training word) | at most 40 corrupted symbols per burst, all 12 quarter turns counted, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts` |
+| Phase-noise bursts of use case 6 at P = 16 and 128 (DP-16QAM, 22 dB, 100 ps/nm, six bursts after lock, one in a training word) | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, `top_16qam_slip_bursts_p128` |
 | Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Soft reset in 16QAM traffic | relocks, but 183 bit errors after the relock against 144 allowed (known issue) | within the reference bound | `make test`, `top_soft_reset_traffic` |
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
@@ -144,7 +144,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Neither was seen in `top_16qam_slip_bursts`, the same bursts at P = 16 with 100 ps/nm, where carrier recovery once followed the training-word burst without a slip, which the use case's count does not allow for (`doc/verification.rst`, Known issues). Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Neither was seen in `top_16qam_slip_bursts` and `top_16qam_slip_bursts_p128`, the same bursts with 100 ps/nm. There the frame synchronizer locks at P = 128 only after superframe 64, where use case 6 puts its first burst, and in one P = 16 run carrier recovery followed the training-word burst without a slip, which the use case's count does not allow for (`doc/verification.rst`, Known issues). Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags_p128` fails (known) | A pilot with a single marginal flag beside it is now weakened, so one spurious flag no longer gives a false one-pilot excursion, and the test passes at P = 16 and 32. At the P = 128 flag rate (2.7×10⁻³ per sub-block) two spurious flags in neighbouring pilot intervals still make a two-pilot excursion cheap, and one misread pilot gives 2 false slips over 40 superframes. A model sweep of 8 seeds gives this on 2 of them at that rate, and none at the P = 16 rate. The weakening misses a single-pilot excursion whose two slips share one flag with a probability of 0.15. `fsync_burst_p32` counts 80 of 82, because one rotated pilot reads the old quadrant. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
