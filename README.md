@@ -129,7 +129,7 @@ Simulation figures are at P = 16 unless stated.
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block in noise | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
+| Deliberate test bugs | 31 in the table. In the last full run of the 30 before M33: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent. M33 (no weakening of a pilot beside a lone marginal flag) killed by `fsync_false_slip_flags` in a run of its own (`python3 dv/mutants/run_mutants.py --only M33`) | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps | every unit flat on the RTL at the start of this release: chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +25 (846,312), chd_cpr +7 (964,628), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +38 (4,904); chd_mimo misses by 113 ps (2,646,543 cells). The centre search settling, the marginal flag stage and the 16QAM CMA shift of this release have not been synthesized | no negative slack | `make synth` (`syn/README.rst`) |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync laid out again from the RTL at the start of this release, and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe (707,204 cells, 976,384 after repair) routed whole with no DRC and setup and hold met at both corners, but its equivalence proof was stopped without a result | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
