@@ -446,7 +446,8 @@ not a guarantee of closure after layout.
 At both sizes the latest path ends in the second stage of a trellis step,
 with its three-operand sums, compare and select, and starts at a window flag
 (``P = 16``) or a first-stage result (``P = 32``). ``P = 128`` was not
-synthesized.
+synthesized, and the figures predate the weakening of pilots beside a lone
+flag.
 
 Soft reset and restart
 ----------------------
