@@ -128,21 +128,26 @@ module chd_cdc_search_chk
 );
 
   logic search_q;
+  logic restarted_q;
   logic signed [CentreBits-1:0] centre_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_q <= 1'b0;
-      centre_q <= '0;
+      search_q    <= 1'b0;
+      restarted_q <= 1'b0;
+      centre_q    <= '0;
     end else begin
-      search_q <= search;
-      centre_q <= centre;
+      search_q    <= search;
+      restarted_q <= search && !search_q;
+      centre_q    <= centre;
     end
   end
 
-  // A search moves the centre by one bin at a time
+  // A search moves the centre by one bin at a time. The jump back to bin zero in the cycle
+  // after a restart may be of any size and is checked below.
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      search && search_q && centre_enable |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
+      search && search_q && !restarted_q && centre_enable
+      |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
   else $error("chd_cdc: search moved the centre by more than one bin");
 
   // The centre holds unless a search or the handover moves it
