@@ -18,8 +18,9 @@ WARM_BEATS = 8
 GAP_BEATS = 40
 SETTLE_DECISIONS = 6
 
-# Dispersion each size reaches, the product's at P = 128
-CD_PS_NM = {16: 200.0, 32: 400.0, 128: 2400.0}
+# Take the product's dispersion at every size, since the search reads the spectrum before the
+# dispersion is compensated
+CD_PS_NM = 2400.0
 
 # Carrier offset of each search, in order
 CASES = {
@@ -53,7 +54,7 @@ def search_beats(offset_hz, symbols_per_beat):
 def segment(offset_hz, beats, symbols_per_beat, seed):
     """Receiver samples of one link, (beats, 2, S) complex, as chd_fe hands them on."""
     samples = 2 * symbols_per_beat
-    link = channel.Channel(mode="qpsk", sop="random", cd_ps_nm=CD_PS_NM[symbols_per_beat],
+    link = channel.Channel(mode="qpsk", sop="random", cd_ps_nm=CD_PS_NM,
                            dgd_ps=50.0, pdl_db=1.5, snr_db=SNR_DB, freq_offset_hz=offset_hz)
     superframes = beats * samples // (2 * 8192) + 1
     adc, _ = channel.build(link, superframes, seed)
@@ -104,7 +105,7 @@ def main(name):
     np.save(out / "beats.npy", np.array(beats))
     meta = {"name": name, "seed": args.seed, "symbols_per_beat": args.symbols_per_beat,
             "blocks_log2": BLOCKS_LOG2, "snr_db": SNR_DB, "runs": runs,
-            "cd_ps_nm": CD_PS_NM[args.symbols_per_beat]}
+            "cd_ps_nm": CD_PS_NM}
     (out / "run.json").write_text(json.dumps(meta, indent=1))
     print("gen: %d cycles, %d beats, searches at %s bins"
           % (len(rows), len(beats), ", ".join("%.2f" % run["bins"] for run in runs)), flush=True)
