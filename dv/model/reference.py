@@ -115,6 +115,80 @@ class Dispersion:
         return (time[:, -window:], compensated[:, self.edge_low], compensated[:, self.edge_high])
 
 
+class CdScan:
+    """chd_ctl's CD scan: coarse points over the range, then fine points about the best coarse
+    one, each point waiting for the coefficients, settling and integrating the metric."""
+
+    def __init__(self, samples, coarse=200, fine=20, span=100, limit=2600, settle=32,
+                 integrate=64, metric_shift=4):
+        self.points = 2 * samples
+        self.coarse = coarse
+        self.fine = fine
+        self.span = span
+        self.limit = limit
+        self.settle = settle
+        self.integrate = integrate
+        self.regenerate = 49 + -(-(self.points // 2 + 1) // 32)
+        self.timing = TimingRecovery(samples, metric_shift=metric_shift)
+        self.timing.enabled = False
+        self.dispersion = Dispersion(samples, -limit)
+        self.cd = -limit
+        self.end = limit
+        self.refine = False
+        self.best = None
+        self.best_sum = None
+        self.scanned = []
+        self.done = False
+        self.beats = 0
+        self.start_point()
+
+    def start_point(self):
+        self.wait = self.regenerate
+        self.settled = 0
+        self.count = 0
+        self.total = 0.0
+
+    def next_point(self):
+        if self.best_sum is None or self.total > self.best_sum:
+            self.best, self.best_sum = self.cd, self.total
+        self.scanned.append((self.cd, self.total / self.integrate))
+        if self.cd >= self.end:
+            if self.refine:
+                self.done = True
+                return
+            self.refine = True
+            self.cd = max(self.best - self.span, -self.limit)
+            self.end = min(self.best + self.span, self.limit)
+            self.best = self.best_sum = None
+        else:
+            self.cd += self.fine if self.refine else self.coarse
+        self.start_point()
+
+    def process(self, samples):
+        """One beat of front-end output. The new coefficients apply once regenerated."""
+        if self.done:
+            return
+        self.beats += 1
+        if self.wait:
+            self.wait -= 1
+            if not self.wait:
+                previous = self.dispersion.previous
+                self.dispersion = Dispersion(self.points // 2, self.cd)
+                self.dispersion.previous = previous
+        _, low, high = self.dispersion.process(samples, 0.0, 0)
+        self.timing.detect(low, high)
+        if self.wait:
+            return
+        if self.settled < self.settle:
+            self.settled += 1
+            return
+        self.total += self.timing.log_average
+        self.count += 1
+        if self.count == self.integrate:
+            self.beats += 2
+            self.next_point()
+
+
 class BandCentring:
     """chd_cdc band centring: window powers of the uncompensated spectrum, the one-bin search
     toward the stronger window with a longer integration near the stop, and the handover to
