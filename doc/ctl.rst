@@ -148,8 +148,8 @@ starts.
      - For each point: settle (``SETTLE_BEATS`` beats counted only while
        ``coef_busy`` is low), integrate bits 23:8 of ``metric`` over
        ``INTEGRATE_BEATS`` cycles with ``metric_valid``, compare. Coarse points
-       run from -2,600 to +2,600 ps/nm in steps of 100, then fine points in
-       steps of 20 from 80 below to 80 above the best coarse point, clipped
+       run from -2,600 to +2,600 ps/nm in steps of 200, then fine points in
+       steps of 20 from 100 below to 100 above the best coarse point, clipped
        to the range.
      - Last fine point done, the setting stays at the best fine point
      - Clock
@@ -178,8 +178,16 @@ starts.
      - None
      - Stays
 
-The best point is the first one with the largest integrated metric. The first
-step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
+The best point is the first one with the largest integrated metric. The scan
+has 38 points, and each costs about 156 beats at full rate (the coefficient
+run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``), so the step takes about 5,900
+beats. The nearest coarse point is at most 100 ps/nm from the dispersion, and
+the fine points reach 100 ps/nm either side of the best coarse point. On use
+case 3's channel at P = 128 the reference model's metric falls by 12 to 19 %
+of its height over the noise floor at 135 to 165 ps/nm from the dispersion,
+against a spread of about 3 % between points.
+
+The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
 Otherwise, and after centring, it is the CD scan, or the clock step while
 ``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set, ``CD_FIXED`` is
 sent to chd_cdc in every step. The centring step has code 7, so the codes of

@@ -33,9 +33,9 @@ module chd_ctl_seq
     output seq_report_t  seq_report
 );
 
-  localparam int CdStepCoarse = 100;
+  localparam int CdStepCoarse = 200;
   localparam int CdStepFine = 20;
-  localparam int CdRefineSpan = 80;
+  localparam int CdRefineSpan = 100;
   localparam int MetricShift = 8;
   localparam int WindowWidth = CounterWidth + 1;
 

@@ -72,6 +72,9 @@ module tb
   localparam int MinClockHold = 1024;
   localparam int SlowestLockEdges = 3006;
   localparam int CoarseWindowBeats = 10;
+  localparam int ScanCoarse = 200;
+  localparam int ScanFine = 20;
+  localparam int ScanSpan = 100;
   localparam int TestCommitHold = (SuperframeBeats >= 512) ? 1 : 512 / SuperframeBeats;
 
   logic clk = 1'b0;
@@ -939,17 +942,17 @@ module tb
     int best = -2600;
     int start;
     int stop;
-    for (int cd = -2600; cd <= 2600; cd += 100) begin
+    for (int cd = -2600; cd <= 2600; cd += ScanCoarse) begin
       longint sum = longint'(integrate) * longint'(metric_of(cd) >> 8);
       if (sum > best_sum) begin
         best_sum = sum;
         best = cd;
       end
     end
-    start = (best - 80 < -2600) ? -2600 : best - 80;
-    stop = (best + 80 > 2600) ? 2600 : best + 80;
+    start = (best - ScanSpan < -2600) ? -2600 : best - ScanSpan;
+    stop = (best + ScanSpan > 2600) ? 2600 : best + ScanSpan;
     best_sum = -1;
-    for (int cd = start; cd <= stop; cd += 20) begin
+    for (int cd = start; cd <= stop; cd += ScanFine) begin
       longint sum = longint'(integrate) * longint'(metric_of(cd) >> 8);
       if (sum > best_sum) begin
         best_sum = sum;
