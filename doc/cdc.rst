@@ -456,9 +456,10 @@ decision for the power pipeline.
      - 3,053
 
 At ``P = 128`` the centring step therefore takes up to about 3,100 of the
-20,000 beats of the acquisition bound, and with about 11,500 beats of CD scan
-about 5,400 remain for the steps after it. The sequencer's centring timeout
-(``TIMEOUT_CENTRE``, 8,192 beats after reset) is well above this.
+20,000 beats of the acquisition bound, and with about 6,000 beats of CD scan
+(Control unit, section Acquisition sequencer) about 10,900 remain for the
+steps after it. The centring timeout (``TIMEOUT_CENTRE``) resets to 4,096
+beats, above the longest search of the sweep.
 
 Frequency handover
 ~~~~~~~~~~~~~~~~~~

@@ -688,7 +688,7 @@ Block control and acquisition, 0x0000
      - 31:0
      - beats
      - RW
-     - 2048
+     - 4096
      - Centring step timeout in beats, 0 for none
    * - 0x0080
      - STEP_BEATS_CD_SCAN

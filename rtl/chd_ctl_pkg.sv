@@ -134,7 +134,7 @@ package chd_ctl_pkg;
     value.timeout[2] = 32'd4096;
     value.timeout[3] = 32'd4096;
     value.timeout[4] = 32'd8192;
-    value.timeout[TimeoutCentre] = 32'd2048;
+    value.timeout[TimeoutCentre] = 32'd4096;
     value.settle_beats = 16'd32;
     value.integrate_beats = 16'd64;
     value.cma_threshold = 16'd4096;

@@ -1393,7 +1393,7 @@ module tb
     check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "6 2 3 4 5 6 ", $sformatf(
           "path without centring %s", trace_text(trace)));
     check(!cdc_ctrl.centre_track, "handover on with centring disabled");
-    write_ok(RegTimeoutCentre, 32'd2048);
+    write_ok(RegTimeoutCentre, 32'd4096);
     write_ok(RegIrqStatus, 32'h1FF);
     write_ok(RegSeqControl, 32'h32);
     wait_step(StepIdleValue, 50, "sequencer disabled");
