@@ -414,7 +414,9 @@ floor of eight times ``K`` covers. The fast walk keeps the far steps short.
 
 Every rising edge of ``centre_search`` restarts the search from centre 0 with
 its first decision, so a return from loss of signal with the opposite offset
-takes no more steps than a cold start. ``centre_done`` is high from the stop
+takes no more steps than a cold start. The centre then jumps to 0 in the
+cycle after the edge from wherever the search or the handover left it, which
+at ``P = 128`` can be ten bins or more. ``centre_done`` is high from the stop
 until the next rising edge. While ``centre_search`` is low the search waits.
 
 The blocks of one decision are the first ``K`` (or ``K_s``) blocks that
@@ -537,9 +539,13 @@ Verification
 
 The search tests ``cdc_search_minus``, ``cdc_search_zero`` and
 ``cdc_search_plus`` run at ``P = 16``, 32 and 128 on a DP-QPSK link at
-6.3 dB Es/N0 with 50 ps DGD, 1.5 dB PDL and a random SOP, with 200, 400 and
-2,400 ps/nm, at 87 % beat duty. ``cdc_search_return`` (``P = 16``) searches
-at +2.5 GHz, loses the signal and searches again at -2.5 GHz. Each test logs
+6.3 dB Es/N0 with 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL and a random SOP, at
+87 % beat duty. ``cdc_search_return`` (``P = 16`` and 32) searches at
++2.5 GHz, loses the signal and searches again at -2.5 GHz. At ``P = 32`` the
+first search ends two or three bins above zero, so the restart moves the
+centre back to zero by more than one bin in one cycle, which the bound
+checker allows only in the cycle after a rising edge of ``centre_search``.
+Each test logs
 the centre's path and both window sums per step, as the testbench prints
 them, and checks them against
 the reference model on the same blocks: the window sums within 1 % of the

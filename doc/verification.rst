@@ -139,7 +139,10 @@ Reference model
 ``dv/model/reference.py`` is a floating-point model of each unit with one class
 per unit, a beat in and a beat out, and ``Chain`` composes them with the
 sequencer steps of the control unit page from the clock step on (the
-dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
+dispersion is fixed, so the CD scan is skipped). ``CdScan`` models the CD
+scan on its own, with the points, the coefficient wait, the settling and the
+metric integration of the control unit page, and gives the scanned
+dispersion and the step's beats at full rate. Each step holds its loop for
 ``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
 tests follow that page. It keeps the structure and the loop gains of the unit
 pages and leaves out their rounding and saturation. It takes the reset values of the
@@ -207,9 +210,9 @@ model's rate preload averages the normalized determinant over windows of
      - Superframe-exact timing of the noise estimate
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests
-     - CD scan, timeouts, re-entry, loss of signal and lock, the register file
-       and shadow commits
+       and exit tests, and the CD scan apart from ``Chain``
+     - Timeouts, re-entry, loss of signal and lock, the register file and
+       shadow commits
    * - chd_mon
      - Not modelled
      -
@@ -400,6 +403,13 @@ Tests
        after it. The same checks, the sequencer back in its centring step
        after the return, and ``CDC_CENTRE`` within three quarters of a bin of
        the carrier at each lock
+   * - ``top_los_wide``
+     - ``top_los_flip`` with the carrier at +3.5 GHz and -3.5 GHz (1.75 bins),
+       beyond the requirements' offset but inside the centre range, so that
+       the centre before the cut is two bins from zero. The same checks, and
+       the centre at least two bins from zero before the cut, so that the
+       restart of the search jumps by more than one bin under the bound
+       checker
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols. Each
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
@@ -481,6 +491,11 @@ centring on come from earlier runs and have not been rerun since.
      - 3,746 beats, and 3,425 after the return
      - centre at bin 1 before the cut and -1 after it, the centring step
        taking 617 beats after the return, no bit error
+   * - ``top_los_wide``
+     - 3,746 beats, and 3,419 after the return
+     - centre at bin 2 before the cut and -2 after it, no bit error. With the
+       checker's earlier one-bin rule the run stopped on its assertion at the
+       restart
    * - ``top_adc_saturation``
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
