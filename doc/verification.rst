@@ -501,6 +501,89 @@ centring on come from earlier runs and have not been rerun since.
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
 
+Band centring
+~~~~~~~~~~~~~
+
+The centring cases of the test plan and the tests that cover them are listed
+below. Each of these tests ran in ``make test`` on this release's RTL and
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tests
+     - Sizes
+   * - Search at -2.5, 0 and +2.5 GHz on DP-QPSK at 6.3 dB Es/N0 (the QPSK
+       threshold) with 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL and a random SOP,
+       the centre's path and window sums logged and checked against the
+       model
+     - ``cdc_search_minus``, ``cdc_search_zero``, ``cdc_search_plus``, each
+       also with ``_p32`` and ``_p128``
+     - 16, 32, 128
+   * - Handover to chd_foe's frequency, against the cycle model
+     - ``cdc_centre``, ``cdc_centre_p32``
+     - 16, 32
+   * - Handover in the chain, the centre within three quarters of a bin of
+       the carrier at each lock
+     - ``top_los_flip``, ``top_los_wide``
+     - 16
+   * - Loss of signal and return with the offset's sign flipped
+     - ``cdc_search_return``, ``cdc_search_return_p32``, ``top_los_flip``
+       (±2.5 GHz), ``top_los_wide`` (±3.5 GHz, a restart two bins from
+       zero)
+     - 16, 32
+   * - Timing lock after a search, with no offset given
+     - ``tr_chain_cd``, ``tr_chain_cd_centre_late``
+     - 16
+
+The return does not run at P = 128. What depends on the size is the jump of
+the centre back to zero at the restart, which is more than one bin from
+P = 32 on, so ``cdc_search_return_p32`` covers it.
+
+A path lists the centre after each decision, so a bin repeats where the
+settling walk starts in place.
+
+.. list-table:: Centre paths of the search tests
+   :header-rows: 1
+
+   * - Test
+     - Carrier (bins)
+     - Centre path
+   * - ``cdc_search_minus``
+     - -1.25
+     - 0, -1, -2, -2, -1, -1
+   * - ``cdc_search_zero``
+     - 0
+     - 0, 1, 1, 0, -1, 0
+   * - ``cdc_search_plus``
+     - +1.25
+     - 0, 1, 2, 2, 1, 1
+   * - ``cdc_search_return``
+     - +1.25, then -1.25
+     - 0, 1, 2, 2, 1, 1, then 0, -1, -1, -2, -1
+   * - ``cdc_search_minus_p32``
+     - -2.5
+     - 0, -1, -2, -3, -3, -2, -3
+   * - ``cdc_search_zero_p32``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p32``
+     - +2.5
+     - 0, 1, 2, 3, 3, 2, 2
+   * - ``cdc_search_return_p32``
+     - +2.5, then -2.5
+     - 0, 1, 2, 3, 3, 2, 2, then 0, -1, -2, -2, -3, -2
+   * - ``cdc_search_minus_p128``
+     - -10
+     - 0, -1 ... -11 in steps of one, -11, -10, -10
+   * - ``cdc_search_zero_p128``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p128``
+     - +10
+     - 0, 1 ... 10 in steps of one, 10, 11, 10
+
 Corner cases at P = 128
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1143,6 +1226,35 @@ The cases below were found by the runs above. The design was not changed.
   28,543 and 59,825), the first while the signal is lost and the second in
   the centring step entered again. The case ends without lock at 20,096
   beats.
+* Seed 31's return was run again at P = 32 with the same channel
+  (``make perf RUNS=uc3 PERF_OPTIONS="--symbols-per-beat 32 --shards
+  seed_31"``). Both assertion errors fell in the cycle after a rising edge
+  of ``centre_search``, when the search restarts from bin 0 as specified
+  (*Dispersion compensation*, Centre search). The checker's one-bin rule
+  did not allow for that jump. It now does, and the restart itself is
+  checked by the checker's rule for a new search. ``cdc_search_return_p32``
+  and ``top_los_wide`` stopped on the old rule.
+* At P = 32 that return fails for a reason of its own. At 13.71 dB the
+  clock tone of 16QAM in 12 band-edge bins is too weak, so the CD scan chose
+  -760 ps/nm for 1,435, and with the dispersion fixed at 1,435 the rate
+  preload was -0.0079 sample per beat and the loop slipped 16 times in its
+  first 1,000 beats. The reference model's CD scan metric on that sample
+  file is flat within its noise at P = 32, while on the P = 128 file it
+  peaks about 3.5 (log2 units) over the floor at the dispersion. Use case 3
+  therefore cannot be judged at P = 16 or 32. These model figures and those
+  of the next item come from runs by hand of ``CdScan`` and ``Chain`` on the
+  sample files that ``make perf`` writes with ``--generate-only``.
+* At P = 128 the reference model on the return's sample file, with the
+  dispersion fixed at 1,400 ps/nm, needs 3,271 beats in the CMA step before
+  both error powers are below 5,200, against a ``TIMEOUT_CMA`` of 4,096. Its
+  centre search ends at -9 bins for a carrier at -8.21, and the error powers
+  with the centre held at -8 or at -9 stay within 30 of each other over the
+  CMA step. The design's CMA step ran 4,144 beats without its exit, so the
+  return failed on the 16QAM CMA exit at 13.71 dB, where the converged
+  error power lies close to ``CMA_THRESHOLD.error_power_16qam``, and not on
+  the centre. The timeout then starts again from centring, and the second
+  CD scan leaves too little of the 20,000 beats. This has not been run on
+  the design again at P = 128.
 * With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
   3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
   ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
