@@ -16,7 +16,7 @@ SYNTH_HIERARCHY ?= flat
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
-	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep clean
+	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep scan-sweep clean
 
 all: lint test elab
 
@@ -66,6 +66,14 @@ centre-sweep:
 	@for size in $(SWEEP_SIZES); do \
 	  (cd dv/unit/cdc_search && $(PYTHON) search_sweep.py --symbols-per-beat $$size) | grep -v "^gen:"; \
 	done
+
+# CD scan of the reference model on use case 3's cold links, with the sequencer's
+# grid and the earlier one
+SCAN_SIZE ?= 128
+SCAN_SEEDS ?= 10
+
+scan-sweep:
+	@$(PYTHON) dv/perf/scan_sweep.py --symbols-per-beat $(SCAN_SIZE) --seeds $(SCAN_SEEDS)
 
 # Deliberate test bugs, each applied to a copy of the tree
 mutants-draw:

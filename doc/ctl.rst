@@ -180,12 +180,33 @@ starts.
 
 The best point is the first one with the largest integrated metric. The scan
 has 38 points, and each costs about 156 beats at full rate (the coefficient
-run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``), so the step takes about 5,900
-beats. The nearest coarse point is at most 100 ps/nm from the dispersion, and
-the fine points reach 100 ps/nm either side of the best coarse point. On use
-case 3's channel at P = 128 the reference model's metric falls by 12 to 19 %
-of its height over the noise floor at 135 to 165 ps/nm from the dispersion,
-against a spread of about 3 % between points.
+run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``). The nearest coarse point is at
+most 100 ps/nm from the dispersion, and the fine points reach 100 ps/nm
+either side of the best coarse point. ``make scan-sweep`` runs the reference
+model's scan on the cold links of use case 3 (seeds 31 to 40) at P = 128,
+with this grid and with the earlier one of 62 points (steps of 100, fine
+points 80 either side), each with the centre on the carrier's nearest bin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grid
+     - Scans
+     - Largest error
+     - Beats at full rate
+   * - 200 ps/nm, fine points 100 either side
+     - 10
+     - 54 ps/nm
+     - 5,890
+   * - 100 ps/nm, fine points 80 either side
+     - 10
+     - 52 ps/nm
+     - 9,610
+
+The design's step took 9,796 beats with the earlier grid in use case 3 at
+P = 128 (``make perf``), about 190 more than the model, which leaves out the
+status register stages. The design has not been run with the new grid at
+P = 128.
 
 The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
 Otherwise, and after centring, it is the CD scan, or the clock step while

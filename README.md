@@ -84,6 +84,7 @@ make lint elab test
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
+| `make scan-sweep` | The reference model's CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
 
 CI (`.ci/run`) runs `make test` with `make lint` and `make elab` beside it,
 then `make mutants-ci` and `make formal`, and prints the time of each. The
@@ -111,7 +112,7 @@ Simulation figures are at P = 16 unless stated.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
-| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`) | all pass | `make test` |
+| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`), before `cdc_search_return_p32` and `top_los_wide` were added, which pass | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.1×10⁻⁴ (96 errors, 113 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 1.9×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -142,16 +143,17 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock. Its CMA step never exits, and the reference model on that channel needs 3,271 of the 4,096 beats of `TIMEOUT_CMA` to bring the 16QAM error power under its threshold, so the cause lies with the 16QAM CMA exit, not with the centre. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
-| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
+| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The CD scan now steps 200 ps/nm and refines 100 ps/nm either side, 38 points instead of 62, which takes 5,890 beats at full rate in the reference model instead of 9,610 (`make scan-sweep`). The design has not been run with the new grid at P = 128, and the use cases have not been rerun. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 113 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.65 million cells. It missed by 69 ps before the per-output error power was added. A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice estimate, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB and the unit tests ran two to three times slower, so it was not kept. These were the two attempts at this clock |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been tried in layout. chd_fe went through the whole flow with the cell limit raised (about 24 minutes of flow on 4 threads, up to 9.7 GB, `syn/README.rst`), which shows the flow can take a unit of 700,000 cells whole, but its equivalence proof and reset check were not finished. Hold repair may now insert up to half as many buffers as there are instances (`syn/hold_repair.tcl`), because chd_fsync missed hold at BC by 3.35 ps at the default limit; about a third of chd_fsync's routed cells are hold buffers. chd_tr was laid out before that setting. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
 | Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
 | Synthesis of this release's changes | The netlists and layouts above come from the RTL at the start of this release. The settling walk of the centre search (chd_cdc), the pair-peak marginal flag stage (chd_cpr_unwrap) and the 16QAM CMA shift (chd_mimo) have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
-| Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain |
+| Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain. On use case 3's return channel of seed 31 at P = 128 (16QAM at 13.71 dB, 1.5 dB PDL, 50 ps DGD) the reference model's search ended 0.79 bins from the carrier, a run by hand, where the equalizer's error power did not differ from that at the nearer bin |
+| Clock tone at P = 16 and 32 | With 16QAM at use case 3's 13.71 dB the clock tone in the 6 or 12 band-edge bins is too weak. At P = 32 the CD scan chose -760 ps/nm for 1,435 on seed 31's return, and with the dispersion fixed the rate preload was -0.0079 sample per beat and the loop slipped. Use case 3 can therefore be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` at P = 128. In runs by hand of the reference model at P = 16 its scan ended 130 to 2,010 ps/nm from the dispersion in all six scans of three DP-QPSK links at 12 and 20 dB, with either grid |
 | Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
