@@ -143,7 +143,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock. Its CMA step never exits, and the reference model on that channel needs 3,271 of the 4,096 beats of `TIMEOUT_CMA` to bring the 16QAM error power under its threshold, so the cause lies with the 16QAM CMA exit, not with the centre. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock. Its CMA step never exits. In a run by hand the reference model on that channel needed 3,271 of the 4,096 beats of `TIMEOUT_CMA` to bring the 16QAM error power under its threshold, with the same error power at either of the two bins nearest the carrier, so the cause lies with the 16QAM CMA exit and not with the centre. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
