@@ -554,7 +554,7 @@ step and stop against the rule, ``K`` or ``K_s`` blocks per decision as the rule
 gives, and the final
 centre within half a bin of the carrier.
 
-``cdc_centre`` (``P = 16`` and 32) runs the handover with the NCO frequency
+``cdc_centre`` (``P = 16``, 32 and 128) runs the handover with the NCO frequency
 at 0 and ±2.5 GHz, either side of both move limits, beyond the
 range in both directions, changing with every beat, held with
 ``centre_track`` low, and across a soft reset. It compares the centre in

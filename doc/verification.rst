@@ -522,8 +522,8 @@ passed.
        also with ``_p32`` and ``_p128``
      - 16, 32, 128
    * - Handover to chd_foe's frequency, against the cycle model
-     - ``cdc_centre``, ``cdc_centre_p32``
-     - 16, 32
+     - ``cdc_centre``, ``cdc_centre_p32``, ``cdc_centre_p128``
+     - 16, 32, 128
    * - Handover in the chain, the centre within three quarters of a bin of
        the carrier at each lock
      - ``top_los_flip``, ``top_los_wide``
@@ -537,9 +537,10 @@ passed.
      - ``tr_chain_cd``, ``tr_chain_cd_centre_late``
      - 16
 
-The return does not run at P = 128. What depends on the size is the jump of
-the centre back to zero at the restart, which is more than one bin from
-P = 32 on, so ``cdc_search_return_p32`` covers it.
+The handover runs at P = 128 as well, because its rounding and limits shift
+with ``L``. The return does not run at P = 128. What depends on the size
+there is the jump of the centre back to zero at the restart, which is more
+than one bin from P = 32 on, so ``cdc_search_return_p32`` covers it.
 
 A path lists the centre after each decision, so a bin repeats where the
 settling walk starts in place.
