@@ -440,15 +440,15 @@ decision for the power pipeline.
      - Searches more than half a bin off
      - Valid beats, mean
      - Valid beats, most
-     - Most at 87 % duty
+     - Cycles at 87 % duty, most
    * - 16
      - 0 of 120
-     - 684
+     - 692
      - 968
      - 1,113
    * - 32
      - 0 of 120
-     - 723
+     - 725
      - 1,012
      - 1,163
    * - 128
@@ -457,9 +457,9 @@ decision for the power pipeline.
      - 2,656
      - 3,053
 
-At ``P = 128`` the centring step therefore takes up to about 3,100 of the
+At ``P = 128`` the centring step therefore takes up to about 2,700 of the
 20,000 beats of the acquisition bound, and with about 6,000 beats of CD scan
-(Control unit, section Acquisition sequencer) about 10,900 remain for the
+(Control unit, section Acquisition sequencer) about 11,300 remain for the
 steps after it. The centring timeout (``TIMEOUT_CENTRE``) resets to 4,096
 beats, above the longest search of the sweep.
 
