@@ -143,8 +143,7 @@ module chd_cdc_search_chk
     end
   end
 
-  // A search moves the centre by one bin at a time. The jump back to bin zero in the cycle
-  // after a restart may be of any size and is checked below.
+  // One bin per step, apart from the restart's jump to bin zero, which is checked below
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       search && search_q && !restarted_q && centre_enable
       |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
