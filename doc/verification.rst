@@ -1448,7 +1448,10 @@ The present ``.ci/run``, with lint and elab beside the tests, took
 1,151 s on a clean clone with an empty HOME on eight idle cores: 560 s for
 ``make test`` (175 tests, 3,886 s of processor time), 766 s for ``make lint``
 and 48 s for ``make elab`` beside it, 84 s for ``make mutants-ci`` and 253 s
-for ``make formal``.
+for ``make formal``. Three tests were added after that run
+(``cdc_search_return_p32``, ``cdc_centre_p128`` and ``top_los_wide``), which
+took 27, 39 and 103 s each on the shared machine. CI has not been timed with
+them.
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 (340 s on one core), which is as long as all the tests together on eight
