@@ -554,12 +554,11 @@ step and stop against the rule, ``K`` or ``K_s`` blocks per decision as the rule
 gives, and the final
 centre within half a bin of the carrier.
 
-``cdc_centre`` (``P = 16``, 32 and 128) runs the handover with the NCO frequency
-at 0 and ±2.5 GHz, either side of both move limits, beyond the
-range in both directions, changing with every beat, held with
-``centre_track`` low, and across a soft reset. It compares the centre in
-every cycle with the cycle model, and every output sample and band-edge bin
-with the NumPy model.
+``cdc_centre`` (``P = 16``, 32 and 128) runs the handover with the NCO
+frequency at 0 and ±2.5 GHz, either side of both move limits, beyond the range
+in both directions, changing with every beat, held with ``centre_track`` low,
+and across a soft reset. It compares the centre in every cycle with the cycle
+model, and every output sample and band-edge bin with the NumPy model.
 
 The chain tests ``tr_chain_cd`` and ``tr_chain_cd_centre_late`` run the
 ``tr_chain_cd`` link (10 dB, 200 ps/nm, -2.5 GHz, ``P = 16``) with a search

@@ -208,13 +208,13 @@ P = 128 (``make perf``), about 190 more than the model, which leaves out the
 status register stages. The design has not been run with the new grid at
 P = 128.
 
-The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
-Otherwise, and after centring, it is the CD scan, or the clock step while
-``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set, ``CD_FIXED`` is
-sent to chd_cdc in every step. The centring step has code 7, so the codes of
-the other steps are those of a sequencer without it. From the frame step on,
-``cdc.centre_track`` hands the centre to chd_foe's frequency (Dispersion
-compensation, section Band centring).
+The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the
+frozen set. Otherwise, and after centring, it is the CD scan, or the clock
+step while ``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set,
+``CD_FIXED`` is sent to chd_cdc in every step. The centring step has code 7,
+so the codes of the other steps are those of a sequencer without it. From the
+frame step on, ``cdc.centre_track`` hands the centre to chd_foe's frequency
+(Dispersion compensation, section Band centring).
 
 The clock hold fills chd_tr's rotation average before the rate preload,
 which needs the loop held for at least 1,024 band edges (Timing recovery,
