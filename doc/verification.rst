@@ -1239,7 +1239,7 @@ The cases below were found by the runs above. The design was not changed.
   clock tone of 16QAM in 12 band-edge bins is too weak, so the CD scan chose
   -760 ps/nm for 1,435, and with the dispersion fixed at 1,435 the rate
   preload was -0.0079 sample per beat and the loop slipped 16 times in its
-  first 1,000 beats. The reference model's CD scan metric on that sample
+  first 2,000 beats. The reference model's CD scan metric on that sample
   file is flat within its noise at P = 32, while on the P = 128 file it
   peaks about 3.5 (log2 units) over the floor at the dispersion. Use case 3
   therefore cannot be judged at P = 16 or 32. These model figures and those
