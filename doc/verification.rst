@@ -534,8 +534,8 @@ passed.
        zero)
      - 16, 32
    * - Timing lock after a search, with no offset given
-     - ``tr_chain_cd``, ``tr_chain_cd_centre_late``
-     - 16
+     - ``tr_chain_cd``, ``tr_chain_cd_centre_late``, ``tr_chain_cd_p32``
+     - 16, 32
 
 The handover runs at P = 128 as well, because its rounding and limits shift
 with ``L``. The return does not run at P = 128. What depends on the size
