@@ -67,8 +67,8 @@ centre-sweep:
 	  (cd dv/unit/cdc_search && $(PYTHON) search_sweep.py --symbols-per-beat $$size) | grep -v "^gen:"; \
 	done
 
-# CD scan of the reference model on use case 3's cold links, with the sequencer's
-# grid and the earlier one
+# Centre search and CD scan of the reference model on use case 3's cold links, with
+# the sequencer's grid and the earlier one
 SCAN_SIZE ?= 128
 SCAN_SEEDS ?= 10
 

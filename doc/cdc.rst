@@ -457,6 +457,10 @@ decision for the power pipeline.
      - 2,656
      - 3,053
 
+On the cold links of use case 3 at ``P = 128`` (DP-16QAM at 13.71 dB), the
+model's search ended at most 0.67 bins from the carrier after at most 2,044
+beats over seeds 31 to 40 (``make scan-sweep``).
+
 At ``P = 128`` the centring step therefore takes up to about 2,700 of the
 20,000 beats of the acquisition bound, and with about 6,000 beats of CD scan
 (Control unit, section Acquisition sequencer) about 11,300 remain for the

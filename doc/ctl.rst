@@ -183,9 +183,10 @@ has 38 points, and each costs about 156 beats at full rate (the coefficient
 run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``). The nearest coarse point is at
 most 100 ps/nm from the dispersion, and the fine points reach 100 ps/nm
 either side of the best coarse point. ``make scan-sweep`` runs the reference
-model's scan on the cold links of use case 3 (seeds 31 to 40) at P = 128,
-with this grid and with the earlier one of 62 points (steps of 100, fine
-points 80 either side), each with the centre on the carrier's nearest bin.
+model's centre search and then its scan on the cold links of use case 3
+(seeds 31 to 40) at P = 128, with this grid and with the earlier one of 62
+points (steps of 100, fine points 80 either side), both from where the search
+stopped.
 
 .. list-table::
    :header-rows: 1
@@ -196,11 +197,11 @@ points 80 either side), each with the centre on the carrier's nearest bin.
      - Beats at full rate
    * - 200 ps/nm, fine points 100 either side
      - 10
-     - 54 ps/nm
+     - 81 ps/nm
      - 5,890
    * - 100 ps/nm, fine points 80 either side
      - 10
-     - 52 ps/nm
+     - 68 ps/nm
      - 9,610
 
 The design's step took 9,796 beats with the earlier grid in use case 3 at

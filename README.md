@@ -84,7 +84,7 @@ make lint elab test
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
-| `make scan-sweep` | The reference model's CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
+| `make scan-sweep` | The reference model's centre search and CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
 
 CI (`.ci/run`) runs `make test` with `make lint` and `make elab` beside it,
 then `make mutants-ci` and `make formal`, and prints the time of each. The
