@@ -206,8 +206,8 @@ stopped.
 
 The design's step took 9,796 beats with the earlier grid in use case 3 at
 P = 128 (``make perf``), about 190 more than the model, which leaves out the
-status register stages. The design has not been run with the new grid at
-P = 128.
+status register stages. With the new grid it took 6,004 beats on both links
+of seed 31 in a run by hand (*Verification*, Findings).
 
 The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the
 frozen set. Otherwise, and after centring, it is the CD scan, or the clock

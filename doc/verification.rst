@@ -1250,12 +1250,51 @@ The cases below were found by the runs above. The design was not changed.
   both error powers are below 5,200, against a ``TIMEOUT_CMA`` of 4,096. Its
   centre search ends at -9 bins for a carrier at -8.21, and the error powers
   with the centre held at -8 or at -9 stay within 30 of each other over the
-  CMA step. The design's CMA step ran 4,144 beats without its exit, so the
-  return failed on the 16QAM CMA exit at 13.71 dB, where the converged
-  error power lies close to ``CMA_THRESHOLD.error_power_16qam``, and not on
-  the centre. The timeout then starts again from centring, and the second
-  CD scan leaves too little of the 20,000 beats. This has not been run on
-  the design again at P = 128.
+  CMA step. The earlier design's CMA step ran 4,144 beats without its exit,
+  so the return failed on the 16QAM CMA exit at 13.71 dB, where the
+  converged error power lies close to ``CMA_THRESHOLD.error_power_16qam``,
+  and not on the centre. The timeout then started again from centring, and
+  the second CD scan left too little of the 20,000 beats.
+* Seed 31 (cold and return) was run again at P = 128 on the RTL with the CD
+  scan of 38 points, by hand, with a copy of ``top_perf`` that also reads
+  ``SEQ_CD``, ``CDC_CENTRE`` and the error powers, on the sample files of
+  ``--generate-only``, and checked with ``PERF_OPTIONS="--shards seed_31
+  --check-only"``. No assertion fired. The cold case locks after 10,307
+  beats (scan -640 ps/nm for -655) and the return after 11,930 (scan 1,420
+  for 1,435), with the steps below. Both fail on the BER after lock,
+  2.3×10\ :sup:`-2` and 4.8×10\ :sup:`-2`. The return's CMA step left at
+  error powers of 5,117 and 5,162, close to the threshold of 5,200.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - Centring
+       - CD scan
+       - Clock
+       - CMA
+       - FOE
+       - Frame
+       - ``ACQ_BEATS``
+     * - ``seed_31_cold``
+       - about 1,450
+       - 6,004
+       - 1,314
+       - 921
+       - 358
+       - 113
+       - 10,179
+     * - ``seed_31_return``
+       - about 1,490
+       - 6,004
+       - 1,261
+       - 2,693
+       - 358
+       - 110
+       - 11,938
+
+  The centring beats come from ``STATUS`` polled every 64 cycles, the
+  others from ``STEP_BEATS_*``.
 * With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
   3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
   ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without

@@ -143,11 +143,11 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock. Its CMA step never exits. In a run by hand the reference model on that channel needed 3,271 of the 4,096 beats of `TIMEOUT_CMA` to bring the 16QAM error power under its threshold, with the same error power at either of the two bins nearest the carrier, so the cause lies with the 16QAM CMA exit and not with the centre. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
-| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 2,700 beats (3,100 cycles at 87 % duty), which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The CD scan now steps 200 ps/nm and refines 100 ps/nm either side, 38 points instead of 62, which takes 5,890 beats at full rate in the reference model instead of 9,610 (`make scan-sweep`). The design has not been run with the new grid at P = 128, and the use cases have not been rerun. The carrier recovery flag stage added for the marginal flags has not been synthesized |
+| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 2,700 beats (3,100 cycles at 87 % duty), which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The CD scan now steps 200 ps/nm and refines 100 ps/nm either side, 38 points instead of 62, which takes 5,890 beats at full rate in the reference model instead of 9,610 (`make scan-sweep`). In a run by hand of use case 3's seed 31 at P = 128 the design's scan took 6,004 beats on both links. The use cases have not been rerun with `make perf`. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 113 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.65 million cells. It missed by 69 ps before the per-output error power was added. A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice estimate, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB and the unit tests ran two to three times slower, so it was not kept. These were the two attempts at this clock |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been tried in layout. chd_fe went through the whole flow with the cell limit raised (about 24 minutes of flow on 4 threads, up to 9.7 GB, `syn/README.rst`), which shows the flow can take a unit of 700,000 cells whole, but its equivalence proof and reset check were not finished. Hold repair may now insert up to half as many buffers as there are instances (`syn/hold_repair.tcl`), because chd_fsync missed hold at BC by 3.35 ps at the default limit; about a third of chd_fsync's routed cells are hold buffers. chd_tr was laid out before that setting. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
 | Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
