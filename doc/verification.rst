@@ -1180,7 +1180,9 @@ every figure above with the RTL and tree commit of each simulated part.
 Findings
 ^^^^^^^^
 
-The cases below were found by the runs above. The design was not changed.
+The cases below were found by the runs above, for which the design was not
+changed. The last four items come from later runs by hand that looked into
+seed 31's return, the last of them on this release's RTL.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
