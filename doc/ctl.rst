@@ -148,8 +148,8 @@ starts.
      - For each point: settle (``SETTLE_BEATS`` beats counted only while
        ``coef_busy`` is low), integrate bits 23:8 of ``metric`` over
        ``INTEGRATE_BEATS`` cycles with ``metric_valid``, compare. Coarse points
-       run from -2,600 to +2,600 ps/nm in steps of 100, then fine points in
-       steps of 20 from 80 below to 80 above the best coarse point, clipped
+       run from -2,600 to +2,600 ps/nm in steps of 200, then fine points in
+       steps of 20 from 100 below to 100 above the best coarse point, clipped
        to the range.
      - Last fine point done, the setting stays at the best fine point
      - Clock
@@ -178,14 +178,44 @@ starts.
      - None
      - Stays
 
-The best point is the first one with the largest integrated metric. The first
-step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
-Otherwise, and after centring, it is the CD scan, or the clock step while
-``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set, ``CD_FIXED`` is
-sent to chd_cdc in every step. The centring step has code 7, so the codes of
-the other steps are those of a sequencer without it. From the frame step on,
-``cdc.centre_track`` hands the centre to chd_foe's frequency (Dispersion
-compensation, section Band centring).
+The best point is the first one with the largest integrated metric. The scan
+has 38 points, and each costs about 156 beats at full rate (the coefficient
+run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``). The nearest coarse point is at
+most 100 ps/nm from the dispersion, and the fine points reach 100 ps/nm
+either side of the best coarse point. ``make scan-sweep`` runs the reference
+model's centre search and then its scan on the cold links of use case 3
+(seeds 31 to 40) at P = 128, with this grid and with the earlier one of 62
+points (steps of 100, fine points 80 either side), both from where the search
+stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grid
+     - Scans
+     - Largest error
+     - Beats at full rate
+   * - 200 ps/nm, fine points 100 either side
+     - 10
+     - 81 ps/nm
+     - 5,890
+   * - 100 ps/nm, fine points 80 either side
+     - 10
+     - 68 ps/nm
+     - 9,610
+
+The design's step took 9,796 beats with the earlier grid in use case 3 at
+P = 128 (``make perf``), about 190 more than the model, which leaves out the
+status register stages. With the new grid it took 6,004 beats on both links
+of seed 31 in a run by hand (*Verification*, Findings).
+
+The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the
+frozen set. Otherwise, and after centring, it is the CD scan, or the clock
+step while ``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set,
+``CD_FIXED`` is sent to chd_cdc in every step. The centring step has code 7,
+so the codes of the other steps are those of a sequencer without it. From the
+frame step on, ``cdc.centre_track`` hands the centre to chd_foe's frequency
+(Dispersion compensation, section Band centring).
 
 The clock hold fills chd_tr's rotation average before the rate preload,
 which needs the loop held for at least 1,024 band edges (Timing recovery,

@@ -139,7 +139,10 @@ Reference model
 ``dv/model/reference.py`` is a floating-point model of each unit with one class
 per unit, a beat in and a beat out, and ``Chain`` composes them with the
 sequencer steps of the control unit page from the clock step on (the
-dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
+dispersion is fixed, so the CD scan is skipped). ``CdScan`` models the CD
+scan on its own, with the points, the coefficient wait, the settling and the
+metric integration of the control unit page, and gives the scanned
+dispersion and the step's beats at full rate. Each step holds its loop for
 ``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
 tests follow that page. It keeps the structure and the loop gains of the unit
 pages and leaves out their rounding and saturation. It takes the reset values of the
@@ -207,9 +210,9 @@ model's rate preload averages the normalized determinant over windows of
      - Superframe-exact timing of the noise estimate
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests
-     - CD scan, timeouts, re-entry, loss of signal and lock, the register file
-       and shadow commits
+       and exit tests, and the CD scan apart from ``Chain``
+     - Timeouts, re-entry, loss of signal and lock, the register file and
+       shadow commits
    * - chd_mon
      - Not modelled
      -
@@ -413,6 +416,13 @@ Tests
        after it. The same checks, the sequencer back in its centring step
        after the return, and ``CDC_CENTRE`` within three quarters of a bin of
        the carrier at each lock
+   * - ``top_los_wide``
+     - ``top_los_flip`` with the carrier at +3.5 GHz and -3.5 GHz (1.75 bins),
+       beyond the requirements' offset but inside the centre range, so that
+       the centre before the cut is two bins from zero. The same checks, and
+       the centre at least two bins from zero before the cut, so that the
+       restart of the search jumps by more than one bin under the bound
+       checker
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols. Each
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
@@ -507,10 +517,99 @@ centring on come from earlier runs and have not been rerun since.
      - 3,746 beats, and 3,425 after the return
      - centre at bin 1 before the cut and -1 after it, the centring step
        taking 617 beats after the return, no bit error
+   * - ``top_los_wide``
+     - 3,746 beats, and 3,419 after the return
+     - centre at bin 2 before the cut and -2 after it, no bit error. With the
+       checker's earlier one-bin rule the run stopped on its assertion at the
+       restart
    * - ``top_adc_saturation``
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+
+Band centring
+~~~~~~~~~~~~~
+
+The centring cases of the test plan and the tests that cover them are listed
+below. Each of these tests ran in ``make test`` on this release's RTL and
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tests
+     - Sizes
+   * - Search at -2.5, 0 and +2.5 GHz on DP-QPSK at 6.3 dB Es/N0 (the QPSK
+       threshold) with 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL and a random SOP,
+       the centre's path and window sums logged and checked against the
+       model
+     - ``cdc_search_minus``, ``cdc_search_zero``, ``cdc_search_plus``, each
+       also with ``_p32`` and ``_p128``
+     - 16, 32, 128
+   * - Handover to chd_foe's frequency, against the cycle model
+     - ``cdc_centre``, ``cdc_centre_p32``, ``cdc_centre_p128``
+     - 16, 32, 128
+   * - Handover in the chain, the centre within three quarters of a bin of
+       the carrier at each lock
+     - ``top_los_flip``, ``top_los_wide``
+     - 16
+   * - Loss of signal and return with the offset's sign flipped
+     - ``cdc_search_return``, ``cdc_search_return_p32``, ``top_los_flip``
+       (±2.5 GHz), ``top_los_wide`` (±3.5 GHz, a restart two bins from
+       zero)
+     - 16, 32
+   * - Timing lock after a search, with no offset given
+     - ``tr_chain_cd``, ``tr_chain_cd_centre_late``, ``tr_chain_cd_p32``
+     - 16, 32
+
+The handover runs at P = 128 as well, because its rounding and limits shift
+with ``L``. The return does not run at P = 128. What depends on the size
+there is the jump of the centre back to zero at the restart, which is more
+than one bin from P = 32 on, so ``cdc_search_return_p32`` covers it.
+
+A path lists the centre after each decision, so a bin repeats where the
+settling walk starts in place.
+
+.. list-table:: Centre paths of the search tests
+   :header-rows: 1
+
+   * - Test
+     - Carrier (bins)
+     - Centre path
+   * - ``cdc_search_minus``
+     - -1.25
+     - 0, -1, -2, -2, -1, -1
+   * - ``cdc_search_zero``
+     - 0
+     - 0, 1, 1, 0, -1, 0
+   * - ``cdc_search_plus``
+     - +1.25
+     - 0, 1, 2, 2, 1, 1
+   * - ``cdc_search_return``
+     - +1.25, then -1.25
+     - 0, 1, 2, 2, 1, 1, then 0, -1, -1, -2, -1
+   * - ``cdc_search_minus_p32``
+     - -2.5
+     - 0, -1, -2, -3, -3, -2, -3
+   * - ``cdc_search_zero_p32``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p32``
+     - +2.5
+     - 0, 1, 2, 3, 3, 2, 2
+   * - ``cdc_search_return_p32``
+     - +2.5, then -2.5
+     - 0, 1, 2, 3, 3, 2, 2, then 0, -1, -2, -2, -3, -2
+   * - ``cdc_search_minus_p128``
+     - -10
+     - 0, -1 ... -11 in steps of one, -11, -10, -10
+   * - ``cdc_search_zero_p128``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p128``
+     - +10
+     - 0, 1 ... 10 in steps of one, 10, 11, 10
 
 Corner cases at P = 128
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1109,7 +1208,9 @@ every figure above with the RTL and tree commit of each simulated part.
 Findings
 ^^^^^^^^
 
-The cases below were found by the runs above. The design was not changed.
+The cases below were found by the runs above, for which the design was not
+changed. The last four items come from later runs by hand that looked into
+seed 31's return, the last of them on this release's RTL.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -1156,6 +1257,74 @@ The cases below were found by the runs above. The design was not changed.
   28,543 and 59,825), the first while the signal is lost and the second in
   the centring step entered again. The case ends without lock at 20,096
   beats.
+* Seed 31's return was run again at P = 32 with the same channel
+  (``make perf RUNS=uc3 PERF_OPTIONS="--symbols-per-beat 32 --shards
+  seed_31"``). Both assertion errors fell in the cycle after a rising edge
+  of ``centre_search``, when the search restarts from bin 0 as specified
+  (*Dispersion compensation*, Centre search). The checker's one-bin rule
+  did not allow for that jump. It now does, and the restart itself is
+  checked by the checker's rule for a new search. ``cdc_search_return_p32``
+  and ``top_los_wide`` stopped on the old rule.
+* At P = 32 that return fails for a reason of its own. At 13.71 dB the
+  clock tone of 16QAM in 12 band-edge bins is too weak, so the CD scan chose
+  -760 ps/nm for 1,435, and with the dispersion fixed at 1,435 the rate
+  preload was -0.0079 sample per beat and the loop slipped 16 times in its
+  first 2,000 beats. The reference model's CD scan metric on that sample
+  file is flat within its noise at P = 32, while on the P = 128 file it
+  peaks about 3.5 (log2 units) over the floor at the dispersion. Use case 3
+  therefore cannot be judged at P = 16 or 32. These model figures and those
+  of the next item come from runs by hand of ``CdScan`` and ``Chain`` on the
+  sample files that ``make perf`` writes with ``--generate-only``.
+* At P = 128 the reference model on the return's sample file, with the
+  dispersion fixed at 1,400 ps/nm, needs 3,271 beats in the CMA step before
+  both error powers are below 5,200, against a ``TIMEOUT_CMA`` of 4,096. Its
+  centre search ends at -9 bins for a carrier at -8.21, and the error powers
+  with the centre held at -8 or at -9 stay within 30 of each other over the
+  CMA step. The earlier design's CMA step ran 4,144 beats without its exit,
+  so the return failed on the 16QAM CMA exit at 13.71 dB, where the
+  converged error power lies close to ``CMA_THRESHOLD.error_power_16qam``,
+  and not on the centre. The timeout then started again from centring, and
+  the second CD scan left too little of the 20,000 beats.
+* Seed 31 (cold and return) was run again at P = 128 on the RTL with the CD
+  scan of 38 points, by hand, with a copy of ``top_perf`` that also reads
+  ``SEQ_CD``, ``CDC_CENTRE`` and the error powers, on the sample files of
+  ``--generate-only``, and checked with ``PERF_OPTIONS="--shards seed_31
+  --check-only"``. No assertion fired. The cold case locks after 10,307
+  beats (scan -640 ps/nm for -655) and the return after 11,930 (scan 1,420
+  for 1,435), with the steps below. Both fail on the BER after lock,
+  2.3×10\ :sup:`-2` and 4.8×10\ :sup:`-2`. The return's CMA step left at
+  error powers of 5,117 and 5,162, close to the threshold of 5,200.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - Centring
+       - CD scan
+       - Clock
+       - CMA
+       - FOE
+       - Frame
+       - ``ACQ_BEATS``
+     * - ``seed_31_cold``
+       - about 1,450
+       - 6,004
+       - 1,314
+       - 921
+       - 358
+       - 113
+       - 10,179
+     * - ``seed_31_return``
+       - about 1,490
+       - 6,004
+       - 1,261
+       - 2,693
+       - 358
+       - 110
+       - 11,938
+
+  The centring beats come from ``STATUS`` polled every 64 cycles, the
+  others from ``STEP_BEATS_*``.
 * With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
   3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
   ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
@@ -1348,7 +1517,10 @@ The present ``.ci/run``, with lint and elab beside the tests, took
 1,151 s on a clean clone with an empty HOME on eight idle cores: 560 s for
 ``make test`` (175 tests, 3,886 s of processor time), 766 s for ``make lint``
 and 48 s for ``make elab`` beside it, 84 s for ``make mutants-ci`` and 253 s
-for ``make formal``.
+for ``make formal``. Three tests were added after that run
+(``cdc_search_return_p32``, ``cdc_centre_p128`` and ``top_los_wide``), which
+took 27, 39 and 103 s each on the shared machine. CI has not been timed with
+them.
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 (340 s on one core), which is as long as all the tests together on eight
