@@ -1464,6 +1464,13 @@ Monitor and capture (chd_mon), 0x0900
      - RO
      - 0
      - Pilot symbols received in error, the same count as ``FSYNC_PILOT_ERROR_COUNT``
+   * - 0x091C
+     - MON_INPUT_SNR
+     - 15:0
+     - snr_db_q8
+     - RO
+     - 0
+     - Es/N0 at the ADC from the noise outside the signal band, dB with 8 fraction bits
 
 The chd_mon registers are live because capture and histograms only read the
 datapath. A capture takes the capture registers when it starts, so a write

@@ -4,7 +4,7 @@
 package chd_ctl_reg_pkg;
 
   localparam int RegAddressWidth = 16;
-  localparam int RegCount = 82;
+  localparam int RegCount = 83;
 
   localparam logic [RegAddressWidth-1:0] AddrId = 16'h0000;
   localparam logic [RegAddressWidth-1:0] AddrVersion = 16'h0004;
@@ -88,6 +88,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrMonStatus = 16'h0910;
   localparam logic [RegAddressWidth-1:0] AddrMonSnr = 16'h0914;
   localparam logic [RegAddressWidth-1:0] AddrMonPilotBitErrors = 16'h0918;
+  localparam logic [RegAddressWidth-1:0] AddrMonInputSnr = 16'h091C;
 
   // Select bit of each register
   localparam int SelId = 0;
@@ -172,9 +173,11 @@ package chd_ctl_reg_pkg;
   localparam int SelMonStatus = 79;
   localparam int SelMonSnr = 80;
   localparam int SelMonPilotBitErrors = 81;
+  localparam int SelMonInputSnr = 82;
 
   // Address and write access by select bit
   localparam logic [RegCount-1:0][RegAddressWidth-1:0] RegAddresses = {
+    AddrMonInputSnr,
     AddrMonPilotBitErrors,
     AddrMonSnr,
     AddrMonStatus,
@@ -259,6 +262,7 @@ package chd_ctl_reg_pkg;
     AddrId
   };
   localparam logic [RegCount-1:0] RegWritable = {
+    1'b0,  // MON_INPUT_SNR
     1'b0,  // MON_PILOT_BIT_ERRORS
     1'b0,  // MON_SNR
     1'b0,  // MON_STATUS

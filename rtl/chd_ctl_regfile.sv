@@ -249,6 +249,7 @@ module chd_ctl_regfile
       29'd0, mon_ctl_status.capture_error, mon_ctl_status.capture_done, mon_ctl_status.capture_busy
     };
     reg_word[SelMonSnr] = {16'd0, mon_ctl_status.snr_db_q8};
+    reg_word[SelMonInputSnr] = {16'd0, mon_ctl_status.input_snr_db_q8};
     reg_word[SelMonPilotBitErrors] = {16'd0, mon_ctl_status.pilot_bit_errors};
   end
 

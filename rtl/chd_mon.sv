@@ -154,6 +154,34 @@ module chd_mon
       .snr_db_q8     (mon_ctl_status.snr_db_q8)
   );
 
+  // Compare the input power with the noise outside the signal band
+  logic band_total_valid;
+  logic [31:0] band_power_total;
+  logic [31:0] band_noise_total;
+
+  chd_mon_band #(
+      .SymbolsPerBeat(SymbolsPerBeat)
+  ) u_band (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_dp_reset  (ctl_dp_reset),
+      .adc_mon_valid (adc_mon_valid),
+      .adc_mon_sample(adc_mon_sample),
+      .total_valid   (band_total_valid),
+      .power_total   (band_power_total),
+      .noise_total   (band_noise_total)
+  );
+
+  chd_mon_ratio_db u_ratio_db (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl_dp_reset(ctl_dp_reset),
+      .total_valid (band_total_valid),
+      .power_total (band_power_total),
+      .noise_total (band_noise_total),
+      .snr_db_q8   (mon_ctl_status.input_snr_db_q8)
+  );
+
   assign mon_ctl_status.pilot_bit_errors = fsync_mon_status.pilot_error_count;
 
   // Sink unused inputs

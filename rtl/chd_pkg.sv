@@ -310,6 +310,7 @@ package chd_pkg;
 
   typedef struct packed {
     logic [15:0] snr_db_q8;
+    logic [15:0] input_snr_db_q8;
     counter_t pilot_bit_errors;
     logic capture_busy;
     logic capture_done;

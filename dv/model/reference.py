@@ -1,12 +1,17 @@
 # Floating-point reference model of the receiver chain
 
 import math
+import pathlib
+import sys
 
 import numpy as np
 
 import channel
 import framing
 import vectors
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "rtl" / "gen"))
+import gen_mon_band_pkg  # noqa: E402
 
 SPEED_OF_LIGHT = 299792458.0
 
@@ -807,6 +812,75 @@ class Demapper:
             rounded[:, :, 2:] = 0
         rounded[~mask] = 0
         return rounded.astype(np.int16)
+
+
+class InputSnr:
+    """chd_mon's Es/N0 at the ADC: the power of every fourth sample against the noise that a
+    high-pass filter finds outside the signal band, over 2^14 filter outputs."""
+
+    SPACING = 16
+    POWER_SPACING = 4
+    OUTPUT_SHIFT = 6
+    OUTPUTS_LOG2 = 14
+    TOTAL_MAX = 2 ** 32 - 1
+
+    def __init__(self, samples):
+        self.samples = samples
+        self.taps = np.array(gen_mon_band_pkg.coefficients(), dtype=np.int64)
+        energy_log2 = gen_mon_band_pkg.ENERGY_LOG2
+        self.noise_shift = energy_log2 - 2 * self.OUTPUT_SHIFT \
+            - int(math.log2(self.SPACING // self.POWER_SPACING))
+        self.history = np.zeros((4, len(self.taps) - self.SPACING), dtype=np.int64)
+        self.beats = 2 ** self.OUTPUTS_LOG2 // (4 * samples // self.SPACING)
+        self.count = 0
+        self.noise = 0
+        self.power = 0
+        self.totals = []
+        self.values = []
+
+    def process(self, lanes):
+        """lanes (4, S) of ADC codes; returns the new figure in Q8.8 dB at the end of a window."""
+        codes = lanes.astype(np.int64)
+        extended = np.concatenate((self.history, codes), axis=1)
+        self.history = codes[:, codes.shape[1] - self.history.shape[1]:]
+        windows = np.stack([extended[:, self.SPACING * index:self.SPACING * index + len(self.taps)]
+                            for index in range(self.samples // self.SPACING)], axis=1)
+        filtered = (windows @ self.taps) >> self.OUTPUT_SHIFT
+        self.noise = min(self.TOTAL_MAX, self.noise + int(np.sum(filtered ** 2)))
+        self.power = min(self.TOTAL_MAX, self.power + int(np.sum(codes[:, ::self.POWER_SPACING] ** 2)))
+        self.count += 1
+        if self.count < self.beats:
+            return None
+        noise = self.noise >> self.noise_shift
+        self.totals.append((self.power, noise))
+        self.values.append(self.ratio_db(self.power, noise))
+        self.count = 0
+        self.noise = 0
+        self.power = 0
+        return self.values[-1]
+
+    @staticmethod
+    def log2_q10(value):
+        exponent = value.bit_length() - 1
+        mantissa = ((value << 6) >> exponent) & 63
+        return (exponent << 10) + LOG2_FRACTION[mantissa]
+
+    @classmethod
+    def ratio_db(cls, power, noise):
+        """10 log10(2 (power - noise) / noise) in Q8.8 as chd_mon_ratio_db forms it."""
+        signal = power - noise
+        if signal <= 0:
+            return 0
+        if noise == 0:
+            return 0xFFFF
+        ratio = cls.log2_q10(signal) - cls.log2_q10(noise) + 1024
+        if ratio <= 0:
+            return 0
+        return ((ratio * 3083 + 2048) >> 12) & 0xFFFF
+
+
+# Midpoints of each log2 mantissa step, as rtl/gen/gen_mon_log2_pkg.py writes them
+LOG2_FRACTION = [round(math.log2(1 + (step + 0.5) / 64) * 1024) for step in range(64)]
 
 
 def known_points(mode):

@@ -1,0 +1,249 @@
+// Out-of-band noise and input power
+
+module chd_mon_band
+  import chd_pkg::*;
+  import chd_mon_band_pkg::*;
+#(
+    parameter int SymbolsPerBeat = 128,
+    localparam int Samples = 2 * SymbolsPerBeat,
+    localparam int TotalWidth = 32
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      ctl_dp_reset,
+    input  logic                                      adc_mon_valid,
+    input  adc_sample_t [     Lanes-1:0][Samples-1:0] adc_mon_sample,
+    output logic                                      total_valid,
+    output logic        [TotalWidth-1:0]              power_total,
+    output logic        [TotalWidth-1:0]              noise_total
+);
+
+  localparam int Spacing = 16;
+  localparam int PowerSpacing = 4;
+  localparam int Outputs = Samples / Spacing;
+  localparam int PowerSamples = Samples / PowerSpacing;
+  localparam int History = BandTaps - Spacing;
+  localparam int Pairs = BandTaps / 2;
+  localparam int Products = Pairs + 1;
+  localparam int PairWidth = AdcWidth + 1;
+  localparam int ProductWidth = PairWidth + 10;
+  localparam int FilterWidth = ProductWidth + $clog2(Products);
+  localparam int OutputShift = 6;
+  localparam int MagnitudeWidth = 12;
+  localparam int NoiseSquareWidth = 2 * MagnitudeWidth;
+  localparam int NoiseTerms = Lanes * Outputs;
+  localparam int NoiseBeatWidth = NoiseSquareWidth + 1 + $clog2(NoiseTerms);
+  localparam int PowerSquareWidth = 2 * AdcWidth;
+  localparam int PowerTerms = Lanes * PowerSamples;
+  localparam int PowerBeatWidth = PowerSquareWidth + 1 + $clog2(PowerTerms);
+  localparam int OutputsLog2 = 14;
+  localparam int BeatsLog2 = OutputsLog2 - $clog2(NoiseTerms);
+  localparam int FilterDelay = 2 + $clog2(Products);
+  localparam int NoiseDelay = FilterDelay + 1 + $clog2(NoiseTerms);
+  localparam int PowerDelay = 2 + $clog2(PowerTerms);
+  localparam int AlignDelay = NoiseDelay - PowerDelay;
+
+  // Scale the noise total to one power sample. The squares of the taps sum to
+  // 2^BandEnergyLog2, and each output stands for Spacing / PowerSpacing power samples.
+  localparam int NoiseShift = BandEnergyLog2 - 2 * OutputShift - $clog2(Spacing / PowerSpacing);
+
+  typedef logic signed [ProductWidth-1:0] product_t;
+
+  // Keep the tail of the previous beat
+  adc_sample_t [Lanes-1:0][History-1:0] history_q;
+  adc_sample_t [Lanes-1:0][History+Samples-1:0] extended;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      extended[lane] = {adc_mon_sample[lane], history_q[lane]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (ctl_dp_reset) begin
+      history_q <= '0;
+    end else if (adc_mon_valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        history_q[lane] <= adc_mon_sample[lane][Samples-1-:History];
+      end
+    end
+  end
+
+  // Count beats of the integration
+  logic [BeatsLog2-1:0] beat_count_q;
+  logic last_beat;
+
+  assign last_beat = beat_count_q == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+    end else if (ctl_dp_reset) begin
+      beat_count_q <= '0;
+    end else if (adc_mon_valid) begin
+      beat_count_q <= beat_count_q + 1'b1;
+    end
+  end
+
+  // Add the sample pairs that share a tap
+  logic signed [Lanes-1:0][Outputs-1:0][Products-1:0][PairWidth-1:0] pair_q;
+  adc_sample_t [Lanes-1:0][PowerSamples-1:0] power_sample_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int output_index = 0; output_index < Outputs; output_index++) begin
+        for (int tap = 0; tap < Pairs; tap++) begin
+          pair_q[lane][output_index][tap] <=
+              PairWidth'(extended[lane][Spacing*output_index+tap])
+              + PairWidth'(extended[lane][Spacing*output_index+BandTaps-1-tap]);
+        end
+        pair_q[lane][output_index][Pairs] <= PairWidth'(extended[lane][Spacing*output_index+Pairs]);
+      end
+      for (int index = 0; index < PowerSamples; index++) begin
+        power_sample_q[lane][index] <= adc_mon_sample[lane][PowerSpacing*index];
+      end
+    end
+  end
+
+  // Scale by the taps and square the power samples
+  product_t [Lanes-1:0][Outputs-1:0][Products-1:0] product_q;
+  logic [PowerTerms-1:0][PowerSquareWidth:0] power_square_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int output_index = 0; output_index < Outputs; output_index++) begin
+        for (int tap = 0; tap < Products; tap++) begin
+          product_q[lane][output_index][tap] <=
+              ProductWidth'(signed'(pair_q[lane][output_index][tap]))
+              * ProductWidth'(BandTap[tap]);
+        end
+      end
+      for (int index = 0; index < PowerSamples; index++) begin
+        logic signed [AdcWidth:0] wide;
+        logic [PowerSquareWidth:0] magnitude;
+        wide = (AdcWidth + 1)'(power_sample_q[lane][index]);
+        magnitude = (PowerSquareWidth + 1)'(AdcWidth'(wide < 0 ? -wide : wide));
+        power_square_q[lane*PowerSamples+index] <= magnitude * magnitude;
+      end
+    end
+  end
+
+  // Sum the products of every filter output
+  logic signed [NoiseTerms-1:0][FilterWidth-1:0] filter_sum;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_output
+      chd_mon_sum_tree #(
+          .Count  (Products),
+          .InWidth(ProductWidth)
+      ) u_filter_tree (
+          .clk    (clk),
+          .operand(product_q[lane][output_index]),
+          .sum    (filter_sum[lane*Outputs+output_index])
+      );
+    end
+  end
+
+  // Drop the fraction bits and square the magnitude. A full-scale input gives at most 2,750
+  // after the shift, so 12 bits hold it.
+  logic [NoiseTerms-1:0][NoiseSquareWidth:0] noise_square_q;
+
+  always_ff @(posedge clk) begin
+    for (int term = 0; term < NoiseTerms; term++) begin
+      logic signed [FilterWidth-1:0] shifted;
+      logic [NoiseSquareWidth:0] magnitude;
+      shifted   = signed'(filter_sum[term]) >>> OutputShift;
+      magnitude = (NoiseSquareWidth + 1)'(MagnitudeWidth'(shifted < 0 ? -shifted : shifted));
+      noise_square_q[term] <= magnitude * magnitude;
+    end
+  end
+
+  // Sum both kinds of square over the beat
+  logic signed [NoiseBeatWidth-1:0] noise_beat;
+  logic signed [PowerBeatWidth-1:0] power_beat;
+  logic [PowerBeatWidth-1:0] power_beat_q[AlignDelay];
+
+  chd_mon_sum_tree #(
+      .Count  (NoiseTerms),
+      .InWidth(NoiseSquareWidth + 1)
+  ) u_noise_tree (
+      .clk    (clk),
+      .operand(noise_square_q),
+      .sum    (noise_beat)
+  );
+
+  chd_mon_sum_tree #(
+      .Count  (PowerTerms),
+      .InWidth(PowerSquareWidth + 1)
+  ) u_power_tree (
+      .clk    (clk),
+      .operand(power_square_q),
+      .sum    (power_beat)
+  );
+
+  // Align the power sum with the later noise sum
+  always_ff @(posedge clk) begin
+    power_beat_q[0] <= unsigned'(power_beat);
+    for (int stage = 1; stage < AlignDelay; stage++) begin
+      power_beat_q[stage] <= power_beat_q[stage-1];
+    end
+  end
+
+  // Delay the beat flags beside the pipeline
+  logic [NoiseDelay-1:0] valid_q;
+  logic [NoiseDelay-1:0] last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      last_q  <= '0;
+    end else if (ctl_dp_reset) begin
+      valid_q <= '0;
+      last_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[NoiseDelay-2:0], adc_mon_valid};
+      last_q  <= {last_q[NoiseDelay-2:0], adc_mon_valid && last_beat};
+    end
+  end
+
+  // Accumulate with saturation and close at the last beat
+  logic [  TotalWidth:0] noise_next;
+  logic [  TotalWidth:0] power_next;
+  logic [TotalWidth-1:0] noise_sum_q;
+  logic [TotalWidth-1:0] power_sum_q;
+
+  assign noise_next = {1'b0, noise_sum_q} + (TotalWidth + 1)'(unsigned'(noise_beat));
+  assign power_next = {1'b0, power_sum_q} + (TotalWidth + 1)'(power_beat_q[AlignDelay-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_sum_q <= '0;
+      power_sum_q <= '0;
+      total_valid <= 1'b0;
+      noise_total <= '0;
+      power_total <= '0;
+    end else if (ctl_dp_reset) begin
+      noise_sum_q <= '0;
+      power_sum_q <= '0;
+      total_valid <= 1'b0;
+      noise_total <= '0;
+      power_total <= '0;
+    end else begin
+      total_valid <= valid_q[NoiseDelay-1] && last_q[NoiseDelay-1];
+      if (valid_q[NoiseDelay-1]) begin
+        if (last_q[NoiseDelay-1]) begin
+          noise_sum_q <= '0;
+          power_sum_q <= '0;
+          noise_total <= (noise_next[TotalWidth] ? '1 : noise_next[TotalWidth-1:0]) >> NoiseShift;
+          power_total <= power_next[TotalWidth] ? '1 : power_next[TotalWidth-1:0];
+        end else begin
+          noise_sum_q <= noise_next[TotalWidth] ? '1 : noise_next[TotalWidth-1:0];
+          power_sum_q <= power_next[TotalWidth] ? '1 : power_next[TotalWidth-1:0];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+// Input SNR in decibels from the band totals
+
+module chd_mon_ratio_db
+  import chd_mon_log2_pkg::*;
+#(
+    localparam int TotalWidth = 32
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  ctl_dp_reset,
+    input  logic                  total_valid,
+    input  logic [TotalWidth-1:0] power_total,
+    input  logic [TotalWidth-1:0] noise_total,
+    output logic [          15:0] snr_db_q8
+);
+
+  localparam int ExponentWidth = $clog2(TotalWidth);
+  localparam int LogWidth = ExponentWidth + Log2FractionBits;
+  localparam int DifferenceWidth = LogWidth + 2;
+  localparam int ProductWidth = DifferenceWidth + 12;
+  localparam int OutputShift = 2 * Log2FractionBits - 8;
+
+  // Es/N0 is twice the ratio of signal power to the noise power of one lane
+  localparam logic signed [DifferenceWidth-1:0] RatioOffset = DifferenceWidth'(1 << Log2FractionBits);
+  localparam logic signed [ProductWidth-1:0] Rounding = ProductWidth'(1) << (OutputShift - 1);
+
+  // Subtract the noise from the power
+  logic valid_s1;
+  logic positive_s1;
+  logic zero_noise_s1;
+  logic [TotalWidth-1:0] signal_s1;
+  logic [TotalWidth-1:0] noise_s1;
+  logic [TotalWidth:0] difference;
+
+  assign difference = {1'b0, power_total} - {1'b0, noise_total};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= total_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (total_valid) begin
+      positive_s1 <= !difference[TotalWidth] && difference != '0;
+      zero_noise_s1 <= noise_total == '0;
+      signal_s1 <= difference[TotalWidth-1:0];
+      noise_s1 <= noise_total;
+    end
+  end
+
+  // Find the leading ones
+  logic valid_s2;
+  logic positive_s2;
+  logic zero_noise_s2;
+  logic [TotalWidth-1:0] signal_s2;
+  logic [TotalWidth-1:0] noise_s2;
+  logic [ExponentWidth-1:0] signal_exponent_s2;
+  logic [ExponentWidth-1:0] noise_exponent_s2;
+  logic [ExponentWidth-1:0] signal_exponent;
+  logic [ExponentWidth-1:0] noise_exponent;
+
+  always_comb begin
+    signal_exponent = '0;
+    noise_exponent  = '0;
+    for (int bit_index = 0; bit_index < TotalWidth; bit_index++) begin
+      if (signal_s1[bit_index]) begin
+        signal_exponent = ExponentWidth'(bit_index);
+      end
+      if (noise_s1[bit_index]) begin
+        noise_exponent = ExponentWidth'(bit_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      positive_s2 <= positive_s1;
+      zero_noise_s2 <= zero_noise_s1;
+      signal_s2 <= signal_s1;
+      noise_s2 <= noise_s1;
+      signal_exponent_s2 <= signal_exponent;
+      noise_exponent_s2 <= noise_exponent;
+    end
+  end
+
+  // Normalize and look up the fractions
+  logic valid_s3;
+  logic positive_s3;
+  logic zero_noise_s3;
+  logic [LogWidth-1:0] signal_log2_s3;
+  logic [LogWidth-1:0] noise_log2_s3;
+  logic [Log2MantissaBits-1:0] signal_mantissa;
+  logic [Log2MantissaBits-1:0] noise_mantissa;
+
+  assign signal_mantissa = Log2MantissaBits'({signal_s2, {Log2MantissaBits{1'b0}}} >> signal_exponent_s2);
+  assign noise_mantissa = Log2MantissaBits'({noise_s2, {Log2MantissaBits{1'b0}}} >> noise_exponent_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      positive_s3 <= positive_s2;
+      zero_noise_s3 <= zero_noise_s2;
+      signal_log2_s3 <= {signal_exponent_s2, Log2Fraction[signal_mantissa]};
+      noise_log2_s3 <= {noise_exponent_s2, Log2Fraction[noise_mantissa]};
+    end
+  end
+
+  // Take the ratio in log2
+  logic valid_s4;
+  logic positive_s4;
+  logic zero_noise_s4;
+  logic signed [DifferenceWidth-1:0] ratio_log2_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      positive_s4 <= positive_s3;
+      zero_noise_s4 <= zero_noise_s3;
+      ratio_log2_s4 <= DifferenceWidth'(signal_log2_s3) - DifferenceWidth'(noise_log2_s3) + RatioOffset;
+    end
+  end
+
+  // Scale by 10 log10(2), 3083 in Q10
+  logic valid_s5;
+  logic positive_s5;
+  logic zero_noise_s5;
+  logic signed [ProductWidth-1:0] high_s5;
+  logic signed [ProductWidth-1:0] low_s5;
+  logic signed [ProductWidth-1:0] ratio_wide;
+
+  assign ratio_wide = ProductWidth'(ratio_log2_s4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      positive_s5 <= positive_s4 && (zero_noise_s4 || ratio_log2_s4 > 0);
+      zero_noise_s5 <= zero_noise_s4;
+      high_s5 <= (ratio_wide <<< 11) + (ratio_wide <<< 10);
+      low_s5 <= (ratio_wide <<< 3) + (ratio_wide <<< 1) + ratio_wide;
+    end
+  end
+
+  logic valid_s6;
+  logic positive_s6;
+  logic zero_noise_s6;
+  logic signed [ProductWidth-1:0] snr_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      positive_s6 <= positive_s5;
+      zero_noise_s6 <= zero_noise_s5;
+      snr_s6 <= high_s5 + low_s5 + Rounding;
+    end
+  end
+
+  // Hold the figure until the next total
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_db_q8 <= '0;
+    end else if (ctl_dp_reset) begin
+      snr_db_q8 <= '0;
+    end else if (valid_s6) begin
+      if (!positive_s6) begin
+        snr_db_q8 <= '0;
+      end else if (zero_noise_s6) begin
+        snr_db_q8 <= '1;
+      end else begin
+        snr_db_q8 <= 16'(snr_s6 >>> OutputShift);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,40 @@
+// Pipelined signed adder tree
+
+module chd_mon_sum_tree #(
+    parameter int Count = 16,
+    parameter int InWidth = 16,
+    localparam int Levels = $clog2(Count),
+    localparam int OutWidth = InWidth + Levels
+) (
+    input  logic                                    clk,
+    input  logic signed [   Count-1:0][InWidth-1:0] operand,
+    output logic signed [OutWidth-1:0]              sum
+);
+
+  localparam int Leaves = 1 << Levels;
+
+  logic signed [Leaves-1:0][OutWidth-1:0] leaf;
+  logic signed [Levels-1:0][Leaves/2-1:0][OutWidth-1:0] node_q;
+
+  // Widen and pad the leaves
+  always_comb begin
+    for (int index = 0; index < Leaves; index++) begin
+      leaf[index] = index < Count ? OutWidth'(signed'(operand[index])) : '0;
+    end
+  end
+
+  // Add pairs per level
+  always_ff @(posedge clk) begin
+    for (int node = 0; node < Leaves / 2; node++) begin
+      node_q[0][node] <= leaf[2*node] + leaf[2*node+1];
+    end
+    for (int level = 1; level < Levels; level++) begin
+      for (int node = 0; node < (Leaves >> (level + 1)); node++) begin
+        node_q[level][node] <= node_q[level-1][2*node] + node_q[level-1][2*node+1];
+      end
+    end
+  end
+
+  assign sum = node_q[Levels-1][0];
+
+endmodule
