@@ -87,7 +87,8 @@ module chd_mon_band
     end
   end
 
-  // Add the sample pairs that share a tap
+  // Add the sample pairs that share a tap. The power samples alternate between the two
+  // sample phases of a symbol, because at low dispersion the power differs between them.
   logic signed [Lanes-1:0][Outputs-1:0][Products-1:0][PairWidth-1:0] pair_q;
   adc_sample_t [Lanes-1:0][PowerSamples-1:0] power_sample_q;
 
@@ -102,7 +103,7 @@ module chd_mon_band
         pair_q[lane][output_index][Pairs] <= PairWidth'(extended[lane][Spacing*output_index+Pairs]);
       end
       for (int index = 0; index < PowerSamples; index++) begin
-        power_sample_q[lane][index] <= adc_mon_sample[lane][PowerSpacing*index];
+        power_sample_q[lane][index] <= adc_mon_sample[lane][PowerSpacing*index+index%2];
       end
     end
   end

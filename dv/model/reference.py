@@ -815,8 +815,9 @@ class Demapper:
 
 
 class InputSnr:
-    """chd_mon's Es/N0 at the ADC: the power of every fourth sample against the noise that a
-    high-pass filter finds outside the signal band, over 2^14 filter outputs."""
+    """chd_mon's Es/N0 at the ADC: the power of every fourth sample, alternately on the two
+    sample phases, against the noise that a high-pass filter finds outside the signal band,
+    over 2^14 filter outputs."""
 
     SPACING = 16
     POWER_SPACING = 4
@@ -832,6 +833,10 @@ class InputSnr:
             - int(math.log2(self.SPACING // self.POWER_SPACING))
         self.history = np.zeros((4, len(self.taps) - self.SPACING), dtype=np.int64)
         self.beats = 2 ** self.OUTPUTS_LOG2 // (4 * samples // self.SPACING)
+
+        # Alternate the power samples between the two sample phases of a symbol
+        steps = np.arange(samples // self.POWER_SPACING)
+        self.power_index = self.POWER_SPACING * steps + (steps & 1)
         self.count = 0
         self.noise = 0
         self.power = 0
@@ -847,7 +852,7 @@ class InputSnr:
                             for index in range(self.samples // self.SPACING)], axis=1)
         filtered = (windows @ self.taps) >> self.OUTPUT_SHIFT
         self.noise = min(self.TOTAL_MAX, self.noise + int(np.sum(filtered ** 2)))
-        self.power = min(self.TOTAL_MAX, self.power + int(np.sum(codes[:, ::self.POWER_SPACING] ** 2)))
+        self.power = min(self.TOTAL_MAX, self.power + int(np.sum(codes[:, self.power_index] ** 2)))
         self.count += 1
         if self.count < self.beats:
             return None
