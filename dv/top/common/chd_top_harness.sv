@@ -47,6 +47,7 @@ module chd_top_harness
   localparam logic [15:0] RegMonCommand = 16'h090C;
   localparam logic [15:0] RegMonStatus = 16'h0910;
   localparam logic [15:0] RegMonSnr = 16'h0914;
+  localparam logic [15:0] RegMonInputSnr = 16'h091C;
 
   localparam int StepCdScan = 1;
   localparam int StepTrack = 6;
@@ -386,6 +387,8 @@ module chd_top_harness
     $display("  LLR_NOISE %h", value);
     read(RegMonSnr, value);
     $display("  MON_SNR %0.2f dB", real'(value[15:0]) / 256.0);
+    read(RegMonInputSnr, value);
+    $display("  MON_INPUT_SNR %0.2f dB", real'(value[15:0]) / 256.0);
     read(RegCdcStatus, value);
     $display("  CDC_STATUS %h", value);
   endtask
