@@ -38,6 +38,8 @@ SOP_COUNT = 50
 COLD_SEEDS = 10
 CORRUPTED_PER_SLIP = 128
 SNR_ACCURACY_DB = 0.3
+# The input SNR integrates over 2^16 samples per lane, four superframes at every size
+INPUT_WINDOW_SUPERFRAMES = 4
 # MON_SNR is referred to the pilots, which sit on the 16QAM corners (18 against 10)
 PILOT_GAIN_DB = {"qpsk": 0.0, "16qam": 10 * math.log10(18 / 10)}
 CD_ACCURACY_PS_NM = 100
@@ -228,12 +230,12 @@ def last(notes, name, default=None):
     return notes[name][-1] if name in notes else default
 
 
-def segment_of(schedule, index):
+def segment_of(schedule, index, settle=SETTLE_SUPERFRAMES):
     """Segment number of a transmitted superframe, or None inside a segment's settling."""
     for number in range(len(schedule) - 1, -1, -1):
         first = schedule[number][0]
         if index >= first:
-            return number if index >= first + SETTLE_SUPERFRAMES else None
+            return number if index >= first + settle else None
     return None
 
 
@@ -321,14 +323,15 @@ def shifted_windows(matched, record, tx, meta, symbols, window=32):
     return found
 
 
-def mon_snr_by_segment(notes, matched, record, schedule):
-    """Median MON_SNR read while each segment's settled superframes left the LLR port."""
-    values = np.array(notes.get("mon_snr", []), dtype=float) / 256
+def mon_snr_by_segment(notes, matched, record, schedule, name="mon_snr",
+                       settle=SETTLE_SUPERFRAMES):
+    """Median of a monitor reading while each segment's settled superframes left the LLR port."""
+    values = np.array(notes.get(name, []), dtype=float) / 256
     cycles = np.array(notes.get("mon_snr_cycle", []), dtype=np.int64)
     result = []
     for number, (_, snr) in enumerate(schedule):
         spans = [record["cycle"][start] for start, index, _, _ in matched
-                 if segment_of(schedule, index) == number]
+                 if segment_of(schedule, index, settle) == number]
         if not spans or not len(values):
             result.append(None)
             continue
@@ -854,7 +857,8 @@ class UseCase6(Run):
 
 class UseCase7(Run):
     name = "uc7"
-    criterion = ("MON_SNR within 0.3 dB and the scanned CD within 100 ps/nm of the emulator; "
+    criterion = ("MON_INPUT_SNR within 0.3 dB and the scanned CD within 100 ps/nm of the "
+                 "emulator, MON_SNR reported; "
                  "captures complete under random AXI4 backpressure with the LLR output "
                  "bit-identical to a chain without capture")
     monitor_points = (14.0, 17.0, 20.0)
@@ -903,6 +907,10 @@ class UseCase7(Run):
                     self.fail("%s: SEQ_CD %d ps/nm against %d" % (case.name, seq_cd,
                                                                   case.link.cd_ps_nm))
             readings = mon_snr_by_segment(notes, matched, record, case.schedule)
+
+            # Read the input SNR only from superframes after a whole window at the new point
+            inputs = mon_snr_by_segment(notes, matched, record, case.schedule, "mon_input_snr",
+                                        SETTLE_SUPERFRAMES + INPUT_WINDOW_SUPERFRAMES)
             figures["snr"] = []
             for number, (_, snr) in enumerate(case.schedule):
                 if number == 0:
@@ -910,15 +918,16 @@ class UseCase7(Run):
                 reading = readings[number]
                 estimate = reading - PILOT_GAIN_DB[case.link.mode] if reading is not None else None
                 figures["snr"].append({"snr_db": snr, "mon_snr_db": reading,
-                                       "es_n0_db": estimate})
-                say("%s: emulator %.1f dB, MON_SNR %s, Es/N0 %s" % (
-                    case.name, snr, "%.2f dB" % reading if reading is not None else "none",
+                                       "es_n0_db": estimate, "input_snr_db": inputs[number]})
+                say("%s: emulator %.1f dB, MON_INPUT_SNR %s, MON_SNR %s, Es/N0 %s" % (
+                    case.name, snr, "%.2f dB" % inputs[number] if inputs[number] is not None
+                    else "none", "%.2f dB" % reading if reading is not None else "none",
                     "%.2f dB" % estimate if estimate is not None else "none"))
-                if estimate is None:
-                    self.fail("%s: no MON_SNR reading at %.1f dB" % (case.name, snr))
-                elif abs(estimate - snr) > SNR_ACCURACY_DB:
-                    self.fail("%s: Es/N0 %.2f dB from MON_SNR at %.1f dB" % (case.name, estimate,
-                                                                            snr))
+                if inputs[number] is None:
+                    self.fail("%s: no MON_INPUT_SNR reading at %.1f dB" % (case.name, snr))
+                elif abs(inputs[number] - snr) > SNR_ACCURACY_DB:
+                    self.fail("%s: MON_INPUT_SNR %.2f dB at %.1f dB" % (case.name, inputs[number],
+                                                                       snr))
             self.figures[case.name] = figures
 
         # Capture beside the chain without capture
