@@ -16,7 +16,7 @@ SYNTH_HIERARCHY ?= flat
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
-	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep clean
+	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep snr-split clean
 
 all: lint test elab
 
@@ -66,6 +66,11 @@ centre-sweep:
 	@for size in $(SWEEP_SIZES); do \
 	  (cd dv/unit/cdc_search && $(PYTHON) search_sweep.py --symbols-per-beat $$size) | grep -v "^gen:"; \
 	done
+
+# Split of the pilot SNR gap on use case 7's channel in the reference model at P = 16
+snr-split:
+	@$(PYTHON) dv/perf/snr_split.py --cd-ps-nm 100 --acquisition 20 --length 6 --jobs 2 \
+	  --out $(BUILD)/snr_split.json
 
 # Deliberate test bugs, each applied to a copy of the tree
 mutants-draw:

@@ -252,6 +252,40 @@ def main():
                                                                       "ber"))))
     if args.out:
         pathlib.Path(args.out).write_text(json.dumps(results, indent=1))
+    for line in split_table(results, points):
+        say(line)
+
+
+def mean_of(results, variant, snr, name):
+    """Mean over seeds of one figure of a variant at one point, or None."""
+    values = [line[name] for result in results if result["variant"] == variant
+              for line in result["summary"] if line["snr_db"] == snr and name in line]
+    return float(np.mean(values)) if values else None
+
+
+def split_table(results, points):
+    """The gap of the design's estimate split into its parts, in dB, averaged over seeds."""
+    def difference(first, second):
+        return None if first is None or second is None else first - second
+
+    def text(value):
+        return "none" if value is None else "%+.2f" % value
+
+    lines = ["point, MON_SNR model, pilot bias, chain loss, of it PDL, DGD, phase noise, rest, "
+             "noise enhancement"]
+    for snr in points:
+        design = mean_of(results, "full", snr, "design")
+        data = mean_of(results, "full", snr, "data")
+        parts = [difference(mean_of(results, first, snr, "data"),
+                            mean_of(results, second, snr, "data"))
+                 for first, second in (("full", "no_pdl"), ("no_pdl", "no_pdl_dgd"),
+                                       ("no_pdl_dgd", "no_pdl_dgd_pn"))]
+        rest = mean_of(results, "no_pdl_dgd_pn", snr, "data")
+        enhancement = difference(mean_of(results, "full", snr, "input"),
+                                 mean_of(results, "full", snr, "fitted"))
+        lines.append("%.1f dB: %s" % (snr, ", ".join(text(value) for value in (
+            design, difference(design, data), data, *parts, rest, enhancement))))
+    return lines
 
 
 if __name__ == "__main__":
