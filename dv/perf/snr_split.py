@@ -232,8 +232,12 @@ def main():
     parser.add_argument("--cd-ps-nm", type=float, default=None,
                         help="dispersion in place of the drawn one, which P = 16 cannot hold")
     parser.add_argument("--out", default=None)
+    parser.add_argument("--table", default=None, help="print the table of an earlier results file")
     args = parser.parse_args()
     points = [float(value) for value in args.points.split(",")]
+    if args.table:
+        main_table(args.table, points)
+        return
     signs = {71: 1, 72: -1}
     tasks = [(variant, int(seed), signs.get(int(seed), 1), args.symbols_per_beat, points,
               args.acquisition, args.length, args.cd_ps_nm)
@@ -256,36 +260,56 @@ def main():
         say(line)
 
 
-def mean_of(results, variant, snr, name):
-    """Mean over seeds of one figure of a variant at one point, or None."""
-    values = [line[name] for result in results if result["variant"] == variant
-              for line in result["summary"] if line["snr_db"] == snr and name in line]
-    return float(np.mean(values)) if values else None
+def figure(results, variant, seed, snr, name):
+    """One figure of a variant, seed and point, or None."""
+    for result in results:
+        if result["variant"] == variant and result["seed"] == seed:
+            for line in result["summary"]:
+                if line["snr_db"] == snr and name in line:
+                    return line[name]
+    return None
+
+
+def paired(results, snr, first, second, name="data", other=None):
+    """Mean over the seeds that have both of first's figure less second's (other's name)."""
+    seeds = sorted({result["seed"] for result in results})
+    values = []
+    for seed in seeds:
+        high = figure(results, first, seed, snr, name)
+        low = figure(results, second, seed, snr, other or name) if second else 0.0
+        if high is not None and low is not None:
+            values.append(high - low)
+    return (float(np.mean(values)), len(values)) if values else (None, 0)
 
 
 def split_table(results, points):
-    """The gap of the design's estimate split into its parts, in dB, averaged over seeds."""
-    def difference(first, second):
-        return None if first is None or second is None else first - second
-
+    """The gap of the design's estimate split into its parts, in dB, averaged over the seeds that
+    have every figure of a column."""
     def text(value):
-        return "none" if value is None else "%+.2f" % value
+        value, seeds = value
+        return "none" if value is None else "%+.2f (%d)" % (value, seeds)
 
-    lines = ["point, MON_SNR model, pilot bias, chain loss, of it PDL, DGD, phase noise, rest, "
-             "noise enhancement"]
+    lines = ["point: MON_SNR model, pilot bias, chain loss, of it PDL, DGD, phase noise, rest, "
+             "CD and offset, noise enhancement (seeds)"]
     for snr in points:
-        design = mean_of(results, "full", snr, "design")
-        data = mean_of(results, "full", snr, "data")
-        parts = [difference(mean_of(results, first, snr, "data"),
-                            mean_of(results, second, snr, "data"))
-                 for first, second in (("full", "no_pdl"), ("no_pdl", "no_pdl_dgd"),
-                                       ("no_pdl_dgd", "no_pdl_dgd_pn"))]
-        rest = mean_of(results, "no_pdl_dgd_pn", snr, "data")
-        enhancement = difference(mean_of(results, "full", snr, "input"),
-                                 mean_of(results, "full", snr, "fitted"))
-        lines.append("%.1f dB: %s" % (snr, ", ".join(text(value) for value in (
-            design, difference(design, data), data, *parts, rest, enhancement))))
+        columns = [paired(results, snr, "full", None, "design"),
+                   paired(results, snr, "full", "full", "design", "data"),
+                   paired(results, snr, "full", None),
+                   paired(results, snr, "full", "no_pdl"),
+                   paired(results, snr, "no_pdl", "no_pdl_dgd"),
+                   paired(results, snr, "no_pdl_dgd", "no_pdl_dgd_pn"),
+                   paired(results, snr, "no_pdl_dgd_pn", None),
+                   paired(results, snr, "no_pdl_dgd_pn", "clean"),
+                   paired(results, snr, "full", "full", "input", "fitted")]
+        lines.append("%.1f dB: %s" % (snr, ", ".join(text(value) for value in columns)))
     return lines
+
+
+def main_table(path, points):
+    """Print the table of an earlier run's results file."""
+    results = json.loads(pathlib.Path(path).read_text())
+    for line in split_table(results, points):
+        say(line)
 
 
 if __name__ == "__main__":
