@@ -123,6 +123,14 @@ bit per cycle and finishes in 32 cycles. Because ``R`` saturates for every
 partial remainder and forms only the last 20 quotient bits, two cycles per
 bit, with the 32-bit trial subtraction split into halves. It finishes in 40
 cycles.
+The estimate counts every pilot error, so besides the channel noise it holds
+the distortion that the chain adds (adaptation noise of the equalizer,
+residual phase and timing error), which is what the demapper must scale by.
+In 16QAM mode the pilots are corner points, and a phase error moves a corner
+point 1.8 times as far in power as the average symbol. ``ν`` therefore
+overstates the noise of the average symbol by 0.1 to 0.5 dB on use case 7's
+channel (*Monitor*, section Gap between the pilot SNR and the channel).
+
 The new ``R`` is taken at the next ``fsync_llr_sf_start``, so superframe
 ``k + 2`` is demapped with the estimate of superframe ``k``. Until the first
 estimate is taken ``R`` is 16,384, which is ``ν = 1/16`` in QPSK. The

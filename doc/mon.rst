@@ -2,7 +2,7 @@ Monitor (chd_mon)
 =================
 
 chd_mon watches the chain without changing it. It keeps two constellation
-histograms, turns the pilot noise estimate into an SNR figure, and captures
+histograms, reports the SNR of the pilots and the Es/N0 at the ADC, and captures
 snapshots of a selected tap into a RAM that it then writes to system memory
 through the AXI4 master. Its registers are live, because none of them changes
 the datapath.
@@ -45,19 +45,198 @@ bin before use.
 SNR
 ---
 
+chd_mon reports two SNR figures. ``MON_SNR`` is the SNR of the pilots after
+the whole chain, so it includes the receiver's own loss and sets the margin
+of the decoded link. ``MON_INPUT_SNR`` is the Es/N0 of the signal at the ADC,
+which is the figure of the channel and the one to compare with a channel
+emulator or an OSNR budget.
+
+Pilot SNR
+~~~~~~~~~
+
 chd_llr reports the per-component pilot noise variance normalized to the
 squared pilot amplitude as an unsigned Q0.16 value ``v``, which makes
 ``65536 / v`` the signal-to-noise ratio referred to the pilot power. chd_mon
 converts the value to ``10 log10(65536 / v)`` in Q8.8 decibels
-(``snr_db_q8``) every cycle while ``noise_valid`` is set. The conversion
-takes five pipeline stages: a leading-one detector, a 64-entry log2 table and
-a shift-and-add multiply by 10 log10(2). The table holds the midpoint of each mantissa step. Over every 16-bit
-input the conversion error is at most 0.037 dB (computed exhaustively against
-the exact formula), and ``dv/unit/mon`` checks ten points from 0 to 48 dB
-against a 0.05 dB bound. A variance of zero reads as 255.996 dB. In QPSK mode
-the pilots have the average symbol power. In 16QAM mode they sit on the corner
-points, so the SNR referred to the average symbol power is
-``10 log10(18 / 10)`` = 2.55 dB lower than the reported figure.
+(``MON_SNR``) every cycle while ``noise_valid`` is set. The conversion takes
+five pipeline stages: a leading-one detector, a 64-entry log2 table and a
+shift-and-add multiply by 10 log10(2). The table holds the midpoint of each
+mantissa step. Over every 16-bit input the conversion error is at most
+0.037 dB (computed exhaustively against the exact formula), and
+``dv/unit/mon`` checks ten points from 0 to 48 dB against a 0.05 dB bound. A
+variance of zero reads as 255.996 dB. In QPSK mode the pilots have the
+average symbol power. In 16QAM mode they sit on the corner points, so the SNR
+referred to the average symbol power is ``10 log10(18 / 10)`` = 2.55 dB lower
+than the reported figure.
+
+Input SNR
+~~~~~~~~~
+
+At two samples per symbol and a roll-off of 0.1, the signal occupies less
+than 0.275 of the sample rate on either side of the carrier, and less than
+0.295 with a carrier offset of 2.5 GHz at 64 GBd. Between that edge and half
+the sample rate there is only noise. chd_mon measures the noise density there
+on the ADC tap and compares it with the total power, lane by lane:
+
+1. Every 16th sample of every lane goes through a 21-tap high-pass filter,
+   which reaches back five samples into the previous beat. The filter
+   attenuates everything below 0.295 of the sample rate by at least 51.6 dB,
+   is 3 dB down at 0.4 and passes half the sample rate at 0 dB. Its taps
+   (``chd_mon_band_pkg``, written by ``rtl/gen/gen_mon_band_pkg.py``) are
+   integers whose squares sum to 261,741, within 0.16 % of 2^18.
+2. Each filter output is shifted right by 6 bits and squared. Every fourth
+   sample is squared for the power, alternately on the even and the odd
+   sample, because at low dispersion the power at the symbol instants
+   differs from the power between them by up to 4 %.
+3. The squares are summed over 2^14 filter outputs, which is 2^15 / P beats
+   (2,048 at P = 16 and 256 at P = 128), four superframes at every size. The
+   power total ``T`` is the sum of 2^16 sample squares. The noise total
+   ``N`` is the sum of the filter squares shifted right by 4 bits, which is
+   the noise power of one lane in the units of ``T``. Both saturate at
+   2^32 - 1.
+4. About 20 cycles after the last beat of the window, ``MON_INPUT_SNR``
+   becomes ``10 log10(2 (T - N) / N)`` in Q8.8 decibels, formed with the log2
+   table of the pilot SNR. It reads 0 when ``T ≤ N`` (no signal) and
+   255.996 dB when ``N`` is zero, and holds until the next window ends.
+
+Each lane carries half of the signal power and half of the complex noise
+power of its polarization, and Es/N0 is twice the ratio of signal power to
+complex noise power at two samples per symbol, which gives the formula in
+step 4. The ADC beats are counted from reset. A soft reset sets the figure to
+0 and starts a new window. The figure is not gated by any lock, so it is
+valid from the first window after reset, before acquisition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source of error
+     - Size
+   * - log2 table, once for ``T - N`` and once for ``N``
+     - at most 0.074 dB
+   * - Spread of ``N`` over 2^14 outputs
+     - about 0.05 dB RMS for Gaussian noise
+   * - Tap energy 0.16 % below 2^18
+     - 0.007 dB high
+   * - ADC quantization noise, counted as channel noise
+     - about 0.02 dB low at 20 dB with 32 LSB RMS per lane
+   * - Signal leaking through the stop band
+     - at most 0.02 dB low at 30 dB, ten times as much for every 10 dB above
+
+The figure assumes that the noise at the ADC is white up to half the sample
+rate, as the channel emulator makes it (*Verification*, section Channel
+emulator and sample files). A front end whose response or noise density
+falls toward half the sample rate makes the figure read high by the ratio of
+the in-band density to the density near half the sample rate, so on such a
+front end it must be calibrated against a known OSNR. Clipping at the ADC
+adds distortion across the band and makes it read low, which the clip
+counters of chd_fe show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Channel
+     - Result
+   * - ``mon_input``, ``mon_input_p32``
+     - Use case 7's channel with seed 71's CD and offset, three windows at
+       each of 14, 17 and 20 dB, beats with random gaps
+     - Every window equal to the model (``InputSnr`` in
+       ``dv/model/reference.py``) bit for bit, and 0.00 to 0.11 dB from the
+       emulator (bound 0.3 dB). Zero with no signal, zero after a soft reset
+   * - ``top_mon_snr``
+     - The whole chain at P = 16 on use case 7's channel with 100 ps/nm and
+       -2.4 GHz, lock at 18 dB, then two windows at each point
+     - Every reading equal to the model's window, medians -0.03, 0.00 and
+       +0.02 dB from the emulator at 14, 17 and 20 dB (bound 0.3 dB)
+
+``make perf`` has not yet run use case 7 with this figure.
+
+Gap between the pilot SNR and the channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On use case 7's channel the Es/N0 read from ``MON_SNR`` is about 1 to 2 dB
+below the emulator's. ``make snr-split`` runs the reference model at P = 16
+on that channel for seeds 71 and 72, with 100 ps/nm in place of the drawn
+dispersion because the overlap-save block does not hold more at P = 16. It
+locks at 18 dB and measures four superframes at each of 14, 17 and 20 dB,
+once on the full channel and once with each impairment taken out in turn. For
+every superframe it forms the model's ``MON_SNR`` and the Es/N0 of all data
+symbols at the demapper input against the transmitted points, with a fitted
+gain. The second figure is the true SNR after the chain, so the difference
+between the two is the bias of the pilot estimator, and the difference
+between the second and the emulator is the loss of the chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, dB
+     - 14 dB
+     - 17 dB
+     - 20 dB
+   * - Es/N0 from ``MON_SNR`` less the emulator's
+     - -1.15
+     - -1.24
+     - -1.81
+   * - Bias of the pilot estimator
+     - -0.29
+     - -0.27
+     - -0.46
+   * - Loss of the chain
+     - -0.86
+     - -0.97
+     - -1.36
+   * - Of the loss, 1.5 dB PDL
+     - -0.14
+     - -0.11
+     - -0.11
+   * - Of the loss, 50 ps DGD (seed 72)
+     - -0.01
+     - -0.05
+     - -0.15
+   * - Of the loss, 500 kHz linewidth (seed 72)
+     - -0.02
+     - -0.04
+     - 0.00
+   * - Of the loss, 100 ps/nm and the carrier offset (seed 72)
+     - -0.01
+     - -0.03
+     - -0.05
+   * - Loss of the chain on a channel without these impairments
+     - -0.71
+     - -0.73
+     - -1.06
+   * - Of the loss, noise enhancement of the equalizer
+     - -0.19
+     - -0.21
+     - -0.23
+
+Without DGD the model did not reach frame lock on seed 71 within the run, so
+the DGD, linewidth and dispersion rows come from seed 72 alone. The other rows
+are the mean of both seeds. The four superframes of a point give the pilot
+figure a spread of about 0.1 dB.
+
+The bias of the pilot estimator comes from the corner points. A phase error
+and a gain error of the equalizer grow with the amplitude, so they weigh 1.8
+times as much on a corner as on the average symbol, and the 2.55 dB
+correction holds only for noise that does not depend on the symbol. The
+noise enhancement is the pilot noise referred to the equalizer input through
+the energy of the taps, weighted by the noise correlation at T/2 lags behind
+the matched filter, and compared with the power at the equalizer input. It is
+0.2 dB, of which the PDL takes about half. The rest of the loss is present on
+a channel with no impairment but noise. It grows with the SNR, from 0.7 dB at
+14 dB to 1.1 dB at 20 dB, so it acts as a distortion 21 to 26 dB below the
+signal. It is the adaptation noise of the equalizer (CMA on 16QAM has no zero-error point),
+and the residual phase and timing error, all of which the pilots see as
+noise.
+
+Of the gap, only the bias of the estimator and the noise enhancement can be
+computed from the receiver's own state. In the model, fitting the pilot
+amplitude and weighing the radial and tangential pilot errors apart recovers
+0.0 to 0.2 dB, and referring the noise through the taps recovers 0.2 dB more,
+which leaves 0.8 to 1.4 dB. The rest is a loss of the receiver that looks
+like noise to any estimator at its output. ``MON_SNR`` therefore keeps its
+definition, the SNR after the chain, and the channel's Es/N0 is measured at
+the ADC instead (``MON_INPUT_SNR``, section Input SNR).
 
 Snapshot capture
 ----------------
@@ -123,3 +302,10 @@ Pipeline and limits
 The taps are read straight from the chain, so capture adds no load to the
 datapath timing beyond the tap select. The drain relies on the macro holding
 its read data until its next access, which the ASAP7 fake RAM does.
+
+The input SNR takes P / 2 filter outputs and 2 P power samples per beat, so
+its size grows with P. ``make synth`` at P = 16 gives chd_mon 24,338 cells
+(4,904 without the input SNR) with 6 ps of slack at 1,739 ps. The latest path
+is the subtraction of the noise total from the power total in the first
+stage of ``chd_mon_ratio_db``. P = 128 has not been synthesized with the
+input SNR.

@@ -211,8 +211,9 @@ model's rate preload averages the normalized determinant over windows of
      - CD scan, timeouts, re-entry, loss of signal and lock, the register file
        and shadow commits
    * - chd_mon
-     - Not modelled
-     -
+     - *Monitor*, the input SNR (``InputSnr``), bit for bit from the ADC
+       samples
+     - Histograms, capture and the pilot SNR's conversion
 
 The model's bit error rate on the very samples that a top-level test plays is
 the bound for that test. Its effective SNR is the Es/N0 at which Gray QPSK has
@@ -321,6 +322,14 @@ Tests
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance
+   * - ``top_mon_snr``
+     - DP-16QAM on the same channel with seed 72's offset of -2.4 GHz. Lock at
+       18 dB, then 8 superframes at each of 14, 17 and 20 dB, each two
+       windows of the input SNR. ``MON_INPUT_SNR`` and ``MON_SNR`` are read
+       every 1,024 cycles after lock. Every ``MON_INPUT_SNR`` reading must
+       equal the model's figure for the window it shows and lie within
+       0.3 dB of the emulator's Es/N0. The Es/N0 from ``MON_SNR`` is
+       reported at each point and not bounded
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -817,8 +826,8 @@ of ``make test`` at P = 16.
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - ``make perf``, run ``uc7``. ``make test``,
-       ``top_capture_backpressure`` at P = 16 for the capture half
+     - ``make perf``, run ``uc7``. ``make test``, ``top_mon_snr`` for the
+       SNR and ``top_capture_backpressure`` for the capture half at P = 16
 
 Performance runs
 ~~~~~~~~~~~~~~~~
@@ -851,7 +860,8 @@ dispersion or the CD scan, and restarts acquisition. A return-of-signal case
 follows the case before it with no reset. The testbench reads ``STATUS``
 every 64 cycles and notes every step that the sequencer enters with the ADC
 beats played so far. At frame lock it notes ``STEP_BEATS_*``, ``ACQ_BEATS``,
-``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` once per superframe
+``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` and ``MON_INPUT_SNR``
+once per superframe
 and notes every loss of lock. A case ends a set number of superframes after
 lock, or at the end of its file. The capture run uses
 ``top_capture_backpressure`` with the use-case channel.
@@ -936,11 +946,13 @@ impulse response in samples, which these runs do not cover. A superframe is
        five captures of 8 beats under 60 % AXI4 stalls, beside an identical
        chain without capture
      - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
-       ``MON_SNR`` of each level less 2.55 dB (the 16QAM pilots' gain over
-       the average symbol power, *Monitor*, section SNR) within 0.3 dB of its
-       Es/N0, every capture complete and the LLR output identical line for
-       line
-     - One reading per superframe, eight per level
+       ``MON_INPUT_SNR`` of each level within 0.3 dB of its Es/N0, every
+       capture complete and the LLR output identical line for line. The
+       median ``MON_SNR`` less 2.55 dB (the 16QAM pilots' gain over the
+       average symbol power, *Monitor*, section SNR) is reported
+     - One reading per superframe, eight per level for ``MON_SNR``. The
+       input SNR is read from the seventh superframe of a level on, after a
+       whole window of four superframes at the level
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency
@@ -1427,10 +1439,13 @@ Known issues
    * - ``make perf``, ``uc7``
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
        (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
-     - Es/N0 from ``MON_SNR`` within 0.3 dB of the emulator's
-     - 1.1 to 1.5 dB low for seed 71, as the SNR after the DSP is. Seed 72
-       slips 75 times after lock and reads 4.1 to 6.6 dB low
-     - chd_mon, *Monitor* (SNR), and the slips of seed 72 not located
+     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0
+     - Not run with ``MON_INPUT_SNR``, which ``top_mon_snr`` checks at
+       P = 16 only. Before it, the Es/N0 from ``MON_SNR`` read 1.1 to 1.5 dB
+       low for seed 71, as the SNR after the DSP is (*Monitor*, section Gap
+       between the pilot SNR and the channel). Seed 72 slipped 75 times
+       after lock and read 4.1 to 6.6 dB low
+     - The run at P = 128, and the slips of seed 72 not located
    * - ``fsync_false_slip_flags``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 16, spurious marginal flags on one sub-block in 625, no slip

@@ -51,8 +51,9 @@ layout and 16 or 32 in most simulations.
   decoding.
 - Max-log Gray demapper with pilot noise estimation and a sign-exact LLR rule.
 - AXI4-Lite register file with shadow commits at superframe boundaries,
-  acquisition sequencer, interrupt, constellation histograms, pilot SNR and
-  snapshot capture through a write-only AXI4 master.
+  acquisition sequencer, interrupt, constellation histograms, pilot SNR, the
+  Es/N0 at the ADC from the noise outside the signal band, and snapshot
+  capture through a write-only AXI4 master.
 
 The documents in `doc/` are the specification: `doc/interface.rst` (ports,
 registers, resets), `doc/framing.rst` (superframe, sequences, mapping) and one
@@ -84,6 +85,7 @@ make lint elab test
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
+| `make snr-split` | The reference model at P = 16 on use case 7's channel (100 ps/nm), splitting the gap between the pilot SNR and the emulator's Es/N0 into its parts |
 
 CI (`.ci/run`) runs `make test` with `make lint` and `make elab` beside it,
 then `make mutants-ci` and `make formal`, and prints the time of each. The
@@ -110,8 +112,9 @@ Simulation figures are at P = 16 unless stated.
 | Use case 4 at P = 128, 50 seeded SOPs and 100 krad/s rotation | 43 of 50 SOPs ran, all locked after 2,395 to 3,049 beats with the outputs on different polarizations; with rotation the BER stays at 3.4×10⁻² to 4.1×10⁻² (127 slips), so the penalty is not measurable, FAIL, did not finish | 0.5 dB, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
-| Use case 7 at P = 128, monitor and capture | scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
-| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`) | all pass | `make test` |
+| Use case 7 at P = 128, monitor and capture | before `MON_INPUT_SNR`: scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL. Not rerun with `MON_INPUT_SNR`, which the run now checks | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
+| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`), before the input SNR's three tests were added, which pass | all pass | `make test` |
+| Es/N0 at the ADC (`MON_INPUT_SNR`) at P = 16 and 32, use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator; in the chain at P = 16, medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.1×10⁻⁴ (96 errors, 113 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 1.9×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -128,7 +131,7 @@ Simulation figures are at P = 16 unless stated.
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps | every unit flat on the RTL at the start of this release: chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +25 (846,312), chd_cpr +7 (964,628), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +38 (4,904); chd_mimo misses by 113 ps (2,646,543 cells). The centre search settling, the marginal flag stage and the 16QAM CMA shift of this release have not been synthesized | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps | every unit flat on the RTL at the start of this release: chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +25 (846,312), chd_cpr +7 (964,628), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +38 (4,904), and +6 (24,338) with the input SNR; chd_mimo misses by 113 ps (2,646,543 cells). The centre search settling, the marginal flag stage and the 16QAM CMA shift of this release have not been synthesized | no negative slack | `make synth` (`syn/README.rst`) |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync laid out again from the RTL at the start of this release, and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe (707,204 cells, 976,384 after repair) routed whole with no DRC and setup and hold met at both corners, but its equivalence proof was stopped without a result | every unit clean | `make pnr` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Netlist checks at P = 16 | all ten unit netlists of the RTL at the start of this release leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists (612 register accesses, 629 checks), without the unit checkers and cover points, which bind to RTL internals | pass | `make gate`, `make gate-top` |
@@ -142,7 +145,8 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's pilot SNR follows the loss of the chain and misses 0.3 dB, and the input SNR that now stands for the channel's Es/N0 has not run at P = 128. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Input SNR | `MON_INPUT_SNR` takes the noise density between the signal's band edge and half the sample rate, so it assumes noise that is white up to half the sample rate, as the channel emulator makes it. A front end whose response or noise falls toward half the sample rate makes it read high, and it must then be calibrated against a known OSNR (`doc/mon.rst`, Input SNR). The pilot SNR `MON_SNR` keeps its definition and reads 1.2 to 1.8 dB below the emulator on use case 7's channel in the model at P = 16, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`, Gap between the pilot SNR and the channel) |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
