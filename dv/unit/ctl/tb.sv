@@ -379,6 +379,7 @@ module tb
       value = {29'd0, mon_status.capture_error, mon_status.capture_done, mon_status.capture_busy};
       16'h0914: value = 32'(mon_status.snr_db_q8);
       16'h0918: value = 32'(mon_status.pilot_bit_errors);
+      16'h091C: value = 32'(mon_status.input_snr_db_q8);
       default: value = '0;
     endcase
     return value;
