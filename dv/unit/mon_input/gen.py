@@ -1,4 +1,4 @@
-# Stimulus for the input SNR: use case 7's link stepped through its SNR points
+# Stimulus for the input SNR
 
 import json
 import pathlib
