@@ -1189,6 +1189,19 @@ interpolates 6.71 dB, where Gray QPSK needs 6.25 dB. The differential sweep
 interpolates 7.71 dB between 7 and 8 dB. Each figure rests on 160,000 to
 256,000 bits only. ``uc2`` in Results runs the design beside the model.
 
+Model split of the monitor SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make snr-split`` runs the floating-point model at P = 16 on use case 7's
+channel with 100 ps/nm, seeds 71 and 72, on the full channel and with PDL,
+DGD, linewidth, dispersion and offset taken out in turn. It prints for each
+run and SNR point the Es/N0 of the model's pilot estimate, of every data
+symbol against the transmitted points, of two corrected pilot estimates and
+of the pilot noise referred to the equalizer input through the taps, and then
+a table of the parts of the gap. It checks nothing, and its results are in
+*Monitor*, section Gap between the pilot SNR and the channel. It takes about
+40 minutes on a loaded machine with two processes.
+
 Invariants and corner cases
 ---------------------------
 
