@@ -951,8 +951,9 @@ impulse response in samples, which these runs do not cover. A superframe is
        median ``MON_SNR`` less 2.55 dB (the 16QAM pilots' gain over the
        average symbol power, *Monitor*, section SNR) is reported
      - One reading per superframe, eight per level for ``MON_SNR``. The
-       input SNR is read from the seventh superframe of a level on, after a
-       whole window of four superframes at the level
+       input SNR is placed by the ADC beat at which it is read, which runs
+       three superframes ahead of the LLR port at P = 128, and counts where
+       the last two windows of four superframes lie in the level
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency

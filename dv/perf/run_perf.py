@@ -38,8 +38,6 @@ SOP_COUNT = 50
 COLD_SEEDS = 10
 CORRUPTED_PER_SLIP = 128
 SNR_ACCURACY_DB = 0.3
-# The input SNR integrates over 2^16 samples per lane, four superframes at every size
-INPUT_WINDOW_SUPERFRAMES = 4
 # MON_SNR is referred to the pilots, which sit on the 16QAM corners (18 against 10)
 PILOT_GAIN_DB = {"qpsk": 0.0, "16qam": 10 * math.log10(18 / 10)}
 CD_ACCURACY_PS_NM = 100
@@ -336,6 +334,30 @@ def mon_snr_by_segment(notes, matched, record, schedule, name="mon_snr",
             result.append(None)
             continue
         inside = values[(cycles >= min(spans)) & (cycles <= max(spans) + 200)]
+        result.append(float(np.median(inside)) if len(inside) else None)
+    return result
+
+
+def input_snr_by_segment(notes, schedule, start_symbol, symbols):
+    """Median MON_INPUT_SNR of each segment, read where the last two windows lie in it.
+
+    The input SNR comes from the ADC samples, which run about 190 cycles ahead of the LLR port,
+    three superframes at P = 128, so its readings are placed by the ADC beat.
+    """
+    values = np.array(notes.get("mon_input_snr", []), dtype=float) / 256
+    if "mon_snr_beat" in notes:
+        beats = np.array(notes["mon_snr_beat"], dtype=np.int64)
+    else:
+        # Runs before the beat was noted read at full rate from the lock on
+        offset = last(notes, "lock_cycle", 0) - last(notes, "lock_beat", 0)
+        beats = np.array(notes.get("mon_snr_cycle", []), dtype=np.int64) - offset
+    window = 2 ** 15 // symbols
+    result = []
+    for number, (first, _) in enumerate(schedule):
+        begin = (first * SUPERFRAME - start_symbol) / symbols
+        end = ((schedule[number + 1][0] * SUPERFRAME - start_symbol) / symbols
+               if number + 1 < len(schedule) else math.inf)
+        inside = values[(beats >= begin + 2 * window) & (beats <= end)] if len(values) else []
         result.append(float(np.median(inside)) if len(inside) else None)
     return result
 
@@ -908,9 +930,8 @@ class UseCase7(Run):
                                                                   case.link.cd_ps_nm))
             readings = mon_snr_by_segment(notes, matched, record, case.schedule)
 
-            # Read the input SNR only from superframes after a whole window at the new point
-            inputs = mon_snr_by_segment(notes, matched, record, case.schedule, "mon_input_snr",
-                                        SETTLE_SUPERFRAMES + INPUT_WINDOW_SUPERFRAMES)
+            inputs = input_snr_by_segment(notes, case.schedule, case.link.start_symbol,
+                                          self.symbols)
             figures["snr"] = []
             for number, (_, snr) in enumerate(case.schedule):
                 if number == 0:

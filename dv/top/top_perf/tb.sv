@@ -183,6 +183,7 @@ module tb
         note("mon_snr_cycle", h.cycle);
         h.read(h.RegMonInputSnr, snr);
         note("mon_input_snr", snr[15:0]);
+        note("mon_snr_beat", h.u_adc.beats_played);
       end
       if (locked_once && stop_superframes > 0 &&
           h.u_llr.superframes - superframes_at_lock >= stop_superframes) begin
