@@ -149,7 +149,29 @@ counters of chd_fe show.
      - Every reading equal to the model's window, medians -0.03, 0.00 and
        +0.02 dB from the emulator at 14, 17 and 20 dB (bound 0.3 dB)
 
-``make perf`` has not yet run use case 7 with this figure.
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make perf``, ``uc7``, P = 128)
+     - 18 dB
+     - 14 dB
+     - 17 dB
+     - 20 dB
+   * - ``monitor_plus`` (seed 71, 1,398 ps/nm, +0.32 GHz)
+     - 17.96
+     - 13.96
+     - 16.94
+     - 19.98
+   * - ``monitor_minus`` (seed 72, -2,073 ps/nm, -2.40 GHz)
+     - 18.03
+     - 14.10
+     - 16.97
+     - 20.03
+
+These are the medians of ``MON_INPUT_SNR`` in dB, each read where the last
+two windows lie inside the level. The two monitor parts were simulated on
+their own (``--shards``), so the run's verdict is FAIL for want of the
+capture part, which was not run with this figure.
 
 Gap between the pilot SNR and the channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

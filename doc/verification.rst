@@ -1061,10 +1061,15 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        (``monitor_plus``, +0.32 GHz), and 9.86, 11.40 and 13.42 dB
        (``monitor_minus``, -2.40 GHz). Five captures complete under 60 %
        stalls, with the LLR output identical to the chain without capture
-       over 137 superframes
+       over 137 superframes. With ``MON_INPUT_SNR``, the two monitor parts
+       alone: ``SEQ_CD`` 1,440 and -2,040 ps/nm, ``MON_INPUT_SNR`` within
+       0.10 dB of the emulator at every level, Es/N0 from ``MON_SNR`` 12.84,
+       15.41 and 17.72 dB (``monitor_plus``) and 11.22, 13.26 and 14.94 dB
+       (``monitor_minus``, 19 slips after lock)
      - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
        LLR output unchanged
-     - FAIL (SNR)
+     - FAIL (SNR). With the input SNR, the SNR and CD pass in the two
+       monitor parts, and the capture part was not run
      - Median of eight readings per level, one per superframe
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
@@ -1454,12 +1459,15 @@ Known issues
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
        (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
      - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0
-     - Not run with ``MON_INPUT_SNR``, which ``top_mon_snr`` checks at
-       P = 16 only. Before it, the Es/N0 from ``MON_SNR`` read 1.1 to 1.5 dB
-       low for seed 71, as the SNR after the DSP is (*Monitor*, section Gap
-       between the pilot SNR and the channel). Seed 72 slipped 75 times
-       after lock and read 4.1 to 6.6 dB low
-     - The run at P = 128, and the slips of seed 72 not located
+     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
+       both seeds (*Monitor*, section Input SNR), from the two monitor parts
+       simulated alone; the capture part was not run with it. The Es/N0
+       from ``MON_SNR`` reads 1.16 to 2.28 dB low for seed 71, as the SNR
+       after the DSP is (*Monitor*, section Gap between the pilot SNR and
+       the channel). Seed 72 slips 19 times after lock and reads 2.78 to
+       5.24 dB low
+     - The capture part with the input SNR, and the slips of seed 72 not
+       located
    * - ``fsync_false_slip_flags``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 16, spurious marginal flags on one sub-block in 625, no slip

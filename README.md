@@ -112,7 +112,7 @@ Simulation figures are at P = 16 unless stated.
 | Use case 4 at P = 128, 50 seeded SOPs and 100 krad/s rotation | 43 of 50 SOPs ran, all locked after 2,395 to 3,049 beats with the outputs on different polarizations; with rotation the BER stays at 3.4×10⁻² to 4.1×10⁻² (127 slips), so the penalty is not measurable, FAIL, did not finish | 0.5 dB, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
-| Use case 7 at P = 128, monitor and capture | before `MON_INPUT_SNR`: scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL. Not rerun with `MON_INPUT_SNR`, which the run now checks | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
+| Use case 7 at P = 128, monitor and capture | the two monitor parts alone, with the input SNR: scanned CD 42 and 33 ps/nm off; `MON_INPUT_SNR` -0.06 to -0.02 dB (seed 71) and -0.03 to +0.10 dB (seed 72) from the emulator; Es/N0 from `MON_SNR` 1.16 to 2.28 dB low (seed 71) and 2.78 to 5.24 dB low (seed 72, 19 slips after lock). The capture part was not run, so the verdict is FAIL. Earlier RTL: captures complete with the LLR output identical | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` (`--shards monitor_plus`, `monitor_minus`) |
 | Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`), before the input SNR's three tests were added, which pass | all pass | `make test` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`) at P = 16 and 32, use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator; in the chain at P = 16, medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
@@ -145,7 +145,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's pilot SNR follows the loss of the chain and misses 0.3 dB, and the input SNR that now stands for the channel's Es/N0 has not run at P = 128. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's pilot SNR follows the loss of the chain and misses 0.3 dB, while the input SNR that now stands for the channel's Es/N0 meets it at P = 128; the capture part was not rerun with it. Use cases 3, 4 and 6 have not been rerun on this release's RTL, and use case 7 only in its two monitor parts |
 | Input SNR | `MON_INPUT_SNR` takes the noise density between the signal's band edge and half the sample rate, so it assumes noise that is white up to half the sample rate, as the channel emulator makes it. A front end whose response or noise falls toward half the sample rate makes it read high, and it must then be calibrated against a known OSNR (`doc/mon.rst`, Input SNR). The pilot SNR `MON_SNR` keeps its definition and reads 1.2 to 1.8 dB below the emulator on use case 7's channel in the model at P = 16, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`, Gap between the pilot SNR and the channel) |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
