@@ -154,7 +154,7 @@ module chd_mon
       .snr_db_q8     (mon_ctl_status.snr_db_q8)
   );
 
-  // Compare the input power with the noise outside the signal band
+  // Measure the input SNR
   logic band_total_valid;
   logic [31:0] band_power_total;
   logic [31:0] band_noise_total;

@@ -49,7 +49,7 @@ module chd_mon_band
 
   typedef logic signed [ProductWidth-1:0] product_t;
 
-  // Keep the tail of the previous beat
+  // Keep the previous tail
   adc_sample_t [Lanes-1:0][History-1:0] history_q;
   adc_sample_t [Lanes-1:0][History+Samples-1:0] extended;
 
@@ -71,7 +71,7 @@ module chd_mon_band
     end
   end
 
-  // Count beats of the integration
+  // Count window beats
   logic [BeatsLog2-1:0] beat_count_q;
   logic last_beat;
 
@@ -87,8 +87,7 @@ module chd_mon_band
     end
   end
 
-  // Add the sample pairs that share a tap. The power samples alternate between the two
-  // sample phases of a symbol, because at low dispersion the power differs between them.
+  // Add tap pairs, pick power samples
   logic signed [Lanes-1:0][Outputs-1:0][Products-1:0][PairWidth-1:0] pair_q;
   adc_sample_t [Lanes-1:0][PowerSamples-1:0] power_sample_q;
 
@@ -102,13 +101,15 @@ module chd_mon_band
         end
         pair_q[lane][output_index][Pairs] <= PairWidth'(extended[lane][Spacing*output_index+Pairs]);
       end
+      // Take the two sample phases of a symbol in turn, because at low dispersion the power
+      // at the symbol instants differs from the power between them.
       for (int index = 0; index < PowerSamples; index++) begin
         power_sample_q[lane][index] <= adc_mon_sample[lane][PowerSpacing*index+index%2];
       end
     end
   end
 
-  // Scale by the taps and square the power samples
+  // Multiply and square
   product_t [Lanes-1:0][Outputs-1:0][Products-1:0] product_q;
   logic [PowerTerms-1:0][PowerSquareWidth:0] power_square_q;
 
@@ -131,7 +132,7 @@ module chd_mon_band
     end
   end
 
-  // Sum the products of every filter output
+  // Sum filter products
   logic signed [NoiseTerms-1:0][FilterWidth-1:0] filter_sum;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -147,8 +148,7 @@ module chd_mon_band
     end
   end
 
-  // Drop the fraction bits and square the magnitude. A full-scale input gives at most 2,750
-  // after the shift, so 12 bits hold it.
+  // A full-scale input gives at most 2,750 after the shift, so 12 bits hold the magnitude.
   logic [NoiseTerms-1:0][NoiseSquareWidth:0] noise_square_q;
 
   always_ff @(posedge clk) begin
@@ -161,7 +161,7 @@ module chd_mon_band
     end
   end
 
-  // Sum both kinds of square over the beat
+  // Sum the beat
   logic signed [NoiseBeatWidth-1:0] noise_beat;
   logic signed [PowerBeatWidth-1:0] power_beat;
   logic [PowerBeatWidth-1:0] power_beat_q[AlignDelay];
@@ -184,7 +184,7 @@ module chd_mon_band
       .sum    (power_beat)
   );
 
-  // Align the power sum with the later noise sum
+  // Align the power sum
   always_ff @(posedge clk) begin
     power_beat_q[0] <= unsigned'(power_beat);
     for (int stage = 1; stage < AlignDelay; stage++) begin
@@ -192,7 +192,7 @@ module chd_mon_band
     end
   end
 
-  // Delay the beat flags beside the pipeline
+  // Delay beat flags
   logic [NoiseDelay-1:0] valid_q;
   logic [NoiseDelay-1:0] last_q;
 
@@ -209,7 +209,7 @@ module chd_mon_band
     end
   end
 
-  // Accumulate with saturation and close at the last beat
+  // Accumulate and close window
   logic [  TotalWidth:0] noise_next;
   logic [  TotalWidth:0] power_next;
   logic [TotalWidth-1:0] noise_sum_q;

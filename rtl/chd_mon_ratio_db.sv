@@ -24,7 +24,7 @@ module chd_mon_ratio_db
   localparam logic signed [DifferenceWidth-1:0] RatioOffset = DifferenceWidth'(1 << Log2FractionBits);
   localparam logic signed [ProductWidth-1:0] Rounding = ProductWidth'(1) << (OutputShift - 1);
 
-  // Subtract the noise from the power
+  // Subtract noise from power
   logic valid_s1;
   logic positive_s1;
   logic zero_noise_s1;
@@ -53,7 +53,7 @@ module chd_mon_ratio_db
     end
   end
 
-  // Find the leading ones
+  // Find leading ones
   logic valid_s2;
   logic positive_s2;
   logic zero_noise_s2;
@@ -98,7 +98,7 @@ module chd_mon_ratio_db
     end
   end
 
-  // Normalize and look up the fractions
+  // Normalize, look up fractions
   logic valid_s3;
   logic positive_s3;
   logic zero_noise_s3;
@@ -129,7 +129,7 @@ module chd_mon_ratio_db
     end
   end
 
-  // Take the ratio in log2
+  // Take the log ratio
   logic valid_s4;
   logic positive_s4;
   logic zero_noise_s4;
@@ -153,7 +153,7 @@ module chd_mon_ratio_db
     end
   end
 
-  // Scale by 10 log10(2), 3083 in Q10
+  // Scale by 10 log10(2)
   logic valid_s5;
   logic positive_s5;
   logic zero_noise_s5;
@@ -205,7 +205,7 @@ module chd_mon_ratio_db
     end
   end
 
-  // Hold the figure until the next total
+  // Hold until next total
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_db_q8 <= '0;
