@@ -329,5 +329,10 @@ The input SNR takes P / 2 filter outputs and 2 P power samples per beat, so
 its size grows with P. ``make synth`` at P = 16 gives chd_mon 24,338 cells
 (4,904 without the input SNR) with 6 ps of slack at 1,739 ps. The latest path
 is the subtraction of the noise total from the power total in the first
-stage of ``chd_mon_ratio_db``. P = 128 has not been synthesized with the
-input SNR.
+stage of ``chd_mon_ratio_db``. At P = 128 with the hierarchy kept
+(``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept``) chd_mon has 203,423
+cells and misses 1,739 ps by 28 ps, in one adder level of a sum tree of
+``chd_mon_band`` (it met with 154 ps to spare without the input SNR). Every
+tree level is a single full-width add, so the trees carry the sign bit and
+the full output width from the first level on, and narrower early levels
+would be the first thing to try.

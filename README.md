@@ -133,7 +133,7 @@ Simulation figures are at P = 16 unless stated.
 | Deliberate test bugs | 30 in the table: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps | every unit flat on the RTL at the start of this release: chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +25 (846,312), chd_cpr +7 (964,628), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +38 (4,904), and +6 (24,338) with the input SNR; chd_mimo misses by 113 ps (2,646,543 cells). The centre search settling, the marginal flag stage and the 16QAM CMA shift of this release have not been synthesized | no negative slack | `make synth` (`syn/README.rst`) |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync laid out again from the RTL at the start of this release, and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe (707,204 cells, 976,384 after repair) routed whole with no DRC and setup and hold met at both corners, but its equivalence proof was stopped without a result | every unit clean | `make pnr` (`syn/README.rst`) |
-| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154, chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
+| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154 (-28 with the input SNR, 203,423 cells), chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Netlist checks at P = 16 | all ten unit netlists of the RTL at the start of this release leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists (612 register accesses, 629 checks), without the unit checkers and cover points, which bind to RTL internals | pass | `make gate`, `make gate-top` |
 | CI run, clean clone, empty HOME | 19 minutes 12 s on 8 idle cores | well inside 120 minutes | `.ci/run` |
 
@@ -153,7 +153,7 @@ begins with `known:` is handled the same way.
 | Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 113 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.65 million cells. It missed by 69 ps before the per-output error power was added. A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice estimate, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB and the unit tests ran two to three times slower, so it was not kept. These were the two attempts at this clock |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been tried in layout. chd_fe went through the whole flow with the cell limit raised (about 24 minutes of flow on 4 threads, up to 9.7 GB, `syn/README.rst`), which shows the flow can take a unit of 700,000 cells whole, but its equivalence proof and reset check were not finished. Hold repair may now insert up to half as many buffers as there are instances (`syn/hold_repair.tcl`), because chd_fsync missed hold at BC by 3.35 ps at the default limit; about a third of chd_fsync's routed cells are hold buffers. chd_tr was laid out before that setting. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
-| Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_mon, chd_llr and chd_foe meet 1,739 ps, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
+| Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_llr and chd_foe meet 1,739 ps, chd_mon met it before the input SNR and now misses by 28 ps in a sum tree of the input SNR, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
 | Synthesis of this release's changes | The netlists and layouts above come from the RTL at the start of this release. The settling walk of the centre search (chd_cdc), the pair-peak marginal flag stage (chd_cpr_unwrap) and the 16QAM CMA shift (chd_mimo) have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain |
 | Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
