@@ -331,8 +331,7 @@ its size grows with P. ``make synth`` at P = 16 gives chd_mon 24,338 cells
 is the subtraction of the noise total from the power total in the first
 stage of ``chd_mon_ratio_db``. At P = 128 with the hierarchy kept
 (``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept``) chd_mon has 203,423
-cells and misses 1,739 ps by 28 ps, in one adder level of a sum tree of
-``chd_mon_band`` (it met with 154 ps to spare without the input SNR). Every
-tree level is a single full-width add, so the trees carry the sign bit and
-the full output width from the first level on, and narrower early levels
-would be the first thing to try.
+cells and misses 1,739 ps by 28 ps, in a 27-bit add of the third level of
+the noise tree of ``chd_mon_band`` (it met with 154 ps to spare without the
+input SNR). The synthesis step rates its estimate as accurate to about 3 %,
+and the miss is 1.6 %.
