@@ -216,6 +216,13 @@ near the 16QAM threshold SNR the wrong decisions pull the equalizer gain
 below the nominal level, against which chd_llr places its fixed decision
 thresholds. Set ``rde_enable`` only for a link well above threshold.
 
+chd_mimo's ``track`` control is high in the FOE, frame and track steps. It is
+decoded in ``chd_ctl`` from the registered step, so it changes in the same
+cycle as the other live controls of a step, but it is not part of
+``SEQ_OUTPUTS``. With ``track`` high a 16QAM equalizer on CMA takes the
+smaller tracking step ``MIMO_CONTROL.mu_qam_shift`` instead of
+``mu_cma_shift`` (Adaptive equalizer, section Loop delay and step size).
+
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
 (``rde`` is 0x020 when the frozen mode is 16QAM and ``SEQ_CONTROL.rde_enable``
 is set, and 0 otherwise, and ``track`` is 0x2000 when the frozen

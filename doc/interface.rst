@@ -1072,7 +1072,7 @@ Equalizer (chd_mimo), 0x0400
      - mu_cma_shift
      - RW-S
      - 8
-     - CMA step size as a right shift, taken two larger in 16QAM mode, 6 or less unstable
+     - CMA step size as a right shift in the CMA step, and in QPSK mode after it, 6 or less unstable
    * - 0x0400
      - MIMO_CONTROL
      - 7:4
@@ -1094,6 +1094,13 @@ Equalizer (chd_mimo), 0x0400
      - RW-S
      - 1
      - Re-seed the Y taps on a singularity
+   * - 0x0400
+     - MIMO_CONTROL
+     - 23:20
+     - mu_qam_shift
+     - RW-S
+     - 10
+     - CMA step size as a right shift in 16QAM mode after the CMA step
    * - 0x0404
      - MIMO_SINGULARITY
      - 7:0

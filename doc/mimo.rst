@@ -7,10 +7,10 @@ polarization rotation. It is a 2×2 butterfly of four complex FIR filters with
 15 taps spaced by half a symbol. It takes beats of S = 2P samples per
 polarization from chd_tr at two samples per symbol and delivers beats of P
 symbols per polarization to chd_foe at one sample per symbol. The taps adapt
-once per beat, blindly, by the constant modulus algorithm (CMA) during
-acquisition and, for 16QAM, by the radius-directed equalizer (RDE) once the
-sequencer asks for it, which it does only while ``SEQ_CONTROL.rde_enable`` is
-set.
+once per beat, blindly, by the constant modulus algorithm (CMA). A 16QAM
+link keeps CMA after acquisition with a smaller tracking step, or changes to
+the radius-directed equalizer (RDE) when the sequencer asks for it, which it
+does only while ``SEQ_CONTROL.rde_enable`` is set.
 
 Throughout this page ``P`` is ``SymbolsPerBeat``, ``L = log2(P)``, the
 polarizations are ``x`` (0) and ``y`` (1), and every index 0 is the earliest
@@ -158,9 +158,9 @@ For every output symbol ``z`` the unit forms, per polarization:
 #. ``zg = 2·(z >>> 5) + 1`` per component (8-bit signed, odd, ``z / 16``).
 #. ``e = zg · dg`` per component (13-bit signed, ``z·d / 2^18``).
 
-``rde_enable`` is live and is sampled in cycle 9 of the beat (the cycle that
-loads stage 9 in the stage table below). The mode is the committed one and
-travels with the beat (see Configuration).
+``rde_enable`` and ``track`` are live and are sampled in cycle 9 of the beat
+(the cycle that loads stage 9 in the stage table below). The mode is the
+committed one and travels with the beat (see Configuration).
 
 Gradient and update
 ~~~~~~~~~~~~~~~~~~~
@@ -178,9 +178,25 @@ part ``k1 + k3``, imaginary part ``k1 + k2``). Each term fits 22 bits, and
 
     ΔA = (G · 2^(11 − L)) >>> μ
 
-with ``μ = mu_rde_shift`` under RDE, ``mu_cma_shift`` under CMA in QPSK mode
-and ``mu_cma_shift + 2`` (at most 15) under CMA in 16QAM mode, and while
-``update_enable`` is high every accumulator becomes ``A + ΔA``. If either
+with the step shift ``μ`` chosen per beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``track`` low
+     - ``track`` high
+   * - QPSK
+     - ``mu_cma_shift``
+     - ``mu_cma_shift``
+   * - 16QAM, ``rde_enable`` low
+     - ``mu_cma_shift``
+     - ``mu_qam_shift``
+   * - 16QAM, ``rde_enable`` high
+     - ``mu_rde_shift``
+     - ``mu_rde_shift``
+
+While ``update_enable`` is high every accumulator becomes ``A + ΔA``. If either
 component of ``A + ΔA`` falls outside the 28-bit range, that tap keeps its
 value for the beat, so a runaway tap freezes instead of wrapping. Filter
 ``h_xx`` takes ``G_xx``, ``h_xy`` takes ``G_xy`` (X error, Y samples),
@@ -237,14 +253,12 @@ gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
 ``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
 ``κ < 2 sin(π / (4D + 2))``, which is 0.080 at D = 19, and ``κ·D = 0.59`` rad
 leaves a phase margin of about 56°. On 16QAM the same shift gives 1.65 times
-the gain (``κ = 0.052``), a loop that is stable but underdamped, and its tap
-jitter costs about 0.6 dB near the 16QAM threshold SNR. The unit therefore
-takes two more shifts in 16QAM mode (``κ = 0.013`` at the reset value). In
-``top_16qam_threshold`` (``make test``) one more shift gave a bit error rate
-of 2.86×10\ :sup:`-2` and two gave 2.59×10\ :sup:`-2`, both before the
-longer centring step. The cost is a slower
-CMA step, 600 to 1,300 beats in the 16QAM chain tests at P = 16.
-``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` for tracking. Settings
+the gain (``κ = 0.052``), a loop that is stable but underdamped. That is
+acceptable in the CMA step, where it brings the taps in quickly, but its tap
+jitter costs about 0.6 dB near the 16QAM threshold SNR. A 16QAM link
+therefore tracks with ``mu_qam_shift`` once the sequencer has left the CMA
+step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``.
+``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` under RDE. Settings
 of 6 and below are unstable at D = 19 and must not be used.
 
 Error power
@@ -398,7 +412,7 @@ time.
      - Use
    * - ``cfg.mode``
      - CMA radius, RDE allowed in 16QAM only
-   * - ``cfg.mu_cma_shift``, ``cfg.mu_rde_shift``
+   * - ``cfg.mu_cma_shift``, ``cfg.mu_qam_shift``, ``cfg.mu_rde_shift``
      - Step size ``μ``
    * - ``cfg.singularity_window_log2``, ``cfg.singularity_threshold``
      - Correlation window and threshold
@@ -410,6 +424,8 @@ time.
      - Apply the gradient
    * - ``ctrl.rde_enable``
      - RDE instead of CMA in 16QAM mode
+   * - ``ctrl.track``
+     - Tracking step ``mu_qam_shift`` instead of ``mu_cma_shift`` in 16QAM mode
    * - ``ctrl.tap_filter``, ``ctrl.tap_index``
      - Tap shown in ``status.tap`` (filter 0 xx, 1 xy, 2 yx, 3 yy, index 0 to 14,
        index 15 reads zero)
@@ -447,7 +463,7 @@ Limits
      - That tap holds its value for the beat (both components)
    * - ``singularity_window_log2`` above 24
      - Treated as 24
-   * - ``mu_cma_shift`` or ``mu_rde_shift`` at 6 or below
+   * - ``mu_cma_shift``, ``mu_qam_shift`` or ``mu_rde_shift`` at 6 or below
      - Loop unstable at the design delay, not for use
    * - ``singularity_count`` at 65,535
      - Saturates
@@ -520,8 +536,8 @@ budget of 20, and the re-seed handshake and count steps.
      - EVM of each output below 16 % over beats 1,200 to 1,500, outputs on
        different polarizations, final error power of each output
    * - ``mimo_rde``
-     - 1,200 beats of 16QAM CMA then 800 of RDE, T/2 DGD, random SOP,
-       25 dB SNR
+     - 1,200 beats of 16QAM CMA then 800 of RDE with ``track`` high, T/2
+       DGD, random SOP, 25 dB SNR
      - EVM below 10 % over the last 200 RDE beats, outputs on different
        polarizations
    * - ``mimo_reseed``
@@ -549,9 +565,11 @@ budget of 20, and the re-seed handshake and count steps.
    * - ``mimo_commit``
      - QPSK traffic with a commit of the 16QAM set on a tagged beat, a commit
        of the QPSK set at once, and a soft reset with a commit pending, with
-       bubbles
+       bubbles. ``track`` rises 80 beats after the 16QAM set, whose
+       ``mu_cma_shift`` and ``mu_qam_shift`` differ
      - The exact output match shows the switch on the tagged beat (a model
-       that switches one beat later mismatches)
+       that switches one beat later mismatches) and the 16QAM step before and
+       after ``track`` rises (a model that keeps ``mu_cma_shift`` mismatches)
 
 Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
 P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because

@@ -246,6 +246,12 @@ module chd_ctl
   assign ctl_llr_cfg = frozen_set.llr;
   assign ctl_mon_cfg = live_set.mon;
 
+  // Track with the equalizer's tracking step once the sequencer has left the CMA step
+  logic mimo_track;
+
+  assign mimo_track = (seq_report.step == StepFoe) || (seq_report.step == StepFrame)
+      || (seq_report.step == StepTrack);
+
   // Live controls
   assign ctl_fe_ctrl = '{counter_clear: counter_clear};
   assign ctl_cdc_ctrl = '{
@@ -263,6 +269,7 @@ module chd_ctl
           tap_reset: seq_outputs.mimo_tap_reset,
           update_enable: seq_outputs.mimo_update_enable,
           rde_enable: seq_outputs.mimo_rde_enable,
+          track: mimo_track,
           tap_filter: live_set.tap_filter,
           tap_index: live_set.tap_index,
           counter_clear: counter_clear

@@ -112,6 +112,7 @@ package chd_ctl_pkg;
     value.tr.metric_shift = 4'd4;
     value.mimo.mu_cma_shift = 4'd8;
     value.mimo.mu_rde_shift = 4'd10;
+    value.mimo.mu_qam_shift = 4'd10;
     value.mimo.singularity_window_log2 = 5'd8;
     value.mimo.singularity_threshold = 8'd192;
     value.mimo.reseed_enable = 1'b1;

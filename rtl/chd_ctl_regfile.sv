@@ -202,7 +202,9 @@ module chd_ctl_regfile
     reg_word[SelTrOverflowCount] = {16'd0, tr_ctl_status.overflow_count};
     reg_word[SelTrSlipCount] = {16'd0, tr_ctl_status.slip_count};
     reg_word[SelMimoControl] = {
-      15'd0,
+      8'd0,
+      shadow_q.mimo.mu_qam_shift,
+      3'd0,
       shadow_q.mimo.reseed_enable,
       3'd0,
       shadow_q.mimo.singularity_window_log2,
@@ -413,6 +415,7 @@ module chd_ctl_regfile
         shadow_q.mimo.mu_rde_shift <= write_value[SelMimoControl][7:4];
         shadow_q.mimo.singularity_window_log2 <= write_value[SelMimoControl][12:8];
         shadow_q.mimo.reseed_enable <= write_value[SelMimoControl][16];
+        shadow_q.mimo.mu_qam_shift <= write_value[SelMimoControl][23:20];
       end
       if (write_enable[SelMimoSingularity]) begin
         shadow_q.mimo.singularity_threshold <= write_value[SelMimoSingularity][7:0];

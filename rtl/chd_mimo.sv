@@ -63,6 +63,7 @@ module chd_mimo
   logic [UpdateStage:0] valid_q;
   beat_tag_t tag_q[0:StepStage];
   logic rde_q[MagnitudeStage:StepStage];
+  logic track_q[MagnitudeStage:StepStage];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,10 +94,12 @@ module chd_mimo
     end
     if (valid_q[MagnitudeStage-1]) begin
       rde_q[MagnitudeStage] <= (cfg_q[MagnitudeStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+      track_q[MagnitudeStage] <= ctl_mimo_ctrl.track;
     end
     for (int stage = MagnitudeStage + 1; stage <= StepStage; stage++) begin
       if (valid_q[stage-1]) begin
-        rde_q[stage] <= rde_q[stage-1];
+        rde_q[stage]   <= rde_q[stage-1];
+        track_q[stage] <= track_q[stage-1];
       end
     end
   end
@@ -317,7 +320,6 @@ module chd_mimo
     return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
   endfunction
 
-  logic [3:0] cma_shift;
   logic [3:0] mu_q;
   logic update;
   logic reseed_busy;
@@ -326,19 +328,16 @@ module chd_mimo
   tap_t [Taps-1:0] reseed_yy;
   logic tap_clear;
 
-  // Quarter the CMA step in 16QAM mode, where the same shift gives 1.65 times the QPSK loop gain
-  // and the tap jitter of the loop with its delay of 17 to 19 beats costs 0.6 dB at threshold.
-  // Choose the shift a stage ahead.
-  always_comb begin
-    cma_shift = cfg_q[StepStage-2].mu_cma_shift;
-    if (cfg_q[StepStage-2].mode == Mode16qam) begin
-      cma_shift = (cma_shift > 4'd13) ? 4'd15 : cma_shift + 4'd2;
-    end
-  end
-
+  // Choose the step shift a stage ahead
   always_ff @(posedge clk) begin
     if (valid_q[StepStage-2]) begin
-      mu_q <= rde_q[StepStage-2] ? cfg_q[StepStage-2].mu_rde_shift : cma_shift;
+      if (rde_q[StepStage-2]) begin
+        mu_q <= cfg_q[StepStage-2].mu_rde_shift;
+      end else if (track_q[StepStage-2] && (cfg_q[StepStage-2].mode == Mode16qam)) begin
+        mu_q <= cfg_q[StepStage-2].mu_qam_shift;
+      end else begin
+        mu_q <= cfg_q[StepStage-2].mu_cma_shift;
+      end
     end
   end
 

@@ -337,16 +337,14 @@ class Equalizer:
     RING_POWERS = 256.0 ** 2 * np.array([2.0, 10.0, 18.0])
     RING_THRESHOLDS = 256.0 ** 2 * np.array([6.0, 14.0])
 
-    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10):
+    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10, qam_mu_shift=10):
         self.symbols = symbols
         self.mode = mode
-
-        # The unit quarters the CMA step in 16QAM mode
-        if mode != "qpsk":
-            mu_shift = min(mu_shift + 2, 15)
         self.mu = 2.0 ** -mu_shift
         self.rde_mu = 2.0 ** -rde_mu_shift
+        self.qam_mu = 2.0 ** -qam_mu_shift
         self.rde = False
+        self.track = False
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
         self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
@@ -386,7 +384,7 @@ class Equalizer:
         step = np.clip(distance / 2 ** 14, -31, 31)
         error = (out / 16) * step
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
-        mu = self.rde_mu if self.rde and self.mode != "qpsk" else self.mu
+        mu = self.step_size()
         self.pending.append(gradient * 2.0 ** (11 - math.log2(self.symbols)) * mu / 2 ** 26)
         if len(self.pending) >= self.loop_delay:
             delayed = self.pending.pop(0)
@@ -395,6 +393,14 @@ class Equalizer:
         self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
+
+    def step_size(self):
+        """RDE, the 16QAM tracking step after the CMA step, or the CMA step."""
+        if self.mode == "qpsk":
+            return self.mu
+        if self.rde:
+            return self.rde_mu
+        return self.qam_mu if self.track else self.mu
 
     def check_singularity(self, out, threshold=0.75, window_beats=16):
         self.window.append(out)
@@ -902,8 +908,9 @@ class Chain:
             self.step = following
             self.step_beats = 0
 
-        # Switch a 16QAM equalizer to RDE after the CMA step when SEQ_CONTROL asks for it
-        self.equalizer.rde = self.rde_enable and self.step in ("foe", "frame", "track")
+        # Track after the CMA step, by RDE in 16QAM mode when SEQ_CONTROL asks for it
+        self.equalizer.track = self.step in ("foe", "frame", "track")
+        self.equalizer.rde = self.rde_enable and self.equalizer.track
 
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle

@@ -462,6 +462,7 @@ module tb
   bit r_valid_before = 1'b0;
   bit r_ready_before = 1'b0;
   logic [13:0] outputs_before = '0;
+  logic track_before = 1'b0;
   bit model_enable = 1'b0;
   bit check_dynamic = 1'b0;
   bit check_step_outputs = 1'b0;
@@ -536,6 +537,10 @@ module tb
         if (check_step_outputs && address == RegStatus) begin
           check(outputs_allowed(int'(rdata[6:4]), outputs_before), $sformatf(
                 "step %0d with live controls %h", rdata[6:4], outputs_before));
+          check(
+              track_before == (int'(rdata[6:4]) inside {StepFoeValue, StepFrameValue,
+                                                           StepTrackValue}),
+              $sformatf("step %0d with chd_mimo's track at %0d", rdata[6:4], track_before));
         end
         if (check_step_outputs && address == RegSeqOutputs) begin
           check(rdata == 32'(outputs_before), $sformatf(
@@ -572,6 +577,7 @@ module tb
       r_ready_before = rready;
     end
     outputs_before = seq_outputs;
+    track_before = mimo_ctrl.track;
     fe_before = fe_status;
     cdc_before = cdc_status;
     tr_before = tr_status;

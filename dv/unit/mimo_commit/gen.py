@@ -13,8 +13,9 @@ from schedule import play  # noqa: E402
 
 BEATS = 700
 QPSK = {"mode": 0, "mu_cma": 8, "window_log2": 8, "threshold": 192, "reseed": 1}
-QAM = {"mode": 1, "mu_cma": 9, "window_log2": 7, "threshold": 160, "reseed": 1}
+QAM = {"mode": 1, "mu_cma": 9, "mu_qam": 11, "window_log2": 7, "threshold": 160, "reseed": 1}
 TAGGED_BEAT = 250
+TRACK_BEAT = 330
 IMMEDIATE_BEAT = 420
 PENDING_BEAT = 600
 RESET_BEAT = 560
@@ -49,12 +50,16 @@ def main():
             entry = dict(cfg, commit=1, commit_beat=PENDING_BEAT)
         if beat == RESET_BEAT:
             schedule.append(dict(cfg, dp_reset=1))
+        # Track from a later beat on, so that 16QAM beats use both CMA shifts
+        track = 1 if beat >= TRACK_BEAT else 0
         if beat % 5 == 2:
-            schedule.append(dict(cfg))
-        schedule.append(dict(entry, samples=samples[:, s * beat:s * (beat + 1), :], out_beat=beat))
-    schedule += [dict(cfg) for _ in range(40)]
+            schedule.append(dict(cfg, track=track))
+        schedule.append(dict(entry, samples=samples[:, s * beat:s * (beat + 1), :], out_beat=beat,
+                             track=track))
+    schedule += [dict(cfg, track=1) for _ in range(40)]
     print(f"gen: {BEATS} QPSK beats at P={p}, 16QAM set on beat {TAGGED_BEAT}, QPSK set at once on "
-          f"beat {IMMEDIATE_BEAT}, soft reset on beat {RESET_BEAT} with a commit pending")
+          f"beat {IMMEDIATE_BEAT}, soft reset on beat {RESET_BEAT} with a commit pending, "
+          f"tracking from beat {TRACK_BEAT}")
     model, outputs, _, events = play(args.out, p, schedule)
     print(f"gen: {len(outputs)} expected output beats, re-seeds {events}")
 

@@ -96,7 +96,8 @@ class MimoModel:
         e = zg * dg[..., None]
         return e, dg, zg, p
 
-    def beat(self, cycle, samples, qam=False, rde=False, mu_cma=8, mu_rde=10):
+    def beat(self, cycle, samples, qam=False, rde=False, track=False, mu_cma=8, mu_rde=10,
+             mu_qam=10):
         """Filter one input beat (samples[pol][S][re, im]) and queue its step."""
         samples = np.asarray(samples, dtype=np.int64)
         ext = np.concatenate([self.history, samples], axis=1)
@@ -114,7 +115,12 @@ class MimoModel:
             v = win[i, :, :, 1]
             grad[f, :, 0] = np.sum(er * u + ei * v, axis=0)
             grad[f, :, 1] = np.sum(ei * u - er * v, axis=0)
-        mu = mu_rde if use_rde else (min(mu_cma + 2, 15) if qam else mu_cma)
+        if use_rde:
+            mu = mu_rde
+        elif qam and track:
+            mu = mu_qam
+        else:
+            mu = mu_cma
         step = (grad << (11 - self.log2p)) >> mu
         self.pending[cycle + self.delay] = step
         for pol in range(2):

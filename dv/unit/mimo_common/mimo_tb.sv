@@ -182,6 +182,8 @@ module tb
     int commit;
     int commit_immediate;
     int commit_beat;
+    int track;
+    int mu_qam;
     logic [SampleBits-1:0] samples;
 
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -221,7 +223,7 @@ module tb
     // Read the first line so the configuration is in place at reset release
     code = $fscanf(
         stim_file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
         valid,
         dp_reset,
         tap_reset,
@@ -242,11 +244,14 @@ module tb
         commit,
         commit_immediate,
         commit_beat,
+        track,
+        mu_qam,
         samples
     );
     ctl_mimo_cfg.mode = mode_t'(mode);
     ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);
     ctl_mimo_cfg.mu_rde_shift = 4'(mu_rde);
+    ctl_mimo_cfg.mu_qam_shift = 4'(mu_qam);
     ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
     ctl_mimo_cfg.singularity_threshold = 8'(threshold);
     ctl_mimo_cfg.reseed_enable = reseed[0];
@@ -257,7 +262,7 @@ module tb
       if (cycle > 0) begin
         code = $fscanf(
             stim_file,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
             valid,
             dp_reset,
             tap_reset,
@@ -278,9 +283,11 @@ module tb
             commit,
             commit_immediate,
             commit_beat,
+            track,
+            mu_qam,
             samples
         );
-        if (code != 21) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
+        if (code != 23) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
       end
       tr_mimo_valid = valid[0];
       tr_mimo_sample = samples;
@@ -293,6 +300,7 @@ module tb
       ctl_mimo_ctrl.tap_reset = tap_reset[0];
       ctl_mimo_ctrl.update_enable = update_enable[0];
       ctl_mimo_ctrl.rde_enable = rde_enable[0];
+      ctl_mimo_ctrl.track = track[0];
       ctl_mimo_ctrl.tap_filter = 2'(tap_filter);
       ctl_mimo_ctrl.tap_index = 4'(tap_index);
       ctl_mimo_ctrl.counter_clear = counter_clear[0];
@@ -300,6 +308,7 @@ module tb
       ctl_mimo_cfg.mode = mode_t'(mode);
       ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);
       ctl_mimo_cfg.mu_rde_shift = 4'(mu_rde);
+      ctl_mimo_cfg.mu_qam_shift = 4'(mu_qam);
       ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
       ctl_mimo_cfg.singularity_threshold = 8'(threshold);
       ctl_mimo_cfg.reseed_enable = reseed[0];

@@ -38,7 +38,7 @@ class Singularity:
         return self.start is not None and self.start < cycle <= self.start + LOAD_AT
 
 
-CFG_FIELDS = ("mode", "mu_cma", "mu_rde", "window_log2", "threshold", "reseed")
+CFG_FIELDS = ("mode", "mu_cma", "mu_rde", "mu_qam", "window_log2", "threshold", "reseed")
 
 
 def active_configuration(schedule, rows):
@@ -141,7 +141,9 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             rde_cycle = min(cycle + 9, len(rows) - 1)
             z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
-                                      mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"])
+                                      track=bool(rows[rde_cycle]["track"]),
+                                      mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"],
+                                      mu_qam=beat_cfg["mu_qam"])
             pending.append((cycle, row["out_beat"], z))
             beats += 1
             if power_every and beats % power_every == 0:

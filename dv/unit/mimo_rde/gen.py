@@ -44,8 +44,8 @@ def main():
     for beat in range(beats):
         rde = 1 if beat >= CMA_BEATS else 0
         schedule.append(dict(common, samples=samples[:, s * beat:s * (beat + 1), :], out_beat=beat,
-                             rde_enable=rde))
-    schedule += [dict(common, rde_enable=1) for _ in range(40)]
+                             rde_enable=rde, track=rde))
+    schedule += [dict(common, rde_enable=1, track=1) for _ in range(40)]
     print(f"gen: {CMA_BEATS} CMA and {RDE_BEATS} RDE beats of 16QAM at P={p}, SNR {SNR_DB} dB")
     model, outputs, _, events = play(args.out, p, schedule)
     print(f"gen: model error power with the taps held at the spike {spike_error_power(samples, p, True)}")

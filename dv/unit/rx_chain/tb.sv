@@ -319,6 +319,7 @@ module tb #(
     ctl_mimo_ctrl.tap_reset <= 1'b1;
     ctl_mimo_ctrl.update_enable <= 1'b0;
     ctl_mimo_ctrl.rde_enable <= 1'b0;
+    ctl_mimo_ctrl.track <= 1'b0;
     ctl_foe_ctrl.fine_enable <= 1'b0;
     ctl_llr_ctrl.frame_locked <= 1'b0;
     ctl_foe_ctrl.loop_reset <= 1'b1;
@@ -340,6 +341,7 @@ module tb #(
              int'(mimo_ctl_status.error_power[0]), int'(mimo_ctl_status.error_power[1]));
     note("cma_done_beat", beats);
     ctl_mimo_ctrl.rde_enable <= (mode == Mode16qam);
+    ctl_mimo_ctrl.track <= 1'b1;
 
     // Hold the FOE loop, load the coarse estimate once, wait for it
     wait_beats(foe_hold_beats);
@@ -423,6 +425,7 @@ module tb #(
     ctl_mimo_cfg.mode = mode;
     ctl_mimo_cfg.mu_cma_shift = 4'd8;
     ctl_mimo_cfg.mu_rde_shift = 4'd10;
+    ctl_mimo_cfg.mu_qam_shift = 4'd10;
     ctl_mimo_cfg.singularity_window_log2 = 5'd8;
     ctl_mimo_cfg.singularity_threshold = 8'd192;
     ctl_mimo_cfg.reseed_enable = 1'b1;
