@@ -321,6 +321,12 @@ Tests
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance
+   * - ``top_16qam_sop_rotation``
+     - The link of ``top_16qam_threshold`` with the SOP turning at 100 krad/s
+       from the first sample (use case 4), and the same lock, SNR step and
+       bound against the model on the same file. After the first lock there
+       must be one lock at the LLR port, no loss-of-lock or singularity
+       interrupt and no change of ``MIMO_SINGULARITY_COUNT``
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -467,6 +473,10 @@ centring on come from earlier runs and have not been rerun since.
      - 3,691 beats
      - 2.60×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
        bound 2.86×10\ :sup:`-2`
+   * - ``top_16qam_sop_rotation``
+     - 3,619 beats
+     - 2.61×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.10 dB),
+       bound 2.86×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
