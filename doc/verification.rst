@@ -178,13 +178,15 @@ model's rate preload averages the normalized determinant over windows of
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
    * - chd_tr
-     - *Timing recovery*, the det M detector, PI loop, slips, gearbox, the
+     - *Timing recovery*, the det M detector normalized by the power of two
+       of the averaged log2 of its larger part, PI loop with the loop delay of
+       ``22 + T`` beats (24 at P = 16, 26 at P = 128), slips, gearbox, the
        windowed rate preload and the lock detector
-     - The log-magnitude arithmetic, the divider and the arctangent
-       approximation
+     - The fixed-point formats of the detector, the divider and the
+       arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the two extra shifts of 16QAM, the loop
+       clamp, beat gradient, step size with the 16QAM tracking step, the loop
        delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
@@ -227,8 +229,11 @@ The model's own figures on the sample files of the chain tests at P = 16
 (seed as in ``dv/tests.list``) are below. They come from
 ``reference.chain_ber``, which the check of each chain test calls, run on the
 files that the test's generator writes. The first superframe after frame
-lock is left out. They were taken before the model had the equalizer's loop
-delay and have not been taken again.
+lock is left out. The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_duty87``,
+``top_qpsk_hisnr_fixed_cd`` and ``top_16qam_fixed_cd`` were taken again with
+the timing loop's delay and normalization in the model. The ppm rows were
+taken before the model had the equalizer's loop delay and have not been
+taken again.
 
 .. list-table::
    :header-rows: 1
@@ -239,19 +244,19 @@ delay and have not been taken again.
      - Timing slips
    * - ``top_qpsk_fixed_cd``
      - DP-QPSK, 10 dB
-     - 132 in 128,016 (1.0×10\ :sup:`-3`)
+     - 67 in 64,008 (1.0×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_duty87``
      - DP-QPSK, 10 dB
-     - 104 in 96,012 (1.1×10\ :sup:`-3`)
+     - 72 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_hisnr_fixed_cd``
      - DP-QPSK, 20 dB
-     - 0 in 128,016
+     - 0 in 64,008
      - 0
    * - ``top_16qam_fixed_cd``
      - DP-16QAM, 20 dB
-     - 108 in 256,032 (4.2×10\ :sup:`-4`)
+     - 32 in 192,024 (1.7×10\ :sup:`-4`)
      - 0
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK, 20 dB, ±100 ppm
@@ -262,7 +267,7 @@ At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
 model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
 and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
 CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.2 dB on the 20 dB
+clear, and reached the bit error rate of Gray 16QAM at 17.9 dB on the 20 dB
 file.
 
 Tests
@@ -434,17 +439,22 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` relocks since the CMA step judges each equalizer
-output on its own error power. With 16QAM tracked by CMA at two extra shifts
-it fails, and is listed as a known issue. It gave 183 bit errors in 512,064
-(3.6×10\ :sup:`-4`) after the relock against 144 allowed (bound
-2.2×10\ :sup:`-4`), and ``top_16qam_centred`` gave 96 in 448,056
-(2.1×10\ :sup:`-4`) against 113 allowed (bound 1.9×10\ :sup:`-4`). Both
-files were lengthened, to 28 and 16 superframes, because the slower 16QAM CMA
-step and the longer centring step left too few superframes after lock. At
-20 dB the design's CMA tracking is 0.25 to 0.55 dB from the model, so the
-16QAM tests at 20 dB pass on the Poisson allowance at best. RDE tracked
-better at 20 dB, but is off by default for its loss near threshold
-(*Control unit*, section Acquisition sequencer). The corner cases that depend on the beat
+output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
+tracks at ``mu_qam_shift``, so its CMA step takes 420 to 430 beats in the
+16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout),
+and the soft-reset test now locks after 3,691 beats and again 3,855 beats
+after the reset. It still fails, and is listed as a known issue, with 232
+bit errors in 704,088 (3.3×10\ :sup:`-4`) against 182 allowed (bound
+2.0×10\ :sup:`-4`). ``top_16qam_fixed_cd`` and ``top_16qam_centred`` pass on
+the Poisson allowance of their bound, not on the bound itself. At 20 dB the
+whole chain is about 0.3 dB from the model, which is all of the margin.
+A comparison by hand, in which the model was fed with the design's signal
+at each unit boundary in turn, found that margin spent in chd_fe, in chd_cdc
+with chd_tr (whose timing phase jitters more than the model's), and in
+chd_foe with chd_cpr, and none in chd_mimo. The loss grows with the SNR, so
+``top_16qam_threshold`` stays within 0.1 dB of the model. RDE is off by
+default for its loss near threshold (*Control unit*, section Acquisition
+sequencer). The corner cases that depend on the beat
 size also run at P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
@@ -467,11 +477,15 @@ centring on come from earlier runs and have not been rerun since.
        198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,676 beats
-     - 3.1×10\ :sup:`-4` (79 bit errors) against a bound of
-       2.6×10\ :sup:`-4` with 92 errors allowed
+     - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
+       1.9×10\ :sup:`-4` with 86 errors allowed
+   * - ``top_16qam_centred``
+     - 3,691 beats
+     - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
+       1.9×10\ :sup:`-4` with 129 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.60×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
+     - 2.59×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
        bound 2.86×10\ :sup:`-2`
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
@@ -806,7 +820,9 @@ of ``make test`` at P = 16.
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - ``make perf``, run ``uc4``
+     - ``make perf``, run ``uc4``. ``make test``, ``top_16qam_sop_rotation``
+       runs 100 krad/s at P = 16, where the Jones angle turns by 0.18 rad over
+       the file and by one eighth of its turn per beat at P = 128
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
      - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and

@@ -225,6 +225,12 @@ class TimingRecovery:
 
     def __init__(self, samples, kp_shift=6, ki_shift=12, metric_shift=4):
         self.samples = samples
+
+        # The tau of a block's band edge first reaches the block 22 + T beats later, chd_tr's
+        # 14 + T cycles and chd_cdc's 8, with T adder-tree levels of three over the edge bins
+        bins = 3 * samples // 16
+        self.loop_delay = 22 + math.ceil(math.log(bins, 3) - 1e-9)
+        self.in_flight = [(0.0, 0)] * (self.loop_delay - 1)
         self.kp = 2.0 ** -(3 + kp_shift)
         self.ki = 2.0 ** -(4 + ki_shift)
         self.average_shift = 2.0 ** -metric_shift
@@ -250,7 +256,6 @@ class TimingRecovery:
     def detect(self, low, high):
         matrix = low @ high.conj().T
         determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
-        magnitude = max(abs(determinant), 1e-30)
 
         # Normalize so that the larger part has 14 integer bits
         larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
@@ -267,13 +272,16 @@ class TimingRecovery:
             self.window_sum = 0j
             self.window_edges = 0
 
-        level = math.log2(magnitude)
+        # Average the piecewise linear log2 of the larger part, and divide the error by the
+        # power of two of its integer part, which leaves the detector gain to vary by up to three
+        exponent = math.floor(math.log2(larger))
+        level = exponent + larger / 2 ** exponent - 1
         if self.log_average is None:
             self.log_average = level
         else:
             self.log_average += self.average_shift * (level - self.log_average)
         self.coherent_part = normalized.real
-        return 1.5 * determinant.imag / 2 ** self.log_average
+        return determinant.imag / 2 ** math.floor(self.log_average)
 
     def preload(self):
         """Load the integrator with the turn between windows, limited to a 150 ppm drift."""
@@ -315,7 +323,10 @@ class TimingRecovery:
         if command:
             self.slip_pending = True
             self.slips += 1
-        return self.phase, command
+
+        # Send the phase and its slip through the loop delay together
+        self.in_flight.append((self.phase, command))
+        return self.in_flight.pop(0)
 
     def gearbox(self, block):
         """Append a block and return the beats that leave, at most two."""
