@@ -577,7 +577,9 @@ a run at that size can take minutes. Between them they cover CMA and RDE with
 the ring decision, the correlation windows, the re-seed and the longest tap
 loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
 ``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
-runs passed. At P = 128 the tap loop is 19 cycles, within the budget of 20,
+runs passed before the tracking step was added. After it, the runs at P = 16
+and 32 were repeated and passed, and the two runs at P = 128 were not
+repeated. At P = 128 the tap loop is 19 cycles, within the budget of 20,
 and the checker and the exact match confirm it. The unit is lint clean under
 Verilator ``-Wall`` and slang at P = 16 and 128.
 
@@ -588,7 +590,9 @@ which ``make coverage`` uses.
 them registers, and misses the 1,739 ps clock by an estimated 69 ps at the
 slow corner. The worst path runs from the input sample registers through a
 13 × 10 bit filter multiply (stage 1), so the multiply rule above is not yet
-met there.
+met there. The choice of the tracking step, a registered choice among three
+4-bit shifts a stage ahead of the step shift, has not been synthesized. It
+adds no logic to the filter.
 
 Known limitations
 -----------------

@@ -440,21 +440,30 @@ framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` relocks since the CMA step judges each equalizer
 output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
-tracks at ``mu_qam_shift``, so its CMA step takes 420 to 430 beats in the
-16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout),
-and the soft-reset test now locks after 3,691 beats and again 3,855 beats
-after the reset. It still fails, and is listed as a known issue, with 232
-bit errors in 704,088 (3.3×10\ :sup:`-4`) against 182 allowed (bound
-2.0×10\ :sup:`-4`). ``top_16qam_fixed_cd`` and ``top_16qam_centred`` pass on
-the Poisson allowance of their bound, not on the bound itself. At 20 dB the
-whole chain is about 0.3 dB from the model, which is all of the margin.
-A comparison by hand, in which the model was fed with the design's signal
-at each unit boundary in turn, found that margin spent in chd_fe, in chd_cdc
-with chd_tr (whose timing phase jitters more than the model's), and in
-chd_foe with chd_cpr, and none in chd_mimo. The loss grows with the SNR, so
-``top_16qam_threshold`` stays within 0.1 dB of the model. RDE is off by
-default for its loss near threshold (*Control unit*, section Acquisition
-sequencer). The corner cases that depend on the beat
+tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
+16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
+The soft-reset test locks after 3,691 beats and again 3,855 beats after the
+reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
+against 253 allowed, on the Poisson allowance of its bound of
+2.9×10\ :sup:`-4`. Its model runs through the reset, so the superframes
+after the relock are held to a converged model. ``top_16qam_fixed_cd`` and
+``top_16qam_centred`` pass on the bound itself, with little to spare.
+
+The model's timing loop had no loop delay and a detector gain fixed at 1.5
+times the averaged magnitude, where *Timing recovery* specifies a delay of
+``22 + T`` beats and a normalization by the power of two of the averaged log
+of the larger part. Its timing phase jittered about half as much as the
+design's, and the 16QAM tests at 20 dB, which are the most sensitive to it,
+had bounds set by a better timing loop than the specified one. With the
+model following the page, its jitter comes within about 10 % of the
+design's. At 20 dB the chain is still about 0.2 dB from the model. A
+comparison by hand on a 30-superframe file of ``top_16qam_fixed_cd``'s link,
+in which the model took the design's signal at each unit boundary in turn,
+put that loss in chd_fe, in chd_foe with chd_cpr and a little in the
+timing loop, and none in chd_mimo.
+The loss grows with the SNR, so ``top_16qam_threshold`` is 0.05 dB from the
+model. RDE is off by default for its loss near threshold (*Control unit*,
+section Acquisition sequencer). The corner cases that depend on the beat
 size also run at P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
@@ -473,24 +482,24 @@ centring on come from earlier runs and have not been rerun since.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.3×10\ :sup:`-3`, latency
+     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,676 beats
+     - 3,191 beats
      - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
-       1.9×10\ :sup:`-4` with 86 errors allowed
+       2.6×10\ :sup:`-4` (83 errors) with 112 errors allowed
    * - ``top_16qam_centred``
      - 3,691 beats
      - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
-       1.9×10\ :sup:`-4` with 129 errors allowed
+       2.1×10\ :sup:`-4` (107 errors) with 141 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.59×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
-       bound 2.86×10\ :sup:`-2`
+     - 2.59×10\ :sup:`-2` against the model's 2.54×10\ :sup:`-2` (0.05 dB),
+       bound 2.91×10\ :sup:`-2`
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
-     - 2.61×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.10 dB),
-       bound 2.86×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - 2.61×10\ :sup:`-2` against the model's 2.55×10\ :sup:`-2` (0.05 dB),
+       bound 2.92×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
