@@ -246,7 +246,7 @@ module chd_ctl
   assign ctl_llr_cfg = frozen_set.llr;
   assign ctl_mon_cfg = live_set.mon;
 
-  // Track with the equalizer's tracking step once the sequencer has left the CMA step
+  // Decode chd_mimo's track control
   logic mimo_track;
 
   assign mimo_track = (seq_report.step == StepFoe) || (seq_report.step == StepFrame)
