@@ -433,7 +433,8 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        the hold distance, loss of lock during a tagged commit
    * - Sequencer
      - Path through every step with the CD fixed and with a scan (chosen
-       dispersion against the model's), live controls against the step table,
+       dispersion against the model's), live controls against the step table
+       and chd_mimo's ``track`` against the step,
        short dips that must not count as loss of signal, loss of signal and
        return with a new dispersion, loss of lock by training word and by
        pilot error rate, the pilot error rate once chd_fsync's pilot counters
