@@ -257,7 +257,9 @@ the gain (``κ = 0.052``), a loop that is stable but underdamped. That is
 acceptable in the CMA step, where it brings the taps in quickly, but its tap
 jitter costs about 0.6 dB near the 16QAM threshold SNR. A 16QAM link
 therefore tracks with ``mu_qam_shift`` once the sequencer has left the CMA
-step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``.
+step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``. The
+16QAM CMA step then takes 418 to 431 beats in the 16QAM chain tests at
+P = 16 at 20 dB (``make test``), against about 1,070 at the tracking step.
 ``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` under RDE. Settings
 of 6 and below are unstable at D = 19 and must not be used.
 
