@@ -33,13 +33,23 @@ class FrontEnd:
         self.reference = [[0.0, 0.0], [0.0, 0.0]]
         self.power = 0.0
 
+        # A beat's update is first used by the beat taken L2 + 1 beats later for the DC estimate
+        # and L2 + 8 beats later for the orthogonalizer, with L2 = log2(S)
+        log2_samples = int(math.log2(samples))
+        self.dc_delay = log2_samples + 1
+        self.gsop_delay = log2_samples + 8
+        self.dc_in_use = self.dc.copy()
+        self.gsop_in_use = (self.a.copy(), self.b.copy())
+        self.dc_in_flight = []
+        self.gsop_in_flight = []
+
     def process(self, lanes):
         """lanes (4, S) of ADC codes; returns (2, S) complex in output LSBs."""
         raw = lanes.astype(float)
         clipped = np.any((lanes == -128) | (lanes == 127))
 
         # Remove DC and apply gain, in output LSBs of half an ADC LSB
-        centred = 2 * (raw - self.dc[:, None])
+        centred = 2 * (raw - self.dc_in_use[:, None])
         if not clipped:
             self.dc += self.leak * (raw.mean(axis=1) - self.dc)
         gained = np.clip(centred * self.gain[:, None], -2048, 2047)
@@ -54,10 +64,11 @@ class FrontEnd:
 
         # Orthogonalize each polarization and update once per beat
         out = np.empty((2, self.samples), dtype=complex)
+        a_in_use, b_in_use = self.gsop_in_use
         for pol in range(2):
             in_phase = np.clip(filtered[2 * pol], -512, 511)
-            quadrature = np.clip(self.a[pol] * filtered[2 * pol + 1]
-                                 + self.b[pol] * filtered[2 * pol], -512, 511)
+            quadrature = np.clip(a_in_use[pol] * filtered[2 * pol + 1]
+                                 + b_in_use[pol] * filtered[2 * pol], -512, 511)
             out[pol] = in_phase + 1j * quadrature
             power_i = np.sum(in_phase ** 2)
             if self.gsop and not clipped and power_i > 0:
@@ -70,6 +81,14 @@ class FrontEnd:
                 self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -7 / scale, -2, 2)
                 self.reference[pol] = [self.reference[pol][1], power_i]
         self.power = float(np.sum(raw ** 2) / (4 * self.samples))
+
+        # Send the updated estimates through their loop delays
+        self.dc_in_flight.append(self.dc.copy())
+        if len(self.dc_in_flight) >= self.dc_delay:
+            self.dc_in_use = self.dc_in_flight.pop(0)
+        self.gsop_in_flight.append((self.a.copy(), self.b.copy()))
+        if len(self.gsop_in_flight) >= self.gsop_delay:
+            self.gsop_in_use = self.gsop_in_flight.pop(0)
         return out
 
 
