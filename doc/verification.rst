@@ -165,7 +165,8 @@ model's rate preload averages the normalized determinant over windows of
    * - chd_fe
      - *Front end*, DC removal, gain, skew filter and the per-beat
        Gram-Schmidt loop, normalized by the power of the updating beat
-       before the previous one
+       before the previous one, with loop delays of ``L2 + 1`` beats (DC)
+       and ``L2 + 8`` beats (orthogonalizer)
      - Fixed-point formats and clip counters
    * - chd_cdc
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
@@ -231,7 +232,8 @@ The model's own figures on the sample files of the chain tests at P = 16
 files that the test's generator writes. The first superframe after frame
 lock is left out. The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_duty87``,
 ``top_qpsk_hisnr_fixed_cd`` and ``top_16qam_fixed_cd`` were taken again with
-the timing loop's delay and normalization in the model. The ppm rows were
+the loop delays of the front end and the timing loop and the timing
+detector's normalization in the model. The ppm rows were
 taken before the model had the equalizer's loop delay and have not been
 taken again.
 
@@ -244,11 +246,11 @@ taken again.
      - Timing slips
    * - ``top_qpsk_fixed_cd``
      - DP-QPSK, 10 dB
-     - 67 in 64,008 (1.0×10\ :sup:`-3`)
+     - 73 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_duty87``
      - DP-QPSK, 10 dB
-     - 72 in 64,008 (1.1×10\ :sup:`-3`)
+     - 71 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_hisnr_fixed_cd``
      - DP-QPSK, 20 dB
@@ -256,7 +258,7 @@ taken again.
      - 0
    * - ``top_16qam_fixed_cd``
      - DP-16QAM, 20 dB
-     - 32 in 192,024 (1.7×10\ :sup:`-4`)
+     - 35 in 192,024 (1.8×10\ :sup:`-4`)
      - 0
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK, 20 dB, ±100 ppm
@@ -264,10 +266,10 @@ taken again.
      - 15 and 16
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
-model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
+model's loss there is about 0.3 dB. At ±100 ppm the model preloads 0.0031
 and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
 CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.9 dB on the 20 dB
+clear, and reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB
 file.
 
 Tests
@@ -444,25 +446,26 @@ tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
 16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
 The soft-reset test locks after 3,691 beats and again 3,855 beats after the
 reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
-against 253 allowed, on the Poisson allowance of its bound of
-2.9×10\ :sup:`-4`. Its model runs through the reset, so the superframes
-after the relock are held to a converged model. ``top_16qam_fixed_cd`` and
-``top_16qam_centred`` pass on the bound itself, with little to spare.
+against a bound of 3.7×10\ :sup:`-4` (260 errors, 311 with the Poisson
+allowance). Its model runs through the reset, so the superframes after the
+relock are held to a converged model. ``top_16qam_fixed_cd`` and
+``top_16qam_centred`` pass on the bound itself.
 
 The model's timing loop had no loop delay and a detector gain fixed at 1.5
 times the averaged magnitude, where *Timing recovery* specifies a delay of
 ``22 + T`` beats and a normalization by the power of two of the averaged log
-of the larger part. Its timing phase jittered about half as much as the
-design's, and the 16QAM tests at 20 dB, which are the most sensitive to it,
-had bounds set by a better timing loop than the specified one. With the
-model following the page, its jitter comes within about 10 % of the
-design's. At 20 dB the chain is still about 0.2 dB from the model. A
-comparison by hand on a 30-superframe file of ``top_16qam_fixed_cd``'s link,
-in which the model took the design's signal at each unit boundary in turn,
-put that loss in chd_fe, in chd_foe with chd_cpr and a little in the
-timing loop, and none in chd_mimo.
-The loss grows with the SNR, so ``top_16qam_threshold`` is 0.05 dB from the
-model. RDE is off by default for its loss near threshold (*Control unit*,
+of the larger part. The model's front end applied its DC and orthogonalizer
+updates to the next beat, where *Front end* specifies ``L2 + 1`` and
+``L2 + 8`` beats. Its timing phase jittered about half as much as the
+design's, and the 16QAM tests at 20 dB, which are the most sensitive to
+these loops, had bounds set by better loops than the specified ones. With
+the model following both pages, its timing jitter comes within about 10 % of
+the design's. A comparison by hand on a 30-superframe file of
+``top_16qam_fixed_cd``'s link, in which the model took the design's signal
+at each unit boundary in turn, then left about 0.1 dB between design and
+model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
+jitter, and none in chd_mimo. The loss grows with the SNR, so
+``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default for its loss near threshold (*Control unit*,
 section Acquisition sequencer). The corner cases that depend on the beat
 size also run at P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
@@ -482,24 +485,24 @@ centring on come from earlier runs and have not been rerun since.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.5×10\ :sup:`-3`, latency
+     - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,191 beats
      - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
-       2.6×10\ :sup:`-4` (83 errors) with 112 errors allowed
+       2.8×10\ :sup:`-4` (90 errors), 121 errors allowed
    * - ``top_16qam_centred``
      - 3,691 beats
      - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
-       2.1×10\ :sup:`-4` (107 errors) with 141 errors allowed
+       2.4×10\ :sup:`-4` (125 errors), 161 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.59×10\ :sup:`-2` against the model's 2.54×10\ :sup:`-2` (0.05 dB),
-       bound 2.91×10\ :sup:`-2`
+     - 2.59×10\ :sup:`-2` against the model's 2.56×10\ :sup:`-2` (0.03 dB),
+       bound 2.93×10\ :sup:`-2`
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
-     - 2.61×10\ :sup:`-2` against the model's 2.55×10\ :sup:`-2` (0.05 dB),
-       bound 2.92×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
+       bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
