@@ -112,7 +112,7 @@ Simulation figures are at P = 16 unless stated.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
-| Tests | 173 pass, 2 fail as listed known issues, of the 175 then in `dv/tests.list`. Since then `top_16qam_sop_rotation` was added, `top_soft_reset_traffic` passes and is no longer listed as known, and only the tests that the 16QAM tracking step and the model's timing loop touch were rerun (see Known issues) | all pass | `make test` |
+| Tests | 173 pass, 2 fail as listed known issues, of the 175 then in `dv/tests.list`. Since then `top_16qam_sop_rotation` was added, `top_soft_reset_traffic` passes and is no longer listed as known, and only the tests that the 16QAM tracking step and the model's loop changes touch were rerun, all passing but the two slip tests at P = 128, which were not run (see Known issues) | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 2.8×10⁻⁴ (90 errors) and 2.4×10⁻⁴ (125 errors), so both pass on the bound itself; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
