@@ -112,7 +112,7 @@ Simulation figures are at P = 16 unless stated.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD within 2 and 33 ps/nm; captures complete with the LLR output identical; Es/N0 from `MON_SNR` 1.1 to 1.5 dB low (seed 71) and 4.1 to 6.6 dB low (seed 72, which slips 75 times after lock), FAIL | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` |
-| Tests | 173 pass, 2 fail as listed known issues, of the 175 then in `dv/tests.list`. Since then `top_16qam_sop_rotation` was added, `top_soft_reset_traffic` passes and is no longer listed as known, and only the tests that the 16QAM tracking step and the model's loop changes touch were rerun, all passing but the two slip tests at P = 128, which were not run (see Known issues) | all pass | `make test` |
+| Tests | 173 pass, 2 fail as listed known issues, of the 175 then in `dv/tests.list`. Since then `top_16qam_sop_rotation` was added, `top_soft_reset_traffic` passes and is no longer listed as known, and only the tests that the 16QAM tracking step and the model's loop changes touch were rerun, all passing | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 2.8×10⁻⁴ (90 errors) and 2.4×10⁻⁴ (125 errors), so both pass on the bound itself; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -146,7 +146,7 @@ begins with `known:` is handled the same way.
 | --- | --- |
 | Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal did not relock (the CMA step never exits, and the centre checker reports a step of more than one bin). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL. In runs of the model by hand at P = 16 on use case 4's channel, with the dispersion cut to 100 ps/nm and 13.7 dB after lock, CMA tracking at `mu_qam_shift` 10 lost under 0.01 dB at 100 krad/s and 0.05 dB at 800 krad/s, which turns the SOP as far per beat as 100 krad/s at P = 128, and `mu_qam_shift` 12 lost 0.3 dB there, so the reset value tracks use case 4 |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at the tracking step that is now the reset value of `MIMO_CONTROL.mu_qam_shift` it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`, run before the 16QAM CMA step took `mu_cma_shift`). In a run of the model by hand on the file of `top_16qam_threshold`, RDE needed 1.04 dB more than CMA tracking, and RDE with its ring powers set to their mean under the decision at 12.3 dB (2.76, 10.10 and 18.86 times 256²) 0.06 dB less. Those powers depend on the SNR, which chd_mimo does not know, so RDE stays off |
-| The model's loops changed | The reference model's timing loop had no loop delay and a fixed detector gain, and its front end applied its DC and orthogonalizer updates to the next beat, where the timing recovery and front end pages specify delays of 22 + T, L2 + 1 and L2 + 8 beats and a normalization by a power of two. Its timing phase jittered about half as much as the design's. The model now follows both pages, which made it worse and moved every bound that it sets. With it `top_soft_reset_traffic` passes and `top_16qam_fixed_cd` and `top_16qam_centred` pass on the bound itself. A comparison by hand, in which the model took the design's signal at each unit boundary in turn, leaves about 0.1 dB between design and model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing jitter, and none in chd_mimo. Of the tests that the model bounds, the slip tests at P = 128 (`top_qpsk_slip_training_p128`, `top_qpsk_slip_pilot_edge_p128`) and the P = 128 use cases have not been run with the changed model |
+| The model's loops changed | The reference model's timing loop had no loop delay and a fixed detector gain, and its front end applied its DC and orthogonalizer updates to the next beat, where the timing recovery and front end pages specify delays of 22 + T, L2 + 1 and L2 + 8 beats and a normalization by a power of two. Its timing phase jittered about half as much as the design's. The model now follows both pages, which made it worse and moved every bound that it sets. With it `top_soft_reset_traffic` passes and `top_16qam_fixed_cd` and `top_16qam_centred` pass on the bound itself. A comparison by hand, in which the model took the design's signal at each unit boundary in turn, leaves about 0.1 dB between design and model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing jitter, and none in chd_mimo. Every test in `dv/tests.list` that the model bounds passes with it, the slip tests at P = 128 included, but the P = 128 use cases have not been run with the changed model |
 | `fsync_false_slip_flags` fails (known) | With spurious marginal flags at the rate carrier recovery raises in noise, the frame synchronizer counts 2 false slips over 40 superframes. One flag 3 symbols before a pilot makes a change on both sides of that pilot cheap, so a pilot read badly gives a false one-pilot excursion. `fsync_burst_p128` counts 86 slips for 82 injected for the same reason, and a model sweep over 40 seeds counted exactly 82 in 25 of them. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
 | Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 3,100 beats at 87 % duty, which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The carrier recovery flag stage added for the marginal flags has not been synthesized |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 113 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.65 million cells. It missed by 69 ps before the per-output error power was added. A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice estimate, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB and the unit tests ran two to three times slower, so it was not kept. These were the two attempts at this clock |
