@@ -334,6 +334,9 @@ Tests
        bound against the model on the same file. After the first lock there
        must be one lock at the LLR port, no loss-of-lock or singularity
        interrupt and no change of ``MIMO_SINGULARITY_COUNT``
+   * - ``top_16qam_sop_fast``
+     - The same at 800 krad/s, which turns the SOP as far per beat of 16
+       symbols as 100 krad/s turns it per beat of 128, with the same checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -503,6 +506,10 @@ centring on come from earlier runs and have not been rerun since.
      - 3,619 beats
      - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
        bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+   * - ``top_16qam_sop_fast``
+     - 3,619 beats
+     - 2.77×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.03 dB),
+       bound 3.12×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -834,7 +841,8 @@ of ``make test`` at P = 16.
        singular convergence over 50 seeded SOPs
      - ``make perf``, run ``uc4``. ``make test``, ``top_16qam_sop_rotation``
        runs 100 krad/s at P = 16, where the Jones angle turns by 0.18 rad over
-       the file and by one eighth of its turn per beat at P = 128
+       the file and by one eighth of its turn per beat at P = 128, and
+       ``top_16qam_sop_fast`` runs 800 krad/s, the turn per beat of use case 4
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
      - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and
