@@ -468,9 +468,10 @@ the design's. A comparison by hand on a 30-superframe file of
 at each unit boundary in turn, then left about 0.1 dB between design and
 model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
 jitter, and none in chd_mimo. The loss grows with the SNR, so
-``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default for its loss near threshold (*Control unit*,
-section Acquisition sequencer). The corner cases that depend on the beat
-size also run at P = 128 (see Corner cases at P = 128).
+``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default
+for its loss near threshold (*Control unit*, section Acquisition
+sequencer). The corner cases that depend on the beat size also run at
+P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
