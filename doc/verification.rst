@@ -168,7 +168,8 @@ model's rate preload averages the normalized determinant over windows of
    * - chd_fe
      - *Front end*, DC removal, gain, skew filter and the per-beat
        Gram-Schmidt loop, normalized by the power of the updating beat
-       before the previous one
+       before the previous one, with loop delays of ``L2 + 1`` beats (DC)
+       and ``L2 + 8`` beats (orthogonalizer)
      - Fixed-point formats and clip counters
    * - chd_cdc
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
@@ -181,13 +182,15 @@ model's rate preload averages the normalized determinant over windows of
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
    * - chd_tr
-     - *Timing recovery*, the det M detector, PI loop, slips, gearbox, the
+     - *Timing recovery*, the det M detector normalized by the power of two
+       of the averaged log2 of its larger part, PI loop with the loop delay of
+       ``22 + T`` beats (24 at P = 16, 26 at P = 128), slips, gearbox, the
        windowed rate preload and the lock detector
-     - The log-magnitude arithmetic, the divider and the arctangent
-       approximation
+     - The fixed-point formats of the detector, the divider and the
+       arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the two extra shifts of 16QAM, the loop
+       clamp, beat gradient, step size with the 16QAM tracking step, the loop
        delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
@@ -231,8 +234,12 @@ The model's own figures on the sample files of the chain tests at P = 16
 (seed as in ``dv/tests.list``) are below. They come from
 ``reference.chain_ber``, which the check of each chain test calls, run on the
 files that the test's generator writes. The first superframe after frame
-lock is left out. They were taken before the model had the equalizer's loop
-delay and have not been taken again.
+lock is left out. The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_duty87``,
+``top_qpsk_hisnr_fixed_cd`` and ``top_16qam_fixed_cd`` were taken again with
+the loop delays of the front end and the timing loop and the timing
+detector's normalization in the model. The ppm rows were
+taken before the model had the equalizer's loop delay and have not been
+taken again.
 
 .. list-table::
    :header-rows: 1
@@ -243,19 +250,19 @@ delay and have not been taken again.
      - Timing slips
    * - ``top_qpsk_fixed_cd``
      - DP-QPSK, 10 dB
-     - 132 in 128,016 (1.0×10\ :sup:`-3`)
+     - 73 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_duty87``
      - DP-QPSK, 10 dB
-     - 104 in 96,012 (1.1×10\ :sup:`-3`)
+     - 71 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_hisnr_fixed_cd``
      - DP-QPSK, 20 dB
-     - 0 in 128,016
+     - 0 in 64,008
      - 0
    * - ``top_16qam_fixed_cd``
      - DP-16QAM, 20 dB
-     - 108 in 256,032 (4.2×10\ :sup:`-4`)
+     - 35 in 192,024 (1.8×10\ :sup:`-4`)
      - 0
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK, 20 dB, ±100 ppm
@@ -263,10 +270,10 @@ delay and have not been taken again.
      - 15 and 16
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
-model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
+model's loss there is about 0.3 dB. At ±100 ppm the model preloads 0.0031
 and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
 CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.2 dB on the 20 dB
+clear, and reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB
 file.
 
 Tests
@@ -333,6 +340,15 @@ Tests
        equal the model's figure for the window it shows and lie within
        0.3 dB of the emulator's Es/N0. The Es/N0 from ``MON_SNR`` is
        reported at each point and not bounded
+   * - ``top_16qam_sop_rotation``
+     - The link of ``top_16qam_threshold`` with the SOP turning at 100 krad/s
+       from the first sample (use case 4), and the same lock, SNR step and
+       bound against the model on the same file. After the first lock there
+       must be one lock at the LLR port, no loss-of-lock or singularity
+       interrupt and no change of ``MIMO_SINGULARITY_COUNT``
+   * - ``top_16qam_sop_fast``
+     - The same at 800 krad/s, which turns the SOP as far per beat of 16
+       symbols as 100 krad/s turns it per beat of 128, with the same checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -460,18 +476,34 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` relocks since the CMA step judges each equalizer
-output on its own error power. With 16QAM tracked by CMA at two extra shifts
-it fails, and is listed as a known issue. It gave 183 bit errors in 512,064
-(3.6×10\ :sup:`-4`) after the relock against 144 allowed (bound
-2.2×10\ :sup:`-4`), and ``top_16qam_centred`` gave 96 in 448,056
-(2.1×10\ :sup:`-4`) against 113 allowed (bound 1.9×10\ :sup:`-4`). Both
-files were lengthened, to 28 and 16 superframes, because the slower 16QAM CMA
-step and the longer centring step left too few superframes after lock. At
-20 dB the design's CMA tracking is 0.25 to 0.55 dB from the model, so the
-16QAM tests at 20 dB pass on the Poisson allowance at best. RDE tracked
-better at 20 dB, but is off by default for its loss near threshold
-(*Control unit*, section Acquisition sequencer). The corner cases that depend on the beat
-size also run at P = 128 (see Corner cases at P = 128).
+output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
+tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
+16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
+The soft-reset test locks after 3,691 beats and again 3,855 beats after the
+reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
+against a bound of 3.7×10\ :sup:`-4` (260 errors, 311 with the Poisson
+allowance). Its model runs through the reset, so the superframes after the
+relock are held to a converged model. ``top_16qam_fixed_cd`` and
+``top_16qam_centred`` pass on the bound itself.
+
+The model's timing loop had no loop delay and a detector gain fixed at 1.5
+times the averaged magnitude, where *Timing recovery* specifies a delay of
+``22 + T`` beats and a normalization by the power of two of the averaged log
+of the larger part. The model's front end applied its DC and orthogonalizer
+updates to the next beat, where *Front end* specifies ``L2 + 1`` and
+``L2 + 8`` beats. Its timing phase jittered about half as much as the
+design's, and the 16QAM tests at 20 dB, which are the most sensitive to
+these loops, had bounds set by better loops than the specified ones. With
+the model following both pages, its timing jitter comes within about 10 % of
+the design's. A comparison by hand on a 30-superframe file of
+``top_16qam_fixed_cd``'s link, in which the model took the design's signal
+at each unit boundary in turn, then left about 0.1 dB between design and
+model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
+jitter, and none in chd_mimo. The loss grows with the SNR, so
+``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default
+for its loss near threshold (*Control unit*, section Acquisition
+sequencer). The corner cases that depend on the beat size also run at
+P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -489,16 +521,28 @@ centring on come from earlier runs and have not been rerun since.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.3×10\ :sup:`-3`, latency
+     - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,676 beats
-     - 3.1×10\ :sup:`-4` (79 bit errors) against a bound of
-       2.6×10\ :sup:`-4` with 92 errors allowed
+     - 3,191 beats
+     - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
+       2.8×10\ :sup:`-4` (90 errors), 121 errors allowed
+   * - ``top_16qam_centred``
+     - 3,691 beats
+     - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
+       2.4×10\ :sup:`-4` (125 errors), 161 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.60×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
-       bound 2.86×10\ :sup:`-2`
+     - 2.59×10\ :sup:`-2` against the model's 2.56×10\ :sup:`-2` (0.03 dB),
+       bound 2.93×10\ :sup:`-2`
+   * - ``top_16qam_sop_rotation``
+     - 3,619 beats
+     - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
+       bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+   * - ``top_16qam_sop_fast``
+     - 3,619 beats
+     - 2.77×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.03 dB),
+       bound 3.12×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -930,7 +974,10 @@ of ``make test`` at P = 16.
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - ``make perf``, run ``uc4``
+     - ``make perf``, run ``uc4``. ``make test``, ``top_16qam_sop_rotation``
+       runs 100 krad/s at P = 16, where the Jones angle turns by 0.18 rad over
+       the file and by one eighth of its turn per beat at P = 128, and
+       ``top_16qam_sop_fast`` runs 800 krad/s, the turn per beat of use case 4
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
      - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and
