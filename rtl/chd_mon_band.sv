@@ -30,16 +30,19 @@ module chd_mon_band
   localparam int FilterWidth = ProductWidth + $clog2(Products);
   localparam int OutputShift = 6;
   localparam int MagnitudeWidth = 12;
-  localparam int NoiseSquareWidth = 2 * MagnitudeWidth;
+  localparam int NoiseSquareWidth = 23;
+  localparam int NoiseLowWidth = 12;
+  localparam int NoiseHighWidth = NoiseSquareWidth - NoiseLowWidth;
   localparam int NoiseTerms = Lanes * Outputs;
-  localparam int NoiseBeatWidth = NoiseSquareWidth + 1 + $clog2(NoiseTerms);
-  localparam int PowerSquareWidth = 2 * AdcWidth;
+  localparam int NoiseLevels = $clog2(NoiseTerms);
+  localparam int NoiseBeatWidth = NoiseSquareWidth + NoiseLevels;
+  localparam int PowerSquareWidth = 2 * AdcWidth - 1;
   localparam int PowerTerms = Lanes * PowerSamples;
-  localparam int PowerBeatWidth = PowerSquareWidth + 1 + $clog2(PowerTerms);
+  localparam int PowerBeatWidth = PowerSquareWidth + $clog2(PowerTerms);
   localparam int OutputsLog2 = 14;
   localparam int BeatsLog2 = OutputsLog2 - $clog2(NoiseTerms);
   localparam int FilterDelay = 2 + $clog2(Products);
-  localparam int NoiseDelay = FilterDelay + 1 + $clog2(NoiseTerms);
+  localparam int NoiseDelay = FilterDelay + 2 + NoiseLevels;
   localparam int PowerDelay = 2 + $clog2(PowerTerms);
   localparam int AlignDelay = NoiseDelay - PowerDelay;
 
@@ -109,9 +112,8 @@ module chd_mon_band
     end
   end
 
-  // Multiply and square
+  // Multiply filter pairs
   product_t [Lanes-1:0][Outputs-1:0][Products-1:0] product_q;
-  logic [PowerTerms-1:0][PowerSquareWidth:0] power_square_q;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -122,12 +124,20 @@ module chd_mon_band
               * ProductWidth'(BandTap[tap]);
         end
       end
+    end
+  end
+
+  // Square power samples
+  logic [PowerTerms-1:0][PowerSquareWidth-1:0] power_square;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       for (int index = 0; index < PowerSamples; index++) begin
         logic signed [AdcWidth:0] wide;
-        logic [PowerSquareWidth:0] magnitude;
+        logic [2*AdcWidth-1:0] magnitude;
         wide = (AdcWidth + 1)'(power_sample_q[lane][index]);
-        magnitude = (PowerSquareWidth + 1)'(AdcWidth'(wide < 0 ? -wide : wide));
-        power_square_q[lane*PowerSamples+index] <= magnitude * magnitude;
+        magnitude = (2 * AdcWidth)'(AdcWidth'(wide < 0 ? -wide : wide));
+        power_square[lane*PowerSamples+index] = PowerSquareWidth'(magnitude * magnitude);
       end
     end
   end
@@ -148,41 +158,75 @@ module chd_mon_band
     end
   end
 
-  // A full-scale input gives at most 2,750 after the shift, so 12 bits hold the magnitude.
-  logic [NoiseTerms-1:0][NoiseSquareWidth:0] noise_square_q;
+  // Square filter outputs. A full-scale input gives at most 2,740 after the shift, so 12 bits
+  // hold the magnitude and 23 bits its square.
+  logic [NoiseTerms-1:0][NoiseSquareWidth-1:0] noise_square;
+  logic [NoiseTerms-1:0][NoiseLowWidth-1:0] noise_low;
+  logic [NoiseTerms-1:0][NoiseHighWidth-1:0] noise_high;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int term = 0; term < NoiseTerms; term++) begin
       logic signed [FilterWidth-1:0] shifted;
-      logic [NoiseSquareWidth:0] magnitude;
-      shifted   = signed'(filter_sum[term]) >>> OutputShift;
-      magnitude = (NoiseSquareWidth + 1)'(MagnitudeWidth'(shifted < 0 ? -shifted : shifted));
-      noise_square_q[term] <= magnitude * magnitude;
+      logic [2*MagnitudeWidth-1:0] magnitude;
+      shifted = signed'(filter_sum[term]) >>> OutputShift;
+      magnitude = (2 * MagnitudeWidth)'(MagnitudeWidth'(shifted < 0 ? -shifted : shifted));
+      noise_square[term] = NoiseSquareWidth'(magnitude * magnitude);
+      noise_low[term] = noise_square[term][NoiseLowWidth-1:0];
+      noise_high[term] = noise_square[term][NoiseSquareWidth-1:NoiseLowWidth];
     end
   end
 
-  // Sum the beat
-  logic signed [NoiseBeatWidth-1:0] noise_beat;
+  // Sum the beat. The trees register the squares at their inputs, so that no border of the
+  // kept hierarchy lies in front of an adder. The noise squares are summed in a low and a
+  // high half because a single tree at P = 128 needs adds of 26 to 29 bits, whose ripple
+  // form synthesis picks and then misses the clock with.
+  logic signed [NoiseLowWidth+NoiseLevels-1:0] noise_low_beat;
+  logic signed [NoiseHighWidth+NoiseLevels-1:0] noise_high_beat;
   logic signed [PowerBeatWidth-1:0] power_beat;
   logic [PowerBeatWidth-1:0] power_beat_q[AlignDelay];
 
   chd_mon_sum_tree #(
-      .Count  (NoiseTerms),
-      .InWidth(NoiseSquareWidth + 1)
-  ) u_noise_tree (
+      .Count           (NoiseTerms),
+      .InWidth         (NoiseLowWidth),
+      .SignedOperands  (1'b0),
+      .RegisterOperands(1'b1)
+  ) u_noise_low_tree (
       .clk    (clk),
-      .operand(noise_square_q),
-      .sum    (noise_beat)
+      .operand(noise_low),
+      .sum    (noise_low_beat)
   );
 
   chd_mon_sum_tree #(
-      .Count  (PowerTerms),
-      .InWidth(PowerSquareWidth + 1)
+      .Count           (NoiseTerms),
+      .InWidth         (NoiseHighWidth),
+      .SignedOperands  (1'b0),
+      .RegisterOperands(1'b1)
+  ) u_noise_high_tree (
+      .clk    (clk),
+      .operand(noise_high),
+      .sum    (noise_high_beat)
+  );
+
+  chd_mon_sum_tree #(
+      .Count           (PowerTerms),
+      .InWidth         (PowerSquareWidth),
+      .SignedOperands  (1'b0),
+      .RegisterOperands(1'b1)
   ) u_power_tree (
       .clk    (clk),
-      .operand(power_square_q),
+      .operand(power_square),
       .sum    (power_beat)
   );
+
+  // Join the noise halves
+  logic [NoiseBeatWidth-1:0] noise_beat_q;
+
+  always_ff @(posedge clk) begin
+    noise_beat_q[NoiseLowWidth-1:0] <= unsigned'(noise_low_beat[NoiseLowWidth-1:0]);
+    noise_beat_q[NoiseBeatWidth-1:NoiseLowWidth] <=
+        unsigned'(noise_high_beat)
+        + (NoiseHighWidth + NoiseLevels)'(noise_low_beat[NoiseLowWidth+:NoiseLevels]);
+  end
 
   // Align the power sum
   always_ff @(posedge clk) begin
@@ -215,7 +259,7 @@ module chd_mon_band
   logic [TotalWidth-1:0] noise_sum_q;
   logic [TotalWidth-1:0] power_sum_q;
 
-  assign noise_next = {1'b0, noise_sum_q} + (TotalWidth + 1)'(unsigned'(noise_beat));
+  assign noise_next = {1'b0, noise_sum_q} + (TotalWidth + 1)'(noise_beat_q);
   assign power_next = {1'b0, power_sum_q} + (TotalWidth + 1)'(power_beat_q[AlignDelay-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin

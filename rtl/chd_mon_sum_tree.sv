@@ -3,6 +3,8 @@
 module chd_mon_sum_tree #(
     parameter int Count = 16,
     parameter int InWidth = 16,
+    parameter bit SignedOperands = 1'b1,
+    parameter bit RegisterOperands = 1'b0,
     localparam int Levels = $clog2(Count),
     localparam int OutWidth = InWidth + Levels
 ) (
@@ -13,13 +15,33 @@ module chd_mon_sum_tree #(
 
   localparam int Leaves = 1 << Levels;
 
+  logic signed [Count-1:0][InWidth-1:0] term;
   logic signed [Leaves-1:0][OutWidth-1:0] leaf;
   logic signed [Levels-1:0][Leaves/2-1:0][OutWidth-1:0] node_q;
+
+  // Register the operands on request
+  if (RegisterOperands) begin : g_register
+    logic signed [Count-1:0][InWidth-1:0] term_q;
+
+    always_ff @(posedge clk) begin
+      term_q <= operand;
+    end
+
+    assign term = term_q;
+  end else begin : g_direct
+    assign term = operand;
+  end
 
   // Widen and pad the leaves
   always_comb begin
     for (int index = 0; index < Leaves; index++) begin
-      leaf[index] = index < Count ? OutWidth'(signed'(operand[index])) : '0;
+      if (index >= Count) begin
+        leaf[index] = '0;
+      end else if (SignedOperands) begin
+        leaf[index] = OutWidth'(signed'(term[index]));
+      end else begin
+        leaf[index] = OutWidth'(unsigned'(term[index]));
+      end
     end
   end
 
