@@ -326,12 +326,37 @@ datapath timing beyond the tap select. The drain relies on the macro holding
 its read data until its next access, which the ASAP7 fake RAM does.
 
 The input SNR takes P / 2 filter outputs and 2 P power samples per beat, so
-its size grows with P. ``make synth`` at P = 16 gives chd_mon 24,338 cells
-(4,904 without the input SNR) with 6 ps of slack at 1,739 ps. The latest path
-is the subtraction of the noise total from the power total in the first
-stage of ``chd_mon_ratio_db``. At P = 128 with the hierarchy kept
-(``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept``) chd_mon has 203,423
-cells and misses 1,739 ps by 28 ps, in a 27-bit add of the third level of
-the noise tree of ``chd_mon_band`` (it met with 154 ps to spare without the
-input SNR). The synthesis step rates its estimate as accurate to about 3 %,
-and the miss is 1.6 %.
+its size grows with P. The squares go to their adder trees unsigned and
+without spare bits (23 bits for a filter output, whose magnitude after the
+shift is at most 2,740, and 15 bits for an ADC sample). The filter squares
+are summed in two trees, one for their low 12 bits and one for their high
+11 bits, and the two sums are joined in one more stage. A single tree at
+P = 128 needs adds of 26 to 29 bits, which synthesis builds as ripple chains
+that miss the clock. Each tree registers its operands, so that no module
+border of the kept hierarchy lies in front of an adder. The figure is
+written to ``MON_INPUT_SNR`` 18 cycles after the clock edge that takes the
+last beat of the window at P = 16, 19 at P = 32 and 21 at P = 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of chd_mon
+     - Cells
+     - Worst slack at 1,739 ps
+     - Latest path
+     - Measured by
+   * - P = 16, flat
+     - 24,523
+     - 9 ps
+     - ``remaining_q`` to ``address_q`` in ``chd_mon_capture``
+     - ``make synth UNITS=mon``
+   * - P = 128, hierarchy kept
+     - 196,142
+     - 88 ps
+     - the noise total's window accumulator in ``chd_mon_band``
+     - ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept UNITS=mon``
+
+Without the input SNR chd_mon had 4,904 cells at P = 16 and met the P = 128
+build with 154 ps to spare. With a single noise tree of 25-bit operands it
+had 24,338 cells and 6 ps at P = 16, and 203,423 cells and a miss of 28 ps
+at P = 128, in a 27-bit add of the third tree level.
