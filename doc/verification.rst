@@ -325,6 +325,13 @@ Tests
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance
+   * - ``top_16qam_offset_minus_p32``
+     - DP-16QAM at P = 32 on use case 7's seed 72 channel (-2.4 GHz, 50 ps
+       DGD, 1.5 dB PDL, 500 kHz linewidth) at 17 dB, with -520 ps/nm, which
+       is the same share of the overlap-save block at this size as
+       -2,073 ps/nm at P = 128. The dispersion is set by ``CD_FIXED`` and
+       band centring is on. The bit error rate is bounded by the model as in
+       ``top_16qam_fixed_cd``
    * - ``top_mon_snr``
      - DP-16QAM on the same channel with seed 72's offset of -2.4 GHz. Lock at
        18 dB, then 8 superframes at each of 14, 17 and 20 dB, each two
