@@ -1326,6 +1326,128 @@ seed 31's return, the last of them on this release's RTL.
   3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
   ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
   a loss of lock. The still channel crosses 2×10\ :sup:`-2` at 14.08 dB.
+* The loss of seed 72 (``monitor_minus`` of ``uc7``) against the model came
+  from the model replay, not from the design, which was not changed. The
+  replay (``dv/perf/model_replay.py``) starts the model without the CD
+  scan, so the model locked about 10,000 beats before the design and its
+  equalizer had converged when the noise steps came. The 16QAM equalizer
+  converges slowly after frame lock in the model as in the design, and the
+  measured windows of use case 7 lie 1,000 to 2,700 beats after the
+  design's lock. With ``--skip-beats`` the replay drops the first ADC beats,
+  and with 10,715 of them the model locks at beat 15,376 against the
+  design's 15,339. The design then reads within 0.14 dB of the model at
+  every level. The model counts 10 slips after lock where the design counts
+  19, which was not looked into further.
+
+  .. list-table:: Seed 72 at P = 128, Es/N0 from the pilot estimate
+     :header-rows: 1
+
+     * - Chain
+       - CD (ps/nm)
+       - Beats skipped
+       - Frame lock
+       - 14 dB
+       - 17 dB
+       - 20 dB
+       - Slips after lock
+     * - Design (``make perf RUNS=uc7``)
+       - -2,040 (scan)
+       - none
+       - 15,339
+       - 11.22
+       - 13.26
+       - 14.94
+       - 19
+     * - Model
+       - -2,040
+       - 9,796
+       - 14,420
+       - 11.51
+       - 13.63
+       - 15.51
+       - 12
+     * - Model
+       - -2,040
+       - 10,715
+       - 15,376
+       - 11.16
+       - 13.30
+       - 15.08
+       - 10
+     * - Model
+       - -2,073
+       - 10,715
+       - 15,315
+       - 12.02
+       - 14.52
+       - 16.92
+       - 4
+
+  The design's row is taken from the ``monitor_minus`` folder of the last
+  ``uc7`` run. The model rows come from ``model_replay.py`` on that
+  folder's sample file. The last two rows show that the CD scan's error of
+  33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same lock time.
+* No dependence on the sign of the carrier was found at P = 32, where the
+  overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
+  at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
+  band centring on, seed 1 and 48 superframes, the dispersion set by
+  ``CD_FIXED``, and were run by hand from copies of ``top_16qam_centred``.
+  The model ran at the ``CD_FIXED`` value. In every row the design is 0.23
+  to 0.24 dB behind the model (from the Gray 16QAM curve), which is the gap
+  of CMA tracking noted under Tests. Both chains converge slowly
+  after lock. In the third row the bit errors per superframe fall from 770
+  in the design and 582 in the model in the first superframe after lock to
+  165 and 146 about thirty superframes (7,700 beats) later. A ``CD_FIXED``
+  33 ps/nm short of the fibre more than doubles the bit error rate in both.
+  At P = 16 on the link of ``top_16qam_centred`` (100 ps/nm, 20 dB) with
+  the carrier at -2.4 and +2.4 GHz the design had 89 and 77 bit errors in
+  448,056, against 75 and 82 allowed by the model's bound.
+
+  .. list-table:: Carrier and dispersion sign at P = 32, 17 dB
+     :header-rows: 1
+
+     * - Fibre CD (ps/nm)
+       - ``CD_FIXED``
+       - Carrier (GHz)
+       - Design BER
+       - Model BER
+       - ``FSYNC_SLIP_COUNT`` at the end
+     * - -300
+       - -300
+       - -2.4
+       - 4.92×10\ :sup:`-3`
+       - 4.05×10\ :sup:`-3`
+       - 2
+     * - -300
+       - -300
+       - +2.4
+       - 4.86×10\ :sup:`-3`
+       - 4.04×10\ :sup:`-3`
+       - 3
+     * - -520
+       - -520
+       - -2.4
+       - 5.00×10\ :sup:`-3`
+       - 4.11×10\ :sup:`-3`
+       - 0
+     * - -520
+       - -487
+       - -2.4
+       - 1.07×10\ :sup:`-2`
+       - 9.17×10\ :sup:`-3`
+       - 2
+     * - -520
+       - -487
+       - +2.4
+       - 1.07×10\ :sup:`-2`
+       - 9.20×10\ :sup:`-3`
+       - 1
+     * - +520
+       - +487
+       - -2.4
+       - 1.09×10\ :sup:`-2`
+       - 9.19×10\ :sup:`-3`
+       - 2
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1644,9 +1766,11 @@ Known issues
        from ``MON_SNR`` reads 1.16 to 2.28 dB low for seed 71, as the SNR
        after the DSP is (*Monitor*, section Gap between the pilot SNR and
        the channel). Seed 72 slips 19 times after lock and reads 2.78 to
-       5.24 dB low
-     - The capture part with the input SNR, and the slips of seed 72 not
-       located
+       5.24 dB low. The model locked at the same beat reads within 0.14 dB
+       of it, with 10 slips (Performance runs, Findings)
+     - The capture part with the input SNR. Seed 72's loss is the CD scan's
+       error and the equalizer's slow convergence after lock, in the model
+       as well. Its extra slips are not located
    * - ``fsync_false_slip_flags``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 16, spurious marginal flags on one sub-block in 625, no slip

@@ -114,11 +114,12 @@ Simulation figures are at P = 16 unless stated.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | the two monitor parts alone, with the input SNR: scanned CD 42 and 33 ps/nm off; `MON_INPUT_SNR` -0.06 to -0.02 dB (seed 71) and -0.03 to +0.10 dB (seed 72) from the emulator; Es/N0 from `MON_SNR` 1.16 to 2.28 dB low (seed 71) and 2.78 to 5.24 dB low (seed 72, 19 slips after lock). The capture part was not run, so the verdict is FAIL. Earlier RTL: captures complete with the LLR output identical | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` (`--shards monitor_plus`, `monitor_minus`) |
-| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`), before `cdc_search_return_p32`, `cdc_centre_p128`, `top_los_wide` and the input SNR's three tests were added, which pass | all pass | `make test` |
+| Tests | 173 pass, 2 fail as listed known issues (175 in `dv/tests.list`), before `cdc_search_return_p32`, `cdc_centre_p128`, `top_los_wide`, the input SNR's three tests and `top_16qam_offset_minus_p32` were added, which pass | all pass | `make test` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`) at P = 16 and 32, use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator; in the chain at P = 16, medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.33×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.17×10⁻³, bound 1.55×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 3.1×10⁻⁴ (79 errors, 92 allowed) with centring off, 2.1×10⁻⁴ (96 errors, 113 allowed) with it on, against model bounds of 2.6×10⁻⁴ and 1.9×10⁻⁴ | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 7.73×10⁻³ against a model bound of 7.89×10⁻³ | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
 | DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.60×10⁻² against the model's 2.49×10⁻² (0.09 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate, 191 to 194 at 87 % duty at P = 128 (30 beats of slip look-ahead); 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats (at P = 128) | `make perf` (`uc1`, `uc2` at full rate, `uc5` at 87 %), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` at P = 16) |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
@@ -146,7 +147,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. For seed 72 the reference model, started so that it locks at the design's beat, reads within 0.14 dB of the design, and its loss comes from the CD scan's 33 ps/nm error and the slow 16QAM convergence after lock (`doc/verification.rst`, Findings). Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | Input SNR | `MON_INPUT_SNR` takes the noise density between the signal's band edge and half the sample rate, so it assumes noise that is white up to half the sample rate, as the channel emulator makes it. A front end whose response or noise falls toward half the sample rate makes it read high, and it must then be calibrated against a known OSNR (`doc/mon.rst`, Input SNR). The pilot SNR `MON_SNR` keeps its definition and reads 1.2 to 1.8 dB below the emulator on use case 7's channel in the model at P = 16, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`, Gap between the pilot SNR and the channel) |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at two extra step shifts it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`). CMA tracking costs 0.25 to 0.5 dB against the model at 20 dB, and the 16QAM CMA step now takes 600 to 1,300 beats at P = 16 |
 | `top_soft_reset_traffic` fails (known) | After the soft reset the 16QAM link relocks, but with CMA tracking it has 183 bit errors against 144 allowed by the model bound at 20 dB. `top_16qam_fixed_cd` and `top_16qam_centred` pass on the Poisson allowance of their bound, not on the bound itself |
