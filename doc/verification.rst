@@ -1360,6 +1360,14 @@ seed 31's return, the last of them on this release's RTL.
        - 19
      * - Model
        - -2,040
+       - none
+       - 4,633
+       - 12.50
+       - 15.27
+       - 17.31
+       - 9
+     * - Model
+       - -2,040
        - 9,796
        - 14,420
        - 11.51
@@ -1385,8 +1393,10 @@ seed 31's return, the last of them on this release's RTL.
 
   The design's row is taken from the ``monitor_minus`` folder of the last
   ``uc7`` run. The model rows come from ``model_replay.py`` on that
-  folder's sample file. The last two rows show that the CD scan's error of
-  33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same lock time.
+  folder's sample file. Locking 956 beats earlier (second and third model
+  rows) is worth 0.35 to 0.43 dB to the model. The last two rows show that
+  the CD scan's error of 33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same
+  lock time.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
