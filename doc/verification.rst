@@ -1394,7 +1394,7 @@ seed 31's return, the last of them on this release's RTL.
   The design's row is taken from the ``monitor_minus`` folder of the last
   ``uc7`` run. The model rows come from ``model_replay.py`` on that
   folder's sample file. Locking 956 beats earlier (second and third model
-  rows) is worth 0.35 to 0.43 dB to the model. The last two rows show that
+  rows) is worth 0.33 to 0.43 dB to the model. The last two rows show that
   the CD scan's error of 33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same
   lock time.
 * No dependence on the sign of the carrier was found at P = 32, where the
