@@ -38,13 +38,23 @@ class FrontEnd:
         self.reference = [[0.0, 0.0], [0.0, 0.0]]
         self.power = 0.0
 
+        # A beat's update is first used by the beat taken L2 + 1 beats later for the DC estimate
+        # and L2 + 8 beats later for the orthogonalizer, with L2 = log2(S)
+        log2_samples = int(math.log2(samples))
+        self.dc_delay = log2_samples + 1
+        self.gsop_delay = log2_samples + 8
+        self.dc_in_use = self.dc.copy()
+        self.gsop_in_use = (self.a.copy(), self.b.copy())
+        self.dc_in_flight = []
+        self.gsop_in_flight = []
+
     def process(self, lanes):
         """lanes (4, S) of ADC codes; returns (2, S) complex in output LSBs."""
         raw = lanes.astype(float)
         clipped = np.any((lanes == -128) | (lanes == 127))
 
         # Remove DC and apply gain, in output LSBs of half an ADC LSB
-        centred = 2 * (raw - self.dc[:, None])
+        centred = 2 * (raw - self.dc_in_use[:, None])
         if not clipped:
             self.dc += self.leak * (raw.mean(axis=1) - self.dc)
         gained = np.clip(centred * self.gain[:, None], -2048, 2047)
@@ -59,10 +69,11 @@ class FrontEnd:
 
         # Orthogonalize each polarization and update once per beat
         out = np.empty((2, self.samples), dtype=complex)
+        a_in_use, b_in_use = self.gsop_in_use
         for pol in range(2):
             in_phase = np.clip(filtered[2 * pol], -512, 511)
-            quadrature = np.clip(self.a[pol] * filtered[2 * pol + 1]
-                                 + self.b[pol] * filtered[2 * pol], -512, 511)
+            quadrature = np.clip(a_in_use[pol] * filtered[2 * pol + 1]
+                                 + b_in_use[pol] * filtered[2 * pol], -512, 511)
             out[pol] = in_phase + 1j * quadrature
             power_i = np.sum(in_phase ** 2)
             if self.gsop and not clipped and power_i > 0:
@@ -75,6 +86,14 @@ class FrontEnd:
                 self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -7 / scale, -2, 2)
                 self.reference[pol] = [self.reference[pol][1], power_i]
         self.power = float(np.sum(raw ** 2) / (4 * self.samples))
+
+        # Send the updated estimates through their loop delays
+        self.dc_in_flight.append(self.dc.copy())
+        if len(self.dc_in_flight) >= self.dc_delay:
+            self.dc_in_use = self.dc_in_flight.pop(0)
+        self.gsop_in_flight.append((self.a.copy(), self.b.copy()))
+        if len(self.gsop_in_flight) >= self.gsop_delay:
+            self.gsop_in_use = self.gsop_in_flight.pop(0)
         return out
 
 
@@ -304,6 +323,12 @@ class TimingRecovery:
 
     def __init__(self, samples, kp_shift=6, ki_shift=12, metric_shift=4):
         self.samples = samples
+
+        # The tau of a block's band edge first reaches the block 22 + T beats later, chd_tr's
+        # 14 + T cycles and chd_cdc's 8, with T adder-tree levels of three over the edge bins
+        bins = 3 * samples // 16
+        self.loop_delay = 22 + math.ceil(math.log(bins, 3) - 1e-9)
+        self.in_flight = [(0.0, 0)] * (self.loop_delay - 1)
         self.kp = 2.0 ** -(3 + kp_shift)
         self.ki = 2.0 ** -(4 + ki_shift)
         self.average_shift = 2.0 ** -metric_shift
@@ -329,7 +354,6 @@ class TimingRecovery:
     def detect(self, low, high):
         matrix = low @ high.conj().T
         determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
-        magnitude = max(abs(determinant), 1e-30)
 
         # Normalize so that the larger part has 14 integer bits
         larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
@@ -346,13 +370,16 @@ class TimingRecovery:
             self.window_sum = 0j
             self.window_edges = 0
 
-        level = math.log2(magnitude)
+        # Average the piecewise linear log2 of the larger part, and divide the error by the
+        # power of two of its integer part, which leaves the detector gain to vary by up to three
+        exponent = math.floor(math.log2(larger))
+        level = exponent + larger / 2 ** exponent - 1
         if self.log_average is None:
             self.log_average = level
         else:
             self.log_average += self.average_shift * (level - self.log_average)
         self.coherent_part = normalized.real
-        return 1.5 * determinant.imag / 2 ** self.log_average
+        return determinant.imag / 2 ** math.floor(self.log_average)
 
     def preload(self):
         """Load the integrator with the turn between windows, limited to a 150 ppm drift."""
@@ -394,7 +421,10 @@ class TimingRecovery:
         if command:
             self.slip_pending = True
             self.slips += 1
-        return self.phase, command
+
+        # Send the phase and its slip through the loop delay together
+        self.in_flight.append((self.phase, command))
+        return self.in_flight.pop(0)
 
     def gearbox(self, block):
         """Append a block and return the beats that leave, at most two."""
@@ -416,16 +446,14 @@ class Equalizer:
     RING_POWERS = 256.0 ** 2 * np.array([2.0, 10.0, 18.0])
     RING_THRESHOLDS = 256.0 ** 2 * np.array([6.0, 14.0])
 
-    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10):
+    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10, qam_mu_shift=10):
         self.symbols = symbols
         self.mode = mode
-
-        # The unit quarters the CMA step in 16QAM mode
-        if mode != "qpsk":
-            mu_shift = min(mu_shift + 2, 15)
         self.mu = 2.0 ** -mu_shift
         self.rde_mu = 2.0 ** -rde_mu_shift
+        self.qam_mu = 2.0 ** -qam_mu_shift
         self.rde = False
+        self.track = False
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
         self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
@@ -465,7 +493,7 @@ class Equalizer:
         step = np.clip(distance / 2 ** 14, -31, 31)
         error = (out / 16) * step
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
-        mu = self.rde_mu if self.rde and self.mode != "qpsk" else self.mu
+        mu = self.step_size()
         self.pending.append(gradient * 2.0 ** (11 - math.log2(self.symbols)) * mu / 2 ** 26)
         if len(self.pending) >= self.loop_delay:
             delayed = self.pending.pop(0)
@@ -474,6 +502,14 @@ class Equalizer:
         self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
+
+    def step_size(self):
+        """RDE, the 16QAM tracking step after the CMA step, or the CMA step."""
+        if self.mode == "qpsk":
+            return self.mu
+        if self.rde:
+            return self.rde_mu
+        return self.qam_mu if self.track else self.mu
 
     def check_singularity(self, out, threshold=0.75, window_beats=16):
         self.window.append(out)
@@ -729,6 +765,7 @@ class FrameSync:
     SLIP_PENALTY = 1.125
     MARGINAL_PENALTY = 1.0 / 32
     PILOT_REACH = 7
+    PILOT_SHIFT = 3
 
     @staticmethod
     def late_marks(flags):
@@ -799,7 +836,12 @@ class FrameSync:
                     slot_scores.append(self.scores(known, reference).mean(axis=1))
                 else:
                     reference = self.pilot_quadrants[word][slot % 128 - 1]
-                    slot_scores.append(self.scores(symbols[index:index + 1], reference)[:, 0])
+                    score = self.scores(symbols[index:index + 1], reference)[:, 0]
+                    # Weaken a pilot that sits by exactly one flag
+                    near = raw[index - self.PILOT_REACH:index + self.PILOT_REACH + 1]
+                    if int(near.sum()) == 1:
+                        score = score / 2 ** self.PILOT_SHIFT
+                    slot_scores.append(score)
             slot_scores = np.array(slot_scores)
             scale = float(np.mean(np.max(np.abs(slot_scores), axis=1)))
             offset = self.offsets[word]
@@ -1055,8 +1097,9 @@ class Chain:
             self.step = following
             self.step_beats = 0
 
-        # Switch a 16QAM equalizer to RDE after the CMA step when SEQ_CONTROL asks for it
-        self.equalizer.rde = self.rde_enable and self.step in ("foe", "frame", "track")
+        # Track after the CMA step, by RDE in 16QAM mode when SEQ_CONTROL asks for it
+        self.equalizer.track = self.step in ("foe", "frame", "track")
+        self.equalizer.rde = self.rde_enable and self.equalizer.track
 
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle
