@@ -121,7 +121,7 @@ Simulation figures are at P = 16 unless stated.
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 2.8×10⁻⁴ (90 errors) and 2.4×10⁻⁴ (125 errors), so both pass on the bound itself; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.59×10⁻² against the model's 2.56×10⁻² (0.03 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
-| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 7.73×10⁻³ against a model bound of 7.89×10⁻³ | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
+| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³ and a bound of 6.98×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
 | The same with the SOP turning at 100 krad/s | BER 2.61×10⁻² against the model's 2.60×10⁻² (0.01 dB), no loss of lock and no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation` |
 | The same at 800 krad/s, the SOP turn per beat of use case 4 at P = 128 | BER 2.77×10⁻² against the model's 2.74×10⁻² (0.03 dB), 0.12 dB of effective SNR below the run at 100 krad/s, no loss of lock and no re-seed after lock | as above | `make test`, `top_16qam_sop_fast` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate, 191 to 194 at 87 % duty at P = 128 (30 beats of slip look-ahead); 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats (at P = 128) | `make perf` (`uc1`, `uc2` at full rate, `uc5` at 87 %), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` at P = 16) |
