@@ -1474,6 +1474,13 @@ seed 31's return, the last of them on this release's RTL.
   rows) is worth 0.33 to 0.43 dB to the model. The last two rows show that
   the CD scan's error of 33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same
   lock time.
+
+  The merged model, with the 16QAM tracking step and the loop delays, was
+  replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
+  beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
+  skipped its shorter CMA step makes it lock at beat 14,293, and it reads
+  11.52, 13.74 and 15.62 dB with 13 slips. The design has not been run on
+  this case since those changes.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
