@@ -121,6 +121,7 @@ Simulation figures are at P = 16 unless stated.
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 2.8×10⁻⁴ (90 errors) and 2.4×10⁻⁴ (125 errors), so both pass on the bound itself; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.59×10⁻² against the model's 2.56×10⁻² (0.03 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
+| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³ and a bound of 6.98×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
 | The same with the SOP turning at 100 krad/s | BER 2.61×10⁻² against the model's 2.60×10⁻² (0.01 dB), no loss of lock and no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation` |
 | The same at 800 krad/s, the SOP turn per beat of use case 4 at P = 128 | BER 2.77×10⁻² against the model's 2.74×10⁻² (0.03 dB), 0.12 dB of effective SNR below the run at 100 krad/s, no loss of lock and no re-seed after lock | as above | `make test`, `top_16qam_sop_fast` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate, 191 to 194 at 87 % duty at P = 128 (30 beats of slip look-ahead); 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats (at P = 128) | `make perf` (`uc1`, `uc2` at full rate, `uc5` at 87 %), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` at P = 16) |
@@ -151,7 +152,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Neither was seen in `top_16qam_slip_bursts` and `top_16qam_slip_bursts_p128`, the same bursts with 100 ps/nm. There the frame synchronizer locks at P = 128 only after superframe 64, where use case 6 puts its first burst, and in one P = 16 run carrier recovery followed the training-word burst without a slip, which the use case's count does not allow for (`doc/verification.rst`, Known issues). Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
+| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Neither was seen in `top_16qam_slip_bursts` and `top_16qam_slip_bursts_p128`, the same bursts with 100 ps/nm. There the frame synchronizer locks at P = 128 only after superframe 64, where use case 6 puts its first burst, and in one P = 16 run carrier recovery followed the training-word burst without a slip, which the use case's count does not allow for (`doc/verification.rst`, Known issues). Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. For seed 72 the reference model, started so that it locks at the design's beat, reads within 0.14 dB of the design, and its loss comes from the CD scan's 33 ps/nm error and the slow 16QAM convergence after lock (`doc/verification.rst`, Findings). Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
 | Input SNR | `MON_INPUT_SNR` takes the noise density between the signal's band edge and half the sample rate, so it assumes noise that is white up to half the sample rate, as the channel emulator makes it. A front end whose response or noise falls toward half the sample rate makes it read high, and it must then be calibrated against a known OSNR (`doc/mon.rst`, Input SNR). The pilot SNR `MON_SNR` keeps its definition and reads 1.2 to 1.8 dB below the emulator on use case 7's channel in the model at P = 16, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`, Gap between the pilot SNR and the channel) |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at the tracking step that is now the reset value of `MIMO_CONTROL.mu_qam_shift` it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`, run before the 16QAM CMA step took `mu_cma_shift`). In a run of the model by hand on the file of `top_16qam_threshold`, RDE needed 1.04 dB more than CMA tracking, and RDE with its ring powers set to their mean under the decision at 12.3 dB (2.76, 10.10 and 18.86 times 256²) 0.06 dB less. Those powers depend on the SNR, which chd_mimo does not know, so RDE stays off |
 | The model's loops changed | The reference model's timing loop had no loop delay and a fixed detector gain, and its front end applied its DC and orthogonalizer updates to the next beat, where the timing recovery and front end pages specify delays of 22 + T, L2 + 1 and L2 + 8 beats and a normalization by a power of two. Its timing phase jittered about half as much as the design's. The model now follows both pages, which made it worse and moved every bound that it sets. With it `top_soft_reset_traffic` passes and `top_16qam_fixed_cd` and `top_16qam_centred` pass on the bound itself. A comparison by hand, in which the model took the design's signal at each unit boundary in turn, leaves about 0.1 dB between design and model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing jitter, and none in chd_mimo. Every test in `dv/tests.list` that the model bounds passes with it, the slip tests at P = 128 included, but the P = 128 use cases have not been run with the changed model |
