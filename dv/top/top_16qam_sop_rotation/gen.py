@@ -16,22 +16,31 @@ START_SYMBOL = 2711
 SOP_RATE_RAD_S = 1.0e5
 
 # Use case 4's channel, with a dispersion that the overlap-save block holds at P = 16
-LINK = channel.Channel(
-    mode="16qam",
-    cd_ps_nm=100.0,
-    dgd_ps=50.0,
-    pdl_db=1.5,
-    sop="random",
-    sop_rate_rad_s=SOP_RATE_RAD_S,
-    freq_offset_hz=2.5e9,
-    linewidth_hz=500e3,
-    snr_db=ACQUISITION_SNR_DB,
-    adc_rms=32.0,
-    start_symbol=START_SYMBOL,
-    snr_steps=((ACQUISITION_SUPERFRAMES * framing.SUPERFRAME - START_SYMBOL, MEASURED_SNR_DB),),
-)
+def link(sop_rate_rad_s):
+    return channel.Channel(
+        mode="16qam",
+        cd_ps_nm=100.0,
+        dgd_ps=50.0,
+        pdl_db=1.5,
+        sop="random",
+        sop_rate_rad_s=sop_rate_rad_s,
+        freq_offset_hz=2.5e9,
+        linewidth_hz=500e3,
+        snr_db=ACQUISITION_SNR_DB,
+        adc_rms=32.0,
+        start_symbol=START_SYMBOL,
+        snr_steps=((ACQUISITION_SUPERFRAMES * framing.SUPERFRAME - START_SYMBOL,
+                    MEASURED_SNR_DB),),
+    )
+
+
+def generate(argv, link):
+    # Lock at 20 dB with the SOP turning from the first sample, then drop near the threshold
+    toptest.generate(argv, link, ACQUISITION_SUPERFRAMES + MEASURED_SUPERFRAMES,
+                     {"lock_beats": 5000, "watchdog_cycles": 100000, "fe_gain": 512})
+
+
+LINK = link(SOP_RATE_RAD_S)
 
 if __name__ == "__main__":
-    # Lock at 20 dB with the SOP turning from the first sample, then drop near the threshold
-    toptest.generate(sys.argv[1:], LINK, ACQUISITION_SUPERFRAMES + MEASURED_SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 100000, "fe_gain": 512})
+    generate(sys.argv[1:], LINK)
