@@ -46,6 +46,66 @@ class Scenario:
                       reset=reset, clear=clear)
 
 
+def below_rail(values):
+    """Round and keep off the rails, so that every beat updates the orthogonalizer."""
+    return np.clip(np.round(values), -126, 126).astype(np.int64)
+
+
+def saturate(scenario, rng, samples):
+    """Drive every clamp of the front end to both of its limits."""
+    taps = np.zeros((model.LANES, model.TAPS), dtype=np.int64)
+    taps[:, 3:5] = 256
+    loud = model.default_config()
+    loud["dc_leak_shift"] = 2
+    loud["gain"] = np.full(model.LANES, 1023)
+    loud["skew_tap"] = taps
+    scenario.configs[0] = loud
+
+    # Spike away from a large offset, so that the gain and the skew filter clip
+    base = np.array([-100, 100, 100, -100])[:, None]
+    spike = np.array([126, -127, -127, 126])[:, None]
+    for _ in range(300):
+        spikes = rng.random((model.LANES, samples)) < 0.2
+        wander = rng.integers(-20, 21, (model.LANES, samples))
+        scenario.beat(np.where(spikes, spike, base + wander))
+
+    plain = dict(model.default_config(), dc_enable=0)
+    off = dict(plain, gsop_enable=0)
+    zero = np.zeros(samples)
+
+    # Run the X state up with no Q, and the Y state down with a faint I
+    for number in range(200):
+        x_i = rng.normal(0, 30, samples)
+        y_i = np.where(np.arange(samples) % 2 == 0, 3, -3)
+        y_q = rng.normal(0, 100, samples)
+        scenario.beat(below_rail(np.stack([x_i, zero, y_i, y_q])))
+        if number == 0:
+            scenario.cycles[-1]["config"] = plain
+
+    # Restart, then correlate Q with I at twice its level to run the cross terms out
+    for number in range(200):
+        i = rng.normal(0, 20, samples)
+        scenario.beat(below_rail(np.stack([i, 2 * i, i, -2 * i])))
+        if number in (0, 1):
+            scenario.cycles[-1]["config"] = off if number == 0 else plain
+
+    # Follow faint beats with a loud one, whose steps then do not fit the short form
+    alternate = np.where(np.arange(samples) % 2 == 0, 1, -1)
+    for x_q, y_i, y_q in ((zero, 120, -120 * alternate), (120 * alternate, 40, zero),
+                          (-120 * alternate, 40, 126 * alternate), (zero, 120, 120 * alternate)):
+        scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
+        scenario.cycles[-1]["config"] = off
+        for number in range(12):
+            scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
+            if number == 0:
+                scenario.cycles[-1]["config"] = plain
+        scenario.beat(below_rail(np.stack([120 * alternate, x_q, y_i * alternate, y_q])))
+        for _ in range(30):
+            i = rng.normal(0, 20, samples)
+            q = rng.normal(0, 20, samples)
+            scenario.beat(below_rail(np.stack([i, q, q, i])))
+
+
 def build(name, rng, samples):
     scenario = Scenario(samples)
     noise = lambda level: rng.normal(0, level, (model.LANES, samples))
@@ -128,6 +188,8 @@ def build(name, rng, samples):
                 scenario.cycles[-1]["config"] = dict(config, dc_leak_shift=3, gsop_enable=1)
             if rng.random() < 0.1:
                 scenario.idle(reset=(number == 400))
+    elif name == "fe_saturate":
+        saturate(scenario, rng, samples)
     else:
         raise SystemExit(f"unknown scenario {name}")
     return scenario
@@ -208,6 +270,16 @@ def self_check(name, front, outputs):
     if name == "fe_clip":
         assert front.clip[0] == 65535, front.clip
         print(f"{name}: final clip counts {front.clip}")
+    if name == "fe_saturate":
+        for limit in ("gain", "skew filter", "output I", "output Q", "a", "b"):
+            for side in ("high", "low"):
+                print(f"{name}: {limit} {side} {front.saturations[f'{limit} {side}']} times")
+                assert front.saturations[f"{limit} {side}"], f"{limit} never reaches its {side} limit"
+        for state in ("a", "b"):
+            for sign in ("positive", "negative"):
+                key = f"{state} step {sign}, past 24 bits"
+                print(f"{name}: {key} {front.saturations[key]} times")
+                assert front.saturations[key], f"no {key}"
 
 
 def main(name):

@@ -1,5 +1,7 @@
 """Cycle-level model of the front end, written from its specification."""
 
+import collections
+
 import numpy as np
 
 LANES = 4
@@ -11,8 +13,13 @@ def round_shift(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-def clamp(value, bits):
-    return np.clip(value, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+def clamp(value, bits, counts=None, name=None):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    if counts is not None:
+        counts[f"{name} high"] += int(np.sum(value > high))
+        counts[f"{name} low"] += int(np.sum(value < low))
+    return np.clip(value, low, high)
 
 
 def default_config():
@@ -36,6 +43,7 @@ class FrontEnd:
         self.outputs = []
         self.powers = []
         self.cycle = 0
+        self.saturations = collections.Counter()
         self.reset_state()
 
     def reset_state(self):
@@ -56,14 +64,15 @@ class FrontEnd:
         for lane in range(LANES):
             applied = round_shift(int(self.dc[lane]), 14) if config["dc_enable"] else 0
             level = 4 * x[lane] - applied
-            gained = clamp(round_shift(level * int(config["gain"][lane]), 8), 12)
+            gained = clamp(round_shift(level * int(config["gain"][lane]), 8), 12,
+                           self.saturations, "gain")
             window = np.concatenate([self.history[lane], gained])
             self.history[lane] = gained[-(TAPS - 1):]
             total = np.zeros(self.samples, dtype=np.int64)
             for tap in range(TAPS):
                 start = TAPS - 1 - tap
                 total += int(config["skew_tap"][lane][tap]) * window[start:start + self.samples]
-            filtered[lane] = clamp(round_shift(total, 8), 12)
+            filtered[lane] = clamp(round_shift(total, 8), 12, self.saturations, "skew filter")
         return filtered
 
     def gsop(self, filtered, enable, coef):
@@ -73,8 +82,9 @@ class FrontEnd:
             q_in = filtered[2 * pol + 1]
             a_coef = (int(coef[0][pol]) >> 10) if enable else 1024
             b_coef = (int(coef[1][pol]) >> 10) if enable else 0
-            out[pol, :, 0] = clamp(round_shift(i_in, 1), 10)
-            out[pol, :, 1] = clamp(round_shift(a_coef * q_in + b_coef * i_in, 11), 10)
+            out[pol, :, 0] = clamp(round_shift(i_in, 1), 10, self.saturations, "output I")
+            out[pol, :, 1] = clamp(round_shift(a_coef * q_in + b_coef * i_in, 11), 10,
+                                   self.saturations, "output Q")
         return out
 
     def step(self, valid, x=None, reset=False, clear=False, config=None):
@@ -177,9 +187,22 @@ class FrontEnd:
                     reference = power_i
                 exponent = max(reference.bit_length() - 1, 0)
                 limit = (1 << 21) - 1
-                self.b[pol] = min(limit, max(-limit - 1,
-                                             int(self.b[pol]) - ((cross << 14) >> exponent)))
-                self.a[pol] = min(limit, max(-limit - 1, int(self.a[pol])
-                                             + (((power_i - power_q) << 13) >> exponent)))
+                step_b = (cross << 14) >> exponent
+                step_a = ((power_i - power_q) << 13) >> exponent
+                self.note_state("b", int(self.b[pol]) - step_b, step_b, limit)
+                self.note_state("a", int(self.a[pol]) + step_a, step_a, limit)
+                self.b[pol] = min(limit, max(-limit - 1, int(self.b[pol]) - step_b))
+                self.a[pol] = min(limit, max(-limit - 1, int(self.a[pol]) + step_a))
                 self.average[pol] = power_i
                 self.primed[pol] = True
+
+    def note_state(self, name, value, step, limit):
+        """Count state updates that saturate, and steps that do not fit 24 bits."""
+        if value > limit:
+            self.saturations[f"{name} high"] += 1
+        elif value < -limit - 1:
+            self.saturations[f"{name} low"] += 1
+        if step >= 1 << 23:
+            self.saturations[f"{name} step positive, past 24 bits"] += 1
+        elif step < -(1 << 23):
+            self.saturations[f"{name} step negative, past 24 bits"] += 1
