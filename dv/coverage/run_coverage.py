@@ -24,6 +24,8 @@ TOP_JOB_MEMORY = 1.5
 UNIT_JOB_MEMORY = 0.8
 OUTPUT_SPLIT = 5000
 OUTPUT_GROUPS = 4
+# Verilator settings of a top-level test that gets a build of its own
+OWN_BUILD_CONFIG = ROOT / "dv" / "coverage" / "own_build.vlt"
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -193,13 +195,18 @@ def plan_builds(tests, build):
     return list(groups.values())
 
 
+def extra_sources(group):
+    """Verilator settings that a build takes beside its file list."""
+    return [OWN_BUILD_CONFIG] if group["top_level"] and not group["merged"] else []
+
+
 def up_to_date(group):
     """Whether the group's binary is newer than every source it was built from."""
     binary = group["folder"] / "verilator" / "tb"
     if not binary.is_file():
         return False
     built = binary.stat().st_mtime
-    sources = expand(group["file_list"]) + [group["file_list"]]
+    sources = expand(group["file_list"]) + [group["file_list"]] + extra_sources(group)
     return all(source.stat().st_mtime < built for source in sources)
 
 
@@ -266,7 +273,7 @@ def build_one(group, jobs, optimize, timeout, reuse):
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
-    command += ["-F", str(group["file_list"])]
+    command += [*map(str, extra_sources(group)), "-F", str(group["file_list"])]
     start = time.time()
     usage = []
     peaks = []
@@ -352,7 +359,7 @@ def main():
     parser.add_argument("--optimize", default="0", help="C++ optimization level")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
-    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32],
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16],
                         help="sizes to build; a test of another size needs a twin of these")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build that is newer than its sources, and the results and "
