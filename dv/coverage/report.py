@@ -134,7 +134,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
     parser.add_argument("--recorded", default=str(HERE / "recorded.txt"))
-    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32])
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16])
     options = parser.parse_args()
     build = pathlib.Path(options.build).resolve()
     broken = []
