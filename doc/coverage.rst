@@ -22,7 +22,9 @@ starts its initial blocks only when ``+test=NAME`` names the test. A
 top-level test whose ``tb.sv`` does not have the usual form (one harness
 named ``h``, a parameter ``SymbolsPerBeat`` and initial blocks only) gets a
 build of its own, and the run says so. Today this is
-``top_capture_backpressure``, which has a second harness.
+``top_capture_backpressure``, which has a second harness. Such a build also
+reads ``dv/coverage/own_build.vlt``, which keeps the AXI4 memory model out of
+line (see Testbenches in Verilator).
 
 The top-level build draws its start state at run time (``--x-initial unique
 --x-assign unique``), so ``top_random_init`` runs from the shared build with
@@ -44,22 +46,44 @@ build). While a build waits for memory the run says so.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16 and P = 32, which are 138 of
-the 169 tests in ``dv/tests.list``. The 31 tests at P = 128 are left out,
-because a Verilator build of a unit at that size takes far longer than the
-test itself (the lint of chd_cdc at P = 128 alone takes 340 s and 3 GB),
-and these builds would not fit CI. Every test left out has a twin at P = 16
-that runs the same testbench and test folder with another seed, so its
-lines are counted from the twin. ``make coverage`` checks this and fails if a
-test has no twin at the sizes it builds. Code that only P = 128 elaborates,
-such as a generate branch taken only at that size, is not in any build and
-is not counted. The tests left out are:
+Coverage builds and runs the tests at P = 16, which are 93 of the 176 tests
+in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
+a Verilator build takes far longer than the test itself, and with a second
+size the builds and runs would not fit the half hour of CI beside the other
+targets. Every test left out has a twin at P = 16 that runs the same
+testbench and test folder with another seed, so its lines are counted from
+the twin. ``make coverage`` checks this and fails if a test has no twin at
+the sizes it builds. Code that only another size elaborates, such as a
+generate branch taken only at that size, is not in any build and is not
+counted, neither as hit nor as missed.
+
+The 49 tests at P = 32 that are left out are:
+
+* ``mon_p32``, ``fft_p32``, ``foe_p32``, ``ctl_p32``,
+* ``fe_gsop_p32``, ``fe_reset_p32``,
+* ``cdc_cd_p32``, ``cdc_centre_p32``, ``cdc_change_p32``, ``cdc_slip_p32``,
+  ``cdc_search_minus_p32``, ``cdc_search_zero_p32``,
+  ``cdc_search_plus_p32``,
+* ``tr_p32``, ``tr_loop_p32``, ``tr_gearbox_p32``, ``tr_chain_zero_p32``,
+  ``tr_chain_cd_p32``, ``tr_chain_cd_slow_p32``, ``tr_chain_fast_p32``,
+  ``tr_chain_slow_p32``, ``rx_chain_plus_p32``,
+* ``mimo_filter_p32``, ``mimo_cma_p32``, ``mimo_cma_late_p32``,
+  ``mimo_rde_p32``, ``mimo_reseed_p32``, ``mimo_overflow_p32``,
+  ``mimo_reset_p32``, ``mimo_commit_p32``,
+* ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``, ``cpr_loop_qam_p32``,
+* ``fsync_acquire_p32``, ``fsync_slip_p32``, ``fsync_false_slip_p32``,
+  ``fsync_singularity_p32``, ``fsync_diff_p32``, ``fsync_reset_p32``,
+  ``fsync_loss_p32``, ``fsync_commit_p32``, ``fsync_clear_p32``,
+  ``fsync_mode_p32``, ``fsync_burst_p32``,
+* ``llr_qpsk_p32``, ``llr_16qam_p32``, ``llr_reset_p32``, ``llr_quiet_p32``.
+
+The 34 tests at P = 128 that are left out are:
 
 * ``fft_p128``, ``foe_p128``, ``ctl_p128``,
 * ``tr_p128``, ``tr_loop_p128``, ``tr_gearbox_p128``,
 * ``mimo_rde_p128``, ``mimo_reseed_p128``,
 * ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``, ``cpr_loop_qam_p128``,
-  ``cpr_marginal_p128``,
+  ``cpr_marginal_p128``, ``cpr_marginal_noise_p128``,
 * ``cdc_search_minus_p128``, ``cdc_search_zero_p128``,
   ``cdc_search_plus_p128``,
 * ``fsync_acquire_p128``, ``fsync_slip_p128``, ``fsync_false_slip_p128``,
@@ -67,10 +91,11 @@ is not counted. The tests left out are:
   ``fsync_loss_p128``, ``fsync_commit_p128``, ``fsync_clear_p128``,
   ``fsync_mode_p128``, ``fsync_burst_p128``,
 * ``llr_qpsk_p128``, ``llr_16qam_p128``, ``llr_reset_p128``,
-  ``llr_quiet_p128``.
+  ``llr_quiet_p128``,
+* ``top_qpsk_slip_training_p128``, ``top_qpsk_slip_pilot_edge_p128``.
 
-``COVERAGE_SIZES`` sets the sizes. With ``COVERAGE_SIZES=16`` the tests at
-P = 32 are left out as well and counted by their twins at P = 16.
+``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
+figures in ``dv/coverage/recorded.txt`` hold for the default size only.
 
 Running coverage
 ----------------
@@ -104,7 +129,7 @@ memory.
      - 3
      - Test runs at a time
    * - ``COVERAGE_SIZES``
-     - 16 32
+     - 16
      - Sizes that are built and run
    * - ``COVERAGE_OPTIONS``
      -
@@ -162,47 +187,20 @@ rules above. When a change raises the figures, record the new ones in
 Results
 -------
 
-The figures below come from the coverage runner and
-``dv/coverage/report.py`` at P = 16 and 32, run on a machine shared by the
-whole team at a load of 20 to 40 runnable processes on eight cores. The run
-was stopped and resumed three times with ``--reuse`` to change its number of
-builds and runs at a time, and it keeps every result and data file that a
-finished test left. 135 of the 138 tests gave coverage data. The report
-failed, because of the tests below, so this is not yet a whole run and
-``make coverage`` is not in CI.
+The figures below come from one ``make coverage`` run at P = 16 on the
+machine shared by the team, at a load of about 20 to 55 runnable processes on
+eight cores. The run was stopped and resumed three times with ``--reuse``:
+to leave out the tests at P = 32, to take the build setting of
+``top_capture_backpressure``, and to start that test before the remaining
+unit tests. ``--reuse`` keeps a result only when its binary is newer than
+every source it was built from, and no RTL or testbench source changed
+during the run. All 93 tests ran and gave coverage data, every one with the
+result that ``dv/tests.list`` expects. ``top_soft_reset_traffic`` and
+``fsync_false_slip_flags`` failed, and both are listed there as known
+issues. The report passed, with every unit and all RTL at 90 % or more
+of lines and of branches and all 20 cover point bins hit.
 
-.. list-table:: Tests without a result that counts
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Cause
-   * - ``top_capture_backpressure``
-     - No build
-     - The first build stopped with exit 2 in its C++ compile after 899 s,
-       and its log was overwritten by the next attempt before it was read.
-       The second attempt was stopped by hand, because the machine had 1 GB
-       of memory left. The cause is not known
-   * - ``top_qpsk_slip_training``, ``top_qpsk_slip_pilot_edge``
-     - Failed
-     - Their file lists add the slip log from ``dv/top/common``, which the
-       shared top-level build did not hold, so ``check.py`` found no slip
-       log. The runner now puts such sources into the shared build, but the
-       build has not been remade since. Their other checks passed
-   * - ``top_qpsk_overflow``, ``top_reset_lock``
-     - Not run
-     - The run was stopped before them, and a resumed run would have had to
-       remake the top-level build
-   * - ``fsync_burst_count``
-     - Failed, known issue
-     - 80 of 82 slips counted, as in the simulator
-
-Every other test gave the result that it gives in the simulator. No
-difference between Verilator and the simulator in the design itself was
-found. The differences found were in the testbenches and the runner (see
-Testbenches in Verilator).
-
-.. list-table:: Lines and branches, 135 tests
+.. list-table:: Lines and branches at P = 16
    :header-rows: 1
 
    * - Unit
@@ -210,93 +208,104 @@ Testbenches in Verilator).
      - Branches
      - Meets 90 %
    * - cdc
-     - 97.2 %
-     - 97.6 %
+     - 97.1 %
+     - 95.7 %
      - Yes
    * - common
      - 90.8 %
      - 93.4 %
      - Yes
    * - cpr
-     - 97.7 %
-     - 95.0 %
+     - 97.9 %
+     - 97.3 %
      - Yes
    * - ctl
      - 99.6 %
-     - 98.4 %
+     - 98.1 %
      - Yes
    * - fe
      - 97.9 %
-     - 83.7 %
-     - No, branches
+     - 98.5 %
+     - Yes
    * - fft
      - 100.0 %
      - 100.0 %
      - Yes
    * - foe
      - 98.5 %
-     - 97.8 %
+     - 98.3 %
      - Yes
    * - fsync
      - 99.7 %
-     - 99.1 %
+     - 98.5 %
      - Yes
    * - llr
      - 100.0 %
-     - 95.7 %
+     - 93.2 %
      - Yes
    * - mimo
      - 99.4 %
-     - 98.6 %
+     - 97.5 %
      - Yes
    * - mon
-     - 95.0 %
-     - 91.6 %
+     - 98.1 %
+     - 97.3 %
      - Yes
    * - tr
      - 98.3 %
-     - 97.8 %
+     - 96.6 %
      - Yes
    * - All RTL
-     - 98.5 % (4,340 of 4,407)
-     - 96.2 % (3,188 of 3,313)
+     - 98.7 % (4,404 of 4,464)
+     - 97.2 % (1,789 of 1,841)
      - Yes
 
-chd_fe misses the branch target with 83.7 %. Most of its missed branches
-are saturation arms of its clamp functions (such as ``clamp_out`` in
-``chd_fe_gsop.sv``), which no test drives. Verilator counts the branches
-inside such functions in some builds and not in others, so a unit's branch
-figure can change as builds join the run. chd_fe had 97.0 % in the partial
-run before this one, which did not build its own testbench at P = 16.
+Verilator counted 1,841 branches in this run, against 3,313 in the earlier
+partial run at P = 16 and 32, where the builds of the two sizes gave the same
+lines separate branch points. The branch figures of chd_cdc, chd_ctl,
+chd_fsync, chd_llr, chd_mimo and chd_tr are 0.3 to 2.5 points lower than in
+that run, and ``dv/coverage/recorded.txt`` now holds the figures of this run.
+The lowest are chd_llr at 93.2 % (``chd_llr_slice.sv`` has 20 of 27 branches
+hit, and ``chd_llr_sum_tree.sv`` 1 of 2) and chd_cdc at 95.7 %. The ten
+tests of chd_fsync at P = 32 that ran in the stopped part of the run hit no
+line or branch that the tests at P = 16 missed, and elaborated no line that
+the P = 16 build lacks. The other units were not compared in this way.
 
-.. list-table:: Cover points, 135 tests
+chd_fe reaches 98.5 % of its branches, against 83.7 % before. The unit test
+``fe_saturate`` drives the gain, the skew filter, both output clamps and both
+orthogonalizer states to both limits, and the steps of the states past their
+24-bit form, and checks every output beat, power and clip count against the
+model. Its generator asserts that the model reaches each of these limits.
+Limits that are one LSB off are not seen by it, because the 22-bit states
+reach the outputs only through their top 12 bits.
+
+.. list-table:: Cover points, 93 tests
    :header-rows: 1
 
    * - Bin
      - Hits
    * - ``step`` idle, CD scan, clock, CMA, FOE, frame, track
-     - 1,522, 292, 29,070, 7,204, 8,003, 19,422, 106,405
+     - 1,515, 561, 37,162, 11,848, 10,486, 26,895, 169,282
    * - ``llr_mode`` QPSK, 16QAM, QPSK with differential decoding
-     - 73,957, 14,391, 4,976
+     - 120,387, 26,220, 4,462
    * - ``soft_reset_in_lock``, ``commit_in_lock``, ``signal_lost_in_lock``
-     - 1, 2, 2
+     - 2, 2, 2
    * - ``clip_in_lock``, ``carrier_slip_in_lock``
-     - 201, 145
+     - 274, 200
    * - ``timing_slip_in_lock`` advance, retard
-     - 15, 68
+     - 107, 64
    * - ``gearbox_overflow``
-     - 0 (``top_qpsk_overflow`` did not run)
+     - 13,454 (``top_qpsk_overflow``)
    * - ``capture_address_stall``, ``capture_data_stall``
-     - 0 and 0 (``top_capture_backpressure`` did not build)
+     - 212 and 3,766 (``top_capture_backpressure``)
 
-``dv/coverage/recorded.txt`` holds the unit figures of this run and the
-gearbox overflow bin as a known miss. The CD scan bin, which the partial
-run before it recorded as a known miss, is hit. The runs took 3,042 s of
-processor time. The 36 builds with a record took 4,597 s of processor time,
-and four more finished without a record when the run was stopped, so the
-builds took about 5,400 s in all (the top-level testbench 564 s, the
-largest unit testbench 358 s for ``fft_p32``). Since the machine was shared,
-no wall time of a whole ``make coverage`` is given.
+The builds took 4,420 s and the runs 3,864 s of processor time, 8,284 s in
+all, measured on the loaded machine, where a step takes more processor time
+than on idle cores (the top-level build took 911 s here and 564 s in an
+earlier run). The two top-level builds take 911 s and 1,129 s and run one
+after the other, and the capture test can only start after the second, so
+they form the longest chain of the run. No wall time of a whole run on idle
+cores has been measured.
 
 Exclusions
 ----------
@@ -337,3 +346,12 @@ testbenches are written to give the same result in both.
   through ``$signed()``, as in ``$signed(cdc_ctl_status.centre)``, which
   failed ``cdc_search_zero_p32`` and ``cdc_search_plus_p32``. The search
   testbench prints it through ``int'()`` as well.
+* An unpacked struct type declared inside a module (``burst_t`` of
+  ``chd_axi_mem``) is written twice into one C++ header when the module is
+  inlined into two specializations of its parent, and the C++ compile stops
+  with a redefinition error. This stopped the build of
+  ``top_capture_backpressure``, whose two harnesses differ in
+  ``FilePrefix``. The build of that test reads ``dv/coverage/own_build.vlt``,
+  which keeps ``chd_axi_mem`` out of line. Moving the type into
+  ``chd_tb_pkg`` would also avoid it, but that changes a source of every
+  top-level build.
