@@ -1289,14 +1289,14 @@ lists the hits of every bin (see *Coverage*).
 Continuous integration
 ----------------------
 
-CI (``.ci/run``) runs ``make test`` in the foreground while ``make lint``
-and then ``make elab`` run beside it, and then ``make mutants-ci`` and
-``make formal``, each target timed on its own. The lint runs with
-``LINT_JOBS=2`` beside the tests to keep its memory near 6 GB, because the
-lint of a large unit at P = 128 needs up to 3.1 GB. The lines of the targets beside the tests carry the tag
-``[lint-elab]``. CI fails if any target fails, and it names every failed
-target at the end. ``make coverage`` is not in CI, because no whole run of it
-has passed its report yet (see *Coverage*, Results), so you run it by hand.
+CI (``.ci/run``) runs the targets in two phases and prints the time of each.
+In the first, ``make lint`` (with ``LINT_JOBS=3``) and ``make elab`` start
+at once in the background, and ``make test`` runs beside them at niceness 10.
+In the second, which starts when all three have ended, ``make coverage``
+runs in the background, and ``make mutants-ci`` and then ``make formal`` run
+beside it at niceness 10. The lines of a background target carry its name as
+a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any target fails,
+and it names every failed target at the end.
 
 ``make test`` starts the tests that took longest in the last run into the same
 build folder first (``build/tests/times.txt``), or, without that file, the
@@ -1307,40 +1307,73 @@ runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
-six targets on eight cores. An earlier run of ``.ci/run`` on a clean clone with an
-empty HOME on eight otherwise idle cores, with the targets one after
-another, took 39 s for ``make mutants-ci``, 216 s for ``make formal``, 387 s
-for ``make lint elab`` and 335 s for ``make test`` (169 tests, 2,583 s of
-processor time), 16 minutes in all without coverage, so ``make lint elab
-test`` took about 12 minutes. The equivalence proof of M30 in ``make
-mutants-ci`` came after that run. By itself (``python3
-dv/mutants/run_mutants.py --only M30``) it took 116 s and under 1 GB on the
-shared machine.
-The present ``.ci/run``, with lint and elab beside the tests, took
-1,151 s on a clean clone with an empty HOME on eight idle cores: 560 s for
-``make test`` (175 tests, 3,886 s of processor time), 766 s for ``make lint``
-and 48 s for ``make elab`` beside it, 84 s for ``make mutants-ci`` and 253 s
-for ``make formal``.
+six targets on eight cores. The last measured run of ``.ci/run``, on a clean
+clone with an empty HOME on eight idle cores, had lint and elab beside the
+tests at the same priority and no coverage. It took 1,151 s, as the table
+below gives.
+
+.. list-table:: Last measured CI run, before the two phases
+   :header-rows: 1
+
+   * - Target
+     - Time
+     - Processor time
+   * - ``make test`` (175 tests)
+     - 560 s
+     - 3,886 s
+   * - ``make lint`` with ``LINT_JOBS=2``, beside the tests
+     - 766 s
+     -
+   * - ``make elab``, after the lint
+     - 48 s
+     -
+   * - ``make lint elab test`` together
+     - 814 s
+     -
+   * - ``make mutants-ci``
+     - 84 s
+     -
+   * - ``make formal``
+     - 253 s
+     -
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 (340 s on one core), which is as long as all the tests together on eight
-cores. Its time is spread over Verilator's passes, none of which takes more
-than about 7 % of it at P = 32. Turning off the optional optimizations that
-a lint does not need (``-fno-life``, ``-fno-localize``, ``-fno-combine``,
-``-fno-subst``, ``-fno-split``, ``-fno-reorder`` and others) saved under
-10 % at P = 32, and ``-O0`` made it longer (72 s against 53 s of processor
-time), because the modules are then not inlined. These options are not used.
-Instead the lint starts with chd_cdc and runs beside the tests, which keep
-the other cores busy, but ``make lint elab test`` still took 814 s in the
-last run, because the lint itself slowed down beside the tests. The other units
-lint at P = 128 in 0.3 s (chd_mon) to 15 s (chd_fsync) of processor time.
+cores. In that run it shared its core with the tests at the same priority,
+so the lint ended 206 s after the tests and the elaboration only started
+then. The tests now run at a lower priority, so that the lint steps keep
+their cores and the tests take the rest, the elaboration no longer waits for
+the lint, and a third lint run at a time takes chd_mimo beside chd_cdc and
+the top. This adds up to about 4,500 s of processor time (3,886 s of tests,
+340 s and 204 s for the lint of chd_cdc and the top, about 60 s for the
+other lint steps and slang, 48 s of elaboration) without the lint of chd_mimo
+and chd_cpr, so the first phase cannot end in less than about 9.5 minutes on
+eight cores. The two phases have not yet run as a whole on idle cores, so
+no measured time of them is given here. Three lint runs at a time need 7 GB
+or more beside the tests, because the lint of chd_mimo at P = 128 had
+reached 2.8 GB (and more than 55 s of processor time) when its measurement
+on the shared machine was stopped to keep memory free.
 
-``make coverage`` builds 40 testbenches and runs 138 tests (see *Coverage*).
-Its builds and runs took about 8,400 s of processor time on the shared
-machine (see *Coverage*, Results), which would be about 18 minutes on eight
-idle cores if every core were kept busy. Beside the other
-targets (about 12 minutes one after another) this is near or over the half
-hour, and with ``COVERAGE_SIZES=16`` it is about half as much.
+Options that skip Verilator's optional passes in the lint (``-fno-life``,
+``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
+``-fno-reorder`` and others) saved under 10 % at P = 32, ``-O0`` made it
+longer (72 s against 53 s of processor time), because the modules are then
+not inlined, and ``--verilate-jobs 2`` saved under 10 % of the lint of
+chd_cdc at P = 32 (63 s against 67 s of processor time on the shared
+machine). These options are not used.
+
+``make coverage`` builds 22 testbenches and runs the 93 tests at P = 16
+(see *Coverage*). Its last run took 8,284 s of processor time on the shared
+machine, which would be about 17 minutes on eight idle cores if every core
+were kept busy. It runs at most two builds and three tests at a time, and
+its two top-level builds (911 s and 1,129 s of processor time there) run one
+after the other before the capture test, so it will likely take 20 to 25
+minutes in the second phase. With the first phase at 10 to 13 minutes, CI
+will then take about 30 to 38 minutes, at or over the half hour of the aim
+and well inside the 120-minute limit. This is an estimate from processor
+times, because the new ``.ci/run`` has not run as a whole. Leaving out the
+tests at P = 32 halves the number of coverage builds, and the figures of
+that size are counted through the twins at P = 16 (*Coverage*, Sizes).
 
 .. list-table:: Processor time of single steps
    :header-rows: 1
