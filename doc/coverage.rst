@@ -15,8 +15,8 @@ Builds
 ------
 
 Unit tests whose file lists name the same sources at the same size share one
-build, so the eleven ``fsync_*`` tests at P = 16 run from one binary. The
-top-level tests share one build for each size. ``dv/coverage/run_coverage.py``
+build, so twelve of the frame synchronizer tests at P = 16 run from one
+binary. The top-level tests share one build for each size. ``dv/coverage/run_coverage.py``
 turns each test's ``tb.sv`` into a named generate block of one testbench and
 starts its initial blocks only when ``+test=NAME`` names the test. A
 top-level test whose ``tb.sv`` does not have the usual form (one harness
