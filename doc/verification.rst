@@ -1342,17 +1342,17 @@ The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 cores. In that run it shared its core with the tests at the same priority,
 so the lint ended 206 s after the tests and the elaboration only started
 then. The tests now run at a lower priority, so that the lint steps keep
-their cores and the tests take the rest, the elaboration no longer waits for
-the lint, and a third lint run at a time takes chd_mimo beside chd_cdc and
-the top. This adds up to about 4,500 s of processor time (3,886 s of tests,
-340 s and 204 s for the lint of chd_cdc and the top, about 60 s for the
-other lint steps and slang, 48 s of elaboration) without the lint of chd_mimo
-and chd_cpr, so the first phase cannot end in less than about 9.5 minutes on
-eight cores. The two phases have not yet run as a whole on idle cores, so
-no measured time of them is given here. Three lint runs at a time need 7 GB
-or more beside the tests, because the lint of chd_mimo at P = 128 had
-reached 2.8 GB (and more than 55 s of processor time) when its measurement
-on the shared machine was stopped to keep memory free.
+their cores and the tests take the rest, and the elaboration no longer waits
+for the lint. With three lint runs at a time, chd_mimo and then chd_cpr
+(171 s and 166 s of processor time on the shared machine) run in one lane beside chd_cdc (340 s) and the top
+(204 s), so the Verilator lint needs about 340 s on its own cores, against
+about 510 s with two runs, where chd_cpr waits for chd_cdc. The first phase
+adds up to about 4,870 s of processor time (3,886 s of tests, 926 s of
+Verilator lint, 12 s of slang, 48 s of elaboration), so it cannot end in
+less than about ten minutes on eight cores. The two phases have not yet run
+as a whole on idle cores, so no measured time of them is given here. Three
+lint runs at a time need about 7 GB beside the tests (3.1 GB for chd_cdc,
+3.0 GB for chd_mimo and 1.0 GB for the top).
 
 Options that skip Verilator's optional passes in the lint (``-fno-life``,
 ``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
@@ -1387,6 +1387,9 @@ that size are counted through the twins at P = 16 (*Coverage*, Sizes).
    * - Verilator lint of ``chd_cdc`` at P = 128
      - 340 s
      - 3.1 GB
+   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128
+     - 171 and 166 s
+     - 3.0 and 1.6 GB
    * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
        ``chd_ctl``, ``chd_foe`` and ``chd_fsync`` at P = 128
      - 7.7, 2.7, 5.3, 0.3, 0.5, 12.4 and 15.0 s
