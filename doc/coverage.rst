@@ -53,7 +53,10 @@ size the builds and runs would not fit the half hour of CI beside the other
 targets. Every test left out has a twin at P = 16 that runs the same
 testbench and test folder with another seed, so its lines are counted from
 the twin. ``make coverage`` checks this and fails if a test has no twin at
-the sizes it builds. Code that only another size elaborates, such as a
+the sizes it builds, unless the test is named in ``dv/coverage/left_out.txt``
+with its reason. ``top_16qam_offset_minus_p32`` is the one test named there.
+Its -520 ps/nm link needs the overlap-save block of P = 32, and it has no
+twin at P = 16, so its lines are not counted. Code that only another size elaborates, such as a
 generate branch taken only at that size, is not in any build and is not
 counted, neither as hit nor as missed.
 

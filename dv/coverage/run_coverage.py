@@ -147,12 +147,29 @@ def write_top(tests, folder):
     return folder / "test.f"
 
 
+def read_left_out():
+    """Tests without a twin of the coverage sizes that coverage leaves out, with the reason."""
+    path = ROOT / "dv" / "coverage" / "left_out.txt"
+    entries = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            entries[name] = reason
+    return entries
+
+
 def choose_tests(tests, sizes):
     """Split the tests into those of the given sizes and the rest, each of which must have a twin."""
     chosen = [test for test in tests if test["symbols"] in sizes]
     left = [test for test in tests if test["symbols"] not in sizes]
     folders = {test["folder"] for test in chosen}
-    orphans = [test["name"] for test in left if test["folder"] not in folders]
+    left_out = read_left_out()
+    orphans = [test["name"] for test in left
+               if test["folder"] not in folders and test["name"] not in left_out]
+    for test in left:
+        if test["folder"] not in folders and test["name"] in left_out:
+            print(f"coverage: {test['name']} left out without a twin: {left_out[test['name']]}",
+                  flush=True)
     return chosen, left, orphans
 
 
