@@ -414,7 +414,9 @@ floor of eight times ``K`` covers. The fast walk keeps the far steps short.
 
 Every rising edge of ``centre_search`` restarts the search from centre 0 with
 its first decision, so a return from loss of signal with the opposite offset
-takes no more steps than a cold start. ``centre_done`` is high from the stop
+takes no more steps than a cold start. The centre then jumps to 0 in the
+cycle after the edge from wherever the search or the handover left it, which
+at ``P = 128`` can be ten bins or more. ``centre_done`` is high from the stop
 until the next rising edge. While ``centre_search`` is low the search waits.
 
 The blocks of one decision are the first ``K`` (or ``K_s``) blocks that
@@ -438,15 +440,15 @@ decision for the power pipeline.
      - Searches more than half a bin off
      - Valid beats, mean
      - Valid beats, most
-     - Most at 87 % duty
+     - Cycles at 87 % duty, most
    * - 16
      - 0 of 120
-     - 684
+     - 692
      - 968
      - 1,113
    * - 32
      - 0 of 120
-     - 723
+     - 725
      - 1,012
      - 1,163
    * - 128
@@ -455,10 +457,15 @@ decision for the power pipeline.
      - 2,656
      - 3,053
 
-At ``P = 128`` the centring step therefore takes up to about 3,100 of the
-20,000 beats of the acquisition bound, and with about 11,500 beats of CD scan
-about 5,400 remain for the steps after it. The sequencer's centring timeout
-(``TIMEOUT_CENTRE``, 8,192 beats after reset) is well above this.
+On the cold links of use case 3 at ``P = 128`` (DP-16QAM at 13.71 dB), the
+model's search ended at most 0.67 bins from the carrier after at most 2,044
+beats over seeds 31 to 40 (``make scan-sweep``).
+
+At ``P = 128`` the centring step therefore takes up to about 2,700 of the
+20,000 beats of the acquisition bound, and with about 6,000 beats of CD scan
+(Control unit, section Acquisition sequencer) about 11,300 remain for the
+steps after it. The centring timeout (``TIMEOUT_CENTRE``) resets to 4,096
+beats, above the longest search of the sweep.
 
 Frequency handover
 ~~~~~~~~~~~~~~~~~~
@@ -536,9 +543,13 @@ Verification
 
 The search tests ``cdc_search_minus``, ``cdc_search_zero`` and
 ``cdc_search_plus`` run at ``P = 16``, 32 and 128 on a DP-QPSK link at
-6.3 dB Es/N0 with 50 ps DGD, 1.5 dB PDL and a random SOP, with 200, 400 and
-2,400 ps/nm, at 87 % beat duty. ``cdc_search_return`` (``P = 16``) searches
-at +2.5 GHz, loses the signal and searches again at -2.5 GHz. Each test logs
+6.3 dB Es/N0 with 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL and a random SOP, at
+87 % beat duty. ``cdc_search_return`` (``P = 16`` and 32) searches at
++2.5 GHz, loses the signal and searches again at -2.5 GHz. At ``P = 32`` the
+first search ends two or three bins above zero, so the restart moves the
+centre back to zero by more than one bin in one cycle, which the bound
+checker allows only in the cycle after a rising edge of ``centre_search``.
+Each test logs
 the centre's path and both window sums per step, as the testbench prints
 them, and checks them against
 the reference model on the same blocks: the window sums within 1 % of the
@@ -547,12 +558,11 @@ step and stop against the rule, ``K`` or ``K_s`` blocks per decision as the rule
 gives, and the final
 centre within half a bin of the carrier.
 
-``cdc_centre`` (``P = 16`` and 32) runs the handover with the NCO frequency
-at 0 and ±2.5 GHz, either side of both move limits, beyond the
-range in both directions, changing with every beat, held with
-``centre_track`` low, and across a soft reset. It compares the centre in
-every cycle with the cycle model, and every output sample and band-edge bin
-with the NumPy model.
+``cdc_centre`` (``P = 16``, 32 and 128) runs the handover with the NCO
+frequency at 0 and ±2.5 GHz, either side of both move limits, beyond the range
+in both directions, changing with every beat, held with ``centre_track`` low,
+and across a soft reset. It compares the centre in every cycle with the cycle
+model, and every output sample and band-edge bin with the NumPy model.
 
 The chain tests ``tr_chain_cd`` and ``tr_chain_cd_centre_late`` run the
 ``tr_chain_cd`` link (10 dB, 200 ps/nm, -2.5 GHz, ``P = 16``) with a search

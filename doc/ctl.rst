@@ -148,8 +148,8 @@ starts.
      - For each point: settle (``SETTLE_BEATS`` beats counted only while
        ``coef_busy`` is low), integrate bits 23:8 of ``metric`` over
        ``INTEGRATE_BEATS`` cycles with ``metric_valid``, compare. Coarse points
-       run from -2,600 to +2,600 ps/nm in steps of 100, then fine points in
-       steps of 20 from 80 below to 80 above the best coarse point, clipped
+       run from -2,600 to +2,600 ps/nm in steps of 200, then fine points in
+       steps of 20 from 100 below to 100 above the best coarse point, clipped
        to the range.
      - Last fine point done, the setting stays at the best fine point
      - Clock
@@ -178,14 +178,44 @@ starts.
      - None
      - Stays
 
-The best point is the first one with the largest integrated metric. The first
-step is centring while ``CDC_CONTROL.centre_enable`` is set in the frozen set.
-Otherwise, and after centring, it is the CD scan, or the clock step while
-``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set, ``CD_FIXED`` is
-sent to chd_cdc in every step. The centring step has code 7, so the codes of
-the other steps are those of a sequencer without it. From the frame step on,
-``cdc.centre_track`` hands the centre to chd_foe's frequency (Dispersion
-compensation, section Band centring).
+The best point is the first one with the largest integrated metric. The scan
+has 38 points, and each costs about 156 beats at full rate (the coefficient
+run, ``SETTLE_BEATS`` and ``INTEGRATE_BEATS``). The nearest coarse point is at
+most 100 ps/nm from the dispersion, and the fine points reach 100 ps/nm
+either side of the best coarse point. ``make scan-sweep`` runs the reference
+model's centre search and then its scan on the cold links of use case 3
+(seeds 31 to 40) at P = 128, with this grid and with the earlier one of 62
+points (steps of 100, fine points 80 either side), both from where the search
+stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grid
+     - Scans
+     - Largest error
+     - Beats at full rate
+   * - 200 ps/nm, fine points 100 either side
+     - 10
+     - 81 ps/nm
+     - 5,890
+   * - 100 ps/nm, fine points 80 either side
+     - 10
+     - 68 ps/nm
+     - 9,610
+
+The design's step took 9,796 beats with the earlier grid in use case 3 at
+P = 128 (``make perf``), about 190 more than the model, which leaves out the
+status register stages. With the new grid it took 6,004 beats on both links
+of seed 31 in a run by hand (*Verification*, Findings).
+
+The first step is centring while ``CDC_CONTROL.centre_enable`` is set in the
+frozen set. Otherwise, and after centring, it is the CD scan, or the clock
+step while ``SEQ_CONTROL.cd_fixed`` is set. While ``cd_fixed`` is set,
+``CD_FIXED`` is sent to chd_cdc in every step. The centring step has code 7,
+so the codes of the other steps are those of a sequencer without it. From the
+frame step on, ``cdc.centre_track`` hands the centre to chd_foe's frequency
+(Dispersion compensation, section Band centring).
 
 The clock hold fills chd_tr's rotation average before the rate preload,
 which needs the loop held for at least 1,024 band edges (Timing recovery,
@@ -215,6 +245,13 @@ After the CMA step a 16QAM equalizer stays on CMA unless
 near the 16QAM threshold SNR the wrong decisions pull the equalizer gain
 below the nominal level, against which chd_llr places its fixed decision
 thresholds. Set ``rde_enable`` only for a link well above threshold.
+
+chd_mimo's ``track`` control is high in the FOE, frame and track steps. It is
+decoded in ``chd_ctl`` from the registered step, so it changes in the same
+cycle as the other live controls of a step, but it is not part of
+``SEQ_OUTPUTS``. With ``track`` high a 16QAM equalizer on CMA takes the
+smaller tracking step ``MIMO_CONTROL.mu_qam_shift`` instead of
+``mu_cma_shift`` (Adaptive equalizer, section Loop delay and step size).
 
 The live controls in each phase, as ``SEQ_OUTPUTS`` shows them
 (``rde`` is 0x020 when the frozen mode is 16QAM and ``SEQ_CONTROL.rde_enable``
@@ -426,7 +463,8 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        the hold distance, loss of lock during a tagged commit
    * - Sequencer
      - Path through every step with the CD fixed and with a scan (chosen
-       dispersion against the model's), live controls against the step table,
+       dispersion against the model's), live controls against the step table
+       and chd_mimo's ``track`` against the step,
        short dips that must not count as loss of signal, loss of signal and
        return with a new dispersion, loss of lock by training word and by
        pilot error rate, the pilot error rate once chd_fsync's pilot counters

@@ -688,7 +688,7 @@ Block control and acquisition, 0x0000
      - 31:0
      - beats
      - RW
-     - 2048
+     - 4096
      - Centring step timeout in beats, 0 for none
    * - 0x0080
      - STEP_BEATS_CD_SCAN
@@ -1072,7 +1072,7 @@ Equalizer (chd_mimo), 0x0400
      - mu_cma_shift
      - RW-S
      - 8
-     - CMA step size as a right shift, taken two larger in 16QAM mode, 6 or less unstable
+     - CMA step size as a right shift in the CMA step, and in QPSK mode after it, 6 or less unstable
    * - 0x0400
      - MIMO_CONTROL
      - 7:4
@@ -1094,6 +1094,13 @@ Equalizer (chd_mimo), 0x0400
      - RW-S
      - 1
      - Re-seed the Y taps on a singularity
+   * - 0x0400
+     - MIMO_CONTROL
+     - 23:20
+     - mu_qam_shift
+     - RW-S
+     - 10
+     - CMA step size as a right shift in 16QAM mode after the CMA step
    * - 0x0404
      - MIMO_SINGULARITY
      - 7:0
@@ -1464,6 +1471,13 @@ Monitor and capture (chd_mon), 0x0900
      - RO
      - 0
      - Pilot symbols received in error, the same count as ``FSYNC_PILOT_ERROR_COUNT``
+   * - 0x091C
+     - MON_INPUT_SNR
+     - 15:0
+     - snr_db_q8
+     - RO
+     - 0
+     - Es/N0 at the ADC from the noise outside the signal band, dB with 8 fraction bits
 
 The chd_mon registers are live because capture and histograms only read the
 datapath. A capture takes the capture registers when it starts, so a write

@@ -139,7 +139,10 @@ Reference model
 ``dv/model/reference.py`` is a floating-point model of each unit with one class
 per unit, a beat in and a beat out, and ``Chain`` composes them with the
 sequencer steps of the control unit page from the clock step on (the
-dispersion is fixed, so the CD scan is skipped). Each step holds its loop for
+dispersion is fixed, so the CD scan is skipped). ``CdScan`` models the CD
+scan on its own, with the points, the coefficient wait, the settling and the
+metric integration of the control unit page, and gives the scanned
+dispersion and the step's beats at full rate. Each step holds its loop for
 ``SETTLE_BEATS``, the clock step then loads the rate preload, and the exit
 tests follow that page. It keeps the structure and the loop gains of the unit
 pages and leaves out their rounding and saturation. It takes the reset values of the
@@ -165,7 +168,8 @@ model's rate preload averages the normalized determinant over windows of
    * - chd_fe
      - *Front end*, DC removal, gain, skew filter and the per-beat
        Gram-Schmidt loop, normalized by the power of the updating beat
-       before the previous one
+       before the previous one, with loop delays of ``L2 + 1`` beats (DC)
+       and ``L2 + 8`` beats (orthogonalizer)
      - Fixed-point formats and clip counters
    * - chd_cdc
      - *Dispersion compensation*, overlap-save with the dispersion phase, the
@@ -178,13 +182,15 @@ model's rate preload averages the normalized determinant over windows of
      - NumPy's FFT stands in for the scaled transform
      - Stage scaling and saturation
    * - chd_tr
-     - *Timing recovery*, the det M detector, PI loop, slips, gearbox, the
+     - *Timing recovery*, the det M detector normalized by the power of two
+       of the averaged log2 of its larger part, PI loop with the loop delay of
+       ``22 + T`` beats (24 at P = 16, 26 at P = 128), slips, gearbox, the
        windowed rate preload and the lock detector
-     - The log-magnitude arithmetic, the divider and the arctangent
-       approximation
+     - The fixed-point formats of the detector, the divider and the
+       arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the two extra shifts of 16QAM, the loop
+       clamp, beat gradient, step size with the 16QAM tracking step, the loop
        delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
@@ -207,12 +213,13 @@ model's rate preload averages the normalized determinant over windows of
      - Superframe-exact timing of the noise estimate
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests
-     - CD scan, timeouts, re-entry, loss of signal and lock, the register file
-       and shadow commits
+       and exit tests, and the CD scan apart from ``Chain``
+     - Timeouts, re-entry, loss of signal and lock, the register file and
+       shadow commits
    * - chd_mon
-     - Not modelled
-     -
+     - *Monitor*, the input SNR (``InputSnr``), bit for bit from the ADC
+       samples
+     - Histograms, capture and the pilot SNR's conversion
 
 The model's bit error rate on the very samples that a top-level test plays is
 the bound for that test. Its effective SNR is the Es/N0 at which Gray QPSK has
@@ -227,8 +234,12 @@ The model's own figures on the sample files of the chain tests at P = 16
 (seed as in ``dv/tests.list``) are below. They come from
 ``reference.chain_ber``, which the check of each chain test calls, run on the
 files that the test's generator writes. The first superframe after frame
-lock is left out. They were taken before the model had the equalizer's loop
-delay and have not been taken again.
+lock is left out. The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_duty87``,
+``top_qpsk_hisnr_fixed_cd`` and ``top_16qam_fixed_cd`` were taken again with
+the loop delays of the front end and the timing loop and the timing
+detector's normalization in the model. The ppm rows were
+taken before the model had the equalizer's loop delay and have not been
+taken again.
 
 .. list-table::
    :header-rows: 1
@@ -239,19 +250,19 @@ delay and have not been taken again.
      - Timing slips
    * - ``top_qpsk_fixed_cd``
      - DP-QPSK, 10 dB
-     - 132 in 128,016 (1.0×10\ :sup:`-3`)
+     - 73 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_duty87``
      - DP-QPSK, 10 dB
-     - 104 in 96,012 (1.1×10\ :sup:`-3`)
+     - 71 in 64,008 (1.1×10\ :sup:`-3`)
      - 0
    * - ``top_qpsk_hisnr_fixed_cd``
      - DP-QPSK, 20 dB
-     - 0 in 128,016
+     - 0 in 64,008
      - 0
    * - ``top_16qam_fixed_cd``
      - DP-16QAM, 20 dB
-     - 108 in 256,032 (4.2×10\ :sup:`-4`)
+     - 35 in 192,024 (1.8×10\ :sup:`-4`)
      - 0
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK, 20 dB, ±100 ppm
@@ -259,10 +270,10 @@ delay and have not been taken again.
      - 15 and 16
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
-model's loss there is about 0.2 dB. At ±100 ppm the model preloads 0.0031
+model's loss there is about 0.3 dB. At ±100 ppm the model preloads 0.0031
 and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
 CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.2 dB on the 20 dB
+clear, and reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB
 file.
 
 Tests
@@ -321,6 +332,30 @@ Tests
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance
+   * - ``top_16qam_offset_minus_p32``
+     - DP-16QAM at P = 32 on use case 7's seed 72 channel (-2.4 GHz, 50 ps
+       DGD, 1.5 dB PDL, 500 kHz linewidth) at 17 dB, with -520 ps/nm, which
+       is the same share of the overlap-save block at this size as
+       -2,073 ps/nm at P = 128. The dispersion is set by ``CD_FIXED`` and
+       band centring is on. The bit error rate is bounded by the model as in
+       ``top_16qam_fixed_cd``
+   * - ``top_mon_snr``
+     - DP-16QAM on the same channel with seed 72's offset of -2.4 GHz. Lock at
+       18 dB, then 8 superframes at each of 14, 17 and 20 dB, each two
+       windows of the input SNR. ``MON_INPUT_SNR`` and ``MON_SNR`` are read
+       every 1,024 cycles after lock. Every ``MON_INPUT_SNR`` reading must
+       equal the model's figure for the window it shows and lie within
+       0.3 dB of the emulator's Es/N0. The Es/N0 from ``MON_SNR`` is
+       reported at each point and not bounded
+   * - ``top_16qam_sop_rotation``
+     - The link of ``top_16qam_threshold`` with the SOP turning at 100 krad/s
+       from the first sample (use case 4), and the same lock, SNR step and
+       bound against the model on the same file. After the first lock there
+       must be one lock at the LLR port, no loss-of-lock or singularity
+       interrupt and no change of ``MIMO_SINGULARITY_COUNT``
+   * - ``top_16qam_sop_fast``
+     - The same at 800 krad/s, which turns the SOP as far per beat of 16
+       symbols as 100 krad/s turns it per beat of 128, with the same checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -334,6 +369,19 @@ Tests
        four per superframe elsewhere, ``FSYNC_SLIP_COUNT`` equal to the five
        quarter turns applied on each of the two outputs (10) and
        ``IRQ_STATUS.cycle_slip`` set
+   * - ``top_16qam_slip_bursts``, ``top_16qam_slip_bursts_p128``
+     - The six phase-noise bursts of ``uc6`` (16 symbols, a random walk of
+       0.3 rad RMS per sample tied to net changes of +1, -1, +2, +1, 0 and -1
+       quarter turns, two superframes apart, the second inside a training
+       word) on use case 6's link with 100 ps/nm, from two superframes after
+       the frame synchronizer locks (superframe 10 at P = 16, 68 at
+       P = 128). At most 128 corrupted data symbols per burst and polarization,
+       at most four per superframe elsewhere, and ``FSYNC_SLIP_COUNT``
+       rising by 12 after lock. The test logs ``FSYNC_SLIP_COUNT`` and
+       ``FSYNC_STATUS`` once a superframe. The count assumes that carrier
+       recovery slips by the net turn of every burst. A burst that it
+       follows instead is no slip and corrupts nothing, so with another
+       seed the test can fail on the count alone
    * - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
      - DP-QPSK at 20 dB and full rate with a slow symbol clock, so that
        timing slips fall in the blocks that carry the training word. At
@@ -400,6 +448,13 @@ Tests
        after it. The same checks, the sequencer back in its centring step
        after the return, and ``CDC_CENTRE`` within three quarters of a bin of
        the carrier at each lock
+   * - ``top_los_wide``
+     - ``top_los_flip`` with the carrier at +3.5 GHz and -3.5 GHz (1.75 bins),
+       beyond the requirements' offset but inside the centre range, so that
+       the centre before the cut is two bins from zero. The same checks, and
+       the centre at least two bins from zero before the cut, so that the
+       restart of the search jumps by more than one bin under the bound
+       checker
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols. Each
        ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
@@ -428,18 +483,34 @@ stands out against the noise. Each is self-checking in the simulator (lock,
 framing, counters) and in its ``check.py`` (decoded bits).
 
 ``top_soft_reset_traffic`` relocks since the CMA step judges each equalizer
-output on its own error power. With 16QAM tracked by CMA at two extra shifts
-it fails, and is listed as a known issue. It gave 183 bit errors in 512,064
-(3.6×10\ :sup:`-4`) after the relock against 144 allowed (bound
-2.2×10\ :sup:`-4`), and ``top_16qam_centred`` gave 96 in 448,056
-(2.1×10\ :sup:`-4`) against 113 allowed (bound 1.9×10\ :sup:`-4`). Both
-files were lengthened, to 28 and 16 superframes, because the slower 16QAM CMA
-step and the longer centring step left too few superframes after lock. At
-20 dB the design's CMA tracking is 0.25 to 0.55 dB from the model, so the
-16QAM tests at 20 dB pass on the Poisson allowance at best. RDE tracked
-better at 20 dB, but is off by default for its loss near threshold
-(*Control unit*, section Acquisition sequencer). The corner cases that depend on the beat
-size also run at P = 128 (see Corner cases at P = 128).
+output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
+tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
+16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
+The soft-reset test locks after 3,691 beats and again 3,855 beats after the
+reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
+against a bound of 3.7×10\ :sup:`-4` (260 errors, 311 with the Poisson
+allowance). Its model runs through the reset, so the superframes after the
+relock are held to a converged model. ``top_16qam_fixed_cd`` and
+``top_16qam_centred`` pass on the bound itself.
+
+The model's timing loop had no loop delay and a detector gain fixed at 1.5
+times the averaged magnitude, where *Timing recovery* specifies a delay of
+``22 + T`` beats and a normalization by the power of two of the averaged log
+of the larger part. The model's front end applied its DC and orthogonalizer
+updates to the next beat, where *Front end* specifies ``L2 + 1`` and
+``L2 + 8`` beats. Its timing phase jittered about half as much as the
+design's, and the 16QAM tests at 20 dB, which are the most sensitive to
+these loops, had bounds set by better loops than the specified ones. With
+the model following both pages, its timing jitter comes within about 10 % of
+the design's. A comparison by hand on a 30-superframe file of
+``top_16qam_fixed_cd``'s link, in which the model took the design's signal
+at each unit boundary in turn, then left about 0.1 dB between design and
+model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
+jitter, and none in chd_mimo. The loss grows with the SNR, so
+``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default
+for its loss near threshold (*Control unit*, section Acquisition
+sequencer). The corner cases that depend on the beat size also run at
+P = 128 (see Corner cases at P = 128).
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -457,16 +528,28 @@ centring on come from earlier runs and have not been rerun since.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.3×10\ :sup:`-3`, latency
+     - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,676 beats
-     - 3.1×10\ :sup:`-4` (79 bit errors) against a bound of
-       2.6×10\ :sup:`-4` with 92 errors allowed
+     - 3,191 beats
+     - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
+       2.8×10\ :sup:`-4` (90 errors), 121 errors allowed
+   * - ``top_16qam_centred``
+     - 3,691 beats
+     - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
+       2.4×10\ :sup:`-4` (125 errors), 161 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.60×10\ :sup:`-2` against the model's 2.49×10\ :sup:`-2` (0.09 dB),
-       bound 2.86×10\ :sup:`-2`
+     - 2.59×10\ :sup:`-2` against the model's 2.56×10\ :sup:`-2` (0.03 dB),
+       bound 2.93×10\ :sup:`-2`
+   * - ``top_16qam_sop_rotation``
+     - 3,619 beats
+     - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
+       bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+   * - ``top_16qam_sop_fast``
+     - 3,619 beats
+     - 2.77×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.03 dB),
+       bound 3.12×10\ :sup:`-2`, no loss of lock and no re-seed after lock
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -474,6 +557,19 @@ centring on come from earlier runs and have not been rerun since.
      - 3,619 beats
      - 8, 0, 32 and 15 corrupted symbols for the four slips,
        ``FSYNC_SLIP_COUNT`` 10
+   * - ``top_16qam_slip_bursts``
+     - 4,107 beats
+     - 4, 0, 31, 8, 14 and 40 corrupted symbols on output X for the six
+       bursts (7, 0, 31, 10, 16 and 39 on Y), 17 elsewhere in 15
+       superframes, ``FSYNC_SLIP_COUNT`` 12. The burst inside the training
+       word is counted on both outputs
+   * - ``top_16qam_slip_bursts_p128``
+     - 4,375 beats
+     - 9, 0, 32, 11, 6 and 39 corrupted symbols on output X (10, 0, 31, 10,
+       6 and 35 on Y), 4 elsewhere in 15 superframes, ``FSYNC_SLIP_COUNT``
+       12, the training-word burst counted on both outputs. The frame
+       synchronizer tracks from superframe 66, so a burst at superframe 64,
+       where ``uc6`` puts its first, comes before lock
    * - ``top_commit_locked``, ``top_commit_mode``
      - 3,182 beats
      - the new configuration from the first superframe after the commit
@@ -481,10 +577,99 @@ centring on come from earlier runs and have not been rerun since.
      - 3,746 beats, and 3,425 after the return
      - centre at bin 1 before the cut and -1 after it, the centring step
        taking 617 beats after the return, no bit error
+   * - ``top_los_wide``
+     - 3,746 beats, and 3,419 after the return
+     - centre at bin 2 before the cut and -2 after it, no bit error. With the
+       checker's earlier one-bin rule the run stopped on its assertion at the
+       restart
    * - ``top_adc_saturation``
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+
+Band centring
+~~~~~~~~~~~~~
+
+The centring cases of the test plan and the tests that cover them are listed
+below. Each of these tests ran in ``make test`` on this release's RTL and
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tests
+     - Sizes
+   * - Search at -2.5, 0 and +2.5 GHz on DP-QPSK at 6.3 dB Es/N0 (the QPSK
+       threshold) with 2,400 ps/nm, 50 ps DGD, 1.5 dB PDL and a random SOP,
+       the centre's path and window sums logged and checked against the
+       model
+     - ``cdc_search_minus``, ``cdc_search_zero``, ``cdc_search_plus``, each
+       also with ``_p32`` and ``_p128``
+     - 16, 32, 128
+   * - Handover to chd_foe's frequency, against the cycle model
+     - ``cdc_centre``, ``cdc_centre_p32``, ``cdc_centre_p128``
+     - 16, 32, 128
+   * - Handover in the chain, the centre within three quarters of a bin of
+       the carrier at each lock
+     - ``top_los_flip``, ``top_los_wide``
+     - 16
+   * - Loss of signal and return with the offset's sign flipped
+     - ``cdc_search_return``, ``cdc_search_return_p32``, ``top_los_flip``
+       (±2.5 GHz), ``top_los_wide`` (±3.5 GHz, a restart two bins from
+       zero)
+     - 16, 32
+   * - Timing lock after a search, with no offset given
+     - ``tr_chain_cd``, ``tr_chain_cd_centre_late``, ``tr_chain_cd_p32``
+     - 16, 32
+
+The handover runs at P = 128 as well, because its rounding and limits shift
+with ``L``. The return does not run at P = 128. What depends on the size
+there is the jump of the centre back to zero at the restart, which is more
+than one bin from P = 32 on, so ``cdc_search_return_p32`` covers it.
+
+A path lists the centre after each decision, so a bin repeats where the
+settling walk starts in place.
+
+.. list-table:: Centre paths of the search tests
+   :header-rows: 1
+
+   * - Test
+     - Carrier (bins)
+     - Centre path
+   * - ``cdc_search_minus``
+     - -1.25
+     - 0, -1, -2, -2, -1, -1
+   * - ``cdc_search_zero``
+     - 0
+     - 0, 1, 1, 0, -1, 0
+   * - ``cdc_search_plus``
+     - +1.25
+     - 0, 1, 2, 2, 1, 1
+   * - ``cdc_search_return``
+     - +1.25, then -1.25
+     - 0, 1, 2, 2, 1, 1, then 0, -1, -1, -2, -1
+   * - ``cdc_search_minus_p32``
+     - -2.5
+     - 0, -1, -2, -3, -3, -2, -3
+   * - ``cdc_search_zero_p32``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p32``
+     - +2.5
+     - 0, 1, 2, 3, 3, 2, 2
+   * - ``cdc_search_return_p32``
+     - +2.5, then -2.5
+     - 0, 1, 2, 3, 3, 2, 2, then 0, -1, -2, -2, -3, -2
+   * - ``cdc_search_minus_p128``
+     - -10
+     - 0, -1 ... -11 in steps of one, -11, -10, -10
+   * - ``cdc_search_zero_p128``
+     - 0
+     - 0, 1, 1, 0, 0
+   * - ``cdc_search_plus_p128``
+     - +10
+     - 0, 1 ... 10 in steps of one, 10, 11, 10
 
 Corner cases at P = 128
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -796,7 +981,10 @@ of ``make test`` at P = 16.
    * - 4, polarization transients
      - 100 krad/s SOP rotation adds at most 0.5 dB with no loss of lock, no
        singular convergence over 50 seeded SOPs
-     - ``make perf``, run ``uc4``
+     - ``make perf``, run ``uc4``. ``make test``, ``top_16qam_sop_rotation``
+       runs 100 krad/s at P = 16, where the Jones angle turns by 0.18 rad over
+       the file and by one eighth of its turn per beat at P = 128, and
+       ``top_16qam_sop_fast`` runs 800 krad/s, the turn per beat of use case 4
    * - 5, clock offset ±100 ppm
      - Slips with no lost or repeated symbol at the LLR port
      - ``make perf``, run ``uc5``. ``make test``, ``top_qpsk_ppm_plus`` and
@@ -809,16 +997,18 @@ of ``make test`` at P = 16.
        counted. ``fsync_burst``, ``fsync_burst_p32`` and ``fsync_burst_p128``
        (the frame synchronizer alone, excursions over one to four pilots at
        the QPSK threshold SNR, flags placed by the test): at most 19, 41 and
-       70 corrupted symbols per slip, and 82, 82 and 86 slips counted against
+       30 corrupted symbols per slip, and 82, 80 and 82 slips counted against
        82 injected (``fsync_burst_count`` requires the count at P = 16).
-       Spurious flags at the rate carrier recovery raises in noise cause
-       false slips (``fsync_false_slip_flags``, known issue). ``uc6`` puts noise
-       bursts through carrier recovery
+       Spurious flags at the rates carrier recovery raises in noise give no
+       false slip at P = 16 and 32 and one false excursion at P = 128
+       (``fsync_false_slip_flags`` at each size, a known issue at P = 128).
+       ``top_16qam_slip_bursts`` (P = 16) puts the bursts of ``uc6`` through
+       the chain. ``uc6`` puts noise bursts through carrier recovery
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
-     - ``make perf``, run ``uc7``. ``make test``,
-       ``top_capture_backpressure`` at P = 16 for the capture half
+     - ``make perf``, run ``uc7``. ``make test``, ``top_mon_snr`` for the
+       SNR and ``top_capture_backpressure`` for the capture half at P = 16
 
 Performance runs
 ~~~~~~~~~~~~~~~~
@@ -851,7 +1041,8 @@ dispersion or the CD scan, and restarts acquisition. A return-of-signal case
 follows the case before it with no reset. The testbench reads ``STATUS``
 every 64 cycles and notes every step that the sequencer enters with the ADC
 beats played so far. At frame lock it notes ``STEP_BEATS_*``, ``ACQ_BEATS``,
-``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` once per superframe
+``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` and ``MON_INPUT_SNR``
+once per superframe
 and notes every loss of lock. A case ends a set number of superframes after
 lock, or at the end of its file. The capture run uses
 ``top_capture_backpressure`` with the use-case channel.
@@ -936,11 +1127,14 @@ impulse response in samples, which these runs do not cover. A superframe is
        five captures of 8 beats under 60 % AXI4 stalls, beside an identical
        chain without capture
      - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
-       ``MON_SNR`` of each level less 2.55 dB (the 16QAM pilots' gain over
-       the average symbol power, *Monitor*, section SNR) within 0.3 dB of its
-       Es/N0, every capture complete and the LLR output identical line for
-       line
-     - One reading per superframe, eight per level
+       ``MON_INPUT_SNR`` of each level within 0.3 dB of its Es/N0, every
+       capture complete and the LLR output identical line for line. The
+       median ``MON_SNR`` less 2.55 dB (the 16QAM pilots' gain over the
+       average symbol power, *Monitor*, section SNR) is reported
+     - One reading per superframe, eight per level for ``MON_SNR``. The
+       input SNR is placed by the ADC beat at which it is read, which runs
+       three superframes ahead of the LLR port at P = 128, and counts where
+       the last two windows of four superframes lie in the level
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency
@@ -1048,10 +1242,15 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        (``monitor_plus``, +0.32 GHz), and 9.86, 11.40 and 13.42 dB
        (``monitor_minus``, -2.40 GHz). Five captures complete under 60 %
        stalls, with the LLR output identical to the chain without capture
-       over 137 superframes
+       over 137 superframes. With ``MON_INPUT_SNR``, the two monitor parts
+       alone: ``SEQ_CD`` 1,440 and -2,040 ps/nm, ``MON_INPUT_SNR`` within
+       0.10 dB of the emulator at every level, Es/N0 from ``MON_SNR`` 12.84,
+       15.41 and 17.72 dB (``monitor_plus``) and 11.22, 13.26 and 14.94 dB
+       (``monitor_minus``, 19 slips after lock)
      - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
        LLR output unchanged
-     - FAIL (SNR)
+     - FAIL (SNR). With the input SNR, the SNR and CD pass in the two
+       monitor parts, and the capture part was not run
      - Median of eight readings per level, one per superframe
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
@@ -1081,7 +1280,9 @@ every figure above with the RTL and tree commit of each simulated part.
 Findings
 ^^^^^^^^
 
-The cases below were found by the runs above. The design was not changed.
+The cases below were found by the runs above, for which the design was not
+changed. The last four items come from later runs by hand that looked into
+seed 31's return, the last of them on this release's RTL.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -1128,10 +1329,219 @@ The cases below were found by the runs above. The design was not changed.
   28,543 and 59,825), the first while the signal is lost and the second in
   the centring step entered again. The case ends without lock at 20,096
   beats.
+* Seed 31's return was run again at P = 32 with the same channel
+  (``make perf RUNS=uc3 PERF_OPTIONS="--symbols-per-beat 32 --shards
+  seed_31"``). Both assertion errors fell in the cycle after a rising edge
+  of ``centre_search``, when the search restarts from bin 0 as specified
+  (*Dispersion compensation*, Centre search). The checker's one-bin rule
+  did not allow for that jump. It now does, and the restart itself is
+  checked by the checker's rule for a new search. ``cdc_search_return_p32``
+  and ``top_los_wide`` stopped on the old rule.
+* At P = 32 that return fails for a reason of its own. At 13.71 dB the
+  clock tone of 16QAM in 12 band-edge bins is too weak, so the CD scan chose
+  -760 ps/nm for 1,435, and with the dispersion fixed at 1,435 the rate
+  preload was -0.0079 sample per beat and the loop slipped 16 times in its
+  first 2,000 beats. The reference model's CD scan metric on that sample
+  file is flat within its noise at P = 32, while on the P = 128 file it
+  peaks about 3.5 (log2 units) over the floor at the dispersion. Use case 3
+  therefore cannot be judged at P = 16 or 32. These model figures and those
+  of the next item come from runs by hand of ``CdScan`` and ``Chain`` on the
+  sample files that ``make perf`` writes with ``--generate-only``.
+* At P = 128 the reference model on the return's sample file, with the
+  dispersion fixed at 1,400 ps/nm, needs 3,271 beats in the CMA step before
+  both error powers are below 5,200, against a ``TIMEOUT_CMA`` of 4,096. Its
+  centre search ends at -9 bins for a carrier at -8.21, and the error powers
+  with the centre held at -8 or at -9 stay within 30 of each other over the
+  CMA step. The earlier design's CMA step ran 4,144 beats without its exit,
+  so the return failed on the 16QAM CMA exit at 13.71 dB, where the
+  converged error power lies close to ``CMA_THRESHOLD.error_power_16qam``,
+  and not on the centre. The timeout then started again from centring, and
+  the second CD scan left too little of the 20,000 beats.
+* Seed 31 (cold and return) was run again at P = 128 on the RTL with the CD
+  scan of 38 points, by hand, with a copy of ``top_perf`` that also reads
+  ``SEQ_CD``, ``CDC_CENTRE`` and the error powers, on the sample files of
+  ``--generate-only``, and checked with ``PERF_OPTIONS="--shards seed_31
+  --check-only"``. No assertion fired. The cold case locks after 10,307
+  beats (scan -640 ps/nm for -655) and the return after 11,930 (scan 1,420
+  for 1,435), with the steps below. Both fail on the BER after lock,
+  2.3×10\ :sup:`-2` and 4.8×10\ :sup:`-2`. The return's CMA step left at
+  error powers of 5,117 and 5,162, close to the threshold of 5,200.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - Centring
+       - CD scan
+       - Clock
+       - CMA
+       - FOE
+       - Frame
+       - ``ACQ_BEATS``
+     * - ``seed_31_cold``
+       - about 1,450
+       - 6,004
+       - 1,314
+       - 921
+       - 358
+       - 113
+       - 10,179
+     * - ``seed_31_return``
+       - about 1,490
+       - 6,004
+       - 1,261
+       - 2,693
+       - 358
+       - 110
+       - 11,938
+
+  The centring beats come from ``STATUS`` polled every 64 cycles, the
+  others from ``STEP_BEATS_*``.
 * With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
   3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
   ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
   a loss of lock. The still channel crosses 2×10\ :sup:`-2` at 14.08 dB.
+* The loss of seed 72 (``monitor_minus`` of ``uc7``) against the model came
+  from the model replay, not from the design, which was not changed. The
+  replay (``dv/perf/model_replay.py``) starts the model without the CD
+  scan, so the model locked about 10,000 beats before the design and its
+  equalizer had converged when the noise steps came. The 16QAM equalizer
+  converges slowly after frame lock in the model as in the design, and the
+  measured windows of use case 7 lie 1,000 to 2,700 beats after the
+  design's lock. With ``--skip-beats`` the replay drops the first ADC beats,
+  and with 10,715 of them the model locks at beat 15,376 against the
+  design's 15,339. The design then reads within 0.14 dB of the model at
+  every level. The model counts 10 slips after lock where the design counts
+  19, which was not looked into further. These runs and those of the next
+  item used the RTL and the model before the 16QAM tracking step
+  (``MIMO_CONTROL.mu_qam_shift``) and the model's loop delays were added.
+
+  .. list-table:: Seed 72 at P = 128, Es/N0 from the pilot estimate
+     :header-rows: 1
+
+     * - Chain
+       - CD (ps/nm)
+       - Beats skipped
+       - Frame lock
+       - 14 dB
+       - 17 dB
+       - 20 dB
+       - Slips after lock
+     * - Design (``make perf RUNS=uc7``)
+       - -2,040 (scan)
+       - none
+       - 15,339
+       - 11.22
+       - 13.26
+       - 14.94
+       - 19
+     * - Model
+       - -2,040
+       - none
+       - 4,633
+       - 12.50
+       - 15.27
+       - 17.31
+       - 9
+     * - Model
+       - -2,040
+       - 9,796
+       - 14,420
+       - 11.51
+       - 13.63
+       - 15.51
+       - 12
+     * - Model
+       - -2,040
+       - 10,715
+       - 15,376
+       - 11.16
+       - 13.30
+       - 15.08
+       - 10
+     * - Model
+       - -2,073
+       - 10,715
+       - 15,315
+       - 12.02
+       - 14.52
+       - 16.92
+       - 4
+
+  The design's row is taken from the ``monitor_minus`` folder of the last
+  ``uc7`` run. The model rows come from ``model_replay.py`` on that
+  folder's sample file. Locking 956 beats earlier (second and third model
+  rows) is worth 0.33 to 0.43 dB to the model. The last two rows show that
+  the CD scan's error of 33 ps/nm costs 0.86, 1.22 and 1.84 dB at the same
+  lock time.
+
+  The merged model, with the 16QAM tracking step and the loop delays, was
+  replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
+  beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
+  skipped its shorter CMA step makes it lock at beat 14,293, and it reads
+  11.52, 13.74 and 15.62 dB with 13 slips. The design has not been run on
+  this case since those changes.
+* No dependence on the sign of the carrier was found at P = 32, where the
+  overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
+  at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
+  band centring on, seed 1 and 48 superframes, the dispersion set by
+  ``CD_FIXED``, and were run by hand from copies of ``top_16qam_centred``.
+  The model ran at the ``CD_FIXED`` value. In every row the design is 0.23
+  to 0.24 dB behind the model (from the Gray 16QAM curve), which is the gap
+  of CMA tracking noted under Tests. Both chains converge slowly
+  after lock. In the third row the bit errors per superframe fall from 770
+  in the design and 582 in the model in the first superframe after lock to
+  165 and 146 about thirty superframes (7,700 beats) later. A ``CD_FIXED``
+  33 ps/nm short of the fibre more than doubles the bit error rate in both.
+  At P = 16 on the link of ``top_16qam_centred`` (100 ps/nm, 20 dB) with
+  the carrier at -2.4 and +2.4 GHz the design had 89 and 77 bit errors in
+  448,056, against 75 and 82 allowed by the model's bound.
+
+  .. list-table:: Carrier and dispersion sign at P = 32, 17 dB
+     :header-rows: 1
+
+     * - Fibre CD (ps/nm)
+       - ``CD_FIXED``
+       - Carrier (GHz)
+       - Design BER
+       - Model BER
+       - ``FSYNC_SLIP_COUNT`` at the end
+     * - -300
+       - -300
+       - -2.4
+       - 4.92×10\ :sup:`-3`
+       - 4.05×10\ :sup:`-3`
+       - 2
+     * - -300
+       - -300
+       - +2.4
+       - 4.86×10\ :sup:`-3`
+       - 4.04×10\ :sup:`-3`
+       - 3
+     * - -520
+       - -520
+       - -2.4
+       - 5.00×10\ :sup:`-3`
+       - 4.11×10\ :sup:`-3`
+       - 0
+     * - -520
+       - -487
+       - -2.4
+       - 1.07×10\ :sup:`-2`
+       - 9.17×10\ :sup:`-3`
+       - 2
+     * - -520
+       - -487
+       - +2.4
+       - 1.07×10\ :sup:`-2`
+       - 9.20×10\ :sup:`-3`
+       - 1
+     * - +520
+       - +487
+       - -2.4
+       - 1.09×10\ :sup:`-2`
+       - 9.19×10\ :sup:`-3`
+       - 2
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1176,6 +1586,19 @@ plain sweep brackets BER 2×10\ :sup:`-2` between 6 and 7 dB and
 interpolates 6.71 dB, where Gray QPSK needs 6.25 dB. The differential sweep
 interpolates 7.71 dB between 7 and 8 dB. Each figure rests on 160,000 to
 256,000 bits only. ``uc2`` in Results runs the design beside the model.
+
+Model split of the monitor SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make snr-split`` runs the floating-point model at P = 16 on use case 7's
+channel with 100 ps/nm, seeds 71 and 72, on the full channel and with PDL,
+DGD, linewidth, dispersion and offset taken out in turn. It prints for each
+run and SNR point the Es/N0 of the model's pilot estimate, of every data
+symbol against the transmitted points, of two corrected pilot estimates and
+of the pilot noise referred to the equalizer input through the taps, and then
+a table of the parts of the gap. It checks nothing, and its results are in
+*Monitor*, section Gap between the pilot SNR and the channel. It takes about
+40 minutes on a loaded machine with two processes.
 
 Invariants and corner cases
 ---------------------------
@@ -1289,14 +1712,14 @@ lists the hits of every bin (see *Coverage*).
 Continuous integration
 ----------------------
 
-CI (``.ci/run``) runs ``make test`` in the foreground while ``make lint``
-and then ``make elab`` run beside it, and then ``make mutants-ci`` and
-``make formal``, each target timed on its own. The lint runs with
-``LINT_JOBS=2`` beside the tests to keep its memory near 6 GB, because the
-lint of a large unit at P = 128 needs up to 3.1 GB. The lines of the targets beside the tests carry the tag
-``[lint-elab]``. CI fails if any target fails, and it names every failed
-target at the end. ``make coverage`` is not in CI, because no whole run of it
-has passed its report yet (see *Coverage*, Results), so you run it by hand.
+CI (``.ci/run``) runs the targets in two phases and prints the time of each.
+In the first, ``make lint`` (with ``LINT_JOBS=3``) and ``make elab`` start
+at once in the background, and ``make test`` runs beside them at niceness 10.
+In the second, which starts when all three have ended, ``make coverage``
+runs in the background, and ``make mutants-ci`` and then ``make formal`` run
+beside it at niceness 10. The lines of a background target carry its name as
+a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any target fails,
+and it names every failed target at the end.
 
 ``make test`` starts the tests that took longest in the last run into the same
 build folder first (``build/tests/times.txt``), or, without that file, the
@@ -1307,40 +1730,73 @@ runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The aim is ten minutes for ``make lint elab test`` and half an hour for all
-six targets on eight cores. An earlier run of ``.ci/run`` on a clean clone with an
-empty HOME on eight otherwise idle cores, with the targets one after
-another, took 39 s for ``make mutants-ci``, 216 s for ``make formal``, 387 s
-for ``make lint elab`` and 335 s for ``make test`` (169 tests, 2,583 s of
-processor time), 16 minutes in all without coverage, so ``make lint elab
-test`` took about 12 minutes. The equivalence proof of M30 in ``make
-mutants-ci`` came after that run. By itself (``python3
-dv/mutants/run_mutants.py --only M30``) it took 116 s and under 1 GB on the
-shared machine.
-The present ``.ci/run``, with lint and elab beside the tests, took
-1,151 s on a clean clone with an empty HOME on eight idle cores: 560 s for
-``make test`` (175 tests, 3,886 s of processor time), 766 s for ``make lint``
-and 48 s for ``make elab`` beside it, 84 s for ``make mutants-ci`` and 253 s
-for ``make formal``.
+six targets on eight cores. The last measured run of ``.ci/run``, on a clean
+clone with an empty HOME on eight idle cores, had lint and elab beside the
+tests at the same priority and no coverage. It took 1,151 s, as the table
+below gives.
+
+.. list-table:: Last measured CI run, before the two phases
+   :header-rows: 1
+
+   * - Target
+     - Time
+     - Processor time
+   * - ``make test`` (175 tests)
+     - 560 s
+     - 3,886 s
+   * - ``make lint`` with ``LINT_JOBS=2``, beside the tests
+     - 766 s
+     -
+   * - ``make elab``, after the lint
+     - 48 s
+     -
+   * - ``make lint elab test`` together
+     - 814 s
+     -
+   * - ``make mutants-ci``
+     - 84 s
+     -
+   * - ``make formal``
+     - 253 s
+     -
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 (340 s on one core), which is as long as all the tests together on eight
-cores. Its time is spread over Verilator's passes, none of which takes more
-than about 7 % of it at P = 32. Turning off the optional optimizations that
-a lint does not need (``-fno-life``, ``-fno-localize``, ``-fno-combine``,
-``-fno-subst``, ``-fno-split``, ``-fno-reorder`` and others) saved under
-10 % at P = 32, and ``-O0`` made it longer (72 s against 53 s of processor
-time), because the modules are then not inlined. These options are not used.
-Instead the lint starts with chd_cdc and runs beside the tests, which keep
-the other cores busy, but ``make lint elab test`` still took 814 s in the
-last run, because the lint itself slowed down beside the tests. The other units
-lint at P = 128 in 0.3 s (chd_mon) to 15 s (chd_fsync) of processor time.
+cores. In that run it shared its core with the tests at the same priority,
+so the lint ended 206 s after the tests and the elaboration only started
+then. The tests now run at a lower priority, so that the lint steps keep
+their cores and the tests take the rest, and the elaboration no longer waits
+for the lint. With three lint runs at a time, chd_mimo and then chd_cpr
+(171 s and 166 s of processor time on the shared machine) run in one lane beside chd_cdc (340 s) and the top
+(204 s), so the Verilator lint needs about 340 s on its own cores, against
+about 510 s with two runs, where chd_cpr waits for chd_cdc. The first phase
+adds up to about 4,870 s of processor time (3,886 s of tests, 926 s of
+Verilator lint, 12 s of slang, 48 s of elaboration), so it cannot end in
+less than about ten minutes on eight cores. The two phases have not yet run
+as a whole on idle cores, so no measured time of them is given here. Three
+lint runs at a time need about 7 GB beside the tests (3.1 GB for chd_cdc,
+3.0 GB for chd_mimo and 1.0 GB for the top).
 
-``make coverage`` builds 40 testbenches and runs 138 tests (see *Coverage*).
-Its builds and runs took about 8,400 s of processor time on the shared
-machine (see *Coverage*, Results), which would be about 18 minutes on eight
-idle cores if every core were kept busy. Beside the other
-targets (about 12 minutes one after another) this is near or over the half
-hour, and with ``COVERAGE_SIZES=16`` it is about half as much.
+Options that skip Verilator's optional passes in the lint (``-fno-life``,
+``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
+``-fno-reorder`` and others) saved under 10 % at P = 32, ``-O0`` made it
+longer (72 s against 53 s of processor time), because the modules are then
+not inlined, and ``--verilate-jobs 2`` saved under 10 % of the lint of
+chd_cdc at P = 32 (63 s against 67 s of processor time on the shared
+machine). These options are not used.
+
+``make coverage`` builds 22 testbenches and runs the 93 tests at P = 16
+(see *Coverage*). Its last run took 8,284 s of processor time on the shared
+machine, which would be about 17 minutes on eight idle cores if every core
+were kept busy. It runs at most two builds and three tests at a time, and
+its two top-level builds (911 s and 1,129 s of processor time there) run one
+after the other before the capture test, so it will likely take 20 to 25
+minutes in the second phase. With the first phase at 10 to 13 minutes, CI
+will then take about 30 to 38 minutes, at or over the half hour of the aim
+and well inside the 120-minute limit. This is an estimate from processor
+times, because the new ``.ci/run`` has not run as a whole. Leaving out the
+tests at P = 32 halves the number of coverage builds, and the figures of
+that size are counted through the twins at P = 16 (*Coverage*, Sizes).
 
 .. list-table:: Processor time of single steps
    :header-rows: 1
@@ -1354,6 +1810,9 @@ hour, and with ``COVERAGE_SIZES=16`` it is about half as much.
    * - Verilator lint of ``chd_cdc`` at P = 128
      - 340 s
      - 3.1 GB
+   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128
+     - 171 and 166 s
+     - 3.0 and 1.6 GB
    * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
        ``chd_ctl``, ``chd_foe`` and ``chd_fsync`` at P = 128
      - 7.7, 2.7, 5.3, 0.3, 0.5, 12.4 and 15.0 s
@@ -1422,24 +1881,46 @@ Known issues
      - 10 counted. The burst inside the training word is corrected without a
        corrupted symbol but not counted. Output X carries 4,998 corrupted
        symbols in the 18 superframes after lock, before the first burst
-     - chd_fsync, *Frame synchronizer* (Offset decision), and the
-       convergence after lock
+     - Not located. ``top_16qam_slip_bursts`` (P = 16) and
+       ``top_16qam_slip_bursts_p128`` count the burst inside the training
+       word on both outputs, and ``fsync_slip_lock`` and
+       ``fsync_slip_lock_p128`` count flagged slips inside training words.
+       In ``top_16qam_slip_bursts_p128`` the frame synchronizer tracks from
+       superframe 66 (4,375 beats to lock), after superframe 64, where
+       ``uc6`` puts its first burst, so a ``uc6`` run on this RTL can miss
+       that burst's count for this reason alone. In a run of
+       ``top_16qam_slip_bursts`` with the bursts moved two superframes
+       earlier, carrier recovery followed the training-word burst, so no
+       offset changed and nothing was corrupted. The ``uc6`` criterion
+       counts the net turn of every burst, which holds only when carrier
+       recovery slips on each. The tail after lock was not seen at P = 16 or
+       128 with 100 ps/nm. chd_fsync and chd_cpr hold no state that settles
+       over superframes, so the equalizer's convergence after lock is the
+       likely source
    * - ``make perf``, ``uc7``
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
        (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
-     - Es/N0 from ``MON_SNR`` within 0.3 dB of the emulator's
-     - 1.1 to 1.5 dB low for seed 71, as the SNR after the DSP is. Seed 72
-       slips 75 times after lock and reads 4.1 to 6.6 dB low
-     - chd_mon, *Monitor* (SNR), and the slips of seed 72 not located
-   * - ``fsync_false_slip_flags``
+     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0
+     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
+       both seeds (*Monitor*, section Input SNR), from the two monitor parts
+       simulated alone; the capture part was not run with it. The Es/N0
+       from ``MON_SNR`` reads 1.16 to 2.28 dB low for seed 71, as the SNR
+       after the DSP is (*Monitor*, section Gap between the pilot SNR and
+       the channel). Seed 72 slips 19 times after lock and reads 2.78 to
+       5.24 dB low. The model locked at the same beat reads within 0.14 dB
+       of it, with 10 slips (Performance runs, Findings)
+     - The capture part with the input SNR. Seed 72's loss is the CD scan's
+       error and the equalizer's slow convergence after lock, in the model
+       as well. Its extra slips are not located
+   * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
-       P = 16, spurious marginal flags on one sub-block in 625, no slip
+       P = 128, spurious marginal flags on one sub-block in 370, no slip
      - No slip counted
-     - 2 slips counted, a false single-pilot excursion on one output, with 3
-       data symbols turned. A spurious flag three symbols before a pilot
-       flags the slots on both sides of it, and that pilot reads a quarter
-       turn off by more than twice the flagged penalty. The design and the
-       model agree on every symbol and count
+     - 2 slips counted, a false two-pilot excursion on one output, with 156
+       data symbols turned. Two spurious flags in neighbouring pilot
+       intervals make the excursion cheap, and one of its pilots reads a
+       quarter turn off by 672. The design and the model agree on every
+       symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two

@@ -151,6 +151,7 @@ package chd_pkg;
     mode_t mode;
     logic [3:0] mu_cma_shift;
     logic [3:0] mu_rde_shift;
+    logic [3:0] mu_qam_shift;
     logic [4:0] singularity_window_log2;
     logic [7:0] singularity_threshold;
     logic reseed_enable;
@@ -206,6 +207,7 @@ package chd_pkg;
     logic tap_reset;
     logic update_enable;
     logic rde_enable;
+    logic track;
     logic [1:0] tap_filter;
     logic [3:0] tap_index;
     logic counter_clear;
@@ -310,6 +312,7 @@ package chd_pkg;
 
   typedef struct packed {
     logic [15:0] snr_db_q8;
+    logic [15:0] input_snr_db_q8;
     counter_t pilot_bit_errors;
     logic capture_busy;
     logic capture_done;

@@ -13,7 +13,7 @@ module chd_cdc_chk
     input cdc_status_t cdc_ctl_status
 );
 
-  // One band edge per output block, and the edge comes first
+  // Check edge before each block
   int pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -33,12 +33,12 @@ module chd_cdc_chk
       cdc_tr_valid |-> cdc_tr_window inside {SlipNone, SlipAdvance, SlipRetard})
   else $error("chd_cdc: invalid window");
 
-  // No output while the soft reset is high
+  // Check quiet in soft reset
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_dp_reset |-> !cdc_tr_valid && !cdc_tr_edge_valid)
   else $error("chd_cdc: output during soft reset");
 
-  // The active setting changes only when a regeneration ends
+  // Check setting changes after regeneration
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) $changed(
       cdc_ctl_status.cd_active
   ) |-> $past(
@@ -93,7 +93,7 @@ module chd_cdc_centre_chk
     end
   end
 
-  // A zero centre leaves the centred table once it has passed the shifter
+  // Check centred table at zero
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       zero_cycles_q == ShiftBits + 2 |-> magnitude == centred)
   else $error("chd_cdc: magnitude not centred at a zero centre");
@@ -128,21 +128,25 @@ module chd_cdc_search_chk
 );
 
   logic search_q;
+  logic restarted_q;
   logic signed [CentreBits-1:0] centre_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_q <= 1'b0;
-      centre_q <= '0;
+      search_q    <= 1'b0;
+      restarted_q <= 1'b0;
+      centre_q    <= '0;
     end else begin
-      search_q <= search;
-      centre_q <= centre;
+      search_q    <= search;
+      restarted_q <= search && !search_q;
+      centre_q    <= centre;
     end
   end
 
-  // A search moves the centre by one bin at a time
+  // One bin per step, apart from the restart's jump to bin zero, which is checked below
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      search && search_q && centre_enable |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
+      search && search_q && !restarted_q && centre_enable
+      |-> (int'(centre) - int'(centre_q)) inside {-1, 0, 1})
   else $error("chd_cdc: search moved the centre by more than one bin");
 
   // The centre holds unless a search or the handover moves it

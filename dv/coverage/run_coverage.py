@@ -24,6 +24,8 @@ TOP_JOB_MEMORY = 1.5
 UNIT_JOB_MEMORY = 0.8
 OUTPUT_SPLIT = 5000
 OUTPUT_GROUPS = 4
+# Verilator settings of a top-level test that gets a build of its own
+OWN_BUILD_CONFIG = ROOT / "dv" / "coverage" / "own_build.vlt"
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -145,12 +147,29 @@ def write_top(tests, folder):
     return folder / "test.f"
 
 
+def read_left_out():
+    """Tests without a twin of the coverage sizes that coverage leaves out, with the reason."""
+    path = ROOT / "dv" / "coverage" / "left_out.txt"
+    entries = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            entries[name] = reason
+    return entries
+
+
 def choose_tests(tests, sizes):
     """Split the tests into those of the given sizes and the rest, each of which must have a twin."""
     chosen = [test for test in tests if test["symbols"] in sizes]
     left = [test for test in tests if test["symbols"] not in sizes]
     folders = {test["folder"] for test in chosen}
-    orphans = [test["name"] for test in left if test["folder"] not in folders]
+    left_out = read_left_out()
+    orphans = [test["name"] for test in left
+               if test["folder"] not in folders and test["name"] not in left_out]
+    for test in left:
+        if test["folder"] not in folders and test["name"] in left_out:
+            print(f"coverage: {test['name']} left out without a twin: {left_out[test['name']]}",
+                  flush=True)
     return chosen, left, orphans
 
 
@@ -193,13 +212,18 @@ def plan_builds(tests, build):
     return list(groups.values())
 
 
+def extra_sources(group):
+    """Verilator settings that a build takes beside its file list."""
+    return [OWN_BUILD_CONFIG] if group["top_level"] and not group["merged"] else []
+
+
 def up_to_date(group):
     """Whether the group's binary is newer than every source it was built from."""
     binary = group["folder"] / "verilator" / "tb"
     if not binary.is_file():
         return False
     built = binary.stat().st_mtime
-    sources = expand(group["file_list"]) + [group["file_list"]]
+    sources = expand(group["file_list"]) + [group["file_list"]] + extra_sources(group)
     return all(source.stat().st_mtime < built for source in sources)
 
 
@@ -266,7 +290,7 @@ def build_one(group, jobs, optimize, timeout, reuse):
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
-    command += ["-F", str(group["file_list"])]
+    command += [*map(str, extra_sources(group)), "-F", str(group["file_list"])]
     start = time.time()
     usage = []
     peaks = []
@@ -352,7 +376,7 @@ def main():
     parser.add_argument("--optimize", default="0", help="C++ optimization level")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
-    parser.add_argument("--sizes", type=int, nargs="+", default=[16, 32],
+    parser.add_argument("--sizes", type=int, nargs="+", default=[16],
                         help="sizes to build; a test of another size needs a twin of these")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build that is newer than its sources, and the results and "

@@ -1,12 +1,17 @@
 # Floating-point reference model of the receiver chain
 
 import math
+import pathlib
+import sys
 
 import numpy as np
 
 import channel
 import framing
 import vectors
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "rtl" / "gen"))
+import gen_mon_band_pkg  # noqa: E402
 
 SPEED_OF_LIGHT = 299792458.0
 
@@ -33,13 +38,23 @@ class FrontEnd:
         self.reference = [[0.0, 0.0], [0.0, 0.0]]
         self.power = 0.0
 
+        # A beat's update is first used by the beat taken L2 + 1 beats later for the DC estimate
+        # and L2 + 8 beats later for the orthogonalizer, with L2 = log2(S)
+        log2_samples = int(math.log2(samples))
+        self.dc_delay = log2_samples + 1
+        self.gsop_delay = log2_samples + 8
+        self.dc_in_use = self.dc.copy()
+        self.gsop_in_use = (self.a.copy(), self.b.copy())
+        self.dc_in_flight = []
+        self.gsop_in_flight = []
+
     def process(self, lanes):
         """lanes (4, S) of ADC codes; returns (2, S) complex in output LSBs."""
         raw = lanes.astype(float)
         clipped = np.any((lanes == -128) | (lanes == 127))
 
         # Remove DC and apply gain, in output LSBs of half an ADC LSB
-        centred = 2 * (raw - self.dc[:, None])
+        centred = 2 * (raw - self.dc_in_use[:, None])
         if not clipped:
             self.dc += self.leak * (raw.mean(axis=1) - self.dc)
         gained = np.clip(centred * self.gain[:, None], -2048, 2047)
@@ -54,10 +69,11 @@ class FrontEnd:
 
         # Orthogonalize each polarization and update once per beat
         out = np.empty((2, self.samples), dtype=complex)
+        a_in_use, b_in_use = self.gsop_in_use
         for pol in range(2):
             in_phase = np.clip(filtered[2 * pol], -512, 511)
-            quadrature = np.clip(self.a[pol] * filtered[2 * pol + 1]
-                                 + self.b[pol] * filtered[2 * pol], -512, 511)
+            quadrature = np.clip(a_in_use[pol] * filtered[2 * pol + 1]
+                                 + b_in_use[pol] * filtered[2 * pol], -512, 511)
             out[pol] = in_phase + 1j * quadrature
             power_i = np.sum(in_phase ** 2)
             if self.gsop and not clipped and power_i > 0:
@@ -70,6 +86,14 @@ class FrontEnd:
                 self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -7 / scale, -2, 2)
                 self.reference[pol] = [self.reference[pol][1], power_i]
         self.power = float(np.sum(raw ** 2) / (4 * self.samples))
+
+        # Send the updated estimates through their loop delays
+        self.dc_in_flight.append(self.dc.copy())
+        if len(self.dc_in_flight) >= self.dc_delay:
+            self.dc_in_use = self.dc_in_flight.pop(0)
+        self.gsop_in_flight.append((self.a.copy(), self.b.copy()))
+        if len(self.gsop_in_flight) >= self.gsop_delay:
+            self.gsop_in_use = self.gsop_in_flight.pop(0)
         return out
 
 
@@ -113,6 +137,80 @@ class Dispersion:
         time = np.fft.ifft(compensated, axis=1)
         window = self.samples + {0: 0, 1: 1, 2: -1}[slip]
         return (time[:, -window:], compensated[:, self.edge_low], compensated[:, self.edge_high])
+
+
+class CdScan:
+    """chd_ctl's CD scan: coarse points over the range, then fine points about the best coarse
+    one, each point waiting for the coefficients, settling and integrating the metric."""
+
+    def __init__(self, samples, coarse=200, fine=20, span=100, limit=2600, settle=32,
+                 integrate=64, metric_shift=4):
+        self.points = 2 * samples
+        self.coarse = coarse
+        self.fine = fine
+        self.span = span
+        self.limit = limit
+        self.settle = settle
+        self.integrate = integrate
+        self.regenerate = 49 + -(-(self.points // 2 + 1) // 32)
+        self.timing = TimingRecovery(samples, metric_shift=metric_shift)
+        self.timing.enabled = False
+        self.dispersion = Dispersion(samples, -limit)
+        self.cd = -limit
+        self.end = limit
+        self.refine = False
+        self.best = None
+        self.best_sum = None
+        self.scanned = []
+        self.done = False
+        self.beats = 0
+        self.start_point()
+
+    def start_point(self):
+        self.wait = self.regenerate
+        self.settled = 0
+        self.count = 0
+        self.total = 0.0
+
+    def next_point(self):
+        if self.best_sum is None or self.total > self.best_sum:
+            self.best, self.best_sum = self.cd, self.total
+        self.scanned.append((self.cd, self.total / self.integrate))
+        if self.cd >= self.end:
+            if self.refine:
+                self.done = True
+                return
+            self.refine = True
+            self.cd = max(self.best - self.span, -self.limit)
+            self.end = min(self.best + self.span, self.limit)
+            self.best = self.best_sum = None
+        else:
+            self.cd += self.fine if self.refine else self.coarse
+        self.start_point()
+
+    def process(self, samples):
+        """One beat of front-end output. The new coefficients apply once regenerated."""
+        if self.done:
+            return
+        self.beats += 1
+        if self.wait:
+            self.wait -= 1
+            if not self.wait:
+                previous = self.dispersion.previous
+                self.dispersion = Dispersion(self.points // 2, self.cd)
+                self.dispersion.previous = previous
+        _, low, high = self.dispersion.process(samples, 0.0, 0)
+        self.timing.detect(low, high)
+        if self.wait:
+            return
+        if self.settled < self.settle:
+            self.settled += 1
+            return
+        self.total += self.timing.log_average
+        self.count += 1
+        if self.count == self.integrate:
+            self.beats += 2
+            self.next_point()
 
 
 class BandCentring:
@@ -225,6 +323,12 @@ class TimingRecovery:
 
     def __init__(self, samples, kp_shift=6, ki_shift=12, metric_shift=4):
         self.samples = samples
+
+        # The tau of a block's band edge first reaches the block 22 + T beats later, chd_tr's
+        # 14 + T cycles and chd_cdc's 8, with T adder-tree levels of three over the edge bins
+        bins = 3 * samples // 16
+        self.loop_delay = 22 + math.ceil(math.log(bins, 3) - 1e-9)
+        self.in_flight = [(0.0, 0)] * (self.loop_delay - 1)
         self.kp = 2.0 ** -(3 + kp_shift)
         self.ki = 2.0 ** -(4 + ki_shift)
         self.average_shift = 2.0 ** -metric_shift
@@ -250,7 +354,6 @@ class TimingRecovery:
     def detect(self, low, high):
         matrix = low @ high.conj().T
         determinant = matrix[0, 0] * matrix[1, 1] - matrix[0, 1] * matrix[1, 0]
-        magnitude = max(abs(determinant), 1e-30)
 
         # Normalize so that the larger part has 14 integer bits
         larger = max(abs(determinant.real), abs(determinant.imag), 1e-30)
@@ -267,13 +370,16 @@ class TimingRecovery:
             self.window_sum = 0j
             self.window_edges = 0
 
-        level = math.log2(magnitude)
+        # Average the piecewise linear log2 of the larger part, and divide the error by the
+        # power of two of its integer part, which leaves the detector gain to vary by up to three
+        exponent = math.floor(math.log2(larger))
+        level = exponent + larger / 2 ** exponent - 1
         if self.log_average is None:
             self.log_average = level
         else:
             self.log_average += self.average_shift * (level - self.log_average)
         self.coherent_part = normalized.real
-        return 1.5 * determinant.imag / 2 ** self.log_average
+        return determinant.imag / 2 ** math.floor(self.log_average)
 
     def preload(self):
         """Load the integrator with the turn between windows, limited to a 150 ppm drift."""
@@ -315,7 +421,10 @@ class TimingRecovery:
         if command:
             self.slip_pending = True
             self.slips += 1
-        return self.phase, command
+
+        # Send the phase and its slip through the loop delay together
+        self.in_flight.append((self.phase, command))
+        return self.in_flight.pop(0)
 
     def gearbox(self, block):
         """Append a block and return the beats that leave, at most two."""
@@ -337,16 +446,14 @@ class Equalizer:
     RING_POWERS = 256.0 ** 2 * np.array([2.0, 10.0, 18.0])
     RING_THRESHOLDS = 256.0 ** 2 * np.array([6.0, 14.0])
 
-    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10):
+    def __init__(self, symbols, mode="qpsk", mu_shift=8, rde_mu_shift=10, qam_mu_shift=10):
         self.symbols = symbols
         self.mode = mode
-
-        # The unit quarters the CMA step in 16QAM mode
-        if mode != "qpsk":
-            mu_shift = min(mu_shift + 2, 15)
         self.mu = 2.0 ** -mu_shift
         self.rde_mu = 2.0 ** -rde_mu_shift
+        self.qam_mu = 2.0 ** -qam_mu_shift
         self.rde = False
+        self.track = False
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
         self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
@@ -386,7 +493,7 @@ class Equalizer:
         step = np.clip(distance / 2 ** 14, -31, 31)
         error = (out / 16) * step
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
-        mu = self.rde_mu if self.rde and self.mode != "qpsk" else self.mu
+        mu = self.step_size()
         self.pending.append(gradient * 2.0 ** (11 - math.log2(self.symbols)) * mu / 2 ** 26)
         if len(self.pending) >= self.loop_delay:
             delayed = self.pending.pop(0)
@@ -395,6 +502,14 @@ class Equalizer:
         self.error_power += (np.mean(np.abs(step), axis=1) * 256 - self.error_power) / 16
         self.check_singularity(out)
         return out
+
+    def step_size(self):
+        """RDE, the 16QAM tracking step after the CMA step, or the CMA step."""
+        if self.mode == "qpsk":
+            return self.mu
+        if self.rde:
+            return self.rde_mu
+        return self.qam_mu if self.track else self.mu
 
     def check_singularity(self, out, threshold=0.75, window_beats=16):
         self.window.append(out)
@@ -650,6 +765,7 @@ class FrameSync:
     SLIP_PENALTY = 1.125
     MARGINAL_PENALTY = 1.0 / 32
     PILOT_REACH = 7
+    PILOT_SHIFT = 3
 
     @staticmethod
     def late_marks(flags):
@@ -720,7 +836,12 @@ class FrameSync:
                     slot_scores.append(self.scores(known, reference).mean(axis=1))
                 else:
                     reference = self.pilot_quadrants[word][slot % 128 - 1]
-                    slot_scores.append(self.scores(symbols[index:index + 1], reference)[:, 0])
+                    score = self.scores(symbols[index:index + 1], reference)[:, 0]
+                    # Weaken a pilot that sits by exactly one flag
+                    near = raw[index - self.PILOT_REACH:index + self.PILOT_REACH + 1]
+                    if int(near.sum()) == 1:
+                        score = score / 2 ** self.PILOT_SHIFT
+                    slot_scores.append(score)
             slot_scores = np.array(slot_scores)
             scale = float(np.mean(np.max(np.abs(slot_scores), axis=1)))
             offset = self.offsets[word]
@@ -807,6 +928,80 @@ class Demapper:
             rounded[:, :, 2:] = 0
         rounded[~mask] = 0
         return rounded.astype(np.int16)
+
+
+class InputSnr:
+    """chd_mon's Es/N0 at the ADC: the power of every fourth sample, alternately on the two
+    sample phases, against the noise that a high-pass filter finds outside the signal band,
+    over 2^14 filter outputs."""
+
+    SPACING = 16
+    POWER_SPACING = 4
+    OUTPUT_SHIFT = 6
+    OUTPUTS_LOG2 = 14
+    TOTAL_MAX = 2 ** 32 - 1
+
+    def __init__(self, samples):
+        self.samples = samples
+        self.taps = np.array(gen_mon_band_pkg.coefficients(), dtype=np.int64)
+        energy_log2 = gen_mon_band_pkg.ENERGY_LOG2
+        self.noise_shift = energy_log2 - 2 * self.OUTPUT_SHIFT \
+            - int(math.log2(self.SPACING // self.POWER_SPACING))
+        self.history = np.zeros((4, len(self.taps) - self.SPACING), dtype=np.int64)
+        self.beats = 2 ** self.OUTPUTS_LOG2 // (4 * samples // self.SPACING)
+
+        # Alternate the power samples between the two sample phases of a symbol
+        steps = np.arange(samples // self.POWER_SPACING)
+        self.power_index = self.POWER_SPACING * steps + (steps & 1)
+        self.count = 0
+        self.noise = 0
+        self.power = 0
+        self.totals = []
+        self.values = []
+
+    def process(self, lanes):
+        """lanes (4, S) of ADC codes; returns the new figure in Q8.8 dB at the end of a window."""
+        codes = lanes.astype(np.int64)
+        extended = np.concatenate((self.history, codes), axis=1)
+        self.history = codes[:, codes.shape[1] - self.history.shape[1]:]
+        windows = np.stack([extended[:, self.SPACING * index:self.SPACING * index + len(self.taps)]
+                            for index in range(self.samples // self.SPACING)], axis=1)
+        filtered = (windows @ self.taps) >> self.OUTPUT_SHIFT
+        self.noise = min(self.TOTAL_MAX, self.noise + int(np.sum(filtered ** 2)))
+        self.power = min(self.TOTAL_MAX, self.power + int(np.sum(codes[:, self.power_index] ** 2)))
+        self.count += 1
+        if self.count < self.beats:
+            return None
+        noise = self.noise >> self.noise_shift
+        self.totals.append((self.power, noise))
+        self.values.append(self.ratio_db(self.power, noise))
+        self.count = 0
+        self.noise = 0
+        self.power = 0
+        return self.values[-1]
+
+    @staticmethod
+    def log2_q10(value):
+        exponent = value.bit_length() - 1
+        mantissa = ((value << 6) >> exponent) & 63
+        return (exponent << 10) + LOG2_FRACTION[mantissa]
+
+    @classmethod
+    def ratio_db(cls, power, noise):
+        """10 log10(2 (power - noise) / noise) in Q8.8 as chd_mon_ratio_db forms it."""
+        signal = power - noise
+        if signal <= 0:
+            return 0
+        if noise == 0:
+            return 0xFFFF
+        ratio = cls.log2_q10(signal) - cls.log2_q10(noise) + 1024
+        if ratio <= 0:
+            return 0
+        return ((ratio * 3083 + 2048) >> 12) & 0xFFFF
+
+
+# Midpoints of each log2 mantissa step, as rtl/gen/gen_mon_log2_pkg.py writes them
+LOG2_FRACTION = [round(math.log2(1 + (step + 0.5) / 64) * 1024) for step in range(64)]
 
 
 def known_points(mode):
@@ -902,8 +1097,9 @@ class Chain:
             self.step = following
             self.step_beats = 0
 
-        # Switch a 16QAM equalizer to RDE after the CMA step when SEQ_CONTROL asks for it
-        self.equalizer.rde = self.rde_enable and self.step in ("foe", "frame", "track")
+        # Track after the CMA step, by RDE in 16QAM mode when SEQ_CONTROL asks for it
+        self.equalizer.track = self.step in ("foe", "frame", "track")
+        self.equalizer.rde = self.rde_enable and self.equalizer.track
 
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle

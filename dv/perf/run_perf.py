@@ -228,12 +228,12 @@ def last(notes, name, default=None):
     return notes[name][-1] if name in notes else default
 
 
-def segment_of(schedule, index):
+def segment_of(schedule, index, settle=SETTLE_SUPERFRAMES):
     """Segment number of a transmitted superframe, or None inside a segment's settling."""
     for number in range(len(schedule) - 1, -1, -1):
         first = schedule[number][0]
         if index >= first:
-            return number if index >= first + SETTLE_SUPERFRAMES else None
+            return number if index >= first + settle else None
     return None
 
 
@@ -321,18 +321,43 @@ def shifted_windows(matched, record, tx, meta, symbols, window=32):
     return found
 
 
-def mon_snr_by_segment(notes, matched, record, schedule):
-    """Median MON_SNR read while each segment's settled superframes left the LLR port."""
-    values = np.array(notes.get("mon_snr", []), dtype=float) / 256
+def mon_snr_by_segment(notes, matched, record, schedule, name="mon_snr",
+                       settle=SETTLE_SUPERFRAMES):
+    """Median of a monitor reading while each segment's settled superframes left the LLR port."""
+    values = np.array(notes.get(name, []), dtype=float) / 256
     cycles = np.array(notes.get("mon_snr_cycle", []), dtype=np.int64)
     result = []
     for number, (_, snr) in enumerate(schedule):
         spans = [record["cycle"][start] for start, index, _, _ in matched
-                 if segment_of(schedule, index) == number]
+                 if segment_of(schedule, index, settle) == number]
         if not spans or not len(values):
             result.append(None)
             continue
         inside = values[(cycles >= min(spans)) & (cycles <= max(spans) + 200)]
+        result.append(float(np.median(inside)) if len(inside) else None)
+    return result
+
+
+def input_snr_by_segment(notes, schedule, start_symbol, symbols):
+    """Median MON_INPUT_SNR of each segment, read where the last two windows lie in it.
+
+    The input SNR comes from the ADC samples, which run about 190 cycles ahead of the LLR port,
+    three superframes at P = 128, so its readings are placed by the ADC beat.
+    """
+    values = np.array(notes.get("mon_input_snr", []), dtype=float) / 256
+    if "mon_snr_beat" in notes:
+        beats = np.array(notes["mon_snr_beat"], dtype=np.int64)
+    else:
+        # Runs before the beat was noted read at full rate from the lock on
+        offset = last(notes, "lock_cycle", 0) - last(notes, "lock_beat", 0)
+        beats = np.array(notes.get("mon_snr_cycle", []), dtype=np.int64) - offset
+    window = 2 ** 15 // symbols
+    result = []
+    for number, (first, _) in enumerate(schedule):
+        begin = (first * SUPERFRAME - start_symbol) / symbols
+        end = ((schedule[number + 1][0] * SUPERFRAME - start_symbol) / symbols
+               if number + 1 < len(schedule) else math.inf)
+        inside = values[(beats >= begin + 2 * window) & (beats <= end)] if len(values) else []
         result.append(float(np.median(inside)) if len(inside) else None)
     return result
 
@@ -854,7 +879,8 @@ class UseCase6(Run):
 
 class UseCase7(Run):
     name = "uc7"
-    criterion = ("MON_SNR within 0.3 dB and the scanned CD within 100 ps/nm of the emulator; "
+    criterion = ("MON_INPUT_SNR within 0.3 dB and the scanned CD within 100 ps/nm of the "
+                 "emulator, MON_SNR reported; "
                  "captures complete under random AXI4 backpressure with the LLR output "
                  "bit-identical to a chain without capture")
     monitor_points = (14.0, 17.0, 20.0)
@@ -903,6 +929,9 @@ class UseCase7(Run):
                     self.fail("%s: SEQ_CD %d ps/nm against %d" % (case.name, seq_cd,
                                                                   case.link.cd_ps_nm))
             readings = mon_snr_by_segment(notes, matched, record, case.schedule)
+
+            inputs = input_snr_by_segment(notes, case.schedule, case.link.start_symbol,
+                                          self.symbols)
             figures["snr"] = []
             for number, (_, snr) in enumerate(case.schedule):
                 if number == 0:
@@ -910,15 +939,16 @@ class UseCase7(Run):
                 reading = readings[number]
                 estimate = reading - PILOT_GAIN_DB[case.link.mode] if reading is not None else None
                 figures["snr"].append({"snr_db": snr, "mon_snr_db": reading,
-                                       "es_n0_db": estimate})
-                say("%s: emulator %.1f dB, MON_SNR %s, Es/N0 %s" % (
-                    case.name, snr, "%.2f dB" % reading if reading is not None else "none",
+                                       "es_n0_db": estimate, "input_snr_db": inputs[number]})
+                say("%s: emulator %.1f dB, MON_INPUT_SNR %s, MON_SNR %s, Es/N0 %s" % (
+                    case.name, snr, "%.2f dB" % inputs[number] if inputs[number] is not None
+                    else "none", "%.2f dB" % reading if reading is not None else "none",
                     "%.2f dB" % estimate if estimate is not None else "none"))
-                if estimate is None:
-                    self.fail("%s: no MON_SNR reading at %.1f dB" % (case.name, snr))
-                elif abs(estimate - snr) > SNR_ACCURACY_DB:
-                    self.fail("%s: Es/N0 %.2f dB from MON_SNR at %.1f dB" % (case.name, estimate,
-                                                                            snr))
+                if inputs[number] is None:
+                    self.fail("%s: no MON_INPUT_SNR reading at %.1f dB" % (case.name, snr))
+                elif abs(inputs[number] - snr) > SNR_ACCURACY_DB:
+                    self.fail("%s: MON_INPUT_SNR %.2f dB at %.1f dB" % (case.name, inputs[number],
+                                                                       snr))
             self.figures[case.name] = figures
 
         # Capture beside the chain without capture
