@@ -33,6 +33,9 @@ TARGET_BER = 2e-2
 CLOSED_FORM_MARGIN_DB = 1.0
 MODEL_MARGIN_DB = 0.3
 ACQUISITION_BEATS = 20000
+# Lock window with the dispersion fixed. The centring step alone takes up to about 3,100 beats
+# at P = 128, and the 16QAM CMA step follows it
+FIXED_LOCK_BEATS = 6144
 ROTATION_PENALTY_DB = 0.5
 SOP_COUNT = 50
 COLD_SEEDS = 10
@@ -341,7 +344,7 @@ class SweepRun(Run):
     """BER against SNR after a lock at high SNR, for the design and the model."""
     mode = "16qam"
     acquisition_snr = 20.0
-    acquisition_beats = 4096
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 36
     offsets = (-0.25, 0.25, 0.75, 1.25, 1.75)
 
@@ -471,7 +474,7 @@ class UseCase2(SweepRun):
                  "0.3 dB of the model")
     mode = "qpsk"
     acquisition_snr = 12.0
-    acquisition_beats = 3584
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
 
     def variants(self):
@@ -489,7 +492,7 @@ class UseCase4(SweepRun):
     name = "uc4"
     criterion = ("100 krad/s SOP rotation adds at most 0.5 dB at BER 2e-2 with no loss of lock, "
                  "and none of 50 seeded SOPs converges singular")
-    acquisition_beats = 3584
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
     offsets = (0.25, 0.75, 1.25, 1.75)
 
@@ -503,13 +506,13 @@ class UseCase4(SweepRun):
         for shard in shards:
             shard.cases[0].model = False
         count = min(6 if self.quick else SOP_COUNT, self.options.limit or SOP_COUNT)
-        superframes = self.superframes_for_beats(3584) + 4
+        superframes = self.superframes_for_beats(FIXED_LOCK_BEATS) + 4
         cases = []
         for number in range(count):
             seed = 101 + number
             link = use_case_link(self.mode, WORST_CD_PS_NM, OFFSET_HZ, 20.0)
             cases.append(Case("sop_%02d" % number, link, superframes, seed,
-                              {"lock_beats": 3584, "stop_superframes": 3}))
+                              {"lock_beats": FIXED_LOCK_BEATS, "stop_superframes": 3}))
         groups = 3 if self.quick else 5
         for group in range(groups):
             if cases[group::groups]:
@@ -727,7 +730,7 @@ class UseCase5(Run):
         shards = []
         for name, ppm, seed in (("ppm_plus", 100.0, 51), ("ppm_minus", -100.0, 52)):
             link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, clock_ppm=ppm)
-            settings = {"lock_beats": 4096, "duty_percent": 87}
+            settings = {"lock_beats": FIXED_LOCK_BEATS, "duty_percent": 87}
             shards.append(Shard(name, [Case(name, link, superframes, seed, settings)]))
         return shards
 
@@ -790,14 +793,15 @@ class UseCase6(Run):
                 (first + 6, 6001, 1), (first + 8, 1000, 0), (first + 10, 7000, -1))
 
     def shards(self):
-        first = self.superframes_for_beats(4096)
+        first = self.superframes_for_beats(FIXED_LOCK_BEATS)
         start = 3000
         bursts = tuple((superframe * SUPERFRAME + position - start, self.length,
                         quarters * math.pi / 2, self.step_rms)
                        for superframe, position, quarters in self.bursts(first))
         link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, start_symbol=start,
                              phase_bursts=bursts)
-        return [Shard("bursts", [Case("bursts", link, first + 14, 61, {"lock_beats": 4096})])]
+        return [Shard("bursts", [Case("bursts", link, first + 14, 61,
+                                      {"lock_beats": FIXED_LOCK_BEATS})])]
 
     def check(self, shards):
         case = shards[0].cases[0]
@@ -815,7 +819,7 @@ class UseCase6(Run):
             corrupted[index] = np.any(got != sent[:, index], axis=2) & data[None, :]
         per_burst = []
         counted = np.zeros(2, dtype=int)
-        first = self.superframes_for_beats(4096)
+        first = self.superframes_for_beats(FIXED_LOCK_BEATS)
         for superframe, position, quarters in self.bursts(first):
             if superframe not in corrupted or superframe + 1 not in corrupted:
                 self.fail("superframes %d and %d around a burst were not both received"
