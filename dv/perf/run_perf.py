@@ -36,6 +36,8 @@ ACQUISITION_BEATS = 20000
 # Lock window with the dispersion fixed. The centring step alone takes up to about 3,100 beats
 # at P = 128, and the 16QAM CMA step follows it
 FIXED_LOCK_BEATS = 6144
+# A seeded SOP case stops three superframes after lock, so its window costs only a longer file
+SOP_LOCK_BEATS = 8192
 ROTATION_PENALTY_DB = 0.5
 SOP_COUNT = 50
 COLD_SEEDS = 10
@@ -506,13 +508,13 @@ class UseCase4(SweepRun):
         for shard in shards:
             shard.cases[0].model = False
         count = min(6 if self.quick else SOP_COUNT, self.options.limit or SOP_COUNT)
-        superframes = self.superframes_for_beats(FIXED_LOCK_BEATS) + 4
+        superframes = self.superframes_for_beats(SOP_LOCK_BEATS) + 4
         cases = []
         for number in range(count):
             seed = 101 + number
             link = use_case_link(self.mode, WORST_CD_PS_NM, OFFSET_HZ, 20.0)
             cases.append(Case("sop_%02d" % number, link, superframes, seed,
-                              {"lock_beats": FIXED_LOCK_BEATS, "stop_superframes": 3}))
+                              {"lock_beats": SOP_LOCK_BEATS, "stop_superframes": 3}))
         groups = 3 if self.quick else 5
         for group in range(groups):
             if cases[group::groups]:
