@@ -193,6 +193,19 @@ def generate(case, folder, symbols, reuse=False):
     return beats
 
 
+def reached_end(text):
+    """Whether the last pass of the testbench in a log reached its verdict.
+
+    The simulator can start a run again from time 0 after the verdict, and the new pass
+    rewrites the notes, so a verdict counts only if no line of cycle 0 follows it.
+    """
+    lines = text.splitlines()
+    verdicts = [number for number, line in enumerate(lines)
+                if line.strip() in ("TEST PASSED", "TEST FAILED")]
+    starts = [number for number, line in enumerate(lines) if line.startswith("[0] ")]
+    return bool(verdicts) and (not starts or verdicts[-1] > starts[-1])
+
+
 def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
     """Run the simulator once more if the system killed it, which a full memory does.
 
@@ -208,7 +221,7 @@ def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
             result = subprocess.run([runner, str(test / "test.f"), str(symbols), str(data),
                                      str(seed)], cwd=data, stdout=log, stderr=subprocess.STDOUT)
         text = pathlib.Path(log_path).read_text(errors="replace")
-        finished = "TEST PASSED" in text or "TEST FAILED" in text
+        finished = reached_end(text)
         if result.returncode != -9 or attempt or finished:
             return result.returncode, finished, text
         say("%s: the simulator was killed (signal 9), starting it once more" % name)
