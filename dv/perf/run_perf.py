@@ -894,10 +894,11 @@ class UseCase7(Run):
             settings = {"cd_scan": 1, "lock_beats": limit}
             shards.append(Shard(name, [Case(name, link, acquisition + length * len(
                 self.monitor_points), seed, settings, schedule)]))
-        superframes = self.superframes_for_beats(3000 if self.quick else 11264)
+        # Leave room for five captures of about 2,000 cycles each after a lock near beat 4,200
+        superframes = self.superframes_for_beats(3000 if self.quick else 16384)
         link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 20.0)
         shards.append(Shard("capture", [Case("capture", link, superframes, 73,
-                                             {"lock_beats": 6000, "capture_beats": 8})],
+                                             {"lock_beats": FIXED_LOCK_BEATS, "capture_beats": 8})],
                             CAPTURE_TEST))
         return shards
 
