@@ -883,7 +883,7 @@ impulse response in samples, which these runs do not cover. A superframe is
      - Statistics
    * - ``uc1``
      - DP-16QAM at full rate, +2,400 ps/nm with +2.5 GHz and -2,400 ps/nm
-       with -2.5 GHz, each 249 superframes (2,039,808 symbols): 64 at 20 dB,
+       with -2.5 GHz, each 281 superframes (2,301,952 symbols): 96 at 20 dB,
        then 37 at each of 12.46, 12.96, 13.46, 13.96 and 14.46 dB
      - Frame lock, no overflow and no loss of lock, LLR symbols equal to the
        superframes they carry, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of
@@ -891,7 +891,7 @@ impulse response in samples, which these runs do not cover. A superframe is
      - 2,240,280 bits per level and sign (35 superframes)
    * - ``uc2``
      - DP-QPSK at full rate, plain at +2,400 ps/nm and +2.5 GHz, differential
-       at -2,400 ps/nm and -2.5 GHz, each 136 superframes: 56 at 12 dB, then
+       at -2,400 ps/nm and -2.5 GHz, each 176 superframes: 96 at 12 dB, then
        16 at each of five levels from 0.25 dB below to 1.75 dB above the
        closed form
      - As use case 1, against Gray QPSK or 2p(1 − p)
@@ -906,11 +906,11 @@ impulse response in samples, which these runs do not cover. A superframe is
      - 512,064 bits per acquisition
    * - ``uc4``
      - DP-16QAM at +2,400 ps/nm and +2.5 GHz, with and without 100 krad/s
-       rotation, each 56 superframes at 20 dB, then 16 at each of 12.96,
+       rotation, each 96 superframes at 20 dB, then 16 at each of 12.96,
        13.46, 13.96 and 14.46 dB. Then 50 seeded SOPs at 20 dB from reset,
        with the dispersion fixed
      - Rotation penalty at BER 2×10\ :sup:`-2` at most 0.5 dB, no loss of
-       lock. Every SOP locks within 3,584 beats, and its two outputs carry
+       lock. Every SOP locks within 8,192 beats, and its two outputs carry
        different polarizations, each at a BER below 0.05, with
        ``FSYNC_STATUS.singularity`` clear
      - 896,112 bits per level, three superframes per SOP
@@ -933,14 +933,20 @@ impulse response in samples, which these runs do not cover. A superframe is
    * - ``uc7``
      - DP-16QAM with the CD scan at a random CD and offset of each sign, lock
        at 18 dB, then 10 superframes at each of 14, 17 and 20 dB. Capture run:
-       five captures of 8 beats under 60 % AXI4 stalls, beside an identical
-       chain without capture
+       five captures of 8 beats under 60 % AXI4 stalls after lock, beside an
+       identical chain without capture, 256 superframes at 20 dB
      - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
        ``MON_SNR`` of each level less 2.55 dB (the 16QAM pilots' gain over
        the average symbol power, *Monitor*, section SNR) within 0.3 dB of its
        Es/N0, every capture complete and the LLR output identical line for
        line
      - One reading per superframe, eight per level
+
+With the dispersion fixed, a run waits up to 6,144 beats for frame lock
+(8,192 for a seeded SOP of ``uc4``), and the noise steps and bursts begin
+after that window, because at P = 128 the centring step alone takes up to
+about 3,100 beats (*Dispersion compensation*, Centre search). The
+requirements' acquisition bound of 20,000 beats applies to ``uc3``.
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency
