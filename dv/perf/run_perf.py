@@ -242,6 +242,11 @@ def read_notes(folder):
     return toptest.read_notes(folder)
 
 
+def case_finished(folder):
+    """Whether the testbench reached the end of a case, where it notes the beats played."""
+    return "beats_played" in read_notes(folder)
+
+
 def last(notes, name, default=None):
     return notes[name][-1] if name in notes else default
 
@@ -613,8 +618,8 @@ class UseCase4(SweepRun):
         sops = {}
         for shard in shards[2:]:
             for case in shard.cases:
-                if not (self.folder / case.name / "notes.txt").exists():
-                    self.fail("%s: not simulated" % case.name)
+                if not case_finished(self.folder / case.name):
+                    self.fail("%s: not simulated to its end" % case.name)
                     continue
                 sops[case.name] = self.sop_case(case)
                 if "problem" in sops[case.name]:
@@ -718,6 +723,9 @@ class UseCase3(Run):
         cases = {}
         for shard in shards:
             for case in shard.cases:
+                if not case_finished(self.folder / case.name):
+                    self.fail("%s: not simulated to its end" % case.name)
+                    continue
                 entry = self.acquisition(case, limit)
                 cases[case.name] = entry
                 for problem in entry["problems"]:
@@ -733,6 +741,11 @@ class UseCase3(Run):
         cold = [name for name in cases if name.endswith("cold")]
         if len(cold) < COLD_SEEDS:
             self.fail("%d cold seeds run, %d needed" % (len(cold), COLD_SEEDS))
+        planned = [case.name for shard in shards for case in shard.cases
+                   if case.name.endswith("return")]
+        returned = [name for name in cases if name.endswith("return")]
+        if len(returned) < len(planned):
+            self.fail("%d returns of signal run, %d needed" % (len(returned), len(planned)))
 
 
 class UseCase5(Run):
