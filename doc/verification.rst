@@ -963,18 +963,19 @@ memory does, since a P = 128 simulation takes about 2.7 GB.
 Results
 ^^^^^^^
 
-The runs below were made with ``make perf`` at P = 128 on RTL commit
-ba3f98d, the RTL of tree commit b4edd9c. ``uc1``, ``uc2``, ``uc5``, ``uc6``
-and ``uc7`` were simulated from that tree. ``uc3`` and ``uc4`` were simulated
-part by part from later commits that change only the runner in ``dv/perf``
-(``PERF_OPTIONS="--merge --reuse-files --shards seed_33 seed_34 seed_35"``
-and the like). The verdicts of ``uc3`` to ``uc7`` come from
-``PERF_OPTIONS=--check-only`` with the runner of this commit, after the
-checks of ``uc5`` and ``uc7`` were corrected (Pass criterion above) and an
-assertion error in a simulator log was made to fail its run. ``uc1`` and
-``uc2`` keep the verdicts of their first check, whose logs hold no assertion
-error. The machine ran other jobs at a load of 18 to 37 on 8
-cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
+The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
+simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
+whose lock windows with the dispersion fixed and whose capture file are
+longer than before (see above). A first call with the earlier windows took
+``uc6`` to the end of its file without a lock, because with the dispersion
+fixed frame lock now comes after 3,700 to 5,000 beats, and its capture run
+started the fifth capture after the end of its file. ``uc2`` and ``uc5`` were
+not rerun and keep their results from RTL commit ba3f98d. Each verdict comes
+from ``make perf RUNS=... PERF_OPTIONS=--check-only`` over the folders that
+the simulations left, except that of ``uc1``, which comes from the call that
+simulated ``uc1_minus``. The team's lint, coverage, layout and other P = 128
+simulations ran beside these at a load of 17 to 57 on 8 cores, so a
+simulation ran at 50 to 2,000 ADC beats a minute.
 
 .. list-table::
    :header-rows: 1
@@ -983,16 +984,18 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
      - Figure at P = 128
      - Requirement
      - Verdict
+     - RTL
      - Statistics
    * - ``uc1``
-     - SNR at BER 2×10\ :sup:`-2` 14.10 dB (``uc1_plus``) and 14.11 dB
-       (``uc1_minus``), 1.39 and 1.40 dB above Gray 16QAM (12.71 dB) and
-       0.46 and 0.47 dB above the model (13.64 dB). 2,039,808 symbols in each
-       sweep with no overflow and no loss of lock. The 211 superframes
-       matched in each sweep are consecutive and have as many LLR symbols as
-       they carry
+     - SNR at BER 2×10\ :sup:`-2` 13.63 dB in both sweeps, 0.92 dB above
+       Gray 16QAM (12.71 dB) and 0.03 dB above the model (13.60 dB in
+       ``uc1_plus`` and 13.61 dB in ``uc1_minus``). 2,301,952
+       symbols in each sweep with no overflow and no loss of lock. The 224
+       and 223 superframes matched are consecutive and have as many LLR
+       symbols as they carry. Frame lock after 3,714 and 3,797 beats
      - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
-     - FAIL
+     - PASS
+     - 86455a7
      - 2,240,280 bits per level and sweep for the design and the model
        (2,176,272 for the design at 14.46 dB in ``uc1_plus``, whose file ends
        inside the last superframe)
@@ -1003,33 +1006,36 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        of lock, and 98 consecutive superframes in each sweep
      - As ``uc1``
      - PASS
+     - ba3f98d
      - 448,056 bits per level and sweep (416,052 for the design at 8.0 dB,
        plain)
    * - ``uc3``
-     - All ten cold seeds lock after 11,966 to 12,650 ADC beats, with the
-       scanned CD within 39 ps/nm of the emulator's, but at a BER of
-       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` after lock. After the return
-       of signal seed 32 locks after 12,388 beats at 5.3×10\ :sup:`-2`, and
-       seed 31 does not lock within 20,000 beats and raises two assertion
-       errors of the centre search
+     - Seeds 36 to 40 lock after 13,610 to 15,391 ADC beats, 9,796 of them
+       in the CD scan, with ``SEQ_CD`` within 35 ps/nm of the emulator's
+       CD. The BER over the superframes after lock is 1.9×10\ :sup:`-2` for
+       seed 38 and 2.2×10\ :sup:`-2` to 3.5×10\ :sup:`-2` for the other
+       four. Seeds 31 to 35 and both returns of signal were not simulated
      - Lock and BER at most 2×10\ :sup:`-2` within 20,000 beats, cold and
        after the return of signal, ten seeds
-     - FAIL
+     - FAIL, did not finish
+     - 86455a7
      - 448,056 bits per acquisition (the seven superframes after lock, eight
-       for seed 37), eleven acquisitions with a lock
+       for seed 37), five acquisitions
    * - ``uc4``
-     - 43 of the 50 SOPs ran, and each locks after 2,395 to 3,049 ADC beats
-       with its outputs on different polarizations, each at a BER of at most
-       2.9×10\ :sup:`-2`, and ``FSYNC_STATUS.singularity`` clear. Seeds
-       117, 122, 127, 132, 137, 142 and 147 did not run to their end. The
-       still sweep crosses 2×10\ :sup:`-2` at 14.08 dB, and with rotation
-       the BER stays at 3.4×10\ :sup:`-2` or above up to 14.46 dB, so the
-       penalty is more than 0.38 dB and not measured. No loss of lock
+     - The still sweep crosses 2×10\ :sup:`-2` at 13.60 dB and the rotating
+       one at 13.62 dB, a penalty of 0.02 dB, with no loss of lock (frame
+       lock after 4,509 and 3,891 beats, ``FSYNC_SLIP_COUNT`` 19 and 22
+       after lock). Five of the 50 seeded SOPs (seeds 101,
+       106, 111, 116 and 121) ran to their end, and each locks after 3,777
+       to 4,896 beats with its outputs on different polarizations, each at a
+       BER of at most 7×10\ :sup:`-4`, and ``FSYNC_STATUS.singularity``
+       clear
      - Rotation penalty at most 0.5 dB with no loss of lock, no singular
        convergence over 50 SOPs
      - FAIL, did not finish
-     - 896,112 bits per level and sweep, and the four or five superframes
-       after lock of each SOP
+     - 86455a7
+     - 896,112 bits per level and sweep, and the three superframes after
+       lock of each SOP
    * - ``uc5``
      - +100 ppm: 101 timing slips after lock against 101.1 from the drift,
        62 consecutive superframes. -100 ppm: 96 slips against 96.0, 59
@@ -1038,26 +1044,23 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        they carry
      - No lost or repeated symbol
      - PASS
+     - ba3f98d
      - Every data symbol of the 121 superframes after lock, both outputs
    * - ``uc6``
-     - At most 68 corrupted symbols per burst and output.
-       ``FSYNC_SLIP_COUNT`` rose by 10, where the bursts hold 12 quarter
-       turns over both outputs. 4,998 corrupted symbols outside the burst
-       windows
+     - Not simulated to its end
      - At most 128 corrupted symbols per slip, every slip counted
-     - FAIL
-     - 2,048 symbols after each of the six bursts on both outputs, and
-       every data symbol of the 37 superframes after lock
+     - FAIL, did not finish
+     - 86455a7
+     - 2,048 symbols after each of the six bursts on both outputs
    * - ``uc7``
-     - ``SEQ_CD`` 1,400 ps/nm against 1,398 and -2,040 against -2,073.
-       Es/N0 from ``MON_SNR`` 12.47, 15.92 and 18.93 dB at 14, 17 and 20 dB
-       (``monitor_plus``, +0.32 GHz), and 9.86, 11.40 and 13.42 dB
-       (``monitor_minus``, -2.40 GHz). Five captures complete under 60 %
-       stalls, with the LLR output identical to the chain without capture
-       over 137 superframes
+     - ``monitor_minus`` (seed 72, -2,073 ps/nm, -2.40 GHz): ``SEQ_CD``
+       -2,040 ps/nm, and Es/N0 from ``MON_SNR`` 11.19, 13.26 and 15.03 dB
+       at 14, 17 and 20 dB. ``monitor_plus`` and the capture run
+       were not simulated to their end
      - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
        LLR output unchanged
-     - FAIL (SNR)
+     - FAIL (SNR), did not finish
+     - 86455a7
      - Median of eight readings per level, one per superframe
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
@@ -1070,74 +1073,92 @@ P = 128).
 
    * - Beat rate
      - Run
+     - RTL
      - Latency in cycles
    * - Full rate
      - ``uc1`` (``uc1_plus``, ``uc1_minus``)
+     - 86455a7
      - 187 and 188, the same on every beat
    * - Full rate
      - ``uc2`` (both sweeps)
+     - ba3f98d
      - 188
    * - 87 % duty
      - ``uc5`` (``ppm_plus``, ``ppm_minus``)
+     - ba3f98d
      - 191 to 192 and 193 to 194
 
 Each run's folder under ``build/perf`` keeps its ``result.json``, which has
 every figure above with the RTL and tree commit of each simulated part.
 
-Findings
-^^^^^^^^
+The simulator started eight of the 21 simulations of this work again from
+time 0 at a slower setting (``tools/README.rst``, Known behaviour), seven of
+them within the first 150 beats and one after its verdict. A restarted run
+went on at about 50 beats a minute, so it was killed, and the runner started
+it once more, which it does once after signal 9. The pass after the verdict
+of ``monitor_plus`` rewrote its notes, so the runner now counts a
+simulation as finished only if no pass from cycle 0 follows its verdict.
 
-The cases below were found by the runs above. The design was not changed.
+What did not finish
+^^^^^^^^^^^^^^^^^^^
 
-* ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
-  the same channel agrees with the model within 0.01 dB, so the loss is in
-  the 16QAM path. After each step of the noise level the design's errors
-  per superframe drift for about 15 superframes (about 1,000 beats). At
-  12.46 dB in ``uc1_plus`` (seed 11) the first counted superframe has 2,279
-  bit errors (3.6×10\ :sup:`-2`, the model's level average is
-  3.6×10\ :sup:`-2`) and the last ones about 3,800 (5.9×10\ :sup:`-2`).
-  After each step up the errors fall over a similar span.
-* At 22 dB the first 18 superframes after frame lock carry scattered
-  errors in ``uc6`` and in ``ppm_minus`` of ``uc5``. In ``uc6`` (seed 61)
-  superframe 40, the first after lock, has 899 corrupted data symbols on
-  output X and none on output Y, falling to zero by superframe 58. In
-  ``ppm_minus`` (seed 52) the first two superframes have 95 and 98 bit
-  errors on isolated symbols of both outputs, falling to about 15.
-* In ``uc6`` the burst inside the training word of superframe 66 (symbol 20,
-  net -1 quarter turn) corrupts no symbol, and ``FSYNC_SLIP_COUNT`` does not
-  count it. The other four bursts with a net turn are counted, 10 in all.
-  ``FSYNC_STATUS`` shows ``quadrant_x`` going from 0 to 2 and
-  ``quadrant_y`` from 2 to 0 between lock and the end, which is the net of
-  all five bursts (+2), so the offset was changed for that burst as well
-  (*Frame synchronizer*, section Offset decision, counts every applied
-  change).
-* ``monitor_minus`` of ``uc7`` (seed 72, -2,073 ps/nm, -2.40 GHz, CD scan)
-  locks after 12,701 ADC beats, and ``FSYNC_SLIP_COUNT`` then rises from 3
-  to 78 over the 5,200 beats that follow. The bit error rate is
-  2.3×10\ :sup:`-2` at 18 dB and 6.8×10\ :sup:`-3` at 20 dB, and
-  ``MON_SNR`` follows that loss. In ``monitor_plus`` the Es/N0 read from
-  ``MON_SNR`` is 1.1 to 1.5 dB below the emulator's, close to the 1.4 dB
-  that ``uc1`` loses against Gray 16QAM, so the monitor reads the SNR after
-  the equalizer and carrier recovery rather than the channel's.
-* In ``uc3`` every acquisition spends 9,796 beats in the CD scan step and
-  locks well inside 20,000 beats, but the BER counted over the superframes
-  right after lock is above 2×10\ :sup:`-2` at 13.71 dB for every seed. That
-  span holds the convergence after lock seen in ``uc6``. A case stops eight
-  superframes after lock, so the BER later within the 20,000 beats is not
-  measured, but ``uc1`` interpolates about 2.6×10\ :sup:`-2` at 13.71 dB
-  even when settled.
-* After the return of signal of seed 31 in ``uc3`` (1,435 ps/nm,
-  -2.05 GHz, seed 131) the CMA step runs from ADC beat 11,643 to 15,787
-  without its exit, and the sequencer starts again with centring. The bound
-  checker of the centre search reports twice that the search moved the
-  centre by more than one bin (``dv/bind/chd_cdc_chk.sv``, simulation times
-  28,543 and 59,825), the first while the signal is lost and the second in
-  the centring step entered again. The case ends without lock at 20,096
-  beats.
-* With 100 krad/s rotation (``uc4_rotation``, seed 41) the BER stays at
-  3.4×10\ :sup:`-2` to 4.1×10\ :sup:`-2` from 12.96 to 14.46 dB, and
-  ``FSYNC_SLIP_COUNT`` reaches 127 over the 5,080 beats after lock, without
-  a loss of lock. The still channel crosses 2×10\ :sup:`-2` at 14.08 dB.
+Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated to
+their end. Of ``uc4``, 45 of the 50 seeded SOPs were not simulated to their
+end. ``uc6``, ``monitor_plus`` of ``uc7`` and the capture run were not
+simulated to their end.
+
+Cases for the designers
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each failure below was found by the runs above on RTL commit 86455a7, and
+the design was not changed. The folders are under ``build/perf`` of the tree
+that ran them, one per case, each with the testbench's ``notes.txt``, the
+LLR record ``llr.txt``, the emulator's ``run.json`` and the sample file, and
+one ``*_sim`` folder per simulation with its ``sim.log``. The bit error rates
+count 64,008 bits per superframe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, simulation and seed
+     - Stimulus
+     - Expected
+     - Observed
+     - Files in ``build/perf``
+   * - ``uc3``, ``seed_36+seed_37+seed_38+seed_39+seed_40`` (one
+       simulation), cases ``seed_36_cold``, ``seed_37_cold``,
+       ``seed_39_cold`` and ``seed_40_cold``
+     - DP-16QAM at 13.71 dB with the CD scan from reset: 726 ps/nm and
+       +2.06 GHz, 2,052 ps/nm and -2.38 GHz, -925 ps/nm and +0.50 GHz,
+       -1,939 ps/nm and +0.89 GHz
+     - BER at most 2×10\ :sup:`-2` over the superframes after lock, within
+       20,000 beats
+     - Lock after 14,458, 14,416, 15,391 and 13,892 beats, with 9,796 in
+       the CD scan and ``SEQ_CD`` within 35 ps/nm, then a BER of
+       3.0×10\ :sup:`-2`, 3.5×10\ :sup:`-2`, 3.0×10\ :sup:`-2` and
+       2.2×10\ :sup:`-2` over the seven or eight superframes that leave by
+       the case's end (about 510 beats after lock). The errors fall from
+       superframe to superframe, in seed 36 from 2,069 to 1,764 and in
+       seed 37 from 2,471 to 2,037. Seed 38 gives 1.9×10\ :sup:`-2`.
+       ``uc1`` needs 13.63 dB for 2×10\ :sup:`-2` once settled, so 13.71 dB
+       leaves 0.08 dB for the convergence after lock
+     - ``uc3/seed_36_cold`` and the other case folders,
+       ``uc3/seed_36+seed_37+seed_38+seed_39+seed_40_sim/sim.log``,
+       ``uc3/result.json``
+   * - ``uc7``, ``monitor_minus``, seed 72
+     - DP-16QAM with the CD scan, -2,073 ps/nm, -2.40 GHz, 18 dB to lock,
+       then 10 superframes each at 14, 17 and 20 dB from superframe 250
+       (beat 16,000)
+     - ``MON_SNR`` less 2.55 dB within 0.3 dB of 14, 17 and 20 dB
+     - Lock after 15,339 beats with ``SEQ_CD`` -2,040 ps/nm. Es/N0 from
+       ``MON_SNR`` 11.19, 13.26 and 15.03 dB, that is 2.81, 3.74 and
+       4.97 dB low. The chain's own BER at the three levels is
+       3.7×10\ :sup:`-2`, 1.2×10\ :sup:`-2` and 2.5×10\ :sup:`-3`, where Gray
+       16QAM gives 9.4×10\ :sup:`-3`, 5.8×10\ :sup:`-4` and
+       2.9×10\ :sup:`-6`, so the monitor follows a loss of the chain on
+       this link. ``FSYNC_SLIP_COUNT`` rises from 2 at lock to 21 at the end
+       of the file (beat 17,920)
+     - ``uc7/monitor_minus``, ``uc7/monitor_minus_sim/sim.log``
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
