@@ -834,6 +834,9 @@ class UseCase6(Run):
     def check(self, shards):
         case = shards[0].cases[0]
         folder = self.folder / case.name
+        if not case_finished(folder):
+            self.fail("%s: not simulated to its end" % case.name)
+            return
         notes = read_notes(folder)
         matched, problems, record, meta = design_superframes(folder, self.symbols)
         for problem in problems:
@@ -921,6 +924,9 @@ class UseCase7(Run):
         for shard in shards[:2]:
             case = shard.cases[0]
             folder = self.folder / case.name
+            if not case_finished(folder):
+                self.fail("%s: not simulated to its end" % case.name)
+                continue
             notes = read_notes(folder)
             matched, problems, record, meta = design_superframes(folder, self.symbols)
             for problem in problems:
@@ -956,7 +962,11 @@ class UseCase7(Run):
 
         # Capture beside the chain without capture
         folder = self.folder / "capture"
-        text = (folder.parent / "capture_sim" / "sim.log").read_text(errors="replace")
+        log = folder.parent / "capture_sim" / "sim.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        if not reached_end(text):
+            self.fail("capture: not simulated to its end")
+            return
         if "TEST PASSED" not in text:
             self.fail("capture: the testbench reports failures, see its log")
         matched, problems, record, meta = design_superframes(folder, self.symbols)
