@@ -952,13 +952,17 @@ A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency
 at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
 
-The whole of ``make perf`` simulates about 450,000 beats, most of them in
-``uc3`` and the 50 SOPs of ``uc4``. That is about two hours with four
-simulations at once at about a minute per 1,000 beats. On a loaded machine a
-run is several times slower, and the simulator can start a run afresh, which
-the testbench allows for by rewriting its notes at the start of every case.
-The runner starts a simulation once more if the system kills it, which a full
-memory does, since a P = 128 simulation takes about 2.7 GB.
+The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
+stops eight superframes after lock and a seeded SOP three, so a whole run
+simulates about 550,000 beats, most of them in ``uc3`` and the 50 SOPs of
+``uc4``. Once under way, a P = 128 simulation ran at up to 2,000 ADC beats a
+minute on the shared machine, and several times slower in its first 5 to 15
+minutes. That is about two and a half hours with four simulations at once at
+best. The simulator can start a run afresh, which the testbench allows for by
+rewriting its notes at the start of every case. The runner starts a
+simulation once more if the system kills it, which a full memory does. A
+P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
+which holds two chains, 5.7 GB.
 
 Results
 ^^^^^^^
