@@ -957,8 +957,9 @@ stops eight superframes after lock and a seeded SOP three, so a whole run
 simulates about 550,000 beats, most of them in ``uc3`` and the 50 SOPs of
 ``uc4``. Once under way, a P = 128 simulation ran at up to 2,000 ADC beats a
 minute on the shared machine, and several times slower in its first 5 to 15
-minutes. That is about two and a half hours with four simulations at once at
-best. The simulator can start a run afresh, which the testbench allows for by
+minutes. At that rate four simulations at once would take about 70 minutes,
+but an SOP group of about 50,000 beats runs as one simulation, and the
+runs here took far longer on the loaded machine. The simulator can start a run afresh, which the testbench allows for by
 rewriting its notes at the start of every case. The runner starts a
 simulation once more if the system kills it, which a full memory does. A
 P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
