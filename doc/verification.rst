@@ -1052,9 +1052,12 @@ simulation ran at 50 to 2,000 ADC beats a minute.
      - ba3f98d
      - Every data symbol of the 121 superframes after lock, both outputs
    * - ``uc6``
-     - Not simulated to its end
+     - Frame lock after 4,955 beats. At most 44 corrupted symbols per burst
+       and output, and 103 corrupted symbols away from the bursts.
+       ``FSYNC_SLIP_COUNT`` rose by 7, where the bursts hold 12 quarter
+       turns over both outputs
      - At most 128 corrupted symbols per slip, every slip counted
-     - FAIL, did not finish
+     - FAIL (count)
      - 86455a7
      - 2,048 symbols after each of the six bursts on both outputs
    * - ``uc7``
@@ -1109,8 +1112,8 @@ What did not finish
 
 Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated to
 their end. Of ``uc4``, 45 of the 50 seeded SOPs were not simulated to their
-end. ``uc6``, ``monitor_plus`` of ``uc7`` and the capture run were not
-simulated to their end.
+end. ``monitor_plus`` of ``uc7`` and the capture run were not simulated to
+their end.
 
 Cases for the designers
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1164,6 +1167,23 @@ count 64,008 bits per superframe.
        this link. ``FSYNC_SLIP_COUNT`` rises from 2 at lock to 21 at the end
        of the file (beat 17,920)
      - ``uc7/monitor_minus``, ``uc7/monitor_minus_sim/sim.log``
+   * - ``uc6``, ``bursts``, seed 61
+     - DP-16QAM at 22 dB, +2,400 ps/nm, +2.5 GHz, with bursts of 16 symbols
+       at symbol 3,000 of superframe 96 (+1 quarter turn), symbol 20 of
+       superframe 98 (-1, in the training word), 4,128 of 100 (+2), 6,001
+       of 102 (+1), 1,000 of 104 (0) and 7,000 of 106 (-1), that is from
+       ADC beat 6,144 to ADC beat 6,815
+     - ``FSYNC_SLIP_COUNT`` rising by 12 after lock
+     - It rose by 7. Each burst corrupts 31 and 24, 2 and 0, 44 and 39, 30
+       and 29, 30 and 23, and 38 and 20 symbols on the two outputs, so the
+       stream is right again after every burst. ``FSYNC_STATUS`` goes from
+       0x217 at lock (``quadrant_x`` 1, ``quadrant_y`` 0) to 0x277 at the
+       end (``quadrant_x`` 3, ``quadrant_y`` 1). Output X has moved by the
+       bursts' net two quarter turns and output Y by one, so on Y carrier
+       recovery must have followed part of a burst, or a change was made
+       and not counted. The testbench reads the count only at lock and at
+       the end, so this run does not tell which bursts went uncounted
+     - ``uc6/bursts``, ``uc6/bursts_sim/sim.log``, ``uc6/result.json``
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
