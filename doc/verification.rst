@@ -1063,11 +1063,12 @@ simulation ran at 50 to 2,000 ADC beats a minute.
    * - ``uc7``
      - ``monitor_minus`` (seed 72, -2,073 ps/nm, -2.40 GHz): ``SEQ_CD``
        -2,040 ps/nm, and Es/N0 from ``MON_SNR`` 11.19, 13.26 and 15.03 dB
-       at 14, 17 and 20 dB. ``monitor_plus`` and the capture run
-       were not simulated to their end
+       at 14, 17 and 20 dB. ``monitor_plus`` (seed 71, 1,398 ps/nm,
+       +0.32 GHz): ``SEQ_CD`` 1,440 ps/nm, and Es/N0 12.84, 15.41 and
+       17.66 dB. The capture run was not simulated on this RTL
      - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
        LLR output unchanged
-     - FAIL (SNR), did not finish
+     - FAIL (SNR), capture not run
      - 86455a7
      - Median of eight readings per level, one per superframe
 
@@ -1112,8 +1113,10 @@ What did not finish
 
 Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated to
 their end. Of ``uc4``, 45 of the 50 seeded SOPs were not simulated to their
-end. ``monitor_plus`` of ``uc7`` and the capture run were not simulated to
-their end.
+end. The capture run of ``uc7`` was not simulated on this RTL with its
+longer file. Its run with the earlier file of 11,264 beats locked after 4,196
+beats and completed four captures, and the fifth started after the file had
+ended (``build/perf/uc7/capture_11264_beats.log``).
 
 Cases for the designers
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1153,6 +1156,19 @@ count 64,008 bits per superframe.
      - ``uc3/seed_36_cold`` and the other case folders,
        ``uc3/seed_36+seed_37+seed_38+seed_39+seed_40_sim/sim.log``,
        ``uc3/result.json``
+   * - ``uc7``, ``monitor_plus``, seed 71
+     - DP-16QAM with the CD scan, 1,398 ps/nm, +0.32 GHz, 18 dB to lock,
+       then 10 superframes each at 14, 17 and 20 dB from superframe 250
+       (beat 16,000)
+     - ``MON_SNR`` less 2.55 dB within 0.3 dB of 14, 17 and 20 dB
+     - Lock after 13,943 beats with ``SEQ_CD`` 1,440 ps/nm. Es/N0 from
+       ``MON_SNR`` 12.84, 15.41 and 17.66 dB, that is 1.16, 1.59 and
+       2.34 dB low. The chain's BER at the three levels is
+       2.0×10\ :sup:`-2`, 2.9×10\ :sup:`-3` and 1.4×10\ :sup:`-4`, again
+       far above Gray 16QAM at 17 and 20 dB. ``FSYNC_SLIP_COUNT`` rises from
+       0 to 1
+     - ``uc7/monitor_plus``, ``uc7/monitor_plus_sim/sim.log``,
+       ``uc7/result.json``
    * - ``uc7``, ``monitor_minus``, seed 72
      - DP-16QAM with the CD scan, -2,073 ps/nm, -2.40 GHz, 18 dB to lock,
        then 10 superframes each at 14, 17 and 20 dB from superframe 250
