@@ -586,12 +586,12 @@ earlier runs of the same tests before the centring step grew took 233 to
        189 cycles
      - 255 s, 191 s of it in the simulator
 
-The overflow and reset runs by hand below were made before the centring step
-grew, when frame lock at P = 128 came after about 2,200 to 2,300 beats, with
-400 and 140 superframes. With the longer centring step, frame lock at
-P = 128 comes after about 3,550 beats, and their generators now hold the
-longer runs given in the table above, which have not been run. The singular
-run was made after the change.
+The overflow run by hand below was made before the centring step grew, when
+frame lock at P = 128 came after about 2,200 beats, with 400 superframes.
+With the longer centring step, frame lock at P = 128 comes after about
+3,300 to 3,550 beats, and the generators now hold the longer runs given in
+the table above. The reset run was repeated with the longer file, and the
+singular run was made after the change.
 
 ``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
 Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
@@ -608,13 +608,15 @@ the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
 by frame lock (after 4,489 beats) and stayed there to the end,
 ``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error.
 
-``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
-simulation took 323 s and 4.2 GB on the shared machine, and it passed with
-every check of the testbench (17) and of ``check.py``: frame lock after
-2,293 beats and again about 2,300 beats after each reset, no LLR beat during
-either reset, the read in the first cycle after each reset taken at its
-edge, two superframes before the hard reset, two between the resets and 28
-after the soft reset, and no bit error.
+``top_reset_lock`` at P = 128 was run again by hand with seed 3 on RTL
+commit 86455a7, with the longer file of 200 superframes. The simulation took
+about 200 s and 3.4 GB on the shared machine, and it passed with every check
+of the testbench (17) and of ``check.py``: frame lock after 3,265 beats,
+again 3,272 beats after the hard reset and 3,869 beats after the soft reset,
+no LLR beat during either reset, two superframes before the hard reset, two
+between the resets and 31 after the soft reset, no bit error in 1,120,140
+bits, and a latency of 187 cycles. Its earlier run, before the centring step
+grew, also passed (lock after 2,293 beats, 140 superframes).
 
 Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
 ``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
