@@ -1154,7 +1154,9 @@ count 64,008 bits per superframe.
        superframe to superframe, in seed 36 from 2,069 to 1,764 and in
        seed 37 from 2,471 to 2,037. Seed 38 gives 1.9×10\ :sup:`-2`.
        ``uc1`` needs 13.63 dB for 2×10\ :sup:`-2` once settled, so 13.71 dB
-       leaves 0.08 dB for the convergence after lock
+       leaves 0.08 dB for the convergence after lock. A case stops eight
+       superframes after lock, so the BER later within the 20,000 beats is
+       not measured
      - ``uc3/seed_36_cold`` and the other case folders,
        ``uc3/seed_36+seed_37+seed_38+seed_39+seed_40_sim/sim.log``,
        ``uc3/result.json``
