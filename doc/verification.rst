@@ -1209,8 +1209,8 @@ The passing runs also count carrier slips that no criterion covers.
 ``FSYNC_SLIP_COUNT`` reaches 66 in ``uc1_plus`` and 109 in ``uc1_minus``
 over the noise sweep, and 19 and 22 after lock in the two sweeps of
 ``uc4``. The testbench reads it only at lock and at the end, so the levels
-at which these slips came are not known. The model gives the same BER within
-0.03 dB in ``uc1``, so these slips cost no measurable BER there.
+at which these slips came are not known. The design's BER in ``uc1`` still
+agrees with the model's within 0.03 dB.
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
