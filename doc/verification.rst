@@ -586,20 +586,22 @@ earlier runs of the same tests before the centring step grew took 233 to
        189 cycles
      - 255 s, 191 s of it in the simulator
 
-The overflow run by hand below was made before the centring step grew, when
-frame lock at P = 128 came after about 2,200 beats, with 400 superframes.
 With the longer centring step, frame lock at P = 128 comes after about
-3,300 to 3,550 beats, and the generators now hold the longer runs given in
-the table above. The reset run was repeated with the longer file, and the
-singular run was made after the change.
+3,300 to 3,550 beats, and the generators of the overflow and reset runs now
+hold the longer runs given in the table above. Both were run again with
+them on RTL commit 86455a7, and the singular run was made after the
+change.
 
-``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
-Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
-the shared machine. It passed: frame lock after 2,155 beats, one gearbox
-overflow seen at ADC beat 21,464, frame lock again 292 beats later,
-``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
-superframes (11,585,448 bits), the parts of superframes at the edges of both
-locks clean, and a latency of 186 to 187 cycles.
+``top_qpsk_overflow`` at P = 128 was run again by hand with seed 3 on RTL
+commit 86455a7, with the longer file of 440 superframes (28,157 beats), as in
+Running a test. The simulation took about 390 s and up to 4.5 GB and the
+check 150 s on the shared machine. It passed with every check of the
+testbench (1,562) and of ``check.py``: frame lock after 3,402 beats, one
+gearbox overflow seen at ADC beat 22,521, frame lock again 288 beats later,
+``TR_OVERFLOW_COUNT`` 1 for 659 timing slips (at most 723 for 100 ppm), no
+bit error in 12,225,528 bits, the parts of superframes at the edges of both
+locks clean, and a latency of 186 to 187 cycles. Its earlier run, before the
+centring step grew, also passed (lock after 2,155 beats, 400 superframes).
 
 ``top_qpsk_singular`` at P = 128 was run by hand with seed 3, with Y carrying
 the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
@@ -1032,14 +1034,13 @@ simulation ran at 50 to 2,000 ADC beats a minute.
      - The still sweep crosses 2×10\ :sup:`-2` at 13.60 dB and the rotating
        one at 13.62 dB, a penalty of 0.02 dB, with no loss of lock (frame
        lock after 4,509 and 3,891 beats, ``FSYNC_SLIP_COUNT`` 19 and 22
-       after lock). Five of the 50 seeded SOPs (seeds 101,
-       106, 111, 116 and 121) ran to their end, and each locks after 3,777
-       to 4,896 beats with its outputs on different polarizations, each at a
-       BER of at most 7×10\ :sup:`-4`, and ``FSYNC_STATUS.singularity``
-       clear
+       after lock). All 50 seeded SOPs (seeds 101 to 150)
+       lock after 3,448 to 5,730 beats with their outputs on different
+       polarizations, each at a BER of at most 9.4×10\ :sup:`-4`, and
+       ``FSYNC_STATUS.singularity`` clear
      - Rotation penalty at most 0.5 dB with no loss of lock, no singular
        convergence over 50 SOPs
-     - FAIL, did not finish
+     - PASS
      - 86455a7
      - 896,112 bits per level and sweep, and the three superframes after
        lock of each SOP
@@ -1114,8 +1115,7 @@ What did not finish
 ^^^^^^^^^^^^^^^^^^^
 
 Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated to
-their end. Of ``uc4``, 45 of the 50 seeded SOPs were not simulated to their
-end. The capture run of ``uc7`` was not simulated on this RTL with its
+their end. The capture run of ``uc7`` was not simulated on this RTL with its
 longer file. Its run with the earlier file of 11,264 beats locked after 4,196
 beats and completed four captures, and the fifth started after the file had
 ended (``build/perf/uc7/capture_11264_beats.log``).
