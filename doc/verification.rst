@@ -977,14 +977,14 @@ simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
 whose lock windows with the dispersion fixed and whose capture file are
 longer than before (see above). A first call with the earlier windows took
 ``uc6`` to the end of its file without a lock, because with the dispersion
-fixed frame lock now comes after 3,700 to 5,000 beats, and its capture run
-started the fifth capture after the end of its file. ``uc2`` and ``uc5`` were
+fixed frame lock now comes after 3,400 to 5,800 beats, and the capture run
+of ``uc7`` started its fifth capture after the end of its file. ``uc2`` and ``uc5`` were
 not rerun and keep their results from RTL commit ba3f98d. Each verdict comes
 from ``make perf RUNS=... PERF_OPTIONS=--check-only`` over the folders that
-the simulations left, except that of ``uc1``, which comes from the call that
-simulated ``uc1_minus``. The team's lint, coverage, layout and other P = 128
-simulations ran beside these at a load of 17 to 57 on 8 cores, so a
-simulation ran at 50 to 2,000 ADC beats a minute.
+the simulations left, or from the call that simulated the run's last part
+(``uc1_minus`` and the last SOP group). The team's lint, coverage, layout
+and other P = 128 simulations ran beside these at a load of 9 to 57 on 8
+cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1114,8 +1114,11 @@ simulation as finished only if no pass from cycle 0 follows its verdict.
 What did not finish
 ^^^^^^^^^^^^^^^^^^^
 
-Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated to
-their end. The capture run of ``uc7`` was not simulated on this RTL with its
+Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated.
+Seed 31 was stopped at ADC beat 1,138 of its cold case, in the centring
+step, to give its place to the parts above, and seeds 32 to 35 were not
+started. ``uc2`` and ``uc5`` were not rerun on this RTL, and a rerun takes
+the longer lock windows of this runner. The capture run of ``uc7`` was not simulated on this RTL with its
 longer file. Its run with the earlier file of 11,264 beats locked after 4,196
 beats and completed four captures, and the fifth started after the file had
 ended (``build/perf/uc7/capture_11264_beats.log``).
