@@ -608,7 +608,10 @@ the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
 3.6 GB, and it passed: both polarizations carried X from the CMA step on,
 ``MIMO_SINGULARITY_COUNT`` rose from 0 to 24 before they parted and to 26
 by frame lock (after 4,489 beats) and stayed there to the end,
-``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error.
+``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error. It
+was run again by hand on RTL commit 86455a7 with the same seed and passed
+with the same figures (seven checks of the testbench and ``check.py``, no
+bit error in 1,632,204 bits, latency 188 cycles), in 136 s.
 
 ``top_reset_lock`` at P = 128 was run again by hand with seed 3 on RTL
 commit 86455a7, with the longer file of 200 superframes. The simulation took
