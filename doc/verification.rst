@@ -1106,7 +1106,29 @@ P = 128).
 Each run's folder under ``build/perf`` keeps its ``result.json``, which has
 every figure above with the RTL and tree commit of each simulated part.
 
-The simulator started eight of the 21 simulations of this work again from
+The wall times of the simulated parts below include writing their sample
+files unless the files were written ahead, and a restart where there was one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Wall time
+   * - ``uc1_plus``, ``uc1_minus``
+     - 1,121 s and 1,868 s
+   * - ``seed_36`` to ``seed_40`` of ``uc3``, in one simulation
+     - 4,898 s
+   * - ``uc4_still``, ``uc4_rotation``
+     - 1,517 s and 1,692 s
+   * - ``sop_group_0`` to ``sop_group_4`` of ``uc4``
+     - 3,103 s, 835 s, 605 s, 591 s and 569 s (groups 1 to 4 from files
+       written ahead, about 610 s each)
+   * - ``bursts`` of ``uc6``
+     - about 66 minutes, at 70 to 440 beats a minute
+   * - ``monitor_minus``, ``monitor_plus`` of ``uc7``
+     - 887 s and 1,154 s
+
+The simulator started eight of the 26 simulations of this work again from
 time 0 at a slower setting (``tools/README.rst``, Known behaviour), seven of
 them within the first 150 beats and one after its verdict. A restarted run
 went on at about 50 beats a minute, so it was killed, and the runner started
