@@ -1143,10 +1143,11 @@ Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated.
 Seed 31 was stopped at ADC beat 1,138 of its cold case, in the centring
 step, to give its place to the parts above, and seeds 32 to 35 were not
 started. ``uc2`` and ``uc5`` were not rerun on this RTL, and a rerun takes
-the longer lock windows of this runner. The capture run of ``uc7`` was not simulated on this RTL with its
-longer file. Its run with the earlier file of 11,264 beats locked after 4,196
-beats and completed four captures, and the fifth started after the file had
-ended (``build/perf/uc7/capture_11264_beats.log``).
+the longer lock windows of this runner. The capture run of ``uc7`` was not
+simulated on this RTL with its longer file. Its run with the earlier file of
+11,264 beats locked after 4,196 beats and completed four captures, and the
+fifth started after the file had ended
+(``build/perf/uc7/capture_11264_beats.log``).
 
 Cases for the designers
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1178,9 +1179,9 @@ count 64,008 bits per superframe.
        the CD scan and ``SEQ_CD`` within 35 ps/nm, then a BER of
        3.0×10\ :sup:`-2`, 3.5×10\ :sup:`-2`, 3.0×10\ :sup:`-2` and
        2.2×10\ :sup:`-2` over the seven or eight superframes that leave by
-       the case's end (about 510 beats after lock). The errors fall from
-       superframe to superframe, in seed 36 from 2,069 to 1,764 and in
-       seed 37 from 2,471 to 2,037. Seed 38 gives 1.9×10\ :sup:`-2`.
+       the case's end (about 510 beats after lock). The bit errors per
+       superframe fall, in seed 36 from 2,069 to 1,764 and in seed 37 from
+       2,471 to 2,037. Seed 38 gives 1.9×10\ :sup:`-2`.
        ``uc1`` needs 13.63 dB for 2×10\ :sup:`-2` once settled, so 13.71 dB
        leaves 0.08 dB for the convergence after lock. A case stops eight
        superframes after lock, so the BER later within the 20,000 beats is
@@ -1227,8 +1228,8 @@ count 64,008 bits per superframe.
        stream is right again after every burst. ``FSYNC_STATUS`` goes from
        0x217 at lock (``quadrant_x`` 1, ``quadrant_y`` 0) to 0x277 at the
        end (``quadrant_x`` 3, ``quadrant_y`` 1). Output X has moved by the
-       bursts' net two quarter turns and output Y by one, so on Y carrier
-       recovery must have followed part of a burst, or a change was made
+       bursts' net two quarter turns and output Y by one, so either carrier
+       recovery followed part of a burst on Y, or a change on Y was made
        and not counted. The testbench reads the count only at lock and at
        the end, so this run does not tell which bursts went uncounted
      - ``uc6/bursts``, ``uc6/bursts_sim/sim.log``, ``uc6/result.json``
