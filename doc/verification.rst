@@ -771,35 +771,42 @@ earlier runs of the same tests before the centring step grew took 233 to
        189 cycles
      - 255 s, 191 s of it in the simulator
 
-The overflow and reset runs by hand below were made before the centring step
-grew, when frame lock at P = 128 came after about 2,200 to 2,300 beats, with
-400 and 140 superframes. With the longer centring step, frame lock at
-P = 128 comes after about 3,550 beats, and their generators now hold the
-longer runs given in the table above, which have not been run. The singular
-run was made after the change.
+With the longer centring step, frame lock at P = 128 comes after about
+3,300 to 3,550 beats, and the generators of the overflow and reset runs now
+hold the longer runs given in the table above. Both were run again with
+them on RTL commit 86455a7, and the singular run was made after the
+change.
 
-``top_qpsk_overflow`` at P = 128 was run once by hand with seed 3, as in
-Running a test. The simulation took 508 s and 3.8 GB and the check 155 s on
-the shared machine. It passed: frame lock after 2,155 beats, one gearbox
-overflow seen at ADC beat 21,464, frame lock again 292 beats later,
-``TR_OVERFLOW_COUNT`` 1 for 621 timing slips, no bit error in 362
-superframes (11,585,448 bits), the parts of superframes at the edges of both
-locks clean, and a latency of 186 to 187 cycles.
+``top_qpsk_overflow`` at P = 128 was run again by hand with seed 3 on RTL
+commit 86455a7, with the longer file of 440 superframes (28,157 beats), as in
+Running a test. The simulation took about 390 s and up to 4.5 GB and the
+check 150 s on the shared machine. It passed with every check of the
+testbench (1,562) and of ``check.py``: frame lock after 3,402 beats, one
+gearbox overflow seen at ADC beat 22,521, frame lock again 288 beats later,
+``TR_OVERFLOW_COUNT`` 1 for 659 timing slips (at most 723 for 100 ppm), no
+bit error in 12,225,528 bits, the parts of superframes at the edges of both
+locks clean, and a latency of 186 to 187 cycles. Its earlier run, before the
+centring step grew, also passed (lock after 2,155 beats, 400 superframes).
 
 ``top_qpsk_singular`` at P = 128 was run by hand with seed 3, with Y carrying
 the X symbols from ADC beat 2,600 to 4,100. The simulation took 246 s and
 3.6 GB, and it passed: both polarizations carried X from the CMA step on,
 ``MIMO_SINGULARITY_COUNT`` rose from 0 to 24 before they parted and to 26
 by frame lock (after 4,489 beats) and stayed there to the end,
-``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error.
+``IRQ_STATUS.singularity`` was set, and 52 superframes had no bit error. It
+was run again by hand on RTL commit 86455a7 with the same seed and passed
+with the same figures (seven checks of the testbench and ``check.py``, no
+bit error in 1,632,204 bits, latency 188 cycles), in 136 s.
 
-``top_reset_lock`` at P = 128 was run once by hand with seed 3. The
-simulation took 323 s and 4.2 GB on the shared machine, and it passed with
-every check of the testbench (17) and of ``check.py``: frame lock after
-2,293 beats and again about 2,300 beats after each reset, no LLR beat during
-either reset, the read in the first cycle after each reset taken at its
-edge, two superframes before the hard reset, two between the resets and 28
-after the soft reset, and no bit error.
+``top_reset_lock`` at P = 128 was run again by hand with seed 3 on RTL
+commit 86455a7, with the longer file of 200 superframes. The simulation took
+about 200 s and 3.4 GB on the shared machine, and it passed with every check
+of the testbench (17) and of ``check.py``: frame lock after 3,265 beats,
+again 3,272 beats after the hard reset and 3,869 beats after the soft reset,
+no LLR beat during either reset, two superframes before the hard reset, two
+between the resets and 31 after the soft reset, no bit error in 1,120,140
+bits, and a latency of 187 cycles. Its earlier run, before the centring step
+grew, also passed (lock after 2,293 beats, 140 superframes).
 
 Every top-level test reads ``dv/top/common/files.f``, so the unit checkers and
 ``chd_chain_chk`` are bound at every size and take ``SymbolsPerBeat`` from the
@@ -1074,7 +1081,7 @@ impulse response in samples, which these runs do not cover. A superframe is
      - Statistics
    * - ``uc1``
      - DP-16QAM at full rate, +2,400 ps/nm with +2.5 GHz and -2,400 ps/nm
-       with -2.5 GHz, each 249 superframes (2,039,808 symbols): 64 at 20 dB,
+       with -2.5 GHz, each 281 superframes (2,301,952 symbols): 96 at 20 dB,
        then 37 at each of 12.46, 12.96, 13.46, 13.96 and 14.46 dB
      - Frame lock, no overflow and no loss of lock, LLR symbols equal to the
        superframes they carry, SNR at BER 2×10\ :sup:`-2` within 1.0 dB of
@@ -1082,7 +1089,7 @@ impulse response in samples, which these runs do not cover. A superframe is
      - 2,240,280 bits per level and sign (35 superframes)
    * - ``uc2``
      - DP-QPSK at full rate, plain at +2,400 ps/nm and +2.5 GHz, differential
-       at -2,400 ps/nm and -2.5 GHz, each 136 superframes: 56 at 12 dB, then
+       at -2,400 ps/nm and -2.5 GHz, each 176 superframes: 96 at 12 dB, then
        16 at each of five levels from 0.25 dB below to 1.75 dB above the
        closed form
      - As use case 1, against Gray QPSK or 2p(1 − p)
@@ -1097,11 +1104,11 @@ impulse response in samples, which these runs do not cover. A superframe is
      - 512,064 bits per acquisition
    * - ``uc4``
      - DP-16QAM at +2,400 ps/nm and +2.5 GHz, with and without 100 krad/s
-       rotation, each 56 superframes at 20 dB, then 16 at each of 12.96,
+       rotation, each 96 superframes at 20 dB, then 16 at each of 12.96,
        13.46, 13.96 and 14.46 dB. Then 50 seeded SOPs at 20 dB from reset,
        with the dispersion fixed
      - Rotation penalty at BER 2×10\ :sup:`-2` at most 0.5 dB, no loss of
-       lock. Every SOP locks within 3,584 beats, and its two outputs carry
+       lock. Every SOP locks within 8,192 beats, and its two outputs carry
        different polarizations, each at a BER below 0.05, with
        ``FSYNC_STATUS.singularity`` clear
      - 896,112 bits per level, three superframes per SOP
@@ -1124,8 +1131,8 @@ impulse response in samples, which these runs do not cover. A superframe is
    * - ``uc7``
      - DP-16QAM with the CD scan at a random CD and offset of each sign, lock
        at 18 dB, then 10 superframes at each of 14, 17 and 20 dB. Capture run:
-       five captures of 8 beats under 60 % AXI4 stalls, beside an identical
-       chain without capture
+       five captures of 8 beats under 60 % AXI4 stalls after lock, beside an
+       identical chain without capture, 256 superframes at 20 dB
      - ``SEQ_CD`` within 100 ps/nm of the emulator's CD, the median
        ``MON_INPUT_SNR`` of each level within 0.3 dB of its Es/N0, every
        capture complete and the LLR output identical line for line. The
@@ -1136,33 +1143,45 @@ impulse response in samples, which these runs do not cover. A superframe is
        three superframes ahead of the LLR port at P = 128, and counts where
        the last two windows of four superframes lie in the level
 
+With the dispersion fixed, a run waits up to 6,144 beats for frame lock
+(8,192 for a seeded SOP of ``uc4``), and the noise steps and bursts begin
+after that window, because at P = 128 the centring step alone takes up to
+about 3,100 beats (*Dispersion compensation*, Centre search). The
+requirements' acquisition bound of 20,000 beats applies to ``uc3``.
+
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
 each burst is expected to leave its net quarter turns as a slip. The latency
 at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
 
-The whole of ``make perf`` simulates about 450,000 beats, most of them in
-``uc3`` and the 50 SOPs of ``uc4``. That is about two hours with four
-simulations at once at about a minute per 1,000 beats. On a loaded machine a
-run is several times slower, and the simulator can start a run afresh, which
-the testbench allows for by rewriting its notes at the start of every case.
-The runner starts a simulation once more if the system kills it, which a full
-memory does, since a P = 128 simulation takes about 2.7 GB.
+The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
+stops eight superframes after lock and a seeded SOP three, so a whole run
+simulates about 550,000 beats, most of them in ``uc3`` and the 50 SOPs of
+``uc4``. Once under way, a P = 128 simulation ran at up to 2,000 ADC beats a
+minute on the shared machine, and several times slower in its first 5 to 15
+minutes. At that rate four simulations at once would take about 70 minutes,
+but an SOP group of about 50,000 beats runs as one simulation, and the
+runs here took far longer on the loaded machine. The simulator can start a run afresh, which the testbench allows for by
+rewriting its notes at the start of every case. The runner starts a
+simulation once more if the system kills it, which a full memory does. A
+P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
+which holds two chains, 5.7 GB.
 
 Results
 ^^^^^^^
 
-The runs below were made with ``make perf`` at P = 128 on RTL commit
-ba3f98d, the RTL of tree commit b4edd9c. ``uc1``, ``uc2``, ``uc5``, ``uc6``
-and ``uc7`` were simulated from that tree. ``uc3`` and ``uc4`` were simulated
-part by part from later commits that change only the runner in ``dv/perf``
-(``PERF_OPTIONS="--merge --reuse-files --shards seed_33 seed_34 seed_35"``
-and the like). The verdicts of ``uc3`` to ``uc7`` come from
-``PERF_OPTIONS=--check-only`` with the runner of this commit, after the
-checks of ``uc5`` and ``uc7`` were corrected (Pass criterion above) and an
-assertion error in a simulator log was made to fail its run. ``uc1`` and
-``uc2`` keep the verdicts of their first check, whose logs hold no assertion
-error. The machine ran other jobs at a load of 18 to 37 on 8
-cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
+The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
+simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
+whose lock windows with the dispersion fixed and whose capture file are
+longer than before (see above). A first call with the earlier windows took
+``uc6`` to the end of its file without a lock, because with the dispersion
+fixed frame lock now comes after 3,400 to 5,800 beats, and the capture run
+of ``uc7`` started its fifth capture after the end of its file. ``uc2`` and ``uc5`` were
+not rerun and keep their results from RTL commit ba3f98d. Each verdict comes
+from ``make perf RUNS=... PERF_OPTIONS=--check-only`` over the folders that
+the simulations left, or from the call that simulated the run's last part
+(``uc1_minus`` and the last SOP group). The team's lint, coverage, layout
+and other P = 128 simulations ran beside these at a load of 9 to 57 on 8
+cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1171,16 +1190,18 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
      - Figure at P = 128
      - Requirement
      - Verdict
+     - RTL
      - Statistics
    * - ``uc1``
-     - SNR at BER 2×10\ :sup:`-2` 14.10 dB (``uc1_plus``) and 14.11 dB
-       (``uc1_minus``), 1.39 and 1.40 dB above Gray 16QAM (12.71 dB) and
-       0.46 and 0.47 dB above the model (13.64 dB). 2,039,808 symbols in each
-       sweep with no overflow and no loss of lock. The 211 superframes
-       matched in each sweep are consecutive and have as many LLR symbols as
-       they carry
+     - SNR at BER 2×10\ :sup:`-2` 13.63 dB in both sweeps, 0.92 dB above
+       Gray 16QAM (12.71 dB) and 0.03 dB above the model (13.60 dB in
+       ``uc1_plus`` and 13.61 dB in ``uc1_minus``). 2,301,952
+       symbols in each sweep with no overflow and no loss of lock. The 224
+       and 223 superframes matched are consecutive and have as many LLR
+       symbols as they carry. Frame lock after 3,714 and 3,797 beats
      - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
-     - FAIL
+     - PASS
+     - 86455a7
      - 2,240,280 bits per level and sweep for the design and the model
        (2,176,272 for the design at 14.46 dB in ``uc1_plus``, whose file ends
        inside the last superframe)
@@ -1191,33 +1212,35 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        of lock, and 98 consecutive superframes in each sweep
      - As ``uc1``
      - PASS
+     - ba3f98d
      - 448,056 bits per level and sweep (416,052 for the design at 8.0 dB,
        plain)
    * - ``uc3``
-     - All ten cold seeds lock after 11,966 to 12,650 ADC beats, with the
-       scanned CD within 39 ps/nm of the emulator's, but at a BER of
-       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` after lock. After the return
-       of signal seed 32 locks after 12,388 beats at 5.3×10\ :sup:`-2`, and
-       seed 31 does not lock within 20,000 beats and raises two assertion
-       errors of the centre search
+     - Seeds 36 to 40 lock after 13,610 to 15,391 ADC beats, 9,796 of them
+       in the CD scan, with ``SEQ_CD`` within 35 ps/nm of the emulator's
+       CD. The BER over the superframes after lock is 1.9×10\ :sup:`-2` for
+       seed 38 and 2.2×10\ :sup:`-2` to 3.5×10\ :sup:`-2` for the other
+       four. Seeds 31 to 35 and both returns of signal were not simulated
      - Lock and BER at most 2×10\ :sup:`-2` within 20,000 beats, cold and
        after the return of signal, ten seeds
-     - FAIL
+     - FAIL, did not finish
+     - 86455a7
      - 448,056 bits per acquisition (the seven superframes after lock, eight
-       for seed 37), eleven acquisitions with a lock
+       for seed 37), five acquisitions
    * - ``uc4``
-     - 43 of the 50 SOPs ran, and each locks after 2,395 to 3,049 ADC beats
-       with its outputs on different polarizations, each at a BER of at most
-       2.9×10\ :sup:`-2`, and ``FSYNC_STATUS.singularity`` clear. Seeds
-       117, 122, 127, 132, 137, 142 and 147 did not run to their end. The
-       still sweep crosses 2×10\ :sup:`-2` at 14.08 dB, and with rotation
-       the BER stays at 3.4×10\ :sup:`-2` or above up to 14.46 dB, so the
-       penalty is more than 0.38 dB and not measured. No loss of lock
+     - The still sweep crosses 2×10\ :sup:`-2` at 13.60 dB and the rotating
+       one at 13.62 dB, a penalty of 0.02 dB, with no loss of lock (frame
+       lock after 4,509 and 3,891 beats, ``FSYNC_SLIP_COUNT`` 19 and 22
+       after lock). All 50 seeded SOPs (seeds 101 to 150)
+       lock after 3,448 to 5,730 beats with their outputs on different
+       polarizations, each at a BER of at most 9.4×10\ :sup:`-4`, and
+       ``FSYNC_STATUS.singularity`` clear
      - Rotation penalty at most 0.5 dB with no loss of lock, no singular
        convergence over 50 SOPs
-     - FAIL, did not finish
-     - 896,112 bits per level and sweep, and the four or five superframes
-       after lock of each SOP
+     - PASS
+     - 86455a7
+     - 896,112 bits per level and sweep, and the three superframes after
+       lock of each SOP
    * - ``uc5``
      - +100 ppm: 101 timing slips after lock against 101.1 from the drift,
        62 consecutive superframes. -100 ppm: 96 slips against 96.0, 59
@@ -1226,31 +1249,30 @@ cores, so a simulation ran at 60 to 1,700 ADC beats a minute.
        they carry
      - No lost or repeated symbol
      - PASS
+     - ba3f98d
      - Every data symbol of the 121 superframes after lock, both outputs
    * - ``uc6``
-     - At most 68 corrupted symbols per burst and output.
-       ``FSYNC_SLIP_COUNT`` rose by 10, where the bursts hold 12 quarter
-       turns over both outputs. 4,998 corrupted symbols outside the burst
-       windows
+     - Frame lock after 4,955 beats. At most 44 corrupted symbols per burst
+       and output, and 103 corrupted symbols away from the bursts.
+       ``FSYNC_SLIP_COUNT`` rose by 7, where the bursts hold 12 quarter
+       turns over both outputs
      - At most 128 corrupted symbols per slip, every slip counted
-     - FAIL
-     - 2,048 symbols after each of the six bursts on both outputs, and
-       every data symbol of the 37 superframes after lock
+     - FAIL (count)
+     - 86455a7
+     - 2,048 symbols after each of the six bursts on both outputs
    * - ``uc7``
-     - ``SEQ_CD`` 1,400 ps/nm against 1,398 and -2,040 against -2,073.
-       Es/N0 from ``MON_SNR`` 12.47, 15.92 and 18.93 dB at 14, 17 and 20 dB
-       (``monitor_plus``, +0.32 GHz), and 9.86, 11.40 and 13.42 dB
-       (``monitor_minus``, -2.40 GHz). Five captures complete under 60 %
-       stalls, with the LLR output identical to the chain without capture
-       over 137 superframes. With ``MON_INPUT_SNR``, the two monitor parts
-       alone: ``SEQ_CD`` 1,440 and -2,040 ps/nm, ``MON_INPUT_SNR`` within
-       0.10 dB of the emulator at every level, Es/N0 from ``MON_SNR`` 12.84,
-       15.41 and 17.72 dB (``monitor_plus``) and 11.22, 13.26 and 14.94 dB
-       (``monitor_minus``, 19 slips after lock)
+     - ``monitor_minus`` (seed 72, -2,073 ps/nm, -2.40 GHz): ``SEQ_CD``
+       -2,040 ps/nm, and Es/N0 from ``MON_SNR`` 11.19, 13.26 and 15.03 dB
+       at 14, 17 and 20 dB. ``monitor_plus`` (seed 71, 1,398 ps/nm,
+       +0.32 GHz): ``SEQ_CD`` 1,440 ps/nm, and Es/N0 12.84, 15.41 and
+       17.66 dB. The capture run was not simulated on this RTL. With ``MON_INPUT_SNR``
+       (later RTL), the two monitor parts alone read within 0.10 dB of the
+       emulator at every level
      - CD within 100 ps/nm, SNR within 0.3 dB, captures complete with the
        LLR output unchanged
-     - FAIL (SNR). With the input SNR, the SNR and CD pass in the two
-       monitor parts, and the capture part was not run
+     - FAIL (SNR), capture not run. With the input SNR, the SNR and CD pass
+       in the two monitor parts
+     - 86455a7
      - Median of eight readings per level, one per superframe
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
@@ -1263,19 +1285,158 @@ P = 128).
 
    * - Beat rate
      - Run
+     - RTL
      - Latency in cycles
    * - Full rate
      - ``uc1`` (``uc1_plus``, ``uc1_minus``)
+     - 86455a7
      - 187 and 188, the same on every beat
    * - Full rate
      - ``uc2`` (both sweeps)
+     - ba3f98d
      - 188
    * - 87 % duty
      - ``uc5`` (``ppm_plus``, ``ppm_minus``)
+     - ba3f98d
      - 191 to 192 and 193 to 194
 
 Each run's folder under ``build/perf`` keeps its ``result.json``, which has
 every figure above with the RTL and tree commit of each simulated part.
+
+The wall times of the simulated parts below include writing their sample
+files unless the files were written ahead, and a restart where there was one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Wall time
+   * - ``uc1_plus``, ``uc1_minus``
+     - 1,121 s and 1,868 s
+   * - ``seed_36`` to ``seed_40`` of ``uc3``, in one simulation
+     - 4,898 s
+   * - ``uc4_still``, ``uc4_rotation``
+     - 1,517 s and 1,692 s
+   * - ``sop_group_0`` to ``sop_group_4`` of ``uc4``
+     - 3,103 s, 835 s, 605 s, 591 s and 569 s (groups 1 to 4 from files
+       written ahead, about 610 s each)
+   * - ``bursts`` of ``uc6``
+     - about 66 minutes, at 70 to 440 beats a minute
+   * - ``monitor_minus``, ``monitor_plus`` of ``uc7``
+     - 887 s and 1,154 s
+
+The simulator started eight of the 26 simulations of this work again from
+time 0 at a slower setting (``tools/README.rst``, Known behaviour), seven of
+them within the first 150 beats and one after its verdict. A restarted run
+went on at about 50 beats a minute, so it was killed, and the runner started
+it once more, which it does once after signal 9. The pass after the verdict
+of ``monitor_plus`` rewrote its notes, so the runner now counts a
+simulation as finished only if no pass from cycle 0 follows its verdict.
+
+What did not finish
+^^^^^^^^^^^^^^^^^^^
+
+Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated.
+Seed 31 was stopped at ADC beat 1,138 of its cold case, in the centring
+step, to give its place to the parts above, and seeds 32 to 35 were not
+started. ``uc2`` and ``uc5`` were not rerun on this RTL, and a rerun takes
+the longer lock windows of this runner. The capture run of ``uc7`` was not
+simulated on this RTL with its longer file. Its run with the earlier file of
+11,264 beats locked after 4,196 beats and completed four captures, and the
+fifth started after the file had ended
+(``build/perf/uc7/capture_11264_beats.log``).
+
+Cases for the designers
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each failure below was found by the runs above on RTL commit 86455a7, and
+the design was not changed. The folders are under ``build/perf`` of the tree
+that ran them, one per case, each with the testbench's ``notes.txt``, the
+LLR record ``llr.txt``, the emulator's ``run.json`` and the sample file, and
+one ``*_sim`` folder per simulation with its ``sim.log``. The bit error rates
+count 64,008 bits per superframe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, simulation and seed
+     - Stimulus
+     - Expected
+     - Observed
+     - Files in ``build/perf``
+   * - ``uc3``, ``seed_36+seed_37+seed_38+seed_39+seed_40`` (one
+       simulation), cases ``seed_36_cold``, ``seed_37_cold``,
+       ``seed_39_cold`` and ``seed_40_cold``
+     - DP-16QAM at 13.71 dB with the CD scan from reset: 726 ps/nm and
+       +2.06 GHz, 2,052 ps/nm and -2.38 GHz, -925 ps/nm and +0.50 GHz,
+       -1,939 ps/nm and +0.89 GHz
+     - BER at most 2×10\ :sup:`-2` over the superframes after lock, within
+       20,000 beats
+     - Lock after 14,458, 14,416, 15,391 and 13,892 beats, with 9,796 in
+       the CD scan and ``SEQ_CD`` within 35 ps/nm, then a BER of
+       3.0×10\ :sup:`-2`, 3.5×10\ :sup:`-2`, 3.0×10\ :sup:`-2` and
+       2.2×10\ :sup:`-2` over the seven or eight superframes that leave by
+       the case's end (about 510 beats after lock). The bit errors per
+       superframe fall, in seed 36 from 2,069 to 1,764 and in seed 37 from
+       2,471 to 2,037. Seed 38 gives 1.9×10\ :sup:`-2`.
+       ``uc1`` needs 13.63 dB for 2×10\ :sup:`-2` once settled, so 13.71 dB
+       leaves 0.08 dB for the convergence after lock. A case stops eight
+       superframes after lock, so the BER later within the 20,000 beats is
+       not measured
+     - ``uc3/seed_36_cold`` and the other case folders,
+       ``uc3/seed_36+seed_37+seed_38+seed_39+seed_40_sim/sim.log``,
+       ``uc3/result.json``
+   * - ``uc7``, ``monitor_plus``, seed 71
+     - DP-16QAM with the CD scan, 1,398 ps/nm, +0.32 GHz, 18 dB to lock,
+       then 10 superframes each at 14, 17 and 20 dB from superframe 250
+       (beat 16,000)
+     - ``MON_SNR`` less 2.55 dB within 0.3 dB of 14, 17 and 20 dB
+     - Lock after 13,943 beats with ``SEQ_CD`` 1,440 ps/nm. Es/N0 from
+       ``MON_SNR`` 12.84, 15.41 and 17.66 dB, that is 1.16, 1.59 and
+       2.34 dB low. The chain's BER at the three levels is
+       2.0×10\ :sup:`-2`, 2.9×10\ :sup:`-3` and 1.4×10\ :sup:`-4`, again
+       far above Gray 16QAM at 17 and 20 dB. ``FSYNC_SLIP_COUNT`` rises from
+       0 to 1
+     - ``uc7/monitor_plus``, ``uc7/monitor_plus_sim/sim.log``,
+       ``uc7/result.json``
+   * - ``uc7``, ``monitor_minus``, seed 72
+     - DP-16QAM with the CD scan, -2,073 ps/nm, -2.40 GHz, 18 dB to lock,
+       then 10 superframes each at 14, 17 and 20 dB from superframe 250
+       (beat 16,000)
+     - ``MON_SNR`` less 2.55 dB within 0.3 dB of 14, 17 and 20 dB
+     - Lock after 15,339 beats with ``SEQ_CD`` -2,040 ps/nm. Es/N0 from
+       ``MON_SNR`` 11.19, 13.26 and 15.03 dB, that is 2.81, 3.74 and
+       4.97 dB low. The chain's own BER at the three levels is
+       3.7×10\ :sup:`-2`, 1.2×10\ :sup:`-2` and 2.5×10\ :sup:`-3`, where Gray
+       16QAM gives 9.4×10\ :sup:`-3`, 5.8×10\ :sup:`-4` and
+       2.9×10\ :sup:`-6`, so the monitor follows a loss of the chain on
+       this link. ``FSYNC_SLIP_COUNT`` rises from 2 at lock to 21 at the end
+       of the file (beat 17,920)
+     - ``uc7/monitor_minus``, ``uc7/monitor_minus_sim/sim.log``
+   * - ``uc6``, ``bursts``, seed 61
+     - DP-16QAM at 22 dB, +2,400 ps/nm, +2.5 GHz, with bursts of 16 symbols
+       at symbol 3,000 of superframe 96 (+1 quarter turn), symbol 20 of
+       superframe 98 (-1, in the training word), 4,128 of 100 (+2), 6,001
+       of 102 (+1), 1,000 of 104 (0) and 7,000 of 106 (-1), that is from
+       ADC beat 6,144 to ADC beat 6,815
+     - ``FSYNC_SLIP_COUNT`` rising by 12 after lock
+     - It rose by 7. Each burst corrupts 31 and 24, 2 and 0, 44 and 39, 30
+       and 29, 30 and 23, and 38 and 20 symbols on the two outputs, so the
+       stream is right again after every burst. ``FSYNC_STATUS`` goes from
+       0x217 at lock (``quadrant_x`` 1, ``quadrant_y`` 0) to 0x277 at the
+       end (``quadrant_x`` 3, ``quadrant_y`` 1). Output X has moved by the
+       bursts' net two quarter turns and output Y by one, so either carrier
+       recovery followed part of a burst on Y, or a change on Y was made
+       and not counted. The testbench reads the count only at lock and at
+       the end, so this run does not tell which bursts went uncounted
+     - ``uc6/bursts``, ``uc6/bursts_sim/sim.log``, ``uc6/result.json``
+
+The passing runs also count carrier slips that no criterion covers.
+``FSYNC_SLIP_COUNT`` reaches 66 in ``uc1_plus`` and 109 in ``uc1_minus``
+over the noise sweep, and 19 and 22 after lock in the two sweeps of
+``uc4``. The testbench reads it only at lock and at the end, so the levels
+at which these slips came are not known. The design's BER in ``uc1`` still
+agrees with the model's within 0.03 dB.
 
 Findings
 ^^^^^^^^

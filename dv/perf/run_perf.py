@@ -33,6 +33,11 @@ TARGET_BER = 2e-2
 CLOSED_FORM_MARGIN_DB = 1.0
 MODEL_MARGIN_DB = 0.3
 ACQUISITION_BEATS = 20000
+# Lock window with the dispersion fixed. The centring step alone takes up to about 3,100 beats
+# at P = 128, and the 16QAM CMA step follows it
+FIXED_LOCK_BEATS = 6144
+# A seeded SOP case stops three superframes after lock, so its window costs only a longer file
+SOP_LOCK_BEATS = 8192
 ROTATION_PENALTY_DB = 0.5
 SOP_COUNT = 50
 COLD_SEEDS = 10
@@ -188,6 +193,19 @@ def generate(case, folder, symbols, reuse=False):
     return beats
 
 
+def reached_end(text):
+    """Whether the last pass of the testbench in a log reached its verdict.
+
+    The simulator can start a run again from time 0 after the verdict, and the new pass
+    rewrites the notes, so a verdict counts only if no line of cycle 0 follows it.
+    """
+    lines = text.splitlines()
+    verdicts = [number for number, line in enumerate(lines)
+                if line.strip() in ("TEST PASSED", "TEST FAILED")]
+    starts = [number for number, line in enumerate(lines) if line.startswith("[0] ")]
+    return bool(verdicts) and (not starts or verdicts[-1] > starts[-1])
+
+
 def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
     """Run the simulator once more if the system killed it, which a full memory does.
 
@@ -203,7 +221,7 @@ def run_simulator(test, symbols, data, seed, log_path, name, stale=()):
             result = subprocess.run([runner, str(test / "test.f"), str(symbols), str(data),
                                      str(seed)], cwd=data, stdout=log, stderr=subprocess.STDOUT)
         text = pathlib.Path(log_path).read_text(errors="replace")
-        finished = "TEST PASSED" in text or "TEST FAILED" in text
+        finished = reached_end(text)
         if result.returncode != -9 or attempt or finished:
             return result.returncode, finished, text
         say("%s: the simulator was killed (signal 9), starting it once more" % name)
@@ -222,6 +240,11 @@ def simulate(shard, folder, symbols, cycles):
 
 def read_notes(folder):
     return toptest.read_notes(folder)
+
+
+def case_finished(folder):
+    """Whether the testbench reached the end of a case, where it notes the beats played."""
+    return "beats_played" in read_notes(folder)
 
 
 def last(notes, name, default=None):
@@ -366,7 +389,7 @@ class SweepRun(Run):
     """BER against SNR after a lock at high SNR, for the design and the model."""
     mode = "16qam"
     acquisition_snr = 20.0
-    acquisition_beats = 4096
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 36
     offsets = (-0.25, 0.25, 0.75, 1.25, 1.75)
 
@@ -496,7 +519,7 @@ class UseCase2(SweepRun):
                  "0.3 dB of the model")
     mode = "qpsk"
     acquisition_snr = 12.0
-    acquisition_beats = 3584
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
 
     def variants(self):
@@ -514,7 +537,7 @@ class UseCase4(SweepRun):
     name = "uc4"
     criterion = ("100 krad/s SOP rotation adds at most 0.5 dB at BER 2e-2 with no loss of lock, "
                  "and none of 50 seeded SOPs converges singular")
-    acquisition_beats = 3584
+    acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
     offsets = (0.25, 0.75, 1.25, 1.75)
 
@@ -528,13 +551,13 @@ class UseCase4(SweepRun):
         for shard in shards:
             shard.cases[0].model = False
         count = min(6 if self.quick else SOP_COUNT, self.options.limit or SOP_COUNT)
-        superframes = self.superframes_for_beats(3584) + 4
+        superframes = self.superframes_for_beats(SOP_LOCK_BEATS) + 4
         cases = []
         for number in range(count):
             seed = 101 + number
             link = use_case_link(self.mode, WORST_CD_PS_NM, OFFSET_HZ, 20.0)
             cases.append(Case("sop_%02d" % number, link, superframes, seed,
-                              {"lock_beats": 3584, "stop_superframes": 3}))
+                              {"lock_beats": SOP_LOCK_BEATS, "stop_superframes": 3}))
         groups = 3 if self.quick else 5
         for group in range(groups):
             if cases[group::groups]:
@@ -620,8 +643,8 @@ class UseCase4(SweepRun):
         sops = {}
         for shard in shards[2:]:
             for case in shard.cases:
-                if not (self.folder / case.name / "notes.txt").exists():
-                    self.fail("%s: not simulated" % case.name)
+                if not case_finished(self.folder / case.name):
+                    self.fail("%s: not simulated to its end" % case.name)
                     continue
                 sops[case.name] = self.sop_case(case)
                 if "problem" in sops[case.name]:
@@ -725,6 +748,9 @@ class UseCase3(Run):
         cases = {}
         for shard in shards:
             for case in shard.cases:
+                if not case_finished(self.folder / case.name):
+                    self.fail("%s: not simulated to its end" % case.name)
+                    continue
                 entry = self.acquisition(case, limit)
                 cases[case.name] = entry
                 for problem in entry["problems"]:
@@ -740,6 +766,11 @@ class UseCase3(Run):
         cold = [name for name in cases if name.endswith("cold")]
         if len(cold) < COLD_SEEDS:
             self.fail("%d cold seeds run, %d needed" % (len(cold), COLD_SEEDS))
+        planned = [case.name for shard in shards for case in shard.cases
+                   if case.name.endswith("return")]
+        returned = [name for name in cases if name.endswith("return")]
+        if len(returned) < len(planned):
+            self.fail("%d returns of signal run, %d needed" % (len(returned), len(planned)))
 
 
 class UseCase5(Run):
@@ -752,7 +783,7 @@ class UseCase5(Run):
         shards = []
         for name, ppm, seed in (("ppm_plus", 100.0, 51), ("ppm_minus", -100.0, 52)):
             link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, clock_ppm=ppm)
-            settings = {"lock_beats": 4096, "duty_percent": 87}
+            settings = {"lock_beats": FIXED_LOCK_BEATS, "duty_percent": 87}
             shards.append(Shard(name, [Case(name, link, superframes, seed, settings)]))
         return shards
 
@@ -815,18 +846,22 @@ class UseCase6(Run):
                 (first + 6, 6001, 1), (first + 8, 1000, 0), (first + 10, 7000, -1))
 
     def shards(self):
-        first = self.superframes_for_beats(4096)
+        first = self.superframes_for_beats(FIXED_LOCK_BEATS)
         start = 3000
         bursts = tuple((superframe * SUPERFRAME + position - start, self.length,
                         quarters * math.pi / 2, self.step_rms)
                        for superframe, position, quarters in self.bursts(first))
         link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, start_symbol=start,
                              phase_bursts=bursts)
-        return [Shard("bursts", [Case("bursts", link, first + 14, 61, {"lock_beats": 4096})])]
+        return [Shard("bursts", [Case("bursts", link, first + 14, 61,
+                                      {"lock_beats": FIXED_LOCK_BEATS})])]
 
     def check(self, shards):
         case = shards[0].cases[0]
         folder = self.folder / case.name
+        if not case_finished(folder):
+            self.fail("%s: not simulated to its end" % case.name)
+            return
         notes = read_notes(folder)
         matched, problems, record, meta = design_superframes(folder, self.symbols)
         for problem in problems:
@@ -840,7 +875,7 @@ class UseCase6(Run):
             corrupted[index] = np.any(got != sent[:, index], axis=2) & data[None, :]
         per_burst = []
         counted = np.zeros(2, dtype=int)
-        first = self.superframes_for_beats(4096)
+        first = self.superframes_for_beats(FIXED_LOCK_BEATS)
         for superframe, position, quarters in self.bursts(first):
             if superframe not in corrupted or superframe + 1 not in corrupted:
                 self.fail("superframes %d and %d around a burst were not both received"
@@ -901,10 +936,11 @@ class UseCase7(Run):
             settings = {"cd_scan": 1, "lock_beats": limit}
             shards.append(Shard(name, [Case(name, link, acquisition + length * len(
                 self.monitor_points), seed, settings, schedule)]))
-        superframes = self.superframes_for_beats(3000 if self.quick else 11264)
+        # Leave room for five captures of about 2,000 cycles each after a lock near beat 4,200
+        superframes = self.superframes_for_beats(3000 if self.quick else 16384)
         link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 20.0)
         shards.append(Shard("capture", [Case("capture", link, superframes, 73,
-                                             {"lock_beats": 6000, "capture_beats": 8})],
+                                             {"lock_beats": FIXED_LOCK_BEATS, "capture_beats": 8})],
                             CAPTURE_TEST))
         return shards
 
@@ -914,6 +950,9 @@ class UseCase7(Run):
         for shard in shards[:2]:
             case = shard.cases[0]
             folder = self.folder / case.name
+            if not case_finished(folder):
+                self.fail("%s: not simulated to its end" % case.name)
+                continue
             notes = read_notes(folder)
             matched, problems, record, meta = design_superframes(folder, self.symbols)
             for problem in problems:
@@ -953,7 +992,11 @@ class UseCase7(Run):
 
         # Capture beside the chain without capture
         folder = self.folder / "capture"
-        text = (folder.parent / "capture_sim" / "sim.log").read_text(errors="replace")
+        log = folder.parent / "capture_sim" / "sim.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        if not reached_end(text):
+            self.fail("capture: not simulated to its end")
+            return
         if "TEST PASSED" not in text:
             self.fail("capture: the testbench reports failures, see its log")
         matched, problems, record, meta = design_superframes(folder, self.symbols)
