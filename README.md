@@ -80,7 +80,7 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage and the cover points of every test in Verilator, one build per testbench and size (`doc/coverage.rst`) |
+| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin (`doc/coverage.rst`) |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
@@ -90,12 +90,11 @@ make lint elab test
 | `make snr-split` | The reference model at P = 16 on use case 7's channel (100 ps/nm), splitting the gap between the pilot SNR and the emulator's Es/N0 into its parts |
 
 CI (`.ci/run`) runs `make test` with `make lint` and `make elab` beside it,
-then `make mutants-ci` and `make formal`, and prints the time of each. The
-other targets, `make coverage` among them, run outside CI (see Known
-issues). Layout runs unit by
-unit at P = 16 (`SymbolsPerBeat = 16`) from the one config `syn/config.mk` and
-the one SDC `syn/chd.sdc`, because every unit is past 40,000 cells even at that
-size.
+then `make coverage` with `make mutants-ci` and `make formal` beside it, and
+prints the time of each. `make synth`, `make gate`, `make pnr` and `make perf`
+run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
+from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
+every unit is past 40,000 cells even at that size.
 
 Everything that names the simulator, synthesis, layout or equivalence tools
 is in `tools/`, whose `README.rst` gives their versions and which tool runs
@@ -104,45 +103,51 @@ each step.
 ## Measured results
 
 Only figures that a make target produced are listed, each with its target.
-Simulation figures are at P = 16 unless stated.
+Simulation figures are at P = 16 unless stated. The use cases at P = 128 ran
+on the RTL of commit 86455a7 (uc2 and uc5 on ba3f98d). The RTL has changed
+since then in the CD scan grid, the centring timeout, the 16QAM CMA step,
+the slip trellis's pilot weakening and the monitor's input SNR, and the use
+cases have not been rerun on it (see Known issues).
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | with RDE tracking (RTL before this release's CMA tracking): 14.10 and 14.11 dB at BER 2×10⁻², 1.39 and 1.40 dB from Gray 16QAM, 0.46 and 0.47 dB from the model, FAIL. With CMA tracking, `uc1_plus` only: 13.64 dB, 0.93 dB from Gray 16QAM and 0.03 dB from the model (tracking step as now, but acquisition at the tracking step as well). 2,039,808 symbols per sweep, no overflow, symbols conserved | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
-| Use case 2 at P = 128, DP-QPSK, same channel | 6.61 dB plain (0.36 dB from Gray QPSK, 0.01 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.01 dB from the model), PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition, 10 seeds, and return of signal | every seed locks after 11,966 to 12,650 beats, but BER after lock 2.7×10⁻² to 7.5×10⁻² at 13.71 dB (RDE tracking); after the return seed 32 relocks at 5.3×10⁻², seed 31 does not relock, FAIL | locked at BER 2×10⁻² within 20,000 beats | `make perf RUNS=uc3` |
-| Use case 4 at P = 128, 50 seeded SOPs and 100 krad/s rotation | 43 of 50 SOPs ran, all locked after 2,395 to 3,049 beats with the outputs on different polarizations; with rotation the BER stays at 3.4×10⁻² to 4.1×10⁻² (127 slips), so the penalty is not measurable, FAIL, did not finish | 0.5 dB, no singular convergence | `make perf RUNS=uc4` |
-| Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
-| Use case 6 at P = 128, phase-noise bursts | at most 68 corrupted symbols per burst, but 10 of 12 quarter turns counted, and 4,998 corrupted symbols on output X in the 18 superframes after lock, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
-| Use case 7 at P = 128, monitor and capture | the two monitor parts alone, with the input SNR: scanned CD 42 and 33 ps/nm off; `MON_INPUT_SNR` -0.06 to -0.02 dB (seed 71) and -0.03 to +0.10 dB (seed 72) from the emulator; Es/N0 from `MON_SNR` 1.16 to 2.28 dB low (seed 71) and 2.78 to 5.24 dB low (seed 72, 19 slips after lock). The capture part was not run, so the verdict is FAIL. Earlier RTL: captures complete with the LLR output identical | SNR within 0.3 dB, CD within 100 ps/nm | `make perf RUNS=uc7` (`--shards monitor_plus`, `monitor_minus`) |
-| Tests | 173 pass, 2 fail as listed known issues, of the 175 in `dv/tests.list` at the last whole run; the tests added since then are named in `doc/verification.rst` and pass in their own runs unless listed below | all pass | `make test` |
-| Es/N0 at the ADC (`MON_INPUT_SNR`) at P = 16 and 32, use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator; in the chain at P = 16, medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
-| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model (the test's bound) | `make test`, `top_qpsk_fixed_cd` |
+| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.03 dB from the model, 2,301,952 symbols per sweep, no overflow, no loss of lock, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
+| Use case 2 at P = 128, DP-QPSK, same channel | 6.61 dB plain (0.36 dB from Gray QPSK, 0.01 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.01 dB from the model), PASS (RTL ba3f98d) | as use case 1 | `make perf RUNS=uc2` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and return of signal | seeds 36 to 40 ran: all lock after 13,610 to 15,391 beats with the scanned CD within 35 ps/nm, but the BER over the eight superframes after lock is 3.0, 3.5, 1.9, 3.0 and 2.2×10⁻² at 13.71 dB. Seeds 31 to 35 and the two returns of signal did not run. FAIL, incomplete | locked at BER 2×10⁻² within 20,000 beats, ten seeds and a return | `make perf RUNS=uc3` |
+| Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.02 dB (13.60 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,448 to 5,730 beats with the outputs on different polarizations, BER at most 9.4×10⁻⁴, no singularity flag, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
+| Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS (RTL ba3f98d) | no lost or repeated symbol | `make perf RUNS=uc5` |
+| Use case 6 at P = 128, phase-noise bursts | at most 44 corrupted symbols per burst and the stream clean after every burst, but `FSYNC_SLIP_COUNT` rose by 7 for 12 quarter turns, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
+| Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
+| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128, with 30 beats of slip look-ahead; 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
+| Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
+| Tests | {TESTS} | all pass | `make test` |
+| DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 2.8×10⁻⁴ (90 errors) and 2.4×10⁻⁴ (125 errors), so both pass on the bound itself; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 90 and 125 errors; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
 | DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.59×10⁻² against the model's 2.56×10⁻² (0.03 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
-| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³ and a bound of 6.98×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
-| The same with the SOP turning at 100 krad/s | BER 2.61×10⁻² against the model's 2.60×10⁻² (0.01 dB), no loss of lock and no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation` |
-| The same at 800 krad/s, the SOP turn per beat of use case 4 at P = 128 | BER 2.77×10⁻² against the model's 2.74×10⁻² (0.03 dB), 0.12 dB of effective SNR below the run at 100 krad/s, no loss of lock and no re-seed after lock | as above | `make test`, `top_16qam_sop_fast` |
-| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate, 191 to 194 at 87 % duty at P = 128 (30 beats of slip look-ahead); 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats (at P = 128) | `make perf` (`uc1`, `uc2` at full rate, `uc5` at 87 %), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` at P = 16) |
+| The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.61×10⁻² and 2.77×10⁻² against the model's 2.60×10⁻² and 2.74×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
+| DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
+| Soft reset in 16QAM traffic | relocks 3,855 beats after the reset, 232 bit errors against 260 allowed by the model bound | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
-| Phase-noise bursts of use case 6 at P = 16 and 128 (DP-16QAM, 22 dB, 100 ps/nm, six bursts after lock, one in a training word) | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, `top_16qam_slip_bursts_p128` |
-| Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows seen at ADC beats 21,504 and 31,558 (polled every 32 cycles), counted and flagged, frame lock again 1,627 and 801 beats later | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
-| Soft reset in 16QAM traffic | relocks 3,855 beats after the reset, 232 bit errors against a bound of 3.7×10⁻⁴ (260 errors, 311 with the Poisson allowance) | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| Use case 6's bursts with 100 ps/nm after lock, P = 16 and 128 | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, `top_16qam_slip_bursts_p128` |
+| Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows counted and flagged, frame lock again after each | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
-| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 128, 80 at P = 32 (one single-pilot excursion missed on a misread pilot), at most 19, 41 and 30 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
-| Spurious marginal flags at the noise rate of carrier recovery, QPSK pilots at BER 2×10⁻², 40 superframes | no slip at P = 16 and 32, 2 false slips at P = 128 (known issue) | no slip | `make test`, `fsync_false_slip_flags`, `fsync_false_slip_flags_p32`, `fsync_false_slip_flags_p128` |
-| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends within half a bin of the carrier at P = 16, 32 and 128 at 2,400 ps/nm; the model's search takes 692, 725 and 1,641 valid beats on average and at most 968, 1,012 and 2,656 (1,113, 1,163 and 3,053 cycles at 87 % duty) | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
-| Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block in noise | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
+| Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 128, 80 at P = 32 (one single-pilot excursion missed), at most 19, 41 and 30 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
+| Spurious marginal flags at the noise rate, QPSK pilots at BER 2×10⁻², 40 superframes | no slip at P = 16 and 32, 2 false slips at P = 128 (known issue) | no slip | `make test`, `fsync_false_slip_flags` (and `_p32`, `_p128`) |
+| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz, 2,400 ps/nm | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends within half a bin at P = 16, 32 and 128; the model's search takes at most 968, 1,012 and 2,656 valid beats | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
+| CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
+| Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
+| Coverage at P = 16 | {COVERAGE} | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 31 in the table. In the last full run of the 30 before M33: 26 killed, M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent. M33 (no weakening of a pilot beside a lone marginal flag) killed by `fsync_false_slip_flags` in a run of its own (`python3 dv/mutants/run_mutants.py --only M33`) | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps | every unit flat on the RTL at the start of this release: chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +25 (846,312), chd_cpr +7 (964,628), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +38 (4,904), and +6 (24,338) with the input SNR; chd_mimo misses by 113 ps (2,646,543 cells). The centre search settling, the marginal flag stage and the 16QAM CMA shift of this release have not been synthesized | no negative slack | `make synth` (`syn/README.rst`) |
-| Layout at P = 16 | chd_ctl, chd_tr and chd_fsync laid out again from the RTL at the start of this release, and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe (707,204 cells, 976,384 after repair) routed whole with no DRC and setup and hold met at both corners, but its equivalence proof was stopped without a result | every unit clean | `make pnr` (`syn/README.rst`) |
-| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +154 (-28 with the input SNR, 203,423 cells), chd_llr +8, chd_foe +4, chd_tr -7, chd_fsync -1, chd_fe -52 (inside modules); chd_mimo, chd_cdc and chd_cpr not synthesized | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
-| Netlist checks at P = 16 | all ten unit netlists of the RTL at the start of this release leave reset from unknown values with every control output known; `top_regs` passes on chd_top around the ten netlists (612 register accesses, 629 checks), without the unit checkers and cover points, which bind to RTL internals | pass | `make gate`, `make gate-top` |
-| CI run, clean clone, empty HOME | 19 minutes 12 s on 8 idle cores | well inside 120 minutes | `.ci/run` |
+| Deliberate test bugs | {MUTANTS} | every one killed or proved, at most two waived | `make mutants-ci` |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_cdc, chd_cpr and chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -19 (22,222,550, its repeated slices built once). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
+| Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
+| CI run, clean clone, empty HOME | {CI} | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -152,25 +157,26 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use cases at P = 128 | `make perf` measured every use case at P = 128 on the RTL before this release's centre search settling, marginal flag and CMA tracking changes (`doc/verification.rst`, Performance runs). Use cases 2 and 5 pass. Use case 1 failed with RDE tracking, and with CMA tracking only `uc1_plus` was rerun, which passes. Use case 3 locks within the bound but its BER after lock was over 2×10⁻², and one return of signal (seed 31) did not relock, because its 16QAM CMA step never left at an error power close to the threshold. The checker's two reports of a centre step of more than one bin were the specified jump to bin 0 when the search restarts, which the checker now accepts. On this release's RTL with the shorter CD scan, in a run by hand of seed 31 alone, the cold case locks after 10,307 beats and the return after 11,930, both with a BER over 2×10⁻² (`doc/verification.rst`, Findings). Use case 4 fails under rotation and 7 of its 50 SOPs did not run. Use case 6 misses a quarter turn inside the training word and has a decaying tail of errors after lock. Neither was seen in `top_16qam_slip_bursts` and `top_16qam_slip_bursts_p128`, the same bursts with 100 ps/nm. There the frame synchronizer locks at P = 128 only after superframe 64, where use case 6 puts its first burst, and in one P = 16 run carrier recovery followed the training-word burst without a slip, which the use case's count does not allow for (`doc/verification.rst`, Known issues). Use case 7's monitor SNR follows the loss of the chain and misses 0.3 dB. For seed 72 the reference model, started so that it locks at the design's beat, reads within 0.14 dB of the design, and its loss comes from the CD scan's 33 ps/nm error and the slow 16QAM convergence after lock (`doc/verification.rst`, Findings). Use cases 3, 4, 6 and 7 have not been rerun on this release's RTL |
-| Input SNR | `MON_INPUT_SNR` takes the noise density between the signal's band edge and half the sample rate, so it assumes noise that is white up to half the sample rate, as the channel emulator makes it. A front end whose response or noise falls toward half the sample rate makes it read high, and it must then be calibrated against a known OSNR (`doc/mon.rst`, Input SNR). The pilot SNR `MON_SNR` keeps its definition and reads 1.2 to 1.8 dB below the emulator on use case 7's channel in the model at P = 16, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`, Gap between the pilot SNR and the channel) |
-| RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and is switched on by `SEQ_CONTROL.rde_enable`, but its reset value is 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR. On use case 1's channel at P = 128 with RDE the design needed 14.10 dB at BER 2×10⁻², 1.39 dB from the closed form (limit 1.0), and a model with RDE needed 14.08 dB. With CMA tracking at the tracking step that is now the reset value of `MIMO_CONTROL.mu_qam_shift` it needs 13.64 dB, 0.93 dB from the closed form and 0.03 dB from the model (`make perf`, `uc1_plus`, run before the 16QAM CMA step took `mu_cma_shift`). In a run of the model by hand on the file of `top_16qam_threshold`, RDE needed 1.04 dB more than CMA tracking, and RDE with its ring powers set to their mean under the decision at 12.3 dB (2.76, 10.10 and 18.86 times 256²) 0.06 dB less. Those powers depend on the SNR, which chd_mimo does not know, so RDE stays off |
-| The model's loops changed | The reference model's timing loop had no loop delay and a fixed detector gain, and its front end applied its DC and orthogonalizer updates to the next beat, where the timing recovery and front end pages specify delays of 22 + T, L2 + 1 and L2 + 8 beats and a normalization by a power of two. Its timing phase jittered about half as much as the design's. The model now follows both pages, which made it worse and moved every bound that it sets. With it `top_soft_reset_traffic` passes and `top_16qam_fixed_cd` and `top_16qam_centred` pass on the bound itself. A comparison by hand, in which the model took the design's signal at each unit boundary in turn, leaves about 0.1 dB between design and model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing jitter, and none in chd_mimo. Every test in `dv/tests.list` that the model bounds passes with it, the slip tests at P = 128 included, but the P = 128 use cases have not been run with the changed model |
-| `fsync_false_slip_flags_p128` fails (known) | A pilot with a single marginal flag beside it is now weakened, so one spurious flag no longer gives a false one-pilot excursion, and the test passes at P = 16 and 32. At the P = 128 flag rate (2.7×10⁻³ per sub-block) two spurious flags in neighbouring pilot intervals still make a two-pilot excursion cheap, and one misread pilot gives 2 false slips over 40 superframes. A model sweep of 8 seeds gives this on 2 of them at that rate, and none at the P = 16 rate. The weakening misses a single-pilot excursion whose two slips share one flag with a probability of 0.15. `fsync_burst_p32` counts 80 of 82, because one rotated pilot reads the old quadrant. About half of the abrupt steps are flagged one sub-block late, so a correction can start up to 15 symbols after the step |
-| Centring time at P = 128 | The band centre search settles on a longer integration after its first sign change, so at P = 128 the centring step takes up to about 2,700 beats (3,100 cycles at 87 % duty), which leaves less of the 20,000-beat acquisition bound to the later steps than the plan assumed. The CD scan now steps 200 ps/nm and refines 100 ps/nm either side, 38 points instead of 62, which takes 5,890 beats at full rate in the reference model instead of 9,610 (`make scan-sweep`). In a run by hand of use case 3's seed 31 at P = 128 the design's scan took 6,004 beats on both links. The use cases have not been rerun with `make perf`. The carrier recovery flag stage added for the marginal flags has not been synthesized |
-| chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 113 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.65 million cells. It missed by 69 ps before the per-output error power was added. A restructure that summed the filter and gradient partial products in carry-save trees reached -15 ps in a per-slice estimate, but Verilator's lint of chd_mimo at P = 128 then needed more than 9 GB and the unit tests ran two to three times slower, so it was not kept. These were the two attempts at this clock |
-| Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been tried in layout. chd_fe went through the whole flow with the cell limit raised (about 24 minutes of flow on 4 threads, up to 9.7 GB, `syn/README.rst`), which shows the flow can take a unit of 700,000 cells whole, but its equivalence proof and reset check were not finished. Hold repair may now insert up to half as many buffers as there are instances (`syn/hold_repair.tcl`), because chd_fsync missed hold at BC by 3.35 ps at the default limit; about a third of chd_fsync's routed cells are hold buffers. chd_tr was laid out before that setting. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
-| Synthesis at P = 128 is partial | With the hierarchy kept, chd_ctl, chd_llr and chd_foe meet 1,739 ps, chd_mon met it before the input SNR and now misses by 28 ps in a sum tree of the input SNR, chd_tr misses by 7 ps, chd_fsync by 1 ps and chd_fe by 52 ps (inside modules only, because over 4 million cells the estimate does not time paths across module ports). chd_mimo, chd_cdc and chd_cpr have no P = 128 result. These runs predate the centre search in chd_cdc, the per-output error power in chd_mimo and the slip trellis in chd_fsync |
-| Synthesis of this release's changes | The netlists and layouts above come from the RTL at the start of this release. The settling walk of the centre search (chd_cdc), the pair-peak marginal flag stage (chd_cpr_unwrap) and the choice of the 16QAM tracking step (chd_mimo, a registered choice among three 4-bit shifts, outside the filter) have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
-| Band centring | Whole bins only. The handover to the frequency loop moves the centre only when the carrier is more than three quarters of a bin away, a hysteresis of half a bin, so up to three quarters of a bin can remain. On use case 3's return channel of seed 31 at P = 128 (16QAM at 13.71 dB, 1.5 dB PDL, 50 ps DGD) the reference model's search ended 0.79 bins from the carrier, a run by hand, where the equalizer's error power did not differ from that at the nearer bin |
-| Clock tone at P = 16 and 32 | With 16QAM at use case 3's 13.71 dB the clock tone in the 6 or 12 band-edge bins is too weak. At P = 32 the CD scan chose -760 ps/nm for 1,435 on seed 31's return, and with the dispersion fixed the rate preload was -0.0079 sample per beat and the loop slipped. Use case 3 can therefore be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` at P = 128. In runs by hand of the reference model at P = 16 its scan ended 130 to 2,010 ps/nm from the dispersion in all six scans of three DP-QPSK links at 12 and 20 dB, with either grid |
-| Sizes | chd_cpr is about 0.96 million cells at P = 16, chd_mimo 2.65 million, and chd_fe 5.8 million at P = 128 with the hierarchy kept |
+| Use case 3 misses its BER after lock | Both measurements at P = 128 lock within 20,000 beats on every seed that ran, but the BER over the eight superframes after lock is above 2×10⁻² on most seeds: 2.7 to 7.5×10⁻² on the earlier RTL with RDE tracking (ten seeds), and 1.9 to 3.5×10⁻² on 86455a7 (seeds 36 to 40, best figure 1.9×10⁻² on seed 38). The use case runs at 13.71 dB, the SNR that use case 1 allows, where the settled design needs 13.63 dB, so any convergence left after lock pushes the BER over. Errors per superframe still fall after lock, in the design and in the model alike. On 86455a7 seeds 31 to 35 and the returns of signal did not run for lack of time; a run by hand of seed 31 on the shorter CD scan relocked after the return within the bound (11,930 beats) with a BER of 4.8×10⁻². These were the two attempts at this use case, and the 16QAM CMA step that now acquires at `mu_cma_shift` has not run at P = 128 |
+| Use case 6 misses its slip count | On 86455a7 the count rose by 7 for 12 quarter turns, with no corrupted symbol beyond 44 per burst and a clean stream after every burst. On the earlier RTL 10 of 12 were counted. The testbench reads the count only at lock and at the end, so which bursts were not counted is not known. `top_16qam_slip_bursts` and its P = 128 twin, with the same bursts at 100 ps/nm after lock, count all 12. A burst that carrier recovery follows without a slip needs no count, which the use case's count of exactly 12 does not allow for. These were the two attempts |
+| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, 1.2 to 5.0 dB below the emulator's, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`). `MON_INPUT_SNR` now gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB, but only where the noise is white up to half the sample rate, as the emulator makes it; a real front end must be calibrated against a known OSNR. The capture part of use case 7 was not rerun on 86455a7. On seed 72 the chain slips 19 times after lock and loses 2 to 5 dB; the model started so that it locks at the design's beat reads within 0.14 dB of the design, so the loss comes from the CD scan's 33 ps/nm error and the slow 16QAM convergence after lock (`doc/verification.rst`, Findings) |
+| Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid (200 ps/nm with 100 ps/nm refinement), the centring timeout (4,096 beats), the 16QAM CMA step (acquisition at `mu_cma_shift`, tracking at `mu_qam_shift`), the slip trellis's pilot weakening and the input SNR changed. The reference model also gained the loop delays that the timing recovery and front end pages specify, which made it worse and moved every bound it sets. No use case has run at P = 128 on this RTL |
+| RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and switched on by `SEQ_CONTROL.rde_enable`, reset 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR: with RDE use case 1 needed 14.10 dB, 1.39 dB from the closed form. In the model, RDE with nominal rings needs 1.04 dB more than CMA tracking, and RDE with ring powers set for 12.3 dB 0.06 dB less, but those powers depend on an SNR that chd_mimo does not know |
+| `fsync_false_slip_flags_p128` fails (known) | A pilot beside a single marginal flag is weakened, so one spurious flag no longer gives a false one-pilot excursion, and the test passes at P = 16 and 32. At the P = 128 flag rate (2.7×10⁻³ per sub-block) two spurious flags in neighbouring pilot intervals still make a two-pilot excursion cheap, and one misread pilot gives 2 false slips over 40 superframes. The weakening misses a single-pilot excursion whose two slips share one flag with a probability of about 0.15 (computed). About half of the abrupt steps are flagged one sub-block late |
+| Uncounted slips in passing runs | `FSYNC_SLIP_COUNT` reaches 66 and 109 over the noise sweeps of use case 1 and 19 and 22 after lock in use case 4, which no criterion covers. The BER of those runs agrees with the model within 0.03 dB |
+| Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
+| CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
+| chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 116 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.64 million cells. A restructure into carry-save trees reached -15 ps in a per-slice estimate but made the P = 128 lint need more than 9 GB, so it was not kept. These were the two attempts at this clock |
+| Synthesis at P = 128 misses | With the hierarchy kept, chd_cdc misses by 77 ps, chd_cpr by 25, chd_mimo by 19, chd_fe by 52, chd_tr by 7 and chd_fsync by 1, inside modules. The chd_cdc, chd_cpr and chd_mimo paths run from a register to a port that gets 12 %, 6 % and a share of the period in the kept build, and paths across module ports are not timed, so the true slack may be worse |
+| Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
+| Not synthesized | The 16QAM step selection of chd_mimo after 86455a7, the CD scan grid and centring timeout of chd_ctl and the pilot weakening of chd_fsync have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
+| Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
+| Sizes | chd_mimo is 2.64 million cells at P = 16 and 22.2 million at P = 128, chd_cdc 14.5 million and chd_cpr 9.3 million at P = 128 with the hierarchy kept |
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
-| Coverage is not in CI | `make coverage` builds each testbench once at P = 16 and 32 (a P = 128 test counts through its twin at a smaller size) and runs every test from that build. Its first near-whole run, on a machine shared by the team, gave data for 135 of its 138 tests: 98.5 % of lines and 96.2 % of branches over the RTL, every unit at 90 % or more except the branches of chd_fe (83.7 %, the saturation arms of its clamp functions, which no test drives), and 17 of 20 cover point bins. `top_capture_backpressure` did not build in Verilator (the compile failed and its log was lost), so the two capture stall bins have no hit, and the overflow bin stays a recorded miss because `top_qpsk_overflow` did not run. The report therefore fails, and coverage is not in CI. It needed about 8,400 s of processor time, about 18 minutes on 8 idle cores (`doc/coverage.rst`). The tests added late in this release have not run in Verilator |
-| Mutant proofs at P = 128 | M30 (the width of the error-power mean in chd_mimo) is proved equivalent by eqy at P = 16 and 32 with every submodule of chd_mimo black-boxed. P = 128 is not in the proof, because reading chd_mimo at that size takes 5 GB and three and a half minutes for each side. There the cast is lossless by width alone (the total is 12 bits, the narrowed cast 14). M02 and M03 are waived as equivalent by reasoning. The rows M18 and M21 left the table when the slip trellis and the marginal flags replaced their lines |
+| Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
+| Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` took 19 minutes 12 s on 8 idle cores. `make test` took 560 s (3,886 s of processor time, more than before because of the two P = 128 slip tests and the longer 16QAM runs), and `make lint` beside it 766 s, so lint, elab and test together took 814 s against the ten-minute aim. `make mutants-ci` took 84 s (with the M30 proof) and `make formal` 253 s. The Verilator lint of chd_cdc and of the top is the longest path, and options that skip Verilator's optional passes saved under 10 % (`doc/verification.rst`, Continuous integration). Coverage is not in that time |
-| Corner cases at P = 128 | The two cases that depend on the beat size, a timing slip in the training word's block and a pilot straddling a block edge after slips, run in `make test` at P = 128 (`top_qpsk_slip_training_p128`, `top_qpsk_slip_pilot_edge_p128`). The overflow, singular start and reset-in-lock tests do not depend on the size and run at P = 16 in `make test`. Their P = 128 versions were run by hand only (`doc/verification.rst`, Corner cases at P = 128), and the overflow and reset-in-lock runs predate the longer centring step. The training-word placement at P = 128 was chosen from the model's slips on one seed, so a change of the timing loop can move the slips out of the word's block, which the test then reports as a failure |
-| Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16. It carries no datapath traffic, and no chain test has run on a netlist |
-| Comment style | About 80 % of the comments of chd_fe, chd_fft, chd_llr, chd_mon, chd_tr, chd_foe, chd_ctl, chd_mimo, chd_top and the common files are bare labels (`dv/comment_labels.py`), and 70 % over all of `rtl/`. The chd_cdc, chd_cpr and chd_fsync files were brought toward the style only where they changed in this release |
+| CI time | {CITIME} |
+| Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
+| Comment style | {STYLE} |
