@@ -120,7 +120,7 @@ cases have not been rerun on it (see Known issues).
 | Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128, with 30 beats of slip look-ahead; 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16 | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | {TESTS} | all pass | `make test` |
+| Tests | 190 in `dv/tests.list`, 1 listed as known (`fsync_false_slip_flags_p128`); the whole suite's last result is in the CI row | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 90 and 125 errors; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -140,14 +140,14 @@ cases have not been rerun on it (see Known issues).
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
-| Coverage at P = 16 | {COVERAGE} | 90 % of lines and branches, every cover point bin hit | `make coverage` |
+| Coverage at P = 16 | 98.7 % of lines (4,404 of 4,464) and 97.2 % of branches (1,789 of 1,841) over the RTL, every unit at 90 % or more in both, 20 of 20 cover point bins hit, in a run pieced together from restarts before the last tests of this release were added | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | {MUTANTS} | every one killed or proved, at most two waived | `make mutants-ci` |
+| Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_cdc, chd_cpr and chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -19 (22,222,550, its repeated slices built once). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
-| CI run, clean clone, empty HOME | {CI} | well inside 120 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | 19 minutes 12 s on 8 idle cores before coverage joined CI | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -177,6 +177,6 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | {CITIME} |
+| CI time | The last measured `.ci/run` took 19 minutes 12 s without coverage, and `make lint elab test` 814 s of it against the ten-minute aim, because the lint, elab and test phase holds about 4,900 s of processor time on 8 cores and the Verilator lint of chd_cdc at P = 128 is one serial step of about 340 s. Lint now runs three at a time beside the tests, which run at a lower priority. Coverage runs after that phase, beside `make mutants-ci` and `make formal` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
-| Comment style | {STYLE} |
+| Comment style | About 80 % of the comments in `rtl/` are bare labels (`dv/comment_labels.py`), and about 74 % in the unit and top-level testbenches and checkers. `dv/formal`, `dv/gate` and `dv/bfm` were lower |
