@@ -52,12 +52,12 @@ module tb_cdc_reset;
       .cdc_ctl_status   (status)
   );
 
-  // Outputs read without a valid beside them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({tr_valid, edge_valid, status});
   endfunction
 
-  // Report the beat payload, which counts only beside its valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display(
         "gate: %0d unknown bits in the samples, %0d in the window and tag, %0d in the band edges",

@@ -39,12 +39,12 @@ module tb_cpr_reset;
       .cpr_ctl_status  (status)
   );
 
-  // Outputs read without a valid beside them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({foe_valid, fsync_valid, status});
   endfunction
 
-  // Report what travels beside a valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits in the slope, %0d in the symbols, %0d in the tag",
              $countbits(foe_slope, 'x, 'z), $countbits(fsync_symbol, 'x, 'z), $countbits(fsync_tag,

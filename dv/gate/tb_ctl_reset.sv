@@ -98,7 +98,7 @@ module tb_ctl_reset;
       .mon_ctl_status       (mon_status)
   );
 
-  // Every output but the read data drives control
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({awready, wready, bvalid, bresp, arready, rvalid, rresp, irq, dp_reset,
                        dp_commit, fe_cfg, cdc_cfg, tr_cfg, mimo_cfg, foe_cfg, cpr_cfg,
@@ -106,7 +106,7 @@ module tb_ctl_reset;
                        foe_ctrl, cpr_ctrl, fsync_ctrl, llr_ctrl, mon_ctrl, hist_request});
   endfunction
 
-  // Read data counts only beside its valid
+  // Report the read data
   function automatic void report_unchecked();
     $display("gate: read data %s after reset", $isunknown(rdata) ? "unknown" : "known");
   endfunction

@@ -34,12 +34,12 @@ module tb_fe_reset;
       .fe_ctl_status(status)
   );
 
-  // Outputs read without a valid beside them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({cdc_valid, status});
   endfunction
 
-  // Report the beat payload, which counts only beside its valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits in the samples and %0d in the tag",
              $countbits(cdc_sample, 'x, 'z), $countbits(cdc_tag, 'x, 'z));

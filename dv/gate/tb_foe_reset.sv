@@ -40,12 +40,12 @@ module tb_foe_reset;
       .foe_ctl_status (status)
   );
 
-  // Outputs read without a valid beside them, the offset to the compensator among them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({cdc_freq, cpr_valid, status});
   endfunction
 
-  // Report the beat payload, which counts only beside its valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits in the polar symbols and %0d in the tag",
              $countbits(cpr_polar, 'x, 'z), $countbits(cpr_tag, 'x, 'z));

@@ -45,12 +45,12 @@ module tb_fsync_reset;
       .fsync_ctl_status      (status)
   );
 
-  // Outputs read without a valid beside them, the singularity flag among them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({mimo_singularity, llr_valid, status});
   endfunction
 
-  // Report the beat payload, which counts only beside its valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display(
         "gate: %0d unknown bits in the symbols, %0d in mask, pilot and reference, %0d in start and tag",

@@ -46,7 +46,7 @@ module tb_llr_reset;
       .llr_ctl_status     (status)
   );
 
-  // The FEC port counts only beside its valid, so only the valid and the status are control
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({fec_valid, status});
   endfunction

@@ -37,12 +37,12 @@ module tb_mimo_reset;
       .mimo_ctl_status       (status)
   );
 
-  // Outputs read without a valid beside them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({foe_valid, status});
   endfunction
 
-  // Report the beat payload, which counts only beside its valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits in the symbols and %0d in the tag",
              $countbits(foe_symbol, 'x, 'z), $countbits(foe_tag, 'x, 'z));

@@ -74,14 +74,14 @@ module tb_mon_reset;
       .mon_ctl_status       (status)
   );
 
-  // Control outputs that must be known once reset is released
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({awvalid, wvalid, wlast, bready, hist_response.valid, status.capture_busy,
                        status.capture_done, status.capture_error, awid, awlen, awsize, awburst,
                        wstrb});
   endfunction
 
-  // Data outputs may stay unknown until written, report them only
+  // Report the data outputs only. They can stay unknown until written.
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits on the write data and address, which carry no control",
              $countbits({wdata, awaddr}, 'x, 'z));

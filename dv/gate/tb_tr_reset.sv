@@ -50,12 +50,12 @@ module tb_tr_reset;
       .tr_ctl_status    (status)
   );
 
-  // Outputs read without a valid beside them
+  // Check the control outputs
   function automatic bit controls_unknown();
     return $isunknown({cdc_valid, mimo_valid, status});
   endfunction
 
-  // Report what travels beside a valid
+  // Report the beat payload
   function automatic void report_unchecked();
     $display("gate: %0d unknown bits in tau and slip, %0d in the samples, %0d in the tag",
              $countbits({cdc_tau, cdc_slip}, 'x, 'z), $countbits(mimo_sample, 'x, 'z),
