@@ -40,7 +40,7 @@ module cfg_commit_formal
     if (!started) assume (!rst_n);
   end
 
-  // Model the pending commit from the ports alone
+  // Model the pending commit
   beat_number_t beat_number;
   beat_number_t request_number;
   logic model_pending_q;
@@ -73,7 +73,7 @@ module cfg_commit_formal
     end
   end
 
-  // Record what the active copy must hold next
+  // Record the expected copy
   logic [Width-1:0] expected_q;
   logic expected_valid_q;
 
@@ -87,7 +87,7 @@ module cfg_commit_formal
     end
   end
 
-  // Properties
+  // Check the properties
   always_comb begin
     if (started && rst_n && expected_valid_q) begin
       change_only_on_cause: assert (cfg_active == expected_q);

@@ -18,7 +18,7 @@ module cfg_commit_props
     input beat_number_t          pending_beat_q
 );
 
-  // Model the pending commit from the ports alone
+  // Model the pending commit
   beat_number_t beat_number;
   logic model_pending_q;
   beat_number_t model_beat_q;
@@ -55,7 +55,7 @@ module cfg_commit_props
     end
   end
 
-  // Properties
+  // Check the properties
   change_only_on_cause :
   assert property (@(posedge clk) disable iff (!rst_n) expected_valid_q |-> cfg_active == expected_q);
 

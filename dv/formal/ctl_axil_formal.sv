@@ -40,7 +40,7 @@ module ctl_axil_formal
   hist_request_t ctl_mon_hist_request;
   hist_response_t mon_ctl_hist_response;
 
-  // Read data echoes the address, so a response shows which read it answers
+  // Echo the address as read data, so a response shows which read it answers.
   assign reg_read_data = {18'd0, reg_read_address};
 
   chd_ctl_axil dut (
@@ -84,7 +84,7 @@ module ctl_axil_formal
     if (!started) assume (!rst_n);
   end
 
-  // Histogram unit: at most one answer per request, within the window or never
+  // Constrain the histogram answers
   logic hist_owed_q;
   logic [6:0] hist_age_q;
 
@@ -107,7 +107,7 @@ module ctl_axil_formal
     assume (!hist_answer || (hist_owed_q && hist_age_q <= 7'(ResponseWindow)));
   end
 
-  // Master: valid held until ready
+  // Hold master valid until ready
   logic aw_held_q;
   logic w_held_q;
   logic ar_held_q;
@@ -141,7 +141,7 @@ module ctl_axil_formal
     if (ar_held_q) assume (s_axil_arvalid && s_axil_araddr == araddr_q);
   end
 
-  // Count requests taken and not yet answered, and the last of each
+  // Count outstanding requests
   function automatic logic in_window(input logic [15:0] address);
     return address[15:12] == 4'h1 || address[15:12] == 4'h2;
   endfunction
@@ -187,7 +187,7 @@ module ctl_axil_formal
     if (dut.read_done) r_address_q <= ar_last_q;
   end
 
-  // Count cycles of a histogram access waiting for its answer
+  // Count histogram wait cycles
   logic [6:0] wait_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,7 +196,7 @@ module ctl_axil_formal
     else wait_cycles_q <= '0;
   end
 
-  // Tie the counts to the slots, to make the proof inductive
+  // Tie the counts to the slots. The proof is not inductive without it.
   always_comb begin
     if (started && rst_n) begin
       aw_slots: assert (aw_count_q == 2'(dut.aw_full_q) + 2'(dut.b_valid_q));
@@ -213,7 +213,7 @@ module ctl_axil_formal
     end
   end
 
-  // Properties
+  // Check the properties
   always_comb begin
     if (!rst_n) begin
       ready_low_in_reset: assert (!s_axil_awready && !s_axil_wready && !s_axil_arready);

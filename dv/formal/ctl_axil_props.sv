@@ -33,7 +33,7 @@ module ctl_axil_props
     input hist_response_t mon_ctl_hist_response
 );
 
-  // Count requests taken and not yet answered, and the last of each
+  // Count outstanding requests
   logic [1:0] aw_count_q;
   logic [1:0] w_count_q;
   logic [1:0] ar_count_q;
@@ -85,7 +85,7 @@ module ctl_axil_props
     if (w_handshake) w_last_q <= s_axil_wdata;
   end
 
-  // Properties
+  // Check the properties
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 

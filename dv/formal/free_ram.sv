@@ -1,6 +1,6 @@
 // Single-port RAM with free read data
 
-// Stands in for chd_ram_sp where a proof depends on the access timing only
+// This module replaces chd_ram_sp in proofs that depend on the access timing only.
 module chd_ram_sp #(
     parameter int Depth = 64,
     parameter int Width = 32,
@@ -16,7 +16,7 @@ module chd_ram_sp #(
     output logic [       Width-1:0] read_data
 );
 
-  // Leave the data undriven, so the prover picks any value
+  // Leave the data undriven, so the prover picks any value.
   logic [Width-1:0] free_data;
 
   always_ff @(posedge clk) begin

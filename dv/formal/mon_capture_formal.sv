@@ -79,7 +79,7 @@ module mon_capture_formal
     if (!started) assume (!rst_n);
   end
 
-  // Track bursts: data beats left and responses owed
+  // Track open bursts
   logic burst_open_q;
   logic [8:0] beats_left_q;
   logic response_owed_q;
@@ -111,7 +111,7 @@ module mon_capture_formal
     end
   end
 
-  // Slave: a response only for a finished burst, held until taken
+  // Constrain the write responses
   logic b_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,7 +124,7 @@ module mon_capture_formal
     if (b_held_q) assume (m_axi_bvalid);
   end
 
-  // Slave and tap are fair: each wait ends within ReadyWait cycles
+  // Bound every ready wait to ReadyWait cycles. The liveness proof needs a fair slave and tap.
   logic [3:0] aw_wait_q;
   logic [3:0] w_wait_q;
   logic [3:0] b_wait_q;
@@ -155,7 +155,7 @@ module mon_capture_formal
     assume (tap_words >= WordIndexWidth'(1) && tap_words <= WordIndexWidth'(RowWords));
   end
 
-  // Remember the previous cycle of each channel
+  // Register previous channel state
   logic aw_waiting_q;
   logic [31:0] awaddr_q;
   logic [7:0] awlen_q;
@@ -182,7 +182,7 @@ module mon_capture_formal
     wlast_q <= m_axi_wlast;
   end
 
-  // Count the cycles of a capture
+  // Count capture cycles
   logic [8:0] busy_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,7 +191,7 @@ module mon_capture_formal
     else if (busy_cycles_q != '1) busy_cycles_q <= busy_cycles_q + 1'b1;
   end
 
-  // Tie the burst model to the master's state, to make the proof inductive
+  // Tie the burst model to the master state. The proof is not inductive without it.
   logic [2:0] state;
 
   assign state = dut.state_q;
@@ -214,8 +214,7 @@ module mon_capture_formal
     end
   end
 
-  // Count the steps left in a capture: each row written, and for each word
-  // not yet addressed at most an address, a data beat and a response
+  // Count the capture work left
   logic [15:0] work;
 
   always_comb begin
@@ -228,7 +227,7 @@ module mon_capture_formal
     endcase
   end
 
-  // Count the cycles since the work last went down
+  // Count cycles since progress
   logic busy_before_q;
   logic [15:0] work_before_q;
   logic [8:0] stall_before_q;
@@ -248,7 +247,7 @@ module mon_capture_formal
 
   assign stall = (!busy_before_q || work != work_before_q) ? '0 : stall_before_q + 1'b1;
 
-  // Properties
+  // Check the properties
   logic [12:0] burst_end;
 
   assign burst_end = {1'b0, m_axi_awaddr[11:0]} + 13'((9'(m_axi_awlen) + 9'd1) * 16);
@@ -269,7 +268,7 @@ module mon_capture_formal
     if (started && rst_n && CheckProgress) begin
       capture_ends: assert (busy_cycles_q < 9'(ProgressBound));
 
-      // Rank the capture: the work never grows and falls at least every StallLimit + 1 cycles
+      // Rank the capture work
       work_bounded: assert (work <= 16'(WorkMax));
       work_while_busy: assert (!capture_busy || work != '0);
       work_never_grows: assert (!(busy_before_q && capture_busy) || work <= work_before_q);

@@ -46,7 +46,7 @@ module mon_hist_formal
     if (!started) assume (!rst_n);
   end
 
-  // Count the age of the one outstanding request
+  // Age the outstanding request
   logic outstanding_q;
   logic [2:0] age_q;
 
@@ -65,12 +65,12 @@ module mon_hist_formal
     end
   end
 
-  // Send one request at a time, as the register slave does
+  // Send one request at a time, as the register slave does.
   always_comb begin
     if (outstanding_q && !mon_ctl_hist_response.valid) assume (!ctl_mon_hist_request.valid);
   end
 
-  // Properties
+  // Check the properties
   always_comb begin
     if (started && rst_n) begin
       response_needs_request: assert (!mon_ctl_hist_response.valid || outstanding_q);

@@ -9,7 +9,7 @@ module mon_hist_props
     input hist_response_t mon_ctl_hist_response
 );
 
-  // Count the age of the one outstanding request
+  // Age the outstanding request
   logic outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -18,7 +18,7 @@ module mon_hist_props
     else if (mon_ctl_hist_response.valid) outstanding_q <= 1'b0;
   end
 
-  // Properties
+  // Check the properties
   response_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n)
                    mon_ctl_hist_response.valid |-> outstanding_q);
@@ -52,7 +52,7 @@ module mon_capture_props #(
     input logic         capture_busy
 );
 
-  // Track bursts: data beats left and responses owed
+  // Track open bursts
   logic burst_open_q;
   logic [8:0] beats_left_q;
   logic response_owed_q;
@@ -83,7 +83,7 @@ module mon_capture_props #(
     end
   end
 
-  // Properties
+  // Check the properties
   aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready
                    |=> m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));

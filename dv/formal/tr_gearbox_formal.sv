@@ -53,7 +53,7 @@ module tr_gearbox_formal
     if (!started) assume (!rst_n);
   end
 
-  // Count stream positions: taken in, sent out, dropped
+  // Count stream positions
   logic [WidthFill-1:0] length_in;
   logic [PositionWidth-1:0] taken_q;
   logic [PositionWidth-1:0] sent_q;
@@ -62,7 +62,7 @@ module tr_gearbox_formal
   logic [PositionWidth-1:0] pending;
   logic [WidthFill-1:0] stage_length;
 
-  // Length of the registered block from its one-hot option (none, S-1, S, S+1)
+  // Decode the block length
   assign stage_length = dut.option_s1[3] ? WidthFill'(Samples + 1)
       : dut.option_s1[1] ? WidthFill'(Samples - 1) : WidthFill'(Samples);
 
@@ -96,7 +96,7 @@ module tr_gearbox_formal
     end
   end
 
-  // Follow one sample of polarization 0 from input to output
+  // Track one sample
   logic [PositionWidth-1:0] tracked_position;
   logic tracked_seen_q;
   sample_t tracked_value_q;
@@ -104,7 +104,7 @@ module tr_gearbox_formal
   logic [PositionWidth-1:0] tracked_offset;
   logic [PositionWidth-1:0] beat_offset;
 
-  // Hold a free start value, so the position is any constant
+  // Hold a free start value, so the position is any constant.
   always_ff @(posedge clk) tracked_position <= tracked_position;
 
   assign tracked_offset = tracked_position - taken_q;
@@ -123,7 +123,7 @@ module tr_gearbox_formal
     end
   end
 
-  // Locate the tracked sample inside the gearbox, to make the proof inductive
+  // Locate the tracked sample. The proof is not inductive without it.
   logic [PositionWidth-1:0] consumed;
   logic [PositionWidth-1:0] residue_offset;
   logic [PositionWidth-1:0] stage_offset;
@@ -154,7 +154,7 @@ module tr_gearbox_formal
     end
   end
 
-  // Properties
+  // Check the properties
   always_comb begin
     if (started && rst_n && !clear) begin
       conservation: assert (taken_q == sent_q + dropped_q + pending);

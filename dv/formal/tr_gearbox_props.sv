@@ -23,14 +23,14 @@ module tr_gearbox_props
     input sample_t      [Pols-1:0][Samples-1:0] beat_sample
 );
 
-  // Count stream positions: taken in, sent out, dropped
+  // Count stream positions
   int length_in;
   longint taken;
   longint sent;
   longint dropped;
   longint pending;
 
-  // Length of the registered block from its one-hot option (none, S-1, S, S+1)
+  // Decode the block length
   int length_s1;
 
   assign length_s1 = option_s1[3] ? Samples + 1 : option_s1[1] ? Samples - 1 : Samples;
@@ -44,7 +44,7 @@ module tr_gearbox_props
     pending = longint'(fill_q) + (valid_s1 ? longint'(length_s1) : 0);
   end
 
-  // Queue every sample of polarization 0 and take each beat from the front
+  // Queue polarization 0 samples
   sample_t stream[$];
   sample_t [Samples-1:0] expected_beat;
 
@@ -74,7 +74,7 @@ module tr_gearbox_props
     end
   end
 
-  // Properties
+  // Check the properties
   conservation :
   assert property (@(posedge clk) disable iff (!rst_n || clear) taken == sent + dropped + pending);
 
