@@ -64,7 +64,7 @@ module tb #(
   int decisions = 0;
   int blocks_entered = 0;
 
-  // Log the tag of every block that enters the window powers
+  // Log window block tags
   always @(posedge clk) begin
     if (rst_n && dut.u_search.block_valid && dut.u_search.entering) begin
       $fdisplay(block_file, "%0d %0d %0d", cycle, dut.forward_tag[PolX].in_beat, decisions);
@@ -72,7 +72,7 @@ module tb #(
     end
   end
 
-  // Log every decision with its sums and the centre it leaves
+  // Log every search decision
   always @(posedge clk) begin
     int centre_before;
     if (rst_n && dut.u_search.state_q.name() == "SearchDecide") begin
@@ -107,7 +107,7 @@ module tb #(
     $display("tb: %0d cycles at P = %0d, %0d blocks per step", cycles, SymbolsPerBeat,
              1 << blocks_log2);
 
-    // Configure, reset, then commit at once
+    // Configure, reset and commit
     ctl_cdc_cfg = '0;
     ctl_cdc_cfg.sample_rate_mhz = 18'd128000;
     ctl_cdc_cfg.wavelength_pm = 16'd50000;
@@ -120,7 +120,7 @@ module tb #(
     @(negedge clk);
     ctl_dp_commit = '0;
 
-    // Play the beats with the search level of each cycle
+    // Play beats and search levels
     for (cycle = 0; cycle < cycles; cycle++) begin
       if ($fscanf(stim_file, "%d %d", valid, search) != 2) $fatal(1, "tb: cycle %0d", cycle);
       for (int pol = 0; pol < Pols; pol++) begin

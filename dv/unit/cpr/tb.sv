@@ -261,7 +261,7 @@ module tb
     end
   end
 
-  // Watchdog
+  // Cycle watchdog
   initial begin
     repeat (MaxCycles + 1000) @(posedge clk);
     $fatal(1, "cpr: watchdog expired");

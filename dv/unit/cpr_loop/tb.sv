@@ -122,7 +122,7 @@ module tb
   longint settled_sum;
   int settled_count;
 
-  // Drive one beat per cycle with the fine loop closed
+  // Drive beats, fine loop closed
   initial begin
     longint mean;
     ctl_dp_reset = 1'b0;
@@ -179,7 +179,7 @@ module tb
     $finish;
   end
 
-  // Measure the loop delay of every slope
+  // Measure the slope delays
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
@@ -198,7 +198,7 @@ module tb
         if (longint'(foe_cdc_freq) > peak) peak <= longint'(foe_cdc_freq);
       end
       if (cpr_foe_valid) begin
-        // Slope number k belongs to beat k; its update reaches the beat presented here
+        // Slope k belongs to beat k, and its update reaches the beat presented here.
         automatic int first_using = cycle + FreqUpdate - NcoOffset;
         automatic int delay = first_using - sent_cycle[strobes];
         if (delay != ExpectedDelay || delay > LoopBudget) begin
@@ -221,7 +221,7 @@ module tb
     end
   end
 
-  // Watchdog
+  // Cycle watchdog
   initial begin
     repeat (MaxBeats + 2000) @(posedge clk);
     $fatal(1, "cpr_loop: watchdog expired");

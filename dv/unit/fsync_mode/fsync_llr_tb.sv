@@ -125,7 +125,7 @@ module tb
     $fclose(handle);
   endtask
 
-  // Log both output ports, the demapper's beats with the tag they entered with
+  // Log both output ports
   always @(posedge clk) begin
     if (rst_n) begin
       tag_pipe <= {tag_pipe[LlrLatency-2:0], fsync_llr_tag.out_beat};
@@ -234,7 +234,7 @@ module tb
   // Stop a run that hangs
   initial begin
     int limit;
-    // Wait on a flag, since Verilator writes a string key in a wait condition into unquoted C++
+    // Wait on a flag, because Verilator writes a string key in a wait condition into unquoted C++.
     wait (params_ready);
     limit = params["cycles"] + 1000;
     repeat (limit) @(posedge clk);

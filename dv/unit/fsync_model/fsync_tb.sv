@@ -76,7 +76,7 @@ module tb
   logic clear_checked = 1'b0;
   int clear_checks = 0;
 
-  // Detector pipeline and tracker register behind the beat that completes the second word
+  // Allow for the detector pipeline and the tracker register after the second word.
   localparam int LockSlack = 16;
 
   task automatic check(input bit condition, input string message);
@@ -139,7 +139,7 @@ module tb
         check(fsync_ctl_status.slip_count == 0 && fsync_ctl_status.pilot_count == 0
               && fsync_ctl_status.pilot_error_count == 0, "counters not zero after the clear");
       end
-      // Mark the beats whose pilots count after the clear
+      // Log beats counted after clear
       if (fsync_llr_valid) begin
         if (fsync_llr_sf_start) last_sf_tag <= fsync_llr_tag.out_beat;
         $fdisplay(dump_handle, "%0d %h %h %h %h %h %0d", fsync_llr_sf_start,
@@ -265,7 +265,7 @@ module tb
   // Stop a run that hangs
   initial begin
     int limit;
-    // Wait on a flag, since Verilator writes a string key in a wait condition into unquoted C++
+    // Wait on a flag, because Verilator writes a string key in a wait condition into unquoted C++.
     wait (params_ready);
     limit = params["cycles"] + 1000;
     repeat (limit) @(posedge clk);

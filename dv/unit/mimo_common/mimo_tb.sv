@@ -61,7 +61,7 @@ module tb
   int expected_beats = 0;
   int cycle = 0;
 
-  // Status checks, one line each: cycle, kind, value
+  // Queue the status checks
   int status_cycle[$];
   int status_kind[$];
   int status_value[$];
@@ -220,7 +220,7 @@ module tb
     tr_mimo_tag = '0;
     fsync_mimo_singularity = 1'b0;
 
-    // Read the first line so the configuration is in place at reset release
+    // Read the first line early, so the configuration is in place at reset release.
     code = $fscanf(
         stim_file,
         "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
@@ -312,7 +312,7 @@ module tb
       ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
       ctl_mimo_cfg.singularity_threshold = 8'(threshold);
       ctl_mimo_cfg.reseed_enable = reseed[0];
-      // Outputs of this cycle's edge are stable at the following negedge
+      // Sample at the following negedge, where this cycle's outputs are stable.
       @(posedge clk);
       @(negedge clk);
       if (mimo_foe_valid) compare_beat();

@@ -94,13 +94,13 @@ module tb
     end
   endtask
 
-  // Watchdog
+  // Cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
-  // AXI4 memory slave with random backpressure
+  // AXI4 slave with backpressure
   logic [7:0] memory[int unsigned];
   int unsigned write_address;
   int write_beats_left;
@@ -204,7 +204,7 @@ module tb
     beat_index = 0;
     for (int beat = 0; beat < 300; beat++) begin
       random_beat();
-      // Keep values on a few bins so that counts grow
+      // Hold values on a few bins, so the counts grow.
       for (int pol = 0; pol < Pols; pol++)
       for (int index = 0; index < P; index++) begin
         beat_buffer[pol][index].re = 12'(($urandom_range(3) - 2) * 128 + 5);

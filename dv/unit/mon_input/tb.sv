@@ -95,13 +95,13 @@ module tb
     end
   endtask
 
-  // Watchdog
+  // Cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
-  // Drive idle cycles with noise so that nothing depends on held data
+  // Drive noise on idle cycles, so nothing depends on held data.
   task automatic idle_cycle();
     @(negedge clk);
     adc_valid = 0;
@@ -112,7 +112,7 @@ module tb
     end
   endtask
 
-  // Play one beat from the file, with a random gap before it
+  // Play beats with random gaps
   task automatic play_beat(output bit ended);
     ended = 0;
     if ($urandom_range(99) < 20) idle_cycle();
@@ -150,7 +150,7 @@ module tb
     $display("mon_input: P = %0d, %0d beats per window", P, BeatsPerWindow);
     check(status.input_snr_db_q8 == 0, "MON_INPUT_SNR is zero before the first window");
 
-    // Read the figure after every window of the file
+    // Read the figure per window
     beats   = 0;
     windows = 0;
     forever begin
@@ -167,7 +167,7 @@ module tb
     end
     check(windows > 0, "at least one window was played");
 
-    // A window without signal reads zero
+    // Check a silent window
     $display("mon_input: a window of zero samples");
     for (int beat = 0; beat < BeatsPerWindow; beat++) begin
       @(negedge clk);
@@ -178,7 +178,7 @@ module tb
     check(status.input_snr_db_q8 == 0, $sformatf(
           "no signal reads 0 dB (read %0d)", status.input_snr_db_q8));
 
-    // A soft reset clears the figure and restarts the window
+    // Check the soft reset
     $display("mon_input: soft reset");
     for (int beat = 0; beat < BeatsPerWindow / 2; beat++) begin
       @(negedge clk);

@@ -163,7 +163,7 @@ module tb #(
     return 0;
   endfunction
 
-  // Read one ADC beat, four lanes
+  // Read one ADC beat
   function automatic bit read_beat();
     for (int lane = 0; lane < Lanes; lane++) begin
       if ($fscanf(adc_file, "%h\n", lane_word[lane]) != 1) return 0;
@@ -171,7 +171,7 @@ module tb #(
     return 1;
   endfunction
 
-  // Play ADC beats at the duty cycle
+  // Pace the ADC beats
   always @(posedge clk) begin
     if (rst_n && !adc_done) begin
       duty_credit += duty_percent;
@@ -198,7 +198,7 @@ module tb #(
     end
   end
 
-  // Sequence the loop controls on band edges
+  // Sequence the loop controls
   always @(posedge clk) begin
     ctl_tr_ctrl.rate_preload <= 1'b0;
     if (cdc_tr_edge_valid) begin
@@ -221,12 +221,12 @@ module tb #(
         $display("tb: frequency %0d to the compensator after %0d band edges", foe_freq, edges);
       end
 
-      // Hand the centre over once the frequency has passed the handover registers
+      // Hand the centre over once the frequency has passed the handover registers.
       if (foe_freq_edge > 0 && edges == foe_freq_edge + 4) begin
         ctl_cdc_ctrl.centre_track <= 1'b1;
       end
 
-      // Search the centre as the centring step does, until the search stops
+      // Search the centre
       if (edges == centre_search_edge) begin
         ctl_cdc_ctrl.centre_search <= 1'b1;
         $display("tb: centre search from band edge %0d", edges);
@@ -239,7 +239,7 @@ module tb #(
     end
   end
 
-  // Log every move of the centre and the stop of the search
+  // Log centre moves and stop
   always @(posedge clk) begin
     int centre_now;
     centre_now = int'($signed(cdc_ctl_status.centre));
@@ -253,7 +253,7 @@ module tb #(
     end
   end
 
-  // Dump the band-edge bins on request
+  // Dump band-edge bins on request
   int bin_file = 0;
 
   always @(posedge clk) begin
@@ -269,7 +269,7 @@ module tb #(
     end
   end
 
-  // Log the blocks and the output beats
+  // Log blocks and output beats
   always @(posedge clk) begin
     if (cdc_tr_valid) begin
       $fdisplay(block_file, "%0d %0d %0d", cycle, cdc_tr_window, int'(cdc_tr_tag.in_beat));
@@ -346,7 +346,7 @@ module tb #(
     ctl_dp_commit <= '0;
   end
 
-  // Finish when the file is played out, or stop at the watchdog
+  // Finish or time out
   initial begin
     wait (rst_n);
     while (!adc_done && cycle < watchdog_cycles) begin
