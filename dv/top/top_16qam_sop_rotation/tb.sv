@@ -14,14 +14,14 @@ module tb #(
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Clear the events of acquisition and the singularity count
+      // Clear the acquisition events
       h.write(h.RegIrqStatus, 32'hFFFF_FFFF);
       h.read(RegMimoSingularityCount, value);
       h.note("singularities_at_lock", value);
     end
     h.end_chain();
 
-    // Record loss of lock and re-seeds after lock
+    // Record lock losses and re-seeds
     h.read(h.RegIrqStatus, value);
     h.note("irq_status", value);
     h.read(RegMimoSingularityCount, value);

@@ -4,7 +4,7 @@ module chd_chain_probe (
     input logic clk
 );
 
-  // Count one dropped beat that the gearbox never dropped
+  // Inject a false gearbox drop
   initial begin
     longint dropped;
     @(tb.probe_chain);

@@ -17,7 +17,7 @@ module tb #(
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (!locked) h.finish();
 
-    // Let the port run clean for a while, then force one fault per checker
+    // Force one fault per checker
     h.u_llr.wait_beats(2 * ProbeGap);
     $display("[%0d] probe: start, %0d LLR beats", h.cycle, h.u_llr.beats);
     $display("[%0d] probe: phase continuity", h.cycle);

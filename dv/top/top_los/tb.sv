@@ -15,7 +15,7 @@ module tb #(
     relock_beats = int'(h.setting("relock_beats", 5000));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Wait for the loss to be seen
+      // Wait for the loss
       do begin
         repeat (16) @(posedge h.clk);
         h.read(h.RegStatus, status);
@@ -28,7 +28,7 @@ module tb #(
       h.read(h.RegIrqStatus, irq);
       h.check(irq[2], $sformatf("IRQ_STATUS %h without loss_of_signal", irq));
 
-      // Wait for its return, with the LLR port idle
+      // Wait for return, port idle
       llr_beats = h.u_llr.beats;
       do begin
         repeat (16) @(posedge h.clk);

@@ -15,13 +15,13 @@ module tb #(
     relock_beats = int'(h.setting("relock_beats", 5000));
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Note the centre found before the loss
+      // Note the centre
       h.read(h.RegCdcCentre, centre);
       h.note("centre_first", int'($signed(centre[7:0])));
       $display("[%0d] centre at bin %0d, search stopped %0d", h.cycle, $signed(centre[7:0]),
                centre[8]);
 
-      // Wait for the loss to be seen
+      // Wait for the loss
       do begin
         repeat (16) @(posedge h.clk);
         h.read(h.RegStatus, status);
@@ -34,7 +34,7 @@ module tb #(
       h.read(h.RegIrqStatus, irq);
       h.check(irq[2], $sformatf("IRQ_STATUS %h without loss_of_signal", irq));
 
-      // Wait for its return, with the LLR port idle
+      // Wait for return, port idle
       llr_beats = h.u_llr.beats;
       do begin
         repeat (16) @(posedge h.clk);
@@ -46,7 +46,7 @@ module tb #(
       h.note("signal_back_cycle", h.cycle);
       $display("[%0d] signal back after %0d ADC beats", h.cycle, h.u_adc.beats_played);
 
-      // See the sequencer start again with the centring step
+      // Check the centring restart
       do begin
         @(posedge h.clk);
         h.read(h.RegStatus, status);

@@ -15,7 +15,7 @@ module tb #(
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
 
-    // Read both figures until the samples run out
+    // Read both figures
     while (locked && !h.u_adc.file_ended) begin
       repeat (PollCycles) @(posedge h.clk);
       h.read(h.RegMonSnr, value);

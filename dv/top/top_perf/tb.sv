@@ -17,7 +17,7 @@ module tb
   string folder;
   process player;
 
-  // Read an integer setting of the current case
+  // Read an integer setting
   function automatic longint case_setting(input string key, input longint fallback);
     int file;
     string name;
@@ -34,7 +34,7 @@ module tb
     return fallback;
   endfunction
 
-  // Record a named value for the checker of the current case
+  // Record a named value
   task automatic note(input string name, input longint value);
     int file = $fopen({folder, "/notes.txt"}, "a");
     $fwrite(file, "%s %0d\n", name, value);
@@ -47,7 +47,7 @@ module tb
     note(name, value);
   endtask
 
-  // Start the sample file of the case in the next cycle
+  // Start the case samples
   task automatic start_player();
     h.u_adc.open_files({folder, "/adc.hex"}, {folder, "/adc_log.txt"});
     fork
@@ -59,7 +59,7 @@ module tb
     #0;
   endtask
 
-  // Stop the player between edges so that no beat is presented twice
+  // Stop the player between edges, so no beat is presented twice.
   task automatic stop_player();
     @(negedge h.clk);
     if (player != null) player.kill();
@@ -67,7 +67,7 @@ module tb
     h.u_adc.close_files();
   endtask
 
-  // Program the receiver and restart acquisition
+  // Program and restart acquisition
   task automatic configure();
     mode_t mode = mode_t'(case_setting("mode", 0));
     bit diff_decode = case_setting("diff_decode", 0) != 0;
@@ -89,7 +89,7 @@ module tb
              cd_scan ? "CD scan" : $sformatf("dispersion fixed at %0d ps/nm", cd_ps_nm));
   endtask
 
-  // Record the sequencer's own step counts at a lock
+  // Record step counts at lock
   task automatic note_lock();
     logic [31:0] value;
     note("lock_beat", h.u_adc.beats_played);
@@ -108,7 +108,7 @@ module tb
     note_register("fsync_slip_count_at_lock", h.RegFsyncSlipCount);
   endtask
 
-  // Follow the sequencer until the case has what it needs
+  // Follow the sequencer
   task automatic follow();
     logic [31:0] status, snr;
     int lock_beats = int'(case_setting("lock_beats", 20000));
@@ -136,7 +136,7 @@ module tb
                  h.u_adc.beats_played);
       end
 
-      // Mark loss of signal and its return
+      // Mark signal loss and return
       if (status[3] && !lost) begin
         lost = 1;
         note("signal_lost_beat", h.u_adc.beats_played);
@@ -151,7 +151,7 @@ module tb
         $display("[%0d] perf: signal back after %0d ADC beats", h.cycle, h.u_adc.beats_played);
       end
 
-      // Track lock once the case is armed
+      // Track lock once armed
       if (!expect_loss || back) begin
         if (status[2] && !locked) begin
           locked = 1;
@@ -175,7 +175,7 @@ module tb
         end
       end
 
-      // Read the monitor's SNR once per superframe
+      // Read the SNR per superframe
       if (locked_once && h.u_llr.superframes != superframes_seen) begin
         superframes_seen = h.u_llr.superframes;
         h.read(h.RegMonSnr, snr);
@@ -192,7 +192,7 @@ module tb
     end
   endtask
 
-  // Run one case from its own sample file
+  // Run one case
   task automatic run_case();
     int mismatches;
     int notes;
@@ -201,7 +201,7 @@ module tb
 
     $display("[%0d] perf: case %s", h.cycle, folder);
 
-    // Start the notes afresh, since the simulator can restart a run from its beginning
+    // Start the notes afresh, because the simulator can restart a run from its beginning.
     notes = $fopen({folder, "/notes.txt"}, "w");
     $fclose(notes);
     h.u_llr.open_file({folder, "/llr.txt"});
@@ -218,7 +218,7 @@ module tb
     end
     follow();
 
-    // Drain the chain and record the counters
+    // Drain and record counters
     stop_player();
     repeat (4 * SymbolsPerBeat + 600) @(posedge h.clk);
     h.u_llr.close_file();

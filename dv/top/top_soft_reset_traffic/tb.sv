@@ -17,14 +17,14 @@ module tb
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      // Reset in the middle of a superframe at the port
+      // Soft reset mid superframe
       h.wait_superframes(2);
       h.u_llr.wait_beats(BeatsPerSuperframe / 2 + 7);
       $display("[%0d] soft reset in traffic", h.cycle);
       h.note("soft_reset_cycle", h.cycle);
       h.soft_reset(20);
 
-      // Configuration kept across the soft reset
+      // Check the kept configuration
       h.read(h.RegMode, mode);
       h.read(h.RegCdFixed, cd);
       h.check(mode[1:0] == 2'(h.setting("mode", 0)),
@@ -33,7 +33,7 @@ module tb
               $sformatf("CD_FIXED reads %h after the soft reset", cd));
       h.u_llr.expect_mode(mode_t'(mode[0]));
 
-      // Lock returns with the same configuration
+      // Wait for lock again
       relock_beats = int'(h.setting("relock_beats", 5000));
       h.wait_lock(h.u_adc.beats_played + relock_beats, locked);
       h.check(locked, $sformatf("no frame lock within %0d ADC beats of the soft reset",
