@@ -179,4 +179,4 @@ begins with `known:` is handled the same way.
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | The last measured `.ci/run` took 19 minutes 12 s without coverage, and `make lint elab test` 814 s of it against the ten-minute aim, because the lint, elab and test phase holds about 4,900 s of processor time on 8 cores and the Verilator lint of chd_cdc at P = 128 is one serial step of about 340 s. Lint now runs three at a time beside the tests, which run at a lower priority. Coverage runs after that phase, beside `make mutants-ci` and `make formal` |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
-| Comment style | About 80 % of the comments in `rtl/` are bare labels (`dv/comment_labels.py`), and about 74 % in the unit and top-level testbenches and checkers. `dv/formal`, `dv/gate` and `dv/bfm` were lower |
+| Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
