@@ -46,7 +46,7 @@ build). While a build waits for memory the run says so.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 93 of the 176 tests
+Coverage builds and runs the tests at P = 16, which are 100 of the 190 tests
 in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other
@@ -190,18 +190,18 @@ rules above. When a change raises the figures, record the new ones in
 Results
 -------
 
-The figures below come from one ``make coverage`` run at P = 16 on the
-machine shared by the team, at a load of about 20 to 55 runnable processes on
-eight cores. The run was stopped and resumed three times with ``--reuse``:
-to leave out the tests at P = 32, to take the build setting of
-``top_capture_backpressure``, and to start that test before the remaining
-unit tests. ``--reuse`` keeps a result only when its binary is newer than
-every source it was built from, and no RTL or testbench source changed
-during the run. All 93 tests ran and gave coverage data, every one with the
-result that ``dv/tests.list`` expects. ``top_soft_reset_traffic`` and
-``fsync_false_slip_flags`` failed, and both are listed there as known
-issues. The report passed, with every unit and all RTL at 90 % or more
-of lines and of branches and all 20 cover point bins hit.
+The figures below come from one whole ``make coverage`` run at P = 16 on a
+clean clone of this release's RTL, with two builds of two jobs and three
+tests at a time, while the machine also ran other work. It took 8,296 s of
+processor time in builds and runs. All 100 tests at P = 16 ran and passed,
+and every test of another size has its twin among them, except
+``top_16qam_offset_minus_p32`` (``left_out.txt``). The report found every
+unit and all RTL at 90 % or more of lines and branches and all 20 cover
+point bins hit. It failed only its comparison with the recorded figures of
+an earlier run, because the input SNR added to chd_mon brought three branches
+that no test takes: the saturation arms of the window totals in
+``chd_mon_band.sv`` (``power_total``, ``noise_sum_q`` and ``power_sum_q``).
+``recorded.txt`` now holds the figures of this run.
 
 .. list-table:: Lines and branches at P = 16
    :header-rows: 1
@@ -248,22 +248,22 @@ of lines and of branches and all 20 cover point bins hit.
      - Yes
    * - mimo
      - 99.4 %
-     - 97.5 %
+     - 98.1 %
      - Yes
    * - mon
-     - 98.1 %
-     - 97.3 %
+     - 98.7 %
+     - 95.9 %
      - Yes
    * - tr
      - 98.3 %
      - 96.6 %
      - Yes
    * - All RTL
-     - 98.7 % (4,404 of 4,464)
-     - 97.2 % (1,789 of 1,841)
+     - 98.7 % (4,631 of 4,692)
+     - 97.1 % (1,850 of 1,905)
      - Yes
 
-Verilator counted 1,841 branches in this run, against 3,313 in the earlier
+Verilator counted 1,841 branches in the first whole run at P = 16, against 3,313 in the earlier
 partial run at P = 16 and 32, where the builds of the two sizes gave the same
 lines separate branch points. The branch figures of chd_cdc, chd_ctl,
 chd_fsync, chd_llr, chd_mimo and chd_tr are 0.3 to 2.5 points lower than in
@@ -282,33 +282,31 @@ model. Its generator asserts that the model reaches each of these limits.
 Limits that are one LSB off are not seen by it, because the 22-bit states
 reach the outputs only through their top 12 bits.
 
-.. list-table:: Cover points, 93 tests
+.. list-table:: Cover points, 100 tests
    :header-rows: 1
 
    * - Bin
      - Hits
    * - ``step`` idle, CD scan, clock, CMA, FOE, frame, track
-     - 1,515, 561, 37,162, 11,848, 10,486, 26,895, 169,282
+     - 2,133, 561, 45,042, 9,893, 12,616, 32,058, 226,839
    * - ``llr_mode`` QPSK, 16QAM, QPSK with differential decoding
-     - 120,387, 26,220, 4,462
+     - 125,141, 75,322, 4,462
    * - ``soft_reset_in_lock``, ``commit_in_lock``, ``signal_lost_in_lock``
-     - 2, 2, 2
+     - 2, 2, 3
    * - ``clip_in_lock``, ``carrier_slip_in_lock``
-     - 274, 200
+     - 523, 217
    * - ``timing_slip_in_lock`` advance, retard
      - 107, 64
    * - ``gearbox_overflow``
-     - 13,454 (``top_qpsk_overflow``)
+     - 13,458 (``top_qpsk_overflow``)
    * - ``capture_address_stall``, ``capture_data_stall``
-     - 212 and 3,766 (``top_capture_backpressure``)
+     - 210 and 3,810 (``top_capture_backpressure``)
 
-The builds took 4,420 s and the runs 3,864 s of processor time, 8,284 s in
-all, measured on the loaded machine, where a step takes more processor time
-than on idle cores (the top-level build took 911 s here and 564 s in an
-earlier run). The two top-level builds take 911 s and 1,129 s and run one
-after the other, and the capture test can only start after the second, so
-they form the longest chain of the run. No wall time of a whole run on idle
-cores has been measured.
+An earlier run, pieced together from restarts on the loaded machine, took
+4,420 s of processor time in builds and 3,864 s in runs. The two top-level
+builds (about 900 s and 1,130 s of processor time) run one after the other,
+and the capture test can only start after the second, so they form the
+longest chain of a run. ``.ci/run`` gives the wall time of the run in CI.
 
 Exclusions
 ----------
