@@ -60,42 +60,9 @@ twin at P = 16, so its lines are not counted. Code that only another size elabor
 generate branch taken only at that size, is not in any build and is not
 counted, neither as hit nor as missed.
 
-The 49 tests at P = 32 that are left out are:
-
-* ``mon_p32``, ``fft_p32``, ``foe_p32``, ``ctl_p32``,
-* ``fe_gsop_p32``, ``fe_reset_p32``,
-* ``cdc_cd_p32``, ``cdc_centre_p32``, ``cdc_change_p32``, ``cdc_slip_p32``,
-  ``cdc_search_minus_p32``, ``cdc_search_zero_p32``,
-  ``cdc_search_plus_p32``,
-* ``tr_p32``, ``tr_loop_p32``, ``tr_gearbox_p32``, ``tr_chain_zero_p32``,
-  ``tr_chain_cd_p32``, ``tr_chain_cd_slow_p32``, ``tr_chain_fast_p32``,
-  ``tr_chain_slow_p32``, ``rx_chain_plus_p32``,
-* ``mimo_filter_p32``, ``mimo_cma_p32``, ``mimo_cma_late_p32``,
-  ``mimo_rde_p32``, ``mimo_reseed_p32``, ``mimo_overflow_p32``,
-  ``mimo_reset_p32``, ``mimo_commit_p32``,
-* ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``, ``cpr_loop_qam_p32``,
-* ``fsync_acquire_p32``, ``fsync_slip_p32``, ``fsync_false_slip_p32``,
-  ``fsync_singularity_p32``, ``fsync_diff_p32``, ``fsync_reset_p32``,
-  ``fsync_loss_p32``, ``fsync_commit_p32``, ``fsync_clear_p32``,
-  ``fsync_mode_p32``, ``fsync_burst_p32``,
-* ``llr_qpsk_p32``, ``llr_16qam_p32``, ``llr_reset_p32``, ``llr_quiet_p32``.
-
-The 34 tests at P = 128 that are left out are:
-
-* ``fft_p128``, ``foe_p128``, ``ctl_p128``,
-* ``tr_p128``, ``tr_loop_p128``, ``tr_gearbox_p128``,
-* ``mimo_rde_p128``, ``mimo_reseed_p128``,
-* ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``, ``cpr_loop_qam_p128``,
-  ``cpr_marginal_p128``, ``cpr_marginal_noise_p128``,
-* ``cdc_search_minus_p128``, ``cdc_search_zero_p128``,
-  ``cdc_search_plus_p128``,
-* ``fsync_acquire_p128``, ``fsync_slip_p128``, ``fsync_false_slip_p128``,
-  ``fsync_singularity_p128``, ``fsync_diff_p128``, ``fsync_reset_p128``,
-  ``fsync_loss_p128``, ``fsync_commit_p128``, ``fsync_clear_p128``,
-  ``fsync_mode_p128``, ``fsync_burst_p128``,
-* ``llr_qpsk_p128``, ``llr_16qam_p128``, ``llr_reset_p128``,
-  ``llr_quiet_p128``,
-* ``top_qpsk_slip_training_p128``, ``top_qpsk_slip_pilot_edge_p128``.
+``make coverage`` prints the names of the 90 tests at P = 32 and P = 128
+that it leaves out, all with a twin at P = 16, and the one test without a
+twin.
 
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
 figures in ``dv/coverage/recorded.txt`` hold for the default size only.
