@@ -140,7 +140,7 @@ cases have not been rerun on it (see Known issues).
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
-| Coverage at P = 16 | 98.7 % of lines (4,404 of 4,464) and 97.2 % of branches (1,789 of 1,841) over the RTL, every unit at 90 % or more in both, 20 of 20 cover point bins hit, in a run pieced together from restarts before the last tests of this release were added | 90 % of lines and branches, every cover point bin hit | `make coverage` |
+| Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_cdc, chd_cpr and chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
