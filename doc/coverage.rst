@@ -46,7 +46,7 @@ build). While a build waits for memory the run says so.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 100 of the 190 tests
+Coverage builds and runs the tests at P = 16, which are 100 of the 191 tests
 in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other
