@@ -1946,18 +1946,18 @@ not inlined, and ``--verilate-jobs 2`` saved under 10 % of the lint of
 chd_cdc at P = 32 (63 s against 67 s of processor time on the shared
 machine). These options are not used.
 
-``make coverage`` builds 22 testbenches and runs the 93 tests at P = 16
-(see *Coverage*). Its last run took 8,284 s of processor time on the shared
-machine, which would be about 17 minutes on eight idle cores if every core
-were kept busy. It runs at most two builds and three tests at a time, and
-its two top-level builds (911 s and 1,129 s of processor time there) run one
-after the other before the capture test, so it will likely take 20 to 25
-minutes in the second phase. With the first phase at 10 to 13 minutes, CI
-will then take about 30 to 38 minutes, at or over the half hour of the aim
-and well inside the 120-minute limit. This is an estimate from processor
-times, because the new ``.ci/run`` has not run as a whole. Leaving out the
-tests at P = 32 halves the number of coverage builds, and the figures of
-that size are counted through the twins at P = 16 (*Coverage*, Sizes).
+``make coverage`` builds its testbenches and runs the 100 tests at P = 16
+(see *Coverage*). It runs at most two builds and three tests at a time, and
+its two top-level builds run one after the other before the capture test.
+The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
+eight idle cores, took 2,698 s in all. The first phase took 792 s
+(``make test``, 5,206 s of processor time, with ``make lint`` at 441 s and
+``make elab`` at 51 s beside it), and the second 1,906 s (``make coverage``,
+with ``make mutants-ci`` at 116 s and ``make formal`` at 303 s beside it).
+That is over the half hour of the aim and well inside the 120-minute limit.
+Leaving out the tests at P = 32 halves the number of coverage builds, and
+the figures of that size are counted through the twins at P = 16
+(*Coverage*, Sizes).
 
 .. list-table:: Processor time of single steps
    :header-rows: 1

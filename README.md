@@ -147,7 +147,7 @@ cases have not been rerun on it (see Known issues).
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -19 (22,222,550, its repeated slices built once). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
-| CI run, clean clone, empty HOME | 44 minutes 58 s on 8 idle cores, every target passing: `make test` 792 s (5,206 s of processor time) with `make lint` (441 s) and `make elab` (51 s) beside it, then `make coverage` 1906 s with `make mutants-ci` (116 s) and `make formal` (303 s) beside it | well inside 120 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | 44 minutes 58 s on 8 idle cores, every target passing: `make test` 792 s (5,206 s of processor time) with `make lint` (441 s) and `make elab` (51 s) beside it, then `make coverage` 1,906 s with `make mutants-ci` (116 s) and `make formal` (303 s) beside it | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -177,6 +177,6 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` took 44 minutes 58 s on 8 idle cores, against the aim of half an hour for all six targets. `make lint elab test` took 792 s against the ten-minute aim: the tests hold 5,206 s of processor time, and the lint and elaboration beside them share the cores. Coverage took 1906 s after that phase, because its two top-level builds (about 440 s and 680 s) and the extra builds of `top_16qam_sop_fast` and `top_los_wide`, which get builds of their own, run before their tests. Every check runs in CI; none was moved out to save time |
+| CI time | `.ci/run` took 44 minutes 58 s on 8 idle cores, against the aim of half an hour for all six targets. `make lint elab test` took 792 s against the ten-minute aim: the tests hold 5,206 s of processor time, and the lint and elaboration beside them share the cores. Coverage took 1,906 s after that phase, because its two top-level builds (about 440 s and 680 s) and the extra builds of `top_16qam_sop_fast` and `top_los_wide`, which get builds of their own, run before their tests. Every check runs in CI; none was moved out to save time |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
