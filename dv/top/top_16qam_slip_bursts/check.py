@@ -6,7 +6,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "perf"))
 import framing  # noqa: E402
+import slip_truth  # noqa: E402
 import toptest  # noqa: E402
 from gen import PLACEMENT, bursts  # noqa: E402
 
@@ -66,6 +68,20 @@ def burst_checks(out, matched, record, meta):
         if slips - at_lock != expected:
             failures.append("FSYNC_SLIP_COUNT rose by %d after lock, expected %d"
                             % (slips - at_lock, expected))
+
+    # Compare the count with the slips of carrier recovery's output
+    lock_cycle = toptest.note(notes, "lock_cycle", failures)
+    if lock_cycle is None:
+        return failures
+    truth = slip_truth.evaluate(out, notes, matched, record, meta, tx, lock_cycle, symbols,
+                                say=lambda text: print("check: " + text))
+    print("check: %d real slips, %d counted, %d invented, %d between-pilot excursions"
+          % (truth["real_slips"], truth["counted_slips"], truth["invented_slips"],
+             truth["between_pilot_excursions"]))
+    if slips is not None and at_lock is not None and truth["counted_slips"] != slips - at_lock:
+        failures.append("the count changes noted add up to %d, FSYNC_SLIP_COUNT rose by %d"
+                        % (truth["counted_slips"], slips - at_lock))
+    failures += truth["problems"]
     return failures
 
 

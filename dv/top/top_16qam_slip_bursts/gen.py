@@ -58,4 +58,4 @@ if __name__ == "__main__":
     if symbols not in PLACEMENT:
         sys.exit("gen: no burst placement for %d symbols per beat" % symbols)
     first, superframes, limits = PLACEMENT[symbols]
-    toptest.generate(argv, link(first), superframes, dict(limits, fe_gain=512))
+    toptest.generate(argv, link(first), superframes, dict(limits, fe_gain=512, carrier_log=1))

@@ -6,22 +6,37 @@ module tb #(
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
+  localparam int PollCycles = 64;
+
   initial begin
     bit locked;
     logic [31:0] status;
     logic [31:0] slips;
+    logic [31:0] slips_seen;
+    int superframes_seen;
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
-    h.note_register("fsync_slip_count_at_lock", h.RegFsyncSlipCount);
+    h.note("lock_cycle", h.cycle);
+    h.read(h.RegFsyncSlipCount, slips_seen);
+    h.note("fsync_slip_count_at_lock", slips_seen);
     h.read(h.RegFsyncStatus, status);
     $display("[%0d] FSYNC_STATUS %h at lock", h.cycle, status);
 
-    // Log slips each superframe
+    // Note every change of the slip count
+    superframes_seen = h.u_llr.superframes;
     while (locked && !h.u_adc.file_ended) begin
-      h.wait_superframes(1);
+      repeat (PollCycles) @(posedge h.clk);
       h.read(h.RegFsyncSlipCount, slips);
-      h.read(h.RegFsyncStatus, status);
-      $display("[%0d] superframe %0d received, FSYNC_SLIP_COUNT %0d, FSYNC_STATUS %h", h.cycle,
-               h.u_llr.superframes, slips, status);
+      if (slips != slips_seen) begin
+        slips_seen = slips;
+        h.note("fsync_slip_seen", slips);
+        h.note("fsync_slip_cycle", h.cycle);
+      end
+      if (h.u_llr.superframes != superframes_seen) begin
+        superframes_seen = h.u_llr.superframes;
+        h.read(h.RegFsyncStatus, status);
+        $display("[%0d] superframe %0d received, FSYNC_SLIP_COUNT %0d, FSYNC_STATUS %h", h.cycle,
+                 superframes_seen, slips, status);
+      end
     end
 
     h.end_chain();
