@@ -24,9 +24,13 @@ import reference  # noqa: E402
 import toptest  # noqa: E402
 import vectors  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv" / "perf"))
+import slip_truth  # noqa: E402
+
 PERF_TEST = ROOT / "dv" / "top" / "top_perf"
 CAPTURE_TEST = ROOT / "dv" / "top" / "top_capture_backpressure"
 SUPERFRAME = framing.SUPERFRAME
+PILOT_SPACING = framing.PILOT_SPACING
 DATA_SYMBOLS = int(np.sum(framing.symbol_kinds() == framing.KIND_DATA))
 
 TARGET_BER = 2e-2
@@ -48,6 +52,8 @@ PILOT_GAIN_DB = {"qpsk": 0.0, "16qam": 10 * math.log10(18 / 10)}
 CD_ACCURACY_PS_NM = 100
 SETTLE_SUPERFRAMES = 2
 WORST_CD_PS_NM = 2400.0
+# A quick try below P = 128 takes the P = 16 tests' dispersion, which locks within the windows
+SMALL_CD_PS_NM = 100.0
 OFFSET_HZ = 2.5e9
 
 print_lock = threading.Lock()
@@ -105,6 +111,7 @@ class Case:
     schedule: tuple = ()
     model: bool = False
     los_threshold: bool = False
+    carrier_log: bool = False
 
 
 @dataclasses.dataclass
@@ -127,6 +134,9 @@ class Run:
         self.folder = pathlib.Path(options.build) / self.name
         self.failures = []
         self.figures = {}
+
+    def dispersion(self):
+        return SMALL_CD_PS_NM if self.quick and self.symbols < 128 else WORST_CD_PS_NM
 
     def superframes_for_beats(self, beats):
         return -(-beats * self.symbols // SUPERFRAME)
@@ -317,6 +327,33 @@ def conservation(matched, record, symbols):
             "superframes_symbols": (matched[-1][1] - matched[0][1] + 1) * SUPERFRAME}
 
 
+def carrier_log_of(run_folder, case_name):
+    """The newest carrier recovery log of the simulations that played a case."""
+    found = []
+    for cases in run_folder.glob("*_sim/cases.txt"):
+        names = [pathlib.Path(line).name for line in cases.read_text().split()]
+        log = cases.parent / "carrier.txt"
+        if case_name in names and log.exists():
+            found.append(log)
+    return max(found, key=lambda path: path.stat().st_mtime) if found else None
+
+
+def slip_report(run, case, notes, matched, record, meta):
+    """Real, counted and invented carrier slips of one case after lock, by the slip truth."""
+    folder = run.folder / case.name
+    log = carrier_log_of(run.folder, case.name)
+    if log is None:
+        raise ValueError("no carrier recovery log for %s" % case.name)
+    lock_cycle = last(notes, "lock_cycle")
+    if lock_cycle is None:
+        raise ValueError("no frame lock, so no slip truth")
+    tx, _ = vectors.load_truth(folder)
+    return slip_truth.evaluate(folder, notes, matched, record, meta, tx, lock_cycle, run.symbols,
+                               log_path=log, first_cycle=last(notes, "case_cycle", 0),
+                               last_cycle=last(notes, "end_cycle"),
+                               say=lambda text: say("%s/%s: %s" % (run.name, case.name, text)))
+
+
 def shifted_windows(matched, record, tx, meta, symbols, window=32):
     """Windows of data symbols that match the transmitted stream one or two symbols off.
 
@@ -392,6 +429,7 @@ class SweepRun(Run):
     acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 36
     offsets = (-0.25, 0.25, 0.75, 1.25, 1.75)
+    slip_truth = False
 
     def variants(self):
         raise NotImplementedError
@@ -413,8 +451,23 @@ class SweepRun(Run):
                                          **extra), start, schedule)
             settings = {"lock_beats": self.acquisition_beats}
             shards.append(Shard(name, [Case(name, link, superframes, seed, settings, schedule,
-                                            model=True)]))
+                                            model=True, carrier_log=self.slip_truth)]))
         return shards
+
+    def slips_after_lock(self, case, notes, matched, record, meta):
+        """Slip truth of a sweep, reported beside the criterion rather than judged."""
+        try:
+            figures = slip_report(self, case, notes, matched, record, meta)
+        except (OSError, ValueError) as error:
+            self.fail("%s: slip truth could not be formed: %s" % (case.name, error))
+            return None
+        figures.pop("problems")
+        say("%s: FSYNC_SLIP_COUNT rose by %d after lock, %d of them real and %d invented; "
+            "%d real slips, %d not counted, %d excursions between pilots" % (
+                case.name, figures["counted_slips"], figures["counted_real"],
+                figures["invented_slips"], figures["real_slips"], len(figures["missed_slips"]),
+                figures["between_pilot_excursions"]))
+        return figures
 
     def sweep(self, case, folder, differential):
         """Figures of one sweep: points, SNR at the target, distances to the bounds."""
@@ -477,6 +530,8 @@ class SweepRun(Run):
             self.fail("%s: frame lock lost at ADC beats %s" % (case.name,
                                                                figures["lock_lost_beats"]))
         figures["mon_snr_db"] = mon_snr_by_segment(notes, matched, record, schedule)
+        if self.slip_truth:
+            figures["slip_truth"] = self.slips_after_lock(case, notes, matched, record, meta)
         counted = conservation(matched, record, self.symbols)
         figures["conservation"] = counted
         if counted is None:
@@ -493,13 +548,14 @@ class SweepRun(Run):
 class UseCase1(SweepRun):
     name = "uc1"
     segment_superframes = 37
+    slip_truth = True
     criterion = ("DP-16QAM at full rate, 2,400 ps/nm of both signs: no overflow, symbols "
                  "conserved, SNR at BER 2e-2 within 1.0 dB of the closed form and 0.3 dB of "
                  "the model")
 
     def variants(self):
-        return (("uc1_plus", WORST_CD_PS_NM, OFFSET_HZ, 11, False, {}),
-                ("uc1_minus", -WORST_CD_PS_NM, -OFFSET_HZ, 12, False, {}))
+        return (("uc1_plus", self.dispersion(), OFFSET_HZ, 11, False, {}),
+                ("uc1_minus", -self.dispersion(), -OFFSET_HZ, 12, False, {}))
 
     def check(self, shards):
         for shard in shards:
@@ -540,10 +596,11 @@ class UseCase4(SweepRun):
     acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
     offsets = (0.25, 0.75, 1.25, 1.75)
+    slip_truth = True
 
     def variants(self):
-        return (("uc4_still", WORST_CD_PS_NM, OFFSET_HZ, 41, False, {}),
-                ("uc4_rotation", WORST_CD_PS_NM, OFFSET_HZ, 41, False,
+        return (("uc4_still", self.dispersion(), OFFSET_HZ, 41, False, {}),
+                ("uc4_rotation", self.dispersion(), OFFSET_HZ, 41, False,
                  {"sop_rate_rad_s": 1e5}))
 
     def shards(self):
@@ -555,7 +612,7 @@ class UseCase4(SweepRun):
         cases = []
         for number in range(count):
             seed = 101 + number
-            link = use_case_link(self.mode, WORST_CD_PS_NM, OFFSET_HZ, 20.0)
+            link = use_case_link(self.mode, self.dispersion(), OFFSET_HZ, 20.0)
             cases.append(Case("sop_%02d" % number, link, superframes, seed,
                               {"lock_beats": SOP_LOCK_BEATS, "stop_superframes": 3}))
         groups = 3 if self.quick else 5
@@ -584,7 +641,8 @@ class UseCase4(SweepRun):
         if lost:
             self.fail("%s: frame lock lost at ADC beats %s" % (case.name, lost))
         return {"points": points, "design_snr_db": snr_at(points), "lock_lost_beats": lost,
-                "bits_per_point": [design[number][1] for number in range(1, len(design))]}
+                "bits_per_point": [design[number][1] for number in range(1, len(design))],
+                "slip_truth": self.slips_after_lock(case, notes, matched, record, meta)}
 
     def sop_case(self, case):
         """Lock, and each output carrying its own polarization."""
@@ -660,16 +718,20 @@ class UseCase4(SweepRun):
 
 class UseCase3(Run):
     name = "uc3"
-    criterion = ("cold acquisition with the CD scan over at least ten seeds, and again after a "
-                 "loss of signal with a new CD and offset: locked with BER at most 2e-2 within "
-                 "20,000 beats")
+    criterion = ("cold acquisition with the CD scan over ten seeds, and again after two losses "
+                 "of signal with a new CD and offset: at ADC beat 20,000 from reset or from the "
+                 "return, frame lock reported and BER at most 2e-2 over the last four "
+                 "superframes out before that beat, at use case 1's SNR bound")
     snr_db = None
+
+    def limit(self):
+        # Below P = 128 the whole bound costs a few minutes, so a quick try keeps it
+        return 2500 if self.quick and self.symbols >= 128 else ACQUISITION_BEATS
 
     def shards(self):
         closed = closed_form_snr("16qam")
         self.snr_db = round(closed + CLOSED_FORM_MARGIN_DB, 2)
-        limit = 2500 if self.quick else ACQUISITION_BEATS
-        superframes = self.superframes_for_beats(limit)
+        limit = self.limit()
         shards = []
         seeds = range(31, 31 + min(2 if self.quick else COLD_SEEDS,
                                    self.options.limit or COLD_SEEDS))
@@ -677,20 +739,25 @@ class UseCase3(Run):
             rng = np.random.default_rng(seed + 5000)
             cases = []
             for part in range(2 if seed < 33 else 1):
-                cd = round(float(rng.uniform(-WORST_CD_PS_NM, WORST_CD_PS_NM)))
+                cd = round(float(rng.uniform(-self.dispersion(), self.dispersion())))
                 offset = float(rng.uniform(-OFFSET_HZ, OFFSET_HZ))
                 extra = {"signal_loss": ((0, SUPERFRAME),)} if part else {}
                 link = use_case_link("16qam", cd, offset, self.snr_db, **extra)
-                settings = {"cd_scan": 1, "lock_beats": limit, "stop_superframes": 8,
+                settings = {"cd_scan": 1, "lock_beats": limit + 1000, "judge_beats": limit,
                             "cold": int(part == 0), "expect_loss": part}
+                # The file runs past the judged beat, and a return leaves room for the lost
+                # superframe and the loss detector
+                superframes = self.superframes_for_beats(limit + 1) + 1
+                if part:
+                    superframes += 1 + self.superframes_for_beats(1024)
                 cases.append(Case("seed_%d_%s" % (seed, "return" if part else "cold"), link,
-                                  superframes + part, seed + 100 * part, settings,
+                                  superframes, seed + 100 * part, settings,
                                   los_threshold=True))
             shards.append(Shard("seed_%d" % seed, cases))
         return shards
 
     def acquisition(self, case, limit):
-        """Lock, step counts and BER of the superframes out within the bound."""
+        """Step counts, lock, scanned CD and the BER of the last four superframes at the bound."""
         folder = self.folder / case.name
         notes = read_notes(folder)
         expected_loss = case.settings["expect_loss"]
@@ -702,49 +769,65 @@ class UseCase3(Run):
         matched, problems, record, meta = design_superframes(folder, self.symbols, may_fail)
         start_beat = last(notes, "signal_back_beat", 0) if expected_loss else 0
         lock = last(notes, "lock_beat")
+        judge_beat = last(notes, "judge_beat")
+        judge_cycle = last(notes, "judge_cycle")
+        judge_status = last(notes, "judge_status")
         result = {"cd_ps_nm": case.link.cd_ps_nm, "offset_hz": case.link.freq_offset_hz,
-                  "snr_db": case.link.snr_db, "lock_beat": lock,
-                  "acq_beats": last(notes, "acq_beats"), "seq_cd": None, "problems": []}
+                  "snr_db": case.link.snr_db, "lock_beat": lock, "start_beat": start_beat,
+                  "judge_beat": judge_beat, "acq_beats": last(notes, "acq_beats"),
+                  "seq_cd": None, "problems": []}
         steps = notes.get("step", [])
         beats = notes.get("step_beat", [])
-        result["steps_entered"] = list(zip(steps, beats))
-        for step in range(1, 6):
+        result["steps_entered"] = [(step, beat - start_beat) for step, beat in zip(steps, beats)]
+        for step in range(1, 7):
             result["step_beats_%d" % step] = last(notes, "step_beats_%d" % step)
+            result["step_beats_%d_at_bound" % step] = last(notes, "judge_step_beats_%d" % step)
+        result["lock_lost_beats"] = notes.get("lock_lost_beat", [])
         if expected_loss and back_cycle is None:
             result["problems"].append("the return of signal was not seen")
-        if lock is None:
-            result["problems"].append("no frame lock within %d ADC beats" % limit)
+        if judge_beat is None or judge_cycle is None or judge_status is None:
+            result["problems"].append("not judged: the file ended before beat %d" % limit)
             return result
-        seq_cd = last(notes, "seq_cd")
-        result["seq_cd"] = seq_cd - (1 << 16) if seq_cd >= 1 << 15 else seq_cd
-        result["cd_error_ps_nm"] = result["seq_cd"] - case.link.cd_ps_nm
-        result["lock_beats"] = lock - start_beat
+        if judge_beat - start_beat != limit:
+            result["problems"].append("judged after %d ADC beats instead of %d"
+                                      % (judge_beat - start_beat, limit))
+        result["locked_at_bound"] = bool(judge_status >> 2 & 1)
+        if lock is not None:
+            result["lock_beats"] = lock - start_beat
+            seq_cd = last(notes, "seq_cd")
+            result["seq_cd"] = seq_cd - (1 << 16) if seq_cd >= 1 << 15 else seq_cd
+            result["cd_error_ps_nm"] = result["seq_cd"] - case.link.cd_ps_nm
+        if not result["locked_at_bound"]:
+            result["problems"].append("no frame lock reported at beat %d (STATUS %08x)"
+                                      % (limit, judge_status))
 
-        # Count only superframes whose last beat left within the bound
-        beat_index, beat_cycle = vectors.read_beat_log(folder / "adc_log.txt")
-        bound_cycle = beat_cycle[min(len(beat_cycle) - 1, start_beat + limit - 1)]
+        # Take the last four superframes that left the LLR port by the bound
+        frame_beats = SUPERFRAME // self.symbols
         lock_cycle = last(notes, "lock_cycle")
-        beats = SUPERFRAME // self.symbols
-        inside = [(start, index, wrong) for start, index, wrong, _ in matched
-                  if lock_cycle <= record["cycle"][start]
-                  and record["cycle"][start + beats - 1] <= bound_cycle]
-        bits = len(inside) * DATA_SYMBOLS * 2 * 4
-        errors = sum(wrong for _, _, wrong in inside)
-        result.update({"superframes_in_bound": len(inside), "bits": bits, "errors": errors,
-                       "ber": errors / bits if bits else None})
+        out = [(start, index, wrong) for start, index, wrong, _ in matched
+               if start + frame_beats - 1 < len(record["cycle"])
+               and record["cycle"][start + frame_beats - 1] <= judge_cycle
+               and (lock_cycle is None or record["cycle"][start] >= lock_cycle)]
+        judged = out[-4:]
+        bits = len(judged) * DATA_SYMBOLS * 2 * 4
+        errors = sum(wrong for _, _, wrong in judged)
+        result.update({"superframes_judged": [index for _, index, _ in judged], "bits": bits,
+                       "errors": errors, "ber": errors / bits if bits else None,
+                       "superframes_after_lock": len(out)})
         for problem in problems:
             result["problems"].append(problem)
-        if not inside:
-            result["problems"].append("no complete superframe after lock within %d beats" % limit)
+        if len(judged) < 4:
+            result["problems"].append("%d superframes out after lock by beat %d, four needed"
+                                      % (len(judged), limit))
         elif result["ber"] > TARGET_BER:
-            result["problems"].append("BER %.3e after lock, at most %.0e" % (result["ber"],
-                                                                           TARGET_BER))
+            result["problems"].append("BER %.3e over the last four superframes before beat %d, "
+                                      "at most %.0e" % (result["ber"], limit, TARGET_BER))
         snr = np.array(notes.get("mon_snr", []), dtype=float) / 256
         result["mon_snr_db"] = float(np.median(snr[2:])) if len(snr) > 2 else None
         return result
 
     def check(self, shards):
-        limit = 2500 if self.quick else ACQUISITION_BEATS
+        limit = self.limit()
         cases = {}
         for shard in shards:
             for case in shard.cases:
@@ -756,21 +839,26 @@ class UseCase3(Run):
                 for problem in entry["problems"]:
                     self.fail("%s (CD %d ps/nm, %.2f GHz): %s" % (
                         case.name, case.link.cd_ps_nm, case.link.freq_offset_hz / 1e9, problem))
-                say("%s: CD %d ps/nm, scan %s, lock after %s beats (ACQ_BEATS %s, steps 1 to 5 "
-                    "%s beats), BER %s over %s bits" % (
-                        case.name, case.link.cd_ps_nm, entry["seq_cd"], entry.get("lock_beats"),
-                        entry["acq_beats"], [entry["step_beats_%d" % step] for step in range(1, 6)],
+                say("%s: CD %d ps/nm, steps 1 to 6 %s beats at lock and %s at the bound, lock "
+                    "after %s beats, scan %s (error %s ps/nm), at beat %d %s, BER %s over "
+                    "superframes %s" % (
+                        case.name, case.link.cd_ps_nm,
+                        [entry["step_beats_%d" % step] for step in range(1, 7)],
+                        [entry["step_beats_%d_at_bound" % step] for step in range(1, 7)],
+                        entry.get("lock_beats"), entry["seq_cd"], entry.get("cd_error_ps_nm"),
+                        limit, "locked" if entry.get("locked_at_bound") else "not locked",
                         "%.3e" % entry["ber"] if entry.get("ber") is not None else "none",
-                        entry.get("bits")))
-        self.figures = {"snr_db": self.snr_db, "cases": cases}
+                        entry.get("superframes_judged")))
+        self.figures = {"snr_db": self.snr_db, "judge_beat": limit, "cases": cases}
         cold = [name for name in cases if name.endswith("cold")]
         if len(cold) < COLD_SEEDS:
             self.fail("%d cold seeds run, %d needed" % (len(cold), COLD_SEEDS))
         planned = [case.name for shard in shards for case in shard.cases
                    if case.name.endswith("return")]
         returned = [name for name in cases if name.endswith("return")]
-        if len(returned) < len(planned):
-            self.fail("%d returns of signal run, %d needed" % (len(returned), len(planned)))
+        if len(returned) < len(planned) or len(planned) < 2:
+            self.fail("%d returns of signal run, %d planned, two needed" % (len(returned),
+                                                                             len(planned)))
 
 
 class UseCase5(Run):
@@ -835,8 +923,9 @@ class UseCase5(Run):
 
 class UseCase6(Run):
     name = "uc6"
-    criterion = ("carrier phase-noise bursts with a net quarter-turn change: at most 128 "
-                 "corrupted symbols per slip, every quarter turn counted on both outputs")
+    criterion = ("carrier phase-noise bursts: every real slip (a change of carrier recovery's "
+                 "quadrant offset between consecutive pilots) counted and corrected with at most "
+                 "128 corrupted symbols, and no slip counted where none happened")
     step_rms = 0.3
     length = 16
 
@@ -851,10 +940,10 @@ class UseCase6(Run):
         bursts = tuple((superframe * SUPERFRAME + position - start, self.length,
                         quarters * math.pi / 2, self.step_rms)
                        for superframe, position, quarters in self.bursts(first))
-        link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 22.0, start_symbol=start,
+        link = use_case_link("16qam", self.dispersion(), OFFSET_HZ, 22.0, start_symbol=start,
                              phase_bursts=bursts)
         return [Shard("bursts", [Case("bursts", link, first + 14, 61,
-                                      {"lock_beats": FIXED_LOCK_BEATS})])]
+                                      {"lock_beats": FIXED_LOCK_BEATS}, carrier_log=True)])]
 
     def check(self, shards):
         case = shards[0].cases[0]
@@ -873,41 +962,55 @@ class UseCase6(Run):
         for start, index, _, _ in matched:
             got = toptest.decoded_bits(record, start, self.symbols, 4)
             corrupted[index] = np.any(got != sent[:, index], axis=2) & data[None, :]
-        per_burst = []
-        counted = np.zeros(2, dtype=int)
+
+        # Slips by the truth, with each burst's share
+        truth = slip_report(self, case, notes, matched, record, meta)
+        for problem in truth.pop("problems"):
+            self.fail(problem)
         first = self.superframes_for_beats(FIXED_LOCK_BEATS)
+        per_burst = []
+        window = np.zeros(2, dtype=int)
         for superframe, position, quarters in self.bursts(first):
-            if superframe not in corrupted or superframe + 1 not in corrupted:
+            place = superframe * SUPERFRAME + position
+            own = [slip for slip in truth["slips"]
+                   if -PILOT_SPACING <= slip["superframe"] * SUPERFRAME + slip["symbol"] - place
+                   < 2 * PILOT_SPACING]
+            entry = {"superframe": superframe, "symbol": position, "quarter_turns": quarters,
+                     "real_slips": sum(slip["size"] for slip in own),
+                     "counted": sum(slip["size"] for slip in own
+                                    if slip["count_cycle"] is not None),
+                     "corrupted_per_slip": [slip["corrupted"] for slip in own]}
+            if superframe in corrupted and superframe + 1 in corrupted:
+                joined = np.concatenate((corrupted[superframe], corrupted[superframe + 1]), axis=1)
+                count = joined[:, position:position + slip_truth.CORRUPTION_WINDOW].sum(axis=1)
+                window += count
+                entry["corrupted"] = count.tolist()
+            else:
                 self.fail("superframes %d and %d around a burst were not both received"
                           % (superframe, superframe + 1))
-                continue
-            joined = np.concatenate((corrupted[superframe], corrupted[superframe + 1]), axis=1)
-            count = joined[:, position:position + 2048].sum(axis=1)
-            counted += count
-            per_burst.append({"superframe": superframe, "symbol": position,
-                              "quarter_turns": quarters, "corrupted": count.tolist()})
-            say("uc6: burst of %d quarter turns at symbol %d of superframe %d corrupts %s symbols"
-                % (quarters, position, superframe, count.tolist()))
-            if count.max() > CORRUPTED_PER_SLIP:
-                self.fail("burst at superframe %d symbol %d corrupts %d symbols, at most %d"
-                          % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
+            per_burst.append(entry)
+            say("uc6: burst of %+d quarter turns at symbol %d of superframe %d: %d real slips, "
+                "%d of them counted, corrupted symbols per slip %s, %s in the burst's window"
+                % (quarters, position, superframe, entry["real_slips"], entry["counted"],
+                   entry["corrupted_per_slip"], entry.get("corrupted")))
         total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else 0
-        stray = int(np.max(total - counted)) if corrupted else 0
-        expected = 2 * sum(abs(quarters) for _, _, quarters in self.bursts(first))
+        stray = int(np.max(total - window)) if corrupted else 0
         slips = last(notes, "fsync_slip_count")
         at_lock = last(notes, "fsync_slip_count_at_lock", 0)
-        self.figures = {"bursts": per_burst, "stray_corrupted": stray,
+        self.figures = {"bursts": per_burst, "stray_corrupted": stray, "slip_truth": truth,
                         "fsync_slip_count": slips, "fsync_slip_count_at_lock": at_lock,
-                        "quarter_turns_expected": expected, "burst_symbols": self.length,
-                        "burst_step_rms_rad": self.step_rms}
+                        "burst_symbols": self.length, "burst_step_rms_rad": self.step_rms}
         if slips is None:
             self.fail("the testbench noted no FSYNC_SLIP_COUNT")
-        else:
-            say("uc6: FSYNC_SLIP_COUNT %d after lock, %d quarter turns over both outputs"
-                % (slips - at_lock, expected))
-            if slips - at_lock != expected:
-                self.fail("FSYNC_SLIP_COUNT rose by %d after lock, expected %d"
-                          % (slips - at_lock, expected))
+        elif slips - at_lock != truth["counted_slips"]:
+            self.fail("the noted count changes add up to %d, FSYNC_SLIP_COUNT rose by %d"
+                      % (truth["counted_slips"], slips - at_lock))
+        say("uc6: %d real slips, %d counted (%d of them real, %d invented), %d not counted, "
+            "%d excursions between pilots, corrupted symbols per slip %s"
+            % (truth["real_slips"], truth["counted_slips"], truth["counted_real"],
+               truth["invented_slips"], len(truth["missed_slips"]),
+               truth["between_pilot_excursions"],
+               [slip["corrupted"] for slip in truth["slips"]]))
         if stray > 4 * max(1, len(corrupted)):
             self.fail("%d corrupted symbols away from the bursts" % stray)
 
@@ -935,7 +1038,7 @@ class UseCase7(Run):
             link = stepped(use_case_link("16qam", cd, offset, None), start, schedule)
             settings = {"cd_scan": 1, "lock_beats": limit}
             shards.append(Shard(name, [Case(name, link, acquisition + length * len(
-                self.monitor_points), seed, settings, schedule)]))
+                self.monitor_points), seed, settings, schedule, carrier_log=True)]))
         # Leave room for five captures of about 2,000 cycles each after a lock near beat 4,200
         superframes = self.superframes_for_beats(3000 if self.quick else 16384)
         link = use_case_link("16qam", WORST_CD_PS_NM, OFFSET_HZ, 20.0)
@@ -968,6 +1071,14 @@ class UseCase7(Run):
                     self.fail("%s: SEQ_CD %d ps/nm against %d" % (case.name, seq_cd,
                                                                   case.link.cd_ps_nm))
             readings = mon_snr_by_segment(notes, matched, record, case.schedule)
+
+            # Characterize the carrier slips, which no criterion of this run covers
+            try:
+                figures["slip_truth"] = slip_report(self, case, notes, matched, record, meta)
+                figures["slip_truth"].pop("problems")
+            except (OSError, ValueError) as error:
+                figures["slip_truth"] = {"error": str(error)}
+                say("%s: slip truth could not be formed: %s" % (case.name, error))
 
             inputs = input_snr_by_segment(notes, case.schedule, case.link.start_symbol,
                                           self.symbols)
@@ -1078,8 +1189,10 @@ def execute(run, shard, options):
                                              "capture", [folder / "notes.txt"])
     else:
         say("%s/%s: simulating %d cases, %d beats" % (run.name, shard.name, len(folders), beats))
-        shard_info = {"folders": folders, "settings": {}, "testbench": shard.testbench,
-                      "seed": shard.cases[0].seed}
+        # Log carrier recovery's output for the slip truth where a case asks for it
+        logged = any(case.carrier_log for case in shard.cases)
+        shard_info = {"folders": folders, "settings": {"carrier_log": int(logged)},
+                      "testbench": shard.testbench, "seed": shard.cases[0].seed}
         code, finished, text = simulate(shard_info, run.folder / (shard.name + "_sim"),
                                         run.symbols, cycles)
     if not finished:

@@ -198,15 +198,14 @@ class Truth:
         index = (stream_index + self.start_symbol) % self.total
         return index // SUPERFRAME, index % SUPERFRAME
 
-    def references(self, output, first_cycle, last_symbols=DECISION_SYMBOLS):
+    def references(self, output, first_cycle):
         """Reference points of one output from the first superframe that starts after first_cycle.
 
-        Returns (stream index, sub-block) in order and leaves out the last last_symbols of the
-        log, whose slots the frame synchronizer cannot decide before the log ends.
+        Returns (stream index, sub-block) in order.
         """
         positions = reference_positions()
         starts = self.block_start[output]
-        end = starts[-1] + SUB_BLOCK - last_symbols
+        end = starts[-1] + SUB_BLOCK
         superframe = -(-(starts[0] + self.start_symbol) // SUPERFRAME)
         found = []
         while True:
@@ -229,9 +228,10 @@ class Truth:
         """Changes of offset between consecutive reference points, and excursions between them.
 
         Returns (slips, excursions, references). A slip is (polarization, stream index of the
-        reference, stream index of the reference before it, size, signed turn, cycle). An
-        excursion is (polarization, stream index of the reference before it, sub-blocks off).
-        references holds both outputs' lists.
+        reference, stream index of the reference before it, size, signed turn, cycle, tail),
+        where tail marks a slip in the last DECISION_SYMBOLS of the log, which the frame
+        synchronizer cannot decide before the log ends. An excursion is (polarization, stream
+        index of the reference before it, sub-blocks off). references holds both outputs' lists.
         """
         slips = []
         excursions = []
@@ -240,6 +240,7 @@ class Truth:
             pol = self.pol_of[output]
             found = self.references(output, first_cycle)
             references.append(found)
+            tail = self.block_start[output][-1] + SUB_BLOCK - DECISION_SYMBOLS
             for (before, block_before), (after, block_after) in zip(found, found[1:]):
                 old = int(self.quadrant[output, block_before])
                 new = int(self.quadrant[output, block_after])
@@ -247,7 +248,7 @@ class Truth:
                 if turn:
                     signed = turn if turn < 3 else -1
                     slips.append((pol, after, before, min(turn, 4 - turn), signed,
-                                  self.cycle_of_block(block_after)))
+                                  self.cycle_of_block(block_after), after >= tail))
                     continue
                 inside = self.quadrant[output, block_before + 1:block_after]
                 off = int(np.sum(inside != old))
@@ -257,16 +258,27 @@ class Truth:
         return slips, excursions, references
 
 
-def count_increments(notes):
-    """(cycle, rise) of every change of FSYNC_SLIP_COUNT that the testbench noted after lock."""
+def count_increments(notes, final_cycle):
+    """(cycle, rise) of every change of FSYNC_SLIP_COUNT that the testbench noted after lock.
+
+    The count read at the end adds what rose after the last poll, placed at final_cycle.
+    """
     values = notes.get("fsync_slip_seen", [])
     cycles = notes.get("fsync_slip_cycle", [])
-    previous = notes.get("fsync_slip_count_at_lock", [0])[-1]
+    if "fsync_slip_count_at_lock" not in notes:
+        raise ValueError("the testbench noted no FSYNC_SLIP_COUNT at lock")
+    previous = notes["fsync_slip_count_at_lock"][-1]
     found = []
     for value, cycle in zip(values, cycles):
         if value > previous:
             found.append((cycle, value - previous))
+        elif value < previous:
+            raise ValueError("FSYNC_SLIP_COUNT fell from %d to %d at cycle %d" % (previous, value,
+                                                                                  cycle))
         previous = value
+    final = notes.get("fsync_slip_count", [previous])[-1]
+    if final > previous:
+        found.append((final_cycle, final - previous))
     return found
 
 
@@ -298,7 +310,8 @@ def match(slips, increments, window_cycles):
             cycle_counted[units[pick]] = cycle
     paired = [(slip, cycle_counted[number]) for number, slip in enumerate(slips)
               if covered[number] == slip[3]]
-    missed = [slip for number, slip in enumerate(slips) if covered[number] < slip[3]]
+    missed = [slip for number, slip in enumerate(slips)
+              if covered[number] < slip[3] and not slip[6]]
     return paired, invented, missed
 
 
@@ -334,8 +347,7 @@ def slip_damage(slips, excursions, corrupted, received, start_symbol):
     per polarization, unreceived slips).
     """
     total = corrupted.shape[1]
-    events = [(pol, before, "slip", number) for number, (pol, _, before, _, _, _)
-              in enumerate(slips)]
+    events = [(slip[0], slip[2], "slip", number) for number, slip in enumerate(slips)]
     events += [(pol, before, "excursion", number) for number, (pol, before, _)
                in enumerate(excursions)]
     events.sort(key=lambda event: (event[0], event[1]))
@@ -363,7 +375,7 @@ def slip_damage(slips, excursions, corrupted, received, start_symbol):
 
 
 def describe_slip(slip, start_symbol, total):
-    pol, after, before, size, signed, cycle = slip
+    pol, after, before, size, signed, cycle, _ = slip
     index = (after + start_symbol) % total
     return "output %s, superframe %d symbol %d, %+d quarter turn%s, cycle %d" % (
         "XY"[pol], index // SUPERFRAME, index % SUPERFRAME, signed if size == 1 else 2,
@@ -388,7 +400,7 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
     slips, excursions, references = truth.slips(lock_cycle)
     total = truth.total
     window = window_cycles(symbols_per_beat)
-    increments = count_increments(notes)
+    increments = count_increments(notes, int(cycles[-1]))
     paired, invented, missed = match(slips, increments, window)
     width = 2 if meta["mode"] == "qpsk" else 4
     field = "bits" if meta["diff_encode"] else "sent"
@@ -410,7 +422,8 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
         "real_slips": real,
         "real_slip_events": len(slips),
         "counted_slips": counted,
-        "counted_real": real - sum(slip[3] for slip in missed),
+        "counted_real": counted - len(invented),
+        "tail_slips": sum(slip[3] for slip in slips if slip[6]),
         "invented_slips": len(invented),
         "invented_cycles": invented,
         "missed_slips": [describe_slip(slip, truth.start_symbol, total) for slip in missed],
@@ -423,8 +436,10 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
     delays = []
     counted_at = {id(slip): cycle for slip, cycle in paired}
     for number, slip in enumerate(slips):
+        superframe, position = truth.unrolled(slip[1])
         entry = {"where": describe_slip(slip, truth.start_symbol, total),
-                 "size": slip[3], "turn": slip[4], "cycle": slip[5],
+                 "polarization": slip[0], "superframe": superframe, "symbol": position,
+                 "size": slip[3], "turn": slip[4], "cycle": slip[5], "tail": slip[6],
                  "corrupted": per_slip[number], "count_cycle": counted_at.get(id(slip))}
         if entry["count_cycle"] is not None:
             delays.append(entry["count_cycle"] - slip[5])
@@ -432,7 +447,8 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
         say("slip truth: %s, %s corrupted symbols, %s" % (
             entry["where"], entry["corrupted"] if entry["corrupted"] is not None else "unreceived",
             "counted after %d cycles" % (entry["count_cycle"] - slip[5])
-            if entry["count_cycle"] is not None else "not counted"))
+            if entry["count_cycle"] is not None else
+            "too close to the end to be decided" if slip[6] else "not counted"))
     figures["count_delay_cycles"] = [min(delays), max(delays)] if delays else None
     for pol, before, off in excursions:
         superframe, position = truth.unrolled(before)

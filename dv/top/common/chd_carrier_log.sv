@@ -10,16 +10,18 @@ module chd_carrier_log
     input logic [Pols*SymbolsPerBeat*$bits(symbol_t)-1:0] cpr_fsync_symbol
 );
 
-  longint unsigned cycle = 0;
+  longint unsigned cycle;
   int file = 0;
+  int settings;
   string data_dir;
+  string name;
+  longint value;
+  bit wanted;
 
   // Open only when the settings ask for it, because a P = 128 log grows by 1.5 kB a beat.
   initial begin
-    int settings;
-    string name;
-    longint value;
-    bit wanted = 0;
+    cycle = 0;
+    wanted = 0;
     if (!$value$plusargs("data_dir=%s", data_dir)) data_dir = ".";
     settings = $fopen({data_dir, "/settings.txt"}, "r");
     if (settings != 0) begin

@@ -17,7 +17,7 @@ module tb #(
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     h.note("lock_cycle", h.cycle);
     h.read(h.RegFsyncSlipCount, slips_seen);
-    h.note("fsync_slip_count_at_lock", slips_seen);
+    h.note("fsync_slip_count_at_lock", longint'(slips_seen));
     h.read(h.RegFsyncStatus, status);
     $display("[%0d] FSYNC_STATUS %h at lock", h.cycle, status);
 
@@ -28,7 +28,7 @@ module tb #(
       h.read(h.RegFsyncSlipCount, slips);
       if (slips != slips_seen) begin
         slips_seen = slips;
-        h.note("fsync_slip_seen", slips);
+        h.note("fsync_slip_seen", longint'(slips));
         h.note("fsync_slip_cycle", h.cycle);
       end
       if (h.u_llr.superframes != superframes_seen) begin

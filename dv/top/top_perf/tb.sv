@@ -16,6 +16,7 @@ module tb
 
   string folder;
   process player;
+  bit stopped;
 
   // Read an integer setting
   function automatic longint case_setting(input string key, input longint fallback);
@@ -110,8 +111,9 @@ module tb
 
   // Follow the sequencer
   task automatic follow();
-    logic [31:0] status, snr;
+    logic [31:0] status, snr, value;
     int lock_beats = int'(case_setting("lock_beats", 20000));
+    int judge_beats = int'(case_setting("judge_beats", 0));
     int stop_superframes = int'(case_setting("stop_superframes", 0));
     bit expect_loss = case_setting("expect_loss", 0) != 0;
     int last_step = -1;
@@ -122,7 +124,9 @@ module tb
     int armed_beat = 0;
     int superframes_at_lock = 0;
     int superframes_seen = h.u_llr.superframes;
+    logic [31:0] slips_seen = '0;
 
+    stopped = 0;
     while (!h.u_adc.file_ended) begin
       repeat (PollCycles) @(posedge h.clk);
       h.read(h.RegStatus, status);
@@ -175,6 +179,38 @@ module tb
         end
       end
 
+      // Note every change of the slip count
+      if (locked_once) begin
+        h.read(h.RegFsyncSlipCount, value);
+        if (value != slips_seen) begin
+          slips_seen = value;
+          note("fsync_slip_seen", longint'(value));
+          note("fsync_slip_cycle", h.cycle);
+        end
+      end
+
+      // Judge at the bound, with the player stopped after exactly that many beats
+      if (judge_beats > 0 && (!expect_loss || back) &&
+          h.u_adc.beats_played - armed_beat >= judge_beats - 2 * PollCycles) begin
+        while (h.u_adc.beats_played - armed_beat <= judge_beats && !h.u_adc.file_ended) begin
+          @(posedge h.clk);
+        end
+        if (h.u_adc.file_ended) break;
+        note("judge_cycle", h.cycle);
+        stop_player();
+        stopped = 1;
+        note("judge_beat", h.u_adc.beats_played - 1);
+        h.read(h.RegStatus, status);
+        note("judge_status", longint'(status));
+        for (int step = 0; step < StepCount; step++) begin
+          h.read(RegStepBeats + 16'(4 * step), value);
+          note($sformatf("judge_step_beats_%0d", step + 1), longint'(value));
+        end
+        $display("[%0d] perf: STATUS %h after %0d ADC beats", h.cycle, status,
+                 h.u_adc.beats_played - 1);
+        break;
+      end
+
       // Read the SNR per superframe
       if (locked_once && h.u_llr.superframes != superframes_seen) begin
         superframes_seen = h.u_llr.superframes;
@@ -208,6 +244,7 @@ module tb
     h.u_llr.expect_mode(mode_t'(case_setting("mode", 0)));
     h.u_adc.set_pace(duty < 100 ? chd_tb_pkg::PaceDuty : chd_tb_pkg::PaceEvery, duty);
     mismatches = h.u_llr.mismatches;
+    note("case_cycle", h.cycle);
     if (cold) begin
       h.u_llr.restart();
       h.hard_reset();
@@ -219,7 +256,7 @@ module tb
     follow();
 
     // Drain and record counters
-    stop_player();
+    if (!stopped) stop_player();
     repeat (4 * SymbolsPerBeat + 600) @(posedge h.clk);
     h.u_llr.close_file();
     note("beats_played", h.u_adc.beats_played);

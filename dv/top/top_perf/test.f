@@ -1,2 +1,3 @@
 -F ../common/files.f
+../common/chd_carrier_log.sv
 tb.sv
