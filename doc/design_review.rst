@@ -199,3 +199,26 @@ so.
      - Units are laid out whole where the flow can take them, otherwise cut
        by butterfly branch or output polarization with both sides registered.
      - ``make pnr`` at P = 16 (six units whole, the four largest not yet laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (seven units, see README)
+
+Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)
+--------------------------------------------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D5
+     - Taking slip truth by majority per pilot interval calls a slip-and-return
+       inside one interval two slips that no pilot can see, and misses an
+       excursion that crosses one pilot but is a minority in both intervals.
+     - serious
+     - Truth per 8-symbol sub-block by correlation with the transmitted
+       symbols. A counted slip is a change of offset between consecutive
+       pilots, and excursions between two pilots (at most 63 symbols) are
+       stated as uncounted and reported.
+     - Use case 6 at P = 128 (``make perf RUNS=uc6``), ``top_16qam_slip_bursts`` (P = 16) and ``top_16qam_slip_bursts_p128``

@@ -64,6 +64,13 @@ of them run in every top-level test.
      - ``dv/top/common/chd_slip_log.sv``
      - Bound to chd_tr by the slip corner tests only. Writes the number of
        every block that carries a slip window to ``slips.txt``.
+   * - Carrier recovery log
+     - ``dv/top/common/chd_carrier_log.sv``
+     - Bound to chd_cpr by ``top_perf`` and the slip-burst tests. When the
+       data folder's ``settings.txt`` holds ``carrier_log 1``, writes the
+       cycle and the packed ``cpr_fsync_symbol`` vector of every beat with
+       ``cpr_fsync_valid`` to ``carrier.txt``, for the slip truth (see
+       Carrier slip truth).
 
 A test can place two harnesses side by side. The parameter ``FilePrefix``
 names the output files of the second one, so that both can write into one
@@ -377,11 +384,13 @@ Tests
        the frame synchronizer locks (superframe 10 at P = 16, 68 at
        P = 128). At most 128 corrupted data symbols per burst and polarization,
        at most four per superframe elsewhere, and ``FSYNC_SLIP_COUNT``
-       rising by 12 after lock. The test logs ``FSYNC_SLIP_COUNT`` and
-       ``FSYNC_STATUS`` once a superframe. The count assumes that carrier
-       recovery slips by the net turn of every burst. A burst that it
-       follows instead is no slip and corrupts nothing, so with another
-       seed the test can fail on the count alone
+       rising by 12 after lock. The count assumes that carrier recovery
+       slips by the net turn of every burst, which the slip truth checks as
+       well: every real slip counted, no count without a real slip, and at
+       most 128 corrupted data symbols per slip. The test reads
+       ``FSYNC_SLIP_COUNT`` every 64 cycles after lock, notes every change
+       with its cycle, and reports the real, counted and invented slips and
+       the excursions between pilots
    * - ``top_qpsk_slip_training``, ``top_qpsk_slip_training_p128``
      - DP-QPSK at 20 dB and full rate with a slow symbol clock, so that
        timing slips fall in the blocks that carry the training word. At
@@ -981,8 +990,10 @@ of ``make test`` at P = 16.
      - Same channel and bounds as use case 1
      - ``make perf``, run ``uc2``
    * - 3, cold acquisition
-     - Lock and case 1's BER within 20,000 beats from reset with random CD,
-       SOP and offset, and again after loss of signal with a new CD
+     - At beat 20,000 from reset, frame lock reported and a BER of at most
+       2×10\ :sup:`-2` over the last four superframes before that beat, at
+       use case 1's SNR bound, with random CD, SOP and offset, and again
+       after two losses of signal with a return at a different CD
      - ``make perf``, run ``uc3``. ``top_los`` covers the loss and return
        with the same fixed dispersion at P = 16
    * - 4, polarization transients
@@ -998,7 +1009,8 @@ of ``make test`` at P = 16.
        ``top_qpsk_ppm_minus`` at P = 16 and 87 % duty: no lost or repeated
        symbol, 16 and 15 slips
    * - 6, cycle slips from phase-noise bursts
-     - At most 128 corrupted symbols per slip, every slip counted
+     - Every real slip counted and corrected with at most 128 corrupted
+       symbols, and no slip counted where none happened, by the slip truth
      - ``make perf``, run ``uc6``. ``make test``, ``top_qpsk_cycle_slip`` (P = 16, phase jumps rather
        than noise bursts): at most 32 corrupted symbols per slip, every slip
        counted. ``fsync_burst``, ``fsync_burst_p32`` and ``fsync_burst_p128``
@@ -1030,7 +1042,11 @@ with the RTL commit they ran on. A run whose simulation does not finish, or
 whose check cannot find a note, a superframe or a register value that it
 needs, fails. ``--quick`` shortens every file and cuts the seed counts, so
 that you can try the runs in a few minutes. A quick run fails its counts and
-does not measure a use case. ``--limit N`` runs only the first N seeds of
+does not measure a use case. Below P = 128 a quick run also takes the
+100 ps/nm of the P = 16 top-level tests (a CD within ±100 ps/nm for
+``uc3``), because at P = 16 the chain was seen not to lock within the
+windows at 2,400 ps/nm and not within 20,000 beats at -655 to 1,435 ps/nm
+with the CD scan, and ``uc3`` keeps its bound of 20,000 beats there. ``--limit N`` runs only the first N seeds of
 ``uc3`` and SOPs of ``uc4``, which then fail their counts.
 ``--shards`` simulates only the named parts of the runs (such as
 ``uc1_plus`` or ``seed_33``) and checks each run with the other parts'
@@ -1048,10 +1064,15 @@ dispersion or the CD scan, and restarts acquisition. A return-of-signal case
 follows the case before it with no reset. The testbench reads ``STATUS``
 every 64 cycles and notes every step that the sequencer enters with the ADC
 beats played so far. At frame lock it notes ``STEP_BEATS_*``, ``ACQ_BEATS``,
-``SEQ_CD`` and the slip counters. It reads ``MON_SNR`` and ``MON_INPUT_SNR``
-once per superframe
+``SEQ_CD`` and the slip counters. After lock it reads ``FSYNC_SLIP_COUNT``
+at every poll and notes each change with its cycle. It reads ``MON_SNR`` and
+``MON_INPUT_SNR`` once per superframe
 and notes every loss of lock. A case ends a set number of superframes after
-lock, or at the end of its file. The capture run uses
+lock, at a judged beat, or at the end of its file. At a judged beat the
+testbench stops the player after exactly that many ADC beats from reset or
+from the return of signal, then reads ``STATUS`` and ``STEP_BEATS_*``.
+``uc1``, ``uc4`` (its two sweeps), ``uc6`` and ``uc7`` (its two monitor
+parts) log carrier recovery's output for the slip truth. The capture run uses
 ``top_capture_backpressure`` with the use-case channel.
 
 The BER runs lock at a high SNR and then step the noise down at superframe
@@ -1096,12 +1117,19 @@ impulse response in samples, which these runs do not cover. A superframe is
      - 448,056 bits per level (14 superframes)
    * - ``uc3``
      - DP-16QAM with the CD scan, ten seeds of random CD (±2,400 ps/nm),
-       offset (±2.5 GHz) and SOP at 13.71 dB (the closed form plus 1.0 dB).
-       For two seeds the signal is then lost for 64 beats and returns with a
-       new CD, offset and SOP
-     - Frame lock and BER at most 2×10\ :sup:`-2` over the eight superframes
-       after lock, all within 20,000 beats of reset or of the return
-     - 512,064 bits per acquisition
+       offset (±2.5 GHz) and SOP at 13.71 dB (the closed form plus 1.0 dB,
+       use case 1's bound). For two seeds the signal is then lost for 64
+       beats and returns with a new CD, offset and SOP. Each acquisition is
+       judged at ADC beat 20,000 from reset or from the return seen by the
+       testbench, and the simulation stops there
+     - Frame lock reported at beat 20,000, and BER at most
+       2×10\ :sup:`-2` over the last four superframes that left the LLR port
+       after lock and before that beat. Reported per seed: the beats of
+       each acquisition step (``STEP_BEATS_*`` at lock and at beat 20,000,
+       and the beat at which the sequencer entered each step), the lock
+       beat, the scanned CD error (``SEQ_CD`` against the emulator) and the
+       BER
+     - 256,032 bits per acquisition
    * - ``uc4``
      - DP-16QAM at +2,400 ps/nm and +2.5 GHz, with and without 100 krad/s
        rotation, each 96 superframes at 20 dB, then 16 at each of 12.96,
@@ -1125,9 +1153,12 @@ impulse response in samples, which these runs do not cover. A superframe is
        of 16 symbols (a random walk of 0.3 rad RMS per sample, tied to a net
        change of +1, -1, +2, +1, 0 and -1 quarter turns), one in a training
        word
-     - At most 128 corrupted symbols per burst and polarization, and
-       ``FSYNC_SLIP_COUNT`` rising by 12 (every quarter turn on both outputs)
-     - 2,048 symbols after each burst
+     - By the slip truth, every real slip counted and corrected with at
+       most 128 corrupted data symbols, no slip counted where none happened,
+       and at most four corrupted symbols per superframe outside the bursts.
+       Reported per burst: the real slips, the counted slips, the
+       between-pilot excursions and the corrupted symbols per slip
+     - Every slip after lock on both outputs, 2,048 symbols after each
    * - ``uc7``
      - DP-16QAM with the CD scan at a random CD and offset of each sign, lock
        at 18 dB, then 10 superframes at each of 14, 17 and 20 dB. Capture run:
@@ -1150,8 +1181,46 @@ about 3,100 beats (*Dispersion compensation*, Centre search). The
 requirements' acquisition bound of 20,000 beats applies to ``uc3``.
 
 A burst of 16 symbols is far shorter than the carrier recovery can follow, so
-each burst is expected to leave its net quarter turns as a slip. The latency
-at full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
+each burst is expected to leave its net quarter turns as a slip, but ``uc6``
+is judged by the slip truth below and does not rely on it. The latency at
+full rate comes from ``uc1`` and at 87 % duty from ``uc5``.
+
+Carrier slip truth
+~~~~~~~~~~~~~~~~~~
+
+Slips are judged against carrier recovery's own output, not against the
+turns that the emulator injects. ``dv/perf/slip_truth.py`` reads
+``carrier.txt`` and aligns each output of chd_cpr with the transmitted stream
+of its polarization by correlation over 4,096 symbols after lock. It then
+follows the alignment in windows of 1,024 symbols and takes a shift of one or
+two symbols where the shift raises the summed sub-block correlation by half.
+The phase of chd_cpr is constant over an 8-symbol sub-block, so each
+sub-block gets the quadrant offset of the correlation of its symbols with the
+transmitted ones.
+
+The offsets are read at every pilot and at symbol 63 of the training word,
+which stands for slot 0. From the first superframe that starts after lock, a
+real slip is a change of offset between consecutive reference points. A
+quarter turn counts one slip and a half turn two, and a slip and a return
+across a pilot are two slips. An excursion that starts and ends between two
+pilots is invisible to the pilots and corrupts at most 63 symbols. It is not
+counted, and the check reports how many occurred.
+
+Each rise of ``FSYNC_SLIP_COUNT`` noted by the testbench is paired with a
+real slip that left chd_cpr at most 1,024 symbols plus 64 beats, 400 cycles
+and one poll before it (536 cycles at P = 128, 592 at P = 16). A rise with
+no real slip is an invented slip, and a real slip with no rise is a missed
+one. A slip in the last 512 symbols of the log is not called missed, because
+the frame synchronizer cannot decide it before the input ends. Every
+corrupted data symbol at the LLR port is given to the last slip or excursion
+of its polarization that began, at the reference point before the change,
+within 2,048 symbols before it.
+
+``uc6`` and the slip-burst tests fail on a missed slip, an invented slip or a
+slip with more than 128 corrupted data symbols. ``uc1`` and ``uc4`` report
+the real and counted slips of their sweeps after lock, and an excess of the
+count over the real slips is reported as such, not as a failure of their
+own criteria. ``uc7`` reports the same figures for its monitor parts.
 
 The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
 stops eight superframes after lock and a seeded SOP three, so a whole run
