@@ -1220,7 +1220,9 @@ within 2,048 symbols before it.
 slip with more than 128 corrupted data symbols. ``uc1`` and ``uc4`` report
 the real and counted slips of their sweeps after lock, and an excess of the
 count over the real slips is reported as such, not as a failure of their
-own criteria. ``uc7`` reports the same figures for its monitor parts.
+own criteria. ``uc7`` reports the same figures for its monitor parts. At the
+low SNR of the sweeps the corrupted symbols given to a slip include the noise
+errors of its window, so they are not compared with 128 there.
 
 The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
 stops eight superframes after lock and a seeded SOP three, so a whole run
