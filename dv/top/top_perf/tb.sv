@@ -199,7 +199,7 @@ module tb
         note("judge_cycle", h.cycle);
         stop_player();
         stopped = 1;
-        note("judge_beat", h.u_adc.beats_played - 1);
+        note("judge_beat", longint'(h.u_adc.beats_played) - 1);
         h.read(h.RegStatus, status);
         note("judge_status", longint'(status));
         for (int step = 0; step < StepCount; step++) begin
