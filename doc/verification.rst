@@ -1046,8 +1046,9 @@ does not measure a use case. Below P = 128 a quick run also takes the
 100 ps/nm of the P = 16 top-level tests (a CD within ±100 ps/nm for
 ``uc3``), because at P = 16 the chain was seen not to lock within the
 windows at 2,400 ps/nm and not within 20,000 beats at -655 to 1,435 ps/nm
-with the CD scan, and ``uc3`` keeps its bound of 20,000 beats there. ``--limit N`` runs only the first N seeds of
-``uc3`` and SOPs of ``uc4``, which then fail their counts.
+with the CD scan, and ``uc3`` keeps its bound of 20,000 beats there.
+``--limit N`` runs only the first N seeds of ``uc3`` and SOPs of ``uc4``,
+which then fail their counts.
 ``--shards`` simulates only the named parts of the runs (such as
 ``uc1_plus`` or ``seed_33``) and checks each run with the other parts'
 earlier results. ``--merge`` plays the named parts of a run in one
