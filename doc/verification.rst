@@ -1200,10 +1200,13 @@ sub-block gets the quadrant offset of the correlation of its symbols with the
 transmitted ones.
 
 The offsets are read at every pilot and at symbol 63 of the training word,
-which stands for slot 0. From the first superframe that starts after lock, a
-real slip is a change of offset between consecutive reference points. A
-quarter turn counts one slip and a half turn two, and a slip and a return
-across a pilot are two slips. An excursion that starts and ends between two
+which stands for slot 0. The frame synchronizer takes its offset at lock from
+a training word and decides from slot 0 of the first superframe that leaves
+the LLR port after lock. The reference points therefore start at symbol 63
+of the superframe before that one, and the alignment found at lock is carried
+two superframes back to cover it. A real slip is a change of offset between
+consecutive reference points. A quarter turn counts one slip and a half turn
+two, and a slip and a return across a pilot are two slips. An excursion that starts and ends between two
 pilots is invisible to the pilots and corrupts at most 63 symbols. It is not
 counted, and the check reports how many occurred.
 

@@ -14,6 +14,7 @@ PILOT_SPACING = framing.PILOT_SPACING
 # Slot 0 is read from the end of the training word
 TRAINING_REFERENCE = framing.TRAINING - 1
 ALIGN_SYMBOLS = 4096
+LOCK_LEAD_SUPERFRAMES = 2
 TRACK_SYMBOLS = 1024
 SHIFTS = (-2, -1, 1, 2)
 # A count rises once the frame synchronizer has seen eight slots past the change
@@ -96,8 +97,10 @@ def sub_block_sums(stream, sent):
 class Truth:
     """Quadrant offset of every sub-block of carrier recovery's output against the stream.
 
-    cycles and symbols come from read_carrier_log, tx and meta from the case's truth, and
-    first_cycle is where the alignment starts (after frame lock, where the chain is settled).
+    cycles and symbols come from read_carrier_log, tx and meta from the case's truth. The
+    alignment is found at first_cycle (frame lock), where the chain has settled, and the
+    offsets start LOCK_LEAD_SUPERFRAMES earlier with that alignment, so that they cover the
+    training word whose rotation the frame synchronizer takes at lock.
     """
 
     def __init__(self, cycles, symbols, tx, meta, first_cycle):
@@ -108,18 +111,19 @@ class Truth:
         self.sent = tx["points"]
         self.stream = symbols.transpose(1, 0, 2).reshape(2, -1)
         self.shifts = []
-        begin = int(np.searchsorted(cycles, first_cycle)) * self.per_beat
-        begin -= begin % SUB_BLOCK
-        if begin + ALIGN_SYMBOLS > self.stream.shape[1]:
+        lead = LOCK_LEAD_SUPERFRAMES * SUPERFRAME // self.per_beat
+        settled = int(np.searchsorted(cycles, first_cycle))
+        self.settled = settled * self.per_beat
+        self.begin = max(0, settled - lead) * self.per_beat
+        if self.settled + ALIGN_SYMBOLS > self.stream.shape[1]:
             raise ValueError("fewer than %d output symbols of carrier recovery after cycle %d"
                              % (ALIGN_SYMBOLS, first_cycle))
-        self.begin = begin
         self.find_alignment()
         self.track()
 
     def find_alignment(self):
         """Polarization map and symbol offset from one window after the start."""
-        window = slice(self.begin, self.begin + ALIGN_SYMBOLS)
+        window = slice(self.settled, self.settled + ALIGN_SYMBOLS)
         peaks = {}
         for output in range(2):
             for pol in range(2):
@@ -139,7 +143,7 @@ class Truth:
                              % tuple(self.peak_ratio))
         # The outputs can differ by a few symbols, because each equalizer output finds its
         # own centre within the DGD
-        self.offset = [start - self.begin for start in starts]
+        self.offset = [start - self.settled for start in starts]
 
     def track(self):
         """Sub-block offsets from the start on, following shifts of the alignment."""
@@ -165,9 +169,10 @@ class Truth:
                 here = score(first, last, 0)
                 if here < 0:
                     break
+                # Follow shifts only from lock on, where the chain has settled
                 scores = {shift: score(first, last, shift) for shift in SHIFTS}
                 best = max(scores, key=scores.get)
-                if scores[best] > 1.5 * here:
+                if first >= self.settled and scores[best] > 1.5 * here:
                     offset += best
                     self.shifts.append((output, int(self.cycles[first // self.per_beat]), best))
                 low = first + offset
@@ -198,33 +203,39 @@ class Truth:
         index = (stream_index + self.start_symbol) % self.total
         return index // SUPERFRAME, index % SUPERFRAME
 
-    def references(self, output, first_cycle):
-        """Reference points of one output from the first superframe that starts after first_cycle.
+    def references(self, output, first_superframe):
+        """Reference points of one output from the superframe before first_superframe on.
 
-        Returns (stream index, sub-block) in order.
+        The frame synchronizer loads its offset at lock from the training word before the
+        first superframe it tracks, and decides from that superframe's slot 0 on, so the
+        first reference is symbol 63 of the superframe before. Returns (stream index,
+        sub-block) in order.
         """
         positions = reference_positions()
-        starts = self.block_start[output]
-        end = starts[-1] + SUB_BLOCK
-        superframe = -(-(starts[0] + self.start_symbol) // SUPERFRAME)
+        end = self.block_start[output][-1] + SUB_BLOCK
         found = []
+        base = (first_superframe - 1) * SUPERFRAME - self.start_symbol
+        block = self.block_of(output, base + TRAINING_REFERENCE)
+        if block < 0:
+            raise ValueError("the training word before superframe %d is not in the log"
+                             % first_superframe)
+        found.append((base + TRAINING_REFERENCE, block))
+        superframe = first_superframe
         while True:
             base = superframe * SUPERFRAME - self.start_symbol
             if base >= end:
                 break
-            block = self.block_of(output, base)
-            if block >= 0 and self.cycle_of_block(block) >= first_cycle:
-                for position in positions:
-                    index = base + position
-                    if index >= end:
-                        break
-                    block = self.block_of(output, index)
-                    if block >= 0:
-                        found.append((index, block))
+            for position in positions:
+                index = base + position
+                if index >= end:
+                    break
+                block = self.block_of(output, index)
+                if block >= 0:
+                    found.append((index, block))
             superframe += 1
         return found
 
-    def slips(self, first_cycle):
+    def slips(self, first_superframe):
         """Changes of offset between consecutive reference points, and excursions between them.
 
         Returns (slips, excursions, references). A slip is (polarization, stream index of the
@@ -232,16 +243,19 @@ class Truth:
         where tail marks a slip in the last DECISION_SYMBOLS of the log, which the frame
         synchronizer cannot decide before the log ends. An excursion is (polarization, stream
         index of the reference before it, sub-blocks off). references holds both outputs' lists.
+        The first pair of references spans the superframe of lock, so it can hold a slip but
+        no excursion.
         """
         slips = []
         excursions = []
         references = []
         for output in range(2):
             pol = self.pol_of[output]
-            found = self.references(output, first_cycle)
+            found = self.references(output, first_superframe)
             references.append(found)
             tail = self.block_start[output][-1] + SUB_BLOCK - DECISION_SYMBOLS
-            for (before, block_before), (after, block_after) in zip(found, found[1:]):
+            for number, ((before, block_before), (after, block_after)) in enumerate(
+                    zip(found, found[1:])):
                 old = int(self.quadrant[output, block_before])
                 new = int(self.quadrant[output, block_after])
                 turn = (new - old) % 4
@@ -252,10 +266,23 @@ class Truth:
                     continue
                 inside = self.quadrant[output, block_before + 1:block_after]
                 off = int(np.sum(inside != old))
-                if off:
+                if off and number:
                     excursions.append((pol, before, off))
         slips.sort(key=lambda slip: slip[5])
         return slips, excursions, references
+
+
+def first_tracked_superframe(matched, record, lock_cycle, symbols_per_beat):
+    """Transmitted superframe of the first superframe start at the LLR port after lock."""
+    starts = [int(start) for start in np.flatnonzero(record["sf_start"])
+              if record["cycle"][start] >= lock_cycle]
+    if not starts or not matched:
+        raise ValueError("no superframe start at the LLR port after lock")
+    beats = SUPERFRAME // symbols_per_beat
+    for start, index, _, _ in matched:
+        if start >= starts[0] and (start - starts[0]) % beats == 0:
+            return int(index) - (start - starts[0]) // beats
+    raise ValueError("no received superframe in step with the first start after lock")
 
 
 def count_increments(notes, final_cycle):
@@ -397,7 +424,8 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
         raise ValueError("carrier log of P = %d in a run of P = %d" % (symbols.shape[2],
                                                                       symbols_per_beat))
     truth = Truth(cycles, symbols, tx, meta, lock_cycle)
-    slips, excursions, references = truth.slips(lock_cycle)
+    first = first_tracked_superframe(matched, record, lock_cycle, symbols_per_beat)
+    slips, excursions, references = truth.slips(first)
     total = truth.total
     window = window_cycles(symbols_per_beat)
     increments = count_increments(notes, int(cycles[-1]))
@@ -412,6 +440,7 @@ def evaluate(folder, notes, matched, record, meta, tx, lock_cycle, symbols_per_b
     real = sum(slip[3] for slip in slips)
     counted = sum(rise for _, rise in increments)
     figures = {
+        "first_tracked_superframe": first,
         "polarization_of_output": list(truth.pol_of),
         "alignment_peak_ratio": truth.peak_ratio,
         "alignment_shifts": truth.shifts,
