@@ -429,7 +429,7 @@ class SweepRun(Run):
     acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 36
     offsets = (-0.25, 0.25, 0.75, 1.25, 1.75)
-    slip_truth = False
+    reports_slips = False
 
     def variants(self):
         raise NotImplementedError
@@ -451,7 +451,7 @@ class SweepRun(Run):
                                          **extra), start, schedule)
             settings = {"lock_beats": self.acquisition_beats}
             shards.append(Shard(name, [Case(name, link, superframes, seed, settings, schedule,
-                                            model=True, carrier_log=self.slip_truth)]))
+                                            model=True, carrier_log=self.reports_slips)]))
         return shards
 
     def slips_after_lock(self, case, notes, matched, record, meta):
@@ -530,7 +530,7 @@ class SweepRun(Run):
             self.fail("%s: frame lock lost at ADC beats %s" % (case.name,
                                                                figures["lock_lost_beats"]))
         figures["mon_snr_db"] = mon_snr_by_segment(notes, matched, record, schedule)
-        if self.slip_truth:
+        if self.reports_slips:
             figures["slip_truth"] = self.slips_after_lock(case, notes, matched, record, meta)
         counted = conservation(matched, record, self.symbols)
         figures["conservation"] = counted
@@ -548,7 +548,7 @@ class SweepRun(Run):
 class UseCase1(SweepRun):
     name = "uc1"
     segment_superframes = 37
-    slip_truth = True
+    reports_slips = True
     criterion = ("DP-16QAM at full rate, 2,400 ps/nm of both signs: no overflow, symbols "
                  "conserved, SNR at BER 2e-2 within 1.0 dB of the closed form and 0.3 dB of "
                  "the model")
@@ -596,7 +596,7 @@ class UseCase4(SweepRun):
     acquisition_beats = FIXED_LOCK_BEATS
     segment_superframes = 16
     offsets = (0.25, 0.75, 1.25, 1.75)
-    slip_truth = True
+    reports_slips = True
 
     def variants(self):
         return (("uc4_still", self.dispersion(), OFFSET_HZ, 41, False, {}),
