@@ -21,40 +21,49 @@ steps, that is in input beats. The output beat produced in a step is the beat
 that entered ``LookAhead`` steps earlier, and ``fsync_llr_valid`` is the input
 valid delayed by one cycle. With back-to-back input the data latency is
 therefore ``LookAhead`` beats plus one cycle. ``fsync_llr_valid`` stays low
-for the first ``LookAhead`` steps after reset or soft reset, while the delay
+for the first ``LookAhead`` steps after reset or soft reset, while the hold
 line fills.
 
 .. list-table::
    :header-rows: 1
 
    * - ``P``
-     - ``Span`` (beats)
+     - ``Wait`` (beats)
+     - ``Hold`` (beats)
      - ``LookAhead`` (beats)
-     - Hold line (flops)
+     - Hold line data (bits)
    * - 16
-     - 35
-     - 61
-     - 48,952
+     - 32
+     - 36
+     - 39
+     - 28,800
    * - 32
-     - 17
-     - 43
-     - 65,720
+     - 16
+     - 20
+     - 23
+     - 32,000
    * - 64
      - 8
-     - 34
-     - 100,502
+     - 12
+     - 15
+     - 38,400
    * - 128
      - 4
-     - 30
-     - 173,907
+     - 11
+     - 14
+     - 70,400
 
-``LookAhead = Span + 26`` at every ``P``. ``Span`` is the largest number of
-beats from the beat holding the first symbol of a slot to the beat that
-completes the last slot of the next slot's decision window (see Offset
-decision), which is ``576 / P - 1`` for ``P`` up to 64 and 4 at ``P = 128``.
-The next slot's decision is needed because a change located at a marginal flag
-turns the end of a slot by the next slot's offset. The other 26 steps are
-fixed:
+``Hold = Wait + Pipe`` and ``LookAhead = Hold + 3``. ``Wait`` is the number
+of beats from a beat to the beat that brings the last slot its offsets
+depend on. A beat needs the offsets of its own slots and, for its marked
+symbols, of the slot after its last slot (see Where the correction starts).
+Slot ``j`` is decided when slot ``j + 7`` enters the trellis, so the beat
+that needs slot ``j + 1`` waits for the pilot of slot ``j + 8``. That is eight
+pilot intervals (``8 × 64 / P`` beats) for ``P`` up to 64. At ``P = 128``
+beat ``m`` holds slots ``2 m`` and ``2 m + 1``, needs slot ``2 m + 2``, and
+that slot is decided in the step of beat ``m + 4``.
+
+``Pipe`` is the number of registers from the aligned beat to the offset table:
 
 .. list-table::
    :header-rows: 1
@@ -62,43 +71,25 @@ fixed:
    * - Stage
      - Steps
      - Reason
-   * - alignment
-     - 1
-     - swap, deskew and barrel shift of the input beat and its flags
    * - soft values
-     - 4
-     - the training-tail average takes three adder stages before its slot
-       value joins the pilots of the beat
-   * - slot ring
      - 1
-     - each slot value and flag is written to a ring of 16 slots
-   * - window read
+     - pilot values, and the training-tail sum of 16 terms in a carry-save
+       tree with one carry-propagate add
+   * - branch metrics
+     - 1 (4 at ``P = 128``)
+     - at ``P = 128`` the two-pilot sums, two compare-and-select levels
+       over the middle offset, and the differences the loop compares
+   * - trellis step
      - 1
-     - the eight slot values and flags of a window are read from the ring
-   * - trellis
-     - 14
-     - seven backward steps of two compare-and-select levels each
+     - one four-way add-compare-select per state and the survivor update
    * - decision
-     - 2
-     - the choice of the next offset for each current offset
-   * - application
      - 1
-     - the decisions applied in slot order
-   * - output
-     - 2
-     - offset correction, then differential decoding and the pilot check
+     - best state, offsets read from its survivor, offset table written
 
-The aligned beats wait for their decisions in a hold line of
-``Span + 23`` beats, which the alignment and output stages complete. Each
-beat of it holds both polarizations (``48 P`` bits), one flag mark per symbol
-and polarization (``2 P`` bits), the beat number, tag, mode, ``diff_decode``
-and tracking flag, which is the flop count in the table. At ``P = 128`` the
-hold line is 27 beats of 6,441 flops. Each stage keeps to the timing rule of
-one carry-propagate add, or one compare-and-select level, per cycle at
-575 MHz. The training-tail average alone needs three adder stages, and the
-pilots of a beat wait for it because slot values are written in slot order.
-You should therefore count on 30 beats of look-ahead at ``P = 128``, not the
-two pilot spacings alone.
+which is 4 for ``P`` up to 64 and 7 at ``P = 128``. The other three steps of
+``LookAhead`` are the alignment stage in front of the hold line and the two
+output stages after it. Each stage keeps to the timing rule of one
+carry-propagate add, or one compare-and-select level, per cycle at 575 MHz.
 
 Acquisition
 -----------
@@ -220,7 +211,7 @@ slot decided after lock takes no flag this way.
 
 A pilot with exactly one flag from 7 symbols before it to 7 symbols after it
 (``n = 64 j - 7`` to ``64 j + 7``) is weakened: its ``u`` and ``v`` are shifted
-right by 3 (arithmetic) before they are written to the slot ring. That one
+right by 3 (arithmetic) before they enter the trellis. That one
 flag makes the changes on both sides of the pilot cheap, so the pilot alone
 would otherwise decide a one-pilot excursion, and a pilot read a quarter turn
 off by more than ``2 T = 64`` would count two false slips. Weakened, it must
@@ -229,44 +220,116 @@ value, because each flag can stand for one of the two changes. The flag count
 takes the flags of the previous beat for the symbols before a pilot at index 0.
 The training slot is never weakened.
 
-Offset decision
+Sliding trellis
 ^^^^^^^^^^^^^^^
 
-Each output keeps its current offset ``c``, loaded at lock with the rotation
-found at the peak. Slot ``p`` is decided once slots ``p`` to ``p + 7`` are
-known (a window of ``W = 8`` slots). The decision is the first state of the
-best path through a four-state trellis over the window, one state per offset,
-which allows any number of changes inside the window. A path ``r_0 … r_7``
-scores ``Σ s_(p+k)(r_k)`` less a penalty for every change. A quarter turn
-between slots ``k`` and ``k + 1`` costs ``T_k``, with ``T_k = 32`` when slot
-``k`` is flagged and ``T_k = 1,152`` otherwise. A half turn costs
-``T_k + 1,152``, because a flag stands for one quarter-turn slip. The change
-from ``c`` to ``r_0`` costs ``T_(p-1)`` in the same way.
+Each output runs a four-state Viterbi trellis over its slots in stream order,
+one state per offset ``r`` (0 to 3). Slot ``k`` scores ``s_k(r)`` in state
+``r``. A change from offset ``a`` in slot ``k`` to offset ``b`` in slot
+``k + 1`` costs
 
-The trellis runs backwards from the last slot. With ``F_7(r) = s_(p+7)(r)``,
-each step forms
+.. list-table::
+   :header-rows: 1
 
-``F_k(r) = s_(p+k)(r) + max(F_(k+1)(r), F_(k+1)(r ± 1) - T, F_(k+1)(r + 2) - T - 1,152)``
+   * - ``(b - a) mod 4``
+     - ``C(a, b, k)``
+   * - 0
+     - 0
+   * - 1 or 3 (a quarter turn)
+     - ``T_k``
+   * - 2 (a half turn)
+     - ``T_k + 1,152``
 
-with ``T = T_(p+k)``, in two stages. The first takes the larger of
-``F(r + 1)`` and ``F(r - 1)``, and the larger of ``F(r)`` and
-``F(r + 2) - T - 1,152``. The second compares the two with ``T`` and adds the
-slot's score. The next offset is the ``r`` with the largest
-``F_0(r)`` less the cost of the change from ``c`` to ``r`` at ``T_(p-1)``. On a tie
-the smaller change wins, and ``c + 1`` wins over ``c - 1``. The sums stay
-within 18 bits. The decision is formed for all four values of ``c`` at once,
-and the decisions are applied in slot order, as every slot needs the offset
-decided for the slot before it.
+with ``T_k = 32`` when slot ``k`` is flagged and ``T_k = 1,152`` otherwise.
+A half turn pays the full slip penalty once more because a flag stands for one
+quarter-turn slip. The change into slot 0 of the first tracked superframe
+uses ``T_(-1) = 1,152``.
 
-If the offset of slot ``p`` differs from that of slot ``p - 1``, the slip
-count rises by the circular distance (1, or 2 for a half turn). The change
-takes effect at the first marked symbol of slot ``p - 1``, or at pilot ``p``
-when slot ``p - 1`` holds no marked symbol. Every symbol of slot ``p - 1`` before
-that point keeps the offset of slot ``p - 1``.
+The trellis takes ``L`` slots per trellis step, in stream order: ``L = 1``
+for ``P`` up to 64 and ``L = 2`` at ``P = 128``, where the step takes slots
+``2 m`` and ``2 m + 1`` (the two slots of beat ``m``). Slot 0 steps at the
+beat that holds training symbol 63, and a pilot slot at the beat that holds
+its pilot. Each step adds a branch metric ``B(a, b)`` from the state ``a``
+of the slot before the step to the state ``b`` of the step's last slot.
 
-The decisions start at the first superframe that begins after lock, with
-slot 0. The earlier slots are not used, and slot 0 takes no flag from the
-slot before it.
+For ``L = 1`` and slot ``k``:
+
+``B(a, b) = s_k(b) - C(a, b, k - 1)``
+
+For ``L = 2`` and slots ``k = 2 m`` and ``k + 1``, the middle offset ``x``
+(the offset of slot ``k``) is chosen ahead of the loop:
+
+``Y(a, x, b) = s_k(x) + s_(k+1)(b) - C(a, x, k - 1) - C(x, b, k)``
+
+``B(a, b)`` is the largest ``Y(a, x, b)`` over ``x``, and ``x(a, b)`` is the
+first ``x`` that reaches it in the order ``a``, ``a + 1``, ``a - 1``,
+``a + 2`` (mod 4). ``Y`` and ``B`` are exact and fit 16 bits signed, so the
+choice is made on exact values.
+
+Path metrics
+^^^^^^^^^^^^
+
+Each state keeps a path metric ``M(r)`` of 16 bits that wraps around
+(arithmetic modulo 2\ :sup:`16`), and is never normalized. A metric value
+``p`` wins over ``q`` when the 16-bit difference ``p - q``, read as a signed
+number, is greater than zero. Every comparison of path metrics below uses
+this rule. The metrics of the four states stay less than 18,700 apart, and
+any two candidates compared less than 2\ :sup:`15` apart, so the rule orders
+them as exact sums would.
+
+Tracking starts at slot 0 of the first superframe that begins after lock.
+Before its first step, ``M(c) = 0`` and ``M(r) = -4,096`` for the other
+three states, where ``c`` is the rotation found at the peak. Each step
+then forms, for every state ``b``,
+
+``M'(b) = M(a) + B(a, b)`` for the predecessor ``a`` that wins,
+
+where the candidates are compared in the order ``a = b``, ``b - 1``,
+``b + 1``, ``b + 2`` (mod 4) and the first in that order that no other
+candidate beats is taken. In hardware the penalties are part of ``B``, and the loop holds a
+single add, compare and select per state.
+
+Survivors and decisions
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each state keeps a survivor, the offsets of the not yet decided slots on its
+best path, by register exchange. After a step, the survivor of state ``b``
+is the survivor of its chosen predecessor ``a``, followed by ``x(a, b)`` when
+``L = 2``, followed by ``b``. The survivors are empty before the first step.
+
+The decision depth is seven slots. After the step whose last slot is ``k``,
+every slot ``j`` that is not yet decided and has ``j ≤ k - 7`` is decided,
+in slot order. That is slot ``k - 7`` for ``L = 1``, and slots ``k - 8``
+and ``k - 7`` for ``L = 2`` (only slot 0 after the step of slots 6 and 7).
+Its offset is the survivor entry for slot ``j`` of the best state ``β``,
+the state with the winning metric after the step. The metrics are compared
+in the order ``c``, ``c + 1``, ``c - 1``, ``c + 2`` (mod 4), where ``c`` is
+the offset of the last slot decided before the step (the rotation at the
+peak before the first decision), and the first in that order that no other
+state beats is taken. A survivor entry is dropped once its slot is decided, so
+each state holds 8 entries after a step when ``L = 1`` and 9 when ``L = 2``.
+
+When the offset of slot ``j`` differs from that of slot ``j - 1`` (the
+rotation at the peak for the first decided slot), the slip count rises by
+the circular distance, 1 for a quarter turn and 2 for a half turn. A slip
+is therefore counted once, when its slot is decided. The decided offsets
+are written to an offset table of 8 slots per output, which the output
+stage reads.
+
+Decisions run on for as long as lock is held, across superframe
+boundaries. Losing lock, ``search_restart`` and soft reset clear the
+metrics, survivors, table and decision state, and the next lock starts
+again from slot 0 of the first superframe after it.
+
+Where the correction starts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+When slot ``j`` has marked symbols (see Marginal flags), those symbols take
+the offset of slot ``j + 1``, and every symbol of slot ``j`` before the first
+marked one keeps the offset of slot ``j``. A change of offset between slots
+``j`` and ``j + 1`` therefore takes effect at the first marked symbol of slot
+``j``, or at pilot ``j + 1`` when slot ``j`` holds no marked symbol. This
+is why every beat waits for the slot after its last slot.
 
 Error rates
 ^^^^^^^^^^^
@@ -276,7 +339,7 @@ component, and a clean pilot scores ``2 A`` (1,024). For a pilot on offset
 ``c`` the difference ``s(c ± 1) - s(c)`` has mean ``-2 A`` and deviation
 ``2 σ``. Without flags, a false change of ``m`` slots followed by a return
 needs the sum of ``m`` differences to exceed ``2 T``, and a false lasting
-change needs the sum over the window to exceed ``T``. With ``T = 1,152`` the
+change needs the sum over the seven slots after it to exceed ``T``. With ``T = 1,152`` the
 sum of these probabilities over ``m = 1 … 7`` and both directions is
 1.4×10\ :sup:`-9` per slot. A genuine excursion of ``m`` pilots without flags
 is missed with a probability of 0.995, 0.64, 0.19 and 0.036 for ``m`` = 1 to
@@ -316,8 +379,66 @@ training word makes slot 0 or slot 1 the first disagreeing slot, and no data
 symbol is corrupted. These counts leave out the symbols that carrier recovery
 itself turns while it follows the phase.
 
+An excursion that starts and ends between two pilots leaves every pilot on
+the channel's offset, so the trellis cannot see it. It corrupts at most the
+63 symbols between the two pilots and is not counted as a slip.
+
 In 16QAM mode the pilots sit on the corners, so ``A / σ`` is about three
 times larger at the same bit error rate and these figures are negligible.
+
+Hold line
+---------
+
+The aligned beats wait ``Hold`` steps for their offsets in the hold line,
+which writes one entry and reads one entry in each step. Each entry holds
+the data of a beat, ``50 P`` bits: both polarizations' symbols (``48 P``)
+and the marks of both polarizations (``2 P``). The data sits in a two-port
+RAM of depth 32 (64 at ``P = 16``) made of the register-file macros of the
+platform, tiled across the width:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Macro
+     - Tiles
+   * - 16
+     - 64 × 64
+     - 13
+   * - 32
+     - 32 × 46
+     - 35
+   * - 64
+     - 32 × 46
+     - 70
+   * - 128
+     - 32 × 46
+     - 140
+
+The entry written in a step is read ``Hold - 1`` steps later, and the read
+data is registered at that step's edge, so a read never meets the write of
+the same step. A delay line of 4,096 bits or less is built from flops
+instead.
+
+The RAM holds data only. The beat's tracking flag, beat number, tag and
+settings wait beside it in flops with an asynchronous reset. A fill count,
+cleared by reset and soft reset, counts the steps up to ``Hold``. Until it
+reaches ``Hold`` the read data is forced to zero and the control bits read
+as an untracked beat, so nothing stale or unknown leaves the hold line after
+a reset. ``search_restart`` keeps the hold line and its fill count.
+
+Settings through the hold
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The committed configuration loads at the step in which the beat holding
+symbol 0 of the committed superframe enters the hold line, and each beat
+takes the values of ``mode`` and ``diff_decode`` in force as it enters.
+They travel through the hold line beside it. The soft values and flags are
+formed as the beat enters, so pilot and training-word scoring switch with
+symbol 0 of the new superframe, and the differential decoder and the mode
+seen by the output stage switch when that beat leaves. The last beats of the
+old superframe therefore keep the old settings. The soft values and the
+trellis do not depend on ``mode``.
 
 Output
 ------
@@ -329,8 +450,8 @@ mode with ``diff_decode`` set, each data symbol is then turned back by the
 quadrant of the previous data symbol of the same superframe (0 before the
 first data symbol, ``n = 65``), so that its quadrant is the data quadrant
 ``d`` of the framing page. Pilots and training symbols are not
-decoded. ``mode`` and ``diff_decode`` come from the committed configuration of
-the superframe.
+decoded. ``mode`` and ``diff_decode`` are the settings of the beat (see
+Settings through the hold).
 
 .. list-table::
    :header-rows: 1
@@ -422,8 +543,10 @@ from the step after the load.
 Size and timing
 ---------------
 
-The figures below come from the synthesis step of ``make synth`` at the slow
-corner, run for this unit alone. They are estimates before layout, which the
+The figures below are those of the backward-window trellis that the sliding
+trellis replaced, and will be replaced by the new design's figures. They come
+from the synthesis step of ``make synth`` at the slow corner, run for this
+unit alone. They are estimates before layout, which the
 synthesis step rates as accurate to about 3 %, so the small margins below are
 not a guarantee of closure after layout.
 
@@ -455,7 +578,7 @@ Soft reset and restart
 While ``ctl_dp_reset`` is high every register returns to its reset value and
 ``fsync_llr_valid`` is low, from the first cycle of the reset. A
 ``search_restart`` drops lock and clears the candidates, alignment, offsets
-and slot history, but the counters and the delay line are kept.
+and trellis, but the counters and the hold line are kept.
 
 Verification
 ------------
