@@ -15,11 +15,17 @@ export SDC_FILE = $(SYN_DIR)chd.sdc
 export CORNER = WC
 export CORNERS = WC BC
 
-# Macros of the RAM wrapper
+# Macros of the RAM wrappers
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-  $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+  $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
-  $(LIB_DIR)/fakeram_256x64.lib
+  $(LIB_DIR)/fakeram_256x64.lib \
+  $(LIB_DIR)/fakeregfile_32x46.lib \
+  $(LIB_DIR)/fakeregfile_64x64.lib \
+  $(LIB_DIR)/fakeregfile_128x64.lib
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
