@@ -417,8 +417,7 @@ platform, tiled across the width:
 
 The entry written in a step is read ``Hold - 1`` steps later, and the read
 data is registered at that step's edge, so a read never meets the write of
-the same step. A delay line of 4,096 bits or less is built from flops
-instead.
+the same step (see *Delay lines in RAM*, ``doc/ram.rst``).
 
 The RAM holds data only. The beat's tracking flag, beat number, tag and
 settings wait beside it in flops with an asynchronous reset. A fill count,

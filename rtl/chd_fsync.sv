@@ -37,12 +37,14 @@ module chd_fsync
   localparam int BeatWidth = $clog2(Beats);
   localparam int IndexWidth = $clog2(P);
   localparam int DelayWidth = $clog2(P + 17);
-  localparam int RingSlots = 16;
+  localparam int TableSlots = 8;
   localparam int SlotLanes = (P > SlotSymbols) ? P / SlotSymbols : 1;
   localparam int PilotCountWidth = $clog2(2 * SlotLanes + 1);
-  localparam int Span = (P > SlotSymbols) ? (P - SlotSymbols + 575) / P : 576 / P - 1;
-  localparam int Hold = Span + 23;
-  localparam int LookAhead = Span + 26;
+  localparam int Wait = (P > SlotSymbols) ? 4 : 8 * SlotSymbols / P;
+  localparam int Pipe = (P > SlotSymbols) ? 7 : 4;
+  localparam int Hold = Wait + Pipe;
+  localparam int LookAhead = Hold + 3;
+  localparam int HoldWidth = $bits(symbol_t) * Pols * P + Pols * P;
   localparam int SlotBeats = (P < SlotSymbols) ? SlotSymbols / P : 1;
   localparam int PilotReach = SubBlockSymbols - 1;
   localparam int Ahead = (P >= 64) ? P / 32 : 1;
@@ -86,15 +88,14 @@ module chd_fsync
   beat_tag_t tag_a0;
   logic [BeatWidth-1:0] beat_a0;
   logic tracked_a0;
-  logic start_a0;
   logic tracking_q;
 
-  logic [Pols-1:0][RingSlots-1:0][1:0] offset_table;
+  logic [Pols-1:0][TableSlots-1:0][1:0] offset_table;
   logic [Pols-1:0][1:0] offset;
   logic [Pols-1:0][2:0] slip_add;
 
-  symbol_t [Hold:1][Pols-1:0][P-1:0] symbol_dl;
-  logic [Hold:1][Pols-1:0][P-1:0] late_dl;
+  symbol_t [Pols-1:0][P-1:0] symbol_dl;
+  logic [Pols-1:0][P-1:0] late_dl;
   logic [Hold:1][BeatWidth-1:0] beat_dl;
   logic [Hold:1] tracked_dl;
   beat_tag_t [Hold:1] tag_dl;
@@ -223,17 +224,14 @@ module chd_fsync
     if (!rst_n) begin
       beat_a0 <= '0;
       tracked_a0 <= 1'b0;
-      start_a0 <= 1'b0;
       tracking_q <= 1'b0;
     end else if (track_clear) begin
       beat_a0 <= '0;
       tracked_a0 <= 1'b0;
-      start_a0 <= 1'b0;
       tracking_q <= 1'b0;
     end else if (step) begin
       beat_a0 <= beat_next;
       tracked_a0 <= tracking_q || beat_next == '0;
-      start_a0 <= !tracking_q && beat_next == '0;
       if (beat_next == '0) tracking_q <= 1'b1;
     end
   end
@@ -291,7 +289,6 @@ module chd_fsync
         .flag_a0       (marginal_a0[pol]),
         .beat_a0       (beat_a0),
         .tracked_a0    (tracked_a0),
-        .start_a0      (start_a0),
         .initial_offset(rotation[pol]),
         .offset_table  (offset_table[pol]),
         .offset        (offset[pol]),
@@ -299,11 +296,32 @@ module chd_fsync
     );
   end
 
-  // Hold beats for the decisions
-  always_ff @(posedge clk) begin
-    if (step) begin
-      symbol_dl <= {symbol_dl[Hold-1:1], symbol_a0};
-      late_dl <= {late_dl[Hold-1:1], late_a0};
+  // Hold beat data in RAM
+  chd_delay_line #(
+      .Delay(Hold),
+      .Width(HoldWidth)
+  ) u_hold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (ctl_dp_reset),
+      .step    (step),
+      .in_data ({late_a0, symbol_a0}),
+      .out_data({late_dl, symbol_dl})
+  );
+
+  // Hold control and settings in flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_dl <= '0;
+      tag_dl <= '0;
+      mode_dl <= {Hold{ModeQpsk}};
+      diff_decode_dl <= '0;
+    end else if (ctl_dp_reset) begin
+      beat_dl <= '0;
+      tag_dl <= '0;
+      mode_dl <= {Hold{ModeQpsk}};
+      diff_decode_dl <= '0;
+    end else if (step) begin
       beat_dl <= {beat_dl[Hold-1:1], beat_a0};
       tag_dl <= {tag_dl[Hold-1:1], tag_a0};
       mode_dl <= {mode_dl[Hold-1:1], cfg_active.mode};
@@ -328,8 +346,8 @@ module chd_fsync
       .rst_n         (rst_n),
       .clear         (ctl_dp_reset),
       .step          (step),
-      .symbol_dl     (symbol_dl[Hold]),
-      .late_dl       (late_dl[Hold]),
+      .symbol_dl     (symbol_dl),
+      .late_dl       (late_dl),
       .beat_dl       (beat_dl[Hold]),
       .tracked_dl    (tracked_dl[Hold] && locked),
       .tag_dl        (tag_dl[Hold]),

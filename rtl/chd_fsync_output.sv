@@ -6,7 +6,7 @@ module chd_fsync_output
 #(
     parameter int SymbolsPerBeat = 128,
     localparam int BeatWidth = $clog2(SuperframeSymbols / SymbolsPerBeat),
-    localparam int RingSlots = 16,
+    localparam int RingSlots = 8,
     localparam int PilotsPerBeat = (SymbolsPerBeat > SlotSymbols) ? SymbolsPerBeat / SlotSymbols : 1,
     localparam int PilotCountWidth = $clog2(2 * PilotsPerBeat + 1)
 ) (
