@@ -49,9 +49,9 @@ line fills.
      - 38,400
    * - 128
      - 4
-     - 11
-     - 14
-     - 70,400
+     - 9
+     - 12
+     - 57,600
 
 ``Hold = Wait + Pipe`` and ``LookAhead = Hold + 3``. ``Wait`` is the number
 of beats from a beat to the beat that brings the last slot its offsets
@@ -76,9 +76,9 @@ that slot is decided in the step of beat ``m + 4``.
      - pilot values, and the training-tail sum of 16 terms in a carry-save
        tree with one carry-propagate add
    * - branch metrics
-     - 1 (4 at ``P = 128``)
-     - at ``P = 128`` the two-pilot sums, two compare-and-select levels
-       over the middle offset, and the differences the loop compares
+     - 1 (2 at ``P = 128``)
+     - at ``P = 128`` the two-pilot sums, then one compare-and-select level
+       over the four middle offsets
    * - trellis step
      - 1
      - one four-way add-compare-select per state and the survivor update
@@ -86,7 +86,7 @@ that slot is decided in the step of beat ``m + 4``.
      - 1
      - best state, offsets read from its survivor, offset table written
 
-which is 4 for ``P`` up to 64 and 7 at ``P = 128``. The other three steps of
+which is 4 for ``P`` up to 64 and 5 at ``P = 128``. The other three steps of
 ``LookAhead`` are the alignment stage in front of the hold line and the two
 output stages after it. Each stage keeps to the timing rule of one
 carry-propagate add, or one compare-and-select level, per cycle at 575 MHz.

@@ -79,7 +79,7 @@ not a pure delay line and stays in flops.
      - Bits at ``P = 128``
      - Built as
    * - chd_fsync hold line (``u_hold``)
-     - 11 × 6,400
+     - 9 × 6,400
      - ``chd_delay_line``, 140 macros of 32 × 46
    * - chd_cpr_pol ``u_symbol_delay``, per polarization
      - 24 × 3,072

@@ -41,7 +41,7 @@ module chd_fsync
   localparam int SlotLanes = (P > SlotSymbols) ? P / SlotSymbols : 1;
   localparam int PilotCountWidth = $clog2(2 * SlotLanes + 1);
   localparam int Wait = (P > SlotSymbols) ? 4 : 8 * SlotSymbols / P;
-  localparam int Pipe = (P > SlotSymbols) ? 7 : 4;
+  localparam int Pipe = (P > SlotSymbols) ? 5 : 4;
   localparam int Hold = Wait + Pipe;
   localparam int LookAhead = Hold + 3;
   localparam int HoldWidth = $bits(symbol_t) * Pols * P + Pols * P;

@@ -20,7 +20,6 @@ module chd_fsync_branch
     output logic                                               valid_b,
     output logic                                               first_b,
     output logic [          3:0][          3:0][PathWidth-1:0] branch_b,
-    output logic [          3:0][          5:0][PathWidth-1:0] delta_b,
     output logic [          3:0][          3:0][          1:0] middle_b
 );
 
@@ -39,10 +38,11 @@ module chd_fsync_branch
     return state[1] ? -value : value;
   endfunction
 
-  function automatic metric_t cost(input logic [1:0] from, input logic [1:0] to, input logic flag);
+  function automatic metric_t cost(input logic [1:0] source, input logic [1:0] target,
+                                   input logic flag);
     logic [1:0] change;
     metric_t penalty;
-    change  = to - from;
+    change  = target - source;
     penalty = flag ? metric_t'(MarginalPenalty) : metric_t'(SlipPenalty);
     case (change)
       2'd0: return '0;
@@ -51,29 +51,16 @@ module chd_fsync_branch
     endcase
   endfunction
 
-  // Pair index of predecessors low < high
-  function automatic int pair(input int low, input int high);
-    return (low == 0) ? high - 1 : low + high;
-  endfunction
-
   if (SlotLanes == 1) begin : g_single
     // Add the change costs
     always_ff @(posedge clk) begin
       if (step) begin
-        for (int to = 0; to < 4; to++) begin
-          for (int from = 0; from < 4; from ++) begin
-            branch_b[from][to] <= score(
-                u_v1[0], v_v1[0], 2'(to)
-            ) - cost(
-                2'(from), 2'(to), flagged_v1[0]
-            );
-            middle_b[from][to] <= 2'(to);
-          end
-          for (int low = 0; low < 3; low++) begin
-            for (int high = low + 1; high < 4; high++) begin
-              delta_b[to][pair(low, high)] <= cost(2'(low), 2'(to), flagged_v1[0]) -
-                  cost(2'(high), 2'(to), flagged_v1[0]);
-            end
+        for (int target = 0; target < 4; target++) begin
+          for (int source = 0; source < 4; source++) begin
+            metric_t to_score;
+            to_score = score(u_v1[0], v_v1[0], 2'(target));
+            branch_b[source][target] <= to_score - cost(2'(source), 2'(target), flagged_v1[0]);
+            middle_b[source][target] <= 2'(target);
           end
         end
       end
@@ -93,78 +80,51 @@ module chd_fsync_branch
     end
   end else begin : g_pair
     metric_t [3:0][3:0][3:0] joint_b1;
-    metric_t [3:0][3:0][1:0] best_b2;
-    logic [3:0][3:0][1:0][1:0] middle_b2;
-    metric_t [3:0][3:0] branch_b3;
-    logic [3:0][3:0][1:0] middle_b3;
-    logic [3:1] valid_q;
-    logic [3:1] first_q;
+    logic valid_q;
+    logic first_q;
 
     // Sum both slots through each middle offset
     always_ff @(posedge clk) begin
       if (step) begin
-        for (int from = 0; from < 4; from ++) begin
+        for (int source = 0; source < 4; source++) begin
           for (int middle = 0; middle < 4; middle++) begin
-            for (int to = 0; to < 4; to++) begin
-              joint_b1[from][middle][to] <= score(u_v1[0], v_v1[0], 2'(middle)) +
-                  score(u_v1[1], v_v1[1], 2'(to)) - (cost(2'(from), 2'(middle), flagged_v1[0]) +
-                                                     cost(2'(middle), 2'(to), flagged_v1[1]));
+            for (int target = 0; target < 4; target++) begin
+              joint_b1[source][middle][target] <= score(u_v1[0], v_v1[0], 2'(middle)) + score(
+                  u_v1[1], v_v1[1], 2'(target)) - (cost(2'(source), 2'(middle), flagged_v1[0]) +
+                                                   cost(2'(middle), 2'(target), flagged_v1[1]));
             end
           end
         end
       end
     end
 
-    // Pick the middle offset in two levels. The order a, a + 1, a - 1, a + 2
-    // decides ties, so each pair keeps its first member on a tie.
+    // Pick the middle offset, the first best in the order a, a + 1, a - 1, a + 2
     always_ff @(posedge clk) begin
       if (step) begin
-        for (int from = 0; from < 4; from ++) begin
-          for (int to = 0; to < 4; to++) begin
-            for (int half = 0; half < 2; half++) begin
-              logic [1:0] early;
-              logic [1:0] late;
-              early = (half == 0) ? 2'(from) : 2'(from + 3);
-              late  = (half == 0) ? 2'(from + 1) : 2'(from + 2);
-              if ($signed(joint_b1[from][late][to]) > $signed(joint_b1[from][early][to])) begin
-                best_b2[from][to][half]   <= joint_b1[from][late][to];
-                middle_b2[from][to][half] <= late;
-              end else begin
-                best_b2[from][to][half]   <= joint_b1[from][early][to];
-                middle_b2[from][to][half] <= early;
+        for (int source = 0; source < 4; source++) begin
+          for (int target = 0; target < 4; target++) begin
+            logic [3:0][1:0] candidate;
+            logic [3:0] unbeaten;
+            int chosen;
+            candidate = {2'(source + 2), 2'(source + 3), 2'(source + 1), 2'(source)};
+            for (int rank = 0; rank < 4; rank++) begin
+              unbeaten[rank] = 1'b1;
+              for (int other = 0; other < 4; other++) begin
+                if (other != rank && $signed(
+                        joint_b1[source][candidate[other]][target]
+                    ) > $signed(
+                        joint_b1[source][candidate[rank]][target]
+                    )) begin
+                  unbeaten[rank] = 1'b0;
+                end
               end
             end
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (step) begin
-        for (int from = 0; from < 4; from ++) begin
-          for (int to = 0; to < 4; to++) begin
-            if ($signed(best_b2[from][to][1]) > $signed(best_b2[from][to][0])) begin
-              branch_b3[from][to] <= best_b2[from][to][1];
-              middle_b3[from][to] <= middle_b2[from][to][1];
-            end else begin
-              branch_b3[from][to] <= best_b2[from][to][0];
-              middle_b3[from][to] <= middle_b2[from][to][0];
+            chosen = 3;
+            for (int rank = 3; rank >= 0; rank--) begin
+              if (unbeaten[rank]) chosen = rank;
             end
-          end
-        end
-      end
-    end
-
-    // Take differences for the loop compare
-    always_ff @(posedge clk) begin
-      if (step) begin
-        branch_b <= branch_b3;
-        middle_b <= middle_b3;
-        for (int to = 0; to < 4; to++) begin
-          for (int low = 0; low < 3; low++) begin
-            for (int high = low + 1; high < 4; high++) begin
-              delta_b[to][pair(low, high)] <= branch_b3[high][to] - branch_b3[low][to];
-            end
+            branch_b[source][target] <= joint_b1[source][candidate[chosen]][target];
+            middle_b[source][target] <= candidate[chosen];
           end
         end
       end
@@ -172,20 +132,20 @@ module chd_fsync_branch
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_q <= '0;
-        first_q <= '0;
+        valid_q <= 1'b0;
+        first_q <= 1'b0;
         valid_b <= 1'b0;
         first_b <= 1'b0;
       end else if (clear) begin
-        valid_q <= '0;
-        first_q <= '0;
+        valid_q <= 1'b0;
+        first_q <= 1'b0;
         valid_b <= 1'b0;
         first_b <= 1'b0;
       end else if (step) begin
-        valid_q <= {valid_q[2:1], valid_v1};
-        first_q <= {first_q[2:1], first_v1};
-        valid_b <= valid_q[3];
-        first_b <= first_q[3];
+        valid_q <= valid_v1;
+        first_q <= first_v1;
+        valid_b <= valid_q;
+        first_b <= first_q;
       end
     end
   end

@@ -37,7 +37,6 @@ module chd_fsync_slip
   logic valid_b;
   logic first_b;
   logic [3:0][3:0][PathWidth-1:0] branch_b;
-  logic [3:0][5:0][PathWidth-1:0] delta_b;
   logic [3:0][3:0][1:0] middle_b;
 
   chd_fsync_slot #(
@@ -75,7 +74,6 @@ module chd_fsync_slip
       .valid_b   (valid_b),
       .first_b   (first_b),
       .branch_b  (branch_b),
-      .delta_b   (delta_b),
       .middle_b  (middle_b)
   );
 
@@ -89,7 +87,6 @@ module chd_fsync_slip
       .valid_b       (valid_b),
       .first_b       (first_b),
       .branch_b      (branch_b),
-      .delta_b       (delta_b),
       .middle_b      (middle_b),
       .initial_offset(initial_offset),
       .offset_table  (offset_table),

@@ -15,7 +15,6 @@ module chd_fsync_trellis
     input  logic                                      valid_b,
     input  logic                                      first_b,
     input  logic [           3:0][3:0][PathWidth-1:0] branch_b,
-    input  logic [           3:0][5:0][PathWidth-1:0] delta_b,
     input  logic [           3:0][3:0][          1:0] middle_b,
     input  logic [           1:0]                     initial_offset,
     output logic [TableSlots-1:0][1:0]                offset_table,
@@ -46,13 +45,9 @@ module chd_fsync_trellis
     return !difference[PathWidth-1] && difference != '0;
   endfunction
 
-  function automatic int pair(input int low, input int high);
-    return (low == 0) ? high - 1 : low + high;
-  endfunction
-
-  function automatic logic [2:0] distance(input logic [1:0] from, input logic [1:0] to);
+  function automatic logic [2:0] distance(input logic [1:0] source, input logic [1:0] target);
     logic [1:0] change;
-    change = to - from;
+    change = target - source;
     return (change == 2'd2) ? 3'd2 : (change == 2'd0) ? 3'd0 : 3'd1;
   endfunction
 
@@ -65,40 +60,31 @@ module chd_fsync_trellis
       end
       if (!first_b) previous = metric_q;
 
-      for (int to = 0; to < 4; to++) begin
+      for (int target = 0; target < 4; target++) begin
         logic [3:0][1:0] candidate;
         logic [3:0][3:0] beaten;
         int chosen;
-        candidate = {2'(to + 2), 2'(to + 1), 2'(to + 3), 2'(to)};
+        candidate = {2'(target + 2), 2'(target + 1), 2'(target + 3), 2'(target)};
         for (int first = 0; first < 4; first++) begin
           for (int second = 0; second < 4; second++) begin
-            int low;
-            int high;
             metric_t gap;
-            low  = (candidate[first] < candidate[second]) ? int'(candidate[first]) : int'(candidate[second]);
-            high = (candidate[first] < candidate[second]) ? int'(candidate[second]) : int'(candidate[first]);
-            beaten[first][second] = 1'b0;
-            if (first != second) begin
-              // Gap of the second candidate over the first
-              if (candidate[second] == 2'(high)) begin
-                gap = previous[high] - previous[low] + delta_b[to][pair(low, high)];
-              end else begin
-                gap = previous[low] - previous[high] - delta_b[to][pair(low, high)];
-              end
-              beaten[first][second] = beats(gap);
-            end
+            gap = previous[candidate[second]] + branch_b[candidate[second]][target]
+                - previous[candidate[first]] - branch_b[candidate[first]][target];
+            beaten[first][second] = (first != second) && beats(gap);
           end
         end
         chosen = 3;
         for (int first = 3; first >= 0; first--) begin
           if (beaten[first] == '0) chosen = first;
         end
-        metric_q[to] <= previous[candidate[chosen]] + branch_b[candidate[chosen]][to];
+        metric_q[target] <= previous[candidate[chosen]] + branch_b[candidate[chosen]][target];
         if (SlotLanes == 1) begin
-          survivor_q[to] <= {survivor_q[candidate[chosen]][Entries-2:0], 2'(to)};
+          survivor_q[target] <= {survivor_q[candidate[chosen]][Entries-2:0], 2'(target)};
         end else begin
-          survivor_q[to] <= {
-            survivor_q[candidate[chosen]][Entries-3:0], middle_b[candidate[chosen]][to], 2'(to)
+          survivor_q[target] <= {
+            survivor_q[candidate[chosen]][Entries-3:0],
+            middle_b[candidate[chosen]][target],
+            2'(target)
           };
         end
       end
@@ -124,7 +110,7 @@ module chd_fsync_trellis
     end
   end
 
-  // Decide from the best state
+  // Decide source the best state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_q <= '0;
