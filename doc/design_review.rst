@@ -199,3 +199,59 @@ so.
      - Units are laid out whole where the flow can take them, otherwise cut
        by butterfly branch or output polarization with both sides registered.
      - ``make pnr`` at P = 16 (six units whole, the four largest not yet laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (seven units, see README)
+
+Review of the RDE rings, the sliding slip trellis and the delay-line RAMs
+------------------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At P = 128 and full rate two pilots per polarization arrive every
+       cycle, and two chained add-compare-select steps are about six stages
+       of logic in one cycle. One step per cycle falls a pilot behind every
+       beat. The hold must also cover the pilot interval before the deciding
+       pilot, so 8 beats is too few.
+     - serious
+     - The branch metrics of the beat's two pilots are combined ahead of the
+       loop into one two-pilot transition per state pair, and the loop does
+       one four-way step per cycle with the penalties added in advance and
+       wrap-around metrics. The hold is 9 beats at P = 128, and the latency
+       200 cycles plus 1 + 12 beats (the look-ahead of chd_cpr and
+       chd_fsync).
+     - ``make synth`` of chd_fsync at P = 128 with positive slack, the hold
+       and look-ahead by ``make test`` (``fsync_slip_p128``,
+       ``fsync_burst_p128``) and the latency by ``make perf``
+   * - D3
+     - A delay line on two alternating single-port banks reads and writes
+       the same bank in the same beat whenever the hold is even, and after a
+       reset the RAM returns stale or unknown valid and start bits.
+     - serious
+     - A two-port wrapper on the 1R1W register-file macros, tiled across the
+       width, with a flop fallback at 4,096 bits and below. The RAM holds
+       data only. Each beat's control bits and settings stay in reset flops
+       beside it, and a fill count forces the read data to zero until the
+       line is full.
+     - chd_fsync unit tests at P = 16, 32 and 128 with bubbles
+       (``fsync_acquire``, ``fsync_commit``, ``fsync_mode`` and
+       ``fsync_clear`` run with bubbles) and the from-X netlist reset check
+       (``make gate``)
+   * - D4
+     - With chd_fsync eight or more beats deep, a commit switching
+       differential decoding or the mode at symbol 0 either leaves the last
+       beats of the old superframe decoded with the new setting or scores
+       the new superframe's pilots with the old.
+     - serious
+     - The committed settings load as symbol 0 of the new superframe enters
+       the hold line and travel through it beside each beat, so scoring
+       switches on entry and the decoder and mode field on exit.
+     - ``fsync_commit``, ``fsync_diff`` and ``fsync_mode`` at P = 16, 32 and
+       128, and ``top_commit_diff_mode`` (a commit of differential decoding and
+       of the mode under traffic, bit-exact LLRs against the model across
+       the boundary), written from the specification on its own branch
