@@ -176,6 +176,14 @@ def score(u, v, offset):
     return [u, v, -u, -v][offset % 4]
 
 
+# Input steps from a beat's entry to its output, per symbols per beat
+LOOK_AHEAD = {16: 61, 32: 43, 64: 34, 128: 30}
+
+
+def look_ahead(symbols_per_beat):
+    return LOOK_AHEAD[symbols_per_beat]
+
+
 SLIP_PENALTY = 1152
 MARGINAL_PENALTY = 32
 PILOT_REACH = 7

@@ -24,6 +24,8 @@ def defaults():
         "singular": 0,
         "reset_beat": -1,
         "reset_cycles": 0,
+        "hard_reset_beat": -1,
+        "hard_reset_cycles": 0,
         "restart_beat": -1,
         "threshold": 48,
         "missing_limit": 3,
@@ -34,6 +36,7 @@ def defaults():
         "clear_frame": -1,
         "mode_from": None,
         "flag_slips": 0,
+        "unflagged": [],
         "spurious_flags": 0.0,
         "spurious_from": 4,
         "count_offsets": 0,
@@ -105,8 +108,8 @@ def build(scenario, out, seed, symbols_per_beat):
             grid = np.arange(offsets[i] + ((first - offsets[i]) // 8 + 1) * 8, length, 8)
             marginal[pol, grid[rng.random(len(grid)) < scenario["spurious_flags"]]] = True
         if scenario["flag_slips"]:
-            for slip_pol, position, _ in scenario["slips"]:
-                if slip_pol == pol:
+            for number, (slip_pol, position, _) in enumerate(scenario["slips"]):
+                if slip_pol == pol and number not in scenario["unflagged"]:
                     marginal[pol, offsets[i] + (position - offsets[i] + 4) // 8 * 8] = True
     print(f"gen: {int(marginal.sum())} marginal flags", flush=True)
     in_flags = np.zeros((2, beats * p), dtype=bool)
@@ -174,6 +177,7 @@ def build(scenario, out, seed, symbols_per_beat):
     beat = 0
     cycle = 0
     reset_cycle = -1
+    hard_reset_cycle = -1
     restart_cycle = -1
     clear_cycle = -1
     while beat < beats:
@@ -182,6 +186,8 @@ def build(scenario, out, seed, symbols_per_beat):
         else:
             if beat == scenario["reset_beat"]:
                 reset_cycle = cycle
+            if beat == scenario["hard_reset_beat"]:
+                hard_reset_cycle = cycle
             if beat == scenario["restart_beat"]:
                 restart_cycle = cycle
             if beat == clear_beat:
@@ -226,6 +232,9 @@ def build(scenario, out, seed, symbols_per_beat):
         "expect_quadrant_y": int(rotation[1, -1]),
         "reset_cycle": reset_cycle,
         "reset_cycles": scenario["reset_cycles"],
+        "hard_reset_cycle": hard_reset_cycle,
+        "hard_reset_cycles": scenario["hard_reset_cycles"],
+        "look_ahead": fm.look_ahead(p),
         "restart_cycle": restart_cycle,
         "clear_cycle": clear_cycle,
         "commit_mode": 1 if scenario["mode_from"] is not None else -1,

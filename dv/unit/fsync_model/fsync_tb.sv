@@ -155,6 +155,53 @@ module tb
     end
   end
 
+  // Delay line fill after reset
+  int steps_since_reset = 0;
+  int reset_edges = 0;
+  int fill_checks = 0;
+  int unknown_outputs = 0;
+  logic filled = 1'b0;
+  logic step_q = 1'b0;
+  always @(posedge clk) begin
+    if (params_ready) begin
+      if (!rst_n) begin
+        if (reset_edges > 0 && fsync_llr_valid !== 1'b0) begin
+          errors++;
+          $error("output valid %b during reset", fsync_llr_valid);
+        end
+        reset_edges <= reset_edges + 1;
+      end else if ($isunknown(fsync_llr_valid) || (fsync_llr_valid && $isunknown(fsync_llr_sf_start))) begin
+        // Count each unknown output once and report the first
+        if (unknown_outputs == 0)
+          $error("unknown valid %b or superframe start %b at cycle %0d", fsync_llr_valid,
+                 fsync_llr_sf_start, cycle);
+        unknown_outputs <= unknown_outputs + 1;
+      end
+      if (!rst_n || ctl_dp_reset) begin
+        steps_since_reset <= 0;
+        filled <= 1'b0;
+        step_q <= 1'b0;
+      end else begin
+        if (fsync_llr_valid === 1'b1 && !filled) begin
+          filled <= 1'b1;
+          fill_checks++;
+          if (steps_since_reset != params["look_ahead"] + 1) begin
+            errors++;
+            $error("first output after reset in step %0d, the delay line holds %0d beats",
+                   steps_since_reset, params["look_ahead"]);
+          end
+        end
+        if (filled && fsync_llr_valid !== step_q) begin
+          errors++;
+          $error("output valid %b in cycle %0d after input valid %b", fsync_llr_valid, cycle,
+                 step_q);
+        end
+        if (cpr_fsync_valid) steps_since_reset <= steps_since_reset + 1;
+        step_q <= cpr_fsync_valid;
+      end
+    end
+  end
+
   initial begin
     int stimulus;
     int valid;
@@ -185,6 +232,15 @@ module tb
       end
       ctl_dp_reset <= (params["reset_cycle"] >= 0) && (cycle >= params["reset_cycle"])
           && (cycle < params["reset_cycle"] + params["reset_cycles"]);
+      if (params["hard_reset_cycle"] >= 0 && cycle == params["hard_reset_cycle"]) begin
+        rst_n <= 1'b0;
+        $display("tb: reset at cycle %0d", cycle);
+      end
+      if (params["hard_reset_cycle"] >= 0
+          && cycle == params["hard_reset_cycle"] + params["hard_reset_cycles"]) begin
+        rst_n <= 1'b1;
+        $display("tb: reset released at cycle %0d", cycle);
+      end
       ctl_fsync_ctrl.search_restart <= (cycle == params["restart_cycle"]);
       ctl_fsync_ctrl.counter_clear <= (cycle == params["clear_cycle"]);
       ctl_dp_commit <= '0;
@@ -230,6 +286,11 @@ module tb
             "lock not dropped after the missing words");
       check(lock_checks == 1, "lock time not checked");
     end
+    $display("tb: %0d fills of the delay line checked, %0d unknown outputs", fill_checks,
+             unknown_outputs);
+    check(fill_checks >= 1 + (params["reset_cycle"] >= 0) + (params["hard_reset_cycle"] >= 0),
+          "a fill of the delay line after reset not seen");
+    check(unknown_outputs == 0, "unknown valid or superframe start at the output");
     if (params["clear_cycle"] >= 0) begin
       check(clear_checks == 1, "counters not checked after the clear");
     end

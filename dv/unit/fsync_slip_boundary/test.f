@@ -1,0 +1,4 @@
+-F ../../../rtl/chd_common.f
+-F ../../../rtl/chd_fsync.f
+../../bind/chd_fsync_chk.sv
+../fsync_model/fsync_tb.sv
