@@ -708,6 +708,8 @@ class FrameSync:
         self.offsets = None
         self.pending = []
         self.slips = 0
+        self.trellis = {}
+        self.superframes_done = 0
 
     @staticmethod
     def quadrants(symbols):
@@ -782,23 +784,43 @@ class FrameSync:
             late[index] = seen
         return late
 
-    @staticmethod
-    def next_offset(window, flagged, current, scale):
-        """Offset of a window's first slot by the backward quadrant trellis, given the one before.
+    class Trellis:
+        """Sliding quadrant trellis of one output, fed one slot at a time."""
 
-        window holds the eight slots' scores per offset, flagged[k] the interval that ends at slot k."""
-        distance = np.array([[min((a - b) % 4, (b - a) % 4) for b in range(4)] for a in range(4)])
-        costs = scale * np.where(flagged, FrameSync.MARGINAL_PENALTY, FrameSync.SLIP_PENALTY)
+        DEPTH = 7
 
-        # A flag stands for one quarter turn, so a half turn pays the slip penalty once
-        def change(cost):
+        def __init__(self, offset):
+            self.metrics = np.where(np.arange(4) == offset, 0.0, -4.0)
+            self.survivors = [[] for _ in range(4)]
+            self.decided = offset
+            self.flag = False
+            self.fed = 0
+            self.offsets = []
+
+        def change(self, cost, scale):
+            distance = np.array([[min((b - a) % 4, (a - b) % 4) for b in range(4)]
+                                 for a in range(4)])
             return np.where(distance == 2, cost + scale * FrameSync.SLIP_PENALTY, cost * distance)
 
-        metric = window[-1].astype(float)
-        for k in range(len(window) - 2, -1, -1):
-            metric = window[k] + np.max(metric[None, :] - change(costs[k + 1]), axis=1)
-        total = metric - change(costs[0])[current]
-        return int(np.argmax(total)) if total.max() > total[current] else current
+        def feed(self, scores, flagged, scale):
+            """Add a slot's scores; flagged tells whether the slot's interval holds a flag."""
+            metric = scale * self.metrics[:, None] - self.change(
+                scale * (FrameSync.MARGINAL_PENALTY if self.flag else FrameSync.SLIP_PENALTY),
+                scale)
+            # Keep staying ahead of a change on a tie
+            order = np.array([[b, (b + 3) % 4, (b + 1) % 4, (b + 2) % 4] for b in range(4)])
+            chosen = [order[b][np.argmax(metric[order[b], b])] for b in range(4)]
+            self.metrics = np.array([metric[a, b] + scores[b] for b, a in enumerate(chosen)]) / scale
+            self.survivors = [self.survivors[a] + [b] for b, a in enumerate(chosen)]
+            self.flag = flagged
+            self.fed += 1
+            if len(self.survivors[0]) > self.DEPTH:
+                preference = [self.decided, (self.decided + 1) % 4, (self.decided + 3) % 4,
+                              (self.decided + 2) % 4]
+                best = preference[int(np.argmax(self.metrics[preference]))]
+                self.decided = self.survivors[best][0]
+                self.offsets.append(self.decided)
+                self.survivors = [path[1:] for path in self.survivors]
 
     def scores(self, symbols, quadrants):
         turned = symbols * (1j ** (-quadrants))
@@ -824,7 +846,6 @@ class FrameSync:
             # on either side of it
             early = [bool(raw[64 * slot:64 * slot + self.PILOT_REACH + 1].any())
                      for slot in range(len(raw) // 64 + 1)]
-            previous_flag = bool(late[lead - 1] or early[0]) if lead else False
             late = late[lead:]
             slot_flags = late[63::64] | np.array(early[1:len(late[63::64]) + 1], dtype=bool)
             slot_scores = []
@@ -844,17 +865,22 @@ class FrameSync:
                     slot_scores.append(score)
             slot_scores = np.array(slot_scores)
             scale = float(np.mean(np.max(np.abs(slot_scores), axis=1)))
-            offset = self.offsets[word]
-            offsets = np.zeros(129, dtype=np.int64)
-            for slot in range(129):
-                flagged = np.concatenate(([previous_flag if slot == 0 else slot_flags[slot - 1]],
-                                          slot_flags[slot:slot + 7]))
-                best = self.next_offset(slot_scores[slot:slot + 8], flagged, offset, scale)
-                if slot < 128:
-                    if best != offset:
-                        self.slips += min((best - offset) % 4, (offset - best) % 4)
-                    offset = best
-                offsets[slot] = best if slot == 128 else offset
+
+            # Feed the slots up to the one that decides slot 128, which the marked symbols
+            # of slot 127 need, and skip those fed with the superframe before
+            if word not in self.trellis:
+                self.trellis[word] = self.Trellis(self.offsets[word])
+            trellis = self.trellis[word]
+            first = trellis.fed - self.superframes_done * 128
+            for slot in range(first, 129 + trellis.DEPTH):
+                trellis.feed(slot_scores[slot], bool(slot_flags[slot]), scale)
+            decided = np.array(trellis.offsets[self.superframes_done * 128:
+                                               self.superframes_done * 128 + 129])
+            previous = np.concatenate(([self.offsets[word]], decided[:128]))
+            turns = (decided[:128] - previous[:128]) % 4
+            self.slips += int(np.sum(np.where(turns == 2, 2, turns != 0)))
+            offsets = decided
+            offset = int(decided[127])
             slot_of = np.arange(framing.SUPERFRAME) // 64
             applied = np.where(late[:framing.SUPERFRAME], offsets[slot_of + 1], offsets[slot_of])
             out[word] = symbols[:framing.SUPERFRAME] * (1j ** (-applied))
@@ -889,6 +915,7 @@ class FrameSync:
         needed = self.next_output + framing.SUPERFRAME + 9 * 64 + 16
         while min(len(self.stream[0]), len(self.stream[1])) >= needed:
             ready.append(self.superframe(self.next_output))
+            self.superframes_done += 1
             self.next_output += framing.SUPERFRAME
             needed += framing.SUPERFRAME
         return ready

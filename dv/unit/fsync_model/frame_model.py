@@ -177,15 +177,23 @@ def score(u, v, offset):
 
 
 # Input steps from a beat's entry to its output, per symbols per beat
-LOOK_AHEAD = {16: 61, 32: 43, 64: 34, 128: 30}
+LOOK_AHEAD = {16: 39, 32: 23, 64: 15, 128: 14}
 
 
 def look_ahead(symbols_per_beat):
     return LOOK_AHEAD[symbols_per_beat]
 
 
+def paired(symbols_per_beat):
+    """Two slots per trellis step at P = 128."""
+    return symbols_per_beat >= 128
+
+
 SLIP_PENALTY = 1152
 MARGINAL_PENALTY = 32
+METRIC_BITS = 16
+INITIAL_METRIC = -4096
+DEPTH = 7
 PILOT_REACH = 7
 PILOT_SHIFT = 3
 
@@ -194,42 +202,90 @@ def penalty(flag):
     return MARGINAL_PENALTY if flag else SLIP_PENALTY
 
 
-def half_turn(cost):
-    """Cost of a half turn. A flag stands for one quarter-turn slip, so the second quarter
-    turn costs the full slip penalty."""
-    return cost + SLIP_PENALTY
+def change_cost(a, b, flag):
+    """Cost of the change from offset a in a slot to offset b in the next. A flag stands for
+    one quarter-turn slip, so the second quarter turn of a half turn costs the full penalty."""
+    turn = (b - a) % 4
+    if turn == 0:
+        return 0
+    return penalty(flag) + (SLIP_PENALTY if turn == 2 else 0)
 
 
-def select(metric, state, cost):
-    """First trellis stage: better neighbour, and staying against a half turn."""
-    up = metric[(state + 1) % 4]
-    down = metric[(state + 3) % 4]
-    here = metric[state]
-    across = metric[(state + 2) % 4]
-    far = here - across + half_turn(cost) < 0
-    return max(up, down), up >= down, across if far else here, far
+def wrap(value):
+    """Path metric arithmetic modulo 2^16, read as signed."""
+    return (value + (1 << (METRIC_BITS - 1))) % (1 << METRIC_BITS) - (1 << (METRIC_BITS - 1))
 
 
-def next_offset(u, v, flags, slot, current):
-    """Offset of a slot given the offset before it, by the backward trellis over its window."""
-    metric = [score(u[slot + WINDOW - 1], v[slot + WINDOW - 1], state) for state in range(4)]
-    for k in range(WINDOW - 2, -1, -1):
-        cost = penalty(flags[slot + k])
-        new = []
-        for state in range(4):
-            high, _, even, far = select(metric, state, cost)
-            here = score(u[slot + k], v[slot + k], state)
-            kept = even - half_turn(cost) if far else even
-            margin = kept - high + cost
-            new.append(here + kept if margin >= 0 else here + high - cost)
-        metric = new
-    cost = penalty(flags[slot - 1] if slot >= 1 else False)
-    high, high_up, even, far = select(metric, current, cost)
-    kept = even - half_turn(cost) if far else even
-    margin = kept - high + cost
-    if (margin > 0) if far else (margin >= 0):
-        return (current + 2) % 4 if far else current
-    return (current + 1) % 4 if high_up else (current + 3) % 4
+def first_unbeaten(values, order):
+    """First entry of order whose wrapped value no other entry beats."""
+    for index in order:
+        if not any(wrap(values[other] - values[index]) > 0 for other in order if other != index):
+            return index
+    raise ValueError(f"no path metric wins among {values}")
+
+
+def branch(u, v, flags, slots, first):
+    """Branch metrics B[a][b] and middle offsets x[a][b] of one trellis step over slots."""
+    metric = [[0] * 4 for _ in range(4)]
+    middle = [[None] * 4 for _ in range(4)]
+    entry_flag = False if first else flags[slots[0] - 1]
+    for a in range(4):
+        for b in range(4):
+            if len(slots) == 1:
+                metric[a][b] = score(u[slots[0]], v[slots[0]], b) - change_cost(a, b, entry_flag)
+                continue
+            k = slots[0]
+            best = None
+            for x in (a, (a + 1) % 4, (a + 3) % 4, (a + 2) % 4):
+                total = (score(u[k], v[k], x) + score(u[k + 1], v[k + 1], b)
+                         - change_cost(a, x, entry_flag) - change_cost(x, b, flags[k]))
+                if best is None or total > best:
+                    best = total
+                    middle[a][b] = x
+            metric[a][b] = best
+    return metric, middle
+
+
+def track(u, v, initial, flags, start=0, stop=None, pair=False):
+    """Sliding trellis over slots start to stop - 1, as one tracking run from lock.
+
+    Returns the offset of each decided slot (None for the others) and the slips counted."""
+    count = len(u) if stop is None else stop
+    step = 2 if pair else 1
+    offsets = [None] * len(u)
+    metrics = [wrap(0 if state == initial else INITIAL_METRIC) for state in range(4)]
+    survivors = [[] for _ in range(4)]
+    decided = initial
+    next_slot = start
+    slips = 0
+    for first in range(start, count - step + 1, step):
+        slots = list(range(first, first + step))
+        branches, middle = branch(u, v, flags, slots, first == start)
+        new_metrics = []
+        new_survivors = []
+        for b in range(4):
+            order = [b, (b + 3) % 4, (b + 1) % 4, (b + 2) % 4]
+            candidates = {a: wrap(metrics[a] + branches[a][b]) for a in order}
+            a = first_unbeaten(candidates, order)
+            new_metrics.append(candidates[a])
+            path = survivors[a] + ([(first, middle[a][b])] if pair else []) + [(slots[-1], b)]
+            new_survivors.append(path)
+        metrics = new_metrics
+        survivors = new_survivors
+
+        # Decide the slots DEPTH behind from the best state
+        best = first_unbeaten(metrics, [decided, (decided + 1) % 4, (decided + 3) % 4,
+                                        (decided + 2) % 4])
+        while next_slot <= slots[-1] - DEPTH:
+            slot, offset = survivors[best][0]
+            assert slot == next_slot
+            turn = (offset - decided) % 4
+            slips += 2 if turn == 2 else (1 if turn else 0)
+            offsets[slot] = offset
+            decided = offset
+            next_slot += 1
+            survivors = [path[1:] for path in survivors]
+    return offsets, slips
 
 
 def marginal_slots(marginal):
@@ -263,24 +319,22 @@ def late_marks(marginal):
     return late
 
 
-def decide(u, v, initial, flags=None):
-    """Offset per slot by the quadrant trellis, and slips counted."""
+def decide(u, v, initial, flags=None, pair=False):
+    """Offset per slot by the sliding trellis from slot 0 on, and slips counted. The slots
+    left undecided at the end keep the last decided offset."""
     count = len(u)
     if flags is None:
         flags = np.zeros(count, dtype=bool)
+    decided, slips = track(u, v, initial, flags, pair=pair)
     offsets = np.zeros(count, dtype=np.int64)
     current = initial
-    slips = 0
     changes = []
-    for slot in range(count - WINDOW + 1):
-        chosen = next_offset(u, v, flags, slot, current)
-        if chosen != current:
-            change = (chosen - current) % 4
-            slips += 2 if change == 2 else 1
-            changes.append((slot, chosen))
-            current = chosen
+    for slot in range(count):
+        if decided[slot] is not None:
+            if decided[slot] != current:
+                changes.append((slot, decided[slot]))
+            current = decided[slot]
         offsets[slot] = current
-    offsets[count - WINDOW + 1:] = current
     return offsets, slips, changes
 
 

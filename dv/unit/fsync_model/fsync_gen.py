@@ -125,7 +125,8 @@ def build(scenario, out, seed, symbols_per_beat):
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
-        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]))
+        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
+                                                 pair=fm.paired(p))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
