@@ -14,6 +14,7 @@ def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
     """Corrupted data symbols per slip, each given to the nearest slip of its polarization."""
     length = corrupted.shape[1]
     mask = np.tile(fm.data_mask(), length // fm.SUPERFRAME)
+    undecided_from = int(expected.get("undecided_from", -1))
     model = (applied != rotation) & mask & covered
     worst = 0
     for pol in range(2):
@@ -28,7 +29,7 @@ def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
             worst = max(worst, got)
             print(f"check: slip on pol {pol} at {position}: {got} corrupted data symbols (model {want})",
                   flush=True)
-            if not covered[position]:
+            if not covered[position] and not 0 <= undecided_from <= position // fm.SLOT + 1:
                 fail(f"slip at {position} fell outside the compared output")
             if got != want:
                 fail(f"slip at {position}: {got} corrupted data symbols, model {want}")
@@ -82,6 +83,8 @@ def main():
         rotation = expected["rotation"].astype(np.int64)
         applied = expected["applied"].astype(np.int64)
     covered = np.zeros(length, dtype=bool)
+    undecided_from = int(expected.get("undecided_from", -1))
+    undecided_beats = 0
 
     def fail(message):
         nonlocal errors
@@ -139,6 +142,12 @@ def main():
             counted.append((after_clear, None, None))
             break
         tracked_beats += 1
+        if undecided_from >= 0 and (position + p) // fm.SLOT >= undecided_from:
+            # The beat needs the slot after its last one, which lock was lost before deciding
+            undecided_beats += 1
+            if undecided_beats == 1:
+                fail(f"tracked beat at position {position} needs slot {(position + p) // fm.SLOT}, "
+                     f"undecided when lock was lost (from slot {undecided_from})")
         covered[position:position + p] = True
         n = np.arange(position, position + p) % sf
         exp_mask = mask_sf[n]
@@ -190,6 +199,9 @@ def main():
         position += p
 
     print(f"check: {tracked_beats} tracked beats compared, {checked} checks", flush=True)
+    if undecided_from >= 0:
+        print(f"check: {undecided_beats} tracked beats need slots from {undecided_from} on, which "
+              f"lock was lost before deciding", flush=True)
     if count_offsets:
         check_offsets(slips, corrupted, covered, rotation, applied, expected, fail)
         slips = []

@@ -41,6 +41,7 @@ def defaults():
         "spurious_from": 4,
         "count_offsets": 0,
         "require_count": 0,
+        "check_slips": 0,
     }
 
 
@@ -122,12 +123,30 @@ def build(scenario, out, seed, symbols_per_beat):
     model_slips = 0
     final_offset = [0, 0]
     applied = np.zeros((2, length), dtype=np.int8)
+
+    # Slots the trellis steps before the words go missing for the missing limit and lock is lost
+    undecided_from = -1
+    if scenario["blank_from"] >= 0:
+        loss_slot = 128 * (scenario["blank_from"] + max(1, scenario["missing_limit"]) - 1)
+        undecided_from = loss_slot - fm.DEPTH + (2 if fm.paired(p) else 1)
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
         slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
                                                  pair=fm.paired(p))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
+        if undecided_from >= 0:
+            # Count only the slots decided before the loss, which must not depend on whether
+            # the step of the last word's slot comes before it
+            decided, slips = fm.track(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
+                                      stop=loss_slot, pair=fm.paired(p))
+            late_changes = [slot for slot, _ in changes if loss_slot - fm.DEPTH - 1 < slot < undecided_from]
+            if late_changes:
+                print(f"gen: pol {pol} changes at slots {late_changes}, decided or not by the loss of lock",
+                      flush=True)
+                sys.exit(1)
+            print(f"gen: pol {pol} {slips} slips decided before the loss of lock at slot {loss_slot}",
+                  flush=True)
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
@@ -149,7 +168,8 @@ def build(scenario, out, seed, symbols_per_beat):
              beats_per_frame=sf // p, count_offsets=scenario["count_offsets"],
              require_count=scenario["require_count"],
              rx_re=rx_re.astype(np.int16), rx_im=rx_im.astype(np.int16), rotation=rotation.astype(np.int8),
-             applied=applied, model_slips=model_slips, injected_slips=slip_total)
+             applied=applied, model_slips=model_slips, injected_slips=slip_total,
+             undecided_from=undecided_from)
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
@@ -228,6 +248,7 @@ def build(scenario, out, seed, symbols_per_beat):
         "expect_lock": scenario["expect_lock"],
         "expect_swapped": scenario["swap"],
         "expect_slips": slips_after_clear,
+        "check_slips": scenario["check_slips"],
         "expect_singularity": scenario["singular"],
         "expect_quadrant_x": int(rotation[0, -1]),
         "expect_quadrant_y": int(rotation[1, -1]),
@@ -245,7 +266,7 @@ def build(scenario, out, seed, symbols_per_beat):
             handle.write(f"{key} {value}\n")
     print(f"gen: start {start}, {beats} beats in {len(lines)} cycles, injected slips {slip_total}, "
           f"model slips {model_slips}", flush=True)
-    if scenario["count_offsets"]:
+    if scenario["count_offsets"] or undecided_from >= 0:
         # The check compares the model's count with the injected one after the run
         params["expect_slips"] = model_slips
         with open(os.path.join(out, "params.txt"), "w") as handle:

@@ -309,6 +309,11 @@ module tb
       check(fsync_ctl_status.pilot_count > 0, "no pilots counted");
       check(lock_checks > 0, "lock time not checked");
     end
+    if (params["expect_lock"] == 0 && params["check_slips"] != 0) begin
+      check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], $sformatf(
+            "slip count %0d after the loss of lock, expected %0d",
+            int'(fsync_ctl_status.slip_count), params["expect_slips"]));
+    end
     if (params["expect_singularity"] != 0) begin
       check(!ever_locked, "locked on one word");
       check(singularity_pulses > 0, "no singularity pulse");
