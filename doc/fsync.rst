@@ -619,6 +619,28 @@ beat with it, together with the status at the end of the run.
      - the run of ``fsync_false_slip`` with spurious flags on one sub-block in
        625 at ``P = 16`` and one in 370 at ``P = 32`` and 128, the rates of
        ``cpr_marginal_noise`` at ``P = 16`` and 128, which must count no slip
+   * - ``fsync_slip_boundary``, ``fsync_slip_boundary_p128``
+     - at light noise, slips in the last pilot interval of a superframe and
+       on symbol 0, with and without a flag, a flagged half turn 5 symbols
+       before the boundary, and flagged excursions over the training
+       word. Every slip must be counted exactly once, a half turn as two, and
+       no slip may corrupt more than 128 data symbols
+   * - ``fsync_slip_unlock``, ``fsync_slip_unlock_p128``
+     - training words replaced from superframe 5 on, so lock is lost at the
+       word of superframe 7, with flagged slips 20 and 40 slots before the
+       loss and 2 and 4 slots before it. The slips decided before the loss
+       must be counted, the two inside the decision depth must not, and no
+       beat that needs a slot undecided at the loss may leave as tracked
+   * - ``fsync_hold_bubbles``, ``fsync_hold_bubbles_p32``,
+       ``fsync_hold_bubbles_p128``
+     - input valid low in 30 % of the cycles, a soft reset in lock in
+       superframe 4, a reset in lock in superframe 8 and flagged slips after
+       the second lock
+
+The testbench of every unit test checks the hold line after reset, soft
+reset and the start of the run: ``fsync_llr_valid`` must first rise in step
+``LookAhead + 1`` and then follow the input valid one cycle later, and
+neither it nor ``fsync_llr_sf_start`` may be unknown.
 
 The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
 

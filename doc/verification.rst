@@ -431,6 +431,16 @@ Tests
        through superframe 9, so the tag takes superframe 10. Every superframe
        reaches the port with one mode, the one it was sent in, and decodes in
        that mode with a bit error rate of at most 1 %
+   * - ``top_commit_diff_mode``
+     - DP-QPSK that the emulator turns into DP-16QAM from superframe 14, with
+       ``MODE.diff_decode`` committed in lock and then ``MODE.mode``. The
+       testbench records chd_fsync's input and output beats. The check runs
+       the unit models of chd_fsync and chd_llr on them, with the alignment
+       taken from the training words, and every tracked output beat and
+       every LLR beat must equal the model's bit for bit, with the settings
+       of each beat's superframe. Both committed superframes and the ones
+       before them must be compared in full, and the slip count must equal
+       the model's
    * - ``top_soft_reset_traffic``
      - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
        cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read

@@ -17,6 +17,7 @@ from gen import SWITCH_SUPERFRAME  # noqa: E402
 
 ERRORS_PER_SUPERFRAME = 16
 DETECT_THRESHOLD = 48
+SLOT_MARGIN = 8
 
 
 def read_input(path, symbols):
@@ -79,6 +80,7 @@ def expected_frames(in_re, in_im, in_flags, first_tag_beat, symbols, diff_from, 
             span = (low - 16, low + symbols + 16) if word == 0 else (low - 32, low + symbols + 32)
             for start in word_starts(in_re[pol], in_im[pol], word, *span):
                 found.setdefault(word, []).append((pol, start))
+    all_changes = []
     x_hits = [(pol, start) for pol, start in found.get(0, []) if low <= start < low + symbols]
     if len(x_hits) != 1:
         failures.append("X word found %d times in the input beat of the first superframe start"
@@ -112,7 +114,10 @@ def expected_frames(in_re, in_im, in_flags, first_tag_beat, symbols, diff_from, 
         im = in_im[pol, start:start + length]
         marginal = in_flags[pol, start:start + length]
         u, v = fm.slot_values(re, im, word, marginal)
-        offsets, slips, changes = fm.decide(u, v, rotation, fm.marginal_slots(marginal))
+        offsets, slips, changes = fm.decide(u, v, rotation, fm.marginal_slots(marginal),
+                                            pair=fm.paired(symbols))
+        all_changes.extend((slot, (offset - previous) % 4) for (slot, offset), previous in
+                           zip(changes, [rotation] + [offset for _, offset in changes]))
         late = fm.late_marks(marginal)
         print("check: word %d from rotation %d, model changes %s" % (word, rotation, changes))
         plain_re, plain_im = fm.fsync_output(re, im, word, offsets, diff_from, 0, late)
@@ -120,7 +125,7 @@ def expected_frames(in_re, in_im, in_flags, first_tag_beat, symbols, diff_from, 
         switch = mode_from * fm.SUPERFRAME
         out_re[word] = np.concatenate((plain_re[:switch], qam_re[switch:]))
         out_im[word] = np.concatenate((plain_im[:switch], qam_im[switch:]))
-    return out_re, out_im, frames
+    return out_re, out_im, frames, sorted(all_changes)
 
 
 def exact_checks(out, matched, record, meta):
@@ -171,7 +176,7 @@ def exact_checks(out, matched, record, meta):
                             mode_from, failures)
     if model is None:
         return failures
-    exp_re, exp_im, frames = model
+    exp_re, exp_im, frames, changes = model
 
     # Frame synchronizer output, beat by beat
     modes = np.zeros(len(outputs), dtype=np.int64)
@@ -241,13 +246,28 @@ def exact_checks(out, matched, record, meta):
                                    % (tuple(bad[0]), got[tuple(bad[0])], want[tuple(bad[0])])))
     print("check: %d LLR beats compared, %d differ" % (int(llr_compared.sum()), wrong_llr))
 
-    # Slip count changes, with the output beat on the port at the time
+    # Slip count when the port reaches a slot near the end of the model's superframes, where
+    # the design has decided the slots a little ahead of the port
     cycles = np.array([beat["cycle"] for beat in outputs])
-    for line in (out / "slip_counts.txt").read_text().splitlines():
-        cycle, count = (int(word) for word in line.split())
+    counts = [tuple(int(word) for word in line.split())
+              for line in (out / "slip_counts.txt").read_text().splitlines()]
+    for cycle, count in counts:
         index = int(np.searchsorted(cycles, cycle)) - 1
         print("check: slip count %d at cycle %d, output beat %d (tracked beat %d)"
               % (count, cycle, index, index - first))
+    boundary = frames * 128 - 2 * SLOT_MARGIN
+    near = [slot for slot, _ in changes if abs(slot - boundary) <= SLOT_MARGIN]
+    if near:
+        print("check: model changes at slots %s lie too near slot %d to compare the slip count"
+              % (near, boundary))
+    else:
+        at = outputs[first + boundary * fm.SLOT // symbols]["cycle"]
+        design = max([count for cycle, count in counts if cycle <= at] + [0])
+        want = sum(2 if turn == 2 else 1 for slot, turn in changes if slot <= boundary)
+        print("check: slip count %d with the port at slot %d, model %d" % (design, boundary, want))
+        if design != want:
+            failures.append("slip count %d with the port at slot %d, the model counts %d"
+                            % (design, boundary, want))
     for frame in (diff_from - 1, diff_from, mode_from - 1, mode_from):
         span = slice(first + frame * beats_per_frame, first + (frame + 1) * beats_per_frame)
         if not llr_compared[span].all():
