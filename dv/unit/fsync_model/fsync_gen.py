@@ -24,6 +24,8 @@ def defaults():
         "singular": 0,
         "reset_beat": -1,
         "reset_cycles": 0,
+        "hard_reset_beat": -1,
+        "hard_reset_cycles": 0,
         "restart_beat": -1,
         "threshold": 48,
         "missing_limit": 3,
@@ -34,10 +36,12 @@ def defaults():
         "clear_frame": -1,
         "mode_from": None,
         "flag_slips": 0,
+        "unflagged": [],
         "spurious_flags": 0.0,
         "spurious_from": 4,
         "count_offsets": 0,
         "require_count": 0,
+        "check_slips": 0,
     }
 
 
@@ -105,8 +109,8 @@ def build(scenario, out, seed, symbols_per_beat):
             grid = np.arange(offsets[i] + ((first - offsets[i]) // 8 + 1) * 8, length, 8)
             marginal[pol, grid[rng.random(len(grid)) < scenario["spurious_flags"]]] = True
         if scenario["flag_slips"]:
-            for slip_pol, position, _ in scenario["slips"]:
-                if slip_pol == pol:
+            for number, (slip_pol, position, _) in enumerate(scenario["slips"]):
+                if slip_pol == pol and number not in scenario["unflagged"]:
                     marginal[pol, offsets[i] + (position - offsets[i] + 4) // 8 * 8] = True
     print(f"gen: {int(marginal.sum())} marginal flags", flush=True)
     in_flags = np.zeros((2, beats * p), dtype=bool)
@@ -119,11 +123,30 @@ def build(scenario, out, seed, symbols_per_beat):
     model_slips = 0
     final_offset = [0, 0]
     applied = np.zeros((2, length), dtype=np.int8)
+
+    # Slots the trellis steps before the words go missing for the missing limit and lock is lost
+    undecided_from = -1
+    if scenario["blank_from"] >= 0:
+        loss_slot = 128 * (scenario["blank_from"] + max(1, scenario["missing_limit"]) - 1)
+        undecided_from = loss_slot - fm.DEPTH + (2 if fm.paired(p) else 1)
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
-        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]))
+        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
+                                                 pair=fm.paired(p))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
+        if undecided_from >= 0:
+            # Count only the slots decided before the loss, which must not depend on whether
+            # the step of the last word's slot comes before it
+            decided, slips = fm.track(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
+                                      stop=loss_slot, pair=fm.paired(p))
+            late_changes = [slot for slot, _ in changes if loss_slot - fm.DEPTH - 1 < slot < undecided_from]
+            if late_changes:
+                print(f"gen: pol {pol} changes at slots {late_changes}, decided or not by the loss of lock",
+                      flush=True)
+                sys.exit(1)
+            print(f"gen: pol {pol} {slips} slips decided before the loss of lock at slot {loss_slot}",
+                  flush=True)
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
@@ -145,7 +168,8 @@ def build(scenario, out, seed, symbols_per_beat):
              beats_per_frame=sf // p, count_offsets=scenario["count_offsets"],
              require_count=scenario["require_count"],
              rx_re=rx_re.astype(np.int16), rx_im=rx_im.astype(np.int16), rotation=rotation.astype(np.int8),
-             applied=applied, model_slips=model_slips, injected_slips=slip_total)
+             applied=applied, model_slips=model_slips, injected_slips=slip_total,
+             undecided_from=undecided_from)
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
@@ -174,6 +198,7 @@ def build(scenario, out, seed, symbols_per_beat):
     beat = 0
     cycle = 0
     reset_cycle = -1
+    hard_reset_cycle = -1
     restart_cycle = -1
     clear_cycle = -1
     while beat < beats:
@@ -182,6 +207,8 @@ def build(scenario, out, seed, symbols_per_beat):
         else:
             if beat == scenario["reset_beat"]:
                 reset_cycle = cycle
+            if beat == scenario["hard_reset_beat"]:
+                hard_reset_cycle = cycle
             if beat == scenario["restart_beat"]:
                 restart_cycle = cycle
             if beat == clear_beat:
@@ -221,11 +248,15 @@ def build(scenario, out, seed, symbols_per_beat):
         "expect_lock": scenario["expect_lock"],
         "expect_swapped": scenario["swap"],
         "expect_slips": slips_after_clear,
+        "check_slips": scenario["check_slips"],
         "expect_singularity": scenario["singular"],
         "expect_quadrant_x": int(rotation[0, -1]),
         "expect_quadrant_y": int(rotation[1, -1]),
         "reset_cycle": reset_cycle,
         "reset_cycles": scenario["reset_cycles"],
+        "hard_reset_cycle": hard_reset_cycle,
+        "hard_reset_cycles": scenario["hard_reset_cycles"],
+        "look_ahead": fm.look_ahead(p),
         "restart_cycle": restart_cycle,
         "clear_cycle": clear_cycle,
         "commit_mode": 1 if scenario["mode_from"] is not None else -1,
@@ -235,7 +266,7 @@ def build(scenario, out, seed, symbols_per_beat):
             handle.write(f"{key} {value}\n")
     print(f"gen: start {start}, {beats} beats in {len(lines)} cycles, injected slips {slip_total}, "
           f"model slips {model_slips}", flush=True)
-    if scenario["count_offsets"]:
+    if scenario["count_offsets"] or undecided_from >= 0:
         # The check compares the model's count with the injected one after the run
         params["expect_slips"] = model_slips
         with open(os.path.join(out, "params.txt"), "w") as handle:
