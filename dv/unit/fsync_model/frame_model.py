@@ -177,7 +177,7 @@ def score(u, v, offset):
 
 
 # Input steps from a beat's entry to its output, per symbols per beat
-LOOK_AHEAD = {16: 39, 32: 23, 64: 15, 128: 14}
+LOOK_AHEAD = {16: 39, 32: 23, 64: 15, 128: 12}
 
 
 def look_ahead(symbols_per_beat):
