@@ -110,7 +110,7 @@ module chd_fsync_trellis
     end
   end
 
-  // Decide source the best state
+  // Decide from the best state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_q <= '0;
