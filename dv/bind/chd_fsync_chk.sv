@@ -11,6 +11,7 @@ module chd_fsync_chk
     input fsync_ctrl_t                                                 ctl_fsync_ctrl,
     input logic                                                        fsync_mimo_singularity,
     input logic                                                        fsync_llr_valid,
+    input symbol_t       [          Pols-1:0][SymbolsPerBeat-1:0]      fsync_llr_symbol,
     input logic          [SymbolsPerBeat-1:0]                          fsync_llr_mask,
     input logic          [SymbolsPerBeat-1:0]                          fsync_llr_pilot,
     input logic          [          Pols-1:0][SymbolsPerBeat-1:0][1:0] fsync_llr_reference,
@@ -27,6 +28,15 @@ module chd_fsync_chk
   else begin
     failures++;
     $error("fsync: output valid during soft reset");
+  end
+
+  // Check the hold line output known
+  assert property (@(posedge clk) disable iff (!rst_n) fsync_llr_valid |-> !$isunknown(
+      {fsync_llr_symbol, fsync_llr_mask, fsync_llr_pilot, fsync_llr_sf_start}
+  ))
+  else begin
+    failures++;
+    $error("fsync: unknown bits in an output beat");
   end
 
   // Check data and pilot exclusive
@@ -94,6 +104,7 @@ bind chd_fsync chd_fsync_chk #(
     .ctl_fsync_ctrl        (ctl_fsync_ctrl),
     .fsync_mimo_singularity(fsync_mimo_singularity),
     .fsync_llr_valid       (fsync_llr_valid),
+    .fsync_llr_symbol      (fsync_llr_symbol),
     .fsync_llr_mask        (fsync_llr_mask),
     .fsync_llr_pilot       (fsync_llr_pilot),
     .fsync_llr_reference   (fsync_llr_reference),
