@@ -626,10 +626,13 @@ beat with it, together with the status at the end of the run.
        no slip may corrupt more than 128 data symbols
    * - ``fsync_slip_unlock``, ``fsync_slip_unlock_p128``
      - training words replaced from superframe 5 on, so lock is lost at the
-       word of superframe 7, with flagged slips 20 and 40 slots before the
-       loss and 2 and 4 slots before it. The slips decided before the loss
-       must be counted, the two inside the decision depth must not, and no
-       beat that needs a slot undecided at the loss may leave as tracked
+       word of superframe 7, with flagged slips 20 and 40 slots before that
+       word and 2 and 3 slots before it. The slots stepped before the loss
+       are those whose pilot entered before the input beat in which lock
+       falls, and each is decided seven slots later. The slips decided before
+       the loss must be counted, the two inside the decision depth must not,
+       and no beat that needs a slot undecided at the loss may leave as
+       tracked. The test must find a slip inside the decision depth
    * - ``fsync_hold_bubbles``, ``fsync_hold_bubbles_p32``,
        ``fsync_hold_bubbles_p128``
      - input valid low in 30 % of the cycles, a soft reset in lock in

@@ -14,7 +14,7 @@ def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
     """Corrupted data symbols per slip, each given to the nearest slip of its polarization."""
     length = corrupted.shape[1]
     mask = np.tile(fm.data_mask(), length // fm.SUPERFRAME)
-    undecided_from = int(expected.get("undecided_from", -1))
+    undecided_from = int(expected.get("decided_out", -1)) + 1
     model = (applied != rotation) & mask & covered
     worst = 0
     for pol in range(2):
@@ -29,7 +29,7 @@ def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
             worst = max(worst, got)
             print(f"check: slip on pol {pol} at {position}: {got} corrupted data symbols (model {want})",
                   flush=True)
-            if not covered[position] and not 0 <= undecided_from <= position // fm.SLOT + 1:
+            if not covered[position] and not 0 < undecided_from <= position // fm.SLOT + 1:
                 fail(f"slip at {position} fell outside the compared output")
             if got != want:
                 fail(f"slip at {position}: {got} corrupted data symbols, model {want}")
@@ -47,6 +47,47 @@ def check_offsets(slips, corrupted, covered, rotation, applied, expected, fail):
         else:
             print("check: the slip count differs from the injected slips, which this test reports "
                   "without failing", flush=True)
+
+
+def check_loss(expected, status, needed_out, p, fail):
+    """Slips counted when lock is lost: every slot decided before the loss, none after it.
+
+    The slots stepped before the loss are those whose pilot (training symbol 63 for slot 0)
+    entered before the input beat in which the testbench saw lock fall. A slot is decided seven
+    slots after it steps, and the tracked output shows that every slot up to the one the last
+    tracked beat needs was decided."""
+    slip_count, drop_beat = status[4], status[7]
+    if drop_beat < 0:
+        fail("lock was not lost")
+        return
+    changes = expected["model_changes"]
+    low = high = 0
+    inside = 0
+    for pol in range(2):
+        end = int(expected["stream_offsets"][pol]) + drop_beat * p
+        stepped = max(j for j in range(len(expected["rotation"][pol]) // fm.SLOT)
+                      if fm.SLOT * j + (fm.WORD - 1 if j % 128 == 0 else 0) < end)
+        if int(expected["paired"]) and stepped % 2 == 0:
+            stepped -= 1
+        limit = stepped - fm.DEPTH
+        turns = {int(slot): int(turn) for change_pol, slot, turn in changes if change_pol == pol}
+        weight = {slot: 2 if turn == 2 else 1 for slot, turn in turns.items()}
+        low += sum(count for slot, count in weight.items() if slot <= needed_out)
+        high += sum(count for slot, count in weight.items() if slot <= limit)
+        late = [slot for slot in turns if limit < slot <= stepped]
+        inside += len(late)
+        print(f"check: pol {pol} stepped up to slot {stepped} before lock fell in input beat {drop_beat}, "
+              f"decided at most to {limit}, model changes {sorted(turns)}, inside the decision depth {late}",
+              flush=True)
+        if needed_out > limit:
+            fail(f"pol {pol}: a tracked beat needs slot {needed_out}, beyond slot {limit}, the last "
+                 f"that can be decided before the loss")
+    print(f"check: the tracked output needs slots up to {needed_out}, slip count {slip_count}, "
+          f"model {low} to {high} for the slots decided before the loss", flush=True)
+    if not low <= slip_count <= high:
+        fail(f"slip count {slip_count} after the loss of lock, the model counts {low} to {high}")
+    if int(expected["slip_at_loss"]) and inside == 0:
+        fail("no slip lies inside the decision depth when lock is lost")
 
 
 def main():
@@ -83,8 +124,8 @@ def main():
         rotation = expected["rotation"].astype(np.int64)
         applied = expected["applied"].astype(np.int64)
     covered = np.zeros(length, dtype=bool)
-    undecided_from = int(expected.get("undecided_from", -1))
-    undecided_beats = 0
+    loss_slot = int(expected.get("loss_slot", -1))
+    needed_out = -1
 
     def fail(message):
         nonlocal errors
@@ -142,12 +183,8 @@ def main():
             counted.append((after_clear, None, None))
             break
         tracked_beats += 1
-        if undecided_from >= 0 and (position + p) // fm.SLOT >= undecided_from:
-            # The beat needs the slot after its last one, which lock was lost before deciding
-            undecided_beats += 1
-            if undecided_beats == 1:
-                fail(f"tracked beat at position {position} needs slot {(position + p) // fm.SLOT}, "
-                     f"undecided when lock was lost (from slot {undecided_from})")
+        # Every beat waits for the slot after its last one
+        needed_out = max(needed_out, (position + p) // fm.SLOT)
         covered[position:position + p] = True
         n = np.arange(position, position + p) % sf
         exp_mask = mask_sf[n]
@@ -199,9 +236,11 @@ def main():
         position += p
 
     print(f"check: {tracked_beats} tracked beats compared, {checked} checks", flush=True)
-    if undecided_from >= 0:
-        print(f"check: {undecided_beats} tracked beats need slots from {undecided_from} on, which "
-              f"lock was lost before deciding", flush=True)
+    with open(os.path.join(args.out, "status.txt")) as handle:
+        status = [int(v) for v in handle.read().split()]
+    if loss_slot >= 0:
+        expected["decided_out"] = needed_out
+        check_loss(expected, status, needed_out, p, fail)
     if count_offsets:
         check_offsets(slips, corrupted, covered, rotation, applied, expected, fail)
         slips = []
@@ -218,7 +257,7 @@ def main():
     # The reported commit tag names a coming superframe start of output X
     with open(os.path.join(args.out, "status.txt")) as handle:
         sf_out_beat, sf_in_beat, sf_tag_valid, last_tag, slip_count, pilot_count, error_count = [
-            int(v) for v in handle.read().split()]
+            int(v) for v in handle.read().split()][:7]
     if int(expected["expect_lock"]):
         target = (sf_out_beat - int(expected["ahead"]) * int(expected["beats_per_frame"])) % 65536
         frames = [k for k in range(length // sf + 8) if ((k * sf - start) // p) % 65536 == target]

@@ -41,7 +41,7 @@ def defaults():
         "spurious_from": 4,
         "count_offsets": 0,
         "require_count": 0,
-        "check_slips": 0,
+        "slip_at_loss": 0,
     }
 
 
@@ -124,29 +124,19 @@ def build(scenario, out, seed, symbols_per_beat):
     final_offset = [0, 0]
     applied = np.zeros((2, length), dtype=np.int8)
 
-    # Slots the trellis steps before the words go missing for the missing limit and lock is lost
-    undecided_from = -1
+    # Lock is lost at the word of the superframe where the missing limit is reached
+    loss_slot = -1
     if scenario["blank_from"] >= 0:
         loss_slot = 128 * (scenario["blank_from"] + max(1, scenario["missing_limit"]) - 1)
-        undecided_from = loss_slot - fm.DEPTH + (2 if fm.paired(p) else 1)
+    model_changes = []
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
         slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
                                                  pair=fm.paired(p))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
-        if undecided_from >= 0:
-            # Count only the slots decided before the loss, which must not depend on whether
-            # the step of the last word's slot comes before it
-            decided, slips = fm.track(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
-                                      stop=loss_slot, pair=fm.paired(p))
-            late_changes = [slot for slot, _ in changes if loss_slot - fm.DEPTH - 1 < slot < undecided_from]
-            if late_changes:
-                print(f"gen: pol {pol} changes at slots {late_changes}, decided or not by the loss of lock",
-                      flush=True)
-                sys.exit(1)
-            print(f"gen: pol {pol} {slips} slips decided before the loss of lock at slot {loss_slot}",
-                  flush=True)
+        model_changes += [(pol, slot, (offset - previous) % 4) for (slot, offset), previous
+                          in zip(changes, [scenario["rotation"][pol]] + [offset for _, offset in changes])]
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
@@ -169,7 +159,9 @@ def build(scenario, out, seed, symbols_per_beat):
              require_count=scenario["require_count"],
              rx_re=rx_re.astype(np.int16), rx_im=rx_im.astype(np.int16), rotation=rotation.astype(np.int8),
              applied=applied, model_slips=model_slips, injected_slips=slip_total,
-             undecided_from=undecided_from)
+             loss_slot=loss_slot, model_changes=np.array(model_changes, dtype=np.int64).reshape(-1, 3),
+             stream_offsets=np.array([offsets[source.index(pol)] if pol in source else 0 for pol in range(2)]),
+             paired=int(fm.paired(p)), slip_at_loss=scenario["slip_at_loss"])
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
@@ -248,7 +240,6 @@ def build(scenario, out, seed, symbols_per_beat):
         "expect_lock": scenario["expect_lock"],
         "expect_swapped": scenario["swap"],
         "expect_slips": slips_after_clear,
-        "check_slips": scenario["check_slips"],
         "expect_singularity": scenario["singular"],
         "expect_quadrant_x": int(rotation[0, -1]),
         "expect_quadrant_y": int(rotation[1, -1]),
@@ -266,7 +257,7 @@ def build(scenario, out, seed, symbols_per_beat):
             handle.write(f"{key} {value}\n")
     print(f"gen: start {start}, {beats} beats in {len(lines)} cycles, injected slips {slip_total}, "
           f"model slips {model_slips}", flush=True)
-    if scenario["count_offsets"] or undecided_from >= 0:
+    if scenario["count_offsets"]:
         # The check compares the model's count with the injected one after the run
         params["expect_slips"] = model_slips
         with open(os.path.join(out, "params.txt"), "w") as handle:

@@ -72,6 +72,7 @@ module tb
   int last_sf_tag = -1;
   int drop_checks = 0;
   logic dropped = 1'b0;
+  int drop_in_beat = -1;
   logic clear_edge = 1'b0;
   logic clear_checked = 1'b0;
   int clear_checks = 0;
@@ -104,6 +105,7 @@ module tb
       if (cpr_fsync_valid && !ctl_dp_reset) beats_in++;
       if (!fsync_ctl_status.locked && ever_locked && !dropped && params["drop_beat"] >= 0) begin
         dropped <= 1'b1;
+        drop_in_beat <= beats_in;
         $display("tb: lock dropped after %0d input beats", beats_in);
         drop_checks++;
         if (beats_in < params["drop_beat"] || beats_in > params["drop_beat"] + LockSlack) begin
@@ -270,10 +272,10 @@ module tb
     repeat (4) @(posedge clk);
     $fclose(dump_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
-    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d", int'(fsync_ctl_status.sf_out_beat),
+    $fdisplay(status_handle, "%0d %0d %0d %0d %0d %0d %0d %0d", int'(fsync_ctl_status.sf_out_beat),
               int'(fsync_ctl_status.sf_in_beat), int'(fsync_ctl_status.sf_tag_valid), last_sf_tag,
               int'(fsync_ctl_status.slip_count), int'(fsync_ctl_status.pilot_count),
-              int'(fsync_ctl_status.pilot_error_count));
+              int'(fsync_ctl_status.pilot_error_count), drop_in_beat);
     $fclose(status_handle);
 
     $display(
@@ -308,11 +310,6 @@ module tb
       check(singularity_pulses == 0, "singularity pulse while both words differ");
       check(fsync_ctl_status.pilot_count > 0, "no pilots counted");
       check(lock_checks > 0, "lock time not checked");
-    end
-    if (params["expect_lock"] == 0 && params["check_slips"] != 0) begin
-      check(int'(fsync_ctl_status.slip_count) == params["expect_slips"], $sformatf(
-            "slip count %0d after the loss of lock, expected %0d",
-            int'(fsync_ctl_status.slip_count), params["expect_slips"]));
     end
     if (params["expect_singularity"] != 0) begin
       check(!ever_locked, "locked on one word");

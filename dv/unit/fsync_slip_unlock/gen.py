@@ -28,12 +28,12 @@ scenario.update({
         (0, LOSS - 20 * SLOT + 5, 1),
         (1, LOSS - 40 * SLOT + 9, 2),
         # Inside the last slots of the decision depth
-        (1, LOSS - 4 * SLOT + 10, 1),
+        (1, LOSS - 3 * SLOT + 10, 1),
         (0, LOSS - 2 * SLOT + 30, 3),
     ],
     "flag_slips": 1,
     "count_offsets": 1,
-    "check_slips": 1,
+    "slip_at_loss": 1,
 })
 
 if __name__ == "__main__":
