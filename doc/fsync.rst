@@ -542,34 +542,35 @@ from the step after the load.
 Size and timing
 ---------------
 
-The figures below are those of the backward-window trellis that the sliding
-trellis replaced, and will be replaced by the new design's figures. They come
-from the synthesis step of ``make synth`` at the slow corner, run for this
-unit alone. They are estimates before layout, which the
-synthesis step rates as accurate to about 3 %, so the small margins below are
-not a guarantee of closure after layout.
+The figures below come from the synthesis step of ``make synth`` at the slow
+corner, run for this unit alone with the flat hierarchy. They are estimates
+before layout, which the synthesis step rates as accurate to about 3 %, so
+the small margins below are not a guarantee of closure after layout.
 
 .. list-table::
    :header-rows: 1
 
    * - ``P``
+     - Trellis
      - Cells
      - Registers
+     - Area (µm²)
      - Slack at 1,739 ps
    * - 16
-     - 264,018
-     - 70,413
+     - backward window, hold line in flops
+     - 264,293
+     - 70,426
+     - 38,767
      - 24 ps
-   * - 32
-     - 388,731
-     - 95,263
-     - 19 ps
+   * - 16
+     - sliding, hold line in 13 macros
+     - 93,798
+     - 14,948
+     - 16,117
+     - 37 ps
 
-At both sizes the latest path ends in the second stage of a trellis step,
-with its three-operand sums, compare and select, and starts at a window flag
-(``P = 16``) or a first-stage result (``P = 32``). ``P = 128`` was not
-synthesized, and the figures predate the weakening of pilots beside a lone
-flag.
+The cell count of the sliding trellis includes the 13 macros of the hold
+line. ``P = 128`` is given in the results of the design review (row D1).
 
 Soft reset and restart
 ----------------------
@@ -678,26 +679,31 @@ The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
      - 2
      - 156 in all, with no slip injected
 
-The design and the model agree on every symbol and count. In
-``fsync_burst_p32`` one output misses a single-pilot excursion whose ends
-are flagged, because its one rotated pilot reads the old quadrant 146 higher
-than the new one, which hides the excursion from the trellis. Before the
-pilot weakening the test counted 82 there only because a lone spurious flag
-gave a false excursion on the other output. ``fsync_false_slip_flags_p128``
-fails and is listed as a known issue. Two spurious flags, 3 symbols before
-one pilot and 31 symbols after the next, make a two-pilot excursion cheap,
-and the second pilot reads a quarter turn off by 672, so the two pilots
-together favour the excursion.
+The sliding trellis gives the same counts and the same most corrupted
+symbols per slip as the backward-window trellis it replaced, on every test
+above, and ``top_qpsk_cycle_slip``, ``top_16qam_slip_bursts``,
+``top_qpsk_slip_pilot_edge`` and ``top_qpsk_slip_training`` corrupt the same
+symbols as before. In ``fsync_burst_p32`` one output misses a single-pilot
+excursion whose ends are flagged, because its one rotated pilot reads the old
+quadrant 146 higher than the new one, which hides the excursion from the
+trellis.
+
+``fsync_false_slip_flags_p128`` fails and is listed as a known issue. A
+spurious flag one symbol before a pilot flags the slots on both sides of it
+and weakens that pilot, and a second spurious flag 31 symbols after the
+second pilot after it flags the slot that ends there. The excursion over the
+two pilots between the flags then costs 64, and those pilots read against it
+by 454 and for it by 672, so the trellis takes it and counts two false
+slips. Any trellis that takes the best path does the same with these
+penalties, and a higher flagged penalty loses genuine excursions (a model
+run of ``fsync_burst`` with a flagged penalty of 64 counts 78 of 82).
 
 The tests differ only in their seed, which sets the position of the
-sub-block grid and the noise. A model sweep over seeds 1 to 8 counts
-exactly 82 in ``fsync_burst`` at ``P = 16``, 32 and 128 on every seed but
-seed 2, which counts 80 at each size. The same sweep of
-``fsync_false_slip_flags`` counts no slip on any seed at the ``P = 16`` rate,
-and 2 false slips on seeds 1 and 3 at the ``P = 128`` rate, at both
-``P = 32`` and 128. Before the weakening it counted 2 to 4
-false slips on each of seeds 1 to 4 at ``P = 16``. These sweeps are not
-part of ``make test``.
+sub-block grid and the noise. A model sweep of the sliding trellis over
+seeds 1 to 8 at ``P = 128`` counts exactly 82 in ``fsync_burst`` on every
+seed but seed 2, which counts 80, and 2 false slips in
+``fsync_false_slip_flags`` on seeds 1 and 3 and none on the others. These
+sweeps are not part of ``make test``.
 
 The flags in these tests are placed by the test at every slip. Carrier
 recovery now flags every abrupt step of ``cpr_marginal`` in the sub-block
