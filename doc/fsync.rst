@@ -339,8 +339,9 @@ component, and a clean pilot scores ``2 A`` (1,024). For a pilot on offset
 ``c`` the difference ``s(c ± 1) - s(c)`` has mean ``-2 A`` and deviation
 ``2 σ``. Without flags, a false change of ``m`` slots followed by a return
 needs the sum of ``m`` differences to exceed ``2 T``, and a false lasting
-change needs the sum over the seven slots after it to exceed ``T``. With ``T = 1,152`` the
-sum of these probabilities over ``m = 1 … 7`` and both directions is
+change needs the sum over the seven slots after it to exceed ``T``. With
+``T = 1,152`` the sum of these probabilities over ``m = 1 … 7`` and both
+directions is
 1.4×10\ :sup:`-9` per slot. A genuine excursion of ``m`` pilots without flags
 is missed with a probability of 0.995, 0.64, 0.19 and 0.036 for ``m`` = 1 to
 4. With both ends flagged (``T = 32``) a single-pilot excursion is missed with
