@@ -225,9 +225,11 @@ Review of the RDE rings, the sliding slip trellis and the delay-line RAMs
        wrap-around metrics. The hold is 9 beats at P = 128, and the latency
        200 cycles plus 1 + 12 beats (the look-ahead of chd_cpr and
        chd_fsync).
-     - ``make synth`` of chd_fsync at P = 128 with positive slack, the hold
-       and look-ahead by ``make test`` (``fsync_slip_p128``,
-       ``fsync_burst_p128``) and the latency by ``make perf``
+     - ``make synth`` of chd_fsync at P = 128, flat, with 63 ps of slack
+       (*Frame synchronizer*, Size and timing), the hold and look-ahead by
+       ``make test`` (every chd_fsync unit test checks the first valid
+       output step), the latency by ``make perf``, which was not run on this
+       design
    * - D3
      - A delay line on two alternating single-port banks reads and writes
        the same bank in the same beat whenever the hold is even, and after a

@@ -570,8 +570,20 @@ the small margins below are not a guarantee of closure after layout.
      - 16,117
      - 37 ps
 
-The cell count of the sliding trellis includes the 13 macros of the hold
-line. ``P = 128`` is given in the results of the design review (row D1).
+   * - 128
+     - sliding, hold line in 140 macros
+     - 835,028
+     - 71,829
+     - 131,003
+     - 63 ps
+
+The cell counts of the sliding trellis include the macros of the hold line.
+At ``P = 128`` the backward-window trellis was not synthesized. With the
+hierarchy kept (``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept``) the
+sliding trellis gives 878,859 cells and an estimate 484 ps short of the
+clock, while every module meets its own share of the period within 29 ps
+(``chd_fsync_align``, which this change does not touch). The flat run above
+times the whole unit at once and is the figure to use.
 
 Soft reset and restart
 ----------------------
