@@ -628,7 +628,8 @@ beat with it, together with the status at the end of the run.
    * - ``fsync_slip_unlock``, ``fsync_slip_unlock_p128``
      - training words replaced from superframe 5 on, so lock is lost at the
        word of superframe 7, with flagged slips 20 and 40 slots before that
-       word and 2 and 3 slots before it. The slots stepped before the loss
+       word and two in the last slots stepped before lock falls, some 15
+       input beats after the word. The slots stepped before the loss
        are those whose pilot entered before the input beat in which lock
        falls, and each is decided seven slots later. The slips decided before
        the loss must be counted, the two inside the decision depth must not,
