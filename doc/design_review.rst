@@ -240,8 +240,10 @@ Review of the RDE rings, the sliding slip trellis and the delay-line RAMs
        line is full.
      - chd_fsync unit tests at P = 16, 32 and 128 with bubbles
        (``fsync_acquire``, ``fsync_commit``, ``fsync_mode`` and
-       ``fsync_clear`` run with bubbles) and the from-X netlist reset check
-       (``make gate``)
+       ``fsync_clear`` run with bubbles, and ``fsync_hold_bubbles`` runs
+       30 % bubbles through a soft reset and a reset in lock), the fill and
+       unknown-bit checks of the unit testbench after every reset, and the
+       from-X netlist reset check (``make gate``)
    * - D4
      - With chd_fsync eight or more beats deep, a commit switching
        differential decoding or the mode at symbol 0 either leaves the last
