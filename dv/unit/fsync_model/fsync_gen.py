@@ -24,6 +24,8 @@ def defaults():
         "singular": 0,
         "reset_beat": -1,
         "reset_cycles": 0,
+        "hard_reset_beat": -1,
+        "hard_reset_cycles": 0,
         "restart_beat": -1,
         "threshold": 48,
         "missing_limit": 3,
@@ -34,10 +36,12 @@ def defaults():
         "clear_frame": -1,
         "mode_from": None,
         "flag_slips": 0,
+        "unflagged": [],
         "spurious_flags": 0.0,
         "spurious_from": 4,
         "count_offsets": 0,
         "require_count": 0,
+        "slip_at_loss": 0,
     }
 
 
@@ -105,8 +109,8 @@ def build(scenario, out, seed, symbols_per_beat):
             grid = np.arange(offsets[i] + ((first - offsets[i]) // 8 + 1) * 8, length, 8)
             marginal[pol, grid[rng.random(len(grid)) < scenario["spurious_flags"]]] = True
         if scenario["flag_slips"]:
-            for slip_pol, position, _ in scenario["slips"]:
-                if slip_pol == pol:
+            for number, (slip_pol, position, _) in enumerate(scenario["slips"]):
+                if slip_pol == pol and number not in scenario["unflagged"]:
                     marginal[pol, offsets[i] + (position - offsets[i] + 4) // 8 * 8] = True
     print(f"gen: {int(marginal.sum())} marginal flags", flush=True)
     in_flags = np.zeros((2, beats * p), dtype=bool)
@@ -119,11 +123,20 @@ def build(scenario, out, seed, symbols_per_beat):
     model_slips = 0
     final_offset = [0, 0]
     applied = np.zeros((2, length), dtype=np.int8)
+
+    # Lock is lost at the word of the superframe where the missing limit is reached
+    loss_slot = -1
+    if scenario["blank_from"] >= 0:
+        loss_slot = 128 * (scenario["blank_from"] + max(1, scenario["missing_limit"]) - 1)
+    model_changes = []
     for pol in range(2):
         u, v = fm.slot_values(rx_re[pol], rx_im[pol], pol, marginal[pol])
         late = fm.late_marks(marginal[pol])
-        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]))
+        slot_offsets, slips, changes = fm.decide(u, v, scenario["rotation"][pol], fm.marginal_slots(marginal[pol]),
+                                                 pair=fm.paired(p))
         applied[pol] = fm.symbol_offsets(slot_offsets, late)
+        model_changes += [(pol, slot, (offset - previous) % 4) for (slot, offset), previous
+                          in zip(changes, [scenario["rotation"][pol]] + [offset for _, offset in changes])]
         model_slips += slips
         final_offset[pol] = int(slot_offsets[-1])
         old = fm.two_pilot_rule(u, v, scenario["rotation"][pol])
@@ -145,7 +158,10 @@ def build(scenario, out, seed, symbols_per_beat):
              beats_per_frame=sf // p, count_offsets=scenario["count_offsets"],
              require_count=scenario["require_count"],
              rx_re=rx_re.astype(np.int16), rx_im=rx_im.astype(np.int16), rotation=rotation.astype(np.int8),
-             applied=applied, model_slips=model_slips, injected_slips=slip_total)
+             applied=applied, model_slips=model_slips, injected_slips=slip_total,
+             loss_slot=loss_slot, model_changes=np.array(model_changes, dtype=np.int64).reshape(-1, 3),
+             stream_offsets=np.array([offsets[source.index(pol)] if pol in source else 0 for pol in range(2)]),
+             paired=int(fm.paired(p)), slip_at_loss=scenario["slip_at_loss"])
 
     # Commit differential decoding at the tag of a superframe start
     commit_beat = -1
@@ -174,6 +190,7 @@ def build(scenario, out, seed, symbols_per_beat):
     beat = 0
     cycle = 0
     reset_cycle = -1
+    hard_reset_cycle = -1
     restart_cycle = -1
     clear_cycle = -1
     while beat < beats:
@@ -182,6 +199,8 @@ def build(scenario, out, seed, symbols_per_beat):
         else:
             if beat == scenario["reset_beat"]:
                 reset_cycle = cycle
+            if beat == scenario["hard_reset_beat"]:
+                hard_reset_cycle = cycle
             if beat == scenario["restart_beat"]:
                 restart_cycle = cycle
             if beat == clear_beat:
@@ -226,6 +245,9 @@ def build(scenario, out, seed, symbols_per_beat):
         "expect_quadrant_y": int(rotation[1, -1]),
         "reset_cycle": reset_cycle,
         "reset_cycles": scenario["reset_cycles"],
+        "hard_reset_cycle": hard_reset_cycle,
+        "hard_reset_cycles": scenario["hard_reset_cycles"],
+        "look_ahead": fm.look_ahead(p),
         "restart_cycle": restart_cycle,
         "clear_cycle": clear_cycle,
         "commit_mode": 1 if scenario["mode_from"] is not None else -1,
