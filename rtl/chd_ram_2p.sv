@@ -15,12 +15,13 @@ module chd_ram_2p #(
 );
 
   localparam int FlopLimitBits = 4096;
-  localparam int SmallDepth = 32;
-  localparam int SmallWidth = 46;
-  localparam int MediumDepth = 64;
-  localparam int MediumWidth = 64;
-  localparam int LargeDepth = 128;
-  localparam int LargeWidth = 64;
+  localparam int LargestDepth = 128;
+
+  // Macro shape for the depth: 32 x 46, 64 x 64 or 128 x 64
+  localparam int MacroDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
+  localparam int MacroWidth = (Depth <= 32) ? 46 : 64;
+  localparam int MacroAddressWidth = $clog2(MacroDepth);
+  localparam int Tiles = (Width + MacroWidth - 1) / MacroWidth;
 
   if (Depth * Width <= FlopLimitBits) begin : g_flops
     logic [Width-1:0] storage[Depth];
@@ -37,86 +38,56 @@ module chd_ram_2p #(
         read_data <= storage[read_address];
       end
     end
-  end else if (Depth <= SmallDepth) begin : g_small
-    localparam int Tiles = (Width + SmallWidth - 1) / SmallWidth;
-    logic [  Tiles*SmallWidth-1:0] write_padded;
+  end else if (Depth <= LargestDepth) begin : g_macros
+    logic [ Tiles*MacroWidth-1:0] write_padded;
     /* verilator lint_off UNUSEDSIGNAL */
     // Padding bits of the last tile are never read
-    logic [  Tiles*SmallWidth-1:0] read_padded;
+    logic [ Tiles*MacroWidth-1:0] read_padded;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [$clog2(SmallDepth)-1:0] write_row;
-    logic [$clog2(SmallDepth)-1:0] read_row;
+    logic [MacroAddressWidth-1:0] write_row;
+    logic [MacroAddressWidth-1:0] read_row;
 
-    assign write_padded = (Tiles * SmallWidth)'(write_data);
+    assign write_padded = (Tiles * MacroWidth)'(write_data);
     assign read_data = read_padded[Width-1:0];
-    assign write_row = $clog2(SmallDepth)'(write_address);
-    assign read_row = $clog2(SmallDepth)'(read_address);
+    assign write_row = MacroAddressWidth'(write_address);
+    assign read_row = MacroAddressWidth'(read_address);
 
+    // Tile the width
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      fakeregfile_32x46 u_macro (
-          .rclk     (clk),
-          .ren_in   (read_enable),
-          .raddr_in (read_row),
-          .rdata_out(read_padded[tile*SmallWidth+:SmallWidth]),
-          .wclk     (clk),
-          .wen_in   (write_enable),
-          .waddr_in (write_row),
-          .wdata_in (write_padded[tile*SmallWidth+:SmallWidth])
-      );
-    end
-  end else if (Depth <= MediumDepth) begin : g_medium
-    localparam int Tiles = (Width + MediumWidth - 1) / MediumWidth;
-    logic [  Tiles*MediumWidth-1:0] write_padded;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Padding bits of the last tile are never read
-    logic [  Tiles*MediumWidth-1:0] read_padded;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [$clog2(MediumDepth)-1:0] write_row;
-    logic [$clog2(MediumDepth)-1:0] read_row;
-
-    assign write_padded = (Tiles * MediumWidth)'(write_data);
-    assign read_data = read_padded[Width-1:0];
-    assign write_row = $clog2(MediumDepth)'(write_address);
-    assign read_row = $clog2(MediumDepth)'(read_address);
-
-    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      fakeregfile_64x64 u_macro (
-          .rclk     (clk),
-          .ren_in   (read_enable),
-          .raddr_in (read_row),
-          .rdata_out(read_padded[tile*MediumWidth+:MediumWidth]),
-          .wclk     (clk),
-          .wen_in   (write_enable),
-          .waddr_in (write_row),
-          .wdata_in (write_padded[tile*MediumWidth+:MediumWidth])
-      );
-    end
-  end else if (Depth <= LargeDepth) begin : g_large
-    localparam int Tiles = (Width + LargeWidth - 1) / LargeWidth;
-    logic [  Tiles*LargeWidth-1:0] write_padded;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Padding bits of the last tile are never read
-    logic [  Tiles*LargeWidth-1:0] read_padded;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [$clog2(LargeDepth)-1:0] write_row;
-    logic [$clog2(LargeDepth)-1:0] read_row;
-
-    assign write_padded = (Tiles * LargeWidth)'(write_data);
-    assign read_data = read_padded[Width-1:0];
-    assign write_row = $clog2(LargeDepth)'(write_address);
-    assign read_row = $clog2(LargeDepth)'(read_address);
-
-    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      fakeregfile_128x64 u_macro (
-          .rclk     (clk),
-          .ren_in   (read_enable),
-          .raddr_in (read_row),
-          .rdata_out(read_padded[tile*LargeWidth+:LargeWidth]),
-          .wclk     (clk),
-          .wen_in   (write_enable),
-          .waddr_in (write_row),
-          .wdata_in (write_padded[tile*LargeWidth+:LargeWidth])
-      );
+      if (MacroDepth == 32) begin : g_small
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_row),
+            .rdata_out(read_padded[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_row),
+            .wdata_in (write_padded[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (MacroDepth == 64) begin : g_medium
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_row),
+            .rdata_out(read_padded[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_row),
+            .wdata_in (write_padded[tile*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_large
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_row),
+            .rdata_out(read_padded[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_row),
+            .wdata_in (write_padded[tile*MacroWidth+:MacroWidth])
+        );
+      end
     end
   end else begin : g_unsupported
     // Refuse shapes that have no macro, rather than build a large flop array
