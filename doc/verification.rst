@@ -1717,6 +1717,95 @@ seed 31's return, the last of them on this release's RTL.
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
   11.52, 13.74 and 15.62 dB with 13 slips. The design has not been run on
   this case since those changes.
+* Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
+  in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
+  is 6.4 samples. CMA builds each output's filter about the centre spike of
+  the tap reset, so the stronger principal state stays at tap 7 and the
+  weaker one is built about 6.4 taps away, at the end of the 15-tap span
+  (tap 0 on output X, tap 14 on output Y). The span then cuts that state's
+  pulse, and the cut costs more as the residual CD widens the pulse.
+  Nothing moves the filters back. After lock the edge tap grows from about
+  0.45 to 0.6 of the largest tap's energy at 18 dB and 0.7 at 20 dB, and
+  the energy centroids drift from taps 5.7 and 8.3 at the end of the CMA
+  step to 4.9 and 9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus``
+  sample file of the last ``uc7`` run in the model from ADC beat 8,214,
+  where the design starts centring, and gives the SNR of chd_mimo's output
+  (turned by the emulator's carrier) and of chd_cpr's output against the
+  transmitted symbols. Its ``--recentre`` trial moves each output's taps
+  and the gradients in flight by whole symbols to their centroid when the
+  CMA step ends (two taps on each output here). The model locks at ADC
+  beat 11,804 (the design at 10,427). The figures below are for outputs X
+  and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB and over the
+  last eight superframes of the 14 and 20 dB levels. The best linear
+  filters, fitted on chd_tr's output turned by the emulator's carrier, reach
+  17.10 and 17.21 dB with 15 taps and 17.42 and 17.57 dB with 31 taps at
+  18 dB and -2,020 ps/nm, so a centred 15-tap span is enough.
+
+  .. list-table:: Seed 72 at P = 128 in the model, SNR at chd_cpr (dB)
+     :header-rows: 1
+
+     * - CD (ps/nm)
+       - Equalizer
+       - 18 dB
+       - 14 dB
+       - 20 dB
+       - Slips from lock to the end of 18 dB
+     * - -2,020 (the design's scan)
+       - As specified
+       - 13.48, 13.65
+       - 11.53, 11.77
+       - 15.40, 15.59
+       - 19
+     * - -2,020
+       - Taps moved at the end of the CMA step
+       - 16.58, 16.95
+       - 13.30, 13.59
+       - 18.84, 19.04
+       - 0
+     * - -2,073 (the fibre's)
+       - As specified
+       - 16.22, 16.32
+       -
+       -
+       - 2
+     * - -2,073
+       - Taps moved at the end of the CMA step
+       - 16.95, 17.17
+       -
+       -
+       - 0
+     * - -2,020
+       - RDE tracking
+       - 11.16, 10.42
+       -
+       -
+       - 312
+     * - -2,020
+       - ``mu_qam_shift`` 12
+       - 12.32, 12.22
+       -
+       -
+       - 43
+     * - -2,020
+       - ``mu_qam_shift`` 8, the CMA step's
+       - 15.09, 15.33
+       -
+       -
+       - 5
+     * - -2,020
+       - CMA step held for 1,501 beats
+       - 14.47, 14.68
+       -
+       -
+       - 5
+
+  The design read about 14.3 dB at 18 dB and 15.7 dB at 20 dB at the same
+  point. With the filters centred the scan's 53 ps/nm error costs 0.2 to
+  0.4 dB. No step size and no length of the CMA step brings the filters
+  back to the centre. A larger tracking step drives the edge tap up to the
+  size of the centre tap, and the longer CMA step locks 948 beats later
+  (its figures start 1,500 beats after that lock) with edge taps of 0.7.
+  No RTL was changed for this finding.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
@@ -2145,9 +2234,10 @@ Known issues
        the channel). Seed 72 slips 19 times after lock and reads 2.78 to
        5.24 dB low. The model locked at the same beat reads within 0.14 dB
        of it, with 10 slips (Performance runs, Findings)
-     - The capture part with the input SNR. Seed 72's loss is the CD scan's
-       error and the equalizer's slow convergence after lock, in the model
-       as well. Its extra slips are not located
+     - The capture part with the input SNR. Seed 72's loss is chd_mimo's
+       filter placement: CMA leaves one principal state of the 50 ps DGD at
+       the end of the 15-tap span, in the model as well (Performance runs,
+       Findings). Not fixed
    * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 128, spurious marginal flags on one sub-block in 370, no slip
