@@ -1733,7 +1733,9 @@ seed 31's return, the last of them on this release's RTL.
   (turned by the emulator's carrier) and of chd_cpr's output against the
   transmitted symbols. Its ``--recentre`` trial moves each output's taps
   and the gradients in flight by whole symbols to their centroid when the
-  CMA step ends (two taps on each output here). The model locks at ADC
+  CMA step ends (two taps on each output here). Moving the gradients in
+  flight with the taps, dropping them or leaving them as they are gives the
+  same figures within 0.03 dB (``--in-flight``). The model locks at ADC
   beat 11,804 (the design at 10,427). The figures below are for outputs X
   and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB and over the
   last eight superframes of the 14 and 20 dB levels. The best linear

@@ -67,9 +67,10 @@ class Recorder:
     """Taps the chain for the equalizer's input and output and carrier recovery's output, and
     moves each output's taps to their centroid by whole symbols when asked."""
 
-    def __init__(self, chain, recentre):
+    def __init__(self, chain, recentre, in_flight="move"):
         self.chain = chain
         self.recentre = recentre
+        self.in_flight = in_flight
         self.inputs = []
         self.outputs = []
         self.corrected = []
@@ -98,15 +99,19 @@ class Recorder:
         if not (self.recentre and before == "cma" and self.chain.step == "foe"):
             return
 
-        # Move the taps and the gradients in flight alike
+        # Move the taps, and the gradients in flight as asked
         equalizer = self.chain.equalizer
         for output in range(2):
             place = centroid(equalizer.taps[output])
             by = 2 * int(round((CENTRE - place) / 2))
-            say("output %d: centroid at tap %.2f, taps moved by %d" % (output, place, by))
+            say("output %d: centroid at tap %.2f, taps moved by %d, gradients in flight %s"
+                % (output, place, by, self.in_flight))
             equalizer.taps[output] = shifted(equalizer.taps[output], by)
             for gradient in equalizer.pending:
-                gradient[output] = shifted(gradient[output], by)
+                if self.in_flight == "move":
+                    gradient[output] = shifted(gradient[output], by)
+                elif self.in_flight == "drop":
+                    gradient[output] = 0
 
 
 def align(corrected, points, first, length=8192):
@@ -164,6 +169,8 @@ def main():
     parser.add_argument("--recentre", action="store_true",
                         help="move each output's taps to their centroid by whole symbols when "
                              "the CMA step ends")
+    parser.add_argument("--in-flight", choices=("move", "drop", "keep"), default="move",
+                        help="what the re-centring does with the gradients in flight")
     parser.add_argument("--best-linear", action="store_true",
                         help="also fit the best 15-tap and 31-tap filters (slow)")
     args = parser.parse_args()
@@ -188,7 +195,7 @@ def main():
                             cma_threshold=threshold, rde_enable=args.rde)
     chain.equalizer.qam_mu = 2.0 ** -args.mu_qam_shift
     chain.equalizer.mu = 2.0 ** -args.mu_cma_shift
-    recorder = Recorder(chain, args.recentre)
+    recorder = Recorder(chain, args.recentre, args.in_flight)
     if args.cma_beats:
         exit_test = recorder.sequence
 
