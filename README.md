@@ -159,7 +159,7 @@ begins with `known:` is handled the same way.
 | --- | --- |
 | Use case 3 misses its BER after lock | Both measurements at P = 128 lock within 20,000 beats on every seed that ran, but the BER over the eight superframes after lock is above 2×10⁻² on most seeds: 2.7 to 7.5×10⁻² on the earlier RTL with RDE tracking (ten seeds), and 1.9 to 3.5×10⁻² on 86455a7 (seeds 36 to 40, best figure 1.9×10⁻² on seed 38). The use case runs at 13.71 dB, the SNR that use case 1 allows, where the settled design needs 13.63 dB, so any convergence left after lock pushes the BER over. Errors per superframe still fall after lock, in the design and in the model alike. On 86455a7 seeds 31 to 35 and the returns of signal did not run for lack of time; a run by hand of seed 31 on the shorter CD scan relocked after the return within the bound (11,930 beats) with a BER of 4.8×10⁻². These were the two attempts at this use case, and the 16QAM CMA step that now acquires at `mu_cma_shift` has not run at P = 128 |
 | Use case 6 misses its slip count | On 86455a7 the count rose by 7 for 12 quarter turns, with no corrupted symbol beyond 44 per burst and a clean stream after every burst. On the earlier RTL 10 of 12 were counted. The testbench reads the count only at lock and at the end, so which bursts were not counted is not known. `top_16qam_slip_bursts` and its P = 128 twin, with the same bursts at 100 ps/nm after lock, count all 12. A burst that carrier recovery follows without a slip needs no count, which the use case's count of exactly 12 does not allow for. These were the two attempts |
-| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, 1.2 to 5.0 dB below the emulator's, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`). `MON_INPUT_SNR` now gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB, but only where the noise is white up to half the sample rate, as the emulator makes it; a real front end must be calibrated against a known OSNR. The capture part of use case 7 was not rerun on 86455a7. On seed 72 the chain slips after lock and loses 2 to 5 dB, in the model as in the design. The cause is chd_mimo's filter placement: CMA builds the weaker principal state of the 50 ps DGD at the end of the 15-tap span, which cuts its pulse, and nothing moves the filters back. In the model, moving each output's taps by whole symbols to their centroid at the end of the CMA step raises the SNR after carrier recovery from 13.5 to 16.6 dB at 18 dB and removes the slips (`dv/perf/unit_snr.py`, `doc/verification.rst`, Findings). No such move is in the RTL |
+| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, 1.2 to 5.0 dB below the emulator's, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`). `MON_INPUT_SNR` now gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB, but only where the noise is white up to half the sample rate, as the emulator makes it; a real front end must be calibrated against a known OSNR. The capture part of use case 7 was not rerun on 86455a7. On seed 72 the chain slips after lock and loses 2 to 5 dB, in the model as in the design. The cause is chd_mimo's filter placement: CMA builds the weaker principal state of the 50 ps DGD at the end of the 15-tap span, which cuts its pulse, and nothing moves the filters back. In the model, moving each output's taps by whole symbols to their centroid at the end of the CMA step raises the SNR after carrier recovery at 18 dB from 13.5 and 13.7 dB to 16.6 and 17.0 dB and removes the slips (`dv/perf/unit_snr.py`, `doc/verification.rst`, Findings). No such move is in the RTL |
 | Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid (200 ps/nm with 100 ps/nm refinement), the centring timeout (4,096 beats), the 16QAM CMA step (acquisition at `mu_cma_shift`, tracking at `mu_qam_shift`), the slip trellis's pilot weakening and the input SNR changed. The reference model also gained the loop delays that the timing recovery and front end pages specify, which made it worse and moved every bound it sets. No use case has run at P = 128 on this RTL |
 | RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and switched on by `SEQ_CONTROL.rde_enable`, reset 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR: with RDE use case 1 needed 14.10 dB, 1.39 dB from the closed form. In the model, RDE with nominal rings needs 1.04 dB more than CMA tracking, and RDE with ring powers set for 12.3 dB 0.06 dB less, but those powers depend on an SNR that chd_mimo does not know |
 | `fsync_false_slip_flags_p128` fails (known) | A pilot beside a single marginal flag is weakened, so one spurious flag no longer gives a false one-pilot excursion, and the test passes at P = 16 and 32. At the P = 128 flag rate (2.7×10⁻³ per sub-block) two spurious flags in neighbouring pilot intervals still make a two-pilot excursion cheap, and one misread pilot gives 2 false slips over 40 superframes. The weakening misses a single-pilot excursion whose two slips share one flag with a probability of about 0.15 (computed). About half of the abrupt steps are flagged one sub-block late |
