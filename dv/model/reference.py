@@ -452,8 +452,11 @@ class Equalizer:
         self.mu = 2.0 ** -mu_shift
         self.rde_mu = 2.0 ** -rde_mu_shift
         self.qam_mu = 2.0 ** -qam_mu_shift
-        self.rde = False
+        self.rde = np.zeros(2, dtype=bool)
         self.track = False
+
+        # Noise power added to every ring and threshold, in output units squared
+        self.ring_offset = 0.0
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
         self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
@@ -473,12 +476,20 @@ class Equalizer:
         self.taps[0, 0, 7] = 1.0
         self.taps[1, 1, 7] = 1.0
 
+    def rings(self):
+        """Ring powers and the thresholds between them, each raised by the noise power."""
+        return self.RING_POWERS + self.ring_offset, self.RING_THRESHOLDS + self.ring_offset
+
     def radius(self, power):
+        """Target power of every symbol, power being (2, P)."""
         if self.mode == "qpsk":
-            return 2 * 512.0 ** 2
-        if not self.rde:
-            return 13.2 * 256.0 ** 2
-        return self.RING_POWERS[np.searchsorted(self.RING_THRESHOLDS, power, side="right")]
+            return np.full(power.shape, 2 * 512.0 ** 2)
+        target = np.full(power.shape, 13.2 * 256.0 ** 2)
+        powers, thresholds = self.rings()
+        for output in np.flatnonzero(self.rde):
+            ring = np.searchsorted(thresholds, power[output], side="right")
+            target[output] = powers[ring]
+        return target
 
     def process(self, beat):
         """beat (2, S) complex at the nominal +-128 level; returns (2, P) symbols."""
@@ -493,7 +504,7 @@ class Equalizer:
         step = np.clip(distance / 2 ** 14, -31, 31)
         error = (out / 16) * step
         gradient = np.einsum("on,ink->oik", error, (windows / 2).conj())
-        mu = self.step_size()
+        mu = self.step_size()[:, None, None]
         self.pending.append(gradient * 2.0 ** (11 - math.log2(self.symbols)) * mu / 2 ** 26)
         if len(self.pending) >= self.loop_delay:
             delayed = self.pending.pop(0)
@@ -504,12 +515,12 @@ class Equalizer:
         return out
 
     def step_size(self):
-        """RDE, the 16QAM tracking step after the CMA step, or the CMA step."""
+        """Step of each output: RDE, the 16QAM tracking step after the CMA step, or the CMA
+        step."""
         if self.mode == "qpsk":
-            return self.mu
-        if self.rde:
-            return self.rde_mu
-        return self.qam_mu if self.track else self.mu
+            return np.full(2, self.mu)
+        cma = self.qam_mu if self.track else self.mu
+        return np.where(self.rde, self.rde_mu, cma)
 
     def check_singularity(self, out, threshold=0.75, window_beats=16):
         self.window.append(out)
@@ -895,20 +906,62 @@ class FrameSync:
 
 
 class Demapper:
-    """chd_llr: max-log Gray LLR in half nats, noise from the known symbols."""
+    """chd_llr: max-log Gray LLR in half nats, noise from the known symbols, and the noise
+    estimate for chd_mimo's rings with its valid bit."""
+
+    # Es/N0 range of the ring estimate in dB, and the pilot errors a superframe may hold
+    SNR_LOW_DB = 10.0
+    SNR_HIGH_DB = 30.0
+    PILOT_ERROR_LIMIT = 32
 
     def __init__(self, mode="qpsk"):
         self.mode = mode
         self.variance = None
+        self.ring_noise = None
+        self.ring_valid = False
+        self.clears = []
 
-    def process(self, symbols, mask, known_points):
+    def level(self):
+        return 512.0 if self.mode == "qpsk" else 768.0
+
+    def clear_estimate(self, reason):
+        """Drop the ring estimate on a loss of lock or signal, an overflow, a soft reset, a
+        mode change or an entry into acquisition."""
+        if self.ring_valid:
+            self.clears.append(reason)
+        self.ring_valid = False
+        self.ring_noise = None
+
+    def pilot_errors(self, symbols, mask, known_points):
+        """Known symbols of the superframe outside their reference quadrant."""
+        pilots = ~mask
+        pilots[:64] = False
+        received = symbols[:, pilots]
+        known = known_points[:, pilots]
+        wrong = (np.sign(received.real) != np.sign(known.real)) \
+            | (np.sign(received.imag) != np.sign(known.imag))
+        return int(np.sum(wrong))
+
+    def update_estimate(self, variance, errors, whole):
+        """Take a superframe's per-component variance as the ring estimate when the
+        superframe was spent wholly in lock and passed the pilot-error test."""
+        if not whole or errors > self.PILOT_ERROR_LIMIT:
+            return
+        energy = 10 * 256.0 ** 2 if self.mode == "16qam" else 2 * 512.0 ** 2
+        low = energy / 10 ** (self.SNR_HIGH_DB / 10)
+        high = energy / 10 ** (self.SNR_LOW_DB / 10)
+        self.ring_noise = float(np.clip(2 * variance, low, high))
+        self.ring_valid = True
+
+    def process(self, symbols, mask, known_points, whole=True):
         """symbols (2, 8192) at the QPSK +-512 scale; returns LLR (8192, 2, 4) ints."""
-        level = 512.0 if self.mode == "qpsk" else 768.0
+        level = self.level()
         pilots = ~mask
         error = symbols[:, pilots] - known_points[:, pilots] * level
         variance = np.mean(error.real ** 2 + error.imag ** 2) / 2
         use = self.variance if self.variance is not None else variance
         self.variance = variance
+        self.update_estimate(variance, self.pilot_errors(symbols, mask, known_points), whole)
         llr = np.zeros((framing.SUPERFRAME, 2, 4))
         for pol in range(2):
             for component, position in ((symbols[pol].real, 0), (symbols[pol].imag, 1)):
@@ -1023,12 +1076,16 @@ class Chain:
     hold of the clock step before the rate preload, the reset value of
     CLOCK_HOLD by default. With centring the chain starts with the centring
     step, and chd_foe's frequency takes over the centre from the frame step.
+    In 16QAM mode with rde_enable each output changes to RDE once it has
+    left CMA converged on its own error power and while the ring estimate
+    is valid. A gearbox overflow in the frame or track step restarts the
+    frame step with a new frame search.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
                  clock_hold=1088, wait_timing_lock=True, centring=True, centre_blocks_log2=5,
-                 rde_enable=False):
+                 rde_enable=True):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -1038,6 +1095,8 @@ class Chain:
                                          ki_shift=foe_ki_shift)
         self.carrier = CarrierPhase(symbols, mode)
         self.frame = FrameSync(symbols, mode, diff_decode)
+        self.mode = mode
+        self.diff_decode = diff_decode
         self.demapper = Demapper(mode)
         self.known = known_points(mode)
         self.cma_threshold = cma_threshold
@@ -1046,6 +1105,9 @@ class Chain:
         self.wait_timing_lock = wait_timing_lock
         self.centring = BandCentring(2 * symbols, centre_blocks_log2) if centring else None
         self.rde_enable = rde_enable
+        self.converged = np.zeros(2, dtype=bool)
+        self.overflows = 0
+        self.rde_beats = []
         self.timing.enabled = False
         self.step = "centre" if centring else "clock"
         self.step_beats = 0
@@ -1076,7 +1138,11 @@ class Chain:
             self.equalizer.update_enable = not held
             if held:
                 self.equalizer.reset_taps()
-            if testable and np.all(self.equalizer.error_power < self.cma_threshold):
+                self.converged[:] = False
+            below = self.equalizer.error_power < self.cma_threshold
+            if testable:
+                self.converged |= below
+            if testable and np.all(below):
                 following = "foe"
         elif self.step == "foe":
             if self.step_beats == self.settle + 1:
@@ -1093,13 +1159,41 @@ class Chain:
             if self.frame.lock is not None:
                 following = "track"
         if following:
-            self.steps.append((self.step, self.step_beats))
-            self.step = following
-            self.step_beats = 0
+            self.enter(following)
 
-        # Track after the CMA step, by RDE in 16QAM mode when SEQ_CONTROL asks for it
+        # Track after the CMA step, each output by RDE in 16QAM mode on a valid ring estimate
         self.equalizer.track = self.step in ("foe", "frame", "track")
-        self.equalizer.rde = self.rde_enable and self.equalizer.track
+        rde = self.rde_enable and self.mode == "16qam" and self.equalizer.track \
+            and self.demapper.ring_valid
+        self.equalizer.rde = self.converged & rde
+        if rde and self.equalizer.rde.any() and not self.rde_beats:
+            self.rde_beats.append(self.beat)
+
+    def enter(self, step):
+        """Leave the current step; every step but track is acquisition and drops the ring
+        estimate."""
+        self.steps.append((self.step, self.step_beats))
+        self.step = step
+        self.step_beats = 0
+        if step != "track":
+            self.demapper.clear_estimate("acquisition")
+            self.rde_beats = []
+
+    def overflow(self):
+        """Gearbox overflow: the frame and track steps restart the frame search."""
+        self.demapper.clear_estimate("overflow")
+        if self.step in ("frame", "track"):
+            self.frame = FrameSync(self.symbols, self.mode, self.diff_decode)
+            self.enter("frame")
+
+    def set_mode(self, mode):
+        """A committed mode change, which the ring estimate does not survive."""
+        if mode != self.mode:
+            self.demapper.clear_estimate("mode")
+        self.mode = mode
+        for unit in (self.equalizer, self.frequency, self.carrier, self.frame, self.demapper):
+            unit.mode = mode
+        self.known = known_points(mode)
 
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle
@@ -1121,7 +1215,11 @@ class Chain:
                 self.centring.follow(bins)
             self.dispersion.centre = self.centring.centre
         self.tau, self.slip = self.timing.update(low, high, self.slip)
-        for beat in self.timing.gearbox(block):
+        beats = self.timing.gearbox(block)
+        if self.timing.overflows != self.overflows:
+            self.overflows = self.timing.overflows
+            self.overflow()
+        for beat in beats:
             symbols = self.equalizer.process(beat)
             derotated = self.frequency.process(symbols)
             corrected = self.carrier.process(derotated)
@@ -1132,10 +1230,14 @@ class Chain:
                 llr = self.demapper.process(superframe, mask, self.known)
                 self.superframes.append((superframe, mask, llr))
 
+                # Load the rings once per superframe from the latest estimate
+                if self.demapper.ring_valid:
+                    self.equalizer.ring_offset = self.demapper.ring_noise
+
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
               bulk_delay=None, wait_timing_lock=True, cma_threshold=None, centring=True,
-              rde_enable=False):
+              rde_enable=True):
     if cma_threshold is None:
         cma_threshold = 4096 if mode == "qpsk" else 5200
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
@@ -1182,7 +1284,8 @@ def chain_ber(out, meta):
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
-                      else None, centring=bool(int(settings.get("cdc_control", 1)) & 1))
+                      else None, centring=bool(int(settings.get("cdc_control", 1)) & 1),
+                      rde_enable=bool(int(settings.get("rde_enable", 1))))
     errors, bits = superframe_errors(chain, tx, meta)
     preload = getattr(chain, "preload", None)
     print("reference: rate preload %s sample per beat, steps left after %s beats"

@@ -290,6 +290,7 @@ module chd_top_harness
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
     int fe_gain = int'(setting("fe_gain", 256));
     logic [31:0] thresholds;
+    logic [31:0] seq_control;
 
     // Set the fine loop gains
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
@@ -306,7 +307,12 @@ module chd_top_harness
       write(RegCmaThreshold, thresholds);
     end
     write(RegCommand, 32'h1);
-    write(RegSeqControl, 32'h0000_0033);
+
+    // Keep rde_enable at its reset value unless the test sets it
+    read(RegSeqControl, seq_control);
+    seq_control[6:0] = 7'h33;
+    if (setting("rde_enable", -1) >= 0) seq_control[8] = setting("rde_enable", 0) != 0;
+    write(RegSeqControl, seq_control);
     write(RegCommand, 32'h2);
   endtask
 
