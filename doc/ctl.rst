@@ -240,11 +240,32 @@ mean of the two outputs can start RDE on an output that is still far from its
 target while the other has converged, and RDE can then hold that output in a
 degraded state, as it did after a soft reset in 16QAM.
 
-After the CMA step a 16QAM equalizer stays on CMA unless
-``SEQ_CONTROL.rde_enable`` is set. RDE decides the ring of every symbol, and
-near the 16QAM threshold SNR the wrong decisions pull the equalizer gain
-below the nominal level, against which chd_llr places its fixed decision
-thresholds. Set ``rde_enable`` only for a link well above threshold.
+After the CMA step a 16QAM equalizer is told to change to RDE while
+``SEQ_CONTROL.rde_enable`` is set, which is its reset value. Because the CMA
+step ends only on a beat on which each output's own error power is below the
+threshold, RDE never starts on an output that is still converging. chd_mimo
+takes RDE only while chd_llr's noise estimate is valid, and runs CMA with the
+tracking step otherwise (Adaptive equalizer, section Error). Clear
+``rde_enable`` to keep a 16QAM link on CMA after acquisition.
+
+Ring clear
+~~~~~~~~~~
+
+chd_llr's noise estimate for chd_mimo's rings carries a valid bit (Demapper,
+section Ring offset for the equalizer). The sequencer drives the live
+control ``llr.ring_clear``, which clears that bit and keeps it clear. It is a
+register, high in the cycle after any cycle in which:
+
+* the step is not the track step (every entry into acquisition, loss of
+  lock, loss of signal, ``enable`` cleared and ``COMMAND.restart`` leave
+  it),
+* a beat's ``power`` is below ``LOS_THRESHOLD``, so a fade clears the bit
+  before ``LOS_BEATS`` beats have confirmed a loss of signal,
+* a gearbox overflow event is seen, in any step.
+
+``ring_clear`` resets to 1 and is 1 during a soft reset. chd_llr clears the
+bit on a soft reset and on a mode change by itself. Like ``track``,
+``ring_clear`` is not part of ``SEQ_OUTPUTS``.
 
 chd_mimo's ``track`` control is high in the FOE, frame and track steps. It is
 decoded in ``chd_ctl`` from the registered step, so it changes in the same

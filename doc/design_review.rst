@@ -199,3 +199,41 @@ so.
      - Units are laid out whole where the flow can take them, otherwise cut
        by butterfly branch or output polarization with both sides registered.
      - ``make pnr`` at P = 16 (six units whole, the four largest not yet laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (seven units, see README)
+
+Review of the RDE rings, the sliding slip trellis and the delay-line RAMs
+--------------------------------------------------------------------------
+
+A review of three later changes (RDE tracking by default with rings raised by
+the pilot noise estimate, the sliding slip trellis of chd_fsync and the
+delay lines held in RAM) added the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D2
+     - After a gearbox overflow drops a beat in 16QAM, chd_llr compares
+       pilots with the wrong known values until chd_fsync notices, estimates
+       noise at about twice the pilot power and hands it over, or a loss of
+       signal mid-superframe leaves half the pilots as noise. Rings raised by
+       that much settle the output 2.3 to 5.3 dB hot, past chd_foe's and
+       chd_cpr's ring classes, and the receiver may never lock again.
+     - serious
+     - The estimate handed to chd_mimo carries a valid bit, set only by a
+       16QAM superframe spent wholly in frame lock with at most 31 pilot
+       errors, its value clamped to 10 to 30 dB Es/N0, and cleared on loss of
+       lock, a beat below the loss-of-signal threshold, gearbox overflow, soft
+       reset, a mode change and every entry into acquisition. chd_mimo runs
+       CMA while it is clear (Demapper, section Ring offset for the
+       equalizer).
+     - ``top_16qam_overflow`` (gearbox overflow in 16QAM at full rate and
+       +100 ppm) and ``top_16qam_los`` (loss of signal mid-superframe in
+       16QAM), each locking again within the bound with RDE resuming, with
+       the ring loop checker ``dv/bind/chd_ring_chk.sv``. Both tests are
+       written in verification and are not yet in ``dv/tests.list`` on this
+       branch.

@@ -506,8 +506,9 @@ Block control and acquisition, 0x0000
      - 8
      - rde_enable
      - RW
-     - 0
-     - Switch the equalizer of a 16QAM link from CMA to RDE after the CMA step
+     - 1
+     - Switch the equalizer of a 16QAM link from CMA to RDE after the CMA step, while
+       chd_llr's noise estimate is valid
    * - 0x001C
      - STATUS
      - 0
@@ -1158,6 +1159,43 @@ Equalizer (chd_mimo), 0x0400
      - 0
      - Re-seed loads of the Y taps after a singularity, saturating (nothing is counted while
        ``reseed_enable`` is 0)
+   * - 0x0418
+     - MIMO_RDE
+     - 0
+     - rde_x
+     - RO
+     - 0
+     - Output X took the RDE error for its latest beat
+   * - 0x0418
+     - MIMO_RDE
+     - 1
+     - rde_y
+     - RO
+     - 0
+     - Output Y took the RDE error for its latest beat
+   * - 0x0418
+     - MIMO_RDE
+     - 2
+     - ring_valid
+     - RO
+     - 0
+     - The ring powers hold a valid noise estimate
+   * - 0x0418
+     - MIMO_RDE
+     - 24:8
+     - ring_offset
+     - RO
+     - 0
+     - Noise power added to every ring power and threshold, in the equalizer's output scale
+
+In 16QAM mode each output takes RDE once the sequencer has left the CMA step
+with ``SEQ_CONTROL.rde_enable`` set and while ``ring_valid`` is set, and CMA
+otherwise. The RDE ring powers are 131,072, 655,360 and 1,179,648 and the
+ring thresholds 393,216 and 917,504, each plus ``ring_offset``. ``rde_x`` and
+``rde_y`` show the choice for the latest beat, so they read 1 while RDE is
+running. ``ring_valid`` and ``ring_offset`` follow ``LLR_NOISE.ring_valid``
+and chd_llr's offset two cycles later. All four fields read 0 after reset and
+soft reset.
 
 Frequency offset (chd_foe), 0x0500
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1370,6 +1408,22 @@ Demapper (chd_llr), 0x0800
      - RO
      - 0
      - The estimate is valid
+   * - 0x0800
+     - LLR_NOISE
+     - 17
+     - ring_valid
+     - RO
+     - 0
+     - The estimate handed to the equalizer's RDE rings is valid
+
+``ring_valid`` is set by the estimate of a 16QAM superframe spent wholly in
+frame lock, with no loss-of-signal beat, gearbox overflow, soft reset or mode
+change from its first beat until its estimate is taken, and with at most 31
+pilot errors among its 382 known symbols. It is cleared by any of those
+events and by every entry into acquisition. While it is set, the equalizer's
+rings are raised by ``N = (min(3641, max(36, noise_variance)) × 1,179,640 +
+2^15) >> 16`` from that estimate. The full rule is in Demapper, section Ring
+offset for the equalizer.
 
 chd_llr's configuration fields (mode and differential decoding) are taken from
 ``MODE``.

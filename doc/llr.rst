@@ -37,6 +37,12 @@ a soft reset.
      - latest noise estimate ``ν``, unsigned Q0.16
    * - ``llr_ctl_status.noise_valid``
      - at least one estimate has been made since reset
+   * - ``llr_ctl_status.ring_valid``
+     - the equalizer's copy of the estimate is valid (see Ring offset for
+       the equalizer)
+   * - ``llr_mimo_ring.valid``, ``llr_mimo_ring.offset``
+     - the noise estimate handed to chd_mimo, a valid bit and the ring
+       offset ``N`` (17 bits unsigned) in chd_mimo's output scale
 
 Metrics
 -------
@@ -136,6 +142,115 @@ The new ``R`` is taken at the next ``fsync_llr_sf_start``, so superframe
 estimate is taken ``R`` is 16,384, which is ``ν = 1/16`` in QPSK. The
 estimate and the scale are kept across a loss of frame lock and return to
 their reset values on reset and soft reset.
+
+Ring offset for the equalizer
+-----------------------------
+
+chd_mimo raises the target power of its three 16QAM rings and its two ring
+thresholds by the noise power of its own output, because the mean power of a
+noisy ring is its nominal power plus the noise power. chd_llr provides that
+power, ``N``, from the pilot estimate of one superframe, once per superframe,
+together with a valid bit. While the bit is clear chd_mimo runs CMA, so an
+estimate that did not come from a clean superframe never drives the rings.
+
+Conversion
+~~~~~~~~~~
+
+``ν`` is the per-component variance of a 16QAM pilot error divided by
+``A² = 768²`` in Q0.16, so the per-component variance at chd_llr's input is
+``σ² = 9 ν`` and the complex noise power is ``18 ν``. Between chd_mimo's
+output and chd_llr's input the symbols pass two compensated CORDICs of the
+same instance (chd_foe's polar conversion and chd_cpr's Cartesian output,
+14 stages, *Carrier recovery*, section CORDIC). Each has the amplitude gain
+``c = K × 39,797 / 2^16 = 1.0000018`` with ``K = 1.6467603``, the product
+of ``sqrt(1 + 2^(-2i))`` for ``i = 0 … 13``. chd_fsync turns symbols by whole
+quarter turns, and the sign extension into chd_foe and the saturations on the
+way change nothing below full scale, so the power gain from chd_mimo's output
+to chd_llr's input is ``c⁴ = 1.0000072``. In chd_mimo's output scale the
+complex noise power is therefore::
+
+    N = 18 ν / c⁴ = 17.99987 ν
+
+which chd_llr forms with shifts and adds, rounded half up::
+
+    N = ((ν_r << 20) + (ν_r << 17) − (ν_r << 3) + 2^15) >> 16
+
+that is ``(ν_r × 1,179,640 + 2^15) >> 16``, where ``1,179,640`` is
+``18 × 2^16 / c⁴`` rounded. ``ν_r`` is ``ν`` clamped to the SNR range of the
+ring rule::
+
+    ν_r = min(3,641, max(36, ν))
+
+The range is a 16QAM data Es/N0 of 10 to 30 dB. The data symbols have the
+mean power ``10 × 256²`` and the pilots ``18 × 256²``, so the Es/N0 that an
+estimate stands for is ``655,360 / (18 ν)``, which is 10.0 dB at ``ν = 3,641``
+and 30.0 dB at ``ν = 36``. ``N`` therefore lies between 648 and 65,538.
+
+Pilot-error test
+~~~~~~~~~~~~~~~~
+
+A known symbol is a pilot error when the quadrant of the received symbol
+differs from its reference quadrant. Each component is decided by its sign,
+and a component of exactly 0 counts as positive, as in Metrics. Reference
+quadrant 0 is ``(+, +)``, 1 is ``(−, +)``, 2 is ``(−, −)`` and 3 is
+``(+, −)``, the signs of the known point in Noise estimate. The errors of
+both polarizations are counted over the same superframe as ``E``, and a
+superframe passes the test when it holds at most 31 pilot errors out of its
+382 known symbols. A superframe whose pilots are compared with the wrong known
+values (after a dropped beat) gives about 290 errors, and one of which half
+is noise (after a loss of signal) about 140. At the 16QAM threshold SNR the
+corner points see no pilot error in practice, and QPSK at its threshold SNR
+gives about 15.
+
+Valid bit
+~~~~~~~~~
+
+A clear event is any of the following, seen with the beat in the first
+pipeline stage:
+
+* ``ctl_llr_ctrl.frame_locked`` low,
+* ``ctl_llr_ctrl.ring_clear`` high (chd_ctl raises it outside the track
+  step, on a beat below the loss-of-signal threshold and on a gearbox
+  overflow event, *Control and sequencer*, section Ring clear),
+* a valid beat whose mode differs from that of the previous valid beat (a
+  mode change, which happens only at symbol 0 of a superframe).
+
+Soft reset and reset clear everything below.
+
+A superframe qualifies when every one of these holds:
+
+#. Its first beat (``fsync_llr_sf_start`` high) and its closing beat (the
+   next ``fsync_llr_sf_start``) are both valid beats in the first stage, and
+   no clear event occurs in any cycle from the cycle of its first beat to the
+   cycle in which its estimate is taken, both included. A superframe spent
+   wholly in frame lock and without a clear therefore qualifies, and one that
+   begins with a mode change does not.
+#. It is a 16QAM superframe.
+#. It passes the pilot-error test.
+
+The estimate of a qualifying superframe is taken in the cycle after its
+``ν`` divider finishes. In that cycle ``ν_r`` is loaded, and in the next
+``llr_mimo_ring.offset`` takes ``N`` and ``llr_mimo_ring.valid`` and
+``ring_valid`` are set. The estimate of a superframe that does not qualify
+changes neither. In every cycle that follows a clear event (the cycle after
+the event) ``llr_mimo_ring.valid`` and ``ring_valid`` are low, and a clear
+takes precedence over a set in the same cycle. The offset keeps its value
+across a clear. Reset and soft reset clear the valid bit and set ``ν_r`` and
+the offset to 0.
+
+After the bit is cleared it is set again only by the estimate of the first
+superframe that starts after the clear events have ended, so a stale or
+garbage estimate (pilots misaligned after a dropped beat, half the pilots
+noise after a loss of signal) never drives the rings. The estimate of
+superframe ``k`` reaches chd_mimo during superframe ``k + 1``, within
+64 cycles of its closing beat, and the loop budget for
+the ring powers is 2 superframes from the start of superframe ``k`` to the
+first chd_mimo beat that uses them (*Adaptive equalizer*, section Error).
+The bound checker ``dv/bind/chd_ring_chk.sv`` measures it in every top-level
+test.
+
+The demapper's own scale ``R`` and the status ``noise_variance`` follow
+Noise estimate and do not depend on the valid bit.
 
 Mode
 ----

@@ -8,9 +8,11 @@ polarization rotation. It is a 2×2 butterfly of four complex FIR filters with
 polarization from chd_tr at two samples per symbol and delivers beats of P
 symbols per polarization to chd_foe at one sample per symbol. The taps adapt
 once per beat, blindly, by the constant modulus algorithm (CMA). A 16QAM
-link keeps CMA after acquisition with a smaller tracking step, or changes to
-the radius-directed equalizer (RDE) when the sequencer asks for it, which it
-does only while ``SEQ_CONTROL.rde_enable`` is set.
+link changes to the radius-directed equalizer (RDE) after acquisition, when
+the sequencer asks for it and chd_llr's noise estimate is valid. The RDE rings
+are raised by the noise power that chd_llr estimates from the pilots. Without
+a valid estimate, or with ``SEQ_CONTROL.rde_enable`` cleared, a 16QAM link
+keeps CMA with a smaller tracking step.
 
 Throughout this page ``P`` is ``SymbolsPerBeat``, ``L = log2(P)``, the
 polarizations are ``x`` (0) and ``y`` (1), and every index 0 is the earliest
@@ -41,6 +43,10 @@ Ports
    * - ``ctl_mimo_ctrl``
      - in
      - Live controls (``mimo_ctrl_t``)
+   * - ``llr_mimo_ring``
+     - in
+     - Noise estimate for the rings, a valid bit and the ring offset ``N``
+       (``llr_ring_t``, *Demapper*, section Ring offset for the equalizer)
    * - ``tr_mimo_valid``, ``tr_mimo_sample``, ``tr_mimo_tag``
      - in
      - Input beats, ``sample[pol][0 .. S−1]``
@@ -147,10 +153,11 @@ For every output symbol ``z`` the unit forms, per polarization:
    * CMA in QPSK mode: ``R² = 524,288`` (2·512²).
    * CMA in 16QAM mode: ``R² = 865,075`` (13.2·256², the ratio of the fourth
      to the second moment of 16QAM).
-   * RDE (16QAM mode with ``rde_enable`` high): ``R² = 131,072`` if
-     ``p < 393,216``, ``655,360`` if ``393,216 ≤ p < 917,504``, otherwise
-     ``1,179,648`` (rings √2, √10 and √18 times 256, thresholds halfway in
-     ``R²``).
+   * RDE (16QAM mode with ``rde_enable`` and the ring valid bit high):
+     ``R² = 131,072 + N`` if ``p < 393,216 + N``, ``655,360 + N`` if
+     ``393,216 + N ≤ p < 917,504 + N``, otherwise ``1,179,648 + N``. The
+     nominal rings are √2, √10 and √18 times 256 with thresholds halfway in
+     ``R²``, and ``N`` is the ring offset from chd_llr (see Ring powers).
 
 #. ``d = R² − p`` (25-bit signed).
 #. ``dg = clamp((d + 8192) >>> 14, −31, 31)`` (6-bit signed, ``d / 2^14``
@@ -160,7 +167,30 @@ For every output symbol ``z`` the unit forms, per polarization:
 
 ``rde_enable`` and ``track`` are live and are sampled in cycle 9 of the beat
 (the cycle that loads stage 9 in the stage table below). The mode is the
-committed one and travels with the beat (see Configuration).
+committed one and travels with the beat (see Configuration). A beat is an RDE
+beat when its mode is 16QAM and both ``rde_enable`` and the ring valid bit
+are high in cycle 9. Every other beat is a CMA beat, and the choice applies
+to both outputs of the beat, to the radius and to the step shift alike.
+
+Ring powers
+~~~~~~~~~~~
+
+chd_mimo holds the five ring values (three ring powers and two thresholds,
+each the nominal value plus ``N``) and a ring valid bit in registers. They
+are loaded from ``llr_mimo_ring`` at the end of every cycle, so they change
+only when chd_llr hands over a new estimate (once per superframe) or clears
+its valid bit, and a copy of them per group of error slices is loaded one
+cycle later. A beat takes the valid bit from the registers in cycle 9 and
+the ring values from the copies in cycle 10, which are the registers as they
+were in cycle 9. Every beat therefore uses the valid bit and the offset that
+were on ``llr_mimo_ring`` in cycle 8 of the beat, as one set. Reset and soft
+reset load the nominal rings (``N = 0``) with the valid bit low.
+
+The sum ``nominal + N`` is at most ``1,179,648 + 65,538`` and fits 21 bits,
+so ``d`` keeps its 25-bit signed range. Raising every ring by the noise power
+keeps the equalizer gain at the nominal level near the threshold SNR, where
+nominal rings pull it down (about 1 dB lost in the model), and with these
+rings the model needs slightly less SNR than with CMA tracking.
 
 Gradient and update
 ~~~~~~~~~~~~~~~~~~~
@@ -189,10 +219,10 @@ with the step shift ``μ`` chosen per beat:
    * - QPSK
      - ``mu_cma_shift``
      - ``mu_cma_shift``
-   * - 16QAM, ``rde_enable`` low
+   * - 16QAM, CMA beat
      - ``mu_cma_shift``
      - ``mu_qam_shift``
-   * - 16QAM, ``rde_enable`` high
+   * - 16QAM, RDE beat
      - ``mu_rde_shift``
      - ``mu_rde_shift``
 
@@ -425,7 +455,7 @@ time.
    * - ``ctrl.update_enable``
      - Apply the gradient
    * - ``ctrl.rde_enable``
-     - RDE instead of CMA in 16QAM mode
+     - RDE instead of CMA in 16QAM mode while the ring valid bit is high
    * - ``ctrl.track``
      - Tracking step ``mu_qam_shift`` instead of ``mu_cma_shift`` in 16QAM mode
    * - ``ctrl.tap_filter``, ``ctrl.tap_index``
@@ -439,13 +469,19 @@ time.
      - Smoothed dispersion of output ``o``, see Error power
    * - ``status.singularity_count``
      - Re-seeds, saturating
+   * - ``status.rde[o]``
+     - Output ``o`` took the RDE error for its latest valid beat, loaded with
+       that beat's error (cycle 11)
+   * - ``status.ring_valid``, ``status.ring_offset``
+     - The ring valid bit and ``N`` as the ring registers hold them
 
 Soft reset
 ----------
 
 While ``ctl_dp_reset`` is high the unit loads the centre spike, clears the
 history, the pipeline valid bits, the error power, the singularity window, the
-re-seed sequence and the count, and ``mimo_foe_valid`` stays low. In the first
+re-seed sequence and the count, loads the nominal rings with the ring valid
+bit low, and ``mimo_foe_valid`` stays low. In the first
 cycle after it falls the unit accepts a beat and uses the committed
 configuration.
 
@@ -516,7 +552,10 @@ The unit tests use a bit-accurate NumPy model of this page
 testbench, including the tap loop delay, the correlation windows and the
 re-seed sequence. Every test compares every output beat and its tag with the
 model exactly, reads back the status where stated, and runs with the bound
-checker ``dv/bind/chd_mimo_chk.sv``. The checker asserts the output latency
+checker ``dv/bind/chd_mimo_chk.sv``. The testbench holds ``llr_mimo_ring``
+valid with ``N = 0``, so ``mimo_rde`` runs RDE on the nominal rings, and the
+noise-aware rings are tested in the chain (``top_16qam_threshold``,
+``top_16qam_overflow``, ``top_16qam_los``). The checker asserts the output latency
 and tag, that every gradient reaches the tap accumulators exactly
 ``14 + ⌈L/2⌉`` cycles after its beat, that the loop delay ``D`` is within the
 budget of 20, and the re-seed handshake and count steps.
