@@ -906,62 +906,59 @@ class FrameSync:
 
 
 class Demapper:
-    """chd_llr: max-log Gray LLR in half nats, noise from the known symbols, and the noise
-    estimate for chd_mimo's rings with its valid bit."""
+    """chd_llr: max-log Gray LLR in half nats, noise from the known symbols, and the ring
+    offset for chd_mimo with its valid bit."""
 
-    # Es/N0 range of the ring estimate in dB, and the pilot errors a superframe may hold
-    SNR_LOW_DB = 10.0
-    SNR_HIGH_DB = 30.0
-    PILOT_ERROR_LIMIT = 32
+    # Clamp of the estimate, 30 and 10 dB 16QAM Es/N0, and the pilot errors a superframe may hold
+    NOISE_LOW = 36
+    NOISE_HIGH = 3641
+    PILOT_ERROR_LIMIT = 31
 
     def __init__(self, mode="qpsk"):
         self.mode = mode
         self.variance = None
-        self.ring_noise = None
+        self.ring_offset = 0
         self.ring_valid = False
         self.clears = []
 
-    def level(self):
-        return 512.0 if self.mode == "qpsk" else 768.0
-
     def clear_estimate(self, reason):
-        """Drop the ring estimate on a loss of lock or signal, an overflow, a soft reset, a
-        mode change or an entry into acquisition."""
+        """Clear the valid bit; the offset keeps its value."""
         if self.ring_valid:
             self.clears.append(reason)
         self.ring_valid = False
-        self.ring_noise = None
 
-    def pilot_errors(self, symbols, mask, known_points):
-        """Known symbols of the superframe outside their reference quadrant."""
-        pilots = ~mask
-        pilots[:64] = False
-        received = symbols[:, pilots]
-        known = known_points[:, pilots]
-        wrong = (np.sign(received.real) != np.sign(known.real)) \
-            | (np.sign(received.imag) != np.sign(known.imag))
+    @staticmethod
+    def pilot_errors(symbols, mask, known_points):
+        """Known symbols outside their reference quadrant, a zero component counting as
+        positive."""
+        known = ~mask
+        received = symbols[:, known]
+        reference = known_points[:, known]
+        wrong = ((received.real >= 0) != (reference.real > 0)) \
+            | ((received.imag >= 0) != (reference.imag > 0))
         return int(np.sum(wrong))
 
-    def update_estimate(self, variance, errors, whole):
-        """Take a superframe's per-component variance as the ring estimate when the
-        superframe was spent wholly in lock and passed the pilot-error test."""
-        if not whole or errors > self.PILOT_ERROR_LIMIT:
+    def update_estimate(self, energy, errors, whole=True):
+        """Take a 16QAM superframe's sum of squared pilot errors as the ring offset when the
+        superframe was spent wholly in lock without a clear and passed the pilot-error test."""
+        if not whole or self.mode != "16qam" or errors > self.PILOT_ERROR_LIMIT:
             return
-        energy = 10 * 256.0 ** 2 if self.mode == "16qam" else 2 * 512.0 ** 2
-        low = energy / 10 ** (self.SNR_HIGH_DB / 10)
-        high = energy / 10 ** (self.SNR_LOW_DB / 10)
-        self.ring_noise = float(np.clip(2 * variance, low, high))
+        noise = min(65535, int(energy // 6876))
+        clamped = min(self.NOISE_HIGH, max(self.NOISE_LOW, noise))
+        self.ring_offset = (clamped * 1179640 + 2 ** 15) >> 16
         self.ring_valid = True
 
     def process(self, symbols, mask, known_points, whole=True):
         """symbols (2, 8192) at the QPSK +-512 scale; returns LLR (8192, 2, 4) ints."""
-        level = self.level()
+        level = 512.0 if self.mode == "qpsk" else 768.0
         pilots = ~mask
         error = symbols[:, pilots] - known_points[:, pilots] * level
         variance = np.mean(error.real ** 2 + error.imag ** 2) / 2
         use = self.variance if self.variance is not None else variance
         self.variance = variance
-        self.update_estimate(variance, self.pilot_errors(symbols, mask, known_points), whole)
+        energy = np.sum(np.clip(np.abs(error.real), 0, 2047) ** 2
+                        + np.clip(np.abs(error.imag), 0, 2047) ** 2)
+        self.update_estimate(energy, self.pilot_errors(symbols, mask, known_points), whole)
         llr = np.zeros((framing.SUPERFRAME, 2, 4))
         for pol in range(2):
             for component, position in ((symbols[pol].real, 0), (symbols[pol].imag, 1)):
@@ -1076,10 +1073,9 @@ class Chain:
     hold of the clock step before the rate preload, the reset value of
     CLOCK_HOLD by default. With centring the chain starts with the centring
     step, and chd_foe's frequency takes over the centre from the frame step.
-    In 16QAM mode with rde_enable each output changes to RDE once it has
-    left CMA converged on its own error power and while the ring estimate
-    is valid. A gearbox overflow in the frame or track step restarts the
-    frame step with a new frame search.
+    In 16QAM mode with rde_enable the equalizer runs RDE after the CMA step
+    while the ring estimate is valid. A gearbox overflow in the frame or
+    track step restarts the frame step with a new frame search.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
@@ -1105,9 +1101,9 @@ class Chain:
         self.wait_timing_lock = wait_timing_lock
         self.centring = BandCentring(2 * symbols, centre_blocks_log2) if centring else None
         self.rde_enable = rde_enable
-        self.converged = np.zeros(2, dtype=bool)
         self.overflows = 0
         self.rde_beats = []
+        self.rings = []
         self.timing.enabled = False
         self.step = "centre" if centring else "clock"
         self.step_beats = 0
@@ -1138,11 +1134,7 @@ class Chain:
             self.equalizer.update_enable = not held
             if held:
                 self.equalizer.reset_taps()
-                self.converged[:] = False
-            below = self.equalizer.error_power < self.cma_threshold
-            if testable:
-                self.converged |= below
-            if testable and np.all(below):
+            if testable and np.all(self.equalizer.error_power < self.cma_threshold):
                 following = "foe"
         elif self.step == "foe":
             if self.step_beats == self.settle + 1:
@@ -1161,12 +1153,12 @@ class Chain:
         if following:
             self.enter(following)
 
-        # Track after the CMA step, each output by RDE in 16QAM mode on a valid ring estimate
+        # Track after the CMA step, by RDE in 16QAM mode while the ring estimate is valid
         self.equalizer.track = self.step in ("foe", "frame", "track")
         rde = self.rde_enable and self.mode == "16qam" and self.equalizer.track \
             and self.demapper.ring_valid
-        self.equalizer.rde = self.converged & rde
-        if rde and self.equalizer.rde.any() and not self.rde_beats:
+        self.equalizer.rde[:] = rde
+        if rde and not self.rde_beats:
             self.rde_beats.append(self.beat)
 
     def enter(self, step):
@@ -1231,8 +1223,8 @@ class Chain:
                 self.superframes.append((superframe, mask, llr))
 
                 # Load the rings once per superframe from the latest estimate
-                if self.demapper.ring_valid:
-                    self.equalizer.ring_offset = self.demapper.ring_noise
+                self.equalizer.ring_offset = self.demapper.ring_offset
+                self.rings.append((self.demapper.ring_valid, self.demapper.ring_offset))
 
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,

@@ -299,6 +299,7 @@ module chd_top_harness
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
     if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
+    if (setting("los_beats", -1) >= 0) write(RegLosBeats, 32'(setting("los_beats", 0)));
     // Override the CMA threshold
     if (setting("cma_threshold", -1) >= 0) begin
       read(RegCmaThreshold, thresholds);

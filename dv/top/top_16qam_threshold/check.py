@@ -1,6 +1,7 @@
-# Bit error rate of the DP-16QAM chain near the threshold SNR against the model
+# Bit error rate and RDE rings of the DP-16QAM chain near the threshold SNR against the model
 
 import json
+import math
 import pathlib
 import sys
 
@@ -16,13 +17,22 @@ from gen import ACQUISITION_SUPERFRAMES, MEASURED_SNR_DB  # noqa: E402
 SETTLE_SUPERFRAMES = 2
 MARGIN_DB = 0.3
 
+# The BER margin plus the spread of the median of a dozen one-superframe estimates
+RING_MARGIN_DB = 0.5
+
 
 def measured(index):
     return index >= ACQUISITION_SUPERFRAMES + SETTLE_SUPERFRAMES
 
 
+def ring_offset(noise_variance):
+    """Ring offset N from the status noise estimate, as chd_llr forms it."""
+    clamped = min(reference.Demapper.NOISE_HIGH, max(reference.Demapper.NOISE_LOW, noise_variance))
+    return (clamped * 1179640 + 2 ** 15) >> 16
+
+
 def model_errors(out, meta):
-    """Bit errors and bits of the model's superframes after the SNR step."""
+    """Bit errors, bits and ring offsets of the model's superframes after the SNR step."""
     tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
@@ -34,20 +44,63 @@ def model_errors(out, meta):
     data = framing.symbol_kinds() == framing.KIND_DATA
     errors = 0
     bits = 0
-    for _, _, llr in chain.superframes[1:]:
+    offsets = []
+    for (_, _, llr), (valid, offset) in zip(chain.superframes[1:], chain.rings[1:]):
         got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
         rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
         best = int(np.argmin(rates))
         if rates[best] <= 0.25 and measured(best):
             errors += int(np.sum(got != sent[:, best, data]))
             bits += got.size
-    return errors, bits
+            if valid:
+                offsets.append(offset)
+    print("check: model RDE from beat %s, ring offsets after the step %s"
+          % (chain.rde_beats or "none", offsets))
+    return errors, bits, offsets
+
+
+def ring_checks(out, matched, record, model_offsets, failures):
+    """RDE on and the ring offset in every measured superframe, against the model's."""
+    notes = toptest.read_notes(out)
+    starts = np.flatnonzero(record["sf_start"])
+    index_of = {start: index for start, index, _, _ in matched}
+    offsets = []
+    for count, rings, noise in zip(notes.get("ring_superframe", []), notes.get("mimo_rde", []),
+                                   notes.get("llr_noise", [])):
+        index = index_of.get(starts[count - 1]) if count <= len(starts) else None
+        if index is None or not measured(index - 1):
+            continue
+        offset = rings >> 8 & 0x1FFFF
+        print("check: superframe %d, MIMO_RDE %06x (offset %d), LLR_NOISE %05x"
+              % (index, rings, offset, noise))
+        if rings & 7 != 7 or not noise >> 17 & 1:
+            failures.append("superframe %d not on RDE with a valid estimate: MIMO_RDE %06x, "
+                            "LLR_NOISE %05x" % (index, rings, noise))
+            continue
+        if offset != ring_offset(noise & 0xFFFF):
+            failures.append("superframe %d: ring offset %d, %d from noise_variance %d"
+                            % (index, offset, ring_offset(noise & 0xFFFF), noise & 0xFFFF))
+        offsets.append(offset)
+    if len(offsets) < 8:
+        failures.append("RDE seen in %d measured superframes, at least 8 needed" % len(offsets))
+    if not offsets or not model_offsets:
+        failures.append("no ring offset to compare (design %d, model %d)"
+                        % (len(offsets), len(model_offsets)))
+        return {}
+    design, model = float(np.median(offsets)), float(np.median(model_offsets))
+    apart = 10 * math.log10(design / model)
+    print("check: median ring offset %.0f, model %.0f, %.2f dB apart, %.1f dB allowed"
+          % (design, model, apart, RING_MARGIN_DB))
+    if abs(apart) > RING_MARGIN_DB:
+        failures.append("median ring offset %.0f is %.2f dB from the model's %.0f"
+                        % (design, apart, model))
+    return {"ring_offset": design, "model_ring_offset": model, "ring_superframes": len(offsets)}
 
 
 def main(argv):
     args = toptest.options(argv, check=True)
     out = pathlib.Path(args.out)
-    matched, _, _, failures, _, meta = toptest.match_superframes(out, args.symbols_per_beat)
+    matched, _, _, failures, record, meta = toptest.match_superframes(out, args.symbols_per_beat)
 
     # Count the design's errors after the step and its settling
     kept = [(index, wrong) for _, index, wrong, _ in matched if measured(index)]
@@ -61,8 +114,9 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model at 0.3 dB less SNR
-    model_wrong, model_bits = model_errors(out, meta)
+    model_wrong, model_bits, model_offsets = model_errors(out, meta)
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
+    result.update(ring_checks(out, matched, record, model_offsets, failures))
     if model_bits == 0:
         failures.append("the model delivered no superframe after the SNR step")
     elif bits:
