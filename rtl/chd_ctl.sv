@@ -90,6 +90,7 @@ module chd_ctl
   logic commit_busy;
   logic commit_waiting;
   logic frame_locked;
+  logic ring_clear;
   logic gearbox_event;
   logic event_loss_of_signal;
   logic event_loss_of_lock;
@@ -210,6 +211,7 @@ module chd_ctl
       .seq_outputs         (seq_outputs),
       .seq_cd              (seq_cd),
       .frame_locked        (frame_locked),
+      .ring_clear          (ring_clear),
       .event_loss_of_signal(event_loss_of_signal),
       .event_loss_of_lock  (event_loss_of_lock),
       .event_timeout       (event_timeout),
@@ -286,7 +288,8 @@ module chd_ctl
       };
   assign ctl_llr_ctrl = '{
           frame_locked: seq_outputs.llr_frame_locked,
-          counter_clear: counter_clear
+          counter_clear: counter_clear,
+          ring_clear: ring_clear
       };
   assign ctl_mon_ctrl = '{capture_start: capture_start, counter_clear: counter_clear};
 

@@ -128,6 +128,7 @@ package chd_ctl_pkg;
     live_set_t value;
     value = '0;
     value.seq_enable = 1'b1;
+    value.rde_enable = 1'b1;
     value.relock_step = StepCma;
     value.commit_hold = 8'd6;
     value.timeout[0] = 32'd32768;

@@ -4,7 +4,7 @@
 package chd_ctl_reg_pkg;
 
   localparam int RegAddressWidth = 16;
-  localparam int RegCount = 83;
+  localparam int RegCount = 84;
 
   localparam logic [RegAddressWidth-1:0] AddrId = 16'h0000;
   localparam logic [RegAddressWidth-1:0] AddrVersion = 16'h0004;
@@ -70,6 +70,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrMimoTap = 16'h040C;
   localparam logic [RegAddressWidth-1:0] AddrMimoErrorPower = 16'h0410;
   localparam logic [RegAddressWidth-1:0] AddrMimoSingularityCount = 16'h0414;
+  localparam logic [RegAddressWidth-1:0] AddrMimoRde = 16'h0418;
   localparam logic [RegAddressWidth-1:0] AddrFoeControl = 16'h0500;
   localparam logic [RegAddressWidth-1:0] AddrFoeNcoFreq = 16'h0504;
   localparam logic [RegAddressWidth-1:0] AddrFoeStatus = 16'h0508;
@@ -155,25 +156,26 @@ package chd_ctl_reg_pkg;
   localparam int SelMimoTap = 61;
   localparam int SelMimoErrorPower = 62;
   localparam int SelMimoSingularityCount = 63;
-  localparam int SelFoeControl = 64;
-  localparam int SelFoeNcoFreq = 65;
-  localparam int SelFoeStatus = 66;
-  localparam int SelCprPhaseSlope = 67;
-  localparam int SelFsyncControl = 68;
-  localparam int SelFsyncStatus = 69;
-  localparam int SelFsyncSlipCount = 70;
-  localparam int SelFsyncPilotErrorCount = 71;
-  localparam int SelFsyncPilotCount = 72;
-  localparam int SelFsyncSfTag = 73;
-  localparam int SelLlrNoise = 74;
-  localparam int SelMonCapture = 75;
-  localparam int SelMonCaptureAddress = 76;
-  localparam int SelMonHistControl = 77;
-  localparam int SelMonCommand = 78;
-  localparam int SelMonStatus = 79;
-  localparam int SelMonSnr = 80;
-  localparam int SelMonPilotBitErrors = 81;
-  localparam int SelMonInputSnr = 82;
+  localparam int SelMimoRde = 64;
+  localparam int SelFoeControl = 65;
+  localparam int SelFoeNcoFreq = 66;
+  localparam int SelFoeStatus = 67;
+  localparam int SelCprPhaseSlope = 68;
+  localparam int SelFsyncControl = 69;
+  localparam int SelFsyncStatus = 70;
+  localparam int SelFsyncSlipCount = 71;
+  localparam int SelFsyncPilotErrorCount = 72;
+  localparam int SelFsyncPilotCount = 73;
+  localparam int SelFsyncSfTag = 74;
+  localparam int SelLlrNoise = 75;
+  localparam int SelMonCapture = 76;
+  localparam int SelMonCaptureAddress = 77;
+  localparam int SelMonHistControl = 78;
+  localparam int SelMonCommand = 79;
+  localparam int SelMonStatus = 80;
+  localparam int SelMonSnr = 81;
+  localparam int SelMonPilotBitErrors = 82;
+  localparam int SelMonInputSnr = 83;
 
   // Address and write access by select bit
   localparam logic [RegCount-1:0][RegAddressWidth-1:0] RegAddresses = {
@@ -196,6 +198,7 @@ package chd_ctl_reg_pkg;
     AddrFoeStatus,
     AddrFoeNcoFreq,
     AddrFoeControl,
+    AddrMimoRde,
     AddrMimoSingularityCount,
     AddrMimoErrorPower,
     AddrMimoTap,
@@ -281,6 +284,7 @@ package chd_ctl_reg_pkg;
     1'b0,  // FOE_STATUS
     1'b0,  // FOE_NCO_FREQ
     1'b1,  // FOE_CONTROL
+    1'b0,  // MIMO_RDE
     1'b0,  // MIMO_SINGULARITY_COUNT
     1'b0,  // MIMO_ERROR_POWER
     1'b0,  // MIMO_TAP

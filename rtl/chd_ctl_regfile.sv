@@ -216,6 +216,14 @@ module chd_ctl_regfile
     reg_word[SelMimoTap] = {4'd0, mimo_ctl_status.tap.im, 4'd0, mimo_ctl_status.tap.re};
     reg_word[SelMimoErrorPower] = {mimo_ctl_status.error_power[1], mimo_ctl_status.error_power[0]};
     reg_word[SelMimoSingularityCount] = {16'd0, mimo_ctl_status.singularity_count};
+    reg_word[SelMimoRde] = {
+      7'd0,
+      mimo_ctl_status.ring_offset,
+      5'd0,
+      mimo_ctl_status.ring_valid,
+      mimo_ctl_status.rde[PolY],
+      mimo_ctl_status.rde[PolX]
+    };
     reg_word[SelFoeControl] = {
       20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
     };
@@ -240,7 +248,9 @@ module chd_ctl_regfile
     reg_word[SelFsyncPilotErrorCount] = {16'd0, fsync_ctl_status.pilot_error_count};
     reg_word[SelFsyncPilotCount] = {16'd0, fsync_ctl_status.pilot_count};
     reg_word[SelFsyncSfTag] = {fsync_ctl_status.sf_out_beat, fsync_ctl_status.sf_in_beat};
-    reg_word[SelLlrNoise] = {15'd0, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance};
+    reg_word[SelLlrNoise] = {
+      14'd0, llr_ctl_status.ring_valid, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance
+    };
     reg_word[SelMonCapture] = {17'd0, live_q.mon.capture_beats, 5'd0, live_q.mon.capture_tap};
     reg_word[SelMonCaptureAddress] = live_q.mon.capture_address;
     reg_word[SelMonHistControl] = {

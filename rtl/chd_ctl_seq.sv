@@ -27,6 +27,7 @@ module chd_ctl_seq
     output seq_outputs_t seq_outputs,
     output cd_t          seq_cd,
     output logic         frame_locked,
+    output logic         ring_clear,
     output logic         event_loss_of_signal,
     output logic         event_loss_of_lock,
     output logic         event_timeout,
@@ -539,6 +540,17 @@ module chd_ctl_seq
     seq_outputs.llr_frame_locked = (step_q == StepTrack);
     seq_outputs.cdc_centre_search = (step_q == StepCentre) && (phase_q == PhaseRun);
     seq_outputs.cdc_centre_track = step_after_foe && centre_enable;
+  end
+
+  // Clear the ring estimate outside tracking, on a faded beat and on overflow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_clear <= 1'b1;
+    end else if (ctl_dp_reset) begin
+      ring_clear <= 1'b1;
+    end else begin
+      ring_clear <= (step_q != StepTrack) || low_beat || gearbox_event;
+    end
   end
 
   assign seq_cd = live_set.cd_fixed ? live_set.cd_fixed_value : cd_q;

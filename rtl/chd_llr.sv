@@ -28,7 +28,8 @@ module chd_llr
     output logic        [SymbolsPerBeat-1:0]                llr_fec_mask,
     output logic                                            llr_fec_sf_start,
     output mode_t                                           llr_fec_mode,
-    output llr_status_t                                     llr_ctl_status
+    output llr_status_t                                     llr_ctl_status,
+    output llr_ring_t                                       llr_mimo_ring
 );
 
   localparam int P = SymbolsPerBeat;
@@ -115,12 +116,17 @@ module chd_llr
       .beat_reference(reference_s1),
       .beat_sf_start (sf_start_s1),
       .beat_mode     (cfg_active.mode),
+      .frame_locked  (ctl_llr_ctrl.frame_locked),
+      .ring_clear    (ctl_llr_ctrl.ring_clear),
       .scale_taken   (scale_taken),
       .scale_ready   (scale_ready),
       .scale         (scale_next),
       .variance      (llr_ctl_status.noise_variance),
-      .variance_valid(llr_ctl_status.noise_valid)
+      .variance_valid(llr_ctl_status.noise_valid),
+      .ring          (llr_mimo_ring)
   );
+
+  assign llr_ctl_status.ring_valid = llr_mimo_ring.valid;
 
   // Delay the beat flags
   always_ff @(posedge clk or negedge rst_n) begin

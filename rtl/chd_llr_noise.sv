@@ -15,11 +15,14 @@ module chd_llr_noise
     input  logic    [          Pols-1:0][SymbolsPerBeat-1:0][1:0] beat_reference,
     input  logic                                                  beat_sf_start,
     input  mode_t                                                 beat_mode,
+    input  logic                                                  frame_locked,
+    input  logic                                                  ring_clear,
     input  logic                                                  scale_taken,
     output logic                                                  scale_ready,
     output logic    [    ScaleWidth-1:0]                          scale,
     output logic    [              15:0]                          variance,
-    output logic                                                  variance_valid
+    output logic                                                  variance_valid,
+    output llr_ring_t                                             ring
 );
 
   localparam int P = SymbolsPerBeat;
@@ -37,6 +40,12 @@ module chd_llr_noise
   localparam logic [12:0] VarianceDivisorQpsk = 13'd3056;
   localparam logic [12:0] VarianceDivisor16qam = 13'd6876;
   localparam logic signed [EqWidth:0] ErrorMax = (EqWidth + 1)'((1 << ErrorWidth) - 1);
+  localparam int Known = 2 * P;
+  localparam int CountLevels = $clog2(Known);
+  localparam int CountWidth = CountLevels + 1;
+  localparam int CountPad = Delay - 1 - CountLevels;
+  localparam int SuperframeCountWidth = 9;
+  localparam int RingVarianceWidth = 12;
 
 
   typedef logic signed [EqWidth:0] error_t;
@@ -74,22 +83,58 @@ module chd_llr_noise
   logic tree_valid;
   logic tree_sf_start;
 
+  logic [Known-1:0] quadrant_error_n1;
+
   // Form pilot point errors
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < Pols; pol++) begin
       for (int index = 0; index < P; index++) begin
         logic signed [EqWidth:0] level;
         logic [1:0] quadrant;
+        logic re_positive;
+        logic im_positive;
         level = (beat_mode == Mode16qam) ? (EqWidth + 1)'(3 * QamUnit) : (EqWidth + 1)'(QpskLevel);
         quadrant = beat_reference[pol][index];
+        re_positive = (quadrant == 2'd0 || quadrant == 2'd3);
+        im_positive = (quadrant == 2'd0 || quadrant == 2'd1);
         error_n1[2*(pol*P+index)] <= (EqWidth + 1)'(beat_symbol[pol][index].re)
-            - ((quadrant == 2'd0 || quadrant == 2'd3) ? level : -level);
+            - (re_positive ? level : -level);
         error_n1[2*(pol*P+index)+1] <= (EqWidth + 1)'(beat_symbol[pol][index].im)
-            - ((quadrant == 2'd0 || quadrant == 2'd1) ? level : -level);
+            - (im_positive ? level : -level);
         known_n1[pol*P+index] <= beat_pilot[index];
+        quadrant_error_n1[pol*P+index] <= beat_pilot[index]
+            && ((beat_symbol[pol][index].re[EqWidth-1] == re_positive)
+            || (beat_symbol[pol][index].im[EqWidth-1] == im_positive));
       end
     end
   end
+
+  // Count pilot errors of the beat, one adder level per stage, delayed to meet the energy tree
+  logic [CountWidth-1:0] count_level[1:CountLevels][Known/2];
+  logic [CountWidth-1:0] count_delay[CountPad+1];
+  logic [CountWidth-1:0] beat_errors;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < Known / 2; index++) begin
+      count_level[1][index] <= CountWidth'(quadrant_error_n1[2*index])
+          + CountWidth'(quadrant_error_n1[2*index+1]);
+    end
+    for (int level = 2; level <= CountLevels; level++) begin
+      for (int index = 0; index < (Known >> level); index++) begin
+        count_level[level][index] <= count_level[level-1][2*index] + count_level[level-1][2*index+1];
+      end
+    end
+  end
+
+  assign count_delay[0] = count_level[CountLevels][0];
+
+  for (genvar stage = 1; stage <= CountPad; stage++) begin : g_count_delay
+    always_ff @(posedge clk) begin
+      count_delay[stage] <= count_delay[stage-1];
+    end
+  end
+
+  assign beat_errors = count_delay[CountPad];
 
   // Take saturated magnitudes
   always_ff @(posedge clk) begin
@@ -173,6 +218,34 @@ module chd_llr_noise
 
   // Close sum at superframe start
   assign divide_start = tree_valid && tree_sf_start && started_q;
+
+  // Count pilot errors of the superframe, saturating
+  logic [SuperframeCountWidth-1:0] superframe_errors_q;
+  logic [SuperframeCountWidth:0] error_total;
+  logic errors_pass_q;
+
+  assign error_total = {1'b0, superframe_errors_q} + (SuperframeCountWidth + 1)'(beat_errors);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      superframe_errors_q <= '0;
+      errors_pass_q <= 1'b0;
+    end else if (clear) begin
+      superframe_errors_q <= '0;
+      errors_pass_q <= 1'b0;
+    end else if (tree_valid) begin
+      if (tree_sf_start) begin
+        superframe_errors_q <= SuperframeCountWidth'(beat_errors);
+        if (started_q) begin
+          errors_pass_q <= superframe_errors_q <= SuperframeCountWidth'(RingPilotErrorLimit);
+        end
+      end else if (error_total[SuperframeCountWidth]) begin
+        superframe_errors_q <= '1;
+      end else begin
+        superframe_errors_q <= error_total[SuperframeCountWidth-1:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,6 +372,88 @@ module chd_llr_noise
         variance <= variance_quotient;
         variance_valid <= 1'b1;
       end
+    end
+  end
+
+  // Track clean superframes in the first stage. A clear event, a lost frame lock or a mode
+  // change between beats spoils the superframe in progress and any estimate not yet handed
+  // over, and drops the valid bit.
+  logic ring_event;
+  logic mode_seen_q;
+  mode_t last_mode_q;
+  logic superframe_clean_q;
+  logic ring_pending_q;
+  logic ring_take_q;
+  logic [RingVarianceWidth-1:0] ring_variance_q;
+
+  assign ring_event = !frame_locked || ring_clear
+      || (beat_valid && mode_seen_q && (beat_mode != last_mode_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_seen_q <= 1'b0;
+      last_mode_q <= ModeQpsk;
+    end else if (clear) begin
+      mode_seen_q <= 1'b0;
+      last_mode_q <= ModeQpsk;
+    end else if (beat_valid) begin
+      mode_seen_q <= 1'b1;
+      last_mode_q <= beat_mode;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      superframe_clean_q <= 1'b0;
+      ring_pending_q <= 1'b0;
+    end else if (clear || ring_event) begin
+      superframe_clean_q <= 1'b0;
+      ring_pending_q <= 1'b0;
+    end else if (beat_valid && beat_sf_start) begin
+      superframe_clean_q <= 1'b1;
+      ring_pending_q <= superframe_clean_q && (last_mode_q == Mode16qam);
+    end else if (variance_done) begin
+      ring_pending_q <= 1'b0;
+    end
+  end
+
+  // Clamp the estimate to the ring rule's SNR range
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_take_q <= 1'b0;
+      ring_variance_q <= '0;
+    end else if (clear) begin
+      ring_take_q <= 1'b0;
+      ring_variance_q <= '0;
+    end else begin
+      ring_take_q <= variance_done && ring_pending_q && errors_pass_q
+          && (divide_mode_q == Mode16qam) && !ring_event;
+      if (variance_done) begin
+        if (variance_quotient > 16'(RingVarianceMax)) begin
+          ring_variance_q <= RingVarianceWidth'(RingVarianceMax);
+        end else if (variance_quotient < 16'(RingVarianceMin)) begin
+          ring_variance_q <= RingVarianceWidth'(RingVarianceMin);
+        end else begin
+          ring_variance_q <= RingVarianceWidth'(variance_quotient);
+        end
+      end
+    end
+  end
+
+  // Convert to the equalizer's output scale. The constant 2^20 + 2^17 - 2^3 is
+  // 18 * 2^16 over the gain of the two compensated CORDICs, and its correction
+  // term stays below half an LSB over the clamped range, so the rounded product
+  // is exactly 18 times the estimate.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring <= '0;
+    end else if (clear) begin
+      ring <= '0;
+    end else if (ring_event) begin
+      ring.valid <= 1'b0;
+    end else if (ring_take_q) begin
+      ring.valid  <= 1'b1;
+      ring.offset <= (RingOffsetWidth'(ring_variance_q) << 4) + (RingOffsetWidth'(ring_variance_q) << 1);
     end
   end
 

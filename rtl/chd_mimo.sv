@@ -13,6 +13,7 @@ module chd_mimo
     input  commit_t                                     ctl_dp_commit,
     input  mimo_cfg_t                                   ctl_mimo_cfg,
     input  mimo_ctrl_t                                  ctl_mimo_ctrl,
+    input  llr_ring_t                                   llr_mimo_ring,
     input  logic                                        tr_mimo_valid,
     input  sample_t      [Pols-1:0][       Samples-1:0] tr_mimo_sample,
     input  beat_tag_t                                   tr_mimo_tag,
@@ -37,6 +38,8 @@ module chd_mimo
   localparam int DispersionStages = csa_stages(P, GradientLevelsPerStage);
   localparam int PowerAverageWidth = 16;
   localparam int CfgWidth = $bits(mimo_cfg_t);
+  localparam int RingCopySymbols = 8;
+  localparam int RingCopies = (P + RingCopySymbols - 1) / RingCopySymbols;
 
   // Committed configuration
   logic [CfgWidth-1:0] cfg_active;
@@ -58,6 +61,44 @@ module chd_mimo
   );
 
   assign cfg_now = mimo_cfg_t'(cfg_active);
+
+  // Ring powers from the noise estimate, with a copy per group of error slices
+  ring_power_t ring_nominal;
+  ring_power_t ring_q;
+  logic ring_valid_q;
+  logic [RingOffsetWidth-1:0] ring_offset_q;
+  ring_power_t [RingCopies-1:0] ring_copy_q;
+
+  assign ring_nominal = '{
+          inner: RingPowerWidth'(RingInner),
+          middle: RingPowerWidth'(RingMiddle),
+          outer: RingPowerWidth'(RingOuter),
+          low_limit: RingPowerWidth'(RingLowLimit),
+          high_limit: RingPowerWidth'(RingHighLimit)
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= ring_nominal;
+      ring_valid_q <= 1'b0;
+      ring_offset_q <= '0;
+      ring_copy_q <= {RingCopies{ring_nominal}};
+    end else if (ctl_dp_reset) begin
+      ring_q <= ring_nominal;
+      ring_valid_q <= 1'b0;
+      ring_offset_q <= '0;
+      ring_copy_q <= {RingCopies{ring_nominal}};
+    end else begin
+      ring_q.inner <= ring_nominal.inner + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_q.middle <= ring_nominal.middle + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_q.outer <= ring_nominal.outer + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_q.low_limit <= ring_nominal.low_limit + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_q.high_limit <= ring_nominal.high_limit + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_valid_q <= llr_mimo_ring.valid;
+      ring_offset_q <= llr_mimo_ring.offset;
+      ring_copy_q <= {RingCopies{ring_q}};
+    end
+  end
 
   // Beat pipeline
   logic [UpdateStage:0] valid_q;
@@ -93,7 +134,8 @@ module chd_mimo
       end
     end
     if (valid_q[MagnitudeStage-1]) begin
-      rde_q[MagnitudeStage] <= (cfg_q[MagnitudeStage-1].mode == Mode16qam) && ctl_mimo_ctrl.rde_enable;
+      rde_q[MagnitudeStage] <= (cfg_q[MagnitudeStage-1].mode == Mode16qam)
+          && ctl_mimo_ctrl.rde_enable && ring_valid_q;
       track_q[MagnitudeStage] <= ctl_mimo_ctrl.track;
     end
     for (int stage = MagnitudeStage + 1; stage <= StepStage; stage++) begin
@@ -230,6 +272,7 @@ module chd_mimo
           .symbol      (mimo_foe_symbol[pol][symbol]),
           .mode        (cfg_q[DistanceStage-1].mode),
           .rde         (rde_q[ErrorStage-1]),
+          .ring        (ring_copy_q[symbol/RingCopySymbols]),
           .reduced_re  (reduced_re[pol][symbol]),
           .reduced_im  (reduced_im[pol][symbol]),
           .power       (power[pol][symbol]),
@@ -541,8 +584,24 @@ module chd_mimo
     end
   end
 
+  // Show which error each output took
+  logic [Pols-1:0] rde_status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rde_status_q <= '0;
+    end else if (ctl_dp_reset) begin
+      rde_status_q <= '0;
+    end else if (valid_q[ErrorStage-1]) begin
+      rde_status_q <= {Pols{rde_q[ErrorStage-1]}};
+    end
+  end
+
   assign mimo_ctl_status.tap = tap_readback_q;
   assign mimo_ctl_status.error_power = error_power;
   assign mimo_ctl_status.singularity_count = singularity_count_q;
+  assign mimo_ctl_status.rde = rde_status_q;
+  assign mimo_ctl_status.ring_valid = ring_valid_q;
+  assign mimo_ctl_status.ring_offset = ring_offset_q;
 
 endmodule

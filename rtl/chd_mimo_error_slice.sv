@@ -9,6 +9,7 @@ module chd_mimo_error_slice
     input  symbol_t                                symbol,
     input  mode_t                                  mode,
     input  logic                                   rde,
+    input  ring_power_t                            ring,
     output logic signed [             ZgWidth-1:0] reduced_re,
     output logic signed [             ZgWidth-1:0] reduced_im,
     output logic        [          PowerWidth-1:0] power,
@@ -91,11 +92,11 @@ module chd_mimo_error_slice
   always_ff @(posedge clk) begin
     if (stage_enable[DistanceStage]) begin
       distance_cma_q <= distance_top(radius_cma, magnitude_q);
-      distance_inner_q <= distance_top(DistanceWidth'(RingInner), magnitude_q);
-      distance_middle_q <= distance_top(DistanceWidth'(RingMiddle), magnitude_q);
-      distance_outer_q <= distance_top(DistanceWidth'(RingOuter), magnitude_q);
-      ring_low_q <= magnitude_q < SquareWidth'(RingLowLimit);
-      ring_high_q <= magnitude_q >= SquareWidth'(RingHighLimit);
+      distance_inner_q <= distance_top(DistanceWidth'(ring.inner), magnitude_q);
+      distance_middle_q <= distance_top(DistanceWidth'(ring.middle), magnitude_q);
+      distance_outer_q <= distance_top(DistanceWidth'(ring.outer), magnitude_q);
+      ring_low_q <= magnitude_q < SquareWidth'(ring.low_limit);
+      ring_high_q <= magnitude_q >= SquareWidth'(ring.high_limit);
       reduced_re_s3 <= reduced_re_s2;
       reduced_im_s3 <= reduced_im_s2;
       reduced_sum_s3 <= reduced_sum_s2;

@@ -30,6 +30,13 @@ package chd_pkg;
   localparam int QamUnit = 256;
   localparam int QpskLevel = 512;
 
+  // RDE ring offset from the pilot noise estimate
+  localparam int RingOffsetWidth = 17;
+  localparam int RingPowerWidth = 21;
+  localparam int RingVarianceMin = 36;
+  localparam int RingVarianceMax = 3641;
+  localparam int RingPilotErrorLimit = 31;
+
   // Carrier phase sub-block
   localparam int SubBlockSymbols = 8;
 
@@ -229,6 +236,7 @@ package chd_pkg;
   typedef struct packed {
     logic frame_locked;
     logic counter_clear;
+    logic ring_clear;
   } llr_ctrl_t;
 
   typedef struct packed {
@@ -279,6 +287,9 @@ package chd_pkg;
     tap_t tap;
     logic [Pols-1:0][15:0] error_power;
     counter_t singularity_count;
+    logic [Pols-1:0] rde;
+    logic ring_valid;
+    logic [RingOffsetWidth-1:0] ring_offset;
   } mimo_status_t;
 
   typedef struct packed {
@@ -308,7 +319,23 @@ package chd_pkg;
   typedef struct packed {
     logic [15:0] noise_variance;
     logic noise_valid;
+    logic ring_valid;
   } llr_status_t;
+
+  // Noise estimate handed to the equalizer rings
+  typedef struct packed {
+    logic valid;
+    logic [RingOffsetWidth-1:0] offset;
+  } llr_ring_t;
+
+  // RDE ring powers and thresholds
+  typedef struct packed {
+    logic [RingPowerWidth-1:0] inner;
+    logic [RingPowerWidth-1:0] middle;
+    logic [RingPowerWidth-1:0] outer;
+    logic [RingPowerWidth-1:0] low_limit;
+    logic [RingPowerWidth-1:0] high_limit;
+  } ring_power_t;
 
   typedef struct packed {
     logic [15:0] snr_db_q8;

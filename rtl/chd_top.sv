@@ -104,6 +104,7 @@ module chd_top
   fsync_status_t fsync_ctl_status;
   llr_status_t llr_ctl_status;
   mon_status_t mon_ctl_status;
+  llr_ring_t llr_mimo_ring;
 
   hist_request_t ctl_mon_hist_request;
   hist_response_t mon_ctl_hist_response;
@@ -244,6 +245,7 @@ module chd_top
       .ctl_dp_commit         (ctl_dp_commit),
       .ctl_mimo_cfg          (ctl_mimo_cfg),
       .ctl_mimo_ctrl         (ctl_mimo_ctrl),
+      .llr_mimo_ring         (llr_mimo_ring),
       .tr_mimo_valid         (tr_mimo_valid),
       .tr_mimo_sample        (tr_mimo_sample),
       .tr_mimo_tag           (tr_mimo_tag),
@@ -341,7 +343,8 @@ module chd_top
       .llr_fec_mask       (fec_data_mask),
       .llr_fec_sf_start   (fec_sf_start),
       .llr_fec_mode       (fec_mode),
-      .llr_ctl_status     (llr_ctl_status)
+      .llr_ctl_status     (llr_ctl_status),
+      .llr_mimo_ring      (llr_mimo_ring)
   );
 
   chd_mon #(

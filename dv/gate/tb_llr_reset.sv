@@ -23,6 +23,7 @@ module tb_llr_reset;
   logic fec_sf_start;
   logic [$bits(mode_t)-1:0] fec_mode;
   llr_status_t status;
+  llr_ring_t ring;
 
   chd_llr dut (
       .clk                (clk),
@@ -43,12 +44,13 @@ module tb_llr_reset;
       .llr_fec_mask       (fec_mask),
       .llr_fec_sf_start   (fec_sf_start),
       .llr_fec_mode       (fec_mode),
-      .llr_ctl_status     (status)
+      .llr_ctl_status     (status),
+      .llr_mimo_ring      (ring)
   );
 
   // Check the control outputs
   function automatic bit controls_unknown();
-    return $isunknown({fec_valid, status});
+    return $isunknown({fec_valid, status, ring});
   endfunction
 
   // Report the FEC payload

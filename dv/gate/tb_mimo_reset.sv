@@ -12,6 +12,7 @@ module tb_mimo_reset;
   logic [$bits(commit_t)-1:0] ctl_dp_commit = '0;
   logic [$bits(mimo_cfg_t)-1:0] ctl_mimo_cfg = '0;
   logic [$bits(mimo_ctrl_t)-1:0] ctl_mimo_ctrl = '0;
+  logic [$bits(llr_ring_t)-1:0] llr_mimo_ring = '0;
   logic [Pols*Samples*$bits(sample_t)-1:0] tr_mimo_sample = '0;
   logic [$bits(beat_tag_t)-1:0] tr_mimo_tag = '0;
 
@@ -27,6 +28,7 @@ module tb_mimo_reset;
       .ctl_dp_commit         (ctl_dp_commit),
       .ctl_mimo_cfg          (ctl_mimo_cfg),
       .ctl_mimo_ctrl         (ctl_mimo_ctrl),
+      .llr_mimo_ring         (llr_mimo_ring),
       .tr_mimo_valid         (1'b0),
       .tr_mimo_sample        (tr_mimo_sample),
       .tr_mimo_tag           (tr_mimo_tag),

@@ -18,4 +18,5 @@
 ../../bind/chd_mon_chk.sv
 ../../bind/chd_ctl_chk.sv
 ../../bind/chd_chain_chk.sv
+../../bind/chd_ring_chk.sv
 chd_top_harness.sv

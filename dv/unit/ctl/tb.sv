@@ -140,6 +140,12 @@ module tb
   cpr_ctrl_t cpr_ctrl;
   fsync_ctrl_t fsync_ctrl;
   llr_ctrl_t llr_ctrl;
+  logic ring_clear_seen = 1'b0;
+
+  // Note every cycle of ring clear
+  always @(posedge clk) begin
+    if (llr_ctrl.ring_clear) ring_clear_seen <= 1'b1;
+  end
   mon_ctrl_t mon_ctrl;
   hist_request_t hist_request;
   hist_response_t hist_response = '0;
@@ -360,6 +366,7 @@ module tb
       end
       16'h0410: value = {mimo_status.error_power[1], mimo_status.error_power[0]};
       16'h0414: value = 32'(mimo_status.singularity_count);
+      16'h0418: value = {7'd0, mimo_status.ring_offset, 5'd0, mimo_status.ring_valid, mimo_status.rde};
       16'h0504: value = 32'(foe_status.nco_freq) & 32'hFF_FFFF;
       16'h0508: value = 32'(foe_status.coarse_done);
       16'h0600: value = 32'(cpr_status.phase_slope) & 32'hFFFF;
@@ -376,7 +383,7 @@ module tb
       16'h070C: value = 32'(fsync_status.pilot_error_count);
       16'h0710: value = 32'(fsync_status.pilot_count);
       16'h0714: value = {fsync_status.sf_out_beat, fsync_status.sf_in_beat};
-      16'h0800: value = {15'd0, llr_status.noise_valid, llr_status.noise_variance};
+      16'h0800: value = {14'd0, llr_status.ring_valid, llr_status.noise_valid, llr_status.noise_variance};
       16'h0910:
       value = {29'd0, mon_status.capture_error, mon_status.capture_done, mon_status.capture_busy};
       16'h0914: value = 32'(mon_status.snr_db_q8);
@@ -1337,6 +1344,7 @@ module tb
     read_value(RegStepBeatsCentre, value);
     check(value >= 20 && value <= 40, $sformatf("centring step took %0d beats", value));
     check(cdc_ctrl.centre_track && !cdc_ctrl.centre_search, "handover not on in the track step");
+    check(!llr_ctrl.ring_clear, "ring estimate held clear in the track step");
 
     $display("tb: centring time-out keeps the centre and goes on to the next step");
     centre_allow = 1'b0;
@@ -1550,13 +1558,15 @@ module tb
     write_ok(RegIrqStatus, 32'h1FF);
     write_ok(RegLosBeats, 32'd16);
 
-    // Check short dips ignored
+    // Check short dips ignored, though each clears the ring estimate
+    ring_clear_seen = 1'b0;
     repeat (8) begin
       @(negedge clk);
       signal_on = 1'b0;
       repeat (12) @(negedge clk);
       signal_on = 1'b1;
     end
+    check(ring_clear_seen, "ring estimate not cleared by a faded beat");
     repeat (4) @(posedge clk);
     read_value(RegIrqStatus, value);
     check(!value[2], "loss of signal raised by dips shorter than LOS_BEATS");
@@ -1915,6 +1925,7 @@ module tb
         repeat (3) @(posedge clk);
         check(ctl_dp_reset, "soft reset not driven");
         check(!llr_ctrl.frame_locked, "frame lock held in soft reset");
+        check(llr_ctrl.ring_clear, "ring estimate not cleared in soft reset");
       end
     join
     read_value(RegStatus, value);

@@ -38,6 +38,7 @@ module tb
   logic llr_fec_sf_start;
   mode_t llr_fec_mode;
   llr_status_t llr_ctl_status;
+  llr_ring_t llr_mimo_ring;
 
   chd_fsync #(
       .SymbolsPerBeat(P)
@@ -84,10 +85,12 @@ module tb
       .llr_fec_mask       (llr_fec_mask),
       .llr_fec_sf_start   (llr_fec_sf_start),
       .llr_fec_mode       (llr_fec_mode),
-      .llr_ctl_status     (llr_ctl_status)
+      .llr_ctl_status     (llr_ctl_status),
+      .llr_mimo_ring      (llr_mimo_ring)
   );
 
   assign ctl_llr_ctrl.frame_locked = fsync_ctl_status.locked;
+  assign ctl_llr_ctrl.ring_clear = 1'b0;
   assign ctl_llr_ctrl.counter_clear = 1'b0;
 
   always #1 clk = !clk;

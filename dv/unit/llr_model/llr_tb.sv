@@ -28,6 +28,7 @@ module tb
   logic llr_fec_sf_start;
   mode_t llr_fec_mode;
   llr_status_t llr_ctl_status;
+  llr_ring_t llr_mimo_ring;
 
   chd_llr #(
       .SymbolsPerBeat(P)
@@ -50,7 +51,8 @@ module tb
       .llr_fec_mask       (llr_fec_mask),
       .llr_fec_sf_start   (llr_fec_sf_start),
       .llr_fec_mode       (llr_fec_mode),
-      .llr_ctl_status     (llr_ctl_status)
+      .llr_ctl_status     (llr_ctl_status),
+      .llr_mimo_ring      (llr_mimo_ring)
   );
 
   always #1 clk = !clk;

@@ -26,6 +26,7 @@ module tb
   symbol_t [Pols-1:0][P-1:0] mimo_foe_symbol;
   beat_tag_t mimo_foe_tag;
   mimo_status_t mimo_ctl_status;
+  llr_ring_t llr_mimo_ring = '{valid: 1'b1, offset: '0};
 
   chd_mimo #(
       .SymbolsPerBeat(P)
@@ -36,6 +37,7 @@ module tb
       .ctl_dp_commit         (ctl_dp_commit),
       .ctl_mimo_cfg          (ctl_mimo_cfg),
       .ctl_mimo_ctrl         (ctl_mimo_ctrl),
+      .llr_mimo_ring         (llr_mimo_ring),
       .tr_mimo_valid         (tr_mimo_valid),
       .tr_mimo_sample        (tr_mimo_sample),
       .tr_mimo_tag           (tr_mimo_tag),

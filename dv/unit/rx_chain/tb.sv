@@ -41,6 +41,7 @@ module tb #(
   symbol_t [Pols-1:0][P-1:0] mimo_foe_symbol;
   beat_tag_t mimo_foe_tag;
   mimo_status_t mimo_ctl_status;
+  llr_ring_t llr_mimo_ring;
 
   freq_t foe_cdc_freq;
   logic foe_cpr_valid;
@@ -113,6 +114,7 @@ module tb #(
       .ctl_dp_commit         (ctl_dp_commit),
       .ctl_mimo_cfg          (ctl_mimo_cfg),
       .ctl_mimo_ctrl         (ctl_mimo_ctrl),
+      .llr_mimo_ring         (llr_mimo_ring),
       .tr_mimo_valid         (tr_mimo_valid),
       .tr_mimo_sample        (tr_mimo_sample),
       .tr_mimo_tag           (tr_mimo_tag),
@@ -210,7 +212,8 @@ module tb #(
       .llr_fec_mask       (llr_fec_mask),
       .llr_fec_sf_start   (llr_fec_sf_start),
       .llr_fec_mode       (llr_fec_mode),
-      .llr_ctl_status     (llr_ctl_status)
+      .llr_ctl_status     (llr_ctl_status),
+      .llr_mimo_ring      (llr_mimo_ring)
   );
 
   chd_llr_sink #(
