@@ -311,7 +311,7 @@ def clock_offset_checks(out, matched, record, meta, errors_per_superframe=16, sl
     return failures
 
 
-def partial_superframe_checks(out, record, matched, meta, errors_per_part=16):
+def partial_superframe_checks(out, record, matched, meta, errors_per_part=16, error_rate=0.0):
     """Bit errors of the LLR beats outside complete superframes, at the place
     that symbol continuity within each lock gives them.
 
@@ -319,7 +319,8 @@ def partial_superframe_checks(out, record, matched, meta, errors_per_part=16):
     last one are compared with the transmitted superframes before and after,
     on the symbols that the port marks as data.
     A lost or repeated symbol at a lock's edge shows up here, where the
-    complete-superframe match cannot see it.
+    complete-superframe match cannot see it. A part may hold errors_per_part
+    errors, or error_rate of its bits where that is more.
     """
     failures = []
     symbols = meta["symbols_per_beat"]
@@ -353,7 +354,7 @@ def partial_superframe_checks(out, record, matched, meta, errors_per_part=16):
         for superframe, (wrong, count) in sorted(parts.items()):
             print("check: lock %d, part of superframe %d, %d bit errors in %d bits"
                   % (segment, superframe, wrong, count))
-            if wrong > errors_per_part:
+            if wrong > max(errors_per_part, error_rate * count):
                 failures.append("part of superframe %d in lock %d has %d bit errors in %d bits"
                                 % (superframe, segment, wrong, count))
     return failures

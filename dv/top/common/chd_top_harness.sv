@@ -36,6 +36,7 @@ module chd_top_harness
   localparam logic [15:0] RegTrOverflowCount = 16'h0314;
   localparam logic [15:0] RegTrSlipCount = 16'h0318;
   localparam logic [15:0] RegMimoErrorPower = 16'h0410;
+  localparam logic [15:0] RegMimoRde = 16'h0418;
   localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
   localparam logic [15:0] RegFsyncStatus = 16'h0704;
   localparam logic [15:0] RegFsyncSlipCount = 16'h0708;
@@ -486,6 +487,28 @@ module chd_top_harness
     repeat (cycles_held) @(posedge clk);
     write(RegControl, 32'h0);
     u_llr.restart();
+  endtask
+
+  // Ring offset from a noise estimate
+  function automatic int ring_offset(input logic [15:0] noise_variance);
+    longint clamped = longint'(noise_variance);
+    if (clamped < 36) clamped = 36;
+    if (clamped > 3641) clamped = 3641;
+    return int'((clamped * 1179640 + 32768) >> 16);
+  endfunction
+
+  // Read the rings and the estimate together
+  task automatic read_rings(output logic [31:0] rings, output logic [31:0] noise);
+    logic [31:0] first_noise;
+    // Retry while a new estimate lands between the reads, which moves the offset a few
+    // cycles after noise_variance
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      read(RegLlrNoise, first_noise);
+      read(RegMimoRde, rings);
+      read(RegLlrNoise, noise);
+      if (first_noise == noise && (!rings[2] || int'(rings[24:8]) == ring_offset(noise[15:0])))
+        break;
+    end
   endtask
 
   task automatic finish();

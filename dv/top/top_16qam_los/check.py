@@ -14,12 +14,18 @@ spec = importlib.util.spec_from_file_location("qpsk_loss_check", path)
 qpsk_loss_check = importlib.util.module_from_spec(spec)
 spec.loader.exec_module(qpsk_loss_check)
 
-# Well under the 2.3 dB of an estimate with half its pilots noise
-OFFSET_MARGIN_DB = 1.0
+# A lost or repeated symbol misplaces the rest of its superframe, half of whose bits then err,
+# while 16QAM at 20 dB leaves a few errors per superframe. A superframe (64,008 data bits) may
+# therefore hold 1 % of its bits in errors.
+CLEAN_ERRORS = 640
+
+# Below the 2.3 dB of the mildest estimate taken on misaligned or noise-only pilots. The
+# first estimate after a lock is taken on CMA and lies up to about 1 dB above one on RDE.
+OFFSET_MARGIN_DB = 2.0
 
 
 def ring_checks(out, matched, record, meta):
-    failures = qpsk_loss_check.loss_checks(out, matched, record, meta)
+    failures = qpsk_loss_check.loss_checks(out, matched, record, meta, CLEAN_ERRORS)
     notes = toptest.read_notes(out)
     before = toptest.note(notes, "offset_before", failures)
     after = toptest.note(notes, "offset_after", failures)

@@ -4,7 +4,6 @@ module tb #(
     parameter int SymbolsPerBeat = 16
 );
 
-  localparam logic [15:0] RegMimoRde = 16'h0418;
 
   // One superframe to the next start and the ring loop budget of two
   localparam int RingBeats = 3 * 8192 / SymbolsPerBeat;
@@ -36,17 +35,30 @@ module tb #(
       lock_beat = h.u_adc.beats_played;
       do begin
         repeat (16) @(posedge h.clk);
-        h.read(RegMimoRde, rings);
-        h.read(h.RegLlrNoise, noise);
-      end while (!rde_running(rings, noise) && h.u_adc.beats_played < lock_beat + RingBeats
-                 && !h.u_adc.file_ended);
+        h.read_rings(rings, noise);
+      end while (!rde_running(
+          rings, noise
+      ) && h.u_adc.beats_played < lock_beat + RingBeats && !h.u_adc.file_ended);
       h.check(rde_running(rings, noise), $sformatf(
-              "no RDE within %0d ADC beats of frame lock: MIMO_RDE %h, LLR_NOISE %h", RingBeats,
-              rings, noise));
+              "no RDE within %0d ADC beats of frame lock: MIMO_RDE %h, LLR_NOISE %h",
+              RingBeats,
+              rings,
+              noise
+              ));
       h.check(h.u_adc.beats_played < loss_beat, $sformatf(
-              "RDE started after %0d ADC beats, not before the loss at %0d", h.u_adc.beats_played,
-              loss_beat));
+              "RDE started after %0d ADC beats, not before the loss at %0d",
+              h.u_adc.beats_played,
+              loss_beat
+              ));
       h.note("rde_beat", h.u_adc.beats_played);
+      h.check(int'(rings[24:8]) == h.ring_offset(noise[15:0]), $sformatf(
+              "ring offset %0d, %0d from noise_variance %0d",
+              rings[24:8],
+              h.ring_offset(
+                  noise[15:0]
+              ),
+              noise[15:0]
+              ));
       $display("[%0d] RDE on after %0d ADC beats, MIMO_RDE %h", h.cycle, h.u_adc.beats_played,
                rings);
 
@@ -54,21 +66,20 @@ module tb #(
       cleared_beat = -1;
       do begin
         repeat (16) @(posedge h.clk);
-        h.read(RegMimoRde, rings);
-        h.read(h.RegLlrNoise, noise);
+        h.read_rings(rings, noise);
         h.read(h.RegStatus, status);
         if (rde_running(rings, noise)) offset_before = int'(rings[24:8]);
         if (cleared_beat < 0 && !rings[2] && !noise[17] && !status[3]) begin
           cleared_beat = h.u_adc.beats_played;
-          $display("[%0d] estimate cleared after %0d ADC beats, STATUS %h", h.cycle,
-                   cleared_beat, status);
+          $display("[%0d] estimate cleared after %0d ADC beats, STATUS %h", h.cycle, cleared_beat,
+                   status);
         end
       end while (!status[3] && !h.u_adc.file_ended);
       h.check(status[3], "STATUS.signal_lost never set");
       h.check(cleared_beat >= 0, "estimate not seen cleared before STATUS.signal_lost");
-      h.check(cleared_beat >= loss_beat && cleared_beat <= loss_beat + FadeBeats, $sformatf(
-              "estimate cleared after %0d ADC beats, the loss starts at %0d", cleared_beat,
-              loss_beat));
+      h.check(
+          cleared_beat >= loss_beat && cleared_beat <= loss_beat + FadeBeats, $sformatf(
+          "estimate cleared after %0d ADC beats, the loss starts at %0d", cleared_beat, loss_beat));
       h.check(!rings[2] && !noise[17], $sformatf(
               "estimate valid with the signal lost: MIMO_RDE %h, LLR_NOISE %h", rings, noise));
       h.note("cleared_beat", cleared_beat);
@@ -85,37 +96,47 @@ module tb #(
       do begin
         repeat (16) @(posedge h.clk);
         h.read(h.RegStatus, status);
-        h.read(RegMimoRde, rings);
+        h.read(h.RegMimoRde, rings);
         h.check(!rings[2], $sformatf("estimate valid with the signal lost: MIMO_RDE %h", rings));
       end while (status[3] && !h.u_adc.file_ended);
       h.check(!status[3], "STATUS.signal_lost still set at the end of the file");
-      h.check(h.u_llr.beats == llr_beats,
-              $sformatf("%0d LLR beats while the signal was lost", h.u_llr.beats - llr_beats));
+      h.check(h.u_llr.beats == llr_beats, $sformatf(
+              "%0d LLR beats while the signal was lost", h.u_llr.beats - llr_beats));
       h.note("signal_back_cycle", h.cycle);
       $display("[%0d] signal back after %0d ADC beats", h.cycle, h.u_adc.beats_played);
 
       // Lock again, the estimate clear until then
       h.wait_lock(h.u_adc.beats_played + relock_beats, locked);
-      h.check(locked, $sformatf("no frame lock within %0d ADC beats of the return",
-                                relock_beats));
+      h.check(locked, $sformatf("no frame lock within %0d ADC beats of the return", relock_beats));
       if (locked) begin
         $display("[%0d] frame lock again", h.cycle);
         lock_beat = h.u_adc.beats_played;
         h.note("relock_beat", lock_beat);
-        h.read(RegMimoRde, rings);
+        h.read(h.RegMimoRde, rings);
         h.check(!rings[2], $sformatf("estimate valid at frame lock: MIMO_RDE %h", rings));
 
         // RDE again on a fresh estimate
         do begin
           repeat (16) @(posedge h.clk);
-          h.read(RegMimoRde, rings);
-          h.read(h.RegLlrNoise, noise);
-        end while (!rde_running(rings, noise) && h.u_adc.beats_played < lock_beat + RingBeats
-                   && !h.u_adc.file_ended);
+          h.read_rings(rings, noise);
+        end while (!rde_running(
+            rings, noise
+        ) && h.u_adc.beats_played < lock_beat + RingBeats && !h.u_adc.file_ended);
         h.check(rde_running(rings, noise), $sformatf(
                 "no RDE within %0d ADC beats of frame lock again: MIMO_RDE %h, LLR_NOISE %h",
-                RingBeats, rings, noise));
+                RingBeats,
+                rings,
+                noise
+                ));
         h.note("offset_after", int'(rings[24:8]));
+        h.check(int'(rings[24:8]) == h.ring_offset(noise[15:0]), $sformatf(
+                "ring offset %0d, %0d from noise_variance %0d",
+                rings[24:8],
+                h.ring_offset(
+                    noise[15:0]
+                ),
+                noise[15:0]
+                ));
         $display("[%0d] RDE on again %0d ADC beats after lock, ring offset %0d before, %0d after",
                  h.cycle, h.u_adc.beats_played - lock_beat, offset_before, rings[24:8]);
       end

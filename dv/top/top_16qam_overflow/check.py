@@ -14,12 +14,21 @@ spec = importlib.util.spec_from_file_location("qpsk_overflow_check", path)
 qpsk_overflow_check = importlib.util.module_from_spec(spec)
 spec.loader.exec_module(qpsk_overflow_check)
 
-# Well under the 2.3 dB of an estimate taken on misaligned pilots
-OFFSET_MARGIN_DB = 1.0
+# A lost or repeated symbol misplaces the rest of its superframe, half of whose bits then err,
+# while 16QAM at 20 dB leaves a few errors per superframe. A superframe (64,008 data bits) may
+# therefore hold 1 % of its bits in errors, and so may a part of one at a lock's edge (at least
+# 16).
+CLEAN_RATE = 0.01
+CLEAN_ERRORS = 640
+
+# Below the 2.3 dB of the mildest estimate taken on misaligned or noise-only pilots. The
+# first estimate after a lock is taken on CMA and lies up to about 1 dB above one on RDE.
+OFFSET_MARGIN_DB = 2.0
 
 
 def ring_checks(out, matched, record, meta):
-    failures = qpsk_overflow_check.overflow_checks(out, matched, record, meta)
+    failures = qpsk_overflow_check.overflow_checks(out, matched, record, meta, CLEAN_ERRORS, 16,
+                                                   CLEAN_RATE)
     notes = toptest.read_notes(out)
     relocks = notes.get("relock_beat", [])
     starts = notes.get("rde_beat", [])

@@ -6,7 +6,6 @@ module tb #(
 
   localparam int StepFrame = 5;
   localparam int StepTrack = 6;
-  localparam logic [15:0] RegMimoRde = 16'h0418;
 
   // One superframe to the next start and the ring loop budget of two
   localparam int RingBeats = 3 * 8192 / SymbolsPerBeat;
@@ -59,8 +58,7 @@ module tb #(
         h.read(h.RegStatus, status);
         h.read(h.RegTrStatus, tr_status);
         h.read(h.RegTrOverflowCount, count);
-        h.read(RegMimoRde, rings);
-        h.read(h.RegLlrNoise, noise);
+        h.read_rings(rings, noise);
         offset = int'(rings[24:8]);
 
         // Check flag against counter
@@ -78,13 +76,13 @@ module tb #(
           drop_beat = h.u_adc.beats_played;
           waiting_relock = 1;
           h.note("overflow_beat", drop_beat);
-          $display("[%0d] gearbox overflow %0d after %0d ADC beats, STATUS %h, MIMO_RDE %h", h.cycle,
-                   count[15:0], drop_beat, status, rings);
+          $display("[%0d] gearbox overflow %0d after %0d ADC beats, STATUS %h, MIMO_RDE %h",
+                   h.cycle, count[15:0], drop_beat, status, rings);
 
           // Check the estimate cleared with the overflow
           h.check(rings[2:0] == 3'b000 && !noise[17], $sformatf(
-                  "estimate still valid after the overflow: MIMO_RDE %h, LLR_NOISE %h", rings,
-                  noise));
+                  "estimate still valid after the overflow: MIMO_RDE %h, LLR_NOISE %h", rings, noise
+                  ));
           h.check(rde_seen, "no RDE before the overflow");
           h.note("offset_before", offset_before);
           last_count = int'(count[15:0]);
@@ -93,7 +91,8 @@ module tb #(
         // Check the rings stay on CMA until a fresh estimate
         if (waiting_relock) begin
           h.check(!rings[2] && !noise[17], $sformatf(
-                  "estimate valid before frame lock again: MIMO_RDE %h, LLR_NOISE %h", rings, noise));
+                  "estimate valid before frame lock again: MIMO_RDE %h, LLR_NOISE %h", rings, noise
+                  ));
         end else if (rde_running(rings, noise)) begin
           if (waiting_rings) begin
             waiting_rings = 0;
@@ -101,6 +100,14 @@ module tb #(
                      h.u_adc.beats_played - relock_beat, offset);
             h.note("rde_beat", h.u_adc.beats_played);
             h.note("offset_after", offset);
+            h.check(offset == h.ring_offset(noise[15:0]), $sformatf(
+                    "ring offset %0d, %0d from noise_variance %0d",
+                    offset,
+                    h.ring_offset(
+                        noise[15:0]
+                    ),
+                    noise[15:0]
+                    ));
           end
           rde_seen = 1;
           offset_before = offset;

@@ -31,7 +31,7 @@ def ring_offset(noise_variance):
     return (clamped * 1179640 + 2 ** 15) >> 16
 
 
-def model_errors(out, meta):
+def model_errors(out, meta, rde_enable=True):
     """Bit errors, bits and ring offsets of the model's superframes after the SNR step."""
     tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
@@ -39,7 +39,8 @@ def model_errors(out, meta):
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
     chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
                                 int(settings["fe_gain"]),
-                                progress=lambda text: print(text, flush=True))
+                                progress=lambda text: print(text, flush=True),
+                                rde_enable=rde_enable)
     sent = toptest.transmitted_superframes(tx, meta)
     data = framing.symbol_kinds() == framing.KIND_DATA
     errors = 0
@@ -54,8 +55,9 @@ def model_errors(out, meta):
             bits += got.size
             if valid:
                 offsets.append(offset)
-    print("check: model RDE from beat %s, ring offsets after the step %s"
-          % (chain.rde_beats or "none", offsets))
+    if rde_enable:
+        print("check: model RDE from beat %s, ring offsets after the step %s"
+              % (chain.rde_beats or "none", offsets))
     return errors, bits, offsets
 
 
@@ -134,6 +136,20 @@ def main(argv):
                        "ber_bound": bound, "errors_allowed": allowed})
         if errors > allowed:
             failures.append("%d bit errors, the model bound allows %d" % (errors, allowed))
+
+        # RDE on raised rings must need no more SNR than CMA tracking, within the margin
+        cma_wrong, cma_bits = model_errors(out, meta, rde_enable=False)[:2]
+        if cma_bits:
+            cma_snr = toptest.snr_of_ber("16qam", cma_wrong / cma_bits)
+            print("check: model on CMA tracking BER %.3e (%.2f dB effective), RDE %.2f dB from it"
+                  % (cma_wrong / cma_bits, cma_snr, cma_snr - snr))
+            result.update({"cma_model_ber": cma_wrong / cma_bits,
+                           "rde_minus_cma_db": cma_snr - snr})
+            if snr < cma_snr - MARGIN_DB:
+                failures.append("the model on RDE needs %.2f dB more than on CMA tracking"
+                                % (cma_snr - snr))
+        else:
+            failures.append("the model on CMA tracking delivered no superframe after the step")
 
     (out / "result.json").write_text(json.dumps(result, indent=1))
     for failure in failures:

@@ -4,7 +4,6 @@ module tb #(
     parameter int SymbolsPerBeat = 16
 );
 
-  localparam logic [15:0] RegMimoRde = 16'h0418;
 
   // Estimate landed well before this
   localparam int RingSettleCycles = 128;
@@ -22,8 +21,7 @@ module tb #(
         h.wait_superframes(1);
         repeat (RingSettleCycles) @(posedge h.clk);
         if (h.u_adc.file_ended) break;
-        h.read(RegMimoRde, rings);
-        h.read(h.RegLlrNoise, noise);
+        h.read_rings(rings, noise);
         h.note("ring_superframe", h.u_llr.superframes);
         h.note("mimo_rde", rings);
         h.note("llr_noise", noise);

@@ -7,7 +7,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import toptest  # noqa: E402
 
 
-def loss_checks(out, matched, record, meta):
+def loss_checks(out, matched, record, meta, errors_per_superframe=16):
     failures = []
     notes = toptest.read_notes(out)
     lost = toptest.note(notes, "signal_lost_cycle", failures)
@@ -26,7 +26,7 @@ def loss_checks(out, matched, record, meta):
     if len(after) < 2:
         failures.append("%d complete superframes after the return, at least 2 needed" % len(after))
     for _, index, wrong, _ in matched:
-        if wrong > 16:
+        if wrong > errors_per_superframe:
             failures.append("superframe %d has %d bit errors" % (index, wrong))
     return failures
 

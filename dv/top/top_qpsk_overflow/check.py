@@ -8,7 +8,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import toptest  # noqa: E402
 
 
-def overflow_checks(out, matched, record, meta):
+def overflow_checks(out, matched, record, meta, errors_per_superframe=16, errors_per_part=16,
+                    error_rate=0.0):
     failures = []
     notes = toptest.read_notes(out)
     samples = 2 * meta["symbols_per_beat"]
@@ -60,9 +61,10 @@ def overflow_checks(out, matched, record, meta):
 
     # Clean superframes, and the beats around each drop in their places
     for _, index, wrong, _ in matched:
-        if wrong > 16:
+        if wrong > errors_per_superframe:
             failures.append("superframe %d has %d bit errors" % (index, wrong))
-    failures += toptest.partial_superframe_checks(out, record, matched, meta)
+    failures += toptest.partial_superframe_checks(out, record, matched, meta, errors_per_part,
+                                                  error_rate)
     return failures
 
 

@@ -46,6 +46,7 @@ class MimoModel:
         self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
         self.pending = {}
         self.error_power = [0, 0]
+        self.rde = False
         index = 2 * np.arange(self.p)[:, None] + np.arange(TAPS)[None, :]
         self.window_index = index
 
@@ -54,6 +55,7 @@ class MimoModel:
         self.history[:] = 0
         self.pending = {}
         self.error_power = [0, 0]
+        self.rde = False
 
     def hold_filter_taps(self):
         """The filter reads copies of the taps loaded a cycle after the accumulators."""
@@ -84,10 +86,13 @@ class MimoModel:
         return np.clip((out + 128) >> 8, -2048, 2047)
 
     @staticmethod
-    def error(z, qam, rde):
+    def error(z, qam, rde, ring_offset=0):
         p = z[..., 0] ** 2 + z[..., 1] ** 2
         if rde:
-            radius = np.where(p < RING_LOW, RINGS[0], np.where(p < RING_HIGH, RINGS[1], RINGS[2]))
+            low = RING_LOW + ring_offset
+            high = RING_HIGH + ring_offset
+            rings = [ring + ring_offset for ring in RINGS]
+            radius = np.where(p < low, rings[0], np.where(p < high, rings[1], rings[2]))
         else:
             radius = np.full(p.shape, RADIUS_QAM if qam else RADIUS_QPSK)
         d = radius - p
@@ -97,14 +102,16 @@ class MimoModel:
         return e, dg, zg, p
 
     def beat(self, cycle, samples, qam=False, rde=False, track=False, mu_cma=8, mu_rde=10,
-             mu_qam=10):
-        """Filter one input beat (samples[pol][S][re, im]) and queue its step."""
+             mu_qam=10, ring_valid=True, ring_offset=0):
+        """Filter one input beat (samples[pol][S][re, im]) and queue its step. An RDE beat
+        needs rde_enable and the ring valid bit."""
         samples = np.asarray(samples, dtype=np.int64)
         ext = np.concatenate([self.history, samples], axis=1)
         self.history = samples[:, self.samples - HISTORY:, :].copy()
         z = self.filter(ext)
-        use_rde = bool(qam and rde)
-        e, dg, zg, p = self.error(z, qam, use_rde)
+        use_rde = bool(qam and rde and ring_valid)
+        self.rde = use_rde
+        e, dg, zg, p = self.error(z, qam, use_rde, ring_offset)
         xg = reduce(ext, 2)
         win = xg[:, self.window_index, :]
         grad = np.zeros((4, TAPS, 2), dtype=np.int64)

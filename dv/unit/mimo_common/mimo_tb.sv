@@ -108,6 +108,7 @@ module tb
     while (status_cycle.size() > 0 && status_cycle[0] == cycle) begin
       int kind;
       int value;
+      logic [31:0] rings;
       kind  = status_kind.pop_front();
       value = status_value.pop_front();
       void'(status_cycle.pop_front());
@@ -154,6 +155,20 @@ module tb
             errors++;
           end
         end
+        6: begin
+          rings = 32'({
+            mimo_ctl_status.ring_offset,
+            mimo_ctl_status.ring_valid,
+            mimo_ctl_status.rde[1],
+            mimo_ctl_status.rde[0]
+          });
+          if (rings != 32'(value)) begin
+            $error("cycle %0d: ring offset %0d, valid %0d, RDE %0d%0d, expected %0d, %0d, %0d%0d",
+                   cycle, rings >> 3, rings[2], rings[1], rings[0], value >> 3, value[2], value[1],
+                   value[0]);
+            errors++;
+          end
+        end
         default: begin
           $error("unknown status check kind %0d", kind);
           errors++;
@@ -186,6 +201,8 @@ module tb
     int commit_beat;
     int track;
     int mu_qam;
+    int ring_valid;
+    int ring_offset;
     logic [SampleBits-1:0] samples;
 
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -225,7 +242,7 @@ module tb
     // Read the first line early, so the configuration is in place at reset release.
     code = $fscanf(
         stim_file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
         valid,
         dp_reset,
         tap_reset,
@@ -248,6 +265,8 @@ module tb
         commit_beat,
         track,
         mu_qam,
+        ring_valid,
+        ring_offset,
         samples
     );
     ctl_mimo_cfg.mode = mode_t'(mode);
@@ -257,6 +276,8 @@ module tb
     ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
     ctl_mimo_cfg.singularity_threshold = 8'(threshold);
     ctl_mimo_cfg.reseed_enable = reseed[0];
+    llr_mimo_ring.valid = ring_valid[0];
+    llr_mimo_ring.offset = 17'(ring_offset);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -264,7 +285,7 @@ module tb
       if (cycle > 0) begin
         code = $fscanf(
             stim_file,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
             valid,
             dp_reset,
             tap_reset,
@@ -287,9 +308,11 @@ module tb
             commit_beat,
             track,
             mu_qam,
+            ring_valid,
+            ring_offset,
             samples
         );
-        if (code != 23) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
+        if (code != 25) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
       end
       tr_mimo_valid = valid[0];
       tr_mimo_sample = samples;
@@ -306,6 +329,8 @@ module tb
       ctl_mimo_ctrl.tap_filter = 2'(tap_filter);
       ctl_mimo_ctrl.tap_index = 4'(tap_index);
       ctl_mimo_ctrl.counter_clear = counter_clear[0];
+      llr_mimo_ring.valid = ring_valid[0];
+      llr_mimo_ring.offset = 17'(ring_offset);
       fsync_mimo_singularity = fsync[0];
       ctl_mimo_cfg.mode = mode_t'(mode);
       ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);

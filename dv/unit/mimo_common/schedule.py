@@ -12,6 +12,7 @@ ENERGY_START = 1
 REFLECT_AT = 34
 LOAD_AT = 35
 POWER_DELAY = 13
+RDE_STATUS_DELAY = 11
 
 
 class Singularity:
@@ -64,11 +65,14 @@ def active_configuration(schedule, rows):
     return after
 
 
-def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, power_every=0):
+def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, power_every=0,
+         rings_every=0):
     """schedule: list of dicts, one per cycle, with optional 'samples' and control fields.
 
     readback: cycles at which the tap selected in that cycle is checked.
     power_every: check both error powers after every so many input beats (0 for none).
+    rings_every: check the RDE choice and the ring registers after every so many input beats
+    and after every beat whose choice differs from the beat before (0 for none).
     Returns the model, the expected output beats (tag, z), the writer and the re-seed events.
     """
     model = MimoModel(symbols_per_beat)
@@ -84,6 +88,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
     power_delay = POWER_DELAY + model.log2p // 2
     count = 0
     beats = 0
+    last_rde = False
+    ring_checks = []
     for cycle, entry in enumerate(schedule):
         model.hold_filter_taps()
         row = rows[cycle]
@@ -138,14 +144,21 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             sing.decisions = []
 
         if samples is not None:
+            # Live controls in cycle 9 of the beat, the ring port as it was in cycle 8
             rde_cycle = min(cycle + 9, len(rows) - 1)
+            ring_cycle = min(cycle + 8, len(rows) - 1)
             z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
                                       track=bool(rows[rde_cycle]["track"]),
                                       mu_cma=beat_cfg["mu_cma"], mu_rde=beat_cfg["mu_rde"],
-                                      mu_qam=beat_cfg["mu_qam"])
+                                      mu_qam=beat_cfg["mu_qam"],
+                                      ring_valid=bool(rows[ring_cycle]["ring_valid"]),
+                                      ring_offset=rows[ring_cycle]["ring_offset"])
             pending.append((cycle, row["out_beat"], z))
             beats += 1
+            if rings_every and (beats % rings_every == 0 or model.rde != last_rde):
+                ring_checks.append((cycle + RDE_STATUS_DELAY, model.rde))
+            last_rde = model.rde
             if power_every and beats % power_every == 0:
                 power_checks.append((cycle + power_delay, list(model.error_power)))
             sing.queue.append((cycle + CORRELATION_ENTRY, cycle + correlation_delay,
@@ -180,10 +193,19 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             writer.output(tag, z)
             outputs.append((tag, z))
     writer.power_trace = [item for item in power_checks if item[0] <= last]
+
+    # Ring registers hold the port of the check cycle; skip checks that a soft reset reaches
+    for check, rde in ring_checks:
+        reached = rows[check - RDE_STATUS_DELAY:check + 1]
+        if check > last or any(row["dp_reset"] for row in reached):
+            continue
+        value = (rows[check]["ring_offset"] << 3) | (rows[check]["ring_valid"] << 2) | 3 * int(rde)
+        writer.check(check, 6, value)
     for cycle, power in power_checks:
-        if cycle <= last:
-            writer.check(cycle, 1, power[0])
-            writer.check(cycle, 5, power[1])
+        if cycle > last or any(row["dp_reset"] for row in rows[cycle - power_delay:cycle + 1]):
+            continue
+        writer.check(cycle, 1, power[0])
+        writer.check(cycle, 5, power[1])
     if final_status:
         writer.check(last, 1, model.error_power[0])
         writer.check(last, 5, model.error_power[1])
