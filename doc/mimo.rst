@@ -552,10 +552,11 @@ The unit tests use a bit-accurate NumPy model of this page
 testbench, including the tap loop delay, the correlation windows and the
 re-seed sequence. Every test compares every output beat and its tag with the
 model exactly, reads back the status where stated, and runs with the bound
-checker ``dv/bind/chd_mimo_chk.sv``. The testbench holds ``llr_mimo_ring``
-valid with ``N = 0``, so ``mimo_rde`` runs RDE on the nominal rings, and the
-noise-aware rings are tested in the chain (``top_16qam_threshold``,
-``top_16qam_overflow``, ``top_16qam_los``). The checker asserts the output latency
+checker ``dv/bind/chd_mimo_chk.sv``. The stimulus drives ``llr_mimo_ring``
+cycle by cycle, valid with ``N = 0`` unless a test says otherwise, so
+``mimo_rde`` runs RDE on the nominal rings. ``mimo_rings`` tests the raised
+rings at the unit, and ``top_16qam_threshold``, ``top_16qam_overflow`` and
+``top_16qam_los`` test them in the chain. The checker asserts the output latency
 and tag, that every gradient reaches the tap accumulators exactly
 ``14 + ⌈L/2⌉`` cycles after its beat, that the loop delay ``D`` is within the
 budget of 20, and the re-seed handshake and count steps.
@@ -611,6 +612,19 @@ budget of 20, and the re-seed handshake and count steps.
      - The exact output match shows the switch on the tagged beat (a model
        that switches one beat later mismatches) and the 16QAM step before and
        after ``track`` rises (a model that keeps ``mu_cma_shift`` mismatches)
+   * - ``mimo_rings``
+     - 16QAM at 13.5, 17 and 22 dB SNR, each after a soft reset, with T/2
+       DGD, random SOP and a bubble in one cycle of ten. CMA until each error
+       power is below 5,200 (as the sequencer's CMA step ends), 100 beats
+       with ``rde_enable`` and ``track`` high but the ring valid bit low and
+       a random offset on the port, then 1,500 RDE beats with the offset
+       ``N`` that chd_llr forms for the level, raised by 12 % once and with
+       the valid bit low for 3 cycles once
+     - The RDE choice and the ring registers in the status after every
+       25th beat and after every change of the choice, both error powers
+       every 50 beats, and per level EVM below the channel's at 3 dB less
+       SNR, the outputs on different polarizations, and a mean output power
+       above that of the same run on nominal rings
 
 Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
 P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because

@@ -190,8 +190,10 @@ model's rate preload averages the normalized determinant over windows of
        arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the 16QAM tracking step, the loop
-       delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
+       clamp, the RDE rings and thresholds raised by the ring offset while its
+       valid bit is set, beat gradient, step size with the 16QAM tracking
+       step, the loop delay of ``15 + ⌈L/2⌉`` beats and re-seed about the
+       centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
    * - chd_foe
@@ -209,13 +211,16 @@ model's rate preload averages the normalized determinant over windows of
      - Beat-exact latency, candidate bookkeeping and loss of lock
    * - chd_llr
      - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
-       zero rule
-     - Superframe-exact timing of the noise estimate
+       zero rule, and the ring offset with its clamp, pilot-error test and
+       valid bit, loaded into the equalizer once per superframe
+     - Superframe-exact timing of the noise estimate and of the ring load
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests, and the CD scan apart from ``Chain``
-     - Timeouts, re-entry, loss of signal and lock, the register file and
-       shadow commits
+       and exit tests, ``rde_enable`` (set by default), the ring clear outside
+       the track step, a gearbox overflow that clears the ring estimate and
+       restarts the frame step, and the CD scan apart from ``Chain``
+     - Timeouts, other re-entries, loss of signal and lock, the register
+       file and shadow commits
    * - chd_mon
      - *Monitor*, the input SNR (``InputSnr``), bit for bit from the ADC
        samples
@@ -271,10 +276,9 @@ taken again.
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
 model's loss there is about 0.3 dB. At ±100 ppm the model preloads 0.0031
-and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
-CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB
-file.
+and -0.0032 sample per beat against a drift of 0.0032. The 16QAM row was
+taken with the model on CMA throughout, before RDE became the default, and
+reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB file.
 
 Tests
 -----
@@ -331,7 +335,31 @@ Tests
        but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
-       0.3 dB less SNR, with the Poisson allowance
+       0.3 dB less SNR, with the Poisson allowance. ``MIMO_RDE`` and
+       ``LLR_NOISE`` are read once per superframe: every superframe whose
+       estimate comes from the counted ones must run RDE on a valid estimate,
+       with a ring offset equal to the one that ``noise_variance`` gives,
+       and the median offset within 0.5 dB of the model's. The model on RDE
+       must need at most 0.3 dB more SNR than the model on CMA tracking on
+       the same file
+   * - ``top_16qam_overflow``
+     - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
+       beat twice. The checks of ``top_qpsk_overflow``, with up to 1 % of a
+       superframe's bits in errors (at least 16 in a part at a lock's edge).
+       ``MIMO_RDE`` and ``LLR_NOISE`` are polled with the overflow count:
+       RDE must run within three superframes of every lock, the estimate
+       must read clear at the poll that sees each overflow and until frame
+       lock again, and RDE must resume on an offset that ``noise_variance``
+       gives, within 2 dB of the one before the overflow
+   * - ``top_16qam_los``
+     - DP-16QAM at 20 dB with the signal cut for 600 beats from the middle of
+       superframe 12, after RDE has started, and ``LOS_BEATS`` at 128. The
+       checks of ``top_los`` with up to 1 % of a superframe's bits in errors.
+       The estimate must read clear within 64 beats of the first dark beat
+       and before ``signal_lost`` is set, stay clear until frame lock again,
+       and RDE must resume within three superframes of that lock on an
+       offset that ``noise_variance`` gives, within 2 dB of the one before
+       the loss
    * - ``top_16qam_offset_minus_p32``
      - DP-16QAM at P = 32 on use case 7's seed 72 channel (-2.4 GHz, 50 ps
        DGD, 1.5 dB PDL, 500 kHz linewidth) at 17 dB, with -520 ps/nm, which
