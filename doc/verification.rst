@@ -213,7 +213,9 @@ model's rate preload averages the normalized determinant over windows of
      - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
        zero rule, and the ring offset with its clamp, pilot-error test and
        valid bit, loaded into the equalizer once per superframe
-     - Superframe-exact timing of the noise estimate and of the ring load
+     - Superframe-exact timing of the noise estimate and of the ring load,
+       and the clears on loss of lock or signal, soft reset and mode change,
+       which the chain never sees
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
        and exit tests, ``rde_enable`` (set by default), the ring clear outside
@@ -514,12 +516,15 @@ framing, counters) and in its ``check.py`` (decoded bits).
 output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
 tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
 16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
-The soft-reset test locks after 3,691 beats and again 3,855 beats after the
-reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
-against a bound of 3.7×10\ :sup:`-4` (260 errors, 311 with the Poisson
-allowance). Its model runs through the reset, so the superframes after the
-relock are held to a converged model. ``top_16qam_fixed_cd`` and
-``top_16qam_centred`` pass on the bound itself.
+On CMA tracking the soft-reset test locked after 3,691 beats and again
+3,855 beats after the reset, and passed with 232 bit errors in 704,088
+(3.3×10\ :sup:`-4`) against a bound of 3.7×10\ :sup:`-4` (260 errors, 311
+with the Poisson allowance). On RDE by default it locks after 3,695 beats
+and again about 3,856 cycles after the reset, and passes with 146 bit
+errors (2.1×10\ :sup:`-4`) against a bound of 1.9×10\ :sup:`-4` (135
+errors, 172 with the allowance), 0.35 dB from the model. Its model runs
+through the reset, so the superframes after the relock are held to a
+converged model.
 
 The model's timing loop had no loop delay and a detector gain fixed at 1.5
 times the averaged magnitude, where *Timing recovery* specifies a delay of
@@ -535,10 +540,23 @@ the design's. A comparison by hand on a 30-superframe file of
 at each unit boundary in turn, then left about 0.1 dB between design and
 model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
 jitter, and none in chd_mimo. The loss grows with the SNR, so
-``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default
-for its loss near threshold (*Control unit*, section Acquisition
-sequencer). The corner cases that depend on the beat size also run at
-P = 128 (see Corner cases at P = 128).
+``top_16qam_threshold`` was 0.03 dB from the model on CMA tracking. The
+corner cases that depend on the beat size also run at P = 128 (see Corner
+cases at P = 128).
+
+With RDE on by default and both the rings and the thresholds raised by the
+ring offset, the model on ``top_16qam_threshold``'s file (superframes 14 to
+27, 13.46 dB) loses 3.06 dB against CMA tracking: a bit error rate of
+7.5×10\ :sup:`-2` against 2.56×10\ :sup:`-2`. The equalizer's output power
+falls, the pilot estimate grows with it, and the offset reaches its clamp
+(65,538) within eight superframes, in the design as in the model. On the
+same file, runs of the model by hand with the rings raised and the
+thresholds left at their nominal values gave 2.41×10\ :sup:`-2`, slightly
+better than CMA tracking, and on the same link at 17 and 22 dB both rules
+beat CMA tracking (2.2×10\ :sup:`-3` with raised thresholds, 2.0×10\ :sup:`-3`
+without, 2.8×10\ :sup:`-3` on CMA at 17 dB). ``top_16qam_threshold`` and
+``top_16qam_sop_fast`` fail on this, and ``top_16qam_sop_rotation`` passes
+its model bound at a bit error rate of 1.1×10\ :sup:`-1`.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -559,25 +577,36 @@ centring on come from earlier runs and have not been rerun since.
      - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,191 beats
-     - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
-       2.8×10\ :sup:`-4` (90 errors), 121 errors allowed
+     - 3,197 beats
+     - On RDE by default: 1.7×10\ :sup:`-4` (55 bit errors) against a bound
+       of 1.2×10\ :sup:`-4` (38 errors), 59 errors allowed, so 0.53 dB from
+       the model and passing on the Poisson allowance
    * - ``top_16qam_centred``
-     - 3,691 beats
-     - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
-       2.4×10\ :sup:`-4` (125 errors), 161 errors allowed
+     - 3,695 beats
+     - On RDE by default: 1.2×10\ :sup:`-4` (63 bit errors) against a bound
+       of 1.4×10\ :sup:`-4` (73 errors), 101 errors allowed
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.59×10\ :sup:`-2` against the model's 2.56×10\ :sup:`-2` (0.03 dB),
-       bound 2.93×10\ :sup:`-2`
+     - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
+       2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
+       default: FAIL, 8.27×10\ :sup:`-2` against the model's
+       7.49×10\ :sup:`-2` (0.39 dB), 74,098 errors where 73,278 are allowed,
+       the model 3.06 dB behind CMA tracking, the ring offset at its clamp
+       from the fifth counted superframe in the design and the model
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
-     - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
-       bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
+       2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
+       lock and no re-seed after lock. On RDE by default (3,628 beats): pass,
+       1.05×10\ :sup:`-1` against the model's 1.04×10\ :sup:`-1` (0.08 dB)
    * - ``top_16qam_sop_fast``
      - 3,619 beats
-     - 2.77×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.03 dB),
-       bound 3.12×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
+       2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
+       lock and no re-seed after lock. On RDE by default (3,628 beats): FAIL,
+       loss of lock after the first lock and 6 superframes counted where 10
+       are needed, 1.24×10\ :sup:`-1` against the model's
+       1.56×10\ :sup:`-1`
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips

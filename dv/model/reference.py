@@ -922,7 +922,8 @@ class Demapper:
         self.clears = []
 
     def clear_estimate(self, reason):
-        """Clear the valid bit; the offset keeps its value."""
+        """Clear the valid bit, on every entry into acquisition and on a gearbox overflow; the
+        offset keeps its value."""
         if self.ring_valid:
             self.clears.append(reason)
         self.ring_valid = False
@@ -938,17 +939,17 @@ class Demapper:
             | ((received.imag >= 0) != (reference.imag > 0))
         return int(np.sum(wrong))
 
-    def update_estimate(self, energy, errors, whole=True):
-        """Take a 16QAM superframe's sum of squared pilot errors as the ring offset when the
-        superframe was spent wholly in lock without a clear and passed the pilot-error test."""
-        if not whole or self.mode != "16qam" or errors > self.PILOT_ERROR_LIMIT:
+    def update_estimate(self, energy, errors):
+        """Take a 16QAM superframe's sum of squared pilot errors as the ring offset when it
+        passed the pilot-error test. Every superframe of the model is spent wholly in lock."""
+        if self.mode != "16qam" or errors > self.PILOT_ERROR_LIMIT:
             return
         noise = min(65535, int(energy // 6876))
         clamped = min(self.NOISE_HIGH, max(self.NOISE_LOW, noise))
         self.ring_offset = (clamped * 1179640 + 2 ** 15) >> 16
         self.ring_valid = True
 
-    def process(self, symbols, mask, known_points, whole=True):
+    def process(self, symbols, mask, known_points):
         """symbols (2, 8192) at the QPSK +-512 scale; returns LLR (8192, 2, 4) ints."""
         level = 512.0 if self.mode == "qpsk" else 768.0
         pilots = ~mask
@@ -958,7 +959,7 @@ class Demapper:
         self.variance = variance
         energy = np.sum(np.clip(np.abs(error.real), 0, 2047) ** 2
                         + np.clip(np.abs(error.imag), 0, 2047) ** 2)
-        self.update_estimate(energy, self.pilot_errors(symbols, mask, known_points), whole)
+        self.update_estimate(energy, self.pilot_errors(symbols, mask, known_points))
         llr = np.zeros((framing.SUPERFRAME, 2, 4))
         for pol in range(2):
             for component, position in ((symbols[pol].real, 0), (symbols[pol].imag, 1)):
@@ -1177,15 +1178,6 @@ class Chain:
         if self.step in ("frame", "track"):
             self.frame = FrameSync(self.symbols, self.mode, self.diff_decode)
             self.enter("frame")
-
-    def set_mode(self, mode):
-        """A committed mode change, which the ring estimate does not survive."""
-        if mode != self.mode:
-            self.demapper.clear_estimate("mode")
-        self.mode = mode
-        for unit in (self.equalizer, self.frequency, self.carrier, self.frame, self.demapper):
-            unit.mode = mode
-        self.known = known_points(mode)
 
     def hold_beats(self):
         return self.clock_hold if self.step == "clock" else self.settle
