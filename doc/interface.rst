@@ -1194,7 +1194,7 @@ otherwise. The RDE ring powers are 131,072, 655,360 and 1,179,648 and the
 ring thresholds 393,216 and 917,504, each plus ``ring_offset``. ``rde_x`` and
 ``rde_y`` show the choice for the latest beat, so they read 1 while RDE is
 running. ``ring_valid`` and ``ring_offset`` follow ``LLR_NOISE.ring_valid``
-and chd_llr's offset two cycles later. All four fields read 0 after reset and
+and chd_llr's offset one cycle later. All four fields read 0 after reset and
 soft reset.
 
 Frequency offset (chd_foe), 0x0500
@@ -1421,9 +1421,10 @@ frame lock, with no loss-of-signal beat, gearbox overflow, soft reset or mode
 change from its first beat until its estimate is taken, and with at most 31
 pilot errors among its 382 known symbols. It is cleared by any of those
 events and by every entry into acquisition. While it is set, the equalizer's
-rings are raised by ``N = (min(3641, max(36, noise_variance)) × 1,179,640 +
-2^15) >> 16`` from that estimate. The full rule is in Demapper, section Ring
-offset for the equalizer.
+rings are raised by ``N = (ν_r × 1,179,640 + 2^15) >> 16`` with
+``ν_r = min(3641, max(36, noise_variance))`` of that estimate, which equals
+``18 ν_r``. The full rule is in Demapper, section Ring offset for the
+equalizer.
 
 chd_llr's configuration fields (mode and differential decoding) are taken from
 ``MODE``.

@@ -37,12 +37,11 @@ a soft reset.
      - latest noise estimate ``ν``, unsigned Q0.16
    * - ``llr_ctl_status.noise_valid``
      - at least one estimate has been made since reset
-   * - ``llr_ctl_status.ring_valid``
-     - the equalizer's copy of the estimate is valid (see Ring offset for
-       the equalizer)
    * - ``llr_mimo_ring.valid``, ``llr_mimo_ring.offset``
      - the noise estimate handed to chd_mimo, a valid bit and the ring
-       offset ``N`` (17 bits unsigned) in chd_mimo's output scale
+       offset ``N`` (17 bits unsigned) in chd_mimo's output scale (see Ring
+       offset for the equalizer). chd_ctl reads the valid bit as
+       ``LLR_NOISE.ring_valid``.
 
 Metrics
 -------
@@ -171,15 +170,20 @@ complex noise power is therefore::
 
     N = 18 ν / c⁴ = 17.99987 ν
 
-which chd_llr forms with shifts and adds, rounded half up::
+rounded half up with the constant ``1,179,640 = 2^20 + 2^17 − 2^3``, which
+is ``18 × 2^16 / c⁴`` rounded::
 
-    N = ((ν_r << 20) + (ν_r << 17) − (ν_r << 3) + 2^15) >> 16
+    N = (ν_r × 1,179,640 + 2^15) >> 16
 
-that is ``(ν_r × 1,179,640 + 2^15) >> 16``, where ``1,179,640`` is
-``18 × 2^16 / c⁴`` rounded. ``ν_r`` is ``ν`` clamped to the SNR range of the
-ring rule::
+``ν_r`` is ``ν`` clamped to the SNR range of the ring rule::
 
     ν_r = min(3,641, max(36, ν))
+
+The product is ``18 ν_r × 2^16 + (2^15 − 8 ν_r)``, and ``8 ν_r`` is below
+``2^15`` over the whole range, so ``N = 18 ν_r`` exactly. chd_llr forms it as
+``(ν_r << 4) + (ν_r << 1)``, in the cycle after ``ν_r`` is loaded. The
+CORDIC gains therefore change no value of ``N``, and they would matter only
+for estimates above ``ν = 4,096``, which the clamp excludes.
 
 The range is a 16QAM data Es/N0 of 10 to 30 dB. The data symbols have the
 mean power ``10 × 256²`` and the pilots ``18 × 256²``, so the Es/N0 that an
@@ -222,21 +226,23 @@ A superframe qualifies when every one of these holds:
 #. Its first beat (``fsync_llr_sf_start`` high) and its closing beat (the
    next ``fsync_llr_sf_start``) are both valid beats in the first stage, and
    no clear event occurs in any cycle from the cycle of its first beat to the
-   cycle in which its estimate is taken, both included. A superframe spent
+   cycle at whose end the valid bit is set, both included. A superframe spent
    wholly in frame lock and without a clear therefore qualifies, and one that
    begins with a mode change does not.
 #. It is a 16QAM superframe.
 #. It passes the pilot-error test.
 
-The estimate of a qualifying superframe is taken in the cycle after its
-``ν`` divider finishes. In that cycle ``ν_r`` is loaded, and in the next
-``llr_mimo_ring.offset`` takes ``N`` and ``llr_mimo_ring.valid`` and
-``ring_valid`` are set. The estimate of a superframe that does not qualify
-changes neither. In every cycle that follows a clear event (the cycle after
-the event) ``llr_mimo_ring.valid`` and ``ring_valid`` are low, and a clear
-takes precedence over a set in the same cycle. The offset keeps its value
-across a clear. Reset and soft reset clear the valid bit and set ``ν_r`` and
-the offset to 0.
+``ν_r`` is loaded at the end of the cycle in which the ``ν`` divider
+finishes. For a qualifying superframe ``llr_mimo_ring.offset`` takes ``N``
+and ``llr_mimo_ring.valid`` is set at the end of the next
+cycle, so the new estimate is on the port ``D + 36`` cycles after the closing
+beat is in the first stage, where ``D = 4 + log2(4P)`` is the delay of the
+sum tree (46 cycles at P = 16, 47 at P = 32 and 49 at P = 128). The estimate
+of a superframe that does not qualify changes neither. In every cycle that
+follows a clear event ``llr_mimo_ring.valid`` is low,
+and a clear takes precedence over a set at the same edge. The offset keeps
+its value across a clear. Reset and soft reset clear the valid bit and set
+``ν_r`` and the offset to 0.
 
 After the bit is cleared it is set again only by the estimate of the first
 superframe that starts after the clear events have ended, so a stale or
@@ -247,7 +253,11 @@ superframe ``k`` reaches chd_mimo during superframe ``k + 1``, within
 the ring powers is 2 superframes from the start of superframe ``k`` to the
 first chd_mimo beat that uses them (*Adaptive equalizer*, section Error).
 The bound checker ``dv/bind/chd_ring_chk.sv`` measures it in every top-level
-test.
+test, in beats at chd_llr's input from the first beat of the estimated
+superframe to the cycle in which the first chd_mimo beat loads stage 9 with
+the new rings, and fails above ``2 × 8192 / P`` beats. It also reports the
+time from where that superframe left chd_mimo, which adds the latency of the
+chain between the two units.
 
 The demapper's own scale ``R`` and the status ``noise_variance`` follow
 Noise estimate and do not depend on the valid bit.

@@ -66,6 +66,10 @@ module chd_ctl
     input cpr_status_t   cpr_ctl_status,
     input fsync_status_t fsync_ctl_status,
     input llr_status_t   llr_ctl_status,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The register shows the offset as chd_mimo holds it
+    input llr_ring_t     llr_ctl_ring,
+    /* verilator lint_on UNUSEDSIGNAL */
     input mon_status_t   mon_ctl_status
 );
 
@@ -173,6 +177,7 @@ module chd_ctl
       .cpr_ctl_status   (cpr_ctl_status),
       .fsync_ctl_status (fsync_ctl_status),
       .llr_ctl_status   (llr_ctl_status),
+      .llr_ctl_ring     (llr_ctl_ring),
       .mon_ctl_status   (mon_ctl_status)
   );
 

@@ -55,6 +55,10 @@ module chd_ctl_regfile
     input fsync_status_t fsync_ctl_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input llr_status_t   llr_ctl_status,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The register shows the offset as chd_mimo holds it
+    input llr_ring_t     llr_ctl_ring,
+    /* verilator lint_on UNUSEDSIGNAL */
     input mon_status_t   mon_ctl_status
 );
 
@@ -249,7 +253,7 @@ module chd_ctl_regfile
     reg_word[SelFsyncPilotCount] = {16'd0, fsync_ctl_status.pilot_count};
     reg_word[SelFsyncSfTag] = {fsync_ctl_status.sf_out_beat, fsync_ctl_status.sf_in_beat};
     reg_word[SelLlrNoise] = {
-      14'd0, llr_ctl_status.ring_valid, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance
+      14'd0, llr_ctl_ring.valid, llr_ctl_status.noise_valid, llr_ctl_status.noise_variance
     };
     reg_word[SelMonCapture] = {17'd0, live_q.mon.capture_beats, 5'd0, live_q.mon.capture_tap};
     reg_word[SelMonCaptureAddress] = live_q.mon.capture_address;

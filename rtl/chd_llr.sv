@@ -126,7 +126,6 @@ module chd_llr
       .ring          (llr_mimo_ring)
   );
 
-  assign llr_ctl_status.ring_valid = llr_mimo_ring.valid;
 
   // Delay the beat flags
   always_ff @(posedge clk or negedge rst_n) begin

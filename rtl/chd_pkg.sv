@@ -319,7 +319,6 @@ package chd_pkg;
   typedef struct packed {
     logic [15:0] noise_variance;
     logic noise_valid;
-    logic ring_valid;
   } llr_status_t;
 
   // Noise estimate handed to the equalizer rings

@@ -445,6 +445,7 @@ module chd_top
       .cpr_ctl_status       (cpr_ctl_status),
       .fsync_ctl_status     (fsync_ctl_status),
       .llr_ctl_status       (llr_ctl_status),
+      .llr_ctl_ring         (llr_mimo_ring),
       .mon_ctl_status       (mon_ctl_status)
   );
 

@@ -15,7 +15,8 @@ module chd_llr_chk
     input logic                                                    llr_fec_valid,
     input llr_t      [SymbolsPerBeat-1:0][          Pols-1:0][3:0] llr_fec_llr,
     input logic      [SymbolsPerBeat-1:0]                          llr_fec_mask,
-    input mode_t                                                   llr_fec_mode
+    input mode_t                                                   llr_fec_mode,
+    input llr_ring_t                                               llr_mimo_ring
 );
 
   localparam int P = SymbolsPerBeat;
@@ -36,6 +37,24 @@ module chd_llr_chk
   else begin
     failures++;
     $error("llr: output valid without frame lock");
+  end
+
+  // Check the ring estimate's valid bit and range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_dp_reset || !ctl_llr_ctrl.frame_locked || ctl_llr_ctrl.ring_clear
+      |=> !llr_mimo_ring.valid)
+  else begin
+    failures++;
+    $error("llr: ring estimate valid after a clear");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_mimo_ring.valid |-> llr_mimo_ring.offset >= RingOffsetWidth'(18 * RingVarianceMin)
+      && llr_mimo_ring.offset <= RingOffsetWidth'(18 * RingVarianceMax)
+      && llr_mimo_ring.offset % 18 == 0)
+  else begin
+    failures++;
+    $error("llr: ring offset %0d outside the clamped range", llr_mimo_ring.offset);
   end
 
   // Check LLR signs
@@ -98,5 +117,6 @@ bind chd_llr chd_llr_chk #(
     .llr_fec_valid   (llr_fec_valid),
     .llr_fec_llr     (llr_fec_llr),
     .llr_fec_mask    (llr_fec_mask),
-    .llr_fec_mode    (llr_fec_mode)
+    .llr_fec_mode    (llr_fec_mode),
+    .llr_mimo_ring   (llr_mimo_ring)
 );

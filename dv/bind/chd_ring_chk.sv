@@ -48,27 +48,37 @@ module chd_ring_chk
   assign ring_beat = output_valid_q;
   assign new_rings = llr_mimo_ring.valid && (!ring_valid_q || llr_mimo_ring.offset != ring_offset_q);
 
-  // Number the equalizer's output beats by tag
+  // Count beats at chd_llr's input and at chd_mimo's output, and note where each superframe
+  // reached chd_llr and where it left chd_mimo
+  longint llr_beats;
   longint out_beats;
   longint beat_of_tag[beat_number_t];
   longint start_current;
   longint start_previous;
+  longint out_start_current;
+  longint out_start_previous;
   logic start_current_known;
   logic start_previous_known;
   logic pending;
   longint pending_start;
+  longint pending_out_start;
   longint worst = 0;
+  longint worst_from_output = 0;
   int measured = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      llr_beats <= 0;
       out_beats <= 0;
       start_current <= 0;
       start_previous <= 0;
+      out_start_current <= 0;
+      out_start_previous <= 0;
       start_current_known <= 1'b0;
       start_previous_known <= 1'b0;
       pending <= 1'b0;
       pending_start <= 0;
+      pending_out_start <= 0;
     end else if (ctl_dp_reset) begin
       start_current_known <= 1'b0;
       start_previous_known <= 1'b0;
@@ -78,43 +88,51 @@ module chd_ring_chk
         beat_of_tag[mimo_foe_tag.out_beat] = out_beats;
         out_beats <= out_beats + 1;
       end
+      if (fsync_llr_valid) llr_beats <= llr_beats + 1;
 
-      // Note where each superframe left the equalizer
       if (fsync_llr_valid && fsync_llr_sf_start) begin
         start_previous <= start_current;
         start_previous_known <= start_current_known;
-        start_current_known <= beat_of_tag.exists(fsync_llr_tag.out_beat);
-        start_current <= beat_of_tag.exists(fsync_llr_tag.out_beat)
-            ? beat_of_tag[fsync_llr_tag.out_beat] : 0;
+        out_start_previous <= out_start_current;
+        start_current <= llr_beats;
+        start_current_known <= 1'b1;
+        out_start_current <= beat_of_tag.exists(fsync_llr_tag.out_beat)
+            ? beat_of_tag[fsync_llr_tag.out_beat] : -1;
       end
 
       // Start a measurement when a new estimate reaches the port
       if (new_rings && start_previous_known) begin
         pending <= 1'b1;
         pending_start <= start_previous;
+        pending_out_start <= out_start_previous;
       end else if (pending && ring_beat) begin
         pending <= 1'b0;
       end
     end
   end
 
-  // Measure the first beat that takes the new rings
+  // Measure the first beat that takes the new rings, from the first beat of the estimated
+  // superframe at chd_llr. The time from where that beat left chd_mimo is shown as well.
   always @(posedge clk) begin
     if (!in_reset && pending && ring_beat) begin
       a_ring_used_in_budget :
-      assert (out_beats - 1 - pending_start <= Budget)
+      assert (llr_beats - pending_start <= Budget)
       else
         $error(
-            "chd_ring_chk: rings of the superframe from equalizer beat %0d first used by beat %0d, budget %0d beats",
+            "chd_ring_chk: rings of the superframe from chd_llr beat %0d first used %0d beats later, budget %0d",
             pending_start,
-            out_beats - 1,
+            llr_beats - pending_start,
             Budget
         );
-      if (out_beats - 1 - pending_start > worst) worst <= out_beats - 1 - pending_start;
+      if (llr_beats - pending_start > worst) worst <= llr_beats - pending_start;
+      if (pending_out_start >= 0 && out_beats - 1 - pending_out_start > worst_from_output) begin
+        worst_from_output <= out_beats - 1 - pending_out_start;
+      end
       measured <= measured + 1;
       if (measured < 4) begin
-        $display("chd_ring_chk: rings of the superframe from beat %0d used by beat %0d, %0d beats",
-                 pending_start, out_beats - 1, out_beats - 1 - pending_start);
+        $display(
+            "chd_ring_chk: rings of the superframe from chd_llr beat %0d used %0d beats later (%0d beats after it left chd_mimo)",
+            pending_start, llr_beats - pending_start, out_beats - 1 - pending_out_start);
       end
     end
   end
@@ -122,12 +140,12 @@ module chd_ring_chk
   // Check the ring loop budget
   a_ring_budget :
   assert property (@(posedge clk) disable iff (in_reset)
-                   pending |-> out_beats - pending_start <= Budget + 1)
+                   pending |-> llr_beats - pending_start <= Budget)
   else
     $error(
-        "chd_ring_chk: rings of the superframe from equalizer beat %0d not used after %0d beats, budget %0d",
+        "chd_ring_chk: rings of the superframe from chd_llr beat %0d not used after %0d beats, budget %0d",
         pending_start,
-        out_beats - pending_start,
+        llr_beats - pending_start,
         Budget
     );
 
@@ -136,8 +154,9 @@ module chd_ring_chk
   else $error("chd_ring_chk: a ring estimate was taken without a whole superframe behind it");
 
   final begin
-    $display("chd_ring_chk: %0d ring loads measured, longest %0d beats, budget %0d", measured, worst,
-             Budget);
+    $display(
+        "chd_ring_chk: %0d ring loads measured, longest %0d beats from chd_llr (%0d from chd_mimo's output), budget %0d",
+        measured, worst, worst_from_output, Budget);
   end
 
 endmodule

@@ -15,6 +15,7 @@ module tb_ctl_reset;
   cpr_status_t cpr_status = '0;
   fsync_status_t fsync_status = '0;
   llr_status_t llr_status = '0;
+  llr_ring_t llr_ring = '0;
   mon_status_t mon_status = '0;
   hist_response_t hist_response = '0;
 
@@ -95,6 +96,7 @@ module tb_ctl_reset;
       .cpr_ctl_status       (cpr_status),
       .fsync_ctl_status     (fsync_status),
       .llr_ctl_status       (llr_status),
+      .llr_ctl_ring         (llr_ring),
       .mon_ctl_status       (mon_status)
   );
 

@@ -158,6 +158,7 @@ module tb
   cpr_status_t cpr_status = '0;
   fsync_status_t fsync_status = '0;
   llr_status_t llr_status = '0;
+  llr_ring_t llr_ring = '0;
   mon_status_t mon_status = '0;
 
   chd_reset_sync u_reset_sync (
@@ -221,6 +222,7 @@ module tb
       .cpr_ctl_status       (cpr_status),
       .fsync_ctl_status     (fsync_status),
       .llr_ctl_status       (llr_status),
+      .llr_ctl_ring         (llr_ring),
       .mon_ctl_status       (mon_status)
   );
 
@@ -325,6 +327,7 @@ module tb
   cpr_status_t cpr_before;
   fsync_status_t fsync_before;
   llr_status_t llr_before;
+  llr_ring_t ring_before;
   mon_status_t mon_before;
 
   // Place live status fields
@@ -338,6 +341,7 @@ module tb
     cpr_status_t cpr_status = cpr_before;
     fsync_status_t fsync_status = fsync_before;
     llr_status_t llr_status = llr_before;
+    llr_ring_t llr_ring = ring_before;
     mon_status_t mon_status = mon_before;
     value = '0;
     case (address)
@@ -383,7 +387,7 @@ module tb
       16'h070C: value = 32'(fsync_status.pilot_error_count);
       16'h0710: value = 32'(fsync_status.pilot_count);
       16'h0714: value = {fsync_status.sf_out_beat, fsync_status.sf_in_beat};
-      16'h0800: value = {14'd0, llr_status.ring_valid, llr_status.noise_valid, llr_status.noise_variance};
+      16'h0800: value = {14'd0, llr_ring.valid, llr_status.noise_valid, llr_status.noise_variance};
       16'h0910:
       value = {29'd0, mon_status.capture_error, mon_status.capture_done, mon_status.capture_busy};
       16'h0914: value = 32'(mon_status.snr_db_q8);
@@ -594,6 +598,7 @@ module tb
     cpr_before = cpr_status;
     fsync_before = fsync_status;
     llr_before = llr_status;
+    ring_before = llr_ring;
     mon_before = mon_status;
   end
 
@@ -864,6 +869,7 @@ module tb
     cpr_status = '0;
     fsync_status = '0;
     llr_status = '0;
+    llr_ring = '0;
     mon_status = '0;
   endtask
 
@@ -877,6 +883,7 @@ module tb
     fsync_status =
         fsync_status_t'($bits(fsync_status_t)'({$urandom, $urandom, $urandom, $urandom}));
     llr_status = llr_status_t'($urandom);
+    llr_ring = llr_ring_t'($urandom);
     mon_status = mon_status_t'({$urandom, $urandom});
 
     // Clear beats and events
