@@ -234,6 +234,6 @@ delay lines held in RAM) added the rows below.
      - ``top_16qam_overflow`` (gearbox overflow in 16QAM at full rate and
        +100 ppm) and ``top_16qam_los`` (loss of signal mid-superframe in
        16QAM), each locking again within the bound with RDE resuming, with
-       the ring loop checker ``dv/bind/chd_ring_chk.sv``. Both tests are
-       written in verification and are not yet in ``dv/tests.list`` on this
-       branch.
+       the ring loop checker ``dv/bind/chd_ring_chk.sv``, and ``llr_ring``
+       (the valid bit against the rule cycle by cycle). The two chain tests
+       are not yet in ``dv/tests.list``.

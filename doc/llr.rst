@@ -262,6 +262,14 @@ chain between the two units.
 The demapper's own scale ``R`` and the status ``noise_variance`` follow
 Noise estimate and do not depend on the valid bit.
 
+The unit test ``llr_ring`` (P = 16 and 32) compares every change of
+``llr_mimo_ring`` with this rule cycle by cycle, over a change from QPSK to
+16QAM, estimates clamped at both ends, a superframe with 80 pilot errors, a
+lost frame lock and a ring clear (the last two at P = 16 only). The other
+demapper tests compare the port with the rule as well, and the checker
+``dv/bind/chd_llr_chk.sv`` asserts that the bit is low after every clear and
+that the offset is a multiple of 18 within the clamped range.
+
 Mode
 ----
 

@@ -22,6 +22,8 @@ def defaults():
         "reset": None,
         "commit": None,
         "special": True,
+        "ring_clear": [],
+        "bad_pilots": {},
     }
 
 
@@ -58,6 +60,13 @@ def build(scenario, out, seed, p):
                 im[pol, mask_sf] = (2 * rng.integers(0, 4, count) - 3) * fm.QAM_UNIT
         re = np.clip(np.round(re + rng.normal(0, sigma, re.shape)), -2048, 2047).astype(np.int64)
         im = np.clip(np.round(im + rng.normal(0, sigma, im.shape)), -2048, 2047).astype(np.int64)
+
+        # Turn some known symbols by a half turn, so that they count as pilot errors
+        bad = scenario["bad_pilots"].get(frame, 0)
+        if bad:
+            positions = np.nonzero(~mask_sf)[0][:bad]
+            re[:, positions] = -re[:, positions]
+            im[:, positions] = -im[:, positions]
         if scenario["special"]:
             data_positions = np.nonzero(mask_sf)[0][100:100 + len(SPECIAL) ** 2]
             grid_re = np.repeat(SPECIAL, len(SPECIAL))
@@ -112,6 +121,8 @@ def build(scenario, out, seed, p):
     controls[:, 0] = 1
     for first, last in scenario["unlocked"]:
         controls[first:last, 0] = 0
+    for first, last in scenario["ring_clear"]:
+        controls[first:last, 2] = 1
     if scenario["reset"] is not None:
         first, length = scenario["reset"]
         controls[first:first + length, 1] = 1
@@ -127,10 +138,11 @@ def build(scenario, out, seed, p):
              re=np.array([b["re"] for b in beats]), im=np.array([b["im"] for b in beats]),
              mask=np.array([b["mask"] for b in beats]), pilot=np.array([b["pilot"] for b in beats]),
              reference=np.array([b["reference"] for b in beats]), sf_start=np.array([b["sf_start"] for b in beats]),
-             mode=np.array([b["mode"] for b in beats]))
+             mode=np.array([b["mode"] for b in beats]),
+             ring_sets_min=scenario.get("ring_sets_min", 0))
     with open(os.path.join(out, "controls.hex"), "w") as handle:
         for row in controls:
-            handle.write(f"{row[0]} {row[1]}\n")
+            handle.write(f"{row[0]} {row[1]} {row[2]}\n")
     with open(os.path.join(out, "params.txt"), "w") as handle:
         handle.write(f"cycles {len(lines)}\n")
         handle.write(f"initial_mode {scenario['modes'][0]}\n")

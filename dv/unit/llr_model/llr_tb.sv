@@ -65,6 +65,8 @@ module tb
   int applied_cycle = -1;
   int dump_handle;
   int beats_out = 0;
+  int ring_handle;
+  llr_ring_t ring_logged = '0;
 
   task automatic read_params();
     int handle;
@@ -75,6 +77,15 @@ module tb
     while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
     $fclose(handle);
   endtask
+
+  // Record every change of the ring estimate port
+  always @(posedge clk) begin
+    if (rst_n && applied_cycle >= 0 && llr_mimo_ring != ring_logged) begin
+      $fdisplay(ring_handle, "%0d %0d %0d", applied_cycle, llr_mimo_ring.valid,
+                llr_mimo_ring.offset);
+      ring_logged <= llr_mimo_ring;
+    end
+  end
 
   // Record output beats and cycles
   always @(posedge clk) begin
@@ -104,6 +115,7 @@ module tb
     logic [SymbolBits-1:0] value;
     int locked;
     int reset;
+    int ring_clear;
     int total;
     int status_handle;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -114,6 +126,7 @@ module tb
     stimulus = $fopen({data_dir, "/stimulus.hex"}, "r");
     controls = $fopen({data_dir, "/controls.hex"}, "r");
     dump_handle = $fopen({data_dir, "/dump.txt"}, "w");
+    ring_handle = $fopen({data_dir, "/ring.txt"}, "w");
     if (stimulus == 0 || controls == 0 || dump_handle == 0) $fatal(1, "cannot open the data files");
     $display("tb: P = %0d, %0d cycles of stimulus", P, total);
     repeat (4) @(posedge clk);
@@ -133,7 +146,7 @@ module tb
           ) != 7) begin
         $fatal(1, "stimulus line %0d unreadable", cycle);
       end
-      if ($fscanf(controls, "%d %d\n", locked, reset) != 2)
+      if ($fscanf(controls, "%d %d %d\n", locked, reset, ring_clear) != 3)
         $fatal(1, "control line %0d unreadable", cycle);
       applied_cycle <= cycle;
       fsync_llr_valid <= valid[0];
@@ -145,6 +158,7 @@ module tb
       fsync_llr_reference <= reference;
       fsync_llr_symbol <= value;
       ctl_llr_ctrl.frame_locked <= locked[0];
+      ctl_llr_ctrl.ring_clear <= ring_clear[0];
       ctl_dp_reset <= reset[0];
       ctl_dp_commit <= '0;
       if (cycle == params["commit_cycle"]) begin
@@ -164,6 +178,7 @@ module tb
     fsync_llr_valid <= 1'b0;
     repeat (100) @(posedge clk);
     $fclose(dump_handle);
+    $fclose(ring_handle);
     status_handle = $fopen({data_dir, "/status.txt"}, "w");
     $fdisplay(status_handle, "%0d %0d", int'(llr_ctl_status.noise_variance),
               int'(llr_ctl_status.noise_valid));
