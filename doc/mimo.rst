@@ -187,10 +187,11 @@ were on ``llr_mimo_ring`` in cycle 8 of the beat, as one set. Reset and soft
 reset load the nominal rings (``N = 0``) with the valid bit low.
 
 The sum ``nominal + N`` is at most ``1,179,648 + 65,538`` and fits 21 bits,
-so ``d`` keeps its 25-bit signed range. Raising every ring by the noise power
-keeps the equalizer gain at the nominal level near the threshold SNR, where
-nominal rings pull it down (about 1 dB lost in the model), and with these
-rings the model needs slightly less SNR than with CMA tracking.
+so ``d`` keeps its 25-bit signed range. The rings are raised because the
+mean power of a noisy ring is its nominal power plus the noise power, and
+nominal rings pull the equalizer gain down near the threshold SNR. The gain
+in SNR that this was expected to bring is not seen in the chain yet (see
+Known limitations).
 
 Gradient and update
 ~~~~~~~~~~~~~~~~~~~
@@ -645,3 +646,16 @@ Known limitations
   few hundred beats of CMA to reach its best sampling phase.
 * After a re-seed the Y output can settle one symbol away from X (seen in
   ``mimo_reseed`` at P = 32 and 128), which chd_fsync deskews.
+* RDE tracking near the 16QAM threshold SNR loses against CMA tracking, with
+  or without the noise-aware rings. On the stimulus of
+  ``top_16qam_threshold`` (P = 16, 13.46 dB, superframes 12 to 27) the
+  reference model's bit error rate is about 2.5×10\ :sup:`-2` with CMA
+  tracking throughout, and with RDE it grows from superframe to superframe:
+  from 3.0 to 4.3×10\ :sup:`-2` on nominal rings, from 2.8 to
+  6.7×10\ :sup:`-2` with the offset held at 38,600, and to
+  7.5×10\ :sup:`-2` on average with the offset from chd_llr, which climbs to
+  the clamp. The design follows the model within 0.39 dB there, and
+  ``top_16qam_threshold`` fails its 0.3 dB bound. Because the error grows
+  with a fixed offset too, the loss lies in RDE tracking itself rather than
+  in the estimate loop, and its cause is not known. The figures come from
+  runs of the model by hand on that test's stimulus.
