@@ -655,7 +655,14 @@ Known limitations
   6.7×10\ :sup:`-2` with the offset held at 38,600, and to
   7.5×10\ :sup:`-2` on average with the offset from chd_llr, which climbs to
   the clamp. The design follows the model within 0.39 dB there, and
-  ``top_16qam_threshold`` fails its 0.3 dB bound. Because the error grows
-  with a fixed offset too, the loss lies in RDE tracking itself rather than
-  in the estimate loop, and its cause is not known. The figures come from
-  runs of the model by hand on that test's stimulus.
+  ``top_16qam_threshold`` fails its 0.3 dB bound. The error grows with a
+  fixed offset too, and the equalizer's in-band gain falls from superframe
+  to superframe (by about 3 dB with the offset held at 38,600), so the loss
+  comes from raising the two thresholds, which moves noisy symbols into the
+  ring below and pulls the gain further down, rather than from the estimate
+  loop. With only the three ring powers raised and the thresholds left at
+  393,216 and 917,504, the model holds about 2.4×10\ :sup:`-2` on the same
+  stimulus with the offset from chd_llr (stable near 36,000) and with the
+  offset held at 38,600, slightly better than CMA tracking. The figures come
+  from runs of the model by hand on that test's stimulus, and the rule on
+  this page has not been changed to match.
