@@ -549,7 +549,8 @@ ring offset, the model on ``top_16qam_threshold``'s file (superframes 14 to
 27, 13.46 dB) loses 3.06 dB against CMA tracking: a bit error rate of
 7.5×10\ :sup:`-2` against 2.56×10\ :sup:`-2`. The equalizer's output power
 falls, the pilot estimate grows with it, and the offset reaches its clamp
-(65,538) within eight superframes, in the design as in the model. On the
+(65,538) within nine superframes of the step, in the design as in the
+model. On the
 same file, runs of the model by hand with the rings raised and the
 thresholds left at their nominal values gave 2.41×10\ :sup:`-2`, slightly
 better than CMA tracking, and on the same link at 17 and 22 dB both rules
@@ -592,7 +593,7 @@ centring on come from earlier runs and have not been rerun since.
        default: FAIL, 8.27×10\ :sup:`-2` against the model's
        7.49×10\ :sup:`-2` (0.39 dB), 74,098 errors where 73,278 are allowed,
        the model 3.06 dB behind CMA tracking, the ring offset at its clamp
-       from the fifth counted superframe in the design and the model
+       from superframe 19 in the design and 21 in the model
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's

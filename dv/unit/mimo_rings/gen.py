@@ -10,7 +10,6 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, quantize, transmit  # noqa: E402
-from mimo_model import MimoModel  # noqa: E402
 from schedule import play  # noqa: E402
 
 SNR_DB = (13.5, 17.0, 22.0)
@@ -52,7 +51,7 @@ def segment(rng, p, snr_db, first_beat, samples, cma_beats, tracking_beats):
     update = ring_offset(snr_db, 1.12)
     cycles = [dict(common, dp_reset=1, ring_valid=0) for _ in range(RESET_CYCLES)]
 
-    # Garbage on the offset while the valid bit is clear must not reach the rings
+    # Garbage on the offset while the valid bit is clear must not reach the error
     garbage = int(rng.integers(0, 65539))
     beat = 0
     rde_cycle = None
