@@ -1421,7 +1421,8 @@ frame lock, with no loss-of-signal beat, gearbox overflow, soft reset or mode
 change from its first beat until its estimate is taken, and with at most 31
 pilot errors among its 382 known symbols. It is cleared by any of those
 events and by every entry into acquisition. While it is set, the equalizer's
-rings are raised by ``N = (ν_r × 1,179,640 + 2^15) >> 16`` with
+ring thresholds are raised by ``N`` and its ring powers by ``3N``, with
+``N = (ν_r × 1,179,640 + 2^15) >> 16`` and
 ``ν_r = min(3641, max(36, noise_variance))`` of that estimate, which equals
 ``18 ν_r``. The full rule is in Demapper, section Ring offset for the
 equalizer.

@@ -10,7 +10,8 @@ symbols per polarization to chd_foe at one sample per symbol. The taps adapt
 once per beat, blindly, by the constant modulus algorithm (CMA). A 16QAM
 link changes to the radius-directed equalizer (RDE) after acquisition, when
 the sequencer asks for it and chd_llr's noise estimate is valid. The RDE rings
-are raised by the noise power that chd_llr estimates from the pilots. Without
+and the thresholds between them are raised in step with the noise power that
+chd_llr estimates from the pilots. Without
 a valid estimate, or with ``SEQ_CONTROL.rde_enable`` cleared, a 16QAM link
 keeps CMA with a smaller tracking step.
 
@@ -154,8 +155,8 @@ For every output symbol ``z`` the unit forms, per polarization:
    * CMA in 16QAM mode: ``R² = 865,075`` (13.2·256², the ratio of the fourth
      to the second moment of 16QAM).
    * RDE (16QAM mode with ``rde_enable`` and the ring valid bit high):
-     ``R² = 131,072 + N`` if ``p < 393,216 + N``, ``655,360 + N`` if
-     ``393,216 + N ≤ p < 917,504 + N``, otherwise ``1,179,648 + N``. The
+     ``R² = 131,072 + 3N`` if ``p < 393,216 + N``, ``655,360 + 3N`` if
+     ``393,216 + N ≤ p < 917,504 + N``, otherwise ``1,179,648 + 3N``. The
      nominal rings are √2, √10 and √18 times 256 with thresholds halfway in
      ``R²``, and ``N`` is the ring offset from chd_llr (see Ring powers).
 
@@ -175,8 +176,9 @@ to both outputs of the beat, to the radius and to the step shift alike.
 Ring powers
 ~~~~~~~~~~~
 
-chd_mimo holds the five ring values (three ring powers and two thresholds,
-each the nominal value plus ``N``) and a ring valid bit in registers. They
+chd_mimo holds the five ring values (three ring powers, each the nominal
+value plus ``3N``, and two thresholds, each the nominal value plus ``N``) and
+a ring valid bit in registers. They
 are loaded from ``llr_mimo_ring`` at the end of every cycle, so they change
 only when chd_llr hands over a new estimate (once per superframe) or clears
 its valid bit, and a copy of them per group of error slices is loaded one
@@ -186,12 +188,18 @@ were in cycle 9. Every beat therefore uses the valid bit and the offset that
 were on ``llr_mimo_ring`` in cycle 8 of the beat, as one set. Reset and soft
 reset load the nominal rings (``N = 0``) with the valid bit low.
 
-The sum ``nominal + N`` is at most ``1,179,648 + 65,538`` and fits 21 bits,
-so ``d`` keeps its 25-bit signed range. The rings are raised because the
-mean power of a noisy ring is its nominal power plus the noise power, and
-nominal rings pull the equalizer gain down near the threshold SNR. The gain
-in SNR that this was expected to bring is not seen in the chain yet (see
-Known limitations).
+The largest ring power, ``1,179,648 + 3 × 65,538``, fits 21 bits, so ``d``
+keeps its 25-bit signed range.
+
+The thresholds move by ``N`` because the mean of ``p`` on a noisy ring is the
+ring's nominal power plus the noise power. The ring powers move by ``3N``
+because the error is weighted by ``z``, so the gain settles where the mean of
+``p·d`` over a ring is zero. For a ring of nominal power ``A`` under complex
+Gaussian noise of power ``N`` that is ``R² = E[p²] / E[p] = A + 3N −
+N² / (A + N)``, about ``A + 3N``. Ring powers of ``A + N`` leave the gain
+low, which moves symbols into the ring below and pulls the gain lower again,
+and near the threshold SNR the bit error rate then grows from superframe to
+superframe.
 
 Gradient and update
 ~~~~~~~~~~~~~~~~~~~
@@ -660,23 +668,3 @@ Known limitations
   few hundred beats of CMA to reach its best sampling phase.
 * After a re-seed the Y output can settle one symbol away from X (seen in
   ``mimo_reseed`` at P = 32 and 128), which chd_fsync deskews.
-* RDE tracking near the 16QAM threshold SNR loses against CMA tracking, with
-  or without the noise-aware rings. On the stimulus of
-  ``top_16qam_threshold`` (P = 16, 13.46 dB, superframes 12 to 27) the
-  reference model's bit error rate is about 2.5×10\ :sup:`-2` with CMA
-  tracking throughout, and with RDE it grows from superframe to superframe:
-  from 3.0 to 4.3×10\ :sup:`-2` on nominal rings, from 2.8 to
-  6.7×10\ :sup:`-2` with the offset held at 38,600, and to
-  7.5×10\ :sup:`-2` on average with the offset from chd_llr, which climbs to
-  the clamp. The design follows the model within 0.39 dB there, and
-  ``top_16qam_threshold`` fails its 0.3 dB bound. The error grows with a
-  fixed offset too, and the equalizer's in-band gain falls from superframe
-  to superframe (by about 3 dB with the offset held at 38,600), so the loss
-  comes from raising the two thresholds, which moves noisy symbols into the
-  ring below and pulls the gain further down, rather than from the estimate
-  loop. With only the three ring powers raised and the thresholds left at
-  393,216 and 917,504, the model holds about 2.4×10\ :sup:`-2` on the same
-  stimulus with the offset from chd_llr (stable near 36,000) and with the
-  offset held at 38,600, slightly better than CMA tracking. The figures come
-  from runs of the model by hand on that test's stimulus, and the rule on
-  this page has not been changed to match.
