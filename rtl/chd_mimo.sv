@@ -68,6 +68,7 @@ module chd_mimo
   logic ring_valid_q;
   logic [RingOffsetWidth-1:0] ring_offset_q;
   ring_power_t [RingCopies-1:0] ring_copy_q;
+  logic [RingPowerWidth-1:0] ring_raise;
 
   assign ring_nominal = '{
           inner: RingPowerWidth'(RingInner),
@@ -76,6 +77,9 @@ module chd_mimo
           low_limit: RingPowerWidth'(RingLowLimit),
           high_limit: RingPowerWidth'(RingHighLimit)
       };
+
+  // Raise the ring powers by three offsets, the thresholds by one
+  assign ring_raise = RingPowerWidth'(llr_mimo_ring.offset) + (RingPowerWidth'(llr_mimo_ring.offset) << 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,9 +93,9 @@ module chd_mimo
       ring_offset_q <= '0;
       ring_copy_q <= {RingCopies{ring_nominal}};
     end else begin
-      ring_q.inner <= ring_nominal.inner + RingPowerWidth'(llr_mimo_ring.offset);
-      ring_q.middle <= ring_nominal.middle + RingPowerWidth'(llr_mimo_ring.offset);
-      ring_q.outer <= ring_nominal.outer + RingPowerWidth'(llr_mimo_ring.offset);
+      ring_q.inner <= ring_nominal.inner + ring_raise;
+      ring_q.middle <= ring_nominal.middle + ring_raise;
+      ring_q.outer <= ring_nominal.outer + ring_raise;
       ring_q.low_limit <= ring_nominal.low_limit + RingPowerWidth'(llr_mimo_ring.offset);
       ring_q.high_limit <= ring_nominal.high_limit + RingPowerWidth'(llr_mimo_ring.offset);
       ring_valid_q <= llr_mimo_ring.valid;
