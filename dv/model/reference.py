@@ -455,7 +455,8 @@ class Equalizer:
         self.rde = np.zeros(2, dtype=bool)
         self.track = False
 
-        # Noise power added to every ring and threshold, in output units squared
+        # Noise power of the output in output units squared. RDE weights its error by |z|^2, so
+        # a ring of nominal power A settles where A + 3N, not A + N, is its target.
         self.ring_offset = 0.0
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
@@ -477,8 +478,8 @@ class Equalizer:
         self.taps[1, 1, 7] = 1.0
 
     def rings(self):
-        """Ring powers and the thresholds between them, each raised by the noise power."""
-        return self.RING_POWERS + self.ring_offset, self.RING_THRESHOLDS + self.ring_offset
+        """Ring powers raised by three times the noise power and thresholds raised by once."""
+        return self.RING_POWERS + 3 * self.ring_offset, self.RING_THRESHOLDS + self.ring_offset
 
     def radius(self, power):
         """Target power of every symbol, power being (2, P)."""

@@ -91,7 +91,7 @@ class MimoModel:
         if rde:
             low = RING_LOW + ring_offset
             high = RING_HIGH + ring_offset
-            rings = [ring + ring_offset for ring in RINGS]
+            rings = [ring + 3 * ring_offset for ring in RINGS]
             radius = np.where(p < low, rings[0], np.where(p < high, rings[1], rings[2]))
         else:
             radius = np.full(p.shape, RADIUS_QAM if qam else RADIUS_QPSK)
