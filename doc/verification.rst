@@ -190,8 +190,8 @@ model's rate preload averages the normalized determinant over windows of
        arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, the RDE rings and thresholds raised by the ring offset while its
-       valid bit is set, beat gradient, step size with the 16QAM tracking
+       clamp, the RDE rings raised by three times the ring offset and the
+       thresholds by once while its valid bit is set, beat gradient, step size with the 16QAM tracking
        step, the loop delay of ``15 + ⌈L/2⌉`` beats and re-seed about the
        centroid
      - The fixed-point formats and the singularity test (a zero-lag
@@ -520,9 +520,9 @@ On CMA tracking the soft-reset test locked after 3,691 beats and again
 3,855 beats after the reset, and passed with 232 bit errors in 704,088
 (3.3×10\ :sup:`-4`) against a bound of 3.7×10\ :sup:`-4` (260 errors, 311
 with the Poisson allowance). On RDE by default it locks after 3,695 beats
-and again about 3,856 cycles after the reset, and passes with 146 bit
-errors (2.1×10\ :sup:`-4`) against a bound of 1.9×10\ :sup:`-4` (135
-errors, 172 with the allowance), 0.35 dB from the model. Its model runs
+and again 3,856 cycles after the reset, and passes with 142 bit errors
+(2.0×10\ :sup:`-4`) against a bound of 1.7×10\ :sup:`-4` (120 errors, 156
+with the allowance). Its model runs
 through the reset, so the superframes after the relock are held to a
 converged model.
 
@@ -544,20 +544,21 @@ jitter, and none in chd_mimo. The loss grows with the SNR, so
 corner cases that depend on the beat size also run at P = 128 (see Corner
 cases at P = 128).
 
-With RDE on by default and both the rings and the thresholds raised by the
-ring offset, the model on ``top_16qam_threshold``'s file (superframes 14 to
-27, 13.46 dB) loses 3.06 dB against CMA tracking: a bit error rate of
-7.5×10\ :sup:`-2` against 2.56×10\ :sup:`-2`. The equalizer's output power
-falls, the pilot estimate grows with it, and the offset reaches its clamp
-(65,538) within nine superframes of the step, in the design as in the
-model. On the
-same file, runs of the model by hand with the rings raised and the
-thresholds left at their nominal values gave 2.41×10\ :sup:`-2`, slightly
-better than CMA tracking, and on the same link at 17 and 22 dB both rules
-beat CMA tracking (2.2×10\ :sup:`-3` with raised thresholds, 2.0×10\ :sup:`-3`
-without, 2.8×10\ :sup:`-3` on CMA at 17 dB). ``top_16qam_threshold`` and
-``top_16qam_sop_fast`` fail on this, and ``top_16qam_sop_rotation`` passes
-its model bound at a bit error rate of 1.1×10\ :sup:`-1`.
+With the ring powers and thresholds both raised by the ring offset, the
+first form of the rule, the model on ``top_16qam_threshold``'s file
+(superframes 14 to 27, 13.46 dB) lost 3.06 dB against CMA tracking, a bit
+error rate of 7.5×10\ :sup:`-2` against 2.56×10\ :sup:`-2`. The equalizer's
+output power fell, the pilot estimate grew with it, and the offset reached
+its clamp (65,538) within nine superframes of the step, in the design as in
+the model, so ``top_16qam_threshold`` and ``top_16qam_sop_fast`` failed.
+RDE weights its error by ``|z|²``, so a ring of nominal power ``A`` settles
+where its target is about ``A + 3N``, and *Adaptive equalizer* now raises
+the ring powers by ``3N`` and the thresholds by ``N``. On the same file the
+model then gives 2.39×10\ :sup:`-2`, 0.14 dB better than CMA tracking, with
+the offset steady at 35,500 to 40,400. On the same link at 17 and 22 dB
+(files written by hand with the step moved) it gives 1.9×10\ :sup:`-3` and
+2.2×10\ :sup:`-6` against 2.8×10\ :sup:`-3` and 8.9×10\ :sup:`-6` on CMA
+tracking.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -579,35 +580,36 @@ centring on come from earlier runs and have not been rerun since.
        198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,197 beats
-     - On RDE by default: 1.7×10\ :sup:`-4` (55 bit errors) against a bound
-       of 1.2×10\ :sup:`-4` (38 errors), 59 errors allowed, so 0.53 dB from
-       the model and passing on the Poisson allowance
+     - On RDE by default: 1.6×10\ :sup:`-4` (50 bit errors) against a bound
+       of 1.5×10\ :sup:`-4` (48 errors), 71 errors allowed, so passing on
+       the Poisson allowance
    * - ``top_16qam_centred``
      - 3,695 beats
-     - On RDE by default: 1.2×10\ :sup:`-4` (63 bit errors) against a bound
-       of 1.4×10\ :sup:`-4` (73 errors), 101 errors allowed
+     - On RDE by default: 1.3×10\ :sup:`-4` (67 bit errors) against a bound
+       of 1.2×10\ :sup:`-4` (63 errors), 89 errors allowed, so passing on
+       the Poisson allowance
    * - ``top_16qam_threshold``
      - 3,691 beats
      - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
        2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
-       default: FAIL, 8.27×10\ :sup:`-2` against the model's
-       7.49×10\ :sup:`-2` (0.39 dB), 74,098 errors where 73,278 are allowed,
-       the model 3.06 dB behind CMA tracking, the ring offset at its clamp
-       from superframe 19 in the design and 21 in the model
+       default (3,695 beats): 2.44×10\ :sup:`-2` against the model's
+       2.39×10\ :sup:`-2` (0.04 dB), bound 2.75×10\ :sup:`-2`, the model
+       0.14 dB ahead of CMA tracking, median ring offset 39,744 against the
+       model's 39,078
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
        2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats): pass,
-       1.05×10\ :sup:`-1` against the model's 1.04×10\ :sup:`-1` (0.08 dB)
+       lock and no re-seed after lock. On RDE by default (3,628 beats):
+       2.45×10\ :sup:`-2` against the model's 2.42×10\ :sup:`-2` (0.02 dB),
+       bound 2.78×10\ :sup:`-2`, with the same lock checks
    * - ``top_16qam_sop_fast``
      - 3,619 beats
      - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
        2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats): FAIL,
-       loss of lock after the first lock and 6 superframes counted where 10
-       are needed, 1.24×10\ :sup:`-1` against the model's
-       1.56×10\ :sup:`-1`
+       lock and no re-seed after lock. On RDE by default (3,628 beats):
+       2.79×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.04 dB),
+       bound 3.13×10\ :sup:`-2`, with the same lock checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -644,6 +646,17 @@ centring on come from earlier runs and have not been rerun since.
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+   * - ``top_16qam_overflow``
+     - 3,695 beats
+     - two overflows (seen at ADC beats 22,188 and 32,201), frame
+       lock again each time, RDE after every lock, ring offsets 8,730 and
+       8,712 before the overflows and 10,296 and 11,358 after, bit error
+       rate 5.8×10\ :sup:`-5`
+   * - ``top_16qam_los``
+     - 3,758 beats
+     - estimate clear before ``signal_lost``, frame lock again after the
+       return, ring offset 9,378 before the loss and 12,096 after, bit error
+       rate 1.3×10\ :sup:`-4`
 
 Band centring
 ~~~~~~~~~~~~~
