@@ -203,6 +203,10 @@ so.
 Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)
 --------------------------------------------------------------------------------------------------
 
+A review of three later changes (RDE tracking by default with rings raised by
+the pilot noise estimate, the sliding slip trellis of chd_fsync and the
+delay lines held in RAM) added the rows below.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 33 8 28 26
@@ -230,6 +234,27 @@ Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after
        ``make test`` (every chd_fsync unit test checks the first valid
        output step), the latency by ``make perf``, which was not run on this
        design
+   * - D2
+     - After a gearbox overflow drops a beat in 16QAM, chd_llr compares
+       pilots with the wrong known values until chd_fsync notices, estimates
+       noise at about twice the pilot power and hands it over, or a loss of
+       signal mid-superframe leaves half the pilots as noise. Rings raised by
+       that much settle the output 2.3 to 5.3 dB hot, past chd_foe's and
+       chd_cpr's ring classes, and the receiver may never lock again.
+     - serious
+     - The estimate handed to chd_mimo carries a valid bit, set only by a
+       16QAM superframe spent wholly in frame lock with at most 31 pilot
+       errors, its value clamped to 10 to 30 dB Es/N0, and cleared on loss of
+       lock, a beat below the loss-of-signal threshold, gearbox overflow, soft
+       reset, a mode change and every entry into acquisition. chd_mimo runs
+       CMA while it is clear (Demapper, section Ring offset for the
+       equalizer).
+     - ``top_16qam_overflow`` (gearbox overflow in 16QAM at full rate and
+       +100 ppm) and ``top_16qam_los`` (loss of signal mid-superframe in
+       16QAM), each locking again within the bound with RDE resuming, with
+       the ring loop checker ``dv/bind/chd_ring_chk.sv``, and ``llr_ring``
+       (the valid bit against the rule cycle by cycle), all in
+       ``dv/tests.list``
    * - D3
      - A delay line on two alternating single-port banks reads and writes
        the same bank in the same beat whenever the hold is even, and after a

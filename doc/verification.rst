@@ -197,8 +197,10 @@ model's rate preload averages the normalized determinant over windows of
        arctangent approximation
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
-       clamp, beat gradient, step size with the 16QAM tracking step, the loop
-       delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
+       clamp, the RDE rings raised by three times the ring offset and the
+       thresholds by once while its valid bit is set, beat gradient, step size with the 16QAM tracking
+       step, the loop delay of ``15 + ⌈L/2⌉`` beats and re-seed about the
+       centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
    * - chd_foe
@@ -216,13 +218,18 @@ model's rate preload averages the normalized determinant over windows of
      - Beat-exact latency, candidate bookkeeping and loss of lock
    * - chd_llr
      - *Demapper*, max-log metrics, pilot noise estimate, rounding with the
-       zero rule
-     - Superframe-exact timing of the noise estimate
+       zero rule, and the ring offset with its clamp, pilot-error test and
+       valid bit, loaded into the equalizer once per superframe
+     - Superframe-exact timing of the noise estimate and of the ring load,
+       and the clears on loss of lock or signal, soft reset and mode change,
+       which the chain never sees
    * - chd_ctl
      - *Control unit*, the steps from clock to track with their hold phases
-       and exit tests, and the CD scan apart from ``Chain``
-     - Timeouts, re-entry, loss of signal and lock, the register file and
-       shadow commits
+       and exit tests, ``rde_enable`` (set by default), the ring clear outside
+       the track step, a gearbox overflow that clears the ring estimate and
+       restarts the frame step, and the CD scan apart from ``Chain``
+     - Timeouts, other re-entries, loss of signal and lock, the register
+       file and shadow commits
    * - chd_mon
      - *Monitor*, the input SNR (``InputSnr``), bit for bit from the ADC
        samples
@@ -278,10 +285,9 @@ taken again.
 
 At 10 dB Gray QPSK has a bit error rate of 7.8×10\ :sup:`-4`, so the
 model's loss there is about 0.3 dB. At ±100 ppm the model preloads 0.0031
-and -0.0032 sample per beat against a drift of 0.0032. The 16QAM model runs
-CMA throughout, as the sequencer does while ``SEQ_CONTROL.rde_enable`` is
-clear, and reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB
-file.
+and -0.0032 sample per beat against a drift of 0.0032. The 16QAM row was
+taken with the model on CMA throughout, before RDE became the default, and
+reached the bit error rate of Gray 16QAM at 17.8 dB on the 20 dB file.
 
 Tests
 -----
@@ -338,7 +344,31 @@ Tests
        but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
        20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
        counted. The design's bit error rate must be within the model's at
-       0.3 dB less SNR, with the Poisson allowance
+       0.3 dB less SNR, with the Poisson allowance. ``MIMO_RDE`` and
+       ``LLR_NOISE`` are read once per superframe: every superframe whose
+       estimate comes from the counted ones must run RDE on a valid estimate,
+       with a ring offset equal to the one that ``noise_variance`` gives,
+       and the median offset within 0.5 dB of the model's. The model on RDE
+       must need at most 0.3 dB more SNR than the model on CMA tracking on
+       the same file
+   * - ``top_16qam_overflow``
+     - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
+       beat twice. The checks of ``top_qpsk_overflow``, with up to 1 % of a
+       superframe's bits in errors (at least 16 in a part at a lock's edge).
+       ``MIMO_RDE`` and ``LLR_NOISE`` are polled with the overflow count:
+       RDE must run within three superframes of every lock, the estimate
+       must read clear at the poll that sees each overflow and until frame
+       lock again, and RDE must resume on an offset that ``noise_variance``
+       gives, within 2 dB of the one before the overflow
+   * - ``top_16qam_los``
+     - DP-16QAM at 20 dB with the signal cut for 600 beats from the middle of
+       superframe 12, after RDE has started, and ``LOS_BEATS`` at 128. The
+       checks of ``top_los`` with up to 1 % of a superframe's bits in errors.
+       The estimate must read clear within 64 beats of the first dark beat
+       and before ``signal_lost`` is set, stay clear until frame lock again,
+       and RDE must resume within three superframes of that lock on an
+       offset that ``noise_variance`` gives, within 2 dB of the one before
+       the loss
    * - ``top_16qam_offset_minus_p32``
      - DP-16QAM at P = 32 on use case 7's seed 72 channel (-2.4 GHz, 50 ps
        DGD, 1.5 dB PDL, 500 kHz linewidth) at 17 dB, with -520 ps/nm, which
@@ -505,12 +535,15 @@ framing, counters) and in its ``check.py`` (decoded bits).
 output on its own error power. A 16QAM link acquires at ``mu_cma_shift`` and
 tracks at ``mu_qam_shift``, so its CMA step takes about 420 beats in the
 16QAM chain tests at 20 dB (about 1,070 with the tracking step throughout).
-The soft-reset test locks after 3,691 beats and again 3,855 beats after the
-reset, and passes with 232 bit errors in 704,088 (3.3×10\ :sup:`-4`)
-against a bound of 3.7×10\ :sup:`-4` (260 errors, 311 with the Poisson
-allowance). Its model runs through the reset, so the superframes after the
-relock are held to a converged model. ``top_16qam_fixed_cd`` and
-``top_16qam_centred`` pass on the bound itself.
+On CMA tracking the soft-reset test locked after 3,691 beats and again
+3,855 beats after the reset, and passed with 232 bit errors in 704,088
+(3.3×10\ :sup:`-4`) against a bound of 3.7×10\ :sup:`-4` (260 errors, 311
+with the Poisson allowance). On RDE by default it locks after 3,695 beats
+and again 3,856 cycles after the reset, and passes with 142 bit errors
+(2.0×10\ :sup:`-4`) against a bound of 1.7×10\ :sup:`-4` (120 errors, 156
+with the allowance). Its model runs
+through the reset, so the superframes after the relock are held to a
+converged model.
 
 The model's timing loop had no loop delay and a detector gain fixed at 1.5
 times the averaged magnitude, where *Timing recovery* specifies a delay of
@@ -526,10 +559,25 @@ the design's. A comparison by hand on a 30-superframe file of
 at each unit boundary in turn, then left about 0.1 dB between design and
 model at 20 dB, in chd_foe with chd_cpr and in the rest of the timing
 jitter, and none in chd_mimo. The loss grows with the SNR, so
-``top_16qam_threshold`` is 0.03 dB from the model. RDE is off by default
-for its loss near threshold (*Control unit*, section Acquisition
-sequencer). The corner cases that depend on the beat size also run at
-P = 128 (see Corner cases at P = 128).
+``top_16qam_threshold`` was 0.03 dB from the model on CMA tracking. The
+corner cases that depend on the beat size also run at P = 128 (see Corner
+cases at P = 128).
+
+With the ring powers and thresholds both raised by the ring offset, the
+first form of the rule, the model on ``top_16qam_threshold``'s file
+(superframes 14 to 27, 13.46 dB) lost 3.06 dB against CMA tracking, a bit
+error rate of 7.5×10\ :sup:`-2` against 2.56×10\ :sup:`-2`. The equalizer's
+output power fell, the pilot estimate grew with it, and the offset reached
+its clamp (65,538) within nine superframes of the step, in the design as in
+the model, so ``top_16qam_threshold`` and ``top_16qam_sop_fast`` failed.
+RDE weights its error by ``|z|²``, so a ring of nominal power ``A`` settles
+where its target is about ``A + 3N``, and *Adaptive equalizer* now raises
+the ring powers by ``3N`` and the thresholds by ``N``. On the same file the
+model then gives 2.39×10\ :sup:`-2`, 0.14 dB better than CMA tracking, with
+the offset steady at 35,500 to 40,400. On the same link at 17 and 22 dB
+(files written by hand with the step moved) it gives 1.9×10\ :sup:`-3` and
+2.2×10\ :sup:`-6` against 2.8×10\ :sup:`-3` and 8.9×10\ :sup:`-6` on CMA
+tracking.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
@@ -550,25 +598,37 @@ centring on come from earlier runs and have not been rerun since.
      - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
        198 cycles
    * - ``top_16qam_fixed_cd``
-     - 3,191 beats
-     - 2.5×10\ :sup:`-4` (81 bit errors) against a bound of
-       2.8×10\ :sup:`-4` (90 errors), 121 errors allowed
+     - 3,197 beats
+     - On RDE by default: 1.6×10\ :sup:`-4` (50 bit errors) against a bound
+       of 1.5×10\ :sup:`-4` (48 errors), 71 errors allowed, so passing on
+       the Poisson allowance
    * - ``top_16qam_centred``
-     - 3,691 beats
-     - 2.1×10\ :sup:`-4` (106 bit errors) against a bound of
-       2.4×10\ :sup:`-4` (125 errors), 161 errors allowed
+     - 3,695 beats
+     - On RDE by default: 1.3×10\ :sup:`-4` (67 bit errors) against a bound
+       of 1.2×10\ :sup:`-4` (63 errors), 89 errors allowed, so passing on
+       the Poisson allowance
    * - ``top_16qam_threshold``
      - 3,691 beats
-     - 2.59×10\ :sup:`-2` against the model's 2.56×10\ :sup:`-2` (0.03 dB),
-       bound 2.93×10\ :sup:`-2`
+     - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
+       2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
+       default (3,695 beats): 2.44×10\ :sup:`-2` against the model's
+       2.39×10\ :sup:`-2` (0.04 dB), bound 2.75×10\ :sup:`-2`, the model
+       0.14 dB ahead of CMA tracking, median ring offset 39,744 against the
+       model's 39,078
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
-     - 2.61×10\ :sup:`-2` against the model's 2.60×10\ :sup:`-2` (0.01 dB),
-       bound 2.98×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
+       2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
+       lock and no re-seed after lock. On RDE by default (3,628 beats):
+       2.45×10\ :sup:`-2` against the model's 2.42×10\ :sup:`-2` (0.02 dB),
+       bound 2.78×10\ :sup:`-2`, with the same lock checks
    * - ``top_16qam_sop_fast``
      - 3,619 beats
-     - 2.77×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.03 dB),
-       bound 3.12×10\ :sup:`-2`, no loss of lock and no re-seed after lock
+     - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
+       2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
+       lock and no re-seed after lock. On RDE by default (3,628 beats):
+       2.79×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.04 dB),
+       bound 3.13×10\ :sup:`-2`, with the same lock checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -605,6 +665,17 @@ centring on come from earlier runs and have not been rerun since.
      - 2,696 beats
      - two corrupted superframes after the burst, then loss of lock and
        lock again, clip counts exact
+   * - ``top_16qam_overflow``
+     - 3,695 beats
+     - two overflows (seen at ADC beats 22,188 and 32,201), frame
+       lock again each time, RDE after every lock, ring offsets 8,730 and
+       8,712 before the overflows and 10,296 and 11,358 after, bit error
+       rate 5.8×10\ :sup:`-5`
+   * - ``top_16qam_los``
+     - 3,758 beats
+     - estimate clear before ``signal_lost``, frame lock again after the
+       return, ring offset 9,378 before the loss and 12,096 after, bit error
+       rate 1.3×10\ :sup:`-4`
 
 Band centring
 ~~~~~~~~~~~~~

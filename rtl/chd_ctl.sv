@@ -66,6 +66,10 @@ module chd_ctl
     input cpr_status_t   cpr_ctl_status,
     input fsync_status_t fsync_ctl_status,
     input llr_status_t   llr_ctl_status,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The register shows the offset as chd_mimo holds it
+    input llr_ring_t     llr_ctl_ring,
+    /* verilator lint_on UNUSEDSIGNAL */
     input mon_status_t   mon_ctl_status
 );
 
@@ -90,6 +94,7 @@ module chd_ctl
   logic commit_busy;
   logic commit_waiting;
   logic frame_locked;
+  logic ring_clear;
   logic gearbox_event;
   logic event_loss_of_signal;
   logic event_loss_of_lock;
@@ -172,6 +177,7 @@ module chd_ctl
       .cpr_ctl_status   (cpr_ctl_status),
       .fsync_ctl_status (fsync_ctl_status),
       .llr_ctl_status   (llr_ctl_status),
+      .llr_ctl_ring     (llr_ctl_ring),
       .mon_ctl_status   (mon_ctl_status)
   );
 
@@ -210,6 +216,7 @@ module chd_ctl
       .seq_outputs         (seq_outputs),
       .seq_cd              (seq_cd),
       .frame_locked        (frame_locked),
+      .ring_clear          (ring_clear),
       .event_loss_of_signal(event_loss_of_signal),
       .event_loss_of_lock  (event_loss_of_lock),
       .event_timeout       (event_timeout),
@@ -286,7 +293,8 @@ module chd_ctl
       };
   assign ctl_llr_ctrl = '{
           frame_locked: seq_outputs.llr_frame_locked,
-          counter_clear: counter_clear
+          counter_clear: counter_clear,
+          ring_clear: ring_clear
       };
   assign ctl_mon_ctrl = '{capture_start: capture_start, counter_clear: counter_clear};
 

@@ -36,6 +36,7 @@ module chd_top_harness
   localparam logic [15:0] RegTrOverflowCount = 16'h0314;
   localparam logic [15:0] RegTrSlipCount = 16'h0318;
   localparam logic [15:0] RegMimoErrorPower = 16'h0410;
+  localparam logic [15:0] RegMimoRde = 16'h0418;
   localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
   localparam logic [15:0] RegFsyncStatus = 16'h0704;
   localparam logic [15:0] RegFsyncSlipCount = 16'h0708;
@@ -290,6 +291,7 @@ module chd_top_harness
   task automatic setup_fixed_cd(input int cd_ps_nm, input mode_t mode, input bit diff_decode);
     int fe_gain = int'(setting("fe_gain", 256));
     logic [31:0] thresholds;
+    logic [31:0] seq_control;
 
     // Set the fine loop gains
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
@@ -298,6 +300,7 @@ module chd_top_harness
     write(RegFoeControl, 32'(setting("foe_control", 32'h0874)));
     if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
+    if (setting("los_beats", -1) >= 0) write(RegLosBeats, 32'(setting("los_beats", 0)));
     // Override the CMA threshold
     if (setting("cma_threshold", -1) >= 0) begin
       read(RegCmaThreshold, thresholds);
@@ -306,7 +309,12 @@ module chd_top_harness
       write(RegCmaThreshold, thresholds);
     end
     write(RegCommand, 32'h1);
-    write(RegSeqControl, 32'h0000_0033);
+
+    // Keep rde_enable at its reset value unless the test sets it
+    read(RegSeqControl, seq_control);
+    seq_control[6:0] = 7'h33;
+    if (setting("rde_enable", -1) >= 0) seq_control[8] = setting("rde_enable", 0) != 0;
+    write(RegSeqControl, seq_control);
     write(RegCommand, 32'h2);
   endtask
 
@@ -479,6 +487,28 @@ module chd_top_harness
     repeat (cycles_held) @(posedge clk);
     write(RegControl, 32'h0);
     u_llr.restart();
+  endtask
+
+  // Ring offset from a noise estimate
+  function automatic int ring_offset(input logic [15:0] noise_variance);
+    longint clamped = longint'(noise_variance);
+    if (clamped < 36) clamped = 36;
+    if (clamped > 3641) clamped = 3641;
+    return int'((clamped * 1179640 + 32768) >> 16);
+  endfunction
+
+  // Read the rings and the estimate together
+  task automatic read_rings(output logic [31:0] rings, output logic [31:0] noise);
+    logic [31:0] first_noise;
+    // Retry while a new estimate lands between the reads, which moves the offset a few
+    // cycles after noise_variance
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      read(RegLlrNoise, first_noise);
+      read(RegMimoRde, rings);
+      read(RegLlrNoise, noise);
+      if (first_noise == noise && (!rings[2] || int'(rings[24:8]) == ring_offset(noise[15:0])))
+        break;
+    end
   endtask
 
   task automatic finish();
