@@ -27,7 +27,7 @@ module chd_mimo
   localparam int Log2Symbols = $clog2(P);
   localparam int ExtSamples = Samples + HistorySamples;
   localparam int GradientOperands = 2 * P;
-  localparam int GradientStages = csa_stages(GradientOperands, GradientLevelsPerStage);
+  localparam int GradientStages = csa_stages(GradientOperands, SumLevelsPerStage);
   localparam int StepStage = GradientStage + GradientStages + 1;
   localparam int UpdateStage = StepStage + 1;
   localparam int GradientWidth = GradientTermWidth + Log2Symbols;
@@ -273,9 +273,10 @@ module chd_mimo
   end
 
   // Gradient slices
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k1;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k2;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k3;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_re;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_re;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_im;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_im;
 
   for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
     logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
@@ -309,17 +310,14 @@ module chd_mimo
         .sample_re  (sample_re),
         .sample_nsum(sample_nsum),
         .sample_diff(sample_diff),
-        .k1         (k1[symbol]),
-        .k2         (k2[symbol]),
-        .k3         (k3[symbol])
+        .sum_re     (term_sum_re[symbol]),
+        .carry_re   (term_carry_re[symbol]),
+        .sum_im     (term_sum_im[symbol]),
+        .carry_im   (term_carry_im[symbol])
     );
   end
 
   // Beat gradient trees and taps
-  function automatic logic [GradientTermWidth-1:0] offset_term(logic [GradientTermWidth-1:0] term);
-    return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
-  endfunction
-
   logic [3:0] mu_q;
   logic update;
   logic reseed_busy;
@@ -357,21 +355,21 @@ module chd_mimo
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
 
-      // Invert each sign bit and zero-extend instead of sign-extending. The 2P offsets of
-      // -2^21 add up to -2^GradientWidth, which vanishes in the tree's width.
+      // Zero-extend the biased carry-save terms. The P biases add up to a multiple of
+      // 2^GradientWidth, which vanishes in the tree's width.
       always_comb begin
         for (int symbol = 0; symbol < P; symbol++) begin
-          operand_re[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
-          operand_re[2*symbol+1] = GradientWidth'(offset_term(k3[symbol][filter][index]));
-          operand_im[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
-          operand_im[2*symbol+1] = GradientWidth'(offset_term(k2[symbol][filter][index]));
+          operand_re[2*symbol]   = GradientWidth'(term_sum_re[symbol][filter][index]);
+          operand_re[2*symbol+1] = GradientWidth'(term_carry_re[symbol][filter][index]);
+          operand_im[2*symbol]   = GradientWidth'(term_sum_im[symbol][filter][index]);
+          operand_im[2*symbol+1] = GradientWidth'(term_carry_im[symbol][filter][index]);
         end
       end
 
       chd_mimo_csa_tree #(
           .Operands      (GradientOperands),
           .Width         (GradientWidth),
-          .LevelsPerStage(GradientLevelsPerStage)
+          .LevelsPerStage(SumLevelsPerStage)
       ) u_tree_re (
           .clk         (clk),
           .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
@@ -383,7 +381,7 @@ module chd_mimo
       chd_mimo_csa_tree #(
           .Operands      (GradientOperands),
           .Width         (GradientWidth),
-          .LevelsPerStage(GradientLevelsPerStage)
+          .LevelsPerStage(SumLevelsPerStage)
       ) u_tree_im (
           .clk         (clk),
           .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),

@@ -15,30 +15,34 @@ module chd_mimo_filter_slice
 );
 
   localparam int Products = Pols * Taps;
-  localparam int TreeLevels = csa_levels(FilterOperands);
+  localparam int SumDigits = booth_digits(SampleSumWidth);
+  localparam int SampleDigits = booth_digits(SampleWidth);
+  localparam int TermOperands = SumDigits + SampleDigits + 1;
+  localparam int Operands = Products * TermOperands + 1;
+  localparam int TreeLevels = csa_levels(Operands);
+  localparam int TreeStages = (TreeLevels > FilterFirstLevels) ? 2 : 1;
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
+  localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
-  // Fold the +1 of every negated k3 and the offsets of the zero-extended products into the
-  // rounding constants
-  localparam longint SignOffset = longint'(2 * Products) << (FilterProductWidth - 1);
-  localparam logic [FilterSumWidth-1:0] RoundRe = FilterSumWidth'(
-      (longint'(1) << (FilterRoundBit - 1)) + longint'(Products) - SignOffset);
-  localparam logic [FilterSumWidth-1:0] RoundIm = FilterSumWidth'(
-      (longint'(1) << (FilterRoundBit - 1)) - SignOffset);
+  // Cancel the Booth row offsets and add the rounding half in one constant per tree
+  localparam longint TermOffset = booth_offset(SampleSumWidth, TapWidth) +
+      booth_offset(SampleWidth, TapSumWidth);
+  localparam logic [FilterSumWidth-1:0] Round = FilterSumWidth'(
+      (longint'(1) << (FilterRoundBit - 1)) - longint'(Products) * TermOffset);
 
-  logic signed [FilterProductWidth-1:0] k1_q[Products];
-  logic signed [FilterProductWidth-1:0] k2_q[Products];
-  logic signed [FilterProductWidth-1:0] k3_q[Products];
-  logic [FilterOperands-1:0][FilterSumWidth-1:0] operand_re;
-  logic [FilterOperands-1:0][FilterSumWidth-1:0] operand_im;
+  // The products take one stage of partial products and first levels and one of the rest
+  if (TreeStages != FilterLatency - 2) begin : g_stages
+    $error("chd_mimo_filter_slice: tree of %0d stages does not fit the filter latency", TreeStages);
+  end
+
+  logic [Operands-1:0][FilterSumWidth-1:0] operand_re;
+  logic [Operands-1:0][FilterSumWidth-1:0] operand_im;
   logic [FilterSumWidth-1:0] sum_re;
   logic [FilterSumWidth-1:0] carry_re;
   logic [FilterSumWidth-1:0] sum_im;
   logic [FilterSumWidth-1:0] carry_im;
   logic signed [FilterSumWidth-1:0] total_re;
   logic signed [FilterSumWidth-1:0] total_im;
-
-  localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
   function automatic logic signed [EqWidth-1:0] round_saturate(
       logic signed [ShiftedWidth-1:0] shifted);
@@ -50,53 +54,95 @@ module chd_mimo_filter_slice
     return shifted[EqWidth-1:0];
   endfunction
 
-  // Multiply samples by taps
-  always_ff @(posedge clk) begin
-    if (stage_enable[1]) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < Taps; index++) begin
-          k1_q[pol*Taps+index] <= $signed(tap[pol][index].re) * $signed(window_sum[pol][index]);
-          k2_q[pol*Taps+index] <= $signed(window[pol][index].re) * $signed(tap_diff[pol][index]);
-          k3_q[pol*Taps+index] <= $signed(window[pol][index].im) * $signed(tap_sum[pol][index]);
-        end
+  // Partial products of k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d)
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
+    for (genvar index = 0; index < Taps; index++) begin : g_tap
+      localparam int Base = (pol * Taps + index) * TermOperands;
+
+      logic [SumDigits-1:0][FilterSumWidth-1:0] k1_row;
+      logic [SampleDigits-1:0][FilterSumWidth-1:0] k2_row;
+      logic [SampleDigits-1:0][FilterSumWidth-1:0] k3_row;
+      logic k1_last;
+      logic k2_last;
+      logic k3_last;
+
+      chd_mimo_booth #(
+          .MultiplierWidth  (SampleSumWidth),
+          .MultiplicandWidth(TapWidth),
+          .Width            (FilterSumWidth)
+      ) u_k1 (
+          .multiplier  (window_sum[pol][index]),
+          .multiplicand(tap[pol][index].re),
+          .row         (k1_row),
+          .last_negate (k1_last)
+      );
+
+      chd_mimo_booth #(
+          .MultiplierWidth  (SampleWidth),
+          .MultiplicandWidth(TapSumWidth),
+          .Width            (FilterSumWidth)
+      ) u_k2 (
+          .multiplier  (window[pol][index].re),
+          .multiplicand(tap_diff[pol][index]),
+          .row         (k2_row),
+          .last_negate (k2_last)
+      );
+
+      // Subtract k3 by negating its Booth digits
+      chd_mimo_booth #(
+          .MultiplierWidth  (SampleWidth),
+          .MultiplicandWidth(TapSumWidth),
+          .Width            (FilterSumWidth),
+          .Negate           (1'b1)
+      ) u_k3 (
+          .multiplier  (window[pol][index].im),
+          .multiplicand(tap_sum[pol][index]),
+          .row         (k3_row),
+          .last_negate (k3_last)
+      );
+
+      // Real part k1 - k3, imaginary part k1 + k2
+      for (genvar digit = 0; digit < SumDigits; digit++) begin : g_k1
+        assign operand_re[Base+digit] = k1_row[digit];
+        assign operand_im[Base+digit] = k1_row[digit];
       end
+
+      for (genvar digit = 0; digit < SampleDigits; digit++) begin : g_k23
+        assign operand_re[Base+SumDigits+digit] = k3_row[digit];
+        assign operand_im[Base+SumDigits+digit] = k2_row[digit];
+      end
+
+      assign operand_re[Base+TermOperands-1] = (FilterSumWidth'(k1_last) << (2 * SumDigits - 2)) +
+          (FilterSumWidth'(k3_last) << (2 * SampleDigits - 2));
+      assign operand_im[Base+TermOperands-1] = (FilterSumWidth'(k1_last) << (2 * SumDigits - 2)) +
+          (FilterSumWidth'(k2_last) << (2 * SampleDigits - 2));
     end
   end
 
-  // Offset the tree operands
-  function automatic logic [FilterSumWidth-1:0] offset_product(
-      logic [FilterProductWidth-1:0] product);
-    return FilterSumWidth'({~product[FilterProductWidth-1], product[FilterProductWidth-2:0]});
-  endfunction
-
-  always_comb begin
-    for (int term = 0; term < Products; term++) begin
-      operand_re[2*term]   = offset_product(k1_q[term]);
-      operand_re[2*term+1] = offset_product(~k3_q[term]);
-      operand_im[2*term]   = offset_product(k1_q[term]);
-      operand_im[2*term+1] = offset_product(k2_q[term]);
-    end
-    operand_re[FilterOperands-1] = RoundRe;
-    operand_im[FilterOperands-1] = RoundIm;
-  end
+  assign operand_re[Operands-1] = Round;
+  assign operand_im[Operands-1] = Round;
 
   chd_mimo_csa_tree #(
-      .Operands(FilterOperands),
-      .Width   (FilterSumWidth)
+      .Operands      (Operands),
+      .Width         (FilterSumWidth),
+      .LevelsPerStage(TreeLevels),
+      .FirstLevels   (FilterFirstLevels)
   ) u_tree_re (
       .clk         (clk),
-      .level_enable(stage_enable[TreeLevels+1:2]),
+      .level_enable(stage_enable[FilterLatency-2:1]),
       .operand     (operand_re),
       .sum_vector  (sum_re),
       .carry_vector(carry_re)
   );
 
   chd_mimo_csa_tree #(
-      .Operands(FilterOperands),
-      .Width   (FilterSumWidth)
+      .Operands      (Operands),
+      .Width         (FilterSumWidth),
+      .LevelsPerStage(TreeLevels),
+      .FirstLevels   (FilterFirstLevels)
   ) u_tree_im (
       .clk         (clk),
-      .level_enable(stage_enable[TreeLevels+1:2]),
+      .level_enable(stage_enable[FilterLatency-2:1]),
       .operand     (operand_im),
       .sum_vector  (sum_im),
       .carry_vector(carry_im)

@@ -18,13 +18,13 @@ package chd_mimo_pkg;
   localparam int AccFracBits = 16;
   localparam int TapSumWidth = 13;
   localparam int TapCopySymbols = 4;
+  localparam int TapFanout = 8;
 
   // Filter arithmetic
   localparam int SampleSumWidth = 11;
-  localparam int FilterProductWidth = 23;
   localparam int FilterSumWidth = 27;
-  localparam int FilterOperands = 61;
   localparam int FilterRoundBit = 8;
+  localparam int FilterFirstLevels = 4;
 
   // Error arithmetic
   localparam int SquareWidth = 24;
@@ -43,6 +43,7 @@ package chd_mimo_pkg;
 
   // Gradient arithmetic
   localparam int GradientTermWidth = 22;
+  localparam int GradientSliceWidth = 24;
   localparam int StepWidth = 33;
 
   // Radii with the rounding offset of dg folded in
@@ -56,17 +57,33 @@ package chd_mimo_pkg;
   localparam int RingHighLimit = 917504;
 
   // Pipeline stages
-  localparam int FilterLatency = 8;
-  localparam int MagnitudeStage = 9;
-  localparam int DistanceStage = 10;
-  localparam int ErrorStage = 11;
-  localparam int GradientStage = 12;
+  localparam int FilterLatency = 4;
+  localparam int MagnitudeStage = 5;
+  localparam int DistanceStage = 6;
+  localparam int ErrorStage = 7;
+  localparam int GradientStage = 8;
   localparam int GradientLevelsPerStage = 2;
+  localparam int SumLevelsPerStage = 4;
 
   // Singularity detector
   localparam int WindowLog2Max = 24;
   localparam int CrossWidth = 41;
   localparam int NormWidth = 11;
+
+  // Booth digits of a signed multiplier
+  function automatic int booth_digits(int multiplier_width);
+    return (multiplier_width + 1) / 2;
+  endfunction
+
+  // Sum of the row offsets of one Booth product
+  function automatic longint booth_offset(int multiplier_width, int multiplicand_width);
+    longint rows;
+    rows = 0;
+    for (int digit = 0; digit < booth_digits(multiplier_width); digit++) begin
+      rows = rows + (longint'(1) << (2 * digit));
+    end
+    return rows << multiplicand_width;
+  endfunction
 
   // Count operands after a level
   function automatic int csa_next(int count);

@@ -113,8 +113,42 @@ module chd_mimo_tap
   assign tap_sum_d = TapSumWidth'(tap.re) + TapSumWidth'(tap.im);
   assign tap_diff_d = TapSumWidth'(tap.im) - TapSumWidth'(tap.re);
 
-  // Keep one copy of the filter operands per group of filter slices. The copies load alike and
-  // are kept apart to cut the fan-out of each bit into the filter multipliers.
+  // Send the filter operands through a registered tree, with the sums formed at its root and
+  // one leaf per group of filter slices. The copies load alike and are kept apart to bound the
+  // fan-out of every bit. A clear reaches the root at once, so that the first beat after it is
+  // filtered with the centre spike.
+  localparam int Roots = (Copies + TapFanout - 1) / TapFanout;
+
+  tap_t [Roots-1:0] root_tap;
+  logic [Roots-1:0][TapSumWidth-1:0] root_sum;
+  logic [Roots-1:0][TapSumWidth-1:0] root_diff;
+
+  for (genvar root = 0; root < Roots; root++) begin : g_root
+    (* keep *) tap_t root_tap_q;
+    (* keep *) logic [TapSumWidth-1:0] root_sum_q;
+    (* keep *) logic [TapSumWidth-1:0] root_diff_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        root_tap_q  <= ResetTap;
+        root_sum_q  <= ResetSum;
+        root_diff_q <= ResetDiff;
+      end else if (clear) begin
+        root_tap_q  <= ResetTap;
+        root_sum_q  <= ResetSum;
+        root_diff_q <= ResetDiff;
+      end else begin
+        root_tap_q  <= tap;
+        root_sum_q  <= tap_sum_d;
+        root_diff_q <= tap_diff_d;
+      end
+    end
+
+    assign root_tap[root]  = root_tap_q;
+    assign root_sum[root]  = root_sum_q;
+    assign root_diff[root] = root_diff_q;
+  end
+
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     (* keep *) tap_t filter_tap_copy_q;
     (* keep *) logic [TapSumWidth-1:0] filter_sum_copy_q;
@@ -126,9 +160,9 @@ module chd_mimo_tap
         filter_sum_copy_q  <= ResetSum;
         filter_diff_copy_q <= ResetDiff;
       end else begin
-        filter_tap_copy_q  <= tap;
-        filter_sum_copy_q  <= tap_sum_d;
-        filter_diff_copy_q <= tap_diff_d;
+        filter_tap_copy_q  <= root_tap[copy/TapFanout];
+        filter_sum_copy_q  <= root_sum[copy/TapFanout];
+        filter_diff_copy_q <= root_diff[copy/TapFanout];
       end
     end
 

@@ -2,30 +2,35 @@
 
 module chd_mimo_chk
   import chd_pkg::*;
+  import chd_mimo_pkg::*;
 #(
     parameter int SymbolsPerBeat = 16,
-    parameter int UpdateLatency  = 17
+    parameter int OutputLatency = 4,
+    parameter int UpdateLatency = 11,
+    localparam int TapCopies = (SymbolsPerBeat + TapCopySymbols - 1) / TapCopySymbols
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      ctl_dp_reset,
-    input logic      tr_mimo_valid,
-    input beat_tag_t tr_mimo_tag,
-    input logic      mimo_foe_valid,
-    input beat_tag_t mimo_foe_tag,
-    input logic      update_valid,
-    input beat_tag_t update_tag,
-    input logic      reseed_busy,
-    input logic      reseed_load,
-    input counter_t  singularity_count
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             ctl_dp_reset,
+    input logic                                             tr_mimo_valid,
+    input beat_tag_t                                        tr_mimo_tag,
+    input logic                                             mimo_foe_valid,
+    input beat_tag_t                                        mimo_foe_tag,
+    input logic                                             update_valid,
+    input beat_tag_t                                        update_tag,
+    input logic                                             tap_clear,
+    input tap_t      [  Filters-1:0][Taps-1:0]              tap,
+    input tap_t      [TapCopies-1:0][Filters-1:0][Taps-1:0] filter_tap,
+    input logic                                             reseed_busy,
+    input logic                                             reseed_load,
+    input counter_t                                         singularity_count
 );
 
-  localparam int OutputLatency = 8;
   localparam int LoopBudget = 20;
 
-  // Add a cycle to the loop, because the filter reads tap copies loaded a cycle after the
-  // accumulators.
-  localparam int LoopDelay = UpdateLatency + 1;
+  // Count the root and leaf registers that carry the taps to the filter slices
+  localparam int TapStages = 2;
+  localparam int LoopDelay = UpdateLatency + TapStages;
 
   // Check the loop budget
   if (LoopDelay > LoopBudget) begin : g_budget
@@ -75,6 +80,18 @@ module chd_mimo_chk
         "chd_mimo_chk: a beat's gradient did not reach the taps within %0d beats", UpdateLatency
     );
 
+  // Every filter copy shows the accumulators TapStages cycles late. A clear reaches the root
+  // at once, a cycle early.
+  for (genvar copy = 0; copy < TapCopies; copy++) begin : g_copy
+    a_tap_distribution :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        tap_clear, TapStages
+    ) |-> filter_tap[copy] == $past(
+        tap, TapStages
+    ))
+    else $error("chd_mimo_chk: filter copy %0d not %0d cycles behind the taps", copy, TapStages);
+  end
+
   a_reseed_load_busy :
   assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> reseed_busy)
   else $error("chd_mimo_chk: re-seed load outside the sequence");
@@ -91,6 +108,7 @@ endmodule
 
 bind chd_mimo chd_mimo_chk #(
     .SymbolsPerBeat(SymbolsPerBeat),
+    .OutputLatency (chd_mimo_pkg::FilterLatency),
     .UpdateLatency (UpdateStage)
 ) u_chd_mimo_chk (
     .clk              (clk),
@@ -102,6 +120,9 @@ bind chd_mimo chd_mimo_chk #(
     .mimo_foe_tag     (mimo_foe_tag),
     .update_valid     (valid_q[StepStage]),
     .update_tag       (tag_q[StepStage]),
+    .tap_clear        (tap_clear),
+    .tap              (tap),
+    .filter_tap       (filter_tap),
     .reseed_busy      (reseed_busy),
     .reseed_load      (reseed_load),
     .singularity_count(mimo_ctl_status.singularity_count)

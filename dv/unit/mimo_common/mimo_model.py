@@ -40,8 +40,9 @@ class MimoModel:
         self.p = symbols_per_beat
         self.log2p = int(np.log2(symbols_per_beat))
         self.samples = 2 * symbols_per_beat
-        self.delay = 14 + (self.log2p + 1) // 2
+        self.delay = 10 + (self.log2p + 3) // 4
         self.acc = spike_taps()
+        self.root_acc = spike_taps()
         self.filter_acc = spike_taps()
         self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
         self.pending = {}
@@ -51,17 +52,19 @@ class MimoModel:
 
     def soft_reset(self):
         self.acc = spike_taps()
+        self.root_acc = spike_taps()
         self.history[:] = 0
         self.pending = {}
         self.error_power = [0, 0]
 
     def hold_filter_taps(self):
-        """The filter reads copies of the taps loaded a cycle after the accumulators."""
-        self.filter_acc = self.acc.copy()
+        """The filter reads leaf copies of the root copies of the accumulators."""
+        self.filter_acc = self.root_acc.copy()
 
     def end_of_cycle(self, cycle, tap_reset, update_enable):
-        """Apply what the tap registers take at the end of this cycle."""
+        """Apply what the tap and root registers take at the end of this cycle."""
         step = self.pending.pop(cycle, None)
+        self.root_acc = spike_taps() if tap_reset else self.acc.copy()
         if tap_reset:
             self.acc = spike_taps()
         elif step is not None and update_enable:

@@ -5,13 +5,13 @@ import numpy as np
 from mimo_model import MimoModel, TAPS, beat_correlation, centroid, taps_of, window_singular
 from stimulus import DEFAULTS, Writer, tap_word
 
-OUTPUT_LATENCY = 7
-CORRELATION_ENTRY = 10
+OUTPUT_LATENCY = 3
+CORRELATION_ENTRY = 6
 DECISION_DELAY = 12
 ENERGY_START = 1
 REFLECT_AT = 34
 LOAD_AT = 35
-POWER_DELAY = 13
+POWER_DELAY = 9
 
 
 class Singularity:
@@ -78,7 +78,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
     cfg_reset = {name: 0 for name in CFG_FIELDS}
     readback = set(readback)
     sing = Singularity(model.log2p)
-    correlation_delay = 13 + model.log2p
+    correlation_delay = 9 + model.log2p
     pending = []
     power_checks = []
     power_delay = POWER_DELAY + model.log2p // 2
@@ -138,7 +138,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             sing.decisions = []
 
         if samples is not None:
-            rde_cycle = min(cycle + 9, len(rows) - 1)
+            rde_cycle = min(cycle + 5, len(rows) - 1)
             z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
                                       track=bool(rows[rde_cycle]["track"]),
