@@ -56,7 +56,7 @@ Ports
        (``mimo_status_t``)
 
 There is no backpressure. A valid input beat is accepted in any cycle, and its
-output beat is valid exactly 8 cycles later with the same tag. Every pipeline
+output beat is valid exactly 4 cycles later with the same tag. Every pipeline
 stage advances every cycle and carries its own valid bit, so all latencies on
 this page are in cycles and hold for any pattern of input bubbles.
 
@@ -94,8 +94,8 @@ With ``x[j]`` and ``y[j]`` the windows of the two input polarizations and
 ``(c + jd)(a + jb)`` of a tap and a sample is formed with three real
 multiplies, ``k1 = c(a + b)``, ``k2 = a(d − c)``, ``k3 = b(c + d)``, real part
 ``k1 − k3`` and imaginary part ``k1 + k2``. The sample sums ``a + b`` are formed
-as the samples are registered and the tap sums ``c + d`` and ``d − c`` as the
-taps are copied for the filter, so no pre-add sits in the multiply stage.
+as the samples are registered and the tap sums ``c + d`` and ``d − c`` at the
+root of the tap distribution, so no pre-add sits in a multiply stage.
 
 Formats
 ~~~~~~~
@@ -158,8 +158,8 @@ For every output symbol ``z`` the unit forms, per polarization:
 #. ``zg = 2·(z >>> 5) + 1`` per component (8-bit signed, odd, ``z / 16``).
 #. ``e = zg · dg`` per component (13-bit signed, ``z·d / 2^18``).
 
-``rde_enable`` and ``track`` are live and are sampled in cycle 9 of the beat
-(the cycle that loads stage 9 in the stage table below). The mode is the
+``rde_enable`` and ``track`` are live and are sampled in cycle 5 of the beat
+(the cycle that loads stage 5 in the stage table below). The mode is the
 committed one and travels with the beat (see Configuration).
 
 Gradient and update
@@ -216,43 +216,49 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 0
      - Samples, history and sample sums ``a + b``
    * - 1
-     - Filter products
-   * - 2 to 6
-     - Five 4:2 compressor levels (61 operands)
-   * - 7
+     - Filter partial products (radix-4 Booth) and the first four 4:2
+       compressor levels (361 operands per output component)
+   * - 2
+     - The other four compressor levels, two vectors
+   * - 3
      - Carry-propagate add, round and saturate, output symbol
-   * - 8
+   * - 4
      - ``zr²``, ``zi²``, ``zg``
-   * - 9
+   * - 5
      - ``p = zr² + zi²``
-   * - 10
+   * - 6
      - ``d`` for CMA and for the three rings (bits 14 and up), ring thresholds
-   * - 11
+   * - 7
      - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
-   * - 12
-     - Gradient products
-   * - 13 to 12 + ⌈L/2⌉
-     - L 4:2 compressor levels (2P operands), two per stage
-   * - 13 + ⌈L/2⌉
+   * - 8
+     - Gradient partial products, compressed to two vectors per filter, tap
+       and component
+   * - 9 to 8 + ⌈L/4⌉
+     - L 4:2 compressor levels (2P operands), four per stage
+   * - 9 + ⌈L/4⌉
      - Carry-propagate add and step shift
-   * - 14 + ⌈L/2⌉
+   * - 10 + ⌈L/4⌉
      - Tap accumulators
-   * - 15 + ⌈L/2⌉
-     - Filter copies of the taps, tap sums ``c + d`` and ``d − c``
+   * - 11 + ⌈L/4⌉
+     - Root copies of the taps, tap sums ``c + d`` and ``d − c``
+   * - 12 + ⌈L/4⌉
+     - Leaf copies of the taps, one per group of four output symbols per
+       polarization
 
-The beat that is on the port ``15 + ⌈L/2⌉`` cycles after a beat is the first
+The beat that is on the port ``12 + ⌈L/4⌉`` cycles after a beat is the first
 one filtered with taps that include that beat's gradient. The loop delay is
-therefore ``D = 15 + ⌈L/2⌉`` beats at most (17 at P = 16, 18 at P = 32, 19 at
-P = 128), within the loop budget of 20 beats. The filter sees a tap reset, a
-soft reset or a re-seed load one cycle after the accumulators take it, and the
-tap readback shows the accumulators.
+therefore ``D = 12 + ⌈L/4⌉`` beats at most (13 at P = 16, 14 at P = 32 to
+128), within the loop budget of 20 beats. The filter sees a tap reset or a
+soft reset one cycle after the accumulators take it, because the root copies
+are cleared with them, and a gradient step or a re-seed load two cycles
+after. The tap readback shows the accumulators.
 
 Around convergence on QPSK at the nominal input level the magnitude error
 decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because the
 gradient is divided by P. At ``mu_cma_shift = 8`` (the register's reset value)
 ``κ = 1/32``. A loop with delay ``D`` and gain ``κ`` is stable for
-``κ < 2 sin(π / (4D + 2))``, which is 0.080 at D = 19, and ``κ·D = 0.59`` rad
-leaves a phase margin of about 56°. On 16QAM the same shift gives 1.65 times
+``κ < 2 sin(π / (4D + 2))``, which is 0.108 at D = 14, and ``κ·D = 0.44`` rad
+leaves a phase margin of about 65°. On 16QAM the same shift gives 1.65 times
 the gain (``κ = 0.052``), a loop that is stable but underdamped. That is
 acceptable in the CMA step, where it brings the taps in quickly, but its tap
 jitter costs about 0.6 dB near the 16QAM threshold SNR. A 16QAM link
@@ -261,7 +267,7 @@ step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``. The
 16QAM CMA step then takes 418 to 431 beats in the 16QAM chain tests at
 P = 16 at 20 dB (``make test``), against about 1,070 at the tracking step.
 ``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` under RDE. Settings
-of 6 and below are unstable at D = 19 and must not be used.
+of 6 and below are unstable at D = 14 and must not be used.
 
 Error power
 ~~~~~~~~~~~
@@ -276,7 +282,7 @@ around the target radius in the error actually used. For every valid beat::
 ``m[o]`` is 256 times the mean ``|dg|`` of the output over the beat, so each
 ``error_power`` reads 256 per unit of ``|R² − |z|²| / 2^14`` and never exceeds
 7,936. Both are cleared by reset and soft reset. The value for a beat is
-loaded at the end of cycle ``13 + ⌊L/2⌋`` of the beat (15 at P = 16 and 32, 16
+loaded at the end of cycle ``9 + ⌊L/2⌋`` of the beat (11 at P = 16 and 32, 12
 at P = 128), and the status shows it from the next cycle.
 
 The two outputs converge at their own pace. One of them can stay far from
@@ -346,8 +352,8 @@ cross-correlation at zero lag, ``|C|² / (Px · Py) > thr / 256``, so the
 default of 192 fires above a correlation magnitude of 0.87. The comparison is
 strict, so a dead output never counts as singular.
 
-A beat enters the correlation 10 cycles after it is on the input port and
-joins its window ``13 + L`` cycles after it. The decision for a window comes
+A beat enters the correlation 6 cycles after it is on the input port and
+joins its window ``9 + L`` cycles after it. The decision for a window comes
 12 cycles after its last beat joins. The first window starts with the first
 valid beat after reset or soft reset.
 
@@ -475,38 +481,52 @@ Limits
 Timing and size
 ---------------
 
-Every multiply takes one stage. The largest are 12 × 11 and 13 × 10 bits in
-the filter, 14 × 9 and 13 × 10 bits in the gradient, 12 × 12 bits for the
-squares of the error path and the correlation, and 22 × 8 bits for the
-correlation threshold. Adder trees use 4:2 compressor levels with the
-carry-propagate add in its own stage (followed only by saturation or a
-shift). The filter and correlation trees register every level. The gradient
-and error power trees register every second level, which keeps the tap loop
-within budget with the extra stages of the error path and the tap copies. The
-squares are added in one stage and the distance ``d`` is formed from their sum
-in the next, so no stage carries a three-operand add.
+No multiply is resolved by a carry-propagate add of its own. Each product
+enters its slice's compressor tree as radix-4 Booth partial products, with
+the sample (or sample sum) as the recoded operand, and each output component
+has one carry-propagate add. The sign bit of every partial product is
+inverted so that it never goes negative, and the offsets this adds are
+cancelled by one constant operand per tree. The +1 of a negated Booth row is
+carried in the gap of the next row, and those of the last rows in one sparse
+operand per term.
 
-The tree operands have their sign bit inverted and are zero-extended rather
-than sign-extended, and the offset this adds is folded into the rounding
-constant of the filter. In the gradient trees the 2P offsets sum to a
-multiple of ``2^(22 + L)`` and vanish. Only the bits of ``d`` from bit 14 up
-are kept, and the gradient delay line holds only the sample bits that form
-``xg``.
+The filter's products span two stages. Stage 1 holds the pre-added operands'
+partial products and the first four 4:2 compressor levels of the 361
+operands of each output component. Stage 2 holds the other four levels, and
+stage 3 the carry-propagate add, rounding and saturation. The pre-adds have
+stages of their own (``a + b`` at the input registers, ``c + d`` and
+``d − c`` at the root of the tap distribution).
+
+Each gradient slice forms, in one stage, the partial products of ``k1`` and
+``k3`` (``k1`` and ``k2`` for the imaginary part) of every filter and tap and
+compresses them to two 24-bit vectors. These operands are biased by 2^23, so
+that no carry leaves the slice tree, and the P biases vanish in the
+``22 + L`` bits of the beat sum. The 2P vectors of each filter, tap and
+component are summed by a 4:2 tree with four levels to a stage, followed by
+the carry-propagate add and step shift in a stage of their own. The error
+power tree registers every second level.
+
+Every slice module registers its outputs, so no path crosses a slice port
+unregistered. The squares of the error path are added in one stage and the
+distance ``d`` is formed from their sum in the next, so no stage carries a
+three-operand add. Only the bits of ``d`` from bit 14 up are kept, and the
+gradient delay line holds only the sample bits that form ``xg``.
 
 The tap update stage only adds ``ΔA`` to the accumulator and checks the range.
-In the next stage each tap loads a copy of its filter operands (the 12-bit
-tap, ``c + d`` and ``d − c``) for every group of four output symbols per
-polarization. The copies are formed with one narrow add from the accumulator
-and limit the fan-out of each bit into the filter multipliers, which would
-otherwise grow with P. For the same reason the input samples with their
-history and sums, and the reduced samples ``xg`` with their sums, are held once
-per output polarization.
+The taps reach the filter slices through a registered tree of two stages.
+The root forms the filter operands of each tap (the 12-bit tap, ``c + d``
+and ``d − c``) from the accumulator with one narrow add and holds them once
+per eight leaves. Each leaf holds a copy for one group of four output symbols
+per polarization, so the fan-out of every bit into the filter multipliers
+does not grow with P. The input samples with their history and sums, and the
+reduced samples ``xg`` with their sums, are held once per output
+polarization for the same reason.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
 polarization) and the error path from ``2P`` error slices. The gradient is
-formed by ``P`` per-symbol gradient slices, each holding the 180 real products
-of one symbol, and summed by 120 trees of ``2P`` operands, one per filter, tap
-and component.
+formed by ``P`` per-symbol gradient slices, each holding the 120 carry-save
+terms of one symbol, and summed by 120 trees of ``2P`` operands, one per
+filter, tap and component.
 
 Verification
 ------------
@@ -518,8 +538,10 @@ re-seed sequence. Every test compares every output beat and its tag with the
 model exactly, reads back the status where stated, and runs with the bound
 checker ``dv/bind/chd_mimo_chk.sv``. The checker asserts the output latency
 and tag, that every gradient reaches the tap accumulators exactly
-``14 + ⌈L/2⌉`` cycles after its beat, that the loop delay ``D`` is within the
-budget of 20, and the re-seed handshake and count steps.
+``10 + ⌈L/4⌉`` cycles after its beat, that every leaf copy of the taps equals
+the accumulators of two cycles before (except after a clear), that the loop
+delay ``D``, counted with those two stages, is within the budget of 20, and
+the re-seed handshake and count steps.
 
 .. list-table::
    :header-rows: 1
