@@ -456,7 +456,7 @@ class Equalizer:
         self.track = False
 
         # A beat's gradient first reaches the taps that filter the beat this many beats later
-        self.loop_delay = 15 + (int(math.log2(symbols)) + 1) // 2
+        self.loop_delay = 12 + (int(math.log2(symbols)) + 3) // 4
         self.taps = np.zeros((2, 2, self.TAPS), dtype=complex)
         self.reset_taps()
         self.history = np.zeros((2, 13), dtype=complex)
