@@ -1,6 +1,5 @@
 chd_mimo_pkg.sv
 chd_mimo_csa_tree.sv
-chd_mimo_booth.sv
 chd_mimo_filter_slice.sv
 chd_mimo_error_slice.sv
 chd_mimo_gradient_slice.sv

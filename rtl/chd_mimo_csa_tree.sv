@@ -6,10 +6,8 @@ module chd_mimo_csa_tree
     parameter int Operands = 61,
     parameter int Width = 27,
     parameter int LevelsPerStage = 1,
-    parameter int FirstLevels = LevelsPerStage,
     localparam int Levels = csa_levels(Operands),
-    localparam int LaterLevels = (Levels > FirstLevels) ? Levels - FirstLevels : 0,
-    localparam int Stages = 1 + (LaterLevels + LevelsPerStage - 1) / LevelsPerStage
+    localparam int Stages = (Levels + LevelsPerStage - 1) / LevelsPerStage
 ) (
     input  logic                           clk,
     input  logic [  Stages-1:0]            level_enable,
@@ -32,15 +30,6 @@ module chd_mimo_csa_tree
     logic [1:0][Width-1:0] partial;
     partial = compress_3_2(first, second, third);
     return compress_3_2(partial[0], partial[1], fourth);
-  endfunction
-
-  // Stage of each level and whether it ends one
-  function automatic int stage_of(int level);
-    return (level < FirstLevels) ? 0 : 1 + (level - FirstLevels) / LevelsPerStage;
-  endfunction
-
-  function automatic bit ends_stage(int level);
-    return (level == Levels - 1) || (stage_of(level + 1) != stage_of(level));
   endfunction
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
@@ -78,11 +67,11 @@ module chd_mimo_csa_tree
     end
 
     // Register each stage's last level
-    if (ends_stage(level)) begin : g_register
+    if ((level % LevelsPerStage == LevelsPerStage - 1) || (level == Levels - 1)) begin : g_register
       logic [OutCount-1:0][Width-1:0] level_q;
 
       always_ff @(posedge clk) begin
-        if (level_enable[stage_of(level)]) begin
+        if (level_enable[level/LevelsPerStage]) begin
           level_q <= level_d;
         end
       end

@@ -19,8 +19,7 @@ module chd_mimo_filter_slice
   localparam int SampleDigits = booth_digits(SampleWidth);
   localparam int TermOperands = SumDigits + SampleDigits + 1;
   localparam int Operands = Products * TermOperands + 1;
-  localparam int TreeLevels = csa_levels(Operands);
-  localparam int TreeStages = (TreeLevels > FilterFirstLevels) ? 2 : 1;
+  localparam int StageOperands = csa_count(Operands, FilterFirstLevels);
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
   localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
@@ -30,17 +29,16 @@ module chd_mimo_filter_slice
   localparam logic [FilterSumWidth-1:0] Round = FilterSumWidth'(
       (longint'(1) << (FilterRoundBit - 1)) - longint'(Products) * TermOffset);
 
-  // The products take one stage of partial products and first levels and one of the rest
-  if (TreeStages != FilterLatency - 2) begin : g_stages
-    $error("chd_mimo_filter_slice: tree of %0d stages does not fit the filter latency", TreeStages);
+  // The second stage must finish the tree
+  if (csa_levels(StageOperands) + FilterFirstLevels != csa_levels(Operands) ||
+      StageOperands <= 2 || FilterLatency != 4) begin : g_stages
+    $error("chd_mimo_filter_slice: %0d operands do not split into two stages", Operands);
   end
 
-  logic [Operands-1:0][FilterSumWidth-1:0] operand_re;
-  logic [Operands-1:0][FilterSumWidth-1:0] operand_im;
-  logic [FilterSumWidth-1:0] sum_re;
-  logic [FilterSumWidth-1:0] carry_re;
-  logic [FilterSumWidth-1:0] sum_im;
-  logic [FilterSumWidth-1:0] carry_im;
+  logic [1:0][Operands-1:0][FilterSumWidth-1:0] operand;
+  logic [1:0][StageOperands-1:0][FilterSumWidth-1:0] stage_q;
+  logic [1:0][FilterSumWidth-1:0] sum_vector;
+  logic [1:0][FilterSumWidth-1:0] carry_vector;
   logic signed [FilterSumWidth-1:0] total_re;
   logic signed [FilterSumWidth-1:0] total_im;
 
@@ -54,103 +52,108 @@ module chd_mimo_filter_slice
     return shifted[EqWidth-1:0];
   endfunction
 
-  // Partial products of k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d)
+  // Partial products of k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d), real part k1 - k3 with
+  // k3's digits negated, imaginary part k1 + k2
   for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
     for (genvar index = 0; index < Taps; index++) begin : g_tap
       localparam int Base = (pol * Taps + index) * TermOperands;
 
-      logic [SumDigits-1:0][FilterSumWidth-1:0] k1_row;
-      logic [SampleDigits-1:0][FilterSumWidth-1:0] k2_row;
-      logic [SampleDigits-1:0][FilterSumWidth-1:0] k3_row;
-      logic k1_last;
-      logic k2_last;
-      logic k3_last;
+      logic [BoothMaxDigits:0][WordWidth-1:0] k1_row;
+      logic [BoothMaxDigits:0][WordWidth-1:0] k2_row;
+      logic [BoothMaxDigits:0][WordWidth-1:0] k3_row;
 
-      chd_mimo_booth #(
-          .MultiplierWidth  (SampleSumWidth),
-          .MultiplicandWidth(TapWidth),
-          .Width            (FilterSumWidth)
-      ) u_k1 (
-          .multiplier  (window_sum[pol][index]),
-          .multiplicand(tap[pol][index].re),
-          .row         (k1_row),
-          .last_negate (k1_last)
-      );
+      assign k1_row = booth_rows(WordWidth'($signed(window_sum[pol][index])), SampleSumWidth,
+                                 WordWidth'(tap[pol][index].re), TapWidth, 1'b0);
+      assign k2_row = booth_rows(WordWidth'(window[pol][index].re), SampleWidth,
+                                 WordWidth'($signed(tap_diff[pol][index])), TapSumWidth, 1'b0);
+      assign k3_row = booth_rows(WordWidth'(window[pol][index].im), SampleWidth,
+                                 WordWidth'($signed(tap_sum[pol][index])), TapSumWidth, 1'b1);
 
-      chd_mimo_booth #(
-          .MultiplierWidth  (SampleWidth),
-          .MultiplicandWidth(TapSumWidth),
-          .Width            (FilterSumWidth)
-      ) u_k2 (
-          .multiplier  (window[pol][index].re),
-          .multiplicand(tap_diff[pol][index]),
-          .row         (k2_row),
-          .last_negate (k2_last)
-      );
-
-      // Subtract k3 by negating its Booth digits
-      chd_mimo_booth #(
-          .MultiplierWidth  (SampleWidth),
-          .MultiplicandWidth(TapSumWidth),
-          .Width            (FilterSumWidth),
-          .Negate           (1'b1)
-      ) u_k3 (
-          .multiplier  (window[pol][index].im),
-          .multiplicand(tap_sum[pol][index]),
-          .row         (k3_row),
-          .last_negate (k3_last)
-      );
-
-      // Real part k1 - k3, imaginary part k1 + k2
       for (genvar digit = 0; digit < SumDigits; digit++) begin : g_k1
-        assign operand_re[Base+digit] = k1_row[digit];
-        assign operand_im[Base+digit] = k1_row[digit];
+        assign operand[0][Base+digit] = FilterSumWidth'(k1_row[digit]);
+        assign operand[1][Base+digit] = FilterSumWidth'(k1_row[digit]);
       end
 
       for (genvar digit = 0; digit < SampleDigits; digit++) begin : g_k23
-        assign operand_re[Base+SumDigits+digit] = k3_row[digit];
-        assign operand_im[Base+SumDigits+digit] = k2_row[digit];
+        assign operand[0][Base+SumDigits+digit] = FilterSumWidth'(k3_row[digit]);
+        assign operand[1][Base+SumDigits+digit] = FilterSumWidth'(k2_row[digit]);
       end
 
-      assign operand_re[Base+TermOperands-1] = (FilterSumWidth'(k1_last) << (2 * SumDigits - 2)) +
-          (FilterSumWidth'(k3_last) << (2 * SampleDigits - 2));
-      assign operand_im[Base+TermOperands-1] = (FilterSumWidth'(k1_last) << (2 * SumDigits - 2)) +
-          (FilterSumWidth'(k2_last) << (2 * SampleDigits - 2));
+      assign operand[0][Base+TermOperands-1] = FilterSumWidth'(
+          k1_row[BoothMaxDigits] + k3_row[BoothMaxDigits]);
+      assign operand[1][Base+TermOperands-1] = FilterSumWidth'(
+          k1_row[BoothMaxDigits] + k2_row[BoothMaxDigits]);
     end
   end
 
-  assign operand_re[Operands-1] = Round;
-  assign operand_im[Operands-1] = Round;
+  assign operand[0][Operands-1] = Round;
+  assign operand[1][Operands-1] = Round;
 
-  chd_mimo_csa_tree #(
-      .Operands      (Operands),
-      .Width         (FilterSumWidth),
-      .LevelsPerStage(TreeLevels),
-      .FirstLevels   (FilterFirstLevels)
-  ) u_tree_re (
-      .clk         (clk),
-      .level_enable(stage_enable[FilterLatency-2:1]),
-      .operand     (operand_re),
-      .sum_vector  (sum_re),
-      .carry_vector(carry_re)
-  );
+  // First compressor levels in the partial product stage. They stay in this module so that
+  // the kept synthesis times the whole stage.
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    for (genvar level = 0; level < FilterFirstLevels; level++) begin : g_level
+      localparam int InCount = csa_count(Operands, level);
+      localparam int Groups = InCount / 4;
+      localparam int Rest = InCount % 4;
 
-  chd_mimo_csa_tree #(
-      .Operands      (Operands),
-      .Width         (FilterSumWidth),
-      .LevelsPerStage(TreeLevels),
-      .FirstLevels   (FilterFirstLevels)
-  ) u_tree_im (
-      .clk         (clk),
-      .level_enable(stage_enable[FilterLatency-2:1]),
-      .operand     (operand_im),
-      .sum_vector  (sum_im),
-      .carry_vector(carry_im)
-  );
+      logic [InCount-1:0][FilterSumWidth-1:0] level_in;
+      logic [csa_count(Operands, level+1)-1:0][FilterSumWidth-1:0] level_out;
+
+      if (level == 0) begin : g_first
+        assign level_in = operand[part];
+      end else begin : g_next
+        assign level_in = g_level[level-1].level_out;
+      end
+
+      for (genvar group = 0; group < Groups; group++) begin : g_group
+        logic [1:0][WordWidth-1:0] pair;
+        assign pair = compress_word_4_2(
+            WordWidth'(level_in[4*group]), WordWidth'(level_in[4*group+1]),
+            WordWidth'(level_in[4*group+2]), WordWidth'(level_in[4*group+3])
+        );
+        assign level_out[2*group]   = FilterSumWidth'(pair[0]);
+        assign level_out[2*group+1] = FilterSumWidth'(pair[1]);
+      end
+
+      if (Rest == 3) begin : g_rest_three
+        logic [1:0][WordWidth-1:0] pair;
+        assign pair = compress_word_3_2(
+            WordWidth'(level_in[4*Groups]), WordWidth'(level_in[4*Groups+1]),
+            WordWidth'(level_in[4*Groups+2])
+        );
+        assign level_out[2*Groups]   = FilterSumWidth'(pair[0]);
+        assign level_out[2*Groups+1] = FilterSumWidth'(pair[1]);
+      end else begin : g_rest_pass
+        for (genvar index = 0; index < Rest; index++) begin : g_pass
+          assign level_out[2*Groups+index] = level_in[4*Groups+index];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_enable[1]) begin
+        stage_q[part] <= g_level[FilterFirstLevels-1].level_out;
+      end
+    end
+
+    // Rest of the tree
+    chd_mimo_csa_tree #(
+        .Operands      (StageOperands),
+        .Width         (FilterSumWidth),
+        .LevelsPerStage(csa_levels(StageOperands))
+    ) u_tree (
+        .clk         (clk),
+        .level_enable(stage_enable[2]),
+        .operand     (stage_q[part]),
+        .sum_vector  (sum_vector[part]),
+        .carry_vector(carry_vector[part])
+    );
+  end
 
   // Resolve, round and saturate
-  assign total_re = sum_re + carry_re;
-  assign total_im = sum_im + carry_im;
+  assign total_re = sum_vector[0] + carry_vector[0];
+  assign total_im = sum_vector[1] + carry_vector[1];
 
   always_ff @(posedge clk) begin
     if (stage_enable[FilterLatency-1]) begin

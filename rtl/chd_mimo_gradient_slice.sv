@@ -35,98 +35,95 @@ module chd_mimo_gradient_slice
     $error("chd_mimo_gradient_slice: bias does not cover the row offsets in %0d bits", Width);
   end
 
-  // Form e times conj(xg) per filter and tap
+  // Form e times conj(xg) per filter and tap, k1 = u(er + ei), k2 = er(-u - v) and
+  // k3 = ei(v - u), real part k1 + k3, imaginary part k1 + k2
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
     for (genvar in_pol = 0; in_pol < Pols; in_pol++) begin : g_in_pol
       for (genvar index = 0; index < Taps; index++) begin : g_tap
         localparam int Filter = 2 * out_pol + in_pol;
 
-        logic [UDigits-1:0][Width-1:0] k1_row;
-        logic [SumDigits-1:0][Width-1:0] k2_row;
-        logic [SumDigits-1:0][Width-1:0] k3_row;
-        logic k1_last;
-        logic k2_last;
-        logic k3_last;
-        logic [Operands-1:0][Width-1:0] operand_re;
-        logic [Operands-1:0][Width-1:0] operand_im;
+        logic [BoothMaxDigits:0][WordWidth-1:0] k1_row;
+        logic [BoothMaxDigits:0][WordWidth-1:0] k2_row;
+        logic [BoothMaxDigits:0][WordWidth-1:0] k3_row;
+        logic [1:0][Operands-1:0][Width-1:0] operand;
+        logic [1:0][1:0][Width-1:0] vector_q;
 
-        // k1 = u(er + ei)
-        chd_mimo_booth #(
-            .MultiplierWidth  (XgWidth),
-            .MultiplicandWidth(ErrorSumWidth),
-            .Width            (Width)
-        ) u_k1 (
-            .multiplier  (sample_re[out_pol][in_pol][index]),
-            .multiplicand(error_sum[out_pol]),
-            .row         (k1_row),
-            .last_negate (k1_last)
-        );
+        assign k1_row = booth_rows(WordWidth'($signed(sample_re[out_pol][in_pol][index])), XgWidth,
+                                   WordWidth'($signed(error_sum[out_pol])), ErrorSumWidth, 1'b0);
+        assign k2_row = booth_rows(WordWidth'($signed(sample_nsum[out_pol][in_pol][index])),
+                                   XgWidth + 1, WordWidth'($signed(error_re[out_pol])),
+                                   ErrorWidth, 1'b0);
+        assign k3_row = booth_rows(WordWidth'($signed(sample_diff[out_pol][in_pol][index])),
+                                   XgWidth + 1, WordWidth'($signed(error_im[out_pol])),
+                                   ErrorWidth, 1'b0);
 
-        // k2 = er(-u - v)
-        chd_mimo_booth #(
-            .MultiplierWidth  (XgWidth + 1),
-            .MultiplicandWidth(ErrorWidth),
-            .Width            (Width)
-        ) u_k2 (
-            .multiplier  (sample_nsum[out_pol][in_pol][index]),
-            .multiplicand(error_re[out_pol]),
-            .row         (k2_row),
-            .last_negate (k2_last)
-        );
-
-        // k3 = ei(v - u)
-        chd_mimo_booth #(
-            .MultiplierWidth  (XgWidth + 1),
-            .MultiplicandWidth(ErrorWidth),
-            .Width            (Width)
-        ) u_k3 (
-            .multiplier  (sample_diff[out_pol][in_pol][index]),
-            .multiplicand(error_im[out_pol]),
-            .row         (k3_row),
-            .last_negate (k3_last)
-        );
-
-        // Real part k1 + k3, imaginary part k1 + k2
-        always_comb begin
-          for (int digit = 0; digit < UDigits; digit++) begin
-            operand_re[digit] = k1_row[digit];
-            operand_im[digit] = k1_row[digit];
-          end
-          for (int digit = 0; digit < SumDigits; digit++) begin
-            operand_re[UDigits+digit] = k3_row[digit];
-            operand_im[UDigits+digit] = k2_row[digit];
-          end
-          operand_re[Operands-2] = (Width'(k1_last) << (2 * UDigits - 2)) +
-              (Width'(k3_last) << (2 * SumDigits - 2));
-          operand_im[Operands-2] = (Width'(k1_last) << (2 * UDigits - 2)) +
-              (Width'(k2_last) << (2 * SumDigits - 2));
-          operand_re[Operands-1] = Constant;
-          operand_im[Operands-1] = Constant;
+        for (genvar digit = 0; digit < UDigits; digit++) begin : g_k1
+          assign operand[0][digit] = Width'(k1_row[digit]);
+          assign operand[1][digit] = Width'(k1_row[digit]);
         end
 
-        chd_mimo_csa_tree #(
-            .Operands      (Operands),
-            .Width         (Width),
-            .LevelsPerStage(csa_levels(Operands))
-        ) u_tree_re (
-            .clk         (clk),
-            .level_enable(enable),
-            .operand     (operand_re),
-            .sum_vector  (sum_re[Filter][index]),
-            .carry_vector(carry_re[Filter][index])
-        );
+        for (genvar digit = 0; digit < SumDigits; digit++) begin : g_k23
+          assign operand[0][UDigits+digit] = Width'(k3_row[digit]);
+          assign operand[1][UDigits+digit] = Width'(k2_row[digit]);
+        end
 
-        chd_mimo_csa_tree #(
-            .Operands      (Operands),
-            .Width         (Width),
-            .LevelsPerStage(csa_levels(Operands))
-        ) u_tree_im (
-            .clk         (clk),
-            .level_enable(enable),
-            .operand     (operand_im),
-            .sum_vector  (sum_im[Filter][index]),
-            .carry_vector(carry_im[Filter][index])
-        );
+        assign operand[0][Operands-2] = Width'(k1_row[BoothMaxDigits] + k3_row[BoothMaxDigits]);
+        assign operand[1][Operands-2] = Width'(k1_row[BoothMaxDigits] + k2_row[BoothMaxDigits]);
+        assign operand[0][Operands-1] = Constant;
+        assign operand[1][Operands-1] = Constant;
+
+        // Compress each part to two vectors in the product stage
+        for (genvar part = 0; part < 2; part++) begin : g_part
+          for (genvar level = 0; level < csa_levels(Operands); level++) begin : g_level
+            localparam int InCount = csa_count(Operands, level);
+            localparam int Groups = InCount / 4;
+            localparam int Rest = InCount % 4;
+
+            logic [InCount-1:0][Width-1:0] level_in;
+            logic [csa_count(Operands, level+1)-1:0][Width-1:0] level_out;
+
+            if (level == 0) begin : g_first
+              assign level_in = operand[part];
+            end else begin : g_next
+              assign level_in = g_level[level-1].level_out;
+            end
+
+            for (genvar group = 0; group < Groups; group++) begin : g_group
+              logic [1:0][WordWidth-1:0] pair;
+              assign pair = compress_word_4_2(
+                  WordWidth'(level_in[4*group]), WordWidth'(level_in[4*group+1]),
+                  WordWidth'(level_in[4*group+2]), WordWidth'(level_in[4*group+3])
+              );
+              assign level_out[2*group]   = Width'(pair[0]);
+              assign level_out[2*group+1] = Width'(pair[1]);
+            end
+
+            if (Rest == 3) begin : g_rest_three
+              logic [1:0][WordWidth-1:0] pair;
+              assign pair = compress_word_3_2(
+                  WordWidth'(level_in[4*Groups]), WordWidth'(level_in[4*Groups+1]),
+                  WordWidth'(level_in[4*Groups+2])
+              );
+              assign level_out[2*Groups]   = Width'(pair[0]);
+              assign level_out[2*Groups+1] = Width'(pair[1]);
+            end else begin : g_rest_pass
+              for (genvar rest = 0; rest < Rest; rest++) begin : g_pass
+                assign level_out[2*Groups+rest] = level_in[4*Groups+rest];
+              end
+            end
+          end
+
+          always_ff @(posedge clk) begin
+            if (enable) begin
+              vector_q[part] <= g_level[csa_levels(Operands)-1].level_out;
+            end
+          end
+        end
+
+        assign sum_re[Filter][index]   = vector_q[0][0];
+        assign carry_re[Filter][index] = vector_q[0][1];
+        assign sum_im[Filter][index]   = vector_q[1][0];
+        assign carry_im[Filter][index] = vector_q[1][1];
       end
     end
   end

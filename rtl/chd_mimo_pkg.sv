@@ -85,6 +85,70 @@ package chd_mimo_pkg;
     return rows << multiplicand_width;
   endfunction
 
+  // Carry-save words
+  localparam int WordWidth = 32;
+  localparam int BoothMaxDigits = 8;
+
+  typedef logic [WordWidth-1:0] word_t;
+
+  function automatic logic [1:0][WordWidth-1:0] compress_word_3_2(word_t first, word_t second,
+                                                                  word_t third);
+    logic [1:0][WordWidth-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
+
+  function automatic logic [1:0][WordWidth-1:0] compress_word_4_2(word_t first, word_t second,
+                                                                  word_t third, word_t fourth);
+    logic [1:0][WordWidth-1:0] partial;
+    partial = compress_word_3_2(first, second, third);
+    return compress_word_3_2(partial[0], partial[1], fourth);
+  endfunction
+
+  // Radix-4 Booth rows of one product, placed at their weights. Each row's sign bit is
+  // inverted so that no row is negative, and booth_offset gives the sum of these offsets. The
+  // +1 of a negated row sits in the gap below the next row, and that of the last row in the
+  // extra word at index BoothMaxDigits. Both operands arrive sign-extended to a word.
+  function automatic logic [BoothMaxDigits:0][WordWidth-1:0] booth_rows(
+      word_t multiplier, int multiplier_width, word_t multiplicand, int multiplicand_width,
+      bit negate);
+    logic [BoothMaxDigits:0][WordWidth-1:0] rows;
+    logic [WordWidth:0] window;
+    logic prior;
+    rows = '0;
+    window = {multiplier, 1'b0};
+    prior = 1'b0;
+    for (int digit = 0; digit < booth_digits(multiplier_width); digit++) begin
+      logic [2:0] bits;
+      logic one;
+      logic two;
+      logic flip;
+      word_t magnitude;
+      word_t row;
+      bits = window[2*digit+:3];
+      one = bits[1] ^ bits[0];
+      two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
+      flip = bits[2] ^ negate;
+      if (one) begin
+        magnitude = multiplicand;
+      end else if (two) begin
+        magnitude = multiplicand << 1;
+      end else begin
+        magnitude = '0;
+      end
+      row = (magnitude ^ {WordWidth{flip}}) ^ (word_t'(1) << multiplicand_width);
+      row = row & ((word_t'(1) << (multiplicand_width + 1)) - 1);
+      rows[digit] = row << (2 * digit);
+      if (digit > 0) begin
+        rows[digit] = rows[digit] | (word_t'(prior) << (2 * digit - 2));
+      end
+      prior = flip;
+    end
+    rows[BoothMaxDigits] = word_t'(prior) << (2 * booth_digits(multiplier_width) - 2);
+    return rows;
+  endfunction
+
   // Count operands after a level
   function automatic int csa_next(int count);
     int rest;
