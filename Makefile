@@ -25,17 +25,22 @@ lint: lint-verilator lint-slang lint-header
 
 # Lint every shipped build: the whole top at the layout size, and each unit at
 # the product size, where a whole-top run needs more memory than the machine has.
-# The runs share one pool, the longest first.
+# chd_mimo at P = 128 needs more memory under Verilator than the machine has
+# (3.2 GB at P = 16, with eight times the slices at P = 128), so Verilator lints
+# it at P = 16 and slang alone at P = 128. The runs share one pool, the longest
+# first.
 LINT_JOBS ?= 4
 LINT_ORDER := cdc top mimo cpr fsync foe fe llr tr ctl mon
 VERILATOR_LINT = verilator --lint-only -Wall -fno-dfg $(LINT_WAIVERS) -F $(MACRO_MODELS)
 
 lint-verilator:
-	@echo "lint: Verilator, chd_top at SymbolsPerBeat=16 and each unit at SymbolsPerBeat=128"
+	@echo "lint: Verilator, chd_top and chd_mimo at SymbolsPerBeat=16, each other unit at SymbolsPerBeat=128"
 	@echo top $(filter $(UNITS),$(LINT_ORDER)) $(filter-out $(LINT_ORDER),$(UNITS)) | tr ' ' '\n' | \
 	  xargs -P $(LINT_JOBS) -I{} sh -c 'start=$$(date +%s); \
 	  if [ {} = top ]; then \
 	    $(VERILATOR_LINT) --top-module chd_top -GSymbolsPerBeat=16 -F $(TOP_LIST); \
+	  elif [ {} = mimo ]; then \
+	    $(VERILATOR_LINT) --top-module chd_mimo -GSymbolsPerBeat=16 -F rtl/chd_common.f -F rtl/chd_mimo.f; \
 	  else \
 	    $(VERILATOR_LINT) --top-module chd_{} -GSymbolsPerBeat=128 -F rtl/chd_common.f -F rtl/chd_{}.f; \
 	  fi && echo "lint: chd_{} clean in $$(( $$(date +%s) - start )) s"'
@@ -45,6 +50,8 @@ lint-slang:
 	@echo $(LINT_SIZES) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
 	  'slang --quiet -Werror --top chd_top -G SymbolsPerBeat={} -F $(MACRO_MODELS) -F $(TOP_LIST) \
 	  && echo "lint: slang clean at SymbolsPerBeat={}"'
+	@slang --quiet -Werror --top chd_mimo -G SymbolsPerBeat=128 -F $(MACRO_MODELS) \
+	  -F rtl/chd_common.f -F rtl/chd_mimo.f && echo "lint: slang clean on chd_mimo at SymbolsPerBeat=128"
 
 lint-header:
 	@echo "lint: register header against doc/interface.rst"
