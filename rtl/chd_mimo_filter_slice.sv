@@ -24,14 +24,20 @@ module chd_mimo_filter_slice
   localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
   // Cancel the Booth row offsets and add the rounding half in one constant per tree
-  localparam longint TermOffset = booth_offset(SampleSumWidth, TapWidth) +
-      booth_offset(SampleWidth, TapSumWidth);
+  localparam longint TermOffset = booth_offset(
+      SampleSumWidth, TapWidth
+  ) + booth_offset(
+      SampleWidth, TapSumWidth
+  );
   localparam logic [FilterSumWidth-1:0] Round = FilterSumWidth'(
       (longint'(1) << (FilterRoundBit - 1)) - longint'(Products) * TermOffset);
 
   // The second stage must finish the tree
-  if (csa_levels(StageOperands) + FilterFirstLevels != csa_levels(Operands) ||
-      StageOperands <= 2 || FilterLatency != 4) begin : g_stages
+  if (csa_levels(
+          StageOperands
+      ) + FilterFirstLevels != csa_levels(
+          Operands
+      ) || StageOperands <= 2 || FilterLatency != 4) begin : g_stages
     $error("chd_mimo_filter_slice: %0d operands do not split into two stages", Operands);
   end
 
@@ -62,12 +68,33 @@ module chd_mimo_filter_slice
       logic [BoothMaxDigits:0][WordWidth-1:0] k2_row;
       logic [BoothMaxDigits:0][WordWidth-1:0] k3_row;
 
-      assign k1_row = booth_rows(WordWidth'($signed(window_sum[pol][index])), SampleSumWidth,
-                                 WordWidth'(tap[pol][index].re), TapWidth, 1'b0);
-      assign k2_row = booth_rows(WordWidth'(window[pol][index].re), SampleWidth,
-                                 WordWidth'($signed(tap_diff[pol][index])), TapSumWidth, 1'b0);
-      assign k3_row = booth_rows(WordWidth'(window[pol][index].im), SampleWidth,
-                                 WordWidth'($signed(tap_sum[pol][index])), TapSumWidth, 1'b1);
+      assign k1_row = booth_rows(
+          WordWidth'($signed(
+              window_sum[pol][index]
+          )),
+          SampleSumWidth,
+          WordWidth'(tap[pol][index].re),
+          TapWidth,
+          1'b0
+      );
+      assign k2_row = booth_rows(
+          WordWidth'(window[pol][index].re),
+          SampleWidth,
+          WordWidth'($signed(
+              tap_diff[pol][index]
+          )),
+          TapSumWidth,
+          1'b0
+      );
+      assign k3_row = booth_rows(
+          WordWidth'(window[pol][index].im),
+          SampleWidth,
+          WordWidth'($signed(
+              tap_sum[pol][index]
+          )),
+          TapSumWidth,
+          1'b1
+      );
 
       for (genvar digit = 0; digit < SumDigits; digit++) begin : g_k1
         assign operand[0][Base+digit] = FilterSumWidth'(k1_row[digit]);
@@ -109,20 +136,23 @@ module chd_mimo_filter_slice
       for (genvar group = 0; group < Groups; group++) begin : g_group
         logic [1:0][WordWidth-1:0] pair;
         assign pair = compress_word_4_2(
-            WordWidth'(level_in[4*group]), WordWidth'(level_in[4*group+1]),
-            WordWidth'(level_in[4*group+2]), WordWidth'(level_in[4*group+3])
+            WordWidth'(level_in[4*group]),
+            WordWidth'(level_in[4*group+1]),
+            WordWidth'(level_in[4*group+2]),
+            WordWidth'(level_in[4*group+3])
         );
-        assign level_out[2*group]   = FilterSumWidth'(pair[0]);
+        assign level_out[2*group] = FilterSumWidth'(pair[0]);
         assign level_out[2*group+1] = FilterSumWidth'(pair[1]);
       end
 
       if (Rest == 3) begin : g_rest_three
         logic [1:0][WordWidth-1:0] pair;
         assign pair = compress_word_3_2(
-            WordWidth'(level_in[4*Groups]), WordWidth'(level_in[4*Groups+1]),
+            WordWidth'(level_in[4*Groups]),
+            WordWidth'(level_in[4*Groups+1]),
             WordWidth'(level_in[4*Groups+2])
         );
-        assign level_out[2*Groups]   = FilterSumWidth'(pair[0]);
+        assign level_out[2*Groups] = FilterSumWidth'(pair[0]);
         assign level_out[2*Groups+1] = FilterSumWidth'(pair[1]);
       end else begin : g_rest_pass
         for (genvar index = 0; index < Rest; index++) begin : g_pass

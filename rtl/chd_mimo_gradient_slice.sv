@@ -4,18 +4,18 @@ module chd_mimo_gradient_slice
   import chd_pkg::*;
   import chd_mimo_pkg::*;
 (
-    input  logic                                                          clk,
-    input  logic                                                          enable,
-    input  logic [   Pols-1:0][   ErrorWidth-1:0]                         error_re,
-    input  logic [   Pols-1:0][   ErrorWidth-1:0]                         error_im,
-    input  logic [   Pols-1:0][ErrorSumWidth-1:0]                         error_sum,
-    input  logic [   Pols-1:0][         Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re,
-    input  logic [   Pols-1:0][         Pols-1:0][Taps-1:0][  XgWidth:0] sample_nsum,
-    input  logic [   Pols-1:0][         Pols-1:0][Taps-1:0][  XgWidth:0] sample_diff,
-    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0] sum_re,
-    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0] carry_re,
-    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0] sum_im,
-    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0] carry_im
+    input  logic                                                                       clk,
+    input  logic                                                                       enable,
+    input  logic [   Pols-1:0][   ErrorWidth-1:0]                                      error_re,
+    input  logic [   Pols-1:0][   ErrorWidth-1:0]                                      error_im,
+    input  logic [   Pols-1:0][ErrorSumWidth-1:0]                                      error_sum,
+    input  logic [   Pols-1:0][         Pols-1:0][              Taps-1:0][XgWidth-1:0] sample_re,
+    input  logic [   Pols-1:0][         Pols-1:0][              Taps-1:0][  XgWidth:0] sample_nsum,
+    input  logic [   Pols-1:0][         Pols-1:0][              Taps-1:0][  XgWidth:0] sample_diff,
+    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0]              sum_re,
+    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0]              carry_re,
+    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0]              sum_im,
+    output logic [Filters-1:0][         Taps-1:0][GradientSliceWidth-1:0]              carry_im
 );
 
   localparam int Width = GradientSliceWidth;
@@ -26,8 +26,11 @@ module chd_mimo_gradient_slice
   // Bias every term by 2^(Width - 1), a multiple of 2^GradientTermWidth, so that all operands
   // are positive and no carry leaves the tree. The 2P biases vanish in the beat gradient sum.
   localparam longint Bias = longint'(1) << (Width - 1);
-  localparam longint Offset = booth_offset(XgWidth, ErrorSumWidth) +
-      booth_offset(XgWidth + 1, ErrorWidth);
+  localparam longint Offset = booth_offset(
+      XgWidth, ErrorSumWidth
+  ) + booth_offset(
+      XgWidth + 1, ErrorWidth
+  );
   localparam logic [Width-1:0] Constant = Width'(Bias - Offset);
 
   if ((Offset > Bias) || (Bias < (longint'(1) << (GradientTermWidth - 1))) ||
@@ -48,14 +51,39 @@ module chd_mimo_gradient_slice
         logic [1:0][Operands-1:0][Width-1:0] operand;
         logic [1:0][1:0][Width-1:0] vector_q;
 
-        assign k1_row = booth_rows(WordWidth'($signed(sample_re[out_pol][in_pol][index])), XgWidth,
-                                   WordWidth'($signed(error_sum[out_pol])), ErrorSumWidth, 1'b0);
-        assign k2_row = booth_rows(WordWidth'($signed(sample_nsum[out_pol][in_pol][index])),
-                                   XgWidth + 1, WordWidth'($signed(error_re[out_pol])),
-                                   ErrorWidth, 1'b0);
-        assign k3_row = booth_rows(WordWidth'($signed(sample_diff[out_pol][in_pol][index])),
-                                   XgWidth + 1, WordWidth'($signed(error_im[out_pol])),
-                                   ErrorWidth, 1'b0);
+        assign k1_row = booth_rows(
+            WordWidth'($signed(
+                sample_re[out_pol][in_pol][index]
+            )),
+            XgWidth,
+            WordWidth'($signed(
+                error_sum[out_pol]
+            )),
+            ErrorSumWidth,
+            1'b0
+        );
+        assign k2_row = booth_rows(
+            WordWidth'($signed(
+                sample_nsum[out_pol][in_pol][index]
+            )),
+            XgWidth + 1,
+            WordWidth'($signed(
+                error_re[out_pol]
+            )),
+            ErrorWidth,
+            1'b0
+        );
+        assign k3_row = booth_rows(
+            WordWidth'($signed(
+                sample_diff[out_pol][in_pol][index]
+            )),
+            XgWidth + 1,
+            WordWidth'($signed(
+                error_im[out_pol]
+            )),
+            ErrorWidth,
+            1'b0
+        );
 
         for (genvar digit = 0; digit < UDigits; digit++) begin : g_k1
           assign operand[0][digit] = Width'(k1_row[digit]);
@@ -91,20 +119,23 @@ module chd_mimo_gradient_slice
             for (genvar group = 0; group < Groups; group++) begin : g_group
               logic [1:0][WordWidth-1:0] pair;
               assign pair = compress_word_4_2(
-                  WordWidth'(level_in[4*group]), WordWidth'(level_in[4*group+1]),
-                  WordWidth'(level_in[4*group+2]), WordWidth'(level_in[4*group+3])
+                  WordWidth'(level_in[4*group]),
+                  WordWidth'(level_in[4*group+1]),
+                  WordWidth'(level_in[4*group+2]),
+                  WordWidth'(level_in[4*group+3])
               );
-              assign level_out[2*group]   = Width'(pair[0]);
+              assign level_out[2*group] = Width'(pair[0]);
               assign level_out[2*group+1] = Width'(pair[1]);
             end
 
             if (Rest == 3) begin : g_rest_three
               logic [1:0][WordWidth-1:0] pair;
               assign pair = compress_word_3_2(
-                  WordWidth'(level_in[4*Groups]), WordWidth'(level_in[4*Groups+1]),
+                  WordWidth'(level_in[4*Groups]),
+                  WordWidth'(level_in[4*Groups+1]),
                   WordWidth'(level_in[4*Groups+2])
               );
-              assign level_out[2*Groups]   = Width'(pair[0]);
+              assign level_out[2*Groups] = Width'(pair[0]);
               assign level_out[2*Groups+1] = Width'(pair[1]);
             end else begin : g_rest_pass
               for (genvar rest = 0; rest < Rest; rest++) begin : g_pass

@@ -116,9 +116,9 @@ package chd_mimo_pkg;
     logic [BoothMaxDigits:0][WordWidth-1:0] rows;
     logic [WordWidth:0] window;
     logic prior;
-    rows = '0;
+    rows   = '0;
     window = {multiplier, 1'b0};
-    prior = 1'b0;
+    prior  = 1'b0;
     for (int digit = 0; digit < booth_digits(multiplier_width); digit++) begin
       logic [2:0] bits;
       logic one;
@@ -127,8 +127,8 @@ package chd_mimo_pkg;
       word_t magnitude;
       word_t row;
       bits = window[2*digit+:3];
-      one = bits[1] ^ bits[0];
-      two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
+      one  = bits[1] ^ bits[0];
+      two  = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
       flip = bits[2] ^ negate;
       if (one) begin
         magnitude = multiplicand;

@@ -19,7 +19,7 @@ module chd_mimo_chk
     input logic                                             update_valid,
     input beat_tag_t                                        update_tag,
     input logic                                             tap_clear,
-    input tap_t      [  Filters-1:0][Taps-1:0]              tap,
+    input tap_t      [  Filters-1:0][   Taps-1:0]           tap,
     input tap_t      [TapCopies-1:0][Filters-1:0][Taps-1:0] filter_tap,
     input logic                                             reseed_busy,
     input logic                                             reseed_load,
