@@ -263,9 +263,11 @@ the gain (``κ = 0.052``), a loop that is stable but underdamped. That is
 acceptable in the CMA step, where it brings the taps in quickly, but its tap
 jitter costs about 0.6 dB near the 16QAM threshold SNR. A 16QAM link
 therefore tracks with ``mu_qam_shift`` once the sequencer has left the CMA
-step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``. The
-16QAM CMA step then takes 418 to 431 beats in the 16QAM chain tests at
-P = 16 at 20 dB (``make test``), against about 1,070 at the tracking step.
+step and raised ``track``. Its reset value of 10 gives ``κ = 0.013``. With
+the loop delay of 17 beats of the earlier pipeline at P = 16, the 16QAM CMA
+step took 418 to 431 beats in the 16QAM chain tests at 20 dB (``make test``),
+against about 1,070 at the tracking step. These figures have not been
+measured again at the present loop delay.
 ``mu_rde_shift = 10`` (reset value) gives ``κ ≈ 1/78`` under RDE. Settings
 of 6 and below are unstable at D = 14 and must not be used.
 
@@ -601,27 +603,30 @@ a run at that size can take minutes. Between them they cover CMA and RDE with
 the ring decision, the correlation windows, the re-seed and the longest tap
 loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
 ``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
-runs passed before the tracking step was added, and again after it. At
-P = 128 the tap loop is 19 cycles, within the budget of 20,
-and the checker and the exact match confirm it. The unit is lint clean under
-Verilator ``-Wall`` and slang at P = 16 and 128.
+runs passed before the tracking step was added, and again after it. With
+the present pipeline the runs at P = 16 and 32 passed (the two at P = 128
+were not run). At P = 128 the tap loop is 14 cycles, within the budget of
+20, by the checker's count. The unit is lint clean under Verilator
+``-Wall`` at P = 16 and under slang at P = 16 and 128. Verilator is not run
+on the unit at P = 128, where it needs more memory than the machine has.
 
 The testbench also builds under Verilator (``--binary --timing --assert``),
 which ``make coverage`` uses.
 
-``make synth`` (``UNITS=mimo``, P = 16) gives 2,646,795 cells, 308,502 of
-them registers, and misses the 1,739 ps clock by an estimated 69 ps at the
-slow corner. The worst path runs from the input sample registers through a
-13 × 10 bit filter multiply (stage 1), so the multiply rule above is not yet
-met there. The choice of the tracking step, a registered choice among three
-4-bit shifts a stage ahead of the step shift, has not been synthesized. It
-adds no logic to the filter.
+``make synth`` (``UNITS=mimo``, P = 16) gives 2,594,384 cells, 183,446 of
+them registers, and meets the 1,739 ps clock with an estimated 34 ps to
+spare at the slow corner. Synthesis notes that it traded spare time for area
+and that a build for speed would have some 469 ps to spare. The latest path
+runs from the input sample registers into the first stage of a filter tree
+(stage 1). The same run on the RTL before the carry-save restructure gave
+2,640,387 cells, 308,598 of them registers, and missed by 270 ps in the
+filter multiply of stage 1.
 
 Known limitations
 -----------------
 
-* Timing at the slow corner is not met yet. The filter multiply of stage 1
-  misses by an estimated 69 ps (see Verification).
+* The slow-corner margin at P = 16 is an estimated 34 ps before layout (see
+  Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
