@@ -191,7 +191,7 @@ model's rate preload averages the normalized determinant over windows of
    * - chd_mimo
      - *Adaptive equalizer*, window, butterfly, CMA and RDE errors with their
        clamp, beat gradient, step size with the 16QAM tracking step, the loop
-       delay of ``15 + ⌈L/2⌉`` beats and re-seed about the centroid
+       delay of ``12 + ⌈L/4⌉`` beats and re-seed about the centroid
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
    * - chd_foe
