@@ -604,8 +604,7 @@ the ring decision, the correlation windows, the re-seed and the longest tap
 loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
 ``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
 runs passed before the tracking step was added, and again after it. With
-the present pipeline the runs at P = 16 and 32 passed (the two at P = 128
-were not run). At P = 128 the tap loop is 14 cycles, within the budget of
+the present pipeline all 18 passed. At P = 128 the tap loop is 14 cycles, within the budget of
 20, by the checker's count. The unit is lint clean under Verilator
 ``-Wall`` at P = 16 and under slang at P = 16 and 128. Verilator is not run
 on the unit at P = 128, where it needs more memory than the machine has.
@@ -622,11 +621,18 @@ runs from the input sample registers into the first stage of a filter tree
 2,640,387 cells, 308,598 of them registers, and missed by 270 ps in the
 filter multiply of stage 1.
 
+``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` gives 22,509,869 cells,
+1,384,166 of them registers, and misses by an estimated 30 ps. The latest
+path runs from an input sample register to the ``window`` port of a filter
+slice, where the slice port takes a share of the period. The slack of paths
+across module ports is not known at this size.
+
 Known limitations
 -----------------
 
-* The slow-corner margin at P = 16 is an estimated 34 ps before layout (see
-  Verification).
+* The slow-corner margin at P = 16 is an estimated 34 ps before layout, and
+  with the hierarchy kept at P = 128 the input sample registers miss the
+  filter slice ports by an estimated 30 ps (see Verification).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
