@@ -56,7 +56,7 @@ Ports
        (``mimo_status_t``)
 
 There is no backpressure. A valid input beat is accepted in any cycle, and its
-output beat is valid exactly 4 cycles later with the same tag. Every pipeline
+output beat is valid exactly 5 cycles later with the same tag. Every pipeline
 stage advances every cycle and carries its own valid bit, so all latencies on
 this page are in cycles and hold for any pattern of input bubbles.
 
@@ -158,8 +158,8 @@ For every output symbol ``z`` the unit forms, per polarization:
 #. ``zg = 2·(z >>> 5) + 1`` per component (8-bit signed, odd, ``z / 16``).
 #. ``e = zg · dg`` per component (13-bit signed, ``z·d / 2^18``).
 
-``rde_enable`` and ``track`` are live and are sampled in cycle 5 of the beat
-(the cycle that loads stage 5 in the stage table below). The mode is the
+``rde_enable`` and ``track`` are live and are sampled in cycle 6 of the beat
+(the cycle that loads stage 6 in the stage table below). The mode is the
 committed one and travels with the beat (see Configuration).
 
 Gradient and update
@@ -216,39 +216,44 @@ The pipeline, counted from the cycle in which a beat is on the input port:
    * - 0
      - Samples, history and sample sums ``a + b``
    * - 1
+     - Window copies of the samples and sample sums, one per group of four
+       output symbols per polarization
+   * - 2
      - Filter partial products (radix-4 Booth) and the first four 4:2
        compressor levels (361 operands per output component)
-   * - 2
-     - The other four compressor levels, two vectors
    * - 3
-     - Carry-propagate add, round and saturate, output symbol
+     - The other four compressor levels, two vectors
    * - 4
-     - ``zr²``, ``zi²``, ``zg``
+     - Carry-propagate add, round and saturate, output symbol
    * - 5
-     - ``p = zr² + zi²``
+     - ``zr²``, ``zi²``, ``zg``
    * - 6
-     - ``d`` for CMA and for the three rings (bits 14 and up), ring thresholds
+     - ``p = zr² + zi²``
    * - 7
-     - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
+     - ``d`` for CMA and for the three rings (bits 14 and up), ring thresholds
    * - 8
+     - Select and clamp ``dg``, ``e`` and ``er + ei``, ``xg`` and its sums
+   * - 9
      - Gradient partial products, compressed to two vectors per filter, tap
        and component
-   * - 9 to 8 + ⌈L/4⌉
+   * - 10 to 9 + ⌈L/4⌉
      - L 4:2 compressor levels (2P operands), four per stage
-   * - 9 + ⌈L/4⌉
-     - Carry-propagate add and step shift
    * - 10 + ⌈L/4⌉
-     - Tap accumulators
+     - Carry-propagate add and step shift
    * - 11 + ⌈L/4⌉
-     - Root copies of the taps, tap sums ``c + d`` and ``d − c``
+     - Tap accumulators
    * - 12 + ⌈L/4⌉
+     - Root copies of the taps, tap sums ``c + d`` and ``d − c``
+   * - 13 + ⌈L/4⌉
      - Leaf copies of the taps, one per group of four output symbols per
        polarization
 
 The beat that is on the port ``12 + ⌈L/4⌉`` cycles after a beat is the first
 one filtered with taps that include that beat's gradient. The loop delay is
 therefore ``D = 12 + ⌈L/4⌉`` beats at most (13 at P = 16, 14 at P = 32 to
-128), within the loop budget of 20 beats. The filter sees a tap reset or a
+128), within the loop budget of 20 beats. The window copies of stage 1 do not
+add to it, because the filter takes the taps in stage 2, one stage behind
+them, and the gradient reaches the accumulators one stage later as well. The filter sees a tap reset or a
 soft reset one cycle after the accumulators take it, because the root copies
 are cleared with them, and a gradient step or a re-seed load two cycles
 after. The tap readback shows the accumulators.
@@ -284,7 +289,7 @@ around the target radius in the error actually used. For every valid beat::
 ``m[o]`` is 256 times the mean ``|dg|`` of the output over the beat, so each
 ``error_power`` reads 256 per unit of ``|R² − |z|²| / 2^14`` and never exceeds
 7,936. Both are cleared by reset and soft reset. The value for a beat is
-loaded at the end of cycle ``9 + ⌊L/2⌋`` of the beat (11 at P = 16 and 32, 12
+loaded at the end of cycle ``10 + ⌊L/2⌋`` of the beat (12 at P = 16 and 32, 13
 at P = 128), and the status shows it from the next cycle.
 
 The two outputs converge at their own pace. One of them can stay far from
@@ -354,8 +359,8 @@ cross-correlation at zero lag, ``|C|² / (Px · Py) > thr / 256``, so the
 default of 192 fires above a correlation magnitude of 0.87. The comparison is
 strict, so a dead output never counts as singular.
 
-A beat enters the correlation 6 cycles after it is on the input port and
-joins its window ``9 + L`` cycles after it. The decision for a window comes
+A beat enters the correlation 7 cycles after it is on the input port and
+joins its window ``10 + L`` cycles after it. The decision for a window comes
 12 cycles after its last beat joins. The first window starts with the first
 valid beat after reset or soft reset.
 
@@ -492,10 +497,10 @@ cancelled by one constant operand per tree. The +1 of a negated Booth row is
 carried in the gap of the next row, and those of the last rows in one sparse
 operand per term.
 
-The filter's products span two stages. Stage 1 holds the pre-added operands'
+The filter's products span two stages. Stage 2 holds the pre-added operands'
 partial products and the first four 4:2 compressor levels of the 361
-operands of each output component. Stage 2 holds the other four levels, and
-stage 3 the carry-propagate add, rounding and saturation. The pre-adds have
+operands of each output component. Stage 3 holds the other four levels, and
+stage 4 the carry-propagate add, rounding and saturation. The pre-adds have
 stages of their own (``a + b`` at the input registers, ``c + d`` and
 ``d − c`` at the root of the tap distribution).
 
@@ -522,7 +527,11 @@ per eight leaves. Each leaf holds a copy for one group of four output symbols
 per polarization, so the fan-out of every bit into the filter multipliers
 does not grow with P. The input samples with their history and sums, and the
 reduced samples ``xg`` with their sums, are held once per output
-polarization for the same reason.
+polarization for the same reason. The input samples then reach the filter
+slices through window copies (stage 1), one per group of four output symbols
+and polarization, each holding the 21 samples and sample sums of its group's
+windows. The register that drives a slice's ``window`` port therefore feeds
+at most four slices, whatever P is.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
 polarization) and the error path from ``2P`` error slices. The gradient is
@@ -540,9 +549,10 @@ re-seed sequence. Every test compares every output beat and its tag with the
 model exactly, reads back the status where stated, and runs with the bound
 checker ``dv/bind/chd_mimo_chk.sv``. The checker asserts the output latency
 and tag, that every gradient reaches the tap accumulators exactly
-``10 + ⌈L/4⌉`` cycles after its beat, that every leaf copy of the taps equals
+``11 + ⌈L/4⌉`` cycles after its beat, that every leaf copy of the taps equals
 the accumulators of two cycles before (except after a clear), that the loop
-delay ``D``, counted with those two stages, is within the budget of 20, and
+delay ``D``, counted with those two stages and less the window stage, is
+within the budget of 20, and
 the re-seed handshake and count steps.
 
 .. list-table::

@@ -33,6 +33,8 @@ module chd_mimo
   localparam int GradientWidth = GradientTermWidth + Log2Symbols;
   localparam int CoarseWidth = XgWidth - 1;
   localparam int TapCopies = (P + TapCopySymbols - 1) / TapCopySymbols;
+  localparam int WindowCopies = P / WindowCopySymbols;
+  localparam int CopySamples = 2 * WindowCopySymbols + Taps - 2;
   localparam int DispersionWidth = DgWidth + Log2Symbols - 1;
   localparam int DispersionStages = csa_stages(P, GradientLevelsPerStage);
   localparam int PowerAverageWidth = 16;
@@ -111,7 +113,7 @@ module chd_mimo
   logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_im_q[1:ErrorStage-1];
 
   // Keep one copy of the input registers per output polarization to halve their fan-out into
-  // the filter multipliers
+  // the window copies
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_input
     (* keep *) sample_t [Pols-1:0][HistorySamples-1:0] history_q;
     (* keep *) logic [Pols-1:0][HistorySamples-1:0][SampleSumWidth-1:0] history_sum_q;
@@ -182,24 +184,60 @@ module chd_mimo
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_sum;
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_diff;
 
+  // Window copies
+  sample_t [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0] window_copy;
+  logic [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] window_copy_sum;
+
+  if (P % WindowCopySymbols != 0) begin : g_window_groups
+    $error("chd_mimo: %0d symbols do not split into window copies of %0d", P, WindowCopySymbols);
+  end
+
+  // Register the samples once per group of filter slices, so that the path into a slice port
+  // starts at a register with a small fan-out
+  for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_window_pol
+    for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_copy
+      localparam int First = 2 * WindowCopySymbols * copy;
+
+      (* keep *) sample_t [Pols-1:0][CopySamples-1:0] sample_q;
+      (* keep *) logic [Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] sample_sum_q;
+
+      always_ff @(posedge clk) begin
+        if (valid_q[WindowStage-1]) begin
+          for (int pol = 0; pol < Pols; pol++) begin
+            for (int index = 0; index < CopySamples; index++) begin
+              sample_q[pol][index] <= ext[out_pol][pol][First+index];
+              sample_sum_q[pol][index] <= ext_sum[out_pol][pol][First+index];
+            end
+          end
+        end
+      end
+
+      assign window_copy[out_pol][copy] = sample_q;
+      assign window_copy_sum[out_pol][copy] = sample_sum_q;
+    end
+  end
+
   // Filter slices
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
     for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
+      localparam int Copy = symbol / WindowCopySymbols;
+      localparam int Offset = 2 * (symbol % WindowCopySymbols);
+
       sample_t [Pols-1:0][Taps-1:0] window;
       logic [Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum;
 
       always_comb begin
         for (int pol = 0; pol < Pols; pol++) begin
           for (int index = 0; index < Taps; index++) begin
-            window[pol][index] = ext[out_pol][pol][2*symbol+index];
-            window_sum[pol][index] = ext_sum[out_pol][pol][2*symbol+index];
+            window[pol][index] = window_copy[out_pol][Copy][pol][Offset+index];
+            window_sum[pol][index] = window_copy_sum[out_pol][Copy][pol][Offset+index];
           end
         end
       end
 
       chd_mimo_filter_slice u_filter (
           .clk         (clk),
-          .stage_enable(valid_q[FilterLatency-2:0]),
+          .stage_enable(valid_q[FilterLatency-2:WindowStage]),
           .window      (window),
           .window_sum  (window_sum),
           .tap         (filter_tap[symbol/TapCopySymbols][2*out_pol+1:2*out_pol]),

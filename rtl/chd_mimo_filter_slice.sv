@@ -4,14 +4,14 @@ module chd_mimo_filter_slice
   import chd_pkg::*;
   import chd_mimo_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic    [FilterLatency-1:1]                               stage_enable,
-    input  sample_t [         Pols-1:0][Taps-1:0]                     window,
-    input  logic    [         Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum,
-    input  tap_t    [         Pols-1:0][Taps-1:0]                     tap,
-    input  logic    [         Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_sum,
-    input  logic    [         Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_diff,
-    output symbol_t                                                   symbol
+    input  logic                                                                  clk,
+    input  logic    [FilterLatency-1:WindowStage+1]                               stage_enable,
+    input  sample_t [                     Pols-1:0][Taps-1:0]                     window,
+    input  logic    [                     Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum,
+    input  tap_t    [                     Pols-1:0][Taps-1:0]                     tap,
+    input  logic    [                     Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_sum,
+    input  logic    [                     Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_diff,
+    output symbol_t                                                               symbol
 );
 
   localparam int Products = Pols * Taps;
@@ -37,7 +37,7 @@ module chd_mimo_filter_slice
           StageOperands
       ) + FilterFirstLevels != csa_levels(
           Operands
-      ) || StageOperands <= 2 || FilterLatency != 4) begin : g_stages
+      ) || StageOperands <= 2 || FilterLatency != WindowStage + 4) begin : g_stages
     $error("chd_mimo_filter_slice: %0d operands do not split into two stages", Operands);
   end
 
@@ -162,7 +162,7 @@ module chd_mimo_filter_slice
     end
 
     always_ff @(posedge clk) begin
-      if (stage_enable[1]) begin
+      if (stage_enable[WindowStage+1]) begin
         stage_q[part] <= g_level[FilterFirstLevels-1].level_out;
       end
     end
@@ -174,7 +174,7 @@ module chd_mimo_filter_slice
         .LevelsPerStage(csa_levels(StageOperands))
     ) u_tree (
         .clk         (clk),
-        .level_enable(stage_enable[2]),
+        .level_enable(stage_enable[WindowStage+2]),
         .operand     (stage_q[part]),
         .sum_vector  (sum_vector[part]),
         .carry_vector(carry_vector[part])

@@ -25,6 +25,7 @@ package chd_mimo_pkg;
   localparam int FilterSumWidth = 27;
   localparam int FilterRoundBit = 8;
   localparam int FilterFirstLevels = 4;
+  localparam int WindowCopySymbols = 4;
 
   // Error arithmetic
   localparam int SquareWidth = 24;
@@ -57,11 +58,12 @@ package chd_mimo_pkg;
   localparam int RingHighLimit = 917504;
 
   // Pipeline stages
-  localparam int FilterLatency = 4;
-  localparam int MagnitudeStage = 5;
-  localparam int DistanceStage = 6;
-  localparam int ErrorStage = 7;
-  localparam int GradientStage = 8;
+  localparam int WindowStage = 1;
+  localparam int FilterLatency = 5;
+  localparam int MagnitudeStage = 6;
+  localparam int DistanceStage = 7;
+  localparam int ErrorStage = 8;
+  localparam int GradientStage = 9;
   localparam int GradientLevelsPerStage = 2;
   localparam int SumLevelsPerStage = 4;
 

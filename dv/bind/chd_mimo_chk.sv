@@ -5,8 +5,8 @@ module chd_mimo_chk
   import chd_mimo_pkg::*;
 #(
     parameter int SymbolsPerBeat = 16,
-    parameter int OutputLatency = 4,
-    parameter int UpdateLatency = 11,
+    parameter int OutputLatency = 5,
+    parameter int UpdateLatency = 12,
     localparam int TapCopies = (SymbolsPerBeat + TapCopySymbols - 1) / TapCopySymbols
 ) (
     input logic                                             clk,
@@ -28,9 +28,10 @@ module chd_mimo_chk
 
   localparam int LoopBudget = 20;
 
-  // Count the root and leaf registers that carry the taps to the filter slices
+  // Count the root and leaf registers that carry the taps to the filter slices. The filter
+  // takes its taps behind the window copies, so those stages come off the loop.
   localparam int TapStages = 2;
-  localparam int LoopDelay = UpdateLatency + TapStages;
+  localparam int LoopDelay = UpdateLatency + TapStages - WindowStage;
 
   // Check the loop budget
   if (LoopDelay > LoopBudget) begin : g_budget
@@ -62,7 +63,7 @@ module chd_mimo_chk
   else $error("chd_mimo_chk: output tag differs from its input beat");
 
   // Every gradient reaches the taps UpdateLatency cycles after its beat, and the beat on the
-  // port in the next cycle is the first one filtered with the new taps
+  // port LoopDelay cycles after it is the first one filtered with the new taps
   a_loop_delay :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> $past(
       tr_mimo_valid, UpdateLatency

@@ -40,7 +40,7 @@ class MimoModel:
         self.p = symbols_per_beat
         self.log2p = int(np.log2(symbols_per_beat))
         self.samples = 2 * symbols_per_beat
-        self.delay = 10 + (self.log2p + 3) // 4
+        self.delay = 11 + (self.log2p + 3) // 4
         self.acc = spike_taps()
         self.root_acc = spike_taps()
         self.filter_acc = spike_taps()
@@ -58,7 +58,8 @@ class MimoModel:
         self.error_power = [0, 0]
 
     def hold_filter_taps(self):
-        """The filter reads leaf copies of the root copies of the accumulators."""
+        """The filter reads leaf copies of the root copies of the accumulators, behind the
+        window copies, so a beat takes the root copies loaded at the end of its own cycle."""
         self.filter_acc = self.root_acc.copy()
 
     def end_of_cycle(self, cycle, tap_reset, update_enable):

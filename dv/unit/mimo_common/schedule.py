@@ -5,13 +5,13 @@ import numpy as np
 from mimo_model import MimoModel, TAPS, beat_correlation, centroid, taps_of, window_singular
 from stimulus import DEFAULTS, Writer, tap_word
 
-OUTPUT_LATENCY = 3
-CORRELATION_ENTRY = 6
+OUTPUT_LATENCY = 4
+CORRELATION_ENTRY = 7
 DECISION_DELAY = 12
 ENERGY_START = 1
 REFLECT_AT = 34
 LOAD_AT = 35
-POWER_DELAY = 9
+POWER_DELAY = 10
 
 
 class Singularity:
@@ -78,14 +78,13 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
     cfg_reset = {name: 0 for name in CFG_FIELDS}
     readback = set(readback)
     sing = Singularity(model.log2p)
-    correlation_delay = 9 + model.log2p
+    correlation_delay = 10 + model.log2p
     pending = []
     power_checks = []
     power_delay = POWER_DELAY + model.log2p // 2
     count = 0
     beats = 0
     for cycle, entry in enumerate(schedule):
-        model.hold_filter_taps()
         row = rows[cycle]
         cfg = cfg_after[cycle - 1] if cycle > 0 else cfg_reset
         beat_cfg = cfg_after[cycle]
@@ -138,7 +137,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             sing.decisions = []
 
         if samples is not None:
-            rde_cycle = min(cycle + 5, len(rows) - 1)
+            model.hold_filter_taps()
+            rde_cycle = min(cycle + 6, len(rows) - 1)
             z, zg, power = model.beat(cycle, samples, qam=bool(beat_cfg["mode"]),
                                       rde=bool(rows[rde_cycle]["rde_enable"]),
                                       track=bool(rows[rde_cycle]["track"]),
