@@ -102,51 +102,10 @@ module chd_mimo_gradient_slice
 
         // Compress each part to two vectors in the product stage
         for (genvar part = 0; part < 2; part++) begin : g_part
-          for (genvar level = 0; level < csa_levels(Operands); level++) begin : g_level
-            localparam int InCount = csa_count(Operands, level);
-            localparam int Groups = InCount / 4;
-            localparam int Rest = InCount % 4;
-
-            logic [InCount-1:0][Width-1:0] level_in;
-            logic [csa_count(Operands, level+1)-1:0][Width-1:0] level_out;
-
-            if (level == 0) begin : g_first
-              assign level_in = operand[part];
-            end else begin : g_next
-              assign level_in = g_level[level-1].level_out;
-            end
-
-            for (genvar group = 0; group < Groups; group++) begin : g_group
-              logic [1:0][WordWidth-1:0] pair;
-              assign pair = compress_word_4_2(
-                  WordWidth'(level_in[4*group]),
-                  WordWidth'(level_in[4*group+1]),
-                  WordWidth'(level_in[4*group+2]),
-                  WordWidth'(level_in[4*group+3])
-              );
-              assign level_out[2*group] = Width'(pair[0]);
-              assign level_out[2*group+1] = Width'(pair[1]);
-            end
-
-            if (Rest == 3) begin : g_rest_three
-              logic [1:0][WordWidth-1:0] pair;
-              assign pair = compress_word_3_2(
-                  WordWidth'(level_in[4*Groups]),
-                  WordWidth'(level_in[4*Groups+1]),
-                  WordWidth'(level_in[4*Groups+2])
-              );
-              assign level_out[2*Groups] = Width'(pair[0]);
-              assign level_out[2*Groups+1] = Width'(pair[1]);
-            end else begin : g_rest_pass
-              for (genvar rest = 0; rest < Rest; rest++) begin : g_pass
-                assign level_out[2*Groups+rest] = level_in[4*Groups+rest];
-              end
-            end
-          end
-
           always_ff @(posedge clk) begin
             if (enable) begin
-              vector_q[part] <= g_level[csa_levels(Operands)-1].level_out;
+              vector_q[part] <=
+                  csa#(Operands, Width, csa_levels(Operands))::compress(operand[part]);
             end
           end
         end

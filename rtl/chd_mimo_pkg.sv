@@ -186,4 +186,61 @@ package chd_mimo_pkg;
     return (csa_levels(operands) + levels_per_stage - 1) / levels_per_stage;
   endfunction
 
+  // Compress Operands words by Levels levels of 4:2 compressors, with a 3:2 compressor or a pass
+  // for the words left over in a level. The class carries the sizes, because a package function
+  // cannot take its array sizes from the caller. Cutting every level back to Width bits is
+  // exact, because no bit of a carry-save pair depends on a higher bit.
+  virtual class csa #(
+      int Operands = 4,
+      int Width = WordWidth,
+      int Levels = 1
+  );
+    typedef logic [Operands-1:0][Width-1:0] operand_t;
+    typedef logic [csa_count(Operands, Levels)-1:0][Width-1:0] result_t;
+
+    static function automatic result_t compress(operand_t operand);
+      operand_t words;
+      operand_t next;
+      logic [1:0][WordWidth-1:0] pair;
+      int count;
+      words = operand;
+      count = Operands;
+      for (int level = 0; level < Levels; level++) begin
+        next = words;
+
+        // Compress groups of four
+        for (int group = 0; group < Operands / 4; group++) begin
+          if (group < count / 4) begin
+            pair = compress_word_4_2(
+                word_t'(words[4*group]),
+                word_t'(words[4*group+1]),
+                word_t'(words[4*group+2]),
+                word_t'(words[4*group+3])
+            );
+            next[2*group] = Width'(pair[0]);
+            next[2*group+1] = Width'(pair[1]);
+          end
+        end
+
+        // Compress or pass the rest
+        if (count % 4 == 3) begin
+          pair = compress_word_3_2(word_t'(words[count-3]), word_t'(words[count-2]),
+                                   word_t'(words[count-1]));
+          next[2*(count/4)] = Width'(pair[0]);
+          next[2*(count/4)+1] = Width'(pair[1]);
+        end else begin
+          for (int rest = 0; rest < 2; rest++) begin
+            if (rest < count % 4) begin
+              next[2*(count/4)+rest] = words[4*(count/4)+rest];
+            end
+          end
+        end
+
+        words = next;
+        count = csa_next(count);
+      end
+      return words[csa_count(Operands, Levels)-1:0];
+    endfunction
+  endclass
+
 endpackage
