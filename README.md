@@ -118,7 +118,7 @@ cases have not been rerun on it (see Known issues).
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS (RTL ba3f98d) | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 44 corrupted symbols per burst and the stream clean after every burst, but `FSYNC_SLIP_COUNT` rose by 7 for 12 quarter turns, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
-| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128, with 30 beats of slip look-ahead; 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16. These were measured before chd_mimo's output latency fell from 8 to 4 cycles; since then `top_qpsk_fixed_cd` measures 194 cycles at full rate at P = 16, and the others have not been measured again | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
+| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128, with 30 beats of slip look-ahead; 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16. These were measured when chd_mimo's output latency was 8 cycles; at its present 5 cycles `top_qpsk_fixed_cd` measures 195 cycles at full rate at P = 16, and the others have not been measured again | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
 | Tests | 190 pass and 1 fails as a listed known issue (`fsync_false_slip_flags_p128`), of the 191 in `dv/tests.list` | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
