@@ -631,18 +631,23 @@ runs from the input sample registers into the first stage of a filter tree
 2,640,387 cells, 308,598 of them registers, and missed by 270 ps in the
 filter multiply of stage 1.
 
-``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` gives 22,509,869 cells,
-1,384,166 of them registers, and misses by an estimated 30 ps. The latest
-path runs from an input sample register to the ``window`` port of a filter
-slice, where the slice port takes a share of the period. The slack of paths
-across module ports is not known at this size.
+``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` gives 22,852,442 cells,
+1,476,148 of them registers, and misses by an estimated 29 ps. The latest
+path runs from a window copy register, which feeds at most four slices, to
+the ``window_sum`` port of a filter slice. The synthesis gives the outside of
+that port 9 % of the period (155 ps) and the slice's partial product stage
+behind it 1,536 ps. Before the window copies, with the path starting at an
+input sample register, the unit missed by 30 ps, so the fan-out of the
+samples was not what set the miss. The slack of paths across module ports
+is not known at this size.
 
 Known limitations
 -----------------
 
 * The slow-corner margin at P = 16 is an estimated 34 ps before layout, and
-  with the hierarchy kept at P = 128 the input sample registers miss the
-  filter slice ports by an estimated 30 ps (see Verification).
+  with the hierarchy kept at P = 128 the window copies miss the filter slice
+  ports by an estimated 29 ps (see Verification). The ``window`` and
+  ``window_sum`` ports have no explicit budget in that build.
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a
