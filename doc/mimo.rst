@@ -622,14 +622,14 @@ on the unit at P = 128, where it needs more memory than the machine has.
 The testbench also builds under Verilator (``--binary --timing --assert``),
 which ``make coverage`` uses.
 
-``make synth`` (``UNITS=mimo``, P = 16) gives 2,594,384 cells, 183,446 of
-them registers, and meets the 1,739 ps clock with an estimated 34 ps to
-spare at the slow corner. Synthesis notes that it traded spare time for area
-and that a build for speed would have some 469 ps to spare. The latest path
-runs from the input sample registers into the first stage of a filter tree
-(stage 1). The same run on the RTL before the carry-save restructure gave
-2,640,387 cells, 308,598 of them registers, and missed by 270 ps in the
-filter multiply of stage 1.
+``make synth`` (``UNITS=mimo``, P = 16) gives 2,638,958 cells, 195,348 of
+them registers, and meets the 1,739 ps clock with an estimated 5 ps to spare
+at the slow corner. Synthesis notes that it traded spare time for area and
+that a build for speed would have some 486 ps to spare. The latest path runs
+from a window copy register into the first stage of a filter tree (stage 2).
+Before the window copies the unit met the clock by 34 ps. The same run on
+the RTL before the carry-save restructure gave 2,640,387 cells, 308,598 of
+them registers, and missed by 270 ps in the filter multiply of its stage 1.
 
 ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` gives 22,852,442 cells,
 1,476,148 of them registers, and misses by an estimated 29 ps. The latest
@@ -644,7 +644,7 @@ is not known at this size.
 Known limitations
 -----------------
 
-* The slow-corner margin at P = 16 is an estimated 34 ps before layout, and
+* The slow-corner margin at P = 16 is an estimated 5 ps before layout, and
   with the hierarchy kept at P = 128 the window copies miss the filter slice
   ports by an estimated 29 ps (see Verification). The ``window`` and
   ``window_sum`` ports have no explicit budget in that build.

@@ -143,7 +143,7 @@ cases have not been rerun on it (see Known issues).
 | Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR), chd_mimo +34 (2,594,384). chd_cdc and chd_cpr on 86455a7, chd_mimo on its carry-save RTL, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR), chd_mimo +5 (2,638,958). chd_cdc and chd_cpr on 86455a7, chd_mimo on its carry-save RTL with window copies, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -29 (22,852,442, its repeated slices built once, from a window copy register to a filter slice port). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
@@ -166,12 +166,12 @@ begins with `known:` is handled the same way.
 | Uncounted slips in passing runs | `FSYNC_SLIP_COUNT` reaches 66 and 109 over the noise sweeps of use case 1 and 19 and 22 after lock in use case 4, which no criterion covers. The BER of those runs agrees with the model within 0.03 dB |
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
-| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees, `make synth` at P = 16 meets 575 MHz by an estimated 34 ps (2.59 million cells), where the RTL before missed by 270 ps in the same run. Synthesis traded the rest of the spare time for area. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
+| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 5 ps (2.64 million cells), where the RTL before the carry-save trees missed by 270 ps and that before the window copies met it by 34 ps. Synthesis traded the rest of the spare time for area. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_cdc misses by 77 ps, chd_cpr by 25, chd_mimo by 29, chd_fe by 52, chd_tr by 7 and chd_fsync by 1, inside modules. The chd_cdc, chd_cpr and chd_mimo paths run from a register to a port that gets 12 %, 6 % and 9 % of the period in the kept build, and paths across module ports are not timed, so the true slack may be worse |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
 | Not synthesized | The 16QAM step selection of chd_mimo after 86455a7, the CD scan grid and centring timeout of chd_ctl and the pilot weakening of chd_fsync have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
-| Sizes | chd_mimo is 2.59 million cells at P = 16 and 22.9 million at P = 128, chd_cdc 14.5 million and chd_cpr 9.3 million at P = 128 with the hierarchy kept |
+| Sizes | chd_mimo is 2.64 million cells at P = 16 and 22.9 million at P = 128, chd_cdc 14.5 million and chd_cpr 9.3 million at P = 128 with the hierarchy kept |
 | chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
