@@ -253,10 +253,10 @@ one filtered with taps that include that beat's gradient. The loop delay is
 therefore ``D = 12 + ⌈L/4⌉`` beats at most (13 at P = 16, 14 at P = 32 to
 128), within the loop budget of 20 beats. The window copies of stage 1 do not
 add to it, because the filter takes the taps in stage 2, one stage behind
-them, and the gradient reaches the accumulators one stage later as well. The filter sees a tap reset or a
-soft reset one cycle after the accumulators take it, because the root copies
-are cleared with them, and a gradient step or a re-seed load two cycles
-after. The tap readback shows the accumulators.
+them, and the gradient reaches the accumulators one stage later as well.
+The filter sees a tap reset or a soft reset one cycle after the accumulators
+take it, because the root copies are cleared with them, and a gradient step
+or a re-seed load two cycles after. The tap readback shows the accumulators.
 
 Around convergence on QPSK at the nominal input level the magnitude error
 decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because the
