@@ -28,12 +28,14 @@ module chd_mimo
   localparam int Log2Symbols = $clog2(P);
   localparam int ExtSamples = Samples + HistorySamples;
   localparam int GradientOperands = 2 * P;
-  localparam int GradientStages = csa_stages(GradientOperands, GradientLevelsPerStage);
+  localparam int GradientStages = csa_stages(GradientOperands, SumLevelsPerStage);
   localparam int StepStage = GradientStage + GradientStages + 1;
   localparam int UpdateStage = StepStage + 1;
   localparam int GradientWidth = GradientTermWidth + Log2Symbols;
   localparam int CoarseWidth = XgWidth - 1;
   localparam int TapCopies = (P + TapCopySymbols - 1) / TapCopySymbols;
+  localparam int WindowCopies = P / WindowCopySymbols;
+  localparam int CopySamples = 2 * WindowCopySymbols + Taps - 2;
   localparam int DispersionWidth = DgWidth + Log2Symbols - 1;
   localparam int DispersionStages = csa_stages(P, GradientLevelsPerStage);
   localparam int PowerAverageWidth = 16;
@@ -157,7 +159,7 @@ module chd_mimo
   logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_im_q[1:ErrorStage-1];
 
   // Keep one copy of the input registers per output polarization to halve their fan-out into
-  // the filter multipliers
+  // the window copies
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_input
     (* keep *) sample_t [Pols-1:0][HistorySamples-1:0] history_q;
     (* keep *) logic [Pols-1:0][HistorySamples-1:0][SampleSumWidth-1:0] history_sum_q;
@@ -228,24 +230,60 @@ module chd_mimo
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_sum;
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_diff;
 
+  // Window copies
+  sample_t [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0] window_copy;
+  logic [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] window_copy_sum;
+
+  if (P % WindowCopySymbols != 0) begin : g_window_groups
+    $error("chd_mimo: %0d symbols do not split into window copies of %0d", P, WindowCopySymbols);
+  end
+
+  // Register the samples once per group of filter slices, so that the path into a slice port
+  // starts at a register with a small fan-out
+  for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_window_pol
+    for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_copy
+      localparam int First = 2 * WindowCopySymbols * copy;
+
+      (* keep *) sample_t [Pols-1:0][CopySamples-1:0] sample_q;
+      (* keep *) logic [Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] sample_sum_q;
+
+      always_ff @(posedge clk) begin
+        if (valid_q[WindowStage-1]) begin
+          for (int pol = 0; pol < Pols; pol++) begin
+            for (int index = 0; index < CopySamples; index++) begin
+              sample_q[pol][index] <= ext[out_pol][pol][First+index];
+              sample_sum_q[pol][index] <= ext_sum[out_pol][pol][First+index];
+            end
+          end
+        end
+      end
+
+      assign window_copy[out_pol][copy] = sample_q;
+      assign window_copy_sum[out_pol][copy] = sample_sum_q;
+    end
+  end
+
   // Filter slices
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
     for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
+      localparam int Copy = symbol / WindowCopySymbols;
+      localparam int Offset = 2 * (symbol % WindowCopySymbols);
+
       sample_t [Pols-1:0][Taps-1:0] window;
       logic [Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum;
 
       always_comb begin
         for (int pol = 0; pol < Pols; pol++) begin
           for (int index = 0; index < Taps; index++) begin
-            window[pol][index] = ext[out_pol][pol][2*symbol+index];
-            window_sum[pol][index] = ext_sum[out_pol][pol][2*symbol+index];
+            window[pol][index] = window_copy[out_pol][Copy][pol][Offset+index];
+            window_sum[pol][index] = window_copy_sum[out_pol][Copy][pol][Offset+index];
           end
         end
       end
 
       chd_mimo_filter_slice u_filter (
           .clk         (clk),
-          .stage_enable(valid_q[FilterLatency-2:0]),
+          .stage_enable(valid_q[FilterLatency-2:WindowStage]),
           .window      (window),
           .window_sum  (window_sum),
           .tap         (filter_tap[symbol/TapCopySymbols][2*out_pol+1:2*out_pol]),
@@ -320,9 +358,10 @@ module chd_mimo
   end
 
   // Gradient slices
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k1;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k2;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientTermWidth-1:0] k3;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_re;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_re;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_im;
+  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_im;
 
   for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
     logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
@@ -356,17 +395,14 @@ module chd_mimo
         .sample_re  (sample_re),
         .sample_nsum(sample_nsum),
         .sample_diff(sample_diff),
-        .k1         (k1[symbol]),
-        .k2         (k2[symbol]),
-        .k3         (k3[symbol])
+        .sum_re     (term_sum_re[symbol]),
+        .carry_re   (term_carry_re[symbol]),
+        .sum_im     (term_sum_im[symbol]),
+        .carry_im   (term_carry_im[symbol])
     );
   end
 
   // Beat gradient trees and taps
-  function automatic logic [GradientTermWidth-1:0] offset_term(logic [GradientTermWidth-1:0] term);
-    return {~term[GradientTermWidth-1], term[GradientTermWidth-2:0]};
-  endfunction
-
   logic [3:0] mu_q;
   logic update;
   logic reseed_busy;
@@ -404,21 +440,21 @@ module chd_mimo
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
 
-      // Invert each sign bit and zero-extend instead of sign-extending. The 2P offsets of
-      // -2^21 add up to -2^GradientWidth, which vanishes in the tree's width.
+      // Zero-extend the biased carry-save terms. The P biases add up to a multiple of
+      // 2^GradientWidth, which vanishes in the tree's width.
       always_comb begin
         for (int symbol = 0; symbol < P; symbol++) begin
-          operand_re[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
-          operand_re[2*symbol+1] = GradientWidth'(offset_term(k3[symbol][filter][index]));
-          operand_im[2*symbol]   = GradientWidth'(offset_term(k1[symbol][filter][index]));
-          operand_im[2*symbol+1] = GradientWidth'(offset_term(k2[symbol][filter][index]));
+          operand_re[2*symbol]   = GradientWidth'(term_sum_re[symbol][filter][index]);
+          operand_re[2*symbol+1] = GradientWidth'(term_carry_re[symbol][filter][index]);
+          operand_im[2*symbol]   = GradientWidth'(term_sum_im[symbol][filter][index]);
+          operand_im[2*symbol+1] = GradientWidth'(term_carry_im[symbol][filter][index]);
         end
       end
 
       chd_mimo_csa_tree #(
           .Operands      (GradientOperands),
           .Width         (GradientWidth),
-          .LevelsPerStage(GradientLevelsPerStage)
+          .LevelsPerStage(SumLevelsPerStage)
       ) u_tree_re (
           .clk         (clk),
           .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
@@ -430,7 +466,7 @@ module chd_mimo
       chd_mimo_csa_tree #(
           .Operands      (GradientOperands),
           .Width         (GradientWidth),
-          .LevelsPerStage(GradientLevelsPerStage)
+          .LevelsPerStage(SumLevelsPerStage)
       ) u_tree_im (
           .clk         (clk),
           .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),

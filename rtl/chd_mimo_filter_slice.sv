@@ -4,41 +4,49 @@ module chd_mimo_filter_slice
   import chd_pkg::*;
   import chd_mimo_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic    [FilterLatency-1:1]                               stage_enable,
-    input  sample_t [         Pols-1:0][Taps-1:0]                     window,
-    input  logic    [         Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum,
-    input  tap_t    [         Pols-1:0][Taps-1:0]                     tap,
-    input  logic    [         Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_sum,
-    input  logic    [         Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_diff,
-    output symbol_t                                                   symbol
+    input  logic                                                                  clk,
+    input  logic    [FilterLatency-1:WindowStage+1]                               stage_enable,
+    input  sample_t [                     Pols-1:0][Taps-1:0]                     window,
+    input  logic    [                     Pols-1:0][Taps-1:0][SampleSumWidth-1:0] window_sum,
+    input  tap_t    [                     Pols-1:0][Taps-1:0]                     tap,
+    input  logic    [                     Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_sum,
+    input  logic    [                     Pols-1:0][Taps-1:0][   TapSumWidth-1:0] tap_diff,
+    output symbol_t                                                               symbol
 );
 
   localparam int Products = Pols * Taps;
-  localparam int TreeLevels = csa_levels(FilterOperands);
+  localparam int SumDigits = booth_digits(SampleSumWidth);
+  localparam int SampleDigits = booth_digits(SampleWidth);
+  localparam int TermOperands = SumDigits + SampleDigits + 1;
+  localparam int Operands = Products * TermOperands + 1;
+  localparam int StageOperands = csa_count(Operands, FilterFirstLevels);
   localparam int SymbolMax = (1 << (EqWidth - 1)) - 1;
+  localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
-  // Fold the +1 of every negated k3 and the offsets of the zero-extended products into the
-  // rounding constants
-  localparam longint SignOffset = longint'(2 * Products) << (FilterProductWidth - 1);
-  localparam logic [FilterSumWidth-1:0] RoundRe = FilterSumWidth'(
-      (longint'(1) << (FilterRoundBit - 1)) + longint'(Products) - SignOffset);
-  localparam logic [FilterSumWidth-1:0] RoundIm = FilterSumWidth'(
-      (longint'(1) << (FilterRoundBit - 1)) - SignOffset);
+  // Cancel the Booth row offsets and add the rounding half in one constant per tree
+  localparam longint TermOffset = booth_offset(
+      SampleSumWidth, TapWidth
+  ) + booth_offset(
+      SampleWidth, TapSumWidth
+  );
+  localparam logic [FilterSumWidth-1:0] Round = FilterSumWidth'(
+      (longint'(1) << (FilterRoundBit - 1)) - longint'(Products) * TermOffset);
 
-  logic signed [FilterProductWidth-1:0] k1_q[Products];
-  logic signed [FilterProductWidth-1:0] k2_q[Products];
-  logic signed [FilterProductWidth-1:0] k3_q[Products];
-  logic [FilterOperands-1:0][FilterSumWidth-1:0] operand_re;
-  logic [FilterOperands-1:0][FilterSumWidth-1:0] operand_im;
-  logic [FilterSumWidth-1:0] sum_re;
-  logic [FilterSumWidth-1:0] carry_re;
-  logic [FilterSumWidth-1:0] sum_im;
-  logic [FilterSumWidth-1:0] carry_im;
+  // The second stage must finish the tree
+  if (csa_levels(
+          StageOperands
+      ) + FilterFirstLevels != csa_levels(
+          Operands
+      ) || StageOperands <= 2 || FilterLatency != WindowStage + 4) begin : g_stages
+    $error("chd_mimo_filter_slice: %0d operands do not split into two stages", Operands);
+  end
+
+  logic [1:0][Operands-1:0][FilterSumWidth-1:0] operand;
+  logic [1:0][StageOperands-1:0][FilterSumWidth-1:0] stage_q;
+  logic [1:0][FilterSumWidth-1:0] sum_vector;
+  logic [1:0][FilterSumWidth-1:0] carry_vector;
   logic signed [FilterSumWidth-1:0] total_re;
   logic signed [FilterSumWidth-1:0] total_im;
-
-  localparam int ShiftedWidth = FilterSumWidth - FilterRoundBit;
 
   function automatic logic signed [EqWidth-1:0] round_saturate(
       logic signed [ShiftedWidth-1:0] shifted);
@@ -50,61 +58,90 @@ module chd_mimo_filter_slice
     return shifted[EqWidth-1:0];
   endfunction
 
-  // Multiply samples by taps
-  always_ff @(posedge clk) begin
-    if (stage_enable[1]) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < Taps; index++) begin
-          k1_q[pol*Taps+index] <= $signed(tap[pol][index].re) * $signed(window_sum[pol][index]);
-          k2_q[pol*Taps+index] <= $signed(window[pol][index].re) * $signed(tap_diff[pol][index]);
-          k3_q[pol*Taps+index] <= $signed(window[pol][index].im) * $signed(tap_sum[pol][index]);
-        end
+  // Partial products of k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d), real part k1 - k3 with
+  // k3's digits negated, imaginary part k1 + k2
+  for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
+    for (genvar index = 0; index < Taps; index++) begin : g_tap
+      localparam int Base = (pol * Taps + index) * TermOperands;
+
+      logic [BoothMaxDigits:0][WordWidth-1:0] k1_row;
+      logic [BoothMaxDigits:0][WordWidth-1:0] k2_row;
+      logic [BoothMaxDigits:0][WordWidth-1:0] k3_row;
+
+      assign k1_row = booth_rows(
+          WordWidth'($signed(
+              window_sum[pol][index]
+          )),
+          SampleSumWidth,
+          WordWidth'(tap[pol][index].re),
+          TapWidth,
+          1'b0
+      );
+      assign k2_row = booth_rows(
+          WordWidth'(window[pol][index].re),
+          SampleWidth,
+          WordWidth'($signed(
+              tap_diff[pol][index]
+          )),
+          TapSumWidth,
+          1'b0
+      );
+      assign k3_row = booth_rows(
+          WordWidth'(window[pol][index].im),
+          SampleWidth,
+          WordWidth'($signed(
+              tap_sum[pol][index]
+          )),
+          TapSumWidth,
+          1'b1
+      );
+
+      for (genvar digit = 0; digit < SumDigits; digit++) begin : g_k1
+        assign operand[0][Base+digit] = FilterSumWidth'(k1_row[digit]);
+        assign operand[1][Base+digit] = FilterSumWidth'(k1_row[digit]);
+      end
+
+      for (genvar digit = 0; digit < SampleDigits; digit++) begin : g_k23
+        assign operand[0][Base+SumDigits+digit] = FilterSumWidth'(k3_row[digit]);
+        assign operand[1][Base+SumDigits+digit] = FilterSumWidth'(k2_row[digit]);
+      end
+
+      assign operand[0][Base+TermOperands-1] = FilterSumWidth'(
+          k1_row[BoothMaxDigits] + k3_row[BoothMaxDigits]);
+      assign operand[1][Base+TermOperands-1] = FilterSumWidth'(
+          k1_row[BoothMaxDigits] + k2_row[BoothMaxDigits]);
+    end
+  end
+
+  assign operand[0][Operands-1] = Round;
+  assign operand[1][Operands-1] = Round;
+
+  // First compressor levels in the partial product stage. They stay in this module so that
+  // the kept synthesis times the whole stage.
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    always_ff @(posedge clk) begin
+      if (stage_enable[WindowStage+1]) begin
+        stage_q[part] <= csa#(Operands, FilterSumWidth, FilterFirstLevels)::compress(operand[part]);
       end
     end
+
+    // Rest of the tree
+    chd_mimo_csa_tree #(
+        .Operands      (StageOperands),
+        .Width         (FilterSumWidth),
+        .LevelsPerStage(csa_levels(StageOperands))
+    ) u_tree (
+        .clk         (clk),
+        .level_enable(stage_enable[WindowStage+2]),
+        .operand     (stage_q[part]),
+        .sum_vector  (sum_vector[part]),
+        .carry_vector(carry_vector[part])
+    );
   end
-
-  // Offset the tree operands
-  function automatic logic [FilterSumWidth-1:0] offset_product(
-      logic [FilterProductWidth-1:0] product);
-    return FilterSumWidth'({~product[FilterProductWidth-1], product[FilterProductWidth-2:0]});
-  endfunction
-
-  always_comb begin
-    for (int term = 0; term < Products; term++) begin
-      operand_re[2*term]   = offset_product(k1_q[term]);
-      operand_re[2*term+1] = offset_product(~k3_q[term]);
-      operand_im[2*term]   = offset_product(k1_q[term]);
-      operand_im[2*term+1] = offset_product(k2_q[term]);
-    end
-    operand_re[FilterOperands-1] = RoundRe;
-    operand_im[FilterOperands-1] = RoundIm;
-  end
-
-  chd_mimo_csa_tree #(
-      .Operands(FilterOperands),
-      .Width   (FilterSumWidth)
-  ) u_tree_re (
-      .clk         (clk),
-      .level_enable(stage_enable[TreeLevels+1:2]),
-      .operand     (operand_re),
-      .sum_vector  (sum_re),
-      .carry_vector(carry_re)
-  );
-
-  chd_mimo_csa_tree #(
-      .Operands(FilterOperands),
-      .Width   (FilterSumWidth)
-  ) u_tree_im (
-      .clk         (clk),
-      .level_enable(stage_enable[TreeLevels+1:2]),
-      .operand     (operand_im),
-      .sum_vector  (sum_im),
-      .carry_vector(carry_im)
-  );
 
   // Resolve, round and saturate
-  assign total_re = sum_re + carry_re;
-  assign total_im = sum_im + carry_im;
+  assign total_re = sum_vector[0] + carry_vector[0];
+  assign total_im = sum_vector[1] + carry_vector[1];
 
   always_ff @(posedge clk) begin
     if (stage_enable[FilterLatency-1]) begin
