@@ -239,11 +239,13 @@ Regeneration
 
 The engine starts when it is idle and ``cd_ps_nm``, ``wavelength_pm`` or
 ``sample_rate_mhz`` differs from the values of its last run. It takes the
-values as they are in the cycle in which it sees the difference. When it finishes, the banks swap, and
-``cd_active`` takes the dispersion of the new bank. A setting that changes
+values as they are in the cycle in which it sees the difference. When it
+finishes, the written bank is copied into the applied bank in one cycle (the
+swap), and ``cd_active`` takes the dispersion of the new phases. A setting that changes
 during a run is taken up by the next run, which starts in the cycle after the
-swap. The phase of a block is read from the active bank in a single cycle, so
-every block uses one bank throughout, and the swap falls between blocks.
+swap. The applied bank is a register that feeds at most two bins for each
+entry. The phase of a block is read from it in a single cycle, so every block
+uses one set of phases throughout, and the swap falls between blocks.
 
 .. list-table::
    :header-rows: 1
@@ -279,14 +281,17 @@ block is valid in cycle ``h0 + 8 + Li``, where ``Li`` is the inverse
 chd_fft's latency. With ``Lf = Li = L + 3 · floor((L - 1) / 2)`` that is cycle
 ``t + 33`` at ``P = 16`` and ``t + 51`` at ``P = 128``.
 
-``tr_cdc_valid`` in cycle ``t_s`` latches ``tr_cdc_tau`` and ``tr_cdc_slip``
-at the end of that cycle. The first block with ``h0 ≥ t_s + 1`` uses the new
-``τ``, and that block's band-edge bins reflect it in cycle ``h0 + 7``. The path
-from the strobe to the H multiply output is therefore 8 cycles at the least.
+``tr_cdc_valid`` in cycle ``t_s`` latches ``tr_cdc_tau`` at the end of that
+cycle. The latched ``τ`` reaches the bins through a registered tree of two
+levels, a branch register for every 16 bins and a leaf register in each bin,
+so the first block with ``h0 ≥ t_s + 3`` uses the new ``τ``. That block's
+band-edge bins reflect it in cycle ``h0 + 7``. The path from the strobe to the
+H multiply output is therefore 10 cycles at the least.
 ``τ`` stays in use for every later block until the next strobe.
 
+The slip of the strobe is held back by two registers to stay with its ``τ``.
 A slip other than ``SlipNone`` stays pending until the first block with
-``h0 ≥ t_s + 1`` takes it, and applies to that block alone. A strobe with
+``h0 ≥ t_s + 3`` takes it, and applies to that block alone. A strobe with
 ``SlipNone`` leaves a pending slip in place, and a strobe with a slip replaces a
 pending one. chd_tr sends ``τ`` already moved by the slip (one sample lower
 with ``SlipAdvance``, one higher with ``SlipRetard``), which keeps the output
@@ -318,7 +323,7 @@ Timing loop
 The timing loop is budgeted at 32 beats from the H multiply through chd_tr's
 detector, loop filter and phase back to the H multiply. chd_cdc's share is the
 path from the strobe to the band-edge output of the first block that uses it,
-8 cycles. chd_tr must fit its detector and loop filter in the rest.
+10 cycles. chd_tr must fit its detector and loop filter in the rest.
 
 Band centring
 -------------
@@ -505,9 +510,11 @@ The centre passes a register that adds ``N/16`` to form an offset of
 ``G = L - 3`` bits, and a barrel shifter of ``G`` stages. Stage ``i`` rotates
 the magnitude table by ``2^i`` bins where bit ``i`` of the offset is set, and
 its input table is the magnitude rotated by ``-N/16``. The shifter output is
-registered into the applied table, which every bin reads in the block's first
-H multiply stage (cycle ``h0``). A block reads the whole table in that one
-cycle, so a change falls between two blocks. A block whose first H multiply
+registered into the applied table, whose entries are placed in the bins
+themselves, so that the shifter sends registers straight to registers. Every
+bin reads its entry in the block's first H multiply stage (cycle ``h0``). A
+block reads the whole table in that one cycle, so a change falls between two
+blocks. A block whose first H multiply
 stage is cycle ``h0`` uses the centre held in cycle ``h0 - G - 2``. The
 latency of the data path is unchanged.
 
@@ -599,8 +606,9 @@ During ``rst_n`` or ``ctl_dp_reset`` every state returns to its reset value:
 the previous-beat samples (zero), the transforms' pipelines and flags, ``τ``
 (zero), the pending slip (none), both coefficient banks (zero phase),
 ``cd_active`` (zero), the centre search (waiting, not stopped), the centre
-(zero), the handover registers, the applied magnitude (centred) and the
-engine, which then regenerates if the settings differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
+(zero), the handover registers, the shifter's offset (centred, and the
+applied magnitude follows ``G + 2`` cycles later, before any block reaches the
+H multiply) and the engine, which then regenerates if the settings differ from zero. Input beats presented while ``ctl_dp_reset`` is high are
 ignored, and ``cdc_tr_valid`` and ``cdc_tr_edge_valid`` are low in every cycle
 in which it is high. The first block after either reset uses zeros for its
 previous half.

@@ -190,7 +190,10 @@ edge drives an update to the first block that uses the new ``τ``. chd_tr takes
 14 + T cycles from ``cdc_tr_edge_valid`` to the registered strobe on
 ``tr_cdc_valid`` (18 cycles at P = 128), which leaves 14 cycles for chd_cdc
 from its H multiply to the band-edge output and from ``tr_cdc_tau`` back to
-the H multiply.
+the H multiply. chd_cdc uses 10 of them, 7 for the H multiply and 3 for the
+latch and the registered tree that carries ``τ`` to its bins. The loop
+therefore closes in ``24 + T`` cycles, 26 at P = 16 and 28 at P = 128, which
+is the delay in beats of the reference model at full beat rate.
 
 .. list-table::
    :header-rows: 1

@@ -184,7 +184,7 @@ model's rate preload averages the normalized determinant over windows of
    * - chd_tr
      - *Timing recovery*, the det M detector normalized by the power of two
        of the averaged log2 of its larger part, PI loop with the loop delay of
-       ``22 + T`` beats (24 at P = 16, 26 at P = 128), slips, gearbox, the
+       ``24 + T`` beats (26 at P = 16, 28 at P = 128), slips, gearbox, the
        windowed rate preload and the lock detector
      - The fixed-point formats of the detector, the divider and the
        arctangent approximation

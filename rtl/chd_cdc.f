@@ -6,5 +6,6 @@ chd_cdc_mult.sv
 chd_cdc_power.sv
 chd_cdc_search.sv
 chd_cdc_centre.sv
+chd_cdc_branch.sv
 chd_cdc_bin.sv
 chd_cdc.sv

@@ -134,26 +134,56 @@ module chd_cdc
     );
   end
 
-  // Latch timing delay and slip
-  logic  valid_h0;
-  tau_t  tau_q;
-  slip_t slip_pending_q;
+  // Latch timing delay
+  logic valid_h0;
+  tau_t tau_q;
 
   assign valid_h0 = forward_valid[PolX];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tau_q          <= '0;
+      tau_q <= '0;
+    end else if (ctl_dp_reset) begin
+      tau_q <= '0;
+    end else if (tr_cdc_valid) begin
+      tau_q <= tr_cdc_tau;
+    end
+  end
+
+  // Branch the delay to the bins
+  localparam int TauBranchBins = 16;
+  localparam int TauBranches = Points / TauBranchBins;
+  tau_t [TauBranches-1:0] tau_branch;
+
+  for (genvar branch = 0; branch < TauBranches; branch++) begin : g_tau_branch
+    chd_cdc_branch #(
+        .Width(TauWidth)
+    ) u_branch (
+        .clk (clk),
+        .root(tau_q),
+        .leaf(tau_branch[branch])
+    );
+  end
+
+  // Hold the slip back as long as the delay tree
+  logic  [1:0] slip_valid_q;
+  slip_t [1:0] slip_q;
+  slip_t       slip_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_valid_q   <= '0;
+      slip_q         <= {SlipNone, SlipNone};
       slip_pending_q <= SlipNone;
     end else if (ctl_dp_reset) begin
-      tau_q          <= '0;
+      slip_valid_q   <= '0;
+      slip_q         <= {SlipNone, SlipNone};
       slip_pending_q <= SlipNone;
     end else begin
-      if (tr_cdc_valid) begin
-        tau_q <= tr_cdc_tau;
-      end
-      if (tr_cdc_valid && tr_cdc_slip != SlipNone) begin
-        slip_pending_q <= tr_cdc_slip;
+      slip_valid_q <= {slip_valid_q[0], tr_cdc_valid && tr_cdc_slip != SlipNone};
+      slip_q       <= {slip_q[0], tr_cdc_slip};
+      if (slip_valid_q[1]) begin
+        slip_pending_q <= slip_q[1];
       end else if (valid_h0) begin
         slip_pending_q <= SlipNone;
       end
@@ -263,13 +293,13 @@ module chd_cdc
         .Bin     (bin),
         .Centring(!cdc_magnitude_flat(Points, bin + CentreRange, 1 << CentreBits))
     ) u_bin (
-        .clk         (clk),
-        .valid_stage (valid_h[6:0]),
-        .spectrum_h0 (spectrum_h0),
-        .tau_h0      (tau_q),
-        .phase_h1    (coef_phase[Index]),
-        .magnitude_h0(magnitude[bin]),
-        .spectrum_h7 (spectrum_h7[bin])
+        .clk        (clk),
+        .valid_stage(valid_h[6:0]),
+        .spectrum_h0(spectrum_h0),
+        .tau        (tau_branch[bin/TauBranchBins]),
+        .phase_h1   (coef_phase[Index]),
+        .magnitude  (magnitude[bin]),
+        .spectrum_h7(spectrum_h7[bin])
     );
   end
 

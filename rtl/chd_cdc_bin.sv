@@ -12,9 +12,9 @@ module chd_cdc_bin
 
     input logic      [     6:0] valid_stage,
     input spectrum_t [Pols-1:0] spectrum_h0,
-    input tau_t                 tau_h0,
+    input tau_t                 tau,
     input logic      [    15:0] phase_h1,
-    input logic      [    11:0] magnitude_h0,
+    input logic      [    11:0] magnitude,
 
     output spectrum_t [Pols-1:0] spectrum_h7
 );
@@ -38,12 +38,19 @@ module chd_cdc_bin
     return Width'(rounded);
   endfunction
 
+  // Take the leaf of the delay tree
+  tau_t tau_q;
+
+  always_ff @(posedge clk) begin
+    tau_q <= tau;
+  end
+
   // Form the delay phase
   logic signed [22:0] linear_h1;
 
   always_ff @(posedge clk) begin
     if (valid_stage[0]) begin
-      linear_h1 <= Signed * tau_h0;
+      linear_h1 <= Signed * tau_q;
     end
   end
 
@@ -116,13 +123,19 @@ module chd_cdc_bin
   logic signed [12:0] gain_h0;
 
   if (Centring) begin : g_centring
-    assign gain_h0 = $signed({1'b0, magnitude_h0});
+    logic [11:0] magnitude_q;
+
+    always_ff @(posedge clk) begin
+      magnitude_q <= magnitude;
+    end
+
+    assign gain_h0 = $signed({1'b0, magnitude_q});
   end else begin : g_fixed
     /* verilator lint_off UNUSEDSIGNAL */
     logic [11:0] unused_magnitude;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_magnitude = magnitude_h0;
+    assign unused_magnitude = magnitude;
     assign gain_h0 = $signed({1'b0, Magnitude});
   end
 

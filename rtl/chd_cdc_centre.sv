@@ -73,23 +73,9 @@ module chd_cdc_centre
     end
   end
 
-  // Hold the applied table
+  // Send the table to the bins, which register it
   for (genvar bin = 0; bin < Points; bin++) begin : g_applied
-    localparam logic [11:0] Centred = cdc_bin_magnitude(Points, bin);
-
-    if (cdc_magnitude_flat(Points, bin + Range, 1 << ShiftBits)) begin : g_flat
-      assign magnitude[bin] = Centred;
-    end else begin : g_register
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          magnitude[bin] <= Centred;
-        end else if (clear) begin
-          magnitude[bin] <= Centred;
-        end else begin
-          magnitude[bin] <= table_stage[ShiftBits][bin];
-        end
-      end
-    end
+    assign magnitude[bin] = table_stage[ShiftBits][bin];
   end
 
 endmodule

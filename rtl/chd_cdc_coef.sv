@@ -43,7 +43,6 @@ module chd_cdc_coef
   logic start_q;
   logic [2:0] seed_step_q;
   logic [$clog2(Runs+1)-1:0] run_q;
-  logic active_q;
 
   cd_t cd_used_q;
   logic [15:0] wavelength_used_q;
@@ -122,7 +121,6 @@ module chd_cdc_coef
       start_q           <= 1'b0;
       seed_step_q       <= '0;
       run_q             <= '0;
-      active_q          <= 1'b0;
       cd_used_q         <= '0;
       wavelength_used_q <= '0;
       rate_used_q       <= '0;
@@ -136,7 +134,6 @@ module chd_cdc_coef
       start_q           <= 1'b0;
       seed_step_q       <= '0;
       run_q             <= '0;
-      active_q          <= 1'b0;
       cd_used_q         <= '0;
       wavelength_used_q <= '0;
       rate_used_q       <= '0;
@@ -203,7 +200,6 @@ module chd_cdc_coef
           end
         end
         StateSwap: begin
-          active_q    <= !active_q;
           cd_active_q <= cd_used_q;
           state_q     <= StateIdle;
         end
@@ -244,8 +240,8 @@ module chd_cdc_coef
   end
 
   // Write the idle bank
-  logic [Entries-1:0][15:0] bank0_q;
-  logic [Entries-1:0][15:0] bank1_q;
+  logic [Entries-1:0][15:0] bank_q;
+  logic [Entries-1:0][15:0] applied_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
     localparam int Lane = entry % EngineLanes;
@@ -256,24 +252,28 @@ module chd_cdc_coef
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bank0_q[entry] <= '0;
-        bank1_q[entry] <= '0;
+        bank_q[entry] <= '0;
       end else if (clear) begin
-        bank0_q[entry] <= '0;
-        bank1_q[entry] <= '0;
+        bank_q[entry] <= '0;
       end else if (write) begin
-        if (active_q) begin
-          bank0_q[entry] <= phase_q[Lane][31:16];
-        end else begin
-          bank1_q[entry] <= phase_q[Lane][31:16];
-        end
+        bank_q[entry] <= phase_q[Lane][31:16];
       end
     end
 
-    assign coef_phase[entry] = active_q ? bank1_q[entry] : bank0_q[entry];
+    // Swap the written bank in
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        applied_q[entry] <= '0;
+      end else if (clear) begin
+        applied_q[entry] <= '0;
+      end else if (state_q == StateSwap) begin
+        applied_q[entry] <= bank_q[entry];
+      end
+    end
   end
 
-  assign cd_active = cd_active_q;
-  assign coef_busy = state_q != StateIdle;
+  assign coef_phase = applied_q;
+  assign cd_active  = cd_active_q;
+  assign coef_busy  = state_q != StateIdle;
 
 endmodule

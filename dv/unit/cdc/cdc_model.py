@@ -97,6 +97,10 @@ def fft_latency(points):
     return log2 + 3 * ((log2 - 1) // 2)
 
 
+# Registers between the latched delay and the bins' multiply
+TAU_TREE_CYCLES = 2
+
+
 class Engine:
     """Coefficient engine: run start, busy cycles and bank swap."""
 
@@ -155,6 +159,8 @@ class Compensator:
         self.previous = np.zeros((2, self.samples), dtype=complex)
         self.tau = 0
         self.slip = SLIP_NONE
+        # Strobes wait out the two registers of the delay tree
+        self.strobes = [None] * TAU_TREE_CYCLES
         # Handover registers of the centre search, then the shifter's offset
         self.freq = 0
         self.up_limit = 0
@@ -206,10 +212,12 @@ class Compensator:
 
         if block is not None:
             self.blocks[("h1", c + 1)] = block
-        if strobe:
-            self.tau = tau
-            if slip != SLIP_NONE:
-                self.slip = slip
+        self.strobes.append((tau, slip) if strobe else None)
+        taken = self.strobes.pop(0)
+        if taken is not None:
+            self.tau = taken[0]
+            if taken[1] != SLIP_NONE:
+                self.slip = taken[1]
         # Centre handover, in register order from the centre back to the sampled frequency
         centre_now = self.centre
         self.offsets[c] = self.offset
