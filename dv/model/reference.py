@@ -327,7 +327,7 @@ class TimingRecovery:
         # The tau of a block's band edge first reaches the block 22 + T beats later, chd_tr's
         # 14 + T cycles and chd_cdc's 8, with T adder-tree levels of three over the edge bins
         bins = 3 * samples // 16
-        self.loop_delay = 22 + math.ceil(math.log(bins, 3) - 1e-9)
+        self.loop_delay = 24 + math.ceil(math.log(bins, 3) - 1e-9)
         self.in_flight = [(0.0, 0)] * (self.loop_delay - 1)
         self.kp = 2.0 ** -(3 + kp_shift)
         self.ki = 2.0 ** -(4 + ki_shift)
