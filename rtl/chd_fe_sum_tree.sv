@@ -42,33 +42,64 @@ module chd_fe_sum_tree #(
     end
   end
 
-  // Node heap, root at 0
-  logic [Width-1:0] node_q[Count-1];
+  // Halve the vectors per stage with a 4:2 compressor
+  typedef logic [Width-1:0] word_t;
+  typedef word_t [1:0] pair_t;
 
-  for (genvar node = 0; node < Count - 1; node++) begin : g_node
-    localparam int Depth = $clog2(node + 2) - 1;
-    localparam int Left = 2 * node + 1;
-    localparam int Right = 2 * node + 2;
-    logic [Width-1:0] left_value;
-    logic [Width-1:0] right_value;
+  function automatic pair_t compress(input word_t a, input word_t b, input word_t c);
+    pair_t result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
 
-    if (Left >= Count - 1) begin : g_leaf
-      assign left_value  = in_value[Left-(Count-1)];
-      assign right_value = in_value[Right-(Count-1)];
-    end else begin : g_inner
-      assign left_value  = node_q[Left];
-      assign right_value = node_q[Right];
-    end
+  for (genvar stage = 1; stage < Levels; stage++) begin : g_stage
+    localparam int Vectors = Count >> stage;
+    word_t [Vectors-1:0] vector_q;
 
-    always_ff @(posedge clk) begin
-      if (valid[Levels-Depth-1]) begin
-        node_q[node] <= left_value + right_value;
+    for (genvar group = 0; group < Vectors / 2; group++) begin : g_group
+      word_t [3:0] operand;
+      pair_t first;
+      pair_t second;
+
+      for (genvar index = 0; index < 4; index++) begin : g_operand
+        if (stage == 1) begin : g_input
+          assign operand[index] = in_value[4*group+index];
+        end else begin : g_inner
+          assign operand[index] = g_stage[stage-1].vector_q[4*group+index];
+        end
+      end
+
+      assign first  = compress(operand[0], operand[1], operand[2]);
+      assign second = compress(first[0], first[1], operand[3]);
+
+      always_ff @(posedge clk) begin
+        if (valid[stage-1]) begin
+          vector_q[2*group]   <= second[0];
+          vector_q[2*group+1] <= second[1];
+        end
       end
     end
   end
 
+  // Add the last pair in a stage of its own
+  pair_t last;
+  logic signed [Width-1:0] sum_q;
+
+  if (Levels == 1) begin : g_pair_input
+    assign last = in_value;
+  end else begin : g_pair_tree
+    assign last = g_stage[Levels-1].vector_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid[Levels-1]) begin
+      sum_q <= last[0] + last[1];
+    end
+  end
+
   assign out_valid = valid[Levels];
-  assign out_sum   = node_q[0];
+  assign out_sum   = sum_q;
   assign out_side  = side[Levels];
 
 endmodule
