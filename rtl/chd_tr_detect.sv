@@ -125,14 +125,23 @@ module chd_tr_detect
     end
   end
 
+  // Shift by the whole eights of the exponent here, where the exponent leaves time, and by
+  // the rest in the next stage ahead of the pre-adds.
+  localparam int FineBits = 3;
+
+  logic [WidthExponent-1:0] coarse;
   logic signed [Pairs-1:0][WidthTone-1:0] tone_re_s1;
   logic signed [Pairs-1:0][WidthTone-1:0] tone_im_s1;
   logic [WidthExponent-1:0] exponent_s1;
 
+  assign coarse = {exponent[WidthExponent-1:FineBits], FineBits'(0)};
+
   always_ff @(posedge clk) begin
     if (tone_valid) begin
-      tone_re_s1  <= tone_re;
-      tone_im_s1  <= tone_im;
+      for (int pair = 0; pair < Pairs; pair++) begin
+        tone_re_s1[pair] <= $signed(tone_re[pair]) >>> coarse;
+        tone_im_s1[pair] <= $signed(tone_im[pair]) >>> coarse;
+      end
       exponent_s1 <= exponent;
     end
   end
@@ -143,8 +152,8 @@ module chd_tr_detect
 
   always_comb begin
     for (int pair = 0; pair < Pairs; pair++) begin
-      mantissa_re[pair] = WidthMantissa'($signed(tone_re_s1[pair]) >>> exponent_s1);
-      mantissa_im[pair] = WidthMantissa'($signed(tone_im_s1[pair]) >>> exponent_s1);
+      mantissa_re[pair] = WidthMantissa'($signed(tone_re_s1[pair]) >>> exponent_s1[FineBits-1:0]);
+      mantissa_im[pair] = WidthMantissa'($signed(tone_im_s1[pair]) >>> exponent_s1[FineBits-1:0]);
     end
   end
 
