@@ -208,9 +208,9 @@ is the delay in beats of the reference model at full beat rate.
      - T
    * - Components of M
      - 1
-   * - Block exponent
+   * - Block exponent and the shift by its multiple of 8
      - 1
-   * - Mantissa shift and pre-adds
+   * - Shift by the rest of the exponent and pre-adds
      - 1
    * - Determinant multiplies
      - 2
