@@ -88,11 +88,16 @@ module chd_cpr_unwrap #(
       prefix_q[0][b] <= advance_t'(difference);
     end
 
-    // Take each difference size
+    // Take each difference size from the reverse subtraction, formed beside the forward one
+    // so that no negation follows it
+    estimate_t reverse;
+
+    assign reverse = previous - estimate[b];
+
     always_ff @(posedge clk) begin
       if (estimate_valid) begin
         size_q[b] <= (b == 0 && restart) ? '0
-            : difference[EstimateWidth-1] ? size_t'(-difference) : size_t'(difference);
+            : difference[EstimateWidth-1] ? size_t'(reverse) : size_t'(difference);
       end
     end
   end
