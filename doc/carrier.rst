@@ -201,7 +201,10 @@ The products ``n·ω`` are registered from the frequency register one cycle
 before use, together with the frequency that ``θ0`` advances by, so the phase
 stays continuous when the frequency changes. Each product is kept as two
 parts, ``8·⌊n/8⌋·ω`` and ``(n mod 8)·ω + 2^11``, which the NCO stage adds to
-``θ0``. The sum is the same modulo ``2^24``. A frequency that appears on
+``θ0``. The sum is the same modulo ``2^24``. The symbols are formed in groups
+of eight, and each group holds its own copy of ``θ0`` and its own high part.
+A register shared by the groups therefore feeds one adder in each group, and
+the phase of every symbol is a register of its group. A frequency that appears on
 ``foe_cdc_freq`` in cycle ``t`` is first used for the beat presented at the
 input in cycle ``t - 16``. A ``loop_reset`` or soft reset asserted in cycle ``r``
 clears ``θ0`` and ``ω``, and the beats presented from cycle ``r - 16`` onward

@@ -17,7 +17,6 @@ module chd_foe_nco
 );
 
   localparam int P = SymbolsPerBeat;
-  localparam int BeatShift = $clog2(P);
   localparam int RoundBits = FreqWidth - PhaseWidth;
 
   typedef logic [FreqWidth-1:0] nco_phase_t;
@@ -27,21 +26,8 @@ module chd_foe_nco
   localparam int LowCount = 8;
   localparam int HighCount = P / LowCount;
 
-  nco_phase_t [HighCount-1:0] offset_high_q;
   nco_phase_t [LowCount-1:0] offset_low_q;
   freq_t applied_q;
-
-  for (genvar high = 0; high < HighCount; high++) begin : g_offset_high
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        offset_high_q[high] <= '0;
-      end else if (clear) begin
-        offset_high_q[high] <= '0;
-      end else begin
-        offset_high_q[high] <= nco_phase_t'(freq * (LowCount * high));
-      end
-    end
-  end
 
   // The low part carries the rounding half of the phase LSB
   for (genvar low = 0; low < LowCount; low++) begin : g_offset_low
@@ -66,35 +52,26 @@ module chd_foe_nco
     end
   end
 
-  // Advance the beat phase
-  nco_phase_t start_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_q <= '0;
-    end else if (clear) begin
-      start_q <= '0;
-    end else if (polar_valid) begin
-      start_q <= start_q + (nco_phase_t'(applied_q) << BeatShift);
-    end
-  end
-
-  // Form the symbol phases
+  // Form the symbol phases in groups, each with its own beat phase and high offset
   phase_t [P-1:0] rotation_q;
   polar_t [Pols-1:0][P-1:0] polar_q;
   logic polar_valid_q;
 
-  for (genvar n = 0; n < P; n++) begin : g_phase
-    phase_t symbol_phase;
-
-    assign symbol_phase = PhaseWidth'(
-        (start_q + offset_high_q[n/LowCount] + offset_low_q[n%LowCount]) >> RoundBits);
-
-    always_ff @(posedge clk) begin
-      if (polar_valid) begin
-        rotation_q[n] <= symbol_phase;
-      end
-    end
+  for (genvar high = 0; high < HighCount; high++) begin : g_group
+    chd_foe_phase #(
+        .SymbolsPerBeat(P),
+        .Group         (high),
+        .Count         (LowCount)
+    ) u_phase (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (clear),
+        .freq       (freq),
+        .applied    (applied_q),
+        .polar_valid(polar_valid),
+        .offset_low (offset_low_q),
+        .rotation   (rotation_q[LowCount*high+:LowCount])
+    );
   end
 
   always_ff @(posedge clk) begin
