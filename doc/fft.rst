@@ -158,11 +158,10 @@ its hierarchy kept.
    * - ``chd_fft``
      - Stage wiring, valid and tag pipeline, delay registers, flags
    * - ``chd_fft_butterfly``
-     - One radix-2 butterfly with its input quarter turns, rounding, saturation and register
+     - One radix-2 butterfly with its input quarter turns, rounding, saturation to ``W`` bits
+       and register
    * - ``chd_fft_twiddle``
      - One constant complex multiplier over three register stages
-   * - ``chd_fft_saturate``
-     - Clamp of one component to ``W`` bits with its saturation indication
    * - ``chd_fft_twiddle_pkg``
      - Twiddle constants
 

@@ -1,5 +1,4 @@
 chd_fft_twiddle_pkg.sv
-chd_fft_saturate.sv
 chd_fft_butterfly.sv
 chd_fft_twiddle.sv
 chd_fft.sv

@@ -70,41 +70,27 @@ module chd_fft_butterfly #(
   assign diff_re = (top_rot_re - bottom_rot_re + RoundBias) >>> Scale;
   assign diff_im = (top_rot_im - bottom_rot_im + RoundBias) >>> Scale;
 
-  chd_fft_saturate #(
-      .InWidth (SumWidth),
-      .OutWidth(Width)
-  ) u_sum_re_sat (
-      .value(sum_re),
-      .clipped(sum_re_clipped),
-      .saturated(clip[0])
-  );
+  // Saturate to the output width
+  localparam logic signed [Width-1:0] Max = $signed({1'b0, {(Width - 1) {1'b1}}});
+  localparam logic signed [Width-1:0] Min = $signed({1'b1, {(Width - 1) {1'b0}}});
 
-  chd_fft_saturate #(
-      .InWidth (SumWidth),
-      .OutWidth(Width)
-  ) u_sum_im_sat (
-      .value(sum_im),
-      .clipped(sum_im_clipped),
-      .saturated(clip[1])
-  );
+  function automatic logic [Width:0] saturate(sum_t value);
+    logic [SumWidth-Width:0] head;
+    logic saturated;
+    head = value[SumWidth-1:Width-1];
+    saturated = !((&head) || !(|head));
+    if (!saturated) begin
+      return {1'b0, value[Width-1:0]};
+    end else if (value[SumWidth-1]) begin
+      return {1'b1, Min};
+    end
+    return {1'b1, Max};
+  endfunction
 
-  chd_fft_saturate #(
-      .InWidth (SumWidth),
-      .OutWidth(Width)
-  ) u_diff_re_sat (
-      .value(diff_re),
-      .clipped(diff_re_clipped),
-      .saturated(clip[2])
-  );
-
-  chd_fft_saturate #(
-      .InWidth (SumWidth),
-      .OutWidth(Width)
-  ) u_diff_im_sat (
-      .value(diff_im),
-      .clipped(diff_im_clipped),
-      .saturated(clip[3])
-  );
+  assign {clip[0], sum_re_clipped}  = saturate(sum_re);
+  assign {clip[1], sum_im_clipped}  = saturate(sum_im);
+  assign {clip[2], diff_re_clipped} = saturate(diff_re);
+  assign {clip[3], diff_im_clipped} = saturate(diff_im);
 
   always_ff @(posedge clk) begin
     if (enable) begin

@@ -101,23 +101,25 @@ module chd_fft_twiddle #(
   assign re_round = re_full[FullWidth-1:CoefFracBits];
   assign im_round = im_full[FullWidth-1:CoefFracBits];
 
-  chd_fft_saturate #(
-      .InWidth (RoundWidth),
-      .OutWidth(Width)
-  ) u_re_sat (
-      .value(re_round),
-      .clipped(re_clipped),
-      .saturated(re_saturated)
-  );
+  // Saturate to the output width
+  localparam logic signed [Width-1:0] Max = $signed({1'b0, {(Width - 1) {1'b1}}});
+  localparam logic signed [Width-1:0] Min = $signed({1'b1, {(Width - 1) {1'b0}}});
 
-  chd_fft_saturate #(
-      .InWidth (RoundWidth),
-      .OutWidth(Width)
-  ) u_im_sat (
-      .value(im_round),
-      .clipped(im_clipped),
-      .saturated(im_saturated)
-  );
+  function automatic logic [Width:0] saturate(logic signed [RoundWidth-1:0] value);
+    logic [RoundWidth-Width:0] head;
+    logic saturated;
+    head = value[RoundWidth-1:Width-1];
+    saturated = !((&head) || !(|head));
+    if (!saturated) begin
+      return {1'b0, value[Width-1:0]};
+    end else if (value[RoundWidth-1]) begin
+      return {1'b1, Min};
+    end
+    return {1'b1, Max};
+  endfunction
+
+  assign {re_saturated, re_clipped} = saturate(re_round);
+  assign {im_saturated, im_clipped} = saturate(im_round);
 
   always_ff @(posedge clk) begin
     if (sum_enable) begin
