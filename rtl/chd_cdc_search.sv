@@ -91,9 +91,21 @@ module chd_cdc_search
       .out_lower(power_lower)
   );
 
-  // Accumulate one decision
-  logic [SumWidth-1:0] upper_q;
-  logic [SumWidth-1:0] lower_q;
+  // Accumulate one decision in carry-save form
+  typedef logic [SumWidth-1:0] sum_t;
+  typedef sum_t [1:0] pair_t;
+
+  function automatic pair_t accumulate(pair_t total, sum_t value);
+    pair_t result;
+    result[0] = total[0] ^ total[1] ^ value;
+    result[1] = ((total[0] & total[1]) | (total[0] & value) | (total[1] & value)) << 1;
+    return result;
+  endfunction
+
+  pair_t upper_q;
+  pair_t lower_q;
+  sum_t  upper;
+  sum_t  lower;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,12 +123,16 @@ module chd_cdc_search
         entered_q <= entered_q + 1'b1;
       end
       if (power_valid) begin
-        upper_q  <= upper_q + SumWidth'(power_upper);
-        lower_q  <= lower_q + SumWidth'(power_lower);
+        upper_q  <= accumulate(upper_q, SumWidth'(power_upper));
+        lower_q  <= accumulate(lower_q, SumWidth'(power_lower));
         summed_q <= summed_q + 1'b1;
       end
     end
   end
+
+  // Resolve the totals in the difference stage
+  assign upper = upper_q[0] + upper_q[1];
+  assign lower = lower_q[0] + lower_q[1];
 
   // Form imbalance and size
   logic signed [SumWidth:0] imbalance_q;
@@ -129,7 +145,7 @@ module chd_cdc_search
 
   always_ff @(posedge clk) begin
     if (state_q == SearchDifference) begin
-      imbalance_q <= $signed({1'b0, upper_q}) - $signed({1'b0, lower_q});
+      imbalance_q <= $signed({1'b0, upper}) - $signed({1'b0, lower});
     end
     if (state_q == SearchMagnitude) begin
       size_q <= imbalance_q[SumWidth] ? SumWidth'(-imbalance_q) : SumWidth'(imbalance_q);

@@ -79,11 +79,11 @@ module tb #(
       centre_before = int'($signed(dut.u_search.centre_q));
       @(negedge clk);
       $fdisplay(decide_file, "%0d %0d %0d %0d %0d %0d %0d", cycle, decisions, centre_before,
-                int'($signed(cdc_ctl_status.centre)), dut.u_search.upper_q, dut.u_search.lower_q,
+                int'($signed(cdc_ctl_status.centre)), dut.u_search.upper, dut.u_search.lower,
                 dut.u_search.done);
       $display("tb: step %0d at cycle %0d, centre %0d to %0d, upper %0d lower %0d%s", decisions,
-               cycle, centre_before, int'($signed(cdc_ctl_status.centre)), dut.u_search.upper_q,
-               dut.u_search.lower_q, dut.u_search.done ? ", search stopped" : "");
+               cycle, centre_before, int'($signed(cdc_ctl_status.centre)), dut.u_search.upper,
+               dut.u_search.lower, dut.u_search.done ? ", search stopped" : "");
       decisions++;
     end
   end
