@@ -514,9 +514,8 @@ registered into the applied table, whose entries are placed in the bins
 themselves, so that the shifter sends registers straight to registers. Every
 bin reads its entry in the block's first H multiply stage (cycle ``h0``). A
 block reads the whole table in that one cycle, so a change falls between two
-blocks. A block whose first H multiply
-stage is cycle ``h0`` uses the centre held in cycle ``h0 - G - 2``. The
-latency of the data path is unchanged.
+blocks. A block whose first H multiply stage is cycle ``h0`` uses the centre
+held in cycle ``h0 - G - 2``. The latency of the data path is unchanged.
 
 Only bins whose magnitude differs over the centre range need a shifter
 register and a variable magnitude multiply. The other bins keep the constant
@@ -528,7 +527,10 @@ polarizations under the window mask in the second, and then sums four bins
 per stage, each stage one compression level and one carry-propagate add of at
 most 29 bits. It holds ``ceil((L - 2) / 2)`` such stages. The window mask is
 registered from the centre. The accumulators, the imbalance, its magnitude and
-the compare with the previous magnitude each have their own cycle.
+the compare with the previous magnitude each have their own cycle. The
+accumulators keep ``U`` and ``D`` as a sum and a carry word, so that each block
+adds one compression level, and the imbalance stage resolves both before it
+subtracts.
 
 Band edge
 ~~~~~~~~~
