@@ -529,8 +529,9 @@ most 29 bits. It holds ``ceil((L - 2) / 2)`` such stages. The window mask is
 registered from the centre. The accumulators, the imbalance, its magnitude and
 the compare with the previous magnitude each have their own cycle. The
 accumulators keep ``U`` and ``D`` as a sum and a carry word, so that each block
-adds one compression level, and the imbalance stage resolves both before it
-subtracts.
+adds one compression level. Both are resolved into registers in every cycle,
+and the imbalance stage reads those of the last integration cycle, in which
+the accumulators no longer change.
 
 Band edge
 ~~~~~~~~~

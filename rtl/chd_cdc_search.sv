@@ -130,9 +130,17 @@ module chd_cdc_search
     end
   end
 
-  // Resolve the totals in the difference stage
+  // Resolve the totals a cycle ahead of the difference stage, where the accumulators are final
+  sum_t upper_total_q;
+  sum_t lower_total_q;
+
   assign upper = upper_q[0] + upper_q[1];
   assign lower = lower_q[0] + lower_q[1];
+
+  always_ff @(posedge clk) begin
+    upper_total_q <= upper;
+    lower_total_q <= lower;
+  end
 
   // Form imbalance and size
   logic signed [SumWidth:0] imbalance_q;
@@ -145,7 +153,7 @@ module chd_cdc_search
 
   always_ff @(posedge clk) begin
     if (state_q == SearchDifference) begin
-      imbalance_q <= $signed({1'b0, upper}) - $signed({1'b0, lower});
+      imbalance_q <= $signed({1'b0, upper_total_q}) - $signed({1'b0, lower_total_q});
     end
     if (state_q == SearchMagnitude) begin
       size_q <= imbalance_q[SumWidth] ? SumWidth'(-imbalance_q) : SumWidth'(imbalance_q);
