@@ -116,8 +116,7 @@ module chd_fe
 
   // Correct each lane
   fe_data_t [Lanes-1:0][Samples-1:0] filter_s9;
-  logic [Lanes-1:0] clip_count_valid;
-  logic [Lanes-1:0][SamplesLog2:0] clip_count;
+  counter_t [Lanes-1:0] clip_total;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     chd_fe_lane #(
@@ -126,6 +125,7 @@ module chd_fe
         .clk             (clk),
         .rst_n           (rst_n),
         .clear           (ctl_dp_reset),
+        .counter_clear   (ctl_fe_ctrl.counter_clear),
         .valid_s1        (valid[1]),
         .sample_s1       (sample_s1[lane]),
         .clip_s1         (clip_s1),
@@ -136,8 +136,7 @@ module chd_fe
         .valid_stage     (valid[8:2]),
         .rail_s1         (lane_clip_s1[lane]),
         .filter_s9       (filter_s9[lane]),
-        .clip_count_valid(clip_count_valid[lane]),
-        .clip_count      (clip_count[lane])
+        .clip_total      (clip_total[lane])
     );
   end
 
@@ -163,26 +162,6 @@ module chd_fe
 
   assign fe_cdc_valid = valid[Stages] && !ctl_dp_reset;
   assign fe_cdc_tag   = '{in_beat: tag_q[Stages], out_beat: '0};
-
-  // Count clipped samples
-  counter_t [Lanes-1:0] clip_total_q;
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_counter
-    logic [CounterWidth:0] clip_sum;
-
-    assign clip_sum = (CounterWidth + 1)'(clip_total_q[lane])
-        + (CounterWidth + 1)'(clip_count[lane]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        clip_total_q[lane] <= '0;
-      end else if (ctl_dp_reset || ctl_fe_ctrl.counter_clear) begin
-        clip_total_q[lane] <= '0;
-      end else if (clip_count_valid[lane]) begin
-        clip_total_q[lane] <= clip_sum[CounterWidth] ? '1 : clip_sum[CounterWidth-1:0];
-      end
-    end
-  end
 
   // Measure the beat power
   logic signed [Lanes*Samples-1:0][PowerWidth-1:0] square_s2;
@@ -239,7 +218,7 @@ module chd_fe
 
   always_comb begin
     fe_ctl_status = '0;
-    fe_ctl_status.clip_count = clip_total_q;
+    fe_ctl_status.clip_count = clip_total;
     fe_ctl_status.power = power_valid || power_seen_q ? power_scaled[23:0] : '0;
     fe_ctl_status.power_valid = power_valid && !ctl_dp_reset;
   end

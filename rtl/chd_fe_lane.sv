@@ -16,6 +16,7 @@ module chd_fe_lane
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic counter_clear,
 
     // Stage 1 beat and settings
     input logic                                       valid_s1,
@@ -30,10 +31,9 @@ module chd_fe_lane
     // Skew filter, stage 9
     output fe_data_t [Samples-1:0] filter_s9,
 
-    // Rail samples of the beat
-    output logic                 rail_s1,
-    output logic                 clip_count_valid,
-    output logic [SamplesLog2:0] clip_count
+    // Rail samples of the beat and their running count
+    output logic     rail_s1,
+    output counter_t clip_total
 );
 
   // Track the DC level
@@ -253,6 +253,9 @@ module chd_fe_lane
 
   assign rail_s1 = |rail_flag;
 
+  logic clip_count_valid;
+  logic [SamplesLog2:0] clip_count;
+
   // Unused tree outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
   chd_fe_sum_tree #(
@@ -273,5 +276,20 @@ module chd_fe_lane
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign clip_count = rail_sum[SamplesLog2:0];
+
+  // Count clipped samples, saturating
+  logic [CounterWidth:0] clip_sum;
+
+  assign clip_sum = (CounterWidth + 1)'(clip_total) + (CounterWidth + 1)'(clip_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_total <= '0;
+    end else if (clear || counter_clear) begin
+      clip_total <= '0;
+    end else if (clip_count_valid) begin
+      clip_total <= clip_sum[CounterWidth] ? '1 : clip_sum[CounterWidth-1:0];
+    end
+  end
 
 endmodule
