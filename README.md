@@ -144,7 +144,7 @@ cases have not been rerun on it (see Known issues).
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_cdc, chd_cpr and chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
-| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -19 (22,222,550, its repeated slices built once). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
+| Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +2 (1,111,020); chd_tr -0 (a miss of under 1 ps, 799,490), chd_fsync -1, chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109), chd_cpr -25 (9,280,610), chd_mimo -19 (22,222,550, its repeated slices built once). chd_cdc, chd_fe, chd_cpr, chd_tr and chd_foe on this release's RTL, one unit a call. Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
 | CI run, clean clone, empty HOME | 44 minutes 58 s on 8 idle cores, every target passing: `make test` 792 s (5,206 s of processor time) with `make lint` (441 s) and `make elab` (51 s) beside it, then `make coverage` 1,906 s with `make mutants-ci` (116 s) and `make formal` (303 s) beside it | well inside 120 minutes | `.ci/run` |
@@ -167,7 +167,7 @@ begins with `known:` is handled the same way.
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo misses 575 MHz | `make synth` at P = 16 misses by 116 ps in the first filter multiply stage (`history_q` into the filter's first product register), with 2.64 million cells. A restructure into carry-save trees reached -15 ps in a per-slice estimate but made the P = 128 lint need more than 9 GB, so it was not kept. These were the two attempts at this clock |
-| Synthesis at P = 128 misses | With the hierarchy kept, chd_cdc misses by 77 ps, chd_cpr by 25, chd_mimo by 19, chd_fe by 52, chd_tr by 7 and chd_fsync by 1, inside modules. The chd_cdc, chd_cpr and chd_mimo paths run from a register to a port that gets 12 %, 6 % and a share of the period in the kept build, and paths across module ports are not timed, so the true slack may be worse |
+| Synthesis at P = 128 misses | With the hierarchy kept, chd_cpr misses by 25 ps, chd_mimo by 19, chd_cdc by 13, chd_fe by 10, chd_fsync by 1 and chd_tr by under 1, inside modules. The chd_cdc, chd_cpr and chd_mimo paths run from a register to a port that gets a small share of the period in the kept build, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
 | Not synthesized | The 16QAM step selection of chd_mimo after 86455a7, the CD scan grid and centring timeout of chd_ctl and the pilot weakening of chd_fsync have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
