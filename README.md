@@ -143,10 +143,10 @@ cases have not been rerun on it (see Known issues).
 | Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +33 (100,155), chd_cdc +10 (846,104), chd_cpr +7 (966,045), chd_fe +46 (706,028), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_cdc, chd_cpr and chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | chd_ctl +2 ps (11,291 cells), chd_tr +4 (99,638), chd_cdc +34 (845,131), chd_cpr +1 (966,088), chd_fe +2 (708,743), chd_fsync +24 (264,018), chd_foe +20 (124,154), chd_llr +6 (105,191), chd_mon +9 (24,523, with the input SNR); chd_mimo misses by 116 ps (2,643,720 cells). chd_tr, chd_cdc, chd_cpr, chd_fe and chd_foe on this release's RTL, chd_mimo on 86455a7, chd_mon on its input SNR RTL, the others on earlier RTL | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +2 (1,111,020); chd_tr -0 (a miss of under 1 ps, 799,490), chd_fsync -1, chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109), chd_cpr -25 (9,280,610), chd_mimo -19 (22,222,550, its repeated slices built once). chd_cdc, chd_fe, chd_cpr, chd_tr and chd_foe on this release's RTL, one unit a call. Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
-| Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
+| Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon on their netlists of 86455a7 and c579981, not on the later netlists of the timing changes); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
 | CI run, clean clone, empty HOME | 44 minutes 58 s on 8 idle cores, every target passing: `make test` 792 s (5,206 s of processor time) with `make lint` (441 s) and `make elab` (51 s) beside it, then `make coverage` 1,906 s with `make mutants-ci` (116 s) and `make formal` (303 s) beside it | well inside 120 minutes | `.ci/run` |
 
 ## Known issues
