@@ -25,7 +25,7 @@ module tb
     h.expect_read(h.RegControl, 32'hFFFF_FFFF, 32'h0, "CONTROL");
     h.expect_read(h.RegMode, 32'hFFFF_FFFF, 32'h0, "MODE");
     h.expect_read(h.RegCdFixed, 32'hFFFF_FFFF, 32'h0, "CD_FIXED");
-    h.expect_read(h.RegSeqControl, 32'hFFFF_FFFF, 32'h31, "SEQ_CONTROL");
+    h.expect_read(h.RegSeqControl, 32'hFFFF_FFFF, 32'h131, "SEQ_CONTROL");
     h.expect_read(h.RegIrqStatus, 32'hFFFF_FFFF, 32'h0, "IRQ_STATUS");
     h.expect_read(h.RegFePower, 32'h00FF_FFFF, 32'h0, "FE_POWER");
     h.expect_read(h.RegTrOverflowCount, 32'hFFFF_FFFF, 32'h0, "TR_OVERFLOW_COUNT");

@@ -96,7 +96,7 @@ module tb
       begin
         h.u_axil.read(h.RegSeqControl, data, resp, 1);
         h.check(h.u_axil.ar_cycle == edge2 + 1, "first-cycle read not taken at edge 3");
-        h.check(resp == 2'b00 && data == 32'h31,
+        h.check(resp == 2'b00 && data == 32'h131,
                 $sformatf("SEQ_CONTROL reads %h with response %0d after reset", data, resp));
       end
       begin

@@ -63,7 +63,7 @@ module tb
 
       // Read SEQ_CONTROL in the first cycle after reset, with the ADC beat of that cycle.
       // The counter still holds its value from before edge 2 here.
-      first_cycle_read(h.RegSeqControl, 32'h31, h.u_axil.cycle + 1,
+      first_cycle_read(h.RegSeqControl, 32'h131, h.u_axil.cycle + 1,
                        "first read after the hard reset");
       h.expect_read(h.RegCdFixed, 32'hFFFF, 32'h0, "CD_FIXED after the hard reset");
       h.expect_read(h.RegTrSlipCount, 32'hFFFF, 32'h0, "TR_SLIP_COUNT after the hard reset");
