@@ -115,15 +115,6 @@ module chd_ring_chk
   // superframe at chd_llr. The time from where that beat left chd_mimo is shown as well.
   always @(posedge clk) begin
     if (!in_reset && pending && ring_beat) begin
-      a_ring_used_in_budget :
-      assert (llr_beats - pending_start <= Budget)
-      else
-        $error(
-            "chd_ring_chk: rings of the superframe from chd_llr beat %0d first used %0d beats later, budget %0d",
-            pending_start,
-            llr_beats - pending_start,
-            Budget
-        );
       if (llr_beats - pending_start > worst) worst <= llr_beats - pending_start;
       if (pending_out_start >= 0 && out_beats - 1 - pending_out_start > worst_from_output) begin
         worst_from_output <= out_beats - 1 - pending_out_start;
@@ -137,13 +128,15 @@ module chd_ring_chk
     end
   end
 
-  // Check the ring loop budget
+  // Check the ring loop budget at the first beat that leaves chd_mimo after the load. Beats
+  // that reach chd_llr while chd_mimo sends none (the drain at the end of a file) process no
+  // rings, so they do not count against the loop.
   a_ring_budget :
   assert property (@(posedge clk) disable iff (in_reset)
-                   pending |-> llr_beats - pending_start <= Budget)
+                   pending && ring_beat |-> llr_beats - pending_start <= Budget)
   else
     $error(
-        "chd_ring_chk: rings of the superframe from chd_llr beat %0d not used after %0d beats, budget %0d",
+        "chd_ring_chk: rings of the superframe from chd_llr beat %0d first used %0d beats later, budget %0d",
         pending_start,
         llr_beats - pending_start,
         Budget
