@@ -83,17 +83,19 @@ not a pure delay line and stays in flops.
      - ``chd_delay_line``, 140 macros of 32 × 46
    * - chd_cpr_pol ``u_symbol_delay``, per polarization
      - 24 × 3,072
-     - flops (``chd_cpr_delay``)
+     - ``chd_delay_line`` in ``chd_cpr_delay``
    * - chd_cpr_bps ``u_input_delay``
      - 7 × 3,072
-     - flops (``chd_cpr_delay``)
+     - ``chd_delay_line`` in ``chd_cpr_delay``
    * - chd_cpr_bps ``u_extended_delay``
      - 6 × 3,648
-     - flops (``chd_cpr_delay``)
-   * - chd_mimo ``coarse_re_q`` and ``coarse_im_q``
-     - 10 × 4,304 each
-     - flops
+     - ``chd_delay_line`` in ``chd_cpr_delay``
+   * - chd_mimo ``u_coarse_delay`` (the reduced samples for the gradient)
+     - 7 × 8,608
+     - ``chd_delay_line``
 
-The chd_cpr and chd_mimo lines are advanced in every cycle and belong to
-those units. They are candidates for ``chd_delay_line`` and have not been
-converted.
+The chd_cpr and chd_mimo lines step in every cycle, so their output is the
+input of exactly ``Delay`` cycles before, as the register chains that they
+replace gave it. ``chd_cpr_delay`` builds a line of 4,096 bits or less as a
+register chain, and a longer one with ``chd_delay_line``. The chd_mimo line is
+longer than 4,096 bits at every size (about 10,000 bits at ``P = 16``).

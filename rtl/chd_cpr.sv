@@ -129,6 +129,7 @@ module chd_cpr
       .Depth(HoldDelay)
   ) u_arrival_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (foe_cpr_tag),
       .out_data(arrival_tag)
@@ -157,6 +158,7 @@ module chd_cpr
       .Depth(ReleaseToOutput)
   ) u_release_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (held_tag_q),
       .out_data(released_tag_q)

@@ -46,6 +46,7 @@ module chd_cpr_bps
       .Depth(InputDelay)
   ) u_input_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (in_polar),
       .out_data(scored_polar)
@@ -162,6 +163,7 @@ module chd_cpr_bps
       .Depth(ExtendedDelay)
   ) u_extended_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (extended_q),
       .out_data(fine_polar)
@@ -175,6 +177,7 @@ module chd_cpr_bps
       .Depth(CoarseIndexDelay)
   ) u_index_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (coarse_index),
       .out_data(coarse_index_late)

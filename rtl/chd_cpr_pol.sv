@@ -222,6 +222,7 @@ module chd_cpr_pol
       .Depth(EstimateDelay)
   ) u_mode_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (mode == Mode16qam),
       .out_data(search_selected)
@@ -263,6 +264,7 @@ module chd_cpr_pol
       .Depth(SymbolDelay - 1)
   ) u_symbol_delay (
       .clk     (clk),
+      .rst_n   (rst_n),
       .enable  (1'b1),
       .in_data (released_polar_q),
       .out_data(correct_polar)

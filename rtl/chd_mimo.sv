@@ -155,8 +155,8 @@ module chd_mimo
   // Input samples and sums
   sample_t [Pols-1:0][Pols-1:0][ExtSamples-1:0] ext;
   logic [Pols-1:0][Pols-1:0][ExtSamples-1:0][SampleSumWidth-1:0] ext_sum;
-  logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_re_q[1:ErrorStage-1];
-  logic [Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_im_q[1:ErrorStage-1];
+  logic [1:0][Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_in;
+  logic [1:0][Pols-1:0][ExtSamples-1:0][CoarseWidth-1:0] coarse_out;
 
   // Keep one copy of the input registers per output polarization to halve their fan-out into
   // the window copies
@@ -206,23 +206,27 @@ module chd_mimo
     end
   end
 
-  // Delay sample bits
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < ExtSamples; index++) begin
-          coarse_re_q[1][pol][index] <= ext[0][pol][index].re[SampleWidth-1:XgShift];
-          coarse_im_q[1][pol][index] <= ext[0][pol][index].im[SampleWidth-1:XgShift];
-        end
-      end
-    end
-    for (int stage = 2; stage < ErrorStage; stage++) begin
-      if (valid_q[stage-1]) begin
-        coarse_re_q[stage] <= coarse_re_q[stage-1];
-        coarse_im_q[stage] <= coarse_im_q[stage-1];
+  // Delay sample bits to the error stage
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      for (int index = 0; index < ExtSamples; index++) begin
+        coarse_in[0][pol][index] = ext[0][pol][index].re[SampleWidth-1:XgShift];
+        coarse_in[1][pol][index] = ext[0][pol][index].im[SampleWidth-1:XgShift];
       end
     end
   end
+
+  chd_delay_line #(
+      .Delay(ErrorStage - 1),
+      .Width($bits(coarse_in))
+  ) u_coarse_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (1'b0),
+      .step    (1'b1),
+      .in_data (coarse_in),
+      .out_data(coarse_out)
+  );
 
   // Taps and filter copies
   tap_t [Filters-1:0][Taps-1:0] tap;
@@ -342,8 +346,8 @@ module chd_mimo
           for (int index = 0; index < ExtSamples; index++) begin
             logic signed [XgWidth-1:0] reduced_sample_re;
             logic signed [XgWidth-1:0] reduced_sample_im;
-            reduced_sample_re = {coarse_re_q[ErrorStage-1][pol][index], 1'b1};
-            reduced_sample_im = {coarse_im_q[ErrorStage-1][pol][index], 1'b1};
+            reduced_sample_re = {coarse_out[0][pol][index], 1'b1};
+            reduced_sample_im = {coarse_out[1][pol][index], 1'b1};
             xg_re_q[pol][index] <= reduced_sample_re;
             xg_nsum_q[pol][index] <= -(XgWidth + 1)'(reduced_sample_re) - (XgWidth + 1)'(reduced_sample_im);
             xg_diff_q[pol][index] <= (XgWidth + 1)'(reduced_sample_im) - (XgWidth + 1)'(reduced_sample_re);
