@@ -3,3 +3,4 @@ chd_reset_sync.sv
 chd_cfg_commit.sv
 chd_ram_sp.sv
 chd_cordic.sv
+chd_sum_tree.sv

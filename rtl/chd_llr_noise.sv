@@ -122,7 +122,7 @@ module chd_llr_noise
     end
   end
 
-  chd_llr_sum_tree #(
+  chd_sum_tree #(
       .Count  (Terms),
       .InWidth(ErrorWidth)
   ) u_tree_low (
@@ -131,7 +131,7 @@ module chd_llr_noise
       .sum    (tree_low)
   );
 
-  chd_llr_sum_tree #(
+  chd_sum_tree #(
       .Count  (Terms),
       .InWidth(ErrorWidth)
   ) u_tree_high (

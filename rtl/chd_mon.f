@@ -1,7 +1,6 @@
 chd_mon_log2_pkg.sv
 chd_mon_band_pkg.sv
 chd_mon_snr.sv
-chd_mon_sum_tree.sv
 chd_mon_band.sv
 chd_mon_ratio_db.sv
 chd_mon_hist.sv

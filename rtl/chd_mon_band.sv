@@ -147,9 +147,10 @@ module chd_mon_band
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_output
-      chd_mon_sum_tree #(
-          .Count  (Products),
-          .InWidth(ProductWidth)
+      chd_sum_tree #(
+          .Count         (Products),
+          .InWidth       (ProductWidth),
+          .SignedOperands(1'b1)
       ) u_filter_tree (
           .clk    (clk),
           .operand(product_q[lane][output_index]),
@@ -185,7 +186,7 @@ module chd_mon_band
   logic signed [PowerBeatWidth-1:0] power_beat;
   logic [PowerBeatWidth-1:0] power_beat_q[AlignDelay];
 
-  chd_mon_sum_tree #(
+  chd_sum_tree #(
       .Count           (NoiseTerms),
       .InWidth         (NoiseLowWidth),
       .SignedOperands  (1'b0),
@@ -196,7 +197,7 @@ module chd_mon_band
       .sum    (noise_low_beat)
   );
 
-  chd_mon_sum_tree #(
+  chd_sum_tree #(
       .Count           (NoiseTerms),
       .InWidth         (NoiseHighWidth),
       .SignedOperands  (1'b0),
@@ -207,7 +208,7 @@ module chd_mon_band
       .sum    (noise_high_beat)
   );
 
-  chd_mon_sum_tree #(
+  chd_sum_tree #(
       .Count           (PowerTerms),
       .InWidth         (PowerSquareWidth),
       .SignedOperands  (1'b0),

@@ -19,13 +19,26 @@ module chd_mon_ratio_db
   localparam int DifferenceWidth = LogWidth + 2;
   localparam int ProductWidth = DifferenceWidth + 12;
   localparam int OutputShift = 2 * Log2FractionBits - 8;
+  localparam int Stages = 6;
 
   // Es/N0 is twice the ratio of signal power to the noise power of one lane
   localparam logic signed [DifferenceWidth-1:0] RatioOffset = DifferenceWidth'(1 << Log2FractionBits);
   localparam logic signed [ProductWidth-1:0] Rounding = ProductWidth'(1) << (OutputShift - 1);
 
+  // Track valid totals through the stages
+  logic [Stages-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (ctl_dp_reset) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], total_valid};
+    end
+  end
+
   // Subtract noise from power
-  logic valid_s1;
   logic positive_s1;
   logic zero_noise_s1;
   logic [TotalWidth-1:0] signal_s1;
@@ -33,16 +46,6 @@ module chd_mon_ratio_db
   logic [TotalWidth:0] difference;
 
   assign difference = {1'b0, power_total} - {1'b0, noise_total};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s1 <= 1'b0;
-    end else begin
-      valid_s1 <= total_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (total_valid) begin
@@ -54,7 +57,6 @@ module chd_mon_ratio_db
   end
 
   // Find leading ones
-  logic valid_s2;
   logic positive_s2;
   logic zero_noise_s2;
   logic [TotalWidth-1:0] signal_s2;
@@ -77,18 +79,8 @@ module chd_mon_ratio_db
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s2 <= 1'b0;
-    end else begin
-      valid_s2 <= valid_s1;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
+    if (valid_q[0]) begin
       positive_s2 <= positive_s1;
       zero_noise_s2 <= zero_noise_s1;
       signal_s2 <= signal_s1;
@@ -99,7 +91,6 @@ module chd_mon_ratio_db
   end
 
   // Normalize, look up fractions
-  logic valid_s3;
   logic positive_s3;
   logic zero_noise_s3;
   logic [LogWidth-1:0] signal_log2_s3;
@@ -110,18 +101,8 @@ module chd_mon_ratio_db
   assign signal_mantissa = Log2MantissaBits'({signal_s2, {Log2MantissaBits{1'b0}}} >> signal_exponent_s2);
   assign noise_mantissa = Log2MantissaBits'({noise_s2, {Log2MantissaBits{1'b0}}} >> noise_exponent_s2);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s3 <= valid_s2;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (valid_q[1]) begin
       positive_s3 <= positive_s2;
       zero_noise_s3 <= zero_noise_s2;
       signal_log2_s3 <= {signal_exponent_s2, Log2Fraction[signal_mantissa]};
@@ -130,23 +111,12 @@ module chd_mon_ratio_db
   end
 
   // Take the log ratio
-  logic valid_s4;
   logic positive_s4;
   logic zero_noise_s4;
   logic signed [DifferenceWidth-1:0] ratio_log2_s4;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s4 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s4 <= 1'b0;
-    end else begin
-      valid_s4 <= valid_s3;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (valid_q[2]) begin
       positive_s4 <= positive_s3;
       zero_noise_s4 <= zero_noise_s3;
       ratio_log2_s4 <= DifferenceWidth'(signal_log2_s3) - DifferenceWidth'(noise_log2_s3) + RatioOffset;
@@ -154,7 +124,6 @@ module chd_mon_ratio_db
   end
 
   // Scale by 10 log10(2)
-  logic valid_s5;
   logic positive_s5;
   logic zero_noise_s5;
   logic signed [ProductWidth-1:0] high_s5;
@@ -163,18 +132,8 @@ module chd_mon_ratio_db
 
   assign ratio_wide = ProductWidth'(ratio_log2_s4);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
+    if (valid_q[3]) begin
       positive_s5 <= positive_s4 && (zero_noise_s4 || ratio_log2_s4 > 0);
       zero_noise_s5 <= zero_noise_s4;
       high_s5 <= (ratio_wide <<< 11) + (ratio_wide <<< 10);
@@ -182,23 +141,12 @@ module chd_mon_ratio_db
     end
   end
 
-  logic valid_s6;
   logic positive_s6;
   logic zero_noise_s6;
   logic signed [ProductWidth-1:0] snr_s6;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-    end else if (ctl_dp_reset) begin
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
+    if (valid_q[4]) begin
       positive_s6 <= positive_s5;
       zero_noise_s6 <= zero_noise_s5;
       snr_s6 <= high_s5 + low_s5 + Rounding;
@@ -211,7 +159,7 @@ module chd_mon_ratio_db
       snr_db_q8 <= '0;
     end else if (ctl_dp_reset) begin
       snr_db_q8 <= '0;
-    end else if (valid_s6) begin
+    end else if (valid_q[5]) begin
       if (!positive_s6) begin
         snr_db_q8 <= '0;
       end else if (zero_noise_s6) begin

@@ -1,27 +1,27 @@
-// Pipelined signed adder tree
+// Pipelined adder tree
 
-module chd_mon_sum_tree #(
+module chd_sum_tree #(
     parameter int Count = 16,
     parameter int InWidth = 16,
-    parameter bit SignedOperands = 1'b1,
+    parameter bit SignedOperands = 1'b0,
     parameter bit RegisterOperands = 1'b0,
     localparam int Levels = $clog2(Count),
     localparam int OutWidth = InWidth + Levels
 ) (
-    input  logic                                    clk,
-    input  logic signed [   Count-1:0][InWidth-1:0] operand,
-    output logic signed [OutWidth-1:0]              sum
+    input  logic                             clk,
+    input  logic [   Count-1:0][InWidth-1:0] operand,
+    output logic [OutWidth-1:0]              sum
 );
 
   localparam int Leaves = 1 << Levels;
 
-  logic signed [Count-1:0][InWidth-1:0] term;
-  logic signed [Leaves-1:0][OutWidth-1:0] leaf;
-  logic signed [Levels-1:0][Leaves/2-1:0][OutWidth-1:0] node_q;
+  logic [Count-1:0][InWidth-1:0] term;
+  logic [Leaves-1:0][OutWidth-1:0] leaf;
+  logic [Levels-1:0][Leaves/2-1:0][OutWidth-1:0] node_q;
 
   // Register the operands on request
   if (RegisterOperands) begin : g_register
-    logic signed [Count-1:0][InWidth-1:0] term_q;
+    logic [Count-1:0][InWidth-1:0] term_q;
 
     always_ff @(posedge clk) begin
       term_q <= operand;
@@ -40,7 +40,7 @@ module chd_mon_sum_tree #(
       end else if (SignedOperands) begin
         leaf[index] = OutWidth'(signed'(term[index]));
       end else begin
-        leaf[index] = OutWidth'(unsigned'(term[index]));
+        leaf[index] = OutWidth'(term[index]);
       end
     end
   end
