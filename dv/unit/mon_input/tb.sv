@@ -17,89 +17,16 @@ module tb
   logic ctl_dp_reset = 1'b0;
   always #1 clk = ~clk;
 
-  mon_cfg_t cfg;
-  mon_ctrl_t ctrl;
-  hist_request_t request;
-  hist_response_t response;
-  logic adc_valid;
-  adc_sample_t [Lanes-1:0][S-1:0] adc_sample;
-  llr_status_t llr_status;
-  fsync_status_t fsync_status;
-  mon_status_t status;
+  `include "../mon_common/mon_dut.svh"
 
-  logic m_axi_awvalid, m_axi_wvalid, m_axi_wlast, m_axi_bready;
-  logic [3:0] m_axi_awid, m_axi_awcache;
-  logic [31:0] m_axi_awaddr;
-  logic [ 7:0] m_axi_awlen;
-  logic [2:0] m_axi_awsize, m_axi_awprot;
-  logic [  1:0] m_axi_awburst;
-  logic [127:0] m_axi_wdata;
-  logic [ 15:0] m_axi_wstrb;
-
-  chd_mon #(
-      .SymbolsPerBeat(P)
-  ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctl_dp_reset         (ctl_dp_reset),
-      .ctl_mon_cfg          (cfg),
-      .ctl_mon_ctrl         (ctrl),
-      .ctl_mon_hist_request (request),
-      .mon_ctl_hist_response(response),
-      .adc_mon_valid        (adc_valid),
-      .adc_mon_sample       (adc_sample),
-      .fe_mon_valid         (1'b0),
-      .fe_mon_sample        ('0),
-      .tr_mon_valid         (1'b0),
-      .tr_mon_sample        ('0),
-      .mimo_mon_valid       (1'b0),
-      .mimo_mon_symbol      ('0),
-      .cpr_mon_valid        (1'b0),
-      .cpr_mon_symbol       ('0),
-      .llr_mon_status       (llr_status),
-      .fsync_mon_status     (fsync_status),
-      .m_axi_awvalid        (m_axi_awvalid),
-      .m_axi_awready        (1'b1),
-      .m_axi_awid           (m_axi_awid),
-      .m_axi_awaddr         (m_axi_awaddr),
-      .m_axi_awlen          (m_axi_awlen),
-      .m_axi_awsize         (m_axi_awsize),
-      .m_axi_awburst        (m_axi_awburst),
-      .m_axi_awcache        (m_axi_awcache),
-      .m_axi_awprot         (m_axi_awprot),
-      .m_axi_wvalid         (m_axi_wvalid),
-      .m_axi_wready         (1'b1),
-      .m_axi_wdata          (m_axi_wdata),
-      .m_axi_wstrb          (m_axi_wstrb),
-      .m_axi_wlast          (m_axi_wlast),
-      .m_axi_bvalid         (1'b0),
-      .m_axi_bready         (m_axi_bready),
-      .m_axi_bid            (4'd0),
-      .m_axi_bresp          (2'd0),
-      .mon_ctl_status       (status)
-  );
-
-  int checks = 0;
-  int errors = 0;
-  int cycle = 0;
   string data_dir;
   int sample_file;
   int result_file;
   logic [8*S-1:0] lane_word;
 
-  task automatic check(bit condition, string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("check failed: %s", what);
-    end
-  endtask
-
-  // Cycle watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
-  end
+  // Accept every capture write
+  assign m_axi_awready = 1'b1;
+  assign m_axi_wready  = 1'b1;
 
   // Drive noise on idle cycles, so nothing depends on held data.
   task automatic idle_cycle();
@@ -140,6 +67,11 @@ module tb
     fsync_status = '0;
     adc_valid = 0;
     adc_sample = '0;
+    cpr_valid = 0;
+    cpr_symbol = '0;
+    m_axi_bvalid = 0;
+    m_axi_bresp = 0;
+    m_axi_bid = 0;
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "no +data_dir");
     sample_file = $fopen({data_dir, "/adc.hex"}, "r");
     if (sample_file == 0) $fatal(1, "cannot open %s/adc.hex", data_dir);
