@@ -213,6 +213,32 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
+def model_errors(out, meta, measured):
+    """Bit errors and bits of the model's superframes whose index measured() keeps."""
+    import reference
+
+    tx, _ = vectors.load_truth(out)
+    symbols = meta["symbols_per_beat"]
+    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
+                                int(settings["fe_gain"]),
+                                progress=lambda text: print(text, flush=True))
+    sent = transmitted_superframes(tx, meta)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+    errors = 0
+    bits = 0
+    for _, _, llr in chain.superframes[1:]:
+        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
+        rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
+        best = int(np.argmin(rates))
+        if rates[best] <= 0.25 and measured(best):
+            errors += int(np.sum(got != sent[:, best, data]))
+            bits += got.size
+    print("check: model re-seeds %d" % chain.equalizer.reseeds)
+    return errors, bits
+
+
 def latency_cycles(out, matched, record, meta):
     """Cycles from an ADC beat to the LLR beat holding its last symbol, as [min, mean, max]."""
     if not matched:

@@ -8,9 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import framing  # noqa: E402
-import reference  # noqa: E402
 import toptest  # noqa: E402
-import vectors  # noqa: E402
 from gen import ACQUISITION_SUPERFRAMES, MEASURED_SNR_DB, SOP_RATE_RAD_S  # noqa: E402
 
 SETTLE_SUPERFRAMES = 2
@@ -21,30 +19,6 @@ SINGULARITY_BIT = 4
 
 def measured(index):
     return index >= ACQUISITION_SUPERFRAMES + SETTLE_SUPERFRAMES
-
-
-def model_errors(out, meta):
-    """Bit errors and bits of the model's superframes after the SNR step."""
-    tx, _ = vectors.load_truth(out)
-    symbols = meta["symbols_per_beat"]
-    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
-    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
-                                int(settings["fe_gain"]),
-                                progress=lambda text: print(text, flush=True))
-    sent = toptest.transmitted_superframes(tx, meta)
-    data = framing.symbol_kinds() == framing.KIND_DATA
-    errors = 0
-    bits = 0
-    for _, _, llr in chain.superframes[1:]:
-        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
-        rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
-        best = int(np.argmin(rates))
-        if rates[best] <= 0.25 and measured(best):
-            errors += int(np.sum(got != sent[:, best, data]))
-            bits += got.size
-    print("check: model re-seeds %d" % chain.equalizer.reseeds)
-    return errors, bits
 
 
 def lock_checks(out, matched, record):
@@ -86,7 +60,7 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model on the same rotating channel at 0.3 dB less SNR
-    model_wrong, model_bits = model_errors(out, meta)
+    model_wrong, model_bits = toptest.model_errors(out, meta, measured)
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
     if model_bits == 0:
         failures.append("the model delivered no superframe after the SNR step")

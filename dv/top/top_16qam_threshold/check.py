@@ -21,29 +21,6 @@ def measured(index):
     return index >= ACQUISITION_SUPERFRAMES + SETTLE_SUPERFRAMES
 
 
-def model_errors(out, meta):
-    """Bit errors and bits of the model's superframes after the SNR step."""
-    tx, _ = vectors.load_truth(out)
-    symbols = meta["symbols_per_beat"]
-    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
-    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
-                                int(settings["fe_gain"]),
-                                progress=lambda text: print(text, flush=True))
-    sent = toptest.transmitted_superframes(tx, meta)
-    data = framing.symbol_kinds() == framing.KIND_DATA
-    errors = 0
-    bits = 0
-    for _, _, llr in chain.superframes[1:]:
-        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
-        rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
-        best = int(np.argmin(rates))
-        if rates[best] <= 0.25 and measured(best):
-            errors += int(np.sum(got != sent[:, best, data]))
-            bits += got.size
-    return errors, bits
-
-
 def main(argv):
     args = toptest.options(argv, check=True)
     out = pathlib.Path(args.out)
@@ -61,7 +38,7 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model at 0.3 dB less SNR
-    model_wrong, model_bits = model_errors(out, meta)
+    model_wrong, model_bits = toptest.model_errors(out, meta, measured)
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
     if model_bits == 0:
         failures.append("the model delivered no superframe after the SNR step")
