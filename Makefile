@@ -50,8 +50,12 @@ lint-header:
 	@echo "lint: register header against doc/interface.rst"
 	@$(PYTHON) sw/gen_regs_header.py --check
 
+# Tests at a time, by default one for each core this run may use
+TEST_JOBS ?=
+
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(if $(TESTS),--only $(TESTS))
+	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) \
+	  $(if $(TESTS),--only $(TESTS))
 
 # Elaborate for synthesis at both sizes
 elab:
@@ -85,11 +89,13 @@ snr-split:
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --test $(TEST)
 
+MUTANT_JOBS ?=
+
 mutants-ci:
-	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --ci
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --ci $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Synthesize and time each unit at the slow corner
 synth:
@@ -148,7 +154,7 @@ gate-top:
 
 # Prove the small-size properties, then run their twins in the simulator
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS := 3
+FORMAL_JOBS ?= 3
 
 formal:
 	@$(PYTHON) dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)

@@ -127,7 +127,7 @@ def expected_seconds(test, times):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--list", default=str(TEST_LIST))

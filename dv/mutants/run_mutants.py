@@ -116,7 +116,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--ci", action="store_true")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--eqy-jobs", type=int, default=2)
     parser.add_argument("--eqy-timeout", type=int, default=1800)
