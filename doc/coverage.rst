@@ -236,7 +236,7 @@ lines separate branch points. The branch figures of chd_cdc, chd_ctl,
 chd_fsync, chd_llr, chd_mimo and chd_tr are 0.3 to 2.5 points lower than in
 that run, and ``dv/coverage/recorded.txt`` now holds the figures of this run.
 The lowest are chd_llr at 93.2 % (``chd_llr_slice.sv`` has 20 of 27 branches
-hit, and ``chd_llr_sum_tree.sv`` 1 of 2) and chd_cdc at 95.7 %. The ten
+hit, and the adder tree 1 of 2) and chd_cdc at 95.7 %. The ten
 tests of chd_fsync at P = 32 that ran in the stopped part of the run hit no
 line or branch that the tests at P = 16 missed, and elaborated no line that
 the P = 16 build lacks. The other units were not compared in this way.

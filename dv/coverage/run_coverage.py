@@ -49,12 +49,22 @@ def expand(file_list, seen=None):
     return seen
 
 
+def testbench(test):
+    """The tb.sv that a top-level test runs: its own, or the one another test's folder holds."""
+    own = test["folder"] / "tb.sv"
+    if own.is_file():
+        return own.resolve()
+    found = [source for source in expand(test["folder"] / "test.f")
+             if source.name == "tb.sv" and source.parent.parent == TOP_FOLDER]
+    return found[0] if len(found) == 1 else None
+
+
 def shared_sources(test):
     """Sources that a top-level test adds to the common list, or None if one is not shared."""
     folder = test["folder"]
     common = TOP_FOLDER / "common"
     sources = expand(folder / "test.f")
-    plain = set(expand(common / "files.f")) | {(folder / "tb.sv").resolve()}
+    plain = set(expand(common / "files.f")) | {testbench(test)}
     extra = [source for source in sources if source not in plain]
     if any(source.parent != common.resolve() for source in extra):
         return None
@@ -63,9 +73,11 @@ def shared_sources(test):
 
 def merge_body(test):
     """Return a top-level test's module body as a generate block, or None with a reason."""
+    if testbench(test) is None:
+        return None, "no one tb.sv in its folder or its file list"
     if shared_sources(test) is None:
         return None, "its file list names a source outside dv/top/common"
-    source = test["folder"] / "tb.sv"
+    source = testbench(test)
     text = source.read_text()
     header = HEADER.search(text)
     if not header:
@@ -81,7 +93,7 @@ def merge_body(test):
     if re.search(r"^\s*(always|always_ff|always_comb|final|assign)\b", body, re.M):
         return None, "has processes other than initial blocks"
     del lines[harness[0]]
-    name = test["name"]
+    name = source.parent.name
     gated = 0
     for index, line in enumerate(lines):
         if re.match(r"^\s*initial\b", line):
@@ -101,12 +113,16 @@ def write_top(tests, folder):
     """Write one testbench that runs any of the given top-level tests by +test=NAME."""
     imports = []
     blocks = []
+    names = []
     for test in tests:
+        if test["block"] in names:
+            continue
         (test_imports, block), _ = merge_body(test)
         if test_imports and test_imports not in imports:
             imports.append(test_imports)
         blocks.append(block)
-    names = ", ".join(f'"{test["name"]}"' for test in tests)
+        names.append(test["block"])
+    names = ", ".join(f'"{name}"' for name in names)
     text = [
         "// Top-level tests in one build, chosen by +test=NAME",
         "",
@@ -185,12 +201,14 @@ def plan_builds(tests, build):
     for test in tests:
         folder = test["folder"]
         random_init = "random_init" in test["features"]
-        mergeable = folder.parent == TOP_FOLDER and (folder / "tb.sv").is_file()
+        mergeable = folder.parent == TOP_FOLDER
         if mergeable:
             _, reason = merge_body(test)
             if reason:
                 print(f"coverage: {test['name']} gets a build of its own: {reason}")
                 mergeable = False
+            else:
+                test["block"] = testbench(test).parent.name
         if mergeable:
             key = ("top", test["symbols"])
             name = f"top_p{test['symbols']}"
@@ -290,6 +308,9 @@ def build_one(group, jobs, optimize, timeout, reuse):
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
+    # Look for includes beside each source, as the simulator does
+    folders = dict.fromkeys(source.parent for source in expand(group["file_list"]))
+    command += [f"-I{folder}" for folder in folders]
     command += [*map(str, extra_sources(group)), "-F", str(group["file_list"])]
     start = time.time()
     usage = []
@@ -359,7 +380,7 @@ def simulate_command(group, test, out):
                f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{out / 'coverage.dat'}",
                "+verilator+error+limit+1000"]
     if group["merged"]:
-        command.append(f"+test={test['name']}")
+        command.append(f"+test={test['block']}")
     command.append("+verilator+rand+reset+2" if "random_init" in test["features"]
                    else "+verilator+rand+reset+0")
     return command
