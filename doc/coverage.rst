@@ -18,7 +18,11 @@ Unit tests whose file lists name the same sources at the same size share one
 build, so twelve of the frame synchronizer tests at P = 16 run from one
 binary. The top-level tests share one build for each size. ``dv/coverage/run_coverage.py``
 turns each test's ``tb.sv`` into a named generate block of one testbench and
-starts its initial blocks only when ``+test=NAME`` names the test. A
+starts its initial blocks only when ``+test=NAME`` names the test. A test
+whose file list takes the ``tb.sv`` of another test's folder runs that
+test's block with its own data, so ``top_16qam_sop_fast`` runs as
+``top_16qam_sop_rotation`` and ``top_los_wide`` as ``top_los_flip``, and
+neither needs a build of its own. A
 top-level test whose ``tb.sv`` does not have the usual form (one harness
 named ``h``, a parameter ``SymbolsPerBeat`` and initial blocks only) gets a
 build of its own, and the run says so. Today this is
