@@ -174,6 +174,18 @@ that no test takes: the saturation arms of the window totals in
 ``chd_mon_band.sv`` (``power_total``, ``noise_sum_q`` and ``power_sum_q``).
 ``recorded.txt`` now holds the figures of this run.
 
+After this run, the adder trees of chd_mon and chd_llr became one shared
+tree, ``chd_sum_tree.sv``, which ``chd_common.f`` lists and the report
+counts in the unit common, and the input SNR stages of chd_mon got one valid
+shift register in place of a reset block per stage. chd_mon lost 51 lines
+and 17 branches, all of which the ``mon`` test hits (16 lines and 7
+branches of the tree, 35 lines and 10 branches of the reset blocks), so
+``recorded.txt`` holds chd_mon at 98.6 % of lines (412 of 418) and 95.5 %
+of branches (147 of 154), computed from the table below less those points.
+chd_llr lost the 2 branches of its tree, of which 1 was hit, and common
+gained the tree with every line and branch hit, so their figures can only
+rise. The whole run has not been repeated on this RTL.
+
 .. list-table:: Lines and branches at P = 16
    :header-rows: 1
 
