@@ -1873,14 +1873,25 @@ lists the hits of every bin (see *Coverage*).
 Continuous integration
 ----------------------
 
-CI (``.ci/run``) runs the targets in two phases and prints the time of each.
-In the first, ``make lint`` (with ``LINT_JOBS=3``) and ``make elab`` start
-at once in the background, and ``make test`` runs beside them at niceness 10.
-In the second, which starts when all three have ended, ``make coverage``
-runs in the background, and ``make mutants-ci`` and then ``make formal`` run
-beside it at niceness 10. The lines of a background target carry its name as
-a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any target fails,
-and it names every failed target at the end.
+CI (``.ci/run``) sizes its pools to the cores that it may use, as ``nproc``
+gives them, so that the same script fits a machine of two cores and one of
+eight. ``make lint`` (with half of the cores, at most three, as
+``LINT_JOBS``) and ``make elab`` start at once in the background, and
+``make test`` runs beside them at niceness 10 with one test for each core
+(``TEST_JOBS``). When the tests end, ``make coverage`` starts in the
+background, with one build and one run for each core on fewer than four
+cores, and two builds and three runs on more. When lint and elaboration
+have ended too, ``make mutants-ci`` (one mutant for each core,
+``MUTANT_JOBS``) and then ``make formal`` (up to three proofs,
+``FORMAL_JOBS``) run beside coverage at niceness 10. The lines of a
+background target carry its name as a tag (``[lint]``, ``[elab]``,
+``[coverage]``). CI fails if any target fails, and it names every failed
+target at the end.
+
+CI prints the wall time and the processor time of each target, and of the
+whole run at the end. The processor time is the user and system time of the
+target and of everything that it ran, which the shell's ``times`` gives in a
+subshell that runs the target alone.
 
 ``make test`` starts the tests that took longest in the last run into the same
 build folder first (``build/tests/times.txt``), or, without that file, the
@@ -1890,53 +1901,94 @@ Verilator lint of the top and of the units in one pool of ``LINT_JOBS`` (4)
 runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
-The aim is ten minutes for ``make lint elab test`` and half an hour for all
-six targets on eight cores. The last measured run of ``.ci/run``, on a clean
-clone with an empty HOME on eight idle cores, had lint and elab beside the
-tests at the same priority and no coverage. It took 1,151 s, as the table
-below gives.
+The simulator compiles and runs a test in one call, and the compile is the
+small part of it. Its batch mode, which runs several tests from one compile,
+ran every test after the first more slowly (``tools/README.rst``), so
+``make test`` keeps one call per test. Coverage builds each Verilator
+testbench once and runs all of its tests from that build (*Coverage*,
+Builds).
 
-.. list-table:: Last measured CI run, before the two phases
+The aims are ten minutes for ``make lint elab test`` and half an hour for
+all six targets on eight cores, and the limit of CI is 120 minutes on a
+machine that may have only two cores, where the whole of ``.ci/run`` must
+end within 100 minutes to leave room for the tests that are still to come.
+No check has been moved out of CI.
+
+Measured times
+~~~~~~~~~~~~~~
+
+The whole ``.ci/run`` has not yet run on two cores. It was started on a clean
+clone with an empty HOME under ``taskset -c 0,1``, on the shared machine
+while other work kept its load average at 24 to 41, and it was stopped after
+29 minutes, because it could not end in the time that was left.
+``make elab`` and ``make lint`` passed in it. The first two tests, the
+top-level tests at P = 128, failed on the runner's wall-clock limit of
+1,200 s per step, because the tests run at niceness 10 and the other work on
+cores 0 and 1 ran at niceness 0, so that each got 16 to 18 % of a core in a
+sample. In the simulator such a test takes about 280 s of processor time
+(``top_16qam_slip_bursts_p128`` in a run with three tests at a time).
+``make mutants-ci`` and ``make formal`` were then timed on their own with
+two jobs each, on the same loaded machine without an affinity mask.
+The processor time does not depend much on the load, while the wall times
+below do.
+
+.. list-table:: Time of each target
    :header-rows: 1
 
    * - Target
-     - Time
+     - Wall time
      - Processor time
-   * - ``make test`` (175 tests)
-     - 560 s
-     - 3,886 s
-   * - ``make lint`` with ``LINT_JOBS=2``, beside the tests
-     - 766 s
-     -
-   * - ``make elab``, after the lint
-     - 48 s
-     -
-   * - ``make lint elab test`` together
-     - 814 s
-     -
-   * - ``make mutants-ci``
-     - 84 s
-     -
-   * - ``make formal``
-     - 253 s
-     -
+     - Run
+   * - ``make elab``
+     - 121 s
+     - 52 s
+     - Two cores, loaded
+   * - ``make lint`` (``LINT_JOBS=1``)
+     - 1,379 s
+     - 1,083 s
+     - Two cores, loaded
+   * - ``make test``
+     - 792 s
+     - 5,206 s
+     - Eight idle cores, the earlier CI schedule
+   * - ``make coverage``
+     - 1,906 s
+     - 8,296 s in the whole run of *Coverage*, less two top-level builds
+       that the twin tests no longer need (not yet measured)
+     - Eight cores, the earlier CI schedule
+   * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
+     - 355 s
+     - 398 s
+     - Two jobs, loaded
+   * - ``make formal`` (``FORMAL_JOBS=2``)
+     - 381 s
+     - 356 s
+     - Two jobs, loaded
+
+The six targets add up to about 13,600 s of processor time, with coverage
+counted at 8,296 s less about 1,800 s for the two builds that it no longer
+makes. Two cores cannot do that in less than about 113 minutes, so
+``.ci/run`` is not yet shown to end within 100 minutes on two cores, and
+it is close to the limit of 120 minutes. Coverage and the tests hold most
+of the time. The next steps are to let coverage run only the tests that
+add lines, branches or cover point bins, chosen from the data of a whole
+run, and to shorten the top-level tests whose beats after lock add no
+state.
+
+The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
+eight idle cores, took 2,698 s in all, with the earlier schedule of two
+phases. The first phase took 792 s (``make test`` with ``make lint`` at
+441 s and ``make elab`` at 51 s beside it), and the second 1,906 s
+(``make coverage``, with ``make mutants-ci`` at 116 s and ``make formal``
+at 303 s beside it).
 
 The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
-(340 s on one core), which is as long as all the tests together on eight
-cores. In that run it shared its core with the tests at the same priority,
-so the lint ended 206 s after the tests and the elaboration only started
-then. The tests now run at a lower priority, so that the lint steps keep
-their cores and the tests take the rest, and the elaboration no longer waits
-for the lint. With three lint runs at a time, chd_mimo and then chd_cpr
-(171 s and 166 s of processor time on the shared machine) run in one lane beside chd_cdc (340 s) and the top
-(204 s), so the Verilator lint needs about 340 s on its own cores, against
-about 510 s with two runs, where chd_cpr waits for chd_cdc. The first phase
-adds up to about 4,870 s of processor time (3,886 s of tests, 926 s of
-Verilator lint, 12 s of slang, 48 s of elaboration), so it cannot end in
-less than about ten minutes on eight cores. The two phases have not yet run
-as a whole on idle cores, so no measured time of them is given here. Three
-lint runs at a time need about 7 GB beside the tests (3.1 GB for chd_cdc,
-3.0 GB for chd_mimo and 1.0 GB for the top).
+(340 s on one core on an idle machine, 645 s in the loaded run above). With
+three lint runs at a time, chd_mimo and then chd_cpr run in one lane beside
+chd_cdc and the top, so the Verilator lint needs about 340 s on its own
+cores. Three lint runs at a time need about 7 GB beside the tests (3.1 GB
+for chd_cdc, 3.0 GB for chd_mimo and 1.0 GB for the top), which is why CI
+gives lint half of its cores, at most three.
 
 Options that skip Verilator's optional passes in the lint (``-fno-life``,
 ``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
@@ -1945,19 +1997,6 @@ longer (72 s against 53 s of processor time), because the modules are then
 not inlined, and ``--verilate-jobs 2`` saved under 10 % of the lint of
 chd_cdc at P = 32 (63 s against 67 s of processor time on the shared
 machine). These options are not used.
-
-``make coverage`` builds its testbenches and runs the 100 tests at P = 16
-(see *Coverage*). It runs at most two builds and three tests at a time, and
-its two top-level builds run one after the other before the capture test.
-The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
-eight idle cores, took 2,698 s in all. The first phase took 792 s
-(``make test``, 5,206 s of processor time, with ``make lint`` at 441 s and
-``make elab`` at 51 s beside it), and the second 1,906 s (``make coverage``,
-with ``make mutants-ci`` at 116 s and ``make formal`` at 303 s beside it).
-That is over the half hour of the aim and well inside the 120-minute limit.
-Leaving out the tests at P = 32 halves the number of coverage builds, and
-the figures of that size are counted through the twins at P = 16
-(*Coverage*, Sizes).
 
 .. list-table:: Processor time of single steps
    :header-rows: 1
