@@ -1917,20 +1917,30 @@ No check has been moved out of CI.
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` has not yet run on two cores. It was started on a clean
-clone with an empty HOME under ``taskset -c 0,1``, on the shared machine
-while other work kept its load average at 24 to 41, and it was stopped after
-29 minutes, because it could not end in the time that was left.
-``make elab`` and ``make lint`` passed in it. The first two tests, the
-top-level tests at P = 128, failed on the runner's wall-clock limit of
+The whole ``.ci/run`` has not yet run to its end on two cores. A first run
+was started on a clean clone with an empty HOME under ``taskset -c 0,1``, on
+the shared machine while other work kept its load average at 24 to 41, and
+it was stopped after 29 minutes, because it could not end in the time that
+was left. ``make elab`` and ``make lint`` passed in it. The first two tests,
+the top-level tests at P = 128, failed on the runner's wall-clock limit of
 1,200 s per step, because the tests run at niceness 10 and the other work on
 cores 0 and 1 ran at niceness 0, so that each got 16 to 18 % of a core in a
 sample. In the simulator such a test takes about 280 s of processor time
-(``top_16qam_slip_bursts_p128`` in a run with three tests at a time).
-``make mutants-ci`` and ``make formal`` were then timed on their own with
-two jobs each, on the same loaded machine without an affinity mask.
-The processor time does not depend much on the load, while the wall times
-below do.
+(``top_16qam_slip_bursts_p128`` in a run with three tests at a time). ``make
+mutants-ci`` and ``make formal`` were then timed on their own with two jobs
+each, on the same loaded machine without an affinity mask. The processor
+time does not depend much on the load, while the wall times below do.
+
+A second run on two cores, again on a clean clone with an empty HOME under
+``taskset -c 0,1``, started when the load average had fallen to about 9, and
+it rose to between 10 and 28 during the run. ``make elab`` passed in 41 s
+(36 s of processor time) and ``make lint`` in 828 s (802 s) beside the
+tests. ``make test`` passed in 2,456 s (3,654 s of processor time), with 190
+tests passing and the listed known issue ``fsync_false_slip_flags_p128``
+failing, so ``make lint elab test`` took 41 minutes on two cores. The shared
+top-level build of ``make coverage`` then took 485 s (636 s of processor
+time), and the run was stopped 10 minutes into coverage, with ``make
+mutants-ci`` beside it, because it could not end in the time left.
 
 .. list-table:: Time of each target
    :header-rows: 1
@@ -1940,17 +1950,17 @@ below do.
      - Processor time
      - Run
    * - ``make elab``
-     - 121 s
-     - 52 s
-     - Two cores, loaded
+     - 41 s
+     - 36 s
+     - Two cores, second run
    * - ``make lint`` (``LINT_JOBS=1``)
-     - 1,379 s
-     - 1,083 s
-     - Two cores, loaded
+     - 828 s
+     - 802 s
+     - Two cores, second run
    * - ``make test``
-     - 792 s
-     - 5,206 s
-     - Eight idle cores, the earlier CI schedule
+     - 2,456 s
+     - 3,654 s
+     - Two cores, second run
    * - ``make coverage``
      - 1,906 s
      - 8,296 s in the whole run of *Coverage*, less two top-level builds
@@ -1965,14 +1975,14 @@ below do.
      - 356 s
      - Two jobs, loaded
 
-The six targets add up to about 13,600 s of processor time, with coverage
+The six targets add up to about 11,700 s of processor time, with coverage
 counted at 8,296 s less about 1,800 s for the two builds that it no longer
-makes. Two cores cannot do that in less than about 113 minutes, so
-``.ci/run`` is not yet shown to end within 100 minutes on two cores, and
-it is close to the limit of 120 minutes. Coverage and the tests hold most
-of the time. The next steps are to let coverage run only the tests that
-add lines, branches or cover point bins, chosen from the data of a whole
-run, and to shorten the top-level tests whose beats after lock add no
+makes. Two cores cannot do that in less than about 98 minutes, so
+``.ci/run`` is not shown to end within 100 minutes on two cores, and the
+tests that are still to come would take it past that. Coverage and the tests
+hold most of the time. The next steps are to let coverage run only the tests
+that add lines, branches or cover point bins, chosen from the data of a
+whole run, and to shorten the top-level tests whose beats after lock add no
 state.
 
 The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on

@@ -149,7 +149,7 @@ cases have not been rerun on it (see Known issues).
 | Synthesis at P = 128, hierarchy kept | chd_ctl +141 ps, chd_mon +88 (196,142 cells), chd_llr +8, chd_foe +4; chd_tr -7, chd_fsync -1, chd_fe -52, chd_cdc -77 (14,546,420 cells), chd_cpr -25 (9,280,810), chd_mimo -19 (22,222,550, its repeated slices built once). Inside modules only, because at this size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` |
 | Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | every unit netlist leaves reset from unknown values with every control output known (chd_cdc, chd_cpr, chd_mimo and chd_mon again on this release's synthesis); `top_regs` passes on chd_top around the ten earlier netlists | pass | `make gate`, `make gate-top` |
-| CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`) of the shared machine at a load average of 24 to 41 from other work, stopped after 29 minutes: `make elab` passed in 121 s (52 s of processor time) and `make lint` in 1,379 s (1,083 s), and the first two tests failed on the runner's 1,200 s wall-clock limit, starved at niceness 10. Timed alone with two jobs on the loaded machine: `make mutants-ci` 355 s (398 s), `make formal` 381 s (356 s). On 8 idle cores with the earlier schedule: 44 minutes 58 s, every target passing, `make test` 792 s (5,206 s of processor time), `make coverage` 1,906 s (8,296 s in its whole run) | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`) of the shared machine at a load average of 10 to 28 from other work: `make elab` passed in 41 s (36 s of processor time) and `make lint` in 828 s (802 s) beside the tests. `make test` passed in 2,456 s (3,654 s of processor time), with 190 tests passing and the listed known issue `fsync_false_slip_flags_p128` failing, so `make lint elab test` took 41 minutes on two cores. The shared top-level build of `make coverage` then took 485 s (636 s of processor time), and the run was stopped 10 minutes into coverage, with `make mutants-ci` beside it, because it could not end in the time left. An earlier run at a load average of 24 to 41 was stopped after 29 minutes, when its first two tests had failed on the runner's 1,200 s wall-clock limit, starved at niceness 10. Timed alone with two jobs on the loaded machine: `make mutants-ci` 355 s (398 s), `make formal` 381 s (356 s). On 8 idle cores with the earlier schedule: 44 minutes 58 s, every target passing, `make test` 792 s (5,206 s of processor time), `make coverage` 1,906 s (8,296 s in its whole run) | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -179,6 +179,6 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has not run to its end on two cores, because the one run on two cores of the loaded machine was stopped when it could no longer finish in the time left. Its targets add up to about 13,600 s of processor time (`make test` 5,206 s, `make coverage` an estimated 6,500 s without the two builds that the twin tests no longer need, `make lint` 1,083 s, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 52 s), so two cores need at least about 113 minutes: the 100 minutes on two cores is not met, and the 120-minute limit is close. On 8 idle cores the earlier schedule took 44 minutes 58 s against the aim of half an hour, and `make lint elab test` 792 s against the ten-minute aim. Coverage is not yet limited to the tests that add coverage, and no test was shortened. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` has not run to its end on two cores, because the one run on two cores of the loaded machine was stopped when it could no longer finish in the time left. Its targets add up to about 11,700 s of processor time (`make test` 3,654 s and `make lint` 802 s on two cores, `make coverage` an estimated 6,500 s from its whole run on eight cores without the two builds that the twin tests no longer need, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 36 s), so two cores need at least about 98 minutes with no core idle: the 100 minutes on two cores is not shown, and the tests still to come would pass it. On 8 idle cores the earlier schedule took 44 minutes 58 s against the aim of half an hour, and `make lint elab test` 792 s against the ten-minute aim. Coverage is not yet limited to the tests that add coverage, and no test was shortened. Every check runs in CI; none was moved out |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
