@@ -18,7 +18,12 @@ Unit tests whose file lists name the same sources at the same size share one
 build, so twelve of the frame synchronizer tests at P = 16 run from one
 binary. The top-level tests share one build for each size. ``dv/coverage/run_coverage.py``
 turns each test's ``tb.sv`` into a named generate block of one testbench and
-starts its initial blocks only when ``+test=NAME`` names the test. A
+starts its initial blocks only when ``+test=NAME`` names the test. A test
+whose file list takes the ``tb.sv`` of another test's folder runs that
+test's block with its own data, so ``top_16qam_sop_fast`` runs as
+``top_16qam_sop_rotation`` and ``top_los_wide`` as ``top_los_flip``, and
+neither needs a build of its own. Both passed in Verilator from a shared
+build of those two blocks, which took 422 s of processor time. A
 top-level test whose ``tb.sv`` does not have the usual form (one harness
 named ``h``, a parameter ``SymbolsPerBeat`` and initial blocks only) gets a
 build of its own, and the run says so. Today this is
@@ -170,6 +175,18 @@ that no test takes: the saturation arms of the window totals in
 ``chd_mon_band.sv`` (``power_total``, ``noise_sum_q`` and ``power_sum_q``).
 ``recorded.txt`` now holds the figures of this run.
 
+After this run, the adder trees of chd_mon and chd_llr became one shared
+tree, ``chd_sum_tree.sv``, which ``chd_common.f`` lists and the report
+counts in the unit common, and the input SNR stages of chd_mon got one valid
+shift register in place of a reset block per stage. chd_mon lost 51 lines
+and 17 branches, all of which the ``mon`` test hits (16 lines and 7
+branches of the tree, 35 lines and 10 branches of the reset blocks), so
+``recorded.txt`` holds chd_mon at 98.6 % of lines (412 of 418) and 95.5 %
+of branches (147 of 154), computed from the table below less those points.
+chd_llr lost the 2 branches of its tree, of which 1 was hit, and common
+gained the tree with every line and branch hit, so their figures can only
+rise. The whole run has not been repeated on this RTL.
+
 .. list-table:: Lines and branches at P = 16
    :header-rows: 1
 
@@ -236,7 +253,7 @@ lines separate branch points. The branch figures of chd_cdc, chd_ctl,
 chd_fsync, chd_llr, chd_mimo and chd_tr are 0.3 to 2.5 points lower than in
 that run, and ``dv/coverage/recorded.txt`` now holds the figures of this run.
 The lowest are chd_llr at 93.2 % (``chd_llr_slice.sv`` has 20 of 27 branches
-hit, and ``chd_llr_sum_tree.sv`` 1 of 2) and chd_cdc at 95.7 %. The ten
+hit, and the adder tree 1 of 2) and chd_cdc at 95.7 %. The ten
 tests of chd_fsync at P = 32 that ran in the stopped part of the run hit no
 line or branch that the tests at P = 16 missed, and elaborated no line that
 the P = 16 build lacks. The other units were not compared in this way.

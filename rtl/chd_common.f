@@ -5,3 +5,4 @@ chd_ram_sp.sv
 chd_ram_2p.sv
 chd_delay_line.sv
 chd_cordic.sv
+chd_sum_tree.sv

@@ -213,6 +213,39 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
+def model_errors(out, meta, measured, rde_enable=True):
+    """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
+    keeps."""
+    import reference
+
+    tx, _ = vectors.load_truth(out)
+    symbols = meta["symbols_per_beat"]
+    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
+                                int(settings["fe_gain"]),
+                                progress=lambda text: print(text, flush=True),
+                                rde_enable=rde_enable)
+    sent = transmitted_superframes(tx, meta)
+    data = framing.symbol_kinds() == framing.KIND_DATA
+    errors = 0
+    bits = 0
+    offsets = []
+    for (_, _, llr), (valid, offset) in zip(chain.superframes[1:], chain.rings[1:]):
+        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
+        rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
+        best = int(np.argmin(rates))
+        if rates[best] <= 0.25 and measured(best):
+            errors += int(np.sum(got != sent[:, best, data]))
+            bits += got.size
+            if valid:
+                offsets.append(offset)
+    print("check: model re-seeds %d" % chain.equalizer.reseeds)
+    if rde_enable and meta["mode"] == "16qam":
+        print("check: model RDE from beat %s, ring offsets %s" % (chain.rde_beats or "none", offsets))
+    return errors, bits, offsets
+
+
 def latency_cycles(out, matched, record, meta):
     """Cycles from an ADC beat to the LLR beat holding its last symbol, as [min, mean, max]."""
     if not matched:

@@ -11,7 +11,6 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import framing  # noqa: E402
 import reference  # noqa: E402
 import toptest  # noqa: E402
-import vectors  # noqa: E402
 from gen import ACQUISITION_SUPERFRAMES, MEASURED_SNR_DB  # noqa: E402
 
 SETTLE_SUPERFRAMES = 2
@@ -29,36 +28,6 @@ def ring_offset(noise_variance):
     """Ring offset N from the status noise estimate, as chd_llr forms it."""
     clamped = min(reference.Demapper.NOISE_HIGH, max(reference.Demapper.NOISE_LOW, noise_variance))
     return (clamped * 1179640 + 2 ** 15) >> 16
-
-
-def model_errors(out, meta, rde_enable=True):
-    """Bit errors, bits and ring offsets of the model's superframes after the SNR step."""
-    tx, _ = vectors.load_truth(out)
-    symbols = meta["symbols_per_beat"]
-    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
-    chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
-                                int(settings["fe_gain"]),
-                                progress=lambda text: print(text, flush=True),
-                                rde_enable=rde_enable)
-    sent = toptest.transmitted_superframes(tx, meta)
-    data = framing.symbol_kinds() == framing.KIND_DATA
-    errors = 0
-    bits = 0
-    offsets = []
-    for (_, _, llr), (valid, offset) in zip(chain.superframes[1:], chain.rings[1:]):
-        got = (llr.transpose(1, 0, 2) < 0).astype(np.int8)[:, data]
-        rates = [np.mean(got != sent[:, index, data]) for index in range(meta["superframes"])]
-        best = int(np.argmin(rates))
-        if rates[best] <= 0.25 and measured(best):
-            errors += int(np.sum(got != sent[:, best, data]))
-            bits += got.size
-            if valid:
-                offsets.append(offset)
-    if rde_enable:
-        print("check: model RDE from beat %s, ring offsets after the step %s"
-              % (chain.rde_beats or "none", offsets))
-    return errors, bits, offsets
 
 
 def ring_checks(out, matched, record, model_offsets, failures):
@@ -116,7 +85,7 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model at 0.3 dB less SNR
-    model_wrong, model_bits, model_offsets = model_errors(out, meta)
+    model_wrong, model_bits, model_offsets = toptest.model_errors(out, meta, measured)
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
     result.update(ring_checks(out, matched, record, model_offsets, failures))
     if model_bits == 0:
@@ -138,7 +107,7 @@ def main(argv):
             failures.append("%d bit errors, the model bound allows %d" % (errors, allowed))
 
         # RDE on raised rings must need no more SNR than CMA tracking, within the margin
-        cma_wrong, cma_bits = model_errors(out, meta, rde_enable=False)[:2]
+        cma_wrong, cma_bits = toptest.model_errors(out, meta, measured, rde_enable=False)[:2]
         if cma_bits:
             cma_snr = toptest.snr_of_ber("16qam", cma_wrong / cma_bits)
             print("check: model on CMA tracking BER %.3e (%.2f dB effective), RDE %.2f dB from it"
