@@ -5,7 +5,10 @@ module chd_cpr_delay #(
     parameter int Depth = 1
 ) (
     input  logic             clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only a line in RAM has a fill count to reset
     input  logic             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             enable,
     input  logic [Width-1:0] in_data,
     output logic [Width-1:0] out_data
