@@ -1,4 +1,5 @@
 -F ../../../../rtl/chd_common.f
+-F ../../../macros/macros.f
 -F ../../../../rtl/chd_mimo.f
 -F ../../../../rtl/chd_foe.f
 -F ../../../../rtl/chd_cpr.f
