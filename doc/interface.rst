@@ -96,9 +96,10 @@ LLR output
 The symbols of an ADC beat reach the LLR port a fixed number of cycles later
 when beats arrive in every cycle. That latency contains the look-ahead of the
 frame synchronizer, which holds the data until the cycle-slip decisions of
-its pilot window are made: 61 beats at ``P = 16``, 43 at ``P = 32`` and 30 at
-``P = 128`` (Frame synchronizer, section Beat steps and look-ahead). At
-``P = 16`` the latency is 195 cycles (``make test``, ``top_qpsk_fixed_cd``).
+its sliding trellis are made: 39 beats at ``P = 16``, 23 at ``P = 32`` and 12
+at ``P = 128`` (Frame synchronizer, section Beat steps and look-ahead). At
+``P = 16`` the latency is 173 cycles
+(``make test``, ``top_qpsk_fixed_cd``).
 
 The other outputs are meaningful only while ``fec_valid`` is high. The sink
 must take every valid beat. ``fec_valid`` is high only while the acquisition

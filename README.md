@@ -37,19 +37,28 @@ layout and 16 or 32 in most simulations.
   fine frequency loop.
 - Frequency-domain Godard timing recovery on det M with rate preload,
   whole-sample slips and a gearbox.
-- 2x2 butterfly equalizer with 15 T/2-spaced taps, CMA updates once per
-  beat (a 16QAM link tracks with its own smaller step,
-  `MIMO_CONTROL.mu_qam_shift`, after the CMA step), RDE for 16QAM when
-  `SEQ_CONTROL.rde_enable` is set, an error power per output for the CMA
-  exit, and singularity re-seeding about the X taps' centroid.
+- 2x2 butterfly equalizer with 15 T/2-spaced taps, Booth partial products
+  in carry-save trees and one carry-propagate add per output, taps and
+  samples sent to the filter slices through registered copies, CMA updates
+  once per beat, an error power per output for the CMA exit, and
+  singularity re-seeding about the X taps' centroid. A 16QAM link changes to
+  RDE after the CMA step by default, with its ring powers and thresholds
+  raised by the noise that the demapper estimates from the pilots, behind a
+  valid bit that any loss of lock, loss of signal, overflow, soft reset or
+  mode change clears (`SEQ_CONTROL.rde_enable` turns it off, and a 16QAM
+  link then tracks with CMA at `MIMO_CONTROL.mu_qam_shift`).
 - Feed-forward coarse and loop fine frequency offset correction with a
   P-phase NCO in polar form, Viterbi-Viterbi (QPSK) and two-stage blind phase
   search (16QAM) carrier recovery with log-depth unwrapping.
 - Training-word frame search at all P alignments, swap and quadrant
-  resolution, feed-forward pilot cycle-slip correction by a four-state
-  quadrant trellis over an eight-pilot window with changes placed at the
-  sub-blocks that carrier recovery flags as marginal, optional differential
-  decoding.
+  resolution, feed-forward pilot cycle-slip correction by a sliding
+  four-state quadrant Viterbi over the pilots in stream order with changes
+  placed at the sub-blocks that carrier recovery flags as marginal, optional
+  differential decoding. The slip hold is 9 beats at P = 128 and the
+  look-ahead 12 beats.
+- Delay lines over 4,096 bits (the slip hold line, carrier recovery's symbol
+  lines and the equalizer's gradient samples) in two-port register-file RAM
+  behind `chd_ram_2p` and `chd_delay_line` (`doc/ram.rst`).
 - Max-log Gray demapper with pilot noise estimation and a sign-exact LLR rule.
 - AXI4-Lite register file with shadow commits at superframe boundaries,
   acquisition sequencer, interrupt, constellation histograms, pilot SNR, the
@@ -107,9 +116,10 @@ each step.
 Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. The use cases at P = 128 ran
 on the RTL of commit 86455a7 (uc2 and uc5 on ba3f98d). The RTL has changed
-since then in the CD scan grid, the centring timeout, the 16QAM CMA step,
-the slip trellis's pilot weakening and the monitor's input SNR, and the use
-cases have not been rerun on it (see Known issues).
+a great deal since then (RDE by default with noise-aware rings, the
+equalizer's arithmetic and loop delay, the sliding slip trellis, the delay
+lines in RAM and the timing pipelines), and no use case has run on this
+release's RTL (see Known issues).
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
@@ -120,16 +130,19 @@ cases have not been rerun on it (see Known issues).
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS (RTL ba3f98d) | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts | at most 44 corrupted symbols per burst and the stream clean after every burst, but `FSYNC_SLIP_COUNT` rose by 7 for 12 quarter turns, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
-| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128, with 30 beats of slip look-ahead; 198 cycles at full rate and 207 to 209 at 87 % duty at P = 16. These were measured when chd_mimo's output latency was 8 cycles; at its present 5 cycles `top_qpsk_fixed_cd` measures 195 cycles at full rate at P = 16, and the others have not been measured again | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
+| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128 on 86455a7, with 30 beats of slip look-ahead. On this release's RTL (look-ahead 12 beats at P = 128, 39 at P = 16) 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm at P = 16; not measured at P = 128 | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | 190 pass and 1 fails as a listed known issue (`fsync_false_slip_flags_p128`), of the 191 in `dv/tests.list` | all pass | `make test` |
+| Tests | 204 pass and 1 fails as a listed known issue (`fsync_false_slip_flags_p128`), of the 205 in `dv/tests.list` | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel, CMA tracking | BER 2.5×10⁻⁴ (81 errors) with centring off and 2.1×10⁻⁴ (106 errors) with it on, against model bounds of 90 and 125 errors; CMA step 418 and 419 beats | as above | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
-| DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm | BER 2.59×10⁻² against the model's 2.56×10⁻² (0.03 dB) | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
-| The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.61×10⁻² and 2.77×10⁻² against the model's 2.60×10⁻² and 2.74×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
+| DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (44 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm, RDE by default | BER 2.42×10⁻² against the model's 2.39×10⁻² (0.03 dB); the model on CMA tracking reads 2.56×10⁻², so RDE gains 0.15 dB; every measured superframe on RDE with the ring offset that the noise estimate gives | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
+| The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.44×10⁻² and 2.79×10⁻² against the model's 2.41×10⁻² and 2.75×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
 | DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
-| Soft reset in 16QAM traffic | relocks 3,855 beats after the reset, 232 bit errors against 260 allowed by the model bound | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| Soft reset in 16QAM traffic | locks again after the reset, 143 bit errors against 149 allowed by the model bound (over the bound at 0.3 dB, inside the Poisson allowance) | within the reference bound | `make test`, `top_soft_reset_traffic` |
+| RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test`, `dv/bind/chd_ring_chk.sv` (`top_16qam_threshold`, `top_16qam_slip_bursts_p128`) |
+| Gearbox overflow at +100 ppm and loss of signal mid-superframe in 16QAM | the ring estimate clears at the event, the receiver locks again and RDE resumes within three superframes on a fresh estimate | lock again, RDE on a fresh estimate | `make test`, `top_16qam_overflow`, `top_16qam_los` |
+| Commits of differential decoding and of the mode under traffic | every chd_fsync beat and all 7,726 LLR beats bit-exact against the models across the superframe boundary | new settings from symbol 0, none of the old | `make test`, `top_commit_diff_mode` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
@@ -160,21 +173,20 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Use case 3 misses its BER after lock | Both measurements at P = 128 lock within 20,000 beats on every seed that ran, but the BER over the eight superframes after lock is above 2×10⁻² on most seeds: 2.7 to 7.5×10⁻² on the earlier RTL with RDE tracking (ten seeds), and 1.9 to 3.5×10⁻² on 86455a7 (seeds 36 to 40, best figure 1.9×10⁻² on seed 38). The use case runs at 13.71 dB, the SNR that use case 1 allows, where the settled design needs 13.63 dB, so any convergence left after lock pushes the BER over. Errors per superframe still fall after lock, in the design and in the model alike. On 86455a7 seeds 31 to 35 and the returns of signal did not run for lack of time; a run by hand of seed 31 on the shorter CD scan relocked after the return within the bound (11,930 beats) with a BER of 4.8×10⁻². These were the two attempts at this use case, and the 16QAM CMA step that now acquires at `mu_cma_shift` has not run at P = 128 |
-| Use case 6 misses its slip count | On 86455a7 the count rose by 7 for 12 quarter turns, with no corrupted symbol beyond 44 per burst and a clean stream after every burst. On the earlier RTL 10 of 12 were counted. The testbench reads the count only at lock and at the end, so which bursts were not counted is not known. `top_16qam_slip_bursts` and its P = 128 twin, with the same bursts at 100 ps/nm after lock, count all 12. A burst that carrier recovery follows without a slip needs no count, which the use case's count of exactly 12 does not allow for. These were the two attempts |
+| Use case 6 not judged on this release's RTL | On 86455a7 the count rose by 7 for 12 quarter turns, with no corrupted symbol beyond 44 per burst, judged against the injected turns. The use case now counts against the truth, per 8-symbol sub-block of carrier recovery's output, so a burst that carrier recovery follows without a slip needs no count (review row D5). Its quick run at P = 16 passes (12 real slips, 12 counted, none invented, at most 61 corrupted symbols), as do `top_16qam_slip_bursts` and its P = 128 twin with the same check, but the use case has not run at P = 128 on this RTL |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, 1.2 to 5.0 dB below the emulator's, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`). `MON_INPUT_SNR` now gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB, but only where the noise is white up to half the sample rate, as the emulator makes it; a real front end must be calibrated against a known OSNR. The capture part of use case 7 was not rerun on 86455a7. On seed 72 the chain slips after lock and loses 2 to 5 dB, in the model as in the design. The cause is chd_mimo's filter placement: CMA builds the weaker principal state of the 50 ps DGD at the end of the 15-tap span, which cuts its pulse, and nothing moves the filters back. In the model, moving each output's taps by whole symbols to their centroid at the end of the CMA step raises the SNR after carrier recovery at 18 dB from 13.5 and 13.7 dB to 16.6 and 17.0 dB and removes the slips (`dv/perf/unit_snr.py`, `doc/verification.rst`, Findings). No such move is in the RTL |
-| Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid (200 ps/nm with 100 ps/nm refinement), the centring timeout (4,096 beats), the 16QAM CMA step (acquisition at `mu_cma_shift`, tracking at `mu_qam_shift`), the slip trellis's pilot weakening and the input SNR changed. The reference model also gained the loop delays that the timing recovery and front end pages specify, which made it worse and moved every bound it sets. No use case has run at P = 128 on this RTL |
-| RDE is off by default | The requirements ask for CMA in acquisition and then RDE for 16QAM. RDE is built and switched on by `SEQ_CONTROL.rde_enable`, reset 0, because in tracking its ring decisions pull the equalizer gain down near the threshold SNR: with RDE use case 1 needed 14.10 dB, 1.39 dB from the closed form. In the model, RDE with nominal rings needs 1.04 dB more than CMA tracking, and RDE with ring powers set for 12.3 dB 0.06 dB less, but those powers depend on an SNR that chd_mimo does not know |
-| `fsync_false_slip_flags_p128` fails (known) | A pilot beside a single marginal flag is weakened, so one spurious flag no longer gives a false one-pilot excursion, and the test passes at P = 16 and 32. At the P = 128 flag rate (2.7×10⁻³ per sub-block) two spurious flags in neighbouring pilot intervals still make a two-pilot excursion cheap, and one misread pilot gives 2 false slips over 40 superframes. The weakening misses a single-pilot excursion whose two slips share one flag with a probability of about 0.15 (computed). About half of the abrupt steps are flagged one sub-block late |
-| Uncounted slips in passing runs | `FSYNC_SLIP_COUNT` reaches 66 and 109 over the noise sweeps of use case 1 and 19 and 22 after lock in use case 4, which no criterion covers. The BER of those runs agrees with the model within 0.03 dB |
+| Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid, the centring timeout, the 16QAM CMA step, the input SNR, RDE by default with noise-aware rings, the equalizer's arithmetic (loop delay 14 beats at P = 128, was 19), the sliding slip trellis (look-ahead 12 beats at P = 128, was 30), the delay lines in RAM and the registered fan-out of the timing recovery (timing loop 24 + T cycles, was 22 + T) changed, and the reference model moved with them. No use case has run at P = 128 on this RTL, so every use-case figure above is for older RTL |
+| RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.44×10⁻², 0.04 dB from the model, which is 0.14 dB better than CMA tracking. Use case 1 has not run at P = 128 with RDE on |
+| `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
+| Slip counts outside the criteria | `FSYNC_SLIP_COUNT` reached 66 and 109 over the noise sweeps of use case 1 and 19 and 22 after lock in use case 4 on 86455a7. `make perf` now checks every count against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`). Its quick runs at P = 16 found no invented slip (use case 1: 19 and 14 real, all counted; use case 4: 4 and 3), but the runs at P = 128 have not been repeated on this release's RTL |
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 5 ps (2.64 million cells), where the RTL before the carry-save trees missed by 270 ps and that before the window copies met it by 34 ps. Synthesis traded the rest of the spare time for area. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_fsync misses by 484 ps, chd_mimo by 29, chd_cpr by 25, chd_cdc by 13, chd_fe by 10 and chd_tr by under 1. chd_fsync meets its share of the period in every module within 29 ps and meets 575 MHz flat at P = 128 by 63 ps, and the synthesis log names no path for the kept miss, so its cause is not known. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
 | Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
-| Not synthesized | The 16QAM step selection of chd_mimo after 86455a7, the CD scan grid and centring timeout of chd_ctl and the pilot weakening of chd_fsync have not been synthesized. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
+| Not synthesized | chd_ctl, chd_llr and chd_mon have not been synthesized since the ring estimate and the shared adder tree. The delay lines that moved into RAM in chd_cpr and chd_mimo came after their last synthesis, so chd_cpr's and chd_mimo's figures are for the register chains. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.64 million cells at P = 16 and 22.9 million at P = 128, chd_cdc 14.5 million and chd_cpr 9.3 million at P = 128 with the hierarchy kept |
-| chd_fsync look-ahead | 30 beats at P = 128 (173,907 flops of hold line), 61 at P = 16, against about three in the plan, because the eight-pilot trellis window and its decision pipeline need it |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
