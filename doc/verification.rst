@@ -1325,6 +1325,16 @@ which holds two chains, 5.7 GB.
 Results
 ^^^^^^^
 
+``uc1`` was simulated again on RTL commit a6df33e, with RDE on by default,
+the equalizer's carry-save arithmetic, the sliding slip trellis and the delay
+lines in RAM, beside the CI's tests at a load of 10 to 28 on 8 cores (473 s
+and 487 s of simulation for the two sweeps). It passed: 13.63 dB at
+2×10\ :sup:`-2` in both sweeps against 13.55 and 13.54 dB for the model and
+12.71 dB for the closed form, with no overflow and the symbols conserved.
+Against the slip truth ``uc1_plus`` had 70 real slips after lock, 68
+counted, and ``uc1_minus`` 83 real, 81 of them counted and 4 counts with no
+slip behind them. No other use case has run on that RTL.
+
 The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
 simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
 whose lock windows with the dispersion fixed and whose capture file are

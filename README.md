@@ -114,16 +114,16 @@ each step.
 ## Measured results
 
 Only figures that a make target produced are listed, each with its target.
-Simulation figures are at P = 16 unless stated. The use cases at P = 128 ran
-on the RTL of commit 86455a7 (uc2 and uc5 on ba3f98d). The RTL has changed
-a great deal since then (RDE by default with noise-aware rings, the
-equalizer's arithmetic and loop delay, the sliding slip trellis, the delay
-lines in RAM and the timing pipelines), and no use case has run on this
-release's RTL (see Known issues).
+Simulation figures are at P = 16 unless stated. Use case 1 at P = 128 ran
+on this release's RTL (commit a6df33e). The other use cases ran on the RTL
+of commit 86455a7 (uc2 and uc5 on ba3f98d), which has changed a great deal
+since (RDE by default with noise-aware rings, the equalizer's arithmetic and
+loop delay, the sliding slip trellis, the delay lines in RAM and the timing
+pipelines), and they have not been rerun (see Known issues).
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.03 dB from the model, 2,301,952 symbols per sweep, no overflow, no loss of lock, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
+| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | On this release's RTL (a6df33e), RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, no overflow, symbols conserved, PASS. On 86455a7 with CMA tracking it read 13.63 dB as well | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.61 dB plain (0.36 dB from Gray QPSK, 0.01 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.01 dB from the model), PASS (RTL ba3f98d) | as use case 1 | `make perf RUNS=uc2` |
 | Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and return of signal | seeds 36 to 40 ran: all lock after 13,610 to 15,391 beats with the scanned CD within 35 ps/nm, but the BER over the eight superframes after lock is 3.0, 3.5, 1.9, 3.0 and 2.2×10⁻² at 13.71 dB. Seeds 31 to 35 and the two returns of signal did not run. FAIL, incomplete | locked at BER 2×10⁻² within 20,000 beats, ten seeds and a return | `make perf RUNS=uc3` |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.02 dB (13.60 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,448 to 5,730 beats with the outputs on different polarizations, BER at most 9.4×10⁻⁴, no singularity flag, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
@@ -175,10 +175,10 @@ begins with `known:` is handled the same way.
 | Use case 3 misses its BER after lock | Both measurements at P = 128 lock within 20,000 beats on every seed that ran, but the BER over the eight superframes after lock is above 2×10⁻² on most seeds: 2.7 to 7.5×10⁻² on the earlier RTL with RDE tracking (ten seeds), and 1.9 to 3.5×10⁻² on 86455a7 (seeds 36 to 40, best figure 1.9×10⁻² on seed 38). The use case runs at 13.71 dB, the SNR that use case 1 allows, where the settled design needs 13.63 dB, so any convergence left after lock pushes the BER over. Errors per superframe still fall after lock, in the design and in the model alike. On 86455a7 seeds 31 to 35 and the returns of signal did not run for lack of time; a run by hand of seed 31 on the shorter CD scan relocked after the return within the bound (11,930 beats) with a BER of 4.8×10⁻². These were the two attempts at this use case, and the 16QAM CMA step that now acquires at `mu_cma_shift` has not run at P = 128 |
 | Use case 6 not judged on this release's RTL | On 86455a7 the count rose by 7 for 12 quarter turns, with no corrupted symbol beyond 44 per burst, judged against the injected turns. The use case now counts against the truth, per 8-symbol sub-block of carrier recovery's output, so a burst that carrier recovery follows without a slip needs no count (review row D5). Its quick run at P = 16 passes (12 real slips, 12 counted, none invented, at most 61 corrupted symbols), as do `top_16qam_slip_bursts` and its P = 128 twin with the same check, but the use case has not run at P = 128 on this RTL |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, 1.2 to 5.0 dB below the emulator's, because it includes the chain's own loss, of which only 0.2 to 0.4 dB could be computed from the receiver's state (`make snr-split`, `doc/mon.rst`). `MON_INPUT_SNR` now gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB, but only where the noise is white up to half the sample rate, as the emulator makes it; a real front end must be calibrated against a known OSNR. The capture part of use case 7 was not rerun on 86455a7. On seed 72 the chain slips after lock and loses 2 to 5 dB, in the model as in the design. The cause is chd_mimo's filter placement: CMA builds the weaker principal state of the 50 ps DGD at the end of the 15-tap span, which cuts its pulse, and nothing moves the filters back. In the model, moving each output's taps by whole symbols to their centroid at the end of the CMA step raises the SNR after carrier recovery at 18 dB from 13.5 and 13.7 dB to 16.6 and 17.0 dB and removes the slips (`dv/perf/unit_snr.py`, `doc/verification.rst`, Findings). No such move is in the RTL |
-| Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid, the centring timeout, the 16QAM CMA step, the input SNR, RDE by default with noise-aware rings, the equalizer's arithmetic (loop delay 14 beats at P = 128, was 19), the sliding slip trellis (look-ahead 12 beats at P = 128, was 30), the delay lines in RAM and the registered fan-out of the timing recovery (timing loop 24 + T cycles, was 22 + T) changed, and the reference model moved with them. No use case has run at P = 128 on this RTL, so every use-case figure above is for older RTL |
-| RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.44×10⁻², 0.04 dB from the model, which is 0.14 dB better than CMA tracking. Use case 1 has not run at P = 128 with RDE on |
+| Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid, the centring timeout, the 16QAM CMA step, the input SNR, RDE by default with noise-aware rings, the equalizer's arithmetic (loop delay 14 beats at P = 128, was 19), the sliding slip trellis (look-ahead 12 beats at P = 128, was 30), the delay lines in RAM and the registered fan-out of the timing recovery (timing loop 24 + T cycles, was 22 + T) changed, and the reference model moved with them. Of the use cases only use case 1 has run at P = 128 on this RTL, so the figures of use cases 2 to 7 are for older RTL |
+| RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
-| Slip counts outside the criteria | `FSYNC_SLIP_COUNT` reached 66 and 109 over the noise sweeps of use case 1 and 19 and 22 after lock in use case 4 on 86455a7. `make perf` now checks every count against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`). Its quick runs at P = 16 found no invented slip (use case 1: 19 and 14 real, all counted; use case 4: 4 and 3), but the runs at P = 128 have not been repeated on this release's RTL |
+| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`), use case 1's sweeps on this release's RTL had 70 and 83 real slips after lock, of which `FSYNC_SLIP_COUNT` counted 68 and 81 and missed 2 each, and the minus sweep's count holds 4 slips that did not happen (85 in all). The BER of both sweeps is within 0.09 dB of the model, and use case 1's criteria do not cover the count. Use case 4 (19 and 22 counted after lock on 86455a7) has not been checked against the truth at P = 128 |
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 5 ps (2.64 million cells), where the RTL before the carry-save trees missed by 270 ps and that before the window copies met it by 34 ps. Synthesis traded the rest of the spare time for area. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
