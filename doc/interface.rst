@@ -1098,6 +1098,14 @@ Equalizer (chd_mimo), 0x0400
      - Re-seed the Y taps on a singularity
    * - 0x0400
      - MIMO_CONTROL
+     - 17
+     - recentre_enable
+     - RW-S
+     - 1
+     - Move each output's taps to their energy centroid by whole symbols when track rises in
+       16QAM mode
+   * - 0x0400
+     - MIMO_CONTROL
      - 23:20
      - mu_qam_shift
      - RW-S
@@ -1188,6 +1196,27 @@ Equalizer (chd_mimo), 0x0400
      - RO
      - 0
      - Noise power added to every ring power and threshold, in the equalizer's output scale
+   * - 0x041C
+     - MIMO_RECENTRE
+     - 3:0
+     - shift_x
+     - RO
+     - 0
+     - Shift of output X at the latest re-centre, in symbols, signed
+   * - 0x041C
+     - MIMO_RECENTRE
+     - 7:4
+     - shift_y
+     - RO
+     - 0
+     - Shift of output Y at the latest re-centre, in symbols, signed
+   * - 0x041C
+     - MIMO_RECENTRE
+     - 23:8
+     - recentre_count
+     - RO
+     - 0
+     - Re-centres, saturating
 
 In 16QAM mode each output takes RDE once the sequencer has left the CMA step
 with ``SEQ_CONTROL.rde_enable`` set and while ``ring_valid`` is set, and CMA
@@ -1197,6 +1226,11 @@ ring thresholds 393,216 and 917,504, each plus ``ring_offset``. ``rde_x`` and
 running. ``ring_valid`` and ``ring_offset`` follow ``LLR_NOISE.ring_valid``
 and chd_llr's offset one cycle later. All four fields read 0 after reset and
 soft reset.
+
+``MIMO_RECENTRE`` shows the latest re-centre of the equalizer taps (see the
+chd_mimo page, Re-centre). ``shift_x`` and ``shift_y`` read from −3 to 3 and
+are 0 after reset and soft reset. ``recentre_count`` is cleared by
+``COMMAND.counter_clear``, reset and soft reset.
 
 Frequency offset (chd_foe), 0x0500
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -116,6 +116,7 @@ package chd_ctl_pkg;
     value.mimo.singularity_window_log2 = 5'd8;
     value.mimo.singularity_threshold = 8'd192;
     value.mimo.reseed_enable = 1'b1;
+    value.mimo.recentre_enable = 1'b1;
     value.foe.kp_shift = 4'd4;
     value.foe.ki_shift = 4'd7;
     value.foe.coarse_beats_log2 = 4'd8;

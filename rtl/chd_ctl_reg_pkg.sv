@@ -4,7 +4,7 @@
 package chd_ctl_reg_pkg;
 
   localparam int RegAddressWidth = 16;
-  localparam int RegCount = 84;
+  localparam int RegCount = 85;
 
   localparam logic [RegAddressWidth-1:0] AddrId = 16'h0000;
   localparam logic [RegAddressWidth-1:0] AddrVersion = 16'h0004;
@@ -71,6 +71,7 @@ package chd_ctl_reg_pkg;
   localparam logic [RegAddressWidth-1:0] AddrMimoErrorPower = 16'h0410;
   localparam logic [RegAddressWidth-1:0] AddrMimoSingularityCount = 16'h0414;
   localparam logic [RegAddressWidth-1:0] AddrMimoRde = 16'h0418;
+  localparam logic [RegAddressWidth-1:0] AddrMimoRecentre = 16'h041C;
   localparam logic [RegAddressWidth-1:0] AddrFoeControl = 16'h0500;
   localparam logic [RegAddressWidth-1:0] AddrFoeNcoFreq = 16'h0504;
   localparam logic [RegAddressWidth-1:0] AddrFoeStatus = 16'h0508;
@@ -157,25 +158,26 @@ package chd_ctl_reg_pkg;
   localparam int SelMimoErrorPower = 62;
   localparam int SelMimoSingularityCount = 63;
   localparam int SelMimoRde = 64;
-  localparam int SelFoeControl = 65;
-  localparam int SelFoeNcoFreq = 66;
-  localparam int SelFoeStatus = 67;
-  localparam int SelCprPhaseSlope = 68;
-  localparam int SelFsyncControl = 69;
-  localparam int SelFsyncStatus = 70;
-  localparam int SelFsyncSlipCount = 71;
-  localparam int SelFsyncPilotErrorCount = 72;
-  localparam int SelFsyncPilotCount = 73;
-  localparam int SelFsyncSfTag = 74;
-  localparam int SelLlrNoise = 75;
-  localparam int SelMonCapture = 76;
-  localparam int SelMonCaptureAddress = 77;
-  localparam int SelMonHistControl = 78;
-  localparam int SelMonCommand = 79;
-  localparam int SelMonStatus = 80;
-  localparam int SelMonSnr = 81;
-  localparam int SelMonPilotBitErrors = 82;
-  localparam int SelMonInputSnr = 83;
+  localparam int SelMimoRecentre = 65;
+  localparam int SelFoeControl = 66;
+  localparam int SelFoeNcoFreq = 67;
+  localparam int SelFoeStatus = 68;
+  localparam int SelCprPhaseSlope = 69;
+  localparam int SelFsyncControl = 70;
+  localparam int SelFsyncStatus = 71;
+  localparam int SelFsyncSlipCount = 72;
+  localparam int SelFsyncPilotErrorCount = 73;
+  localparam int SelFsyncPilotCount = 74;
+  localparam int SelFsyncSfTag = 75;
+  localparam int SelLlrNoise = 76;
+  localparam int SelMonCapture = 77;
+  localparam int SelMonCaptureAddress = 78;
+  localparam int SelMonHistControl = 79;
+  localparam int SelMonCommand = 80;
+  localparam int SelMonStatus = 81;
+  localparam int SelMonSnr = 82;
+  localparam int SelMonPilotBitErrors = 83;
+  localparam int SelMonInputSnr = 84;
 
   // Address and write access by select bit
   localparam logic [RegCount-1:0][RegAddressWidth-1:0] RegAddresses = {
@@ -198,6 +200,7 @@ package chd_ctl_reg_pkg;
     AddrFoeStatus,
     AddrFoeNcoFreq,
     AddrFoeControl,
+    AddrMimoRecentre,
     AddrMimoRde,
     AddrMimoSingularityCount,
     AddrMimoErrorPower,
@@ -284,6 +287,7 @@ package chd_ctl_reg_pkg;
     1'b0,  // FOE_STATUS
     1'b0,  // FOE_NCO_FREQ
     1'b1,  // FOE_CONTROL
+    1'b0,  // MIMO_RECENTRE
     1'b0,  // MIMO_RDE
     1'b0,  // MIMO_SINGULARITY_COUNT
     1'b0,  // MIMO_ERROR_POWER

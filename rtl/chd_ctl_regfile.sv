@@ -208,7 +208,8 @@ module chd_ctl_regfile
     reg_word[SelMimoControl] = {
       8'd0,
       shadow_q.mimo.mu_qam_shift,
-      3'd0,
+      2'd0,
+      shadow_q.mimo.recentre_enable,
       shadow_q.mimo.reseed_enable,
       3'd0,
       shadow_q.mimo.singularity_window_log2,
@@ -227,6 +228,12 @@ module chd_ctl_regfile
       mimo_ctl_status.ring_valid,
       mimo_ctl_status.rde[PolY],
       mimo_ctl_status.rde[PolX]
+    };
+    reg_word[SelMimoRecentre] = {
+      8'd0,
+      mimo_ctl_status.recentre_count,
+      mimo_ctl_status.recentre_shift[PolY],
+      mimo_ctl_status.recentre_shift[PolX]
     };
     reg_word[SelFoeControl] = {
       20'd0, shadow_q.foe.coarse_beats_log2, shadow_q.foe.ki_shift, shadow_q.foe.kp_shift
@@ -430,6 +437,7 @@ module chd_ctl_regfile
         shadow_q.mimo.mu_rde_shift <= write_value[SelMimoControl][7:4];
         shadow_q.mimo.singularity_window_log2 <= write_value[SelMimoControl][12:8];
         shadow_q.mimo.reseed_enable <= write_value[SelMimoControl][16];
+        shadow_q.mimo.recentre_enable <= write_value[SelMimoControl][17];
         shadow_q.mimo.mu_qam_shift <= write_value[SelMimoControl][23:20];
       end
       if (write_enable[SelMimoSingularity]) begin

@@ -162,6 +162,7 @@ package chd_pkg;
     logic [4:0] singularity_window_log2;
     logic [7:0] singularity_threshold;
     logic reseed_enable;
+    logic recentre_enable;
   } mimo_cfg_t;
 
   typedef struct packed {
@@ -290,6 +291,8 @@ package chd_pkg;
     logic [Pols-1:0] rde;
     logic ring_valid;
     logic [RingOffsetWidth-1:0] ring_offset;
+    logic [Pols-1:0][3:0] recentre_shift;
+    counter_t recentre_count;
   } mimo_status_t;
 
   typedef struct packed {
