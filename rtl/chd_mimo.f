@@ -4,6 +4,6 @@ chd_mimo_filter_slice.sv
 chd_mimo_error_slice.sv
 chd_mimo_gradient_slice.sv
 chd_mimo_tap.sv
-chd_mimo_reseed.sv
+chd_mimo_centroid.sv
 chd_mimo_singularity.sv
 chd_mimo.sv

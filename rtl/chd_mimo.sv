@@ -409,10 +409,11 @@ module chd_mimo
   // Beat gradient trees and taps
   logic [3:0] mu_q;
   logic update;
-  logic reseed_busy;
   logic reseed_load;
   tap_t [Taps-1:0] reseed_yx;
   tap_t [Taps-1:0] reseed_yy;
+  logic recentre_move;
+  logic [Pols-1:0][ShiftChoices-1:0] move_select;
   logic tap_clear;
 
   // Choose the step shift a stage ahead
@@ -568,10 +569,15 @@ module chd_mimo
     assign error_power[pol] = error_power_q;
   end
 
-  // Singularity detection and re-seed
+  // Singularity detection, re-seed and re-centre
   logic singular;
-  logic reseed_start;
+  logic reseed_request;
+  logic recentre_request;
+  logic track_prior_q;
+  shift_t [Pols-1:0] recentre_shift;
+  logic [Pols-1:0][3:0] recentre_shift_q;
   counter_t singularity_count_q;
+  counter_t recentre_count_q;
 
   chd_mimo_singularity #(
       .SymbolsPerBeat(P)
@@ -589,29 +595,63 @@ module chd_mimo
       .singular   (singular)
   );
 
-  assign reseed_start = (singular || fsync_mimo_singularity) && cfg_now.reseed_enable
-      && !reseed_busy && !ctl_dp_reset;
+  assign reseed_request = (singular || fsync_mimo_singularity) && cfg_now.reseed_enable
+      && !ctl_dp_reset;
 
-  chd_mimo_reseed u_reseed (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctl_dp_reset),
-      .start  (reseed_start),
-      .tap_xx (tap[FilterXx]),
-      .tap_xy (tap[FilterXy]),
-      .busy   (reseed_busy),
-      .load   (reseed_load),
-      .load_yx(reseed_yx),
-      .load_yy(reseed_yy)
+  // Re-centre when track rises on a 16QAM beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_prior_q <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      track_prior_q <= 1'b0;
+    end else if (valid_q[MagnitudeStage-1]) begin
+      track_prior_q <= ctl_mimo_ctrl.track;
+    end
+  end
+
+  assign recentre_request = valid_q[MagnitudeStage-1]
+      && (cfg_q[MagnitudeStage-1].mode == Mode16qam) && ctl_mimo_ctrl.track && !track_prior_q
+      && cfg_now.recentre_enable && !ctl_mimo_ctrl.tap_reset && !ctl_dp_reset;
+
+  chd_mimo_centroid u_centroid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (ctl_dp_reset),
+      .reseed_request  (reseed_request),
+      .recentre_request(recentre_request),
+      .tap             (tap),
+      .reseed_load     (reseed_load),
+      .recentre_move   (recentre_move),
+      .load_yx         (reseed_yx),
+      .load_yy         (reseed_yy),
+      .move_select     (move_select),
+      .shift           (recentre_shift)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       singularity_count_q <= '0;
+      recentre_count_q <= '0;
     end else if (ctl_dp_reset || ctl_mimo_ctrl.counter_clear) begin
       singularity_count_q <= '0;
-    end else if (reseed_load && (singularity_count_q != '1)) begin
-      singularity_count_q <= singularity_count_q + 1'b1;
+      recentre_count_q <= '0;
+    end else begin
+      if (reseed_load && (singularity_count_q != '1)) begin
+        singularity_count_q <= singularity_count_q + 1'b1;
+      end
+      if (recentre_move && (recentre_count_q != '1)) begin
+        recentre_count_q <= recentre_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recentre_shift_q <= '0;
+    end else if (ctl_dp_reset) begin
+      recentre_shift_q <= '0;
+    end else if (recentre_move) begin
+      recentre_shift_q <= recentre_shift;
     end
   end
 
@@ -647,5 +687,7 @@ module chd_mimo
   assign mimo_ctl_status.rde = rde_status_q;
   assign mimo_ctl_status.ring_valid = ring_valid_q;
   assign mimo_ctl_status.ring_offset = ring_offset_q;
+  assign mimo_ctl_status.recentre_shift = recentre_shift_q;
+  assign mimo_ctl_status.recentre_count = recentre_count_q;
 
 endmodule

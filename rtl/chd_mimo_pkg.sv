@@ -20,6 +20,17 @@ package chd_mimo_pkg;
   localparam int TapCopySymbols = 4;
   localparam int TapFanout = 8;
 
+  typedef struct packed {
+    logic signed [AccWidth-1:0] re;
+    logic signed [AccWidth-1:0] im;
+  } acc_t;
+
+  // Re-centre shifts in symbols
+  localparam int ShiftLimit = 3;
+  localparam int ShiftChoices = 2 * ShiftLimit + 1;
+
+  typedef logic signed [3:0] shift_t;
+
   // Filter arithmetic
   localparam int SampleSumWidth = 11;
   localparam int FilterSumWidth = 27;

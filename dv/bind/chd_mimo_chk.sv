@@ -124,7 +124,7 @@ bind chd_mimo chd_mimo_chk #(
     .tap_clear        (tap_clear),
     .tap              (tap),
     .filter_tap       (filter_tap),
-    .reseed_busy      (reseed_busy),
+    .reseed_busy      (u_centroid.busy),
     .reseed_load      (reseed_load),
     .singularity_count(mimo_ctl_status.singularity_count)
 );
