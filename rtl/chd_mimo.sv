@@ -414,6 +414,7 @@ module chd_mimo
   tap_t [Taps-1:0] reseed_yy;
   logic recentre_move;
   logic [Pols-1:0][ShiftChoices-1:0] move_select;
+  acc_t [Filters-1:0][Taps-1:0] accumulator;
   logic tap_clear;
 
   // Choose the step shift a stage ahead
@@ -441,6 +442,8 @@ module chd_mimo
       logic [GradientWidth-1:0] sum_im;
       logic [GradientWidth-1:0] carry_im;
       tap_t load_value;
+      acc_t [ShiftChoices-1:0] move_choice;
+      acc_t move_value;
       tap_t [TapCopies-1:0] copy_tap;
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
       logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
@@ -486,6 +489,25 @@ module chd_mimo
         assign load_value = reseed_yy[index];
       end
 
+      // Move by whole symbols, two taps each
+      for (genvar choice = 0; choice < ShiftChoices; choice++) begin : g_choice
+        localparam int Output = (filter == FilterXx || filter == FilterXy) ? PolX : PolY;
+        localparam int Source = index - 2 * (choice - ShiftLimit);
+
+        if (Source >= 0 && Source < Taps) begin : g_source
+          assign move_choice[choice] = move_select[Output][choice] ? accumulator[filter][Source] : '0;
+        end else begin : g_edge
+          assign move_choice[choice] = '0;
+        end
+      end
+
+      always_comb begin
+        move_value = '0;
+        for (int choice = 0; choice < ShiftChoices; choice++) begin
+          move_value = move_value | move_choice[choice];
+        end
+      end
+
       chd_mimo_tap #(
           .GradientWidth(GradientWidth),
           .Log2Symbols(Log2Symbols),
@@ -504,6 +526,9 @@ module chd_mimo
           .update     (update),
           .load       (reseed_load && (filter == FilterYx || filter == FilterYy)),
           .load_value (load_value),
+          .move       (recentre_move),
+          .move_value (move_value),
+          .accumulator(accumulator[filter][index]),
           .tap        (tap[filter][index]),
           .filter_tap (copy_tap),
           .filter_sum (copy_sum),

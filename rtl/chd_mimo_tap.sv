@@ -21,6 +21,9 @@ module chd_mimo_tap
     input  logic                                      update,
     input  logic                                      load,
     input  tap_t                                      load_value,
+    input  logic                                      move,
+    input  acc_t                                      move_value,
+    output acc_t                                      accumulator,
     output tap_t                                      tap,
     output tap_t [       Copies-1:0]                  filter_tap,
     output logic [       Copies-1:0][TapSumWidth-1:0] filter_sum,
@@ -101,11 +104,16 @@ module chd_mimo_tap
     end else if (load) begin
       acc_re_q <= {load_value.re, AccFracBits'(0)};
       acc_im_q <= {load_value.im, AccFracBits'(0)};
+    end else if (move) begin
+      acc_re_q <= move_value.re;
+      acc_im_q <= move_value.im;
     end else if (update && !overflow) begin
       acc_re_q <= next_re[AccWidth-1:0];
       acc_im_q <= next_im[AccWidth-1:0];
     end
   end
+
+  assign accumulator = '{re: acc_re_q, im: acc_im_q};
 
   // Form filter operands
   assign tap.re = acc_re_q[AccWidth-1:AccFracBits];

@@ -23,7 +23,13 @@ module chd_mimo_chk
     input tap_t      [TapCopies-1:0][Filters-1:0][Taps-1:0] filter_tap,
     input logic                                             reseed_busy,
     input logic                                             reseed_load,
-    input counter_t                                         singularity_count
+    input counter_t                                         singularity_count,
+    input logic                                             beat_valid,
+    input mode_t                                            beat_mode,
+    input acc_t      [  Filters-1:0][   Taps-1:0]           accumulator,
+    input logic                                             recentre_move,
+    input shift_t    [     Pols-1:0]                        recentre_shift,
+    input counter_t                                         recentre_count
 );
 
   localparam int LoopBudget = 20;
@@ -97,6 +103,73 @@ module chd_mimo_chk
   assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> reseed_busy)
   else $error("chd_mimo_chk: re-seed load outside the sequence");
 
+  // Bound the cycles from a 16QAM beat in stage 6 to its move, a re-seed's wait included
+  localparam int RecentreCycles = 36;
+  localparam int MoveWindow = 2 * RecentreCycles;
+
+  int qam_age_q;
+  acc_t [Filters-1:0][Taps-1:0] moved;
+
+  // Count cycles since the last 16QAM beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qam_age_q <= MoveWindow;
+    end else if (beat_valid && (beat_mode == Mode16qam)) begin
+      qam_age_q <= 0;
+    end else if (qam_age_q < MoveWindow) begin
+      qam_age_q <= qam_age_q + 1;
+    end
+  end
+
+  // Shift each filter by its output's shift
+  always_comb begin
+    for (int filter = 0; filter < Filters; filter++) begin
+      int pol;
+      pol = (filter == FilterXx || filter == FilterXy) ? PolX : PolY;
+      for (int index = 0; index < Taps; index++) begin
+        int source;
+        source = index - 2 * int'(recentre_shift[pol]);
+        moved[filter][index] = '0;
+        for (int candidate = 0; candidate < Taps; candidate++) begin
+          if (candidate == source) begin
+            moved[filter][index] = accumulator[filter][candidate];
+          end
+        end
+      end
+    end
+  end
+
+  a_recentre_moves_taps :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre_move && !tap_clear |=>
+                   accumulator == $past(
+      moved
+  ))
+  else $error("chd_mimo_chk: re-centre did not shift the accumulators by whole symbols");
+
+  a_recentre_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre_move |->
+                   recentre_shift[PolX] inside {[-ShiftLimit : ShiftLimit]}
+                   && recentre_shift[PolY] inside {[-ShiftLimit : ShiftLimit]})
+  else $error("chd_mimo_chk: re-centre shift outside three symbols");
+
+  a_recentre_after_qam :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre_move |-> qam_age_q < MoveWindow)
+  else $error("chd_mimo_chk: re-centre without a 16QAM beat before it");
+
+  a_recentre_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(recentre_move && reseed_load))
+  else $error("chd_mimo_chk: re-centre and re-seed in one cycle");
+
+  a_recentre_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) recentre_count != $past(
+      recentre_count
+  ) |-> recentre_count == 0 || (recentre_count == $past(
+      recentre_count
+  ) + 1 && $past(
+      recentre_move
+  )))
+  else $error("chd_mimo_chk: re-centre count jumped");
+
   a_count_steps :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) singularity_count != $past(
       singularity_count
@@ -126,5 +199,11 @@ bind chd_mimo chd_mimo_chk #(
     .filter_tap       (filter_tap),
     .reseed_busy      (u_centroid.busy),
     .reseed_load      (reseed_load),
-    .singularity_count(mimo_ctl_status.singularity_count)
+    .singularity_count(mimo_ctl_status.singularity_count),
+    .beat_valid       (valid_q[MagnitudeStage-1]),
+    .beat_mode        (cfg_q[MagnitudeStage-1].mode),
+    .accumulator      (accumulator),
+    .recentre_move    (recentre_move),
+    .recentre_shift   (u_centroid.shift),
+    .recentre_count   (mimo_ctl_status.recentre_count)
 );
