@@ -59,8 +59,8 @@ Ports
      - Output beats, ``symbol[pol][0 .. P−1]``, with the input beat's tag
    * - ``mimo_ctl_status``
      - out
-     - Tap readback, error power of each output and singularity count
-       (``mimo_status_t``)
+     - Tap readback, error power of each output, singularity count and the
+       latest re-centre (``mimo_status_t``)
 
 There is no backpressure. A valid input beat is accepted in any cycle, and its
 output beat is valid exactly 5 cycles later with the same tag. Every pipeline
@@ -294,8 +294,8 @@ therefore ``D = 12 + ⌈L/4⌉`` beats at most (13 at P = 16, 14 at P = 32 to
 add to it, because the filter takes the taps in stage 2, one stage behind
 them, and the gradient reaches the accumulators one stage later as well.
 The filter sees a tap reset or a soft reset one cycle after the accumulators
-take it, because the root copies are cleared with them, and a gradient step
-or a re-seed load two cycles after. The tap readback shows the accumulators.
+take it, because the root copies are cleared with them, and a gradient step,
+a re-seed load or a re-centre move two cycles after. The tap readback shows the accumulators.
 
 Around convergence on QPSK at the nominal input level the magnitude error
 decays by the factor ``κ = 2^(3 − μ)`` per beat, independent of P because the
@@ -444,6 +444,64 @@ are cleared, beats that entered the correlation in or before that cycle are
 dropped, and so are pending window decisions. Nothing happens, and nothing is
 counted, while ``reseed_enable`` is low.
 
+Re-centre
+~~~~~~~~~
+
+With a large differential group delay, CMA builds each output's filter about
+the centre spike of the tap reset, and the weaker principal state can end up
+at the edge of the 15-tap span, which cuts its pulse. The cut costs more as
+residual CD widens the pulse, and the gradient never moves the filter back.
+For this reason, in 16QAM mode the unit moves each output's taps by whole
+symbols to their energy centroid when ``track`` rises, which is when the
+sequencer leaves the CMA step.
+
+A re-centre is triggered by the first valid beat whose mode (the committed one
+that travels with the beat) is 16QAM and whose ``track`` sample in cycle 6, the
+sample that also selects the step size, is high while that of the previous
+valid beat was low. ``recentre_enable`` of the active configuration must be
+high and ``tap_reset`` low in that cycle, the trigger cycle, and
+``update_enable`` does not matter. After reset and soft reset the previous
+sample counts as low. QPSK beats never trigger a re-centre. The re-centre runs
+on the reader of the re-seed, and its cycle ``T`` is the trigger cycle, or the
+cycle after the load if a re-seed is in progress in the trigger cycle. The
+steps are:
+
+#. In cycle ``T + 1 + k`` (``k = 0 .. 14``) tap ``k`` of all four filters is
+   read. For output X (``h_xx`` and ``h_xy``) and output Y (``h_yx`` and
+   ``h_yy``) separately, ``E_o,k`` is the sum over the output's two filters
+   and both components of ``(t >>> 2)²``, ``E_o = Σ E_o,k`` and
+   ``W_o = Σ k · E_o,k``, in the same way as for the re-seed.
+#. With ``D = 7E − W``, the shift ``s`` of an output in symbols is ``+j`` for
+   the largest ``j`` in 1 to 3 with ``D ≥ (2j − 1) E``, ``−j`` for the largest
+   ``j`` in 1 to 3 with ``D ≤ −(2j − 1) E``, and 0 otherwise or if ``E = 0``.
+   This is ``(7 − W / E) / 2`` rounded half away from zero and limited to ±3.
+   The three comparisons are made one per cycle in cycles ``T + 20`` to
+   ``T + 22``.
+#. At the end of cycle ``T + 35``, in place of that cycle's gradient step,
+   accumulator ``k`` of both filters of output ``o`` takes the whole
+   accumulator (fraction bits included) of tap ``k − 2s_o`` of its own filter,
+   or zero if ``k − 2s_o`` is outside 0 to 14. Both outputs move in the same
+   cycle, each by its own shift. ``tap_reset`` and soft reset take precedence.
+
+After the move the output advances by ``s`` symbols (``y'[n] = y[n + s]``) and
+its centroid is within one symbol of tap 7. Gradients that are still in the
+pipeline, computed on outputs of the taps before the move, are applied as they
+arrive and are not moved.
+
+Only one sequence runs at a time. A trigger in cycles ``T`` to ``T + 35`` of a
+re-centre is dropped. A trigger during a re-seed is held until the re-seed
+ends, and one held trigger is kept at most. A singularity in cycles ``T`` to
+``T + 35`` of a re-centre is dropped as during a re-seed, which includes a
+singularity in the same cycle as a trigger that finds the reader idle. After
+the trigger, neither ``recentre_enable`` nor ``tap_reset`` stops the sequence.
+The move does not restart the correlation and is not counted in
+``singularity_count``.
+
+``recentre_shift[o]`` holds the shift of output ``o`` at the latest move as a
+4-bit signed value and reads 0 after reset and soft reset.
+``recentre_count`` counts the moves, saturates at 65,535 and is cleared by
+``counter_clear``, reset and soft reset.
+
 Configuration and status
 ------------------------
 
@@ -455,7 +513,7 @@ beat use the new mode and step sizes at every stage. Mode switches therefore
 take effect inside the training word, which is QPSK-shaped in both modes. The
 singularity window and threshold are taken from the active copy in the cycle
 in which a beat joins its window and in the cycle in which a window ends, and
-``reseed_enable`` in the cycle of the trigger. A commit still pending at a soft
+``reseed_enable`` and ``recentre_enable`` in the cycle of their triggers. A commit still pending at a soft
 reset is dropped, and the reset loads the configuration presented at that
 time.
 
@@ -472,6 +530,8 @@ time.
      - Correlation window and threshold
    * - ``cfg.reseed_enable``
      - Re-seed on singularity
+   * - ``cfg.recentre_enable``
+     - Re-centre the taps when ``track`` rises in 16QAM mode
    * - ``ctrl.tap_reset``
      - Hold the taps at the centre spike
    * - ``ctrl.update_enable``
@@ -484,7 +544,7 @@ time.
      - Tap shown in ``status.tap`` (filter 0 xx, 1 xy, 2 yx, 3 yy, index 0 to 14,
        index 15 reads zero)
    * - ``ctrl.counter_clear``
-     - Clear ``singularity_count``
+     - Clear ``singularity_count`` and ``recentre_count``
    * - ``status.tap``
      - Selected 12-bit tap, registered, one cycle after the selection
    * - ``status.error_power[o]``
@@ -496,13 +556,18 @@ time.
        that beat's error (cycle 8)
    * - ``status.ring_valid``, ``status.ring_offset``
      - The ring valid bit and ``N`` as the ring registers hold them
+   * - ``status.recentre_shift[o]``
+     - Shift of output ``o`` at the latest re-centre, signed symbols
+   * - ``status.recentre_count``
+     - Re-centres, saturating
 
 Soft reset
 ----------
 
 While ``ctl_dp_reset`` is high the unit loads the centre spike, clears the
 history, the pipeline valid bits, the error power, the singularity window, the
-re-seed sequence and the count, loads the nominal rings with the ring valid
+re-seed and re-centre sequences, a held re-centre trigger, the previous
+``track`` sample, both counts and the re-centre shifts, loads the nominal rings with the ring valid
 bit low, and ``mimo_foe_valid`` stays low. In the first
 cycle after it falls the unit accepts a beat and uses the committed
 configuration.
@@ -602,7 +667,12 @@ and tag, that every gradient reaches the tap accumulators exactly
 the accumulators of two cycles before (except after a clear), that the loop
 delay ``D``, counted with those two stages and less the window stage, is
 within the budget of 20, and
-the re-seed handshake and count steps.
+the re-seed handshake and count steps. For the re-centre it asserts that the
+accumulators after a move equal their shifted copies from the cycle before
+(unless a clear takes precedence), that each shift is within ±3, that no move
+happens more than 71 cycles after the last 16QAM beat in stage 6, that a move
+never coincides with a re-seed load, and that ``recentre_count`` steps by one
+at a move.
 
 .. list-table::
    :header-rows: 1
