@@ -139,6 +139,14 @@ module chd_mimo_chk
     end
   end
 
+  // Report each move
+  always_ff @(posedge clk) begin
+    if (rst_n && recentre_move) begin
+      $display("chd_mimo_chk: re-centre at %0t, output X by %0d, output Y by %0d symbols%s", $time,
+               recentre_shift[PolX], recentre_shift[PolY], tap_clear ? ", cleared" : "");
+    end
+  end
+
   a_recentre_moves_taps :
   assert property (@(posedge clk) disable iff (!rst_n) recentre_move && !tap_clear |=>
                    accumulator == $past(
