@@ -371,6 +371,7 @@ module tb
       16'h0410: value = {mimo_status.error_power[1], mimo_status.error_power[0]};
       16'h0414: value = 32'(mimo_status.singularity_count);
       16'h0418: value = {7'd0, mimo_status.ring_offset, 5'd0, mimo_status.ring_valid, mimo_status.rde};
+      16'h041C: value = {8'd0, mimo_status.recentre_count, mimo_status.recentre_shift};
       16'h0504: value = 32'(foe_status.nco_freq) & 32'hFF_FFFF;
       16'h0508: value = 32'(foe_status.coarse_done);
       16'h0600: value = 32'(cpr_status.phase_slope) & 32'hFFFF;
