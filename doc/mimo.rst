@@ -773,6 +773,9 @@ input sample register, the unit missed by 30 ps, so the fan-out of the
 samples was not what set the miss. The slack of paths across module ports
 is not known at this size.
 
+The synthesis figures above were taken before the re-centre was added and
+have not been measured again since.
+
 Known limitations
 -----------------
 
