@@ -500,7 +500,8 @@ The move does not restart the correlation and is not counted in
 ``recentre_shift[o]`` holds the shift of output ``o`` at the latest move as a
 4-bit signed value and reads 0 after reset and soft reset.
 ``recentre_count`` counts the moves, saturates at 65,535 and is cleared by
-``counter_clear``, reset and soft reset.
+``counter_clear``, reset and soft reset. A move that ``tap_reset`` overrides
+is still counted and its shifts are shown, as a re-seed load is counted.
 
 Configuration and status
 ------------------------
