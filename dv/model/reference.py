@@ -467,6 +467,8 @@ class Equalizer:
         self.update_enable = False
         self.error_power = np.zeros(2)
         self.reseeds = 0
+        self.recentres = 0
+        self.shifts = [0, 0]
         self.window = []
         positions = 2 * np.arange(symbols)[:, None] - 13 + np.arange(self.TAPS)[None, :]
         self.index = positions + 13
@@ -543,6 +545,32 @@ class Equalizer:
             self.taps[1, 1, tap] = np.conj(self.taps[0, 0, mirror]) if inside else 0
             self.taps[1, 0, tap] = -np.conj(self.taps[0, 1, mirror]) if inside else 0
         self.reseeds += 1
+
+
+    def recentre(self):
+        """Move each output's taps by whole symbols to their energy centroid, rounded half away
+        from zero and held within 3 symbols. The gradients in flight stay as they are."""
+        shifts = []
+        for output in range(2):
+            energy = np.sum(np.abs(self.taps[output] * 1024.0) ** 2, axis=0)
+            total = energy.sum()
+            distance = self.TAPS // 2 * total - np.sum(np.arange(self.TAPS) * energy)
+            shift = 0
+            for symbols in range(1, 4):
+                if total > 0 and distance >= (2 * symbols - 1) * total:
+                    shift = symbols
+                if total > 0 and distance <= -(2 * symbols - 1) * total:
+                    shift = -symbols
+            moved = np.zeros_like(self.taps[output])
+            for tap in range(self.TAPS):
+                source = tap - 2 * shift
+                if 0 <= source < self.TAPS:
+                    moved[:, tap] = self.taps[output, :, source]
+            self.taps[output] = moved
+            shifts.append(shift)
+        self.shifts = shifts
+        self.recentres += 1
+        return shifts
 
 
 class FrequencyOffset:
@@ -1103,14 +1131,15 @@ class Chain:
     CLOCK_HOLD by default. With centring the chain starts with the centring
     step, and chd_foe's frequency takes over the centre from the frame step.
     In 16QAM mode with rde_enable the equalizer runs RDE after the CMA step
-    while the ring estimate is valid. A gearbox overflow in the frame or
+    while the ring estimate is valid, and with recentre_enable each output's taps move to their
+    centroid whenever the CMA step ends in 16QAM mode. A gearbox overflow in the frame or
     track step restarts the frame step with a new frame search.
     """
 
     def __init__(self, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256,
                  cma_threshold=4096, settle=32, foe_kp_shift=4, foe_ki_shift=7, bulk_delay=None,
                  clock_hold=1088, wait_timing_lock=True, centring=True, centre_blocks_log2=5,
-                 rde_enable=True):
+                 rde_enable=True, recentre_enable=True):
         self.symbols = symbols
         self.front_end = FrontEnd(2 * symbols, gain=(fe_gain,) * 4)
         self.dispersion = Dispersion(2 * symbols, cd_ps_nm, bulk_delay=bulk_delay)
@@ -1130,6 +1159,7 @@ class Chain:
         self.wait_timing_lock = wait_timing_lock
         self.centring = BandCentring(2 * symbols, centre_blocks_log2) if centring else None
         self.rde_enable = rde_enable
+        self.recentre_enable = recentre_enable
         self.overflows = 0
         self.rde_beats = []
         self.rings = []
@@ -1181,6 +1211,10 @@ class Chain:
                 following = "track"
         if following:
             self.enter(following)
+
+        # Re-centre the taps as track rises in 16QAM mode
+        if following == "foe" and self.mode == "16qam" and self.recentre_enable:
+            self.equalizer.recentre()
 
         # Track after the CMA step, by RDE in 16QAM mode while the ring estimate is valid
         self.equalizer.track = self.step in ("foe", "frame", "track")
@@ -1249,12 +1283,12 @@ class Chain:
 
 def run_chain(adc, symbols, cd_ps_nm, mode="qpsk", diff_decode=False, fe_gain=256, progress=None,
               bulk_delay=None, wait_timing_lock=True, cma_threshold=None, centring=True,
-              rde_enable=True):
+              rde_enable=True, recentre_enable=True):
     if cma_threshold is None:
         cma_threshold = 4096 if mode == "qpsk" else 5200
     chain = Chain(symbols, cd_ps_nm, mode, diff_decode, fe_gain, bulk_delay=bulk_delay,
                   wait_timing_lock=wait_timing_lock, cma_threshold=cma_threshold,
-                  centring=centring, rde_enable=rde_enable)
+                  centring=centring, rde_enable=rde_enable, recentre_enable=recentre_enable)
     samples = 2 * symbols
     beats = adc.shape[1] // samples
     for beat in range(beats):
@@ -1297,7 +1331,8 @@ def chain_ber(out, meta):
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings
                       else None, centring=bool(int(settings.get("cdc_control", 1)) & 1),
-                      rde_enable=bool(int(settings.get("rde_enable", 1))))
+                      rde_enable=bool(int(settings.get("rde_enable", 1))),
+                      recentre_enable=bool(int(settings.get("recentre_enable", 1))))
     errors, bits = superframe_errors(chain, tx, meta)
     preload = getattr(chain, "preload", None)
     print("reference: rate preload %s sample per beat, steps left after %s beats"

@@ -65,21 +65,20 @@ def centroid(taps):
 
 class Recorder:
     """Taps the chain for the equalizer's input and output and carrier recovery's output, and
-    moves each output's taps to their centroid by whole symbols when asked."""
+    treats the gradients in flight as asked when the equalizer re-centres its taps."""
 
-    def __init__(self, chain, recentre, in_flight="move"):
+    def __init__(self, chain, in_flight="keep"):
         self.chain = chain
-        self.recentre = recentre
         self.in_flight = in_flight
         self.inputs = []
         self.outputs = []
         self.corrected = []
         self.equalizer_process = chain.equalizer.process
         self.carrier_process = chain.carrier.process
-        self.sequence = chain.sequence
+        self.recentre = chain.equalizer.recentre
         chain.equalizer.process = self.equalizer
         chain.carrier.process = self.carrier
-        chain.sequence = self.step
+        chain.equalizer.recentre = self.moved
 
     def equalizer(self, beat):
         self.inputs.append(beat.copy())
@@ -93,25 +92,21 @@ class Recorder:
             self.corrected.append(out.copy())
         return out
 
-    def step(self):
-        before = self.chain.step
-        self.sequence()
-        if not (self.recentre and before == "cma" and self.chain.step == "foe"):
-            return
-
-        # Move the taps, and the gradients in flight as asked
+    def moved(self):
         equalizer = self.chain.equalizer
-        for output in range(2):
-            place = centroid(equalizer.taps[output])
-            by = 2 * int(round((CENTRE - place) / 2))
-            say("output %d: centroid at tap %.2f, taps moved by %d, gradients in flight %s"
-                % (output, place, by, self.in_flight))
-            equalizer.taps[output] = shifted(equalizer.taps[output], by)
+        places = [centroid(equalizer.taps[output]) for output in range(2)]
+        shifts = self.recentre()
+
+        # Move or drop the gradients in flight as asked
+        for output, (place, shift) in enumerate(zip(places, shifts)):
+            say("output %d: centroid at tap %.2f, taps moved by %d symbols, gradients in "
+                "flight %s" % (output, place, shift, self.in_flight))
             for gradient in equalizer.pending:
                 if self.in_flight == "move":
-                    gradient[output] = shifted(gradient[output], by)
+                    gradient[output] = shifted(gradient[output], 2 * shift)
                 elif self.in_flight == "drop":
                     gradient[output] = 0
+        return shifts
 
 
 def align(corrected, points, first, length=8192):
@@ -168,8 +163,8 @@ def main():
                         help="least beats of the CMA step before its exit test")
     parser.add_argument("--recentre", action="store_true",
                         help="move each output's taps to their centroid by whole symbols when "
-                             "the CMA step ends")
-    parser.add_argument("--in-flight", choices=("move", "drop", "keep"), default="move",
+                             "the CMA step ends (Equalizer.recentre)")
+    parser.add_argument("--in-flight", choices=("move", "drop", "keep"), default="keep",
                         help="what the re-centring does with the gradients in flight")
     parser.add_argument("--best-linear", action="store_true",
                         help="also fit the best 15-tap and 31-tap filters (slow)")
@@ -192,18 +187,19 @@ def main():
     phase = truth["carrier_phase"]
     threshold = 5200 if meta["mode"] == "16qam" else 4096
     chain = reference.Chain(symbols, cd, meta["mode"], fe_gain=int(settings.get("fe_gain", 256)),
-                            cma_threshold=threshold, rde_enable=args.rde)
+                            cma_threshold=threshold, rde_enable=args.rde,
+                            recentre_enable=args.recentre)
     chain.equalizer.qam_mu = 2.0 ** -args.mu_qam_shift
     chain.equalizer.mu = 2.0 ** -args.mu_cma_shift
-    recorder = Recorder(chain, args.recentre, args.in_flight)
+    recorder = Recorder(chain, args.in_flight)
     if args.cma_beats:
-        exit_test = recorder.sequence
+        exit_test = chain.sequence
 
         def held_sequence():
             held = chain.step == "cma" and chain.step_beats < args.cma_beats
             chain.cma_threshold = 0 if held else threshold
             exit_test()
-        recorder.sequence = held_sequence
+        chain.sequence = held_sequence
     lock = None
     for beat in range(adc.shape[1] // samples):
         chain.process(adc[:, beat * samples:(beat + 1) * samples])
