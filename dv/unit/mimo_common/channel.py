@@ -79,3 +79,36 @@ def evm(z, symbols, skip=40):
             if err < best[0]:
                 best = (err, pol, lag)
     return best
+
+
+def rotation(angle, phase=0.0):
+    """Unitary that sends a fraction cos(angle)^2 of each polarization's power to its own
+    principal state."""
+    c = np.cos(angle)
+    s = np.sin(angle) * np.exp(1j * phase)
+    return np.array([[c, s], [-np.conj(s), c]])
+
+
+def transmit_dispersed(symbols, rng, first, second, dgd_samples, cd_ps_nm, snr_db,
+                       sample_rate_hz=128e9, wavelength_nm=1550.0, level=QPSK_LEVEL):
+    """Samples as transmit() gives them, with a fractional DGD between the principal states of
+    first and a residual CD, both applied as phases over the whole record."""
+    count = symbols.shape[1]
+    power = np.mean(np.abs(symbols) ** 2)
+    up = np.zeros((2, 2 * count), dtype=complex)
+    up[:, ::2] = symbols * (level * np.sqrt(2.0 / power))
+    h = raised_cosine()
+    wave = np.array([np.convolve(up[pol], h, mode="same") for pol in range(2)])
+    wave = first @ wave
+
+    # Delay the second principal state and disperse both
+    freq = np.fft.fftfreq(wave.shape[1], 1.0 / sample_rate_hz)
+    spectrum = np.fft.fft(wave, axis=1)
+    spectrum[1] *= np.exp(-2j * np.pi * freq * dgd_samples / sample_rate_hz)
+    wavelength = wavelength_nm * 1e-9
+    beta = np.pi * wavelength ** 2 * (cd_ps_nm * 1e-3) / 299792458.0
+    spectrum *= np.exp(1j * beta * freq ** 2)[None, :]
+    wave = second @ np.fft.ifft(spectrum, axis=1)
+    signal_power = np.mean(np.abs(wave[:, ::2]) ** 2)
+    noise = np.sqrt(signal_power / 10 ** (snr_db / 10) / 2)
+    return wave + noise * (rng.normal(size=wave.shape) + 1j * rng.normal(size=wave.shape))

@@ -152,6 +152,37 @@ def centroid(tap_xx, tap_xy):
     return sum(1 for j in range(1, TAPS) if 2 * weighted >= (2 * j - 1) * total)
 
 
+def recentre_shift(energy):
+    """Shift in symbols of one output from its tap energies, as the re-centre sequence forms it."""
+    total = int(np.sum(energy))
+    distance = CENTRE * total - int(np.sum(np.arange(TAPS) * energy))
+    shift = 0
+    if total == 0:
+        return shift
+    for symbols in range(1, 4):
+        if distance >= (2 * symbols - 1) * total:
+            shift = symbols
+        if distance <= -(2 * symbols - 1) * total:
+            shift = -symbols
+    return shift
+
+
+def tap_energy(taps):
+    """Energy of each tap over the given filters and both components, from 12-bit taps."""
+    return np.sum((taps >> 2) ** 2, axis=(0, 2))
+
+
+def moved(acc, shifts):
+    """Accumulators of each output's filters moved by 2 * shift taps, zero filled."""
+    out = np.zeros_like(acc)
+    for f, (o, _) in enumerate(FILTERS):
+        for k in range(TAPS):
+            source = k - 2 * shifts[o]
+            if 0 <= source < TAPS:
+                out[f, k] = acc[f, source]
+    return out
+
+
 def reseed(tap_xx, tap_xy):
     """Y taps from the conjugate-reversed X taps about the centroid."""
     def neg(v):

@@ -109,6 +109,7 @@ module tb
       int kind;
       int value;
       logic [31:0] rings;
+      logic [31:0] centring;
       kind  = status_kind.pop_front();
       value = status_value.pop_front();
       void'(status_cycle.pop_front());
@@ -169,6 +170,19 @@ module tb
             errors++;
           end
         end
+        7: begin
+          centring = 32'({
+            mimo_ctl_status.recentre_count,
+            mimo_ctl_status.recentre_shift[1],
+            mimo_ctl_status.recentre_shift[0]
+          });
+          if (centring != 32'(value)) begin
+            $error("cycle %0d: re-centre count %0d, shifts %0d %0d, expected %0d, %0d %0d", cycle,
+                   centring >> 8, $signed(centring[3:0]), $signed(centring[7:4]), value >> 8,
+                   $signed(value[3:0]), $signed(value[7:4]));
+            errors++;
+          end
+        end
         default: begin
           $error("unknown status check kind %0d", kind);
           errors++;
@@ -203,6 +217,7 @@ module tb
     int mu_qam;
     int ring_valid;
     int ring_offset;
+    int recentre;
     logic [SampleBits-1:0] samples;
 
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
@@ -242,7 +257,7 @@ module tb
     // Read the first line early, so the configuration is in place at reset release.
     code = $fscanf(
         stim_file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
         valid,
         dp_reset,
         tap_reset,
@@ -267,6 +282,7 @@ module tb
         mu_qam,
         ring_valid,
         ring_offset,
+        recentre,
         samples
     );
     ctl_mimo_cfg.mode = mode_t'(mode);
@@ -276,6 +292,7 @@ module tb
     ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
     ctl_mimo_cfg.singularity_threshold = 8'(threshold);
     ctl_mimo_cfg.reseed_enable = reseed[0];
+    ctl_mimo_cfg.recentre_enable = recentre[0];
     llr_mimo_ring.valid = ring_valid[0];
     llr_mimo_ring.offset = 17'(ring_offset);
     repeat (4) @(negedge clk);
@@ -285,7 +302,7 @@ module tb
       if (cycle > 0) begin
         code = $fscanf(
             stim_file,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
             valid,
             dp_reset,
             tap_reset,
@@ -310,9 +327,10 @@ module tb
             mu_qam,
             ring_valid,
             ring_offset,
+            recentre,
             samples
         );
-        if (code != 25) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
+        if (code != 26) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
       end
       tr_mimo_valid = valid[0];
       tr_mimo_sample = samples;
@@ -339,6 +357,7 @@ module tb
       ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
       ctl_mimo_cfg.singularity_threshold = 8'(threshold);
       ctl_mimo_cfg.reseed_enable = reseed[0];
+      ctl_mimo_cfg.recentre_enable = recentre[0];
       // Sample at the following negedge, where this cycle's outputs are stable.
       @(posedge clk);
       @(negedge clk);
@@ -346,9 +365,10 @@ module tb
       check_status();
       if (cycle % 500 == 0) begin
         $display(
-            "cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d %0d, count %0d",
+            "cycle %0d: %0d output beats, %0d checks, %0d errors, error power %0d %0d, count %0d, re-centres %0d",
             cycle, out_beats, checks, errors, int'(mimo_ctl_status.error_power[0]),
-            int'(mimo_ctl_status.error_power[1]), int'(mimo_ctl_status.singularity_count));
+            int'(mimo_ctl_status.error_power[1]), int'(mimo_ctl_status.singularity_count),
+            int'(mimo_ctl_status.recentre_count));
       end
     end
 

@@ -2,7 +2,8 @@
 
 import numpy as np
 
-from mimo_model import MimoModel, TAPS, beat_correlation, centroid, taps_of, window_singular
+from mimo_model import (MimoModel, TAPS, beat_correlation, centroid, moved, recentre_shift,
+                        tap_energy, taps_of, window_singular)
 from stimulus import DEFAULTS, Writer, tap_word
 
 OUTPUT_LATENCY = 4
@@ -13,6 +14,8 @@ REFLECT_AT = 34
 LOAD_AT = 35
 POWER_DELAY = 10
 RDE_STATUS_DELAY = 8
+TRACK_SAMPLE = 6
+MOVE_AT = 35
 
 
 class Singularity:
@@ -39,7 +42,28 @@ class Singularity:
         return self.start is not None and self.start < cycle <= self.start + LOAD_AT
 
 
-CFG_FIELDS = ("mode", "mu_cma", "mu_rde", "mu_qam", "window_log2", "threshold", "reseed")
+class Recentre:
+    """Track edge detection and the re-centre sequence, cycle by cycle."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.samples = []
+        self.previous = False
+        self.start = None
+        self.energy_taps = {}
+        self.shifts = [0, 0]
+
+    def busy(self, cycle):
+        return self.start is not None and self.start <= cycle <= self.start + MOVE_AT
+
+    def status(self, count):
+        return (count << 8) | ((self.shifts[1] & 15) << 4) | (self.shifts[0] & 15)
+
+
+CFG_FIELDS = ("mode", "mu_cma", "mu_rde", "mu_qam", "window_log2", "threshold", "reseed",
+              "recentre")
 
 
 def active_configuration(schedule, rows):
@@ -66,14 +90,16 @@ def active_configuration(schedule, rows):
 
 
 def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, power_every=0,
-         rings_every=0):
+         rings_every=0, recentre_checks=()):
     """schedule: list of dicts, one per cycle, with optional 'samples' and control fields.
 
     readback: cycles at which the tap selected in that cycle is checked.
     power_every: check both error powers after every so many input beats (0 for none).
     rings_every: check the RDE choice and the ring registers after every so many input beats
     and after every beat whose choice differs from the beat before (0 for none).
+    recentre_checks: cycles at which the re-centre shifts and count are checked.
     Returns the model, the expected output beats (tag, z), the writer and the re-seed events.
+    The re-centre events (trigger, start, move, shifts) are left in writer.recentre_events.
     """
     model = MimoModel(symbols_per_beat)
     writer = Writer(out_dir, symbols_per_beat)
@@ -82,6 +108,10 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
     cfg_reset = {name: 0 for name in CFG_FIELDS}
     readback = set(readback)
     sing = Singularity(model.log2p)
+    centring = Recentre()
+    centring_count = 0
+    centring_events = []
+    centring_status = []
     correlation_delay = 10 + model.log2p
     pending = []
     power_checks = []
@@ -104,11 +134,36 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         if row["dp_reset"]:
             model.soft_reset()
             sing.reset()
+            centring.reset()
             count = 0
+            centring_count = 0
+            centring_status.append(0)
             pending = [item for item in pending if item[0] + OUTPUT_LATENCY < cycle]
             continue
         if row["counter_clear"]:
             count = 0
+            centring_count = 0
+
+        # Track edge of the beat that loads stage 6 in this cycle
+        for sample in [item for item in centring.samples if item[0] == cycle]:
+            _, qam, track = sample
+            rising = qam and track and not centring.previous
+            centring.previous = track
+            if rising and cfg["recentre"] and not row["tap_reset"]:
+                if centring.start is not None:
+                    raise ValueError(f"cycle {cycle}: track rises again during a re-centre")
+                centring.start = sing.start + LOAD_AT + 1 if sing.start is not None else cycle
+                centring.energy_taps = {}
+                centring_events.append([cycle, centring.start, None, None])
+        centring.samples = [item for item in centring.samples if item[0] != cycle]
+
+        # Re-centre sequence: all taps seen during the energy pass
+        move = centring.start is not None and cycle == centring.start + MOVE_AT
+        if centring.start is not None:
+            offset = cycle - centring.start
+            if ENERGY_START <= offset < ENERGY_START + TAPS:
+                centring.energy_taps[offset - ENERGY_START] = taps_of(model.acc)[:, offset - ENERGY_START]
+        before_step = model.acc.copy()
 
         # Re-seed sequence: X taps seen during the energy pass and at the reflection
         if sing.start is not None:
@@ -132,6 +187,14 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             yx, yy = sing.load
             model.acc[2] = yx << 16
             model.acc[3] = yy << 16
+        if move:
+            taps = np.stack([centring.energy_taps[k] for k in range(TAPS)], axis=1)
+            centring.shifts = [recentre_shift(tap_energy(taps[[0, 1]])),
+                               recentre_shift(tap_energy(taps[[2, 3]]))]
+            if not row["tap_reset"]:
+                model.acc = moved(before_step, centring.shifts)
+            centring_count = min(centring_count + 1, 0xFFFF)
+            centring_events[-1][2:] = [cycle, list(centring.shifts)]
         if load:
             if count < 0xFFFF:
                 count += 1
@@ -156,6 +219,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
                                       ring_valid=bool(rows[ring_cycle]["ring_valid"]),
                                       ring_offset=rows[ring_cycle]["ring_offset"])
             pending.append((cycle, row["out_beat"], z))
+            centring.samples.append((cycle + TRACK_SAMPLE, bool(beat_cfg["mode"]),
+                                     bool(rows[rde_cycle]["track"])))
             beats += 1
             if rings_every and (beats % rings_every == 0 or model.rde != last_rde):
                 ring_checks.append((cycle + RDE_STATUS_DELAY, model.rde))
@@ -184,9 +249,12 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         trigger = any(flag for _, flag in decided) or bool(row["fsync"])
         if load:
             sing.start = None
-        elif trigger and cfg["reseed"] and sing.start is None:
+        elif trigger and cfg["reseed"] and sing.start is None and not centring.busy(cycle):
             sing.start = cycle
             sing.energy_taps = {}
+        if move:
+            centring.start = None
+        centring_status.append(centring.status(centring_count))
     last = len(schedule) - 1
     outputs = []
     for cycle, tag, z in pending:
@@ -207,10 +275,15 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             continue
         writer.check(cycle, 1, power[0])
         writer.check(cycle, 5, power[1])
+    for cycle in recentre_checks:
+        writer.check(cycle, 7, centring_status[cycle])
     if final_status:
         writer.check(last, 1, model.error_power[0])
         writer.check(last, 5, model.error_power[1])
         writer.check(last, 2, count)
+        writer.check(last, 7, centring_status[last])
+    writer.recentre_events = [tuple(event) for event in centring_events]
+    writer.recentre_status = centring_status
     writer.write()
     return model, outputs, writer, sing.events
 

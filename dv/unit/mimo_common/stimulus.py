@@ -8,7 +8,7 @@ DEFAULTS = dict(valid=0, dp_reset=0, tap_reset=0, update_enable=1, rde_enable=0,
                 tap_index=0, counter_clear=0, fsync=0, mode=0, mu_cma=8, mu_rde=10,
                 window_log2=8, threshold=192, reseed=0, in_beat=0, out_beat=0, commit=0,
                 commit_immediate=0, commit_beat=0, track=0, mu_qam=10, ring_valid=1,
-                ring_offset=0)
+                ring_offset=0, recentre=0)
 FIELDS = list(DEFAULTS)
 
 
