@@ -200,7 +200,9 @@ model's rate preload averages the normalized determinant over windows of
        clamp, the RDE rings raised by three times the ring offset and the
        thresholds by once while its valid bit is set, beat gradient, step
        size with the 16QAM tracking step, the loop delay of ``12 + ⌈L/4⌉``
-       beats and re-seed about the centroid
+       beats, re-seed about the centroid, and the re-centre of each output's
+       taps (``Equalizer.recentre``) wherever the CMA step ends in 16QAM mode
+       while ``recentre_enable`` is set, as it is by default
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
    * - chd_foe
@@ -1047,6 +1049,70 @@ symbol when the window is shifted by 10 beats, which is why that test's coarse
 error is close to its limit. The fine loop pulls such an error in, so lock and
 bit errors are not affected.
 
+Equalizer re-centre
+~~~~~~~~~~~~~~~~~~~
+
+The re-centre of chd_mimo (*Adaptive equalizer*, Re-centre) is tested at the
+unit against the cycle model of ``dv/unit/mimo_common``, which follows the
+re-centre's cycle schedule: the track edge sampled in cycle 6 of each beat,
+the wait behind a re-seed, the energy pass, the shift of each output, the
+move in place of that cycle's gradient step and the singularities dropped
+meanwhile. Each test compares every output beat with the model exactly and
+checks ``recentre_shift`` and ``recentre_count`` in the unit status, which
+hold the fields of ``MIMO_RECENTRE``. The channel has a DGD of 6.4 samples
+(50 ps at 128 GS/s) between principal states that split each polarization's
+power unequally, and a residual CD, so that CMA builds one principal state of
+each output near the edge of the span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the exact output match
+   * - ``mimo_recentre``, ``mimo_recentre_p32``
+     - 16QAM at 20 dB with 53 ps/nm, 600 CMA beats, then ``track`` rises
+       three cycles after a ``fsync_mimo_singularity`` pulse, so the
+       re-centre waits behind the re-seed, and a second pulse falls inside
+       the re-centre. ``track`` then falls and rises again on frozen taps,
+       and ``counter_clear`` follows. After soft resets, QPSK with ``track``
+       rising, 16QAM with ``recentre_enable`` low, and 16QAM with ``track``
+       held high through the reset. Bubbles in one cycle of ten
+     - Shifts and count after each part (count 1, then 2, then 0 after the
+       clear, 0 in QPSK and with the enable low, 1 after the reset),
+       singularity count 1 (the second pulse dropped), all taps read back
+       at the end. The generator fails if the model's first re-centre does
+       not wait or moves no output
+   * - ``mimo_recentre_p128``
+     - 16QAM at 18 dB with 70 ps/nm, 500 CMA beats, 100 beats of the
+       tracking step with the ring valid bit low, then 900 RDE beats on the
+       rings raised for 18 dB, bubbles in one cycle of twenty
+     - SNR of each output over its last 300 beats at least 15.8 dB, the
+       outputs on different polarizations, all taps read back and each
+       output's tap centroid within two taps (one symbol) of tap 7
+
+The model's figures for ``mimo_recentre_p128`` with ``recentre_enable`` high
+and low are below (``gen.py --no-recentre`` writes the second). The bound of
+15.8 dB lies between them, so the RTL without the re-centre fails the test.
+The model without the re-centre misses it by 2.8 dB on output X and by 1.0 dB
+on output Y.
+
+.. list-table:: ``mimo_recentre_p128`` in the unit model, last 300 beats
+   :header-rows: 1
+
+   * - ``recentre_enable``
+     - Shifts (X, Y)
+     - SNR of X and Y
+     - Tap centroids of X and Y at the end
+   * - 1
+     - -1, +1
+     - 16.79 dB, 16.84 dB
+     - 6.99, 7.25
+   * - 0
+     - none
+     - 13.00 dB, 14.82 dB
+     - 8.76, 5.36
+
 Use-case targets
 ----------------
 
@@ -1823,10 +1889,14 @@ seed 31's return, the last of them on this release's RTL.
   where the design starts centring, and gives the SNR of chd_mimo's output
   (turned by the emulator's carrier) and of chd_cpr's output against the
   transmitted symbols. Its ``--recentre`` trial moves each output's taps
-  and the gradients in flight by whole symbols to their centroid when the
-  CMA step ends (two taps on each output here). Moving the gradients in
-  flight with the taps, dropping them or leaving them as they are gives the
-  same figures within 0.03 dB (``--in-flight``). The model locks at ADC
+  by whole symbols to their centroid when the CMA step ends (two taps on
+  each output here). Moving the gradients in flight with the taps, dropping
+  them or leaving them as they are gives the same figures within 0.03 dB
+  (``--in-flight``). The trial now calls ``Equalizer.recentre``, which
+  rounds and clamps the shift as chd_mimo does and leaves the gradients in
+  flight as they are. The table below was made before that, with the
+  gradients moved, and the trial has not been rerun since, because the
+  sample file of that run is no longer in the build folder. The model locks at ADC
   beat 11,804 (the design at 10,427). The figures below are for outputs X
   and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB and over the
   last eight superframes of the 14 and 20 dB levels. The best linear
