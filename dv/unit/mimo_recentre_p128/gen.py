@@ -9,19 +9,20 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
-from channel import evm, qam16, quantize, random_unitary, rotation, transmit_dispersed  # noqa: E402
+from channel import qam16, quantize, random_unitary, rotation, transmit_dispersed  # noqa: E402
 from mimo_model import CENTRE, TAPS, taps_of  # noqa: E402
 from schedule import play  # noqa: E402
 
 SNR_DB = 18.0
 DGD_SAMPLES = 6.4
-CD_PS_NM = 53.0
-SPLIT_ANGLE = 0.6
+CD_PS_NM = 70.0
+SPLIT_ANGLE = 0.75
 CMA_BEATS = 500
 HELD_BEATS = 100
 RDE_BEATS = 900
 BEATS = CMA_BEATS + HELD_BEATS + RDE_BEATS
 MEASURE_BEATS = 300
+LAG_RANGE = 12
 BUBBLE_RATE = 0.05
 CMA_THRESHOLD = 5200
 
@@ -44,12 +45,25 @@ def centroids(acc):
 
 
 def snr_db(z, symbols, beats, p):
-    """SNR of each output over its last beats, from its best EVM."""
+    """SNR of each output over its last beats, against the source and delay that correlate
+    best, with one complex gain."""
     start = (beats - MEASURE_BEATS) * p
     figures = []
     for pol in range(2):
-        err, source, lag = evm(z[pol, start:beats * p], symbols[:, start:], skip=0)
-        figures.append((-20 * np.log10(err), source, lag))
+        received = z[pol, start:beats * p, 0] + 1j * z[pol, start:beats * p, 1]
+        best = None
+        for source in range(2):
+            sent = symbols[source, start - LAG_RANGE:beats * p + LAG_RANGE]
+            size = 1 << int(np.ceil(np.log2(len(sent) + len(received))))
+            correlation = np.fft.ifft(np.fft.fft(sent, size) * np.conj(np.fft.fft(received, size)))
+            lag = int(np.argmax(np.abs(correlation[:2 * LAG_RANGE + 1])))
+            if best is None or abs(correlation[lag]) > best[0]:
+                best = (abs(correlation[lag]), source, lag - LAG_RANGE)
+        _, source, lag = best
+        sent = symbols[source, start + lag:beats * p + lag]
+        gain = np.vdot(sent, received) / np.vdot(sent, sent)
+        error = np.mean(np.abs(received - gain * sent) ** 2)
+        figures.append((10 * np.log10(np.mean(np.abs(gain * sent) ** 2) / error), source, lag))
     return figures
 
 
