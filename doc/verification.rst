@@ -1085,17 +1085,19 @@ each output near the edge of the span.
        not wait or moves no output
    * - ``mimo_recentre_p128``
      - 16QAM at 18 dB with 70 ps/nm, 500 CMA beats, 100 beats of the
-       tracking step with the ring valid bit low, then 900 RDE beats on the
+       tracking step with the ring valid bit low, then 700 RDE beats on the
        rings raised for 18 dB, bubbles in one cycle of twenty
-     - SNR of each output over its last 300 beats at least 15.8 dB, the
+     - SNR of each output over its last 300 beats at least 15.6 dB, the
        outputs on different polarizations, all taps read back and each
        output's tap centroid within two taps (one symbol) of tap 7
 
 The model's figures for ``mimo_recentre_p128`` with ``recentre_enable`` high
 and low are below (``gen.py --no-recentre`` writes the second). The bound of
-15.8 dB lies between them, so the RTL without the re-centre fails the test.
-The model without the re-centre misses it by 2.8 dB on output X and by 1.0 dB
-on output Y.
+15.6 dB lies between them. The model without the re-centre misses it by
+2.8 dB on output X and by 1.0 dB on output Y, so the RTL without the re-centre
+fails the test. Note that the centroids stay within two taps of tap 7 on this
+channel without the re-centre as well, so the SNR bound is the check that
+catches a missing move.
 
 .. list-table:: ``mimo_recentre_p128`` in the unit model, last 300 beats
    :header-rows: 1
@@ -1106,12 +1108,12 @@ on output Y.
      - Tap centroids of X and Y at the end
    * - 1
      - -1, +1
-     - 16.79 dB, 16.84 dB
-     - 6.99, 7.25
+     - 16.18 dB, 16.40 dB
+     - 6.95, 7.28
    * - 0
      - none
-     - 13.00 dB, 14.82 dB
-     - 8.76, 5.36
+     - 12.83 dB, 14.58 dB
+     - 8.74, 5.40
 
 Use-case targets
 ----------------

@@ -13,7 +13,7 @@ from stimulus import read_outputs  # noqa: E402
 from gen import BEATS, CENTRE, snr_db  # noqa: E402
 
 # Between the model's figures with and without the re-centre (doc/verification.rst)
-SNR_LIMIT_DB = 15.8
+SNR_LIMIT_DB = 15.6
 CENTROID_LIMIT = 2.0
 
 

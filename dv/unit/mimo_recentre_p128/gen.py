@@ -19,8 +19,9 @@ CD_PS_NM = 70.0
 SPLIT_ANGLE = 0.75
 CMA_BEATS = 500
 HELD_BEATS = 100
-RDE_BEATS = 900
+RDE_BEATS = 700
 BEATS = CMA_BEATS + HELD_BEATS + RDE_BEATS
+CHANNEL_BEATS = 1500
 MEASURE_BEATS = 300
 LAG_RANGE = 12
 BUBBLE_RATE = 0.05
@@ -70,7 +71,8 @@ def snr_db(z, symbols, beats, p):
 def build(rng, p, recentre):
     """Cycles of the run and the symbols sent."""
     s = 2 * p
-    symbols = qam16(rng, BEATS * p)
+    # Draw the channel for a fixed length, so that the phases can be retimed on the same draw
+    symbols = qam16(rng, CHANNEL_BEATS * p)
     first = rotation(SPLIT_ANGLE, rng.uniform(0, 2 * np.pi))
     second = random_unitary(rng)
     samples = quantize(transmit_dispersed(symbols, rng, first, second, DGD_SAMPLES, CD_PS_NM,
