@@ -1087,9 +1087,11 @@ each output near the edge of the span.
      - 16QAM at 18 dB with 70 ps/nm, 500 CMA beats, 100 beats of the
        tracking step with the ring valid bit low, then 700 RDE beats on the
        rings raised for 18 dB, bubbles in one cycle of twenty
-     - SNR of each output over its last 300 beats at least 15.6 dB, the
-       outputs on different polarizations, all taps read back and each
-       output's tap centroid within two taps (one symbol) of tap 7
+     - SNR of each output over its last 300 beats at least 15.6 dB (the
+       model gives 16.18 and 16.40 dB, and 12.83 and 14.58 dB with
+       ``recentre_enable`` low), the outputs on different polarizations, all
+       taps read back and each output's tap centroid within two taps (one
+       symbol) of tap 7
 
 The model's figures for ``mimo_recentre_p128`` with ``recentre_enable`` high
 and low are below (``gen.py --no-recentre`` writes the second). The bound of
