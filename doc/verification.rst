@@ -1101,6 +1101,16 @@ fails the test. Note that the centroids stay within two taps of tap 7 on this
 channel without the re-centre as well, so the SNR bound is the check that
 catches a missing move.
 
+On the RTL before the re-centre, with the testbench's new configuration bit
+and status fields left out, ``mimo_recentre_p128`` matched the model with
+``recentre_enable`` low beat for beat and failed its bound, and
+``mimo_recentre`` matched the model up to the first output beat after the
+move and then failed on the outputs, the taps and the re-centre status. With
+the re-centre in the RTL all three tests passed, taking 17, 27 and 111 s of
+processor time by the test runner's count, and so did the other mimo unit
+tests at P = 16 and ``mimo_commit``. The deliberate test bug M34, which lets
+QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
+
 .. list-table:: ``mimo_recentre_p128`` in the unit model, last 300 beats
    :header-rows: 1
 
