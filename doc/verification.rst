@@ -1076,10 +1076,12 @@ each output near the edge of the span.
        re-centre waits behind the re-seed, and a second pulse falls inside
        the re-centre. ``track`` then falls and rises again on frozen taps,
        and ``counter_clear`` follows. After soft resets, QPSK with ``track``
-       rising, 16QAM with ``recentre_enable`` low, and 16QAM with ``track``
-       held high through the reset. Bubbles in one cycle of ten
+       rising, 16QAM with ``recentre_enable`` low, 16QAM with ``track``
+       held high through the reset, and a rise of ``track`` while
+       ``tap_reset`` is high. Bubbles in one cycle of ten
      - Shifts and count after each part (count 1, then 2, then 0 after the
-       clear, 0 in QPSK and with the enable low, 1 after the reset),
+       clear, 0 in QPSK and with the enable low, 1 after the reset and still
+       1 after the rise under ``tap_reset``),
        singularity count 1 (the second pulse dropped), all taps read back
        at the end. The generator fails if the model's first re-centre does
        not wait or moves no output

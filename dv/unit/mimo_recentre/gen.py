@@ -122,6 +122,17 @@ def main():
     run.beats(samples, QUIET_TRACK_BEATS, track=1, **qam)
     run.check_status(track=1, **qam)
 
+    # Track falls and rises while tap_reset is high: the edge passes without a re-centre
+    samples = link_samples(rng, p, 3 * QUIET_TRACK_BEATS, 1)
+    run.beats(samples, QUIET_TRACK_BEATS, bubbles=False, track=0, **qam)
+    rise = run.beats(samples[:, 2 * p * QUIET_TRACK_BEATS:], 2 * QUIET_TRACK_BEATS,
+                     bubbles=False, track=1, **qam)
+    for cycle in range(rise - 2, rise + 3):
+        run.schedule[cycle]["tap_reset"] = 1
+    run.marks["held"] = rise
+    run.idle(50, track=1, **qam)
+    run.check_status(track=1, **qam)
+
     # Freeze and read every tap
     frozen = dict(qam, track=1, update_enable=0)
     run.idle(40, **frozen)
@@ -151,6 +162,8 @@ def main():
     problems = []
     if len(events) != 3:
         problems.append(f"{len(events)} re-centres, expected 3")
+    elif any(event[0] >= run.marks["held"] for event in events):
+        problems.append("a re-centre followed the edge under tap_reset")
     else:
         waited = events[0]
         if waited[0] != run.marks["waited"] or waited[1] <= waited[0]:
