@@ -1075,11 +1075,13 @@ each output near the edge of the span.
        three cycles after a ``fsync_mimo_singularity`` pulse, so the
        re-centre waits behind the re-seed, and a second pulse falls inside
        the re-centre. ``track`` then falls and rises again on frozen taps,
-       and ``counter_clear`` follows. After soft resets, QPSK with ``track``
+       with a second rise inside that re-centre, and ``counter_clear``
+       follows. After soft resets, QPSK with ``track``
        rising, 16QAM with ``recentre_enable`` low, 16QAM with ``track``
        held high through the reset, and a rise of ``track`` while
        ``tap_reset`` is high. Bubbles in one cycle of ten
-     - Shifts and count after each part (count 1, then 2, then 0 after the
+     - Shifts and count after each part (count 1, then 2 with the second
+       rise dropped, then 0 after the
        clear, 0 in QPSK and with the enable low, 1 after the reset and still
        1 after the rise under ``tap_reset``),
        singularity count 1 (the second pulse dropped), all taps read back

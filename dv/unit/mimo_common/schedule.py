@@ -149,9 +149,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             _, qam, track = sample
             rising = qam and track and not centring.previous
             centring.previous = track
-            if rising and cfg["recentre"] and not row["tap_reset"]:
-                if centring.start is not None:
-                    raise ValueError(f"cycle {cycle}: track rises again during a re-centre")
+            # Drop a trigger while a re-centre runs or waits
+            if rising and cfg["recentre"] and not row["tap_reset"] and centring.start is None:
                 centring.start = sing.start + LOAD_AT + 1 if sing.start is not None else cycle
                 centring.energy_taps = {}
                 centring_events.append([cycle, centring.start, None, None])

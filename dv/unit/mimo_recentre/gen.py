@@ -94,8 +94,13 @@ def main():
 
     # Track falls and rises again on frozen taps, then the count is cleared
     rest = samples[:, 2 * p * (CMA_BEATS + TRACK_BEATS):]
-    run.beats(rest, 20, track=0, update_enable=0, **qam)
-    run.beats(rest[:, 2 * p * 20:], 60, track=1, update_enable=0, **qam)
+    run.beats(rest, 20, bubbles=False, track=0, update_enable=0, **qam)
+    rise = run.beats(rest[:, 2 * p * 20:], 60, bubbles=False, track=1, update_enable=0, **qam)
+
+    # A second edge during that re-centre is dropped
+    for cycle in range(rise + 10, rise + 15):
+        run.schedule[cycle]["track"] = 0
+    run.marks["dropped"] = rise + 15
     run.check_status(track=1, update_enable=0, **qam)
     run.idle(3, track=1, counter_clear=1, **qam)
     run.check_status(track=1, **qam)
@@ -164,6 +169,8 @@ def main():
         problems.append(f"{len(events)} re-centres, expected 3")
     elif any(event[0] >= run.marks["held"] for event in events):
         problems.append("a re-centre followed the edge under tap_reset")
+    elif any(event[0] == run.marks["dropped"] for event in events):
+        problems.append("the edge during a re-centre started another")
     else:
         waited = events[0]
         if waited[0] != run.marks["waited"] or waited[1] <= waited[0]:
