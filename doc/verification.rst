@@ -1076,17 +1076,16 @@ each output near the edge of the span.
        re-centre waits behind the re-seed, and a second pulse falls inside
        the re-centre. ``track`` then falls and rises again on frozen taps,
        with a second rise inside that re-centre, and ``counter_clear``
-       follows. After soft resets, QPSK with ``track``
-       rising, 16QAM with ``recentre_enable`` low, 16QAM with ``track``
-       held high through the reset, and a rise of ``track`` while
-       ``tap_reset`` is high. Bubbles in one cycle of ten
+       follows. After soft resets, QPSK with ``track`` rising, 16QAM with
+       ``recentre_enable`` low, 16QAM with ``track`` held high through the
+       reset, and a rise of ``track`` while ``tap_reset`` is high. Bubbles in
+       one cycle of ten
      - Shifts and count after each part (count 1, then 2 with the second
-       rise dropped, then 0 after the
-       clear, 0 in QPSK and with the enable low, 1 after the reset and still
-       1 after the rise under ``tap_reset``),
-       singularity count 1 (the second pulse dropped), all taps read back
-       at the end. The generator fails if the model's first re-centre does
-       not wait or moves no output
+       rise dropped, then 0 after the clear, 0 in QPSK and with the enable
+       low, 1 after the reset and still 1 after the rise under
+       ``tap_reset``), singularity count 1 (the second pulse dropped), all
+       taps read back at the end. The generator fails if the model's first
+       re-centre does not wait or moves no output
    * - ``mimo_recentre_p128``
      - 16QAM at 18 dB with 70 ps/nm, 500 CMA beats, 100 beats of the
        tracking step with the ring valid bit low, then 700 RDE beats on the
@@ -1105,16 +1104,6 @@ fails the test. Note that the centroids stay within two taps of tap 7 on this
 channel without the re-centre as well, so the SNR bound is the check that
 catches a missing move.
 
-On the RTL before the re-centre, with the testbench's new configuration bit
-and status fields left out, ``mimo_recentre_p128`` matched the model with
-``recentre_enable`` low beat for beat and failed its bound, and
-``mimo_recentre`` matched the model up to the first output beat after the
-move and then failed on the outputs, the taps and the re-centre status. With
-the re-centre in the RTL all three tests passed, taking 17, 27 and 111 s of
-processor time by the test runner's count, and so did the other mimo unit
-tests at P = 16 and ``mimo_commit``. The deliberate test bug M34, which lets
-QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
-
 .. list-table:: ``mimo_recentre_p128`` in the unit model, last 300 beats
    :header-rows: 1
 
@@ -1130,6 +1119,22 @@ QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
      - none
      - 12.83 dB, 14.58 dB
      - 8.74, 5.40
+
+On the RTL before the re-centre, with the testbench's new configuration bit
+and status fields left out, ``mimo_recentre_p128`` matched the model with
+``recentre_enable`` low beat for beat and failed its bound, and
+``mimo_recentre`` matched the model up to the first output beat after the
+move and then failed on the outputs, the taps and the re-centre status. With
+the re-centre in the RTL the three tests passed with 19, 29 and 111 s of
+processor time by the test runner's count, and so did ``mimo_commit`` and
+the other mimo unit tests at P = 16. The deliberate test bug M34, which lets
+QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
+
+In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
+DGD of 6.4 to 8 samples, two seeds) the model's shifts after CMA were 0 or
+±1, so no test reaches a shift of ±2 or ±3 or the limit of ±3. The unit has no port
+that loads the taps, and random full-scale samples spread the tap energy
+evenly, so these shifts are left to the bound checker's range assertion.
 
 Use-case targets
 ----------------
