@@ -1125,7 +1125,7 @@ and status fields left out, ``mimo_recentre_p128`` matched the model with
 ``recentre_enable`` low beat for beat and failed its bound, and
 ``mimo_recentre`` matched the model up to the first output beat after the
 move and then failed on the outputs, the taps and the re-centre status. With
-the re-centre in the RTL the three tests passed with 19, 29 and 111 s of
+the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
 the other mimo unit tests at P = 16. The deliberate test bug M34, which lets
 QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
