@@ -46,7 +46,6 @@ module chd_fsync
   localparam int LookAhead = Hold + 3;
   localparam int HoldWidth = $bits(symbol_t) * Pols * P + Pols * P;
   localparam int SlotBeats = (P < SlotSymbols) ? SlotSymbols / P : 1;
-  localparam int PilotReach = SubBlockSymbols - 1;
   localparam int Ahead = (P >= 64) ? P / 32 : 1;
   localparam int FillWidth = $clog2(LookAhead + 1);
 
@@ -83,8 +82,7 @@ module chd_fsync
   symbol_t [Pols-1:0][P-1:0] symbol_a0;
   logic [Pols-1:0][P-1:0] marginal_a0;
   logic [Pols-1:0][P-1:0] late_a0;
-  logic [Pols-1:0] late_carry_q;
-  logic [Pols-1:0][PilotReach-1:0] marginal_tail_q;
+  logic slot_start;
   beat_tag_t tag_a0;
   logic [BeatWidth-1:0] beat_a0;
   logic tracked_a0;
@@ -189,6 +187,8 @@ module chd_fsync
   ) u_align (
       .clk        (clk),
       .step       (step),
+      .clear      (track_clear),
+      .slot_start (slot_start),
       .symbol_s1  (symbol_s1),
       .marginal_s1(marginal_s1),
       .tag_s1     (tag_s1),
@@ -199,6 +199,7 @@ module chd_fsync
       .tag_next   (tag_next),
       .symbol_a0  (symbol_a0),
       .marginal_a0(marginal_a0),
+      .late_a0    (late_a0),
       .tag_a0     (tag_a0)
   );
 
@@ -236,44 +237,8 @@ module chd_fsync
     end
   end
 
-  // Mark symbols after a flag. A flag on a pilot or up to PilotReach symbols
-  // before it marks from the symbol after the pilot, because the sub-block that
-  // carries it can start before the pilot.
-  always_comb begin
-    for (int pol = 0; pol < Pols; pol++) begin
-      logic [PilotReach+P-1:0] history;
-      logic seen;
-      logic pending;
-      history = {marginal_a0[pol], marginal_tail_q[pol]};
-      seen = late_carry_q[pol];
-      pending = 1'b0;
-      for (int index = 0; index < P; index++) begin
-        if (index % SlotSymbols == 0 && (int'(beat_a0) & (SlotBeats - 1)) == 0) begin
-          pending = |history[index+:PilotReach+1];
-          seen = 1'b0;
-        end else begin
-          seen = seen || marginal_a0[pol][index] || pending;
-          pending = 1'b0;
-        end
-        late_a0[pol][index] = seen;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_carry_q <= '0;
-      marginal_tail_q <= '0;
-    end else if (track_clear) begin
-      late_carry_q <= '0;
-      marginal_tail_q <= '0;
-    end else if (step) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        late_carry_q[pol] <= late_a0[pol][P-1];
-        marginal_tail_q[pol] <= marginal_a0[pol][P-1-:PilotReach];
-      end
-    end
-  end
+  // Start marks on the slot grid
+  assign slot_start = track_clear || (int'(beat_next) & (SlotBeats - 1)) == 0;
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_slip
     chd_fsync_slip #(

@@ -2,6 +2,7 @@
 
 module chd_fsync_align
   import chd_pkg::*;
+  import chd_frame_pkg::*;
 #(
     parameter int SymbolsPerBeat = 128,
     localparam int DelayWidth = $clog2(SymbolsPerBeat + 17),
@@ -9,6 +10,8 @@ module chd_fsync_align
 ) (
     input  logic                                           clk,
     input  logic                                           step,
+    input  logic                                           clear,
+    input  logic                                           slot_start,
     input  symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_s1,
     input  logic      [      Pols-1:0][SymbolsPerBeat-1:0] marginal_s1,
     input  beat_tag_t                                      tag_s1,
@@ -19,10 +22,12 @@ module chd_fsync_align
     output beat_tag_t                                      tag_next,
     output symbol_t   [      Pols-1:0][SymbolsPerBeat-1:0] symbol_a0,
     output logic      [      Pols-1:0][SymbolsPerBeat-1:0] marginal_a0,
+    output logic      [      Pols-1:0][SymbolsPerBeat-1:0] late_a0,
     output beat_tag_t                                      tag_a0
 );
 
   localparam int P = SymbolsPerBeat;
+  localparam int PilotReach = SubBlockSymbols - 1;
 
   symbol_t [Pols-1:0][P-1:0] previous_q;
   symbol_t [Pols-1:0][P-1:0] older_q;
@@ -32,6 +37,9 @@ module chd_fsync_align
   logic [Pols-1:0][P-1:0] previous_marginal_q;
   logic [Pols-1:0][P-1:0] older_marginal_q;
   logic [Pols-1:0][3*P-1:0] marginal_history;
+  symbol_t [Pols-1:0][P-1:0] symbol_pick;
+  logic [Pols-1:0][P-1:0] marginal_pick;
+  logic [Pols-1:0][P-1:0] late_next;
 
   // Keep the two previous beats
   always_ff @(posedge clk) begin
@@ -65,26 +73,63 @@ module chd_fsync_align
 
   // Select each output symbol from its delayed position. The delay arrives
   // decoded one-hot, so the wide multiplexer is one AND-OR level.
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        for (int index = 0; index < P; index++) begin
-          symbol_t picked;
-          logic picked_marginal;
-          picked = '0;
-          picked_marginal = 1'b0;
-          for (int delay = 0; delay < Delays; delay++) begin
-            if (pol == PolX ? select_x[delay] : select_y[delay]) begin
-              picked = picked | history[pol^int'(swapped)][2*P+index-delay];
-              picked_marginal = picked_marginal
-                  | marginal_history[pol^int'(swapped)][2*P+index-delay];
-            end
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      for (int index = 0; index < P; index++) begin
+        symbol_pick[pol][index]   = '0;
+        marginal_pick[pol][index] = 1'b0;
+        for (int delay = 0; delay < Delays; delay++) begin
+          if (pol == PolX ? select_x[delay] : select_y[delay]) begin
+            symbol_pick[pol][index] = symbol_pick[pol][index]
+                | history[pol^int'(swapped)][2*P+index-delay];
+            marginal_pick[pol][index] = marginal_pick[pol][index]
+                | marginal_history[pol^int'(swapped)][2*P+index-delay];
           end
-          symbol_a0[pol][index]   <= picked;
-          marginal_a0[pol][index] <= picked_marginal;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      symbol_a0 <= symbol_pick;
+      marginal_a0 <= marginal_pick;
       tag_a0 <= tag_next;
+    end
+  end
+
+  // Mark symbols after a flag. A flag on a pilot or up to PilotReach symbols
+  // before it marks from the symbol after the pilot, because the sub-block that
+  // carries it can start before the pilot.
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      logic [P-1:0] marginal;
+      logic [PilotReach+P-1:0] history_flags;
+      logic seen;
+      logic pending;
+      marginal = step ? marginal_pick[pol] : marginal_a0[pol];
+      history_flags = {marginal, clear ? PilotReach'(0) : marginal_a0[pol][P-1-:PilotReach]};
+      seen = !clear && late_a0[pol][P-1];
+      pending = 1'b0;
+      for (int index = 0; index < P; index++) begin
+        if (index % SlotSymbols == 0 && slot_start) begin
+          pending = |history_flags[index+:PilotReach+1];
+          seen = 1'b0;
+        end else begin
+          seen = seen || marginal[index] || pending;
+          pending = 1'b0;
+        end
+        late_next[pol][index] = seen;
+      end
+    end
+  end
+
+  // Mark in this stage, so that the marks leave as a register. A clear marks
+  // the held beat again from a cleared state, as the next step reads its last
+  // mark.
+  always_ff @(posedge clk) begin
+    if (step || clear) begin
+      late_a0 <= late_next;
     end
   end
 
