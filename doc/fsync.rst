@@ -578,12 +578,14 @@ the small margins below are not a guarantee of closure after layout.
      - 63 ps
 
 The cell counts of the sliding trellis include the macros of the hold line.
-At ``P = 128`` the backward-window trellis was not synthesized. With the
-hierarchy kept (``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept``) the
-sliding trellis gives 878,859 cells and an estimate 484 ps short of the
-clock, while every module meets its own share of the period within 29 ps
-(``chd_fsync_align``, which this change does not touch). The flat run above
-times the whole unit at once and is the figure to use.
+At ``P = 128`` the backward-window trellis was not synthesized. The flat rows
+were measured before the marks of the symbols after a marginal flag moved
+into the alignment stage, and were not measured again. With the hierarchy
+kept (``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept UNITS=fsync``) the
+unit gives 869,374 cells and meets the clock with 61 ps to spare. Before the
+move it missed by 484 ps, because the marks were formed without a register in
+front of the ports of the slot stage and the hold line (``syn/README.rst``,
+section Synthesis at P = 128).
 
 Soft reset and restart
 ----------------------
