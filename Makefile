@@ -16,7 +16,7 @@ SYNTH_HIERARCHY ?= flat
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
-	mutants-draw coverage formal synth gate gate-top pnr perf centre-sweep scan-sweep snr-split \
+	mutants-draw coverage coverage-all coverage-select formal synth gate gate-top pnr perf centre-sweep scan-sweep snr-split \
 	clean
 
 all: lint test elab
@@ -166,22 +166,33 @@ FORMAL_JOBS ?= 3
 formal:
 	@$(PYTHON) dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
-# Line, branch and cover point coverage of every test in Verilator, with one
-# build per testbench and size
+# Line, branch and cover point coverage in Verilator, with one build per testbench
+# and size. By default only the top-level tests that dv/coverage/selected.txt
+# picks run beside every unit test, and COVERAGE_ALL=1 or coverage-all runs them all
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_BUILDS ?= 2
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_JOBS ?= 3
 COVERAGE_SIZES ?= 16
 COVERAGE_OPTIONS ?=
+COVERAGE_ALL ?=
+COVERAGE_SELECTION = $(if $(COVERAGE_ALL)$(TESTS),,--selection dv/coverage/selected.txt)
 
 coverage:
 	@status=0; \
 	$(PYTHON) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --builds $(COVERAGE_BUILDS) \
-	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) $(COVERAGE_OPTIONS) $(if $(TESTS),--only $(TESTS)) \
-	  || status=1; \
-	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --sizes $(COVERAGE_SIZES) || status=1; \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) \
+	  $(COVERAGE_SELECTION) $(COVERAGE_OPTIONS) $(if $(TESTS),--only $(TESTS)) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --sizes $(COVERAGE_SIZES) \
+	  $(COVERAGE_SELECTION) || status=1; \
 	exit $$status
+
+coverage-all:
+	@$(MAKE) --no-print-directory coverage COVERAGE_ALL=1
+
+# Pick the top-level tests for coverage again from the data of a whole run
+coverage-select:
+	@$(PYTHON) dv/coverage/select_tests.py --data $(COVERAGE_BUILD)
 
 # Lay out each unit at P = 16, largest first, then check every result
 PNR_SIZE := 16

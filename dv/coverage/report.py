@@ -135,6 +135,8 @@ def main():
     parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
     parser.add_argument("--recorded", default=str(HERE / "recorded.txt"))
     parser.add_argument("--sizes", type=int, nargs="+", default=[16])
+    parser.add_argument("--selection", default=None,
+                        help="report the tests that this file from select_tests.py picks")
     options = parser.parse_args()
     build = pathlib.Path(options.build).resolve()
     broken = []
@@ -146,6 +148,10 @@ def main():
     for name in orphans:
         broken.append(f"test {name} has no twin of the sizes {options.sizes}")
     print(f"coverage: {len(left)} tests of other sizes left out, their twins run instead")
+    if options.selection:
+        tests, skipped = run_coverage.apply_selection(tests, pathlib.Path(options.selection))
+        print(f"coverage: {len(skipped)} top-level tests left out by the pick in "
+              f"{pathlib.Path(options.selection).name}")
     results = {}
     summary = build / "results.txt"
     if not summary.is_file():

@@ -26,6 +26,8 @@ OUTPUT_SPLIT = 5000
 OUTPUT_GROUPS = 4
 # Verilator settings of a top-level test that gets a build of its own
 OWN_BUILD_CONFIG = ROOT / "dv" / "coverage" / "own_build.vlt"
+# Tests that make coverage runs, written by select_tests.py
+SELECTION = ROOT / "dv" / "coverage" / "selected.txt"
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -187,6 +189,38 @@ def choose_tests(tests, sizes):
             print(f"coverage: {test['name']} left out without a twin: {left_out[test['name']]}",
                   flush=True)
     return chosen, left, orphans
+
+
+def read_selection(path=SELECTION):
+    """Return the tests that the pick runs and the top-level tests that it skips."""
+    chosen, dropped = [], []
+    if not path.is_file():
+        sys.exit(f"coverage: no {path.name}, so no selection to run (redo it with select_tests.py)")
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) == 4 and words[0] == "run":
+            chosen.append(words[1])
+        elif len(words) == 3 and words[0] == "skip":
+            dropped.append(words[1])
+        else:
+            sys.exit(f"{path.name}:{number}: cannot parse '{line}'")
+    return chosen, dropped
+
+
+def apply_selection(tests, path=SELECTION):
+    """Leave out the top-level tests that the pick skips; a test it has not seen still runs."""
+    chosen, dropped = read_selection(path)
+    names = {test["name"] for test in tests}
+    for name in sorted(set(chosen + dropped) - names):
+        print(f"coverage: {path.name} names {name}, which is not a test of the sizes run")
+    unseen = [test["name"] for test in tests if test["name"] not in chosen + dropped]
+    if unseen:
+        print(f"coverage: the pick has not seen {' '.join(unseen)}, so they run until it is redone",
+              flush=True)
+    skipped = [test for test in tests if test["name"] in dropped]
+    return [test for test in tests if test["name"] not in dropped], skipped
 
 
 def write_if_changed(path, text):
@@ -399,6 +433,8 @@ def main():
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--sizes", type=int, nargs="+", default=[16],
                         help="sizes to build; a test of another size needs a twin of these")
+    parser.add_argument("--selection", default=None,
+                        help="run the tests that this file from select_tests.py picks")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build that is newer than its sources, and the results and "
                         "data of its tests that ran from it")
@@ -415,6 +451,13 @@ def main():
         print(f"coverage: {len(left)} tests of other sizes are left out, each with a twin of "
               f"the sizes {' '.join(map(str, options.sizes))}: "
               f"{' '.join(test['name'] for test in left)}", flush=True)
+
+    # Leave out the top-level tests whose points the picked ones hit
+    if options.selection:
+        tests, skipped = apply_selection(tests, pathlib.Path(options.selection))
+        print(f"coverage: {len(skipped)} top-level tests are left out, because the tests that "
+              f"{pathlib.Path(options.selection).name} picks hit every point they hit: "
+              f"{' '.join(test['name'] for test in skipped)}", flush=True)
     if options.only:
         unknown = set(options.only) - {test["name"] for test in tests}
         if unknown:
