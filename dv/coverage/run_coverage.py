@@ -319,6 +319,34 @@ def wait_for_other_build(objects):
         time.sleep(10)
 
 
+RUNTIME_OBJECT = re.compile(r"verilated\w*\.[od]")
+runtime_lock = threading.Lock()
+
+
+def seed_runtime(objects, runtime):
+    """Copy in the Verilator runtime objects of an earlier build with the same flags."""
+    with runtime_lock:
+        if not runtime.is_dir():
+            return []
+        for path in runtime.iterdir():
+            shutil.copy2(path, objects / path.name)
+        return sorted(path.name for path in runtime.glob("*.o"))
+
+
+def keep_runtime(objects, runtime):
+    """Keep a build's runtime objects for the builds after it."""
+    with runtime_lock:
+        if runtime.is_dir():
+            return
+        scratch = runtime.with_name(runtime.name + ".part")
+        shutil.rmtree(scratch, ignore_errors=True)
+        scratch.mkdir(parents=True)
+        for path in objects.iterdir():
+            if RUNTIME_OBJECT.fullmatch(path.name):
+                shutil.copy2(path, scratch / path.name)
+        scratch.rename(runtime)
+
+
 def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
@@ -332,6 +360,12 @@ def build_one(group, jobs, optimize, timeout, reuse):
     if objects.exists():
         shutil.rmtree(objects)
     objects.mkdir(parents=True)
+
+    # Compile the runtime library once for each optimization level, since every build compiles
+    # it with the same flags. The objects depend on the makefile that each build writes anew,
+    # so make is told to take the copies as they are
+    runtime = folder.parent.parent / f"runtime_O{optimize}"
+    seeded = seed_runtime(objects, runtime)
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs),
                "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
@@ -339,6 +373,8 @@ def build_one(group, jobs, optimize, timeout, reuse):
                f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb",
                "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT),
                "--output-groups", str(OUTPUT_GROUPS * jobs)]
+    for name in seeded:
+        command += ["-MAKEFLAGS", f"--old-file={name}"]
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
@@ -356,6 +392,8 @@ def build_one(group, jobs, optimize, timeout, reuse):
     group["peak"] = max(peaks, default=0.0)
     if failure:
         return f"build {failure}, log: {folder / 'build.log'}"
+    if not seeded:
+        keep_runtime(objects, runtime)
     return None
 
 
