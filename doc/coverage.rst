@@ -72,6 +72,50 @@ twin.
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
 figures in ``dv/coverage/recorded.txt`` hold for the default size only.
 
+Selection
+---------
+
+``make coverage`` runs every unit-level test and only those top-level tests
+that ``dv/coverage/selected.txt`` marks ``run``. The top-level tests take far
+longer in Verilator than in the simulator, and most of them hit no RTL line,
+branch or cover point bin that another test does not hit. ``selected.txt`` is
+a generated file. ``dv/coverage/select_tests.py`` writes it from the
+``coverage.dat`` of each test of a whole run. It counts the RTL lines and
+branches as the report does, and the cover point bins by name. It starts
+from the points that the unit-level tests hit, then adds top-level tests by
+a greedy cover that takes the test with the most new points per second of
+processor time (its run, plus its build when it has one of its own). Last,
+it drops any pick whose points the other picks already hit, the dearest
+first. The pick must hit every point that the whole set hits, or the
+script fails.
+
+Each ``run`` row gives the test's processor seconds in that run and the
+number of points that no other test of the selection hits. Each ``skip``
+row names a top-level test that the pick leaves out. A test that
+``selected.txt`` does not name at all, such as a test added after the pick,
+runs, and the run says so.
+
+The selection in ``selected.txt`` was made from the whole run at P = 16 of
+107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
+run and is not named in ``selected.txt``, so it runs. The pick keeps 11 of
+the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
+``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
+``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,
+``top_adc_saturation``, ``top_soft_reset_traffic`` and ``top_qpsk_overflow``.
+They took 5,840 s of processor time in that run, against 8,727 s for the 21
+that it leaves out. The 4,757 RTL lines, 1,828 RTL branches and 20 cover
+point bins that the whole set hits are all hit by the selection. The merge
+of the selected tests' data files from that run gave the same figure for
+every unit as the merge of all of them.
+
+``make coverage-all`` (or ``make coverage COVERAGE_ALL=1``) runs every
+test, and ``make coverage TESTS="..."`` runs the tests named. To redo the
+pick, run ``make coverage-all`` and then ``make coverage-select``, which
+writes ``selected.txt`` from ``build/coverage``. Redo it when the top-level
+tests or the RTL change much, because a shortened or changed test can
+lose points that the pick relied on. The report then shows a drop against
+``recorded.txt``.
+
 Running coverage
 ----------------
 

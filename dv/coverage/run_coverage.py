@@ -323,9 +323,24 @@ RUNTIME_OBJECT = re.compile(r"verilated\w*\.[od]")
 runtime_lock = threading.Lock()
 
 
+def runtime_current(runtime):
+    """Whether every kept runtime object is newer than each source its dependency file names."""
+    for depends in runtime.glob("*.d"):
+        built = depends.with_suffix(".o")
+        if not built.is_file():
+            return False
+        names = depends.read_text().replace("\\\n", " ").split(":", 1)[-1].split()
+        if any(not pathlib.Path(name).is_file()
+               or pathlib.Path(name).stat().st_mtime > built.stat().st_mtime for name in names):
+            return False
+    return True
+
+
 def seed_runtime(objects, runtime):
     """Copy in the Verilator runtime objects of an earlier build with the same flags."""
     with runtime_lock:
+        if runtime.is_dir() and not runtime_current(runtime):
+            shutil.rmtree(runtime)
         if not runtime.is_dir():
             return []
         for path in runtime.iterdir():
