@@ -192,8 +192,8 @@ def choose_tests(tests, sizes):
 
 
 def read_selection(path=SELECTION):
-    """Return the tests that the pick runs and the top-level tests that it skips."""
-    chosen, dropped = [], []
+    """Return the tests that the pick runs, with their processor seconds, and those it skips."""
+    chosen, dropped = {}, []
     if not path.is_file():
         sys.exit(f"coverage: no {path.name}, so no selection to run (redo it with select_tests.py)")
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -201,7 +201,7 @@ def read_selection(path=SELECTION):
         if not words:
             continue
         if len(words) == 4 and words[0] == "run":
-            chosen.append(words[1])
+            chosen[words[1]] = float(words[2])
         elif len(words) == 3 and words[0] == "skip":
             dropped.append(words[1])
         else:
@@ -213,12 +213,17 @@ def apply_selection(tests, path=SELECTION):
     """Leave out the top-level tests that the pick skips; a test it has not seen still runs."""
     chosen, dropped = read_selection(path)
     names = {test["name"] for test in tests}
-    for name in sorted(set(chosen + dropped) - names):
+    for name in sorted((set(chosen) | set(dropped)) - names):
         print(f"coverage: {path.name} names {name}, which is not a test of the sizes run")
-    unseen = [test["name"] for test in tests if test["name"] not in chosen + dropped]
+    unseen = [test["name"] for test in tests
+              if test["name"] not in chosen and test["name"] not in dropped]
     if unseen:
         print(f"coverage: the pick has not seen {' '.join(unseen)}, so they run until it is redone",
               flush=True)
+
+    # Start the longest runs of each build first, and a test the pick has not seen before them
+    for test in tests:
+        test["expected_seconds"] = chosen.get(test["name"], float("inf"))
     skipped = [test for test in tests if test["name"] in dropped]
     return [test for test in tests if test["name"] not in dropped], skipped
 
@@ -577,7 +582,8 @@ def main():
                   f"{group.get('peak', 0.0):.1f} GB peak" + (f", {failure}" if failure else ""),
                   flush=True)
             jobs = []
-            for test in group["tests"]:
+            order = sorted(group["tests"], key=lambda test: -test.get("expected_seconds", 0.0))
+            for test in order:
                 if failure or "build_only" in test["features"]:
                     with lock:
                         results[test["name"]] = (test, failure, 0.0)
