@@ -2132,18 +2132,53 @@ Continuous integration
 
 CI (``.ci/run``) sizes its pools to the cores that it may use, as ``nproc``
 gives them, so that the same script fits a machine of two cores and one of
-eight. ``make lint`` (with half of the cores, at most three, as
-``LINT_JOBS``) and ``make elab`` start at once in the background, and
-``make test`` runs beside them at niceness 10 with one test for each core
-(``TEST_JOBS``). When the tests end, ``make coverage`` starts in the
-background, with one build and one run for each core on fewer than four
-cores, and two builds and three runs on more. When lint and elaboration
-have ended too, ``make mutants-ci`` (one mutant for each core,
-``MUTANT_JOBS``) and then ``make formal`` (up to three proofs,
-``FORMAL_JOBS``) run beside coverage at niceness 10. The lines of a
-background target carry its name as a tag (``[lint]``, ``[elab]``,
-``[coverage]``). CI fails if any target fails, and it names every failed
-target at the end.
+eight. It starts the longest target first. ``make coverage`` starts at once
+in the background, beside ``make lint`` (with half of the cores, at most
+three, as ``LINT_JOBS``) and ``make elab``. ``make test`` starts when lint and
+elaboration have ended, with one test for each core (``TEST_JOBS``), and
+``make mutants-ci`` (one mutant for each core, ``MUTANT_JOBS``) and then
+``make formal`` (up to three proofs, ``FORMAL_JOBS``) follow it, while
+coverage goes on beside them. The lines of a background target carry its
+name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
+target fails, and it names every failed target at the end.
+
+The tests wait for lint because of memory. The Verilator lint of chd_cdc at
+P = 128 peaks near 9 GB, and the three top-level tests at P = 128, which the
+runner starts first, take about 4 GB each, so together with the lint of
+chd_mimo and the coverage builds they would pass the 24 GB of the machine.
+Coverage starts a build only when the machine has its memory free
+(*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
+steps, the estimated peak of the whole run is near 20 GB on eight cores and
+near 15 GB on two. It has not been measured.
+
+.. list-table:: Pools of ``.ci/run``
+   :header-rows: 1
+
+   * - Target
+     - Two cores
+     - Eight cores
+   * - ``make coverage``
+     - 1 build of 2 compile jobs, 2 runs, niceness 5
+     - 2 builds of 2 compile jobs, 3 runs, niceness 0
+   * - ``make lint``
+     - 1 run
+     - 3 runs
+   * - ``make test``
+     - 2 tests
+     - 8 tests
+   * - ``make mutants-ci``
+     - 2 mutants, niceness 5
+     - 8 mutants, niceness 0
+   * - ``make formal``
+     - 2 proofs, niceness 5
+     - 3 proofs, niceness 0
+
+On fewer than four cores coverage, the mutants and the proofs run at
+niceness 5. The tests then keep about two thirds of the cores while
+coverage runs beside them, so that a top-level test at P = 128 (about 380 s
+of processor time) stays well inside the runner's limit of 1,200 s per step.
+At niceness 10 against other work at niceness 0 such tests were starved past
+that limit (see below).
 
 CI prints the wall time and the processor time of each target, and of the
 whole run at the end. The processor time is the user and system time of the
@@ -2159,17 +2194,26 @@ runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The simulator compiles and runs a test in one call, and the compile is the
-small part of it. Its batch mode, which runs several tests from one compile,
-ran every test after the first more slowly (``tools/README.rst``), so
-``make test`` keeps one call per test. Coverage builds each Verilator
-testbench once and runs all of its tests from that build (*Coverage*,
-Builds).
+small part of it. To measure it, each of the 89 distinct pairs of file list
+and size in ``dv/tests.list`` was run with the simulator's run cut at time
+step 1, which leaves the compile and the work of time 0. Over the 205 tests
+this came to about 440 s of processor time, 9 % of the 5,112 s of the last
+whole ``make test``. The top-level tests each have their own ``tb.sv``, so
+they share no file list, and a compile once for each file list, size and
+feature set would save about 140 s, under 3 %. Its batch mode, which runs
+several tests from one compile, ran every test after the first more slowly
+(``tools/README.rst``). ``make test`` therefore keeps one call per test.
+Coverage builds each Verilator testbench once and runs all of its tests
+from that build (*Coverage*, Builds).
 
 The aims are ten minutes for ``make lint elab test`` and half an hour for
 all six targets on eight cores, and the limit of CI is 120 minutes on a
 machine that may have only two cores, where the whole of ``.ci/run`` must
 end within 100 minutes to leave room for the tests that are still to come.
-No check has been moved out of CI.
+No check has been moved out of CI. ``make coverage`` runs every unit-level
+test and the top-level tests that a pick from the data of a whole run
+needs to hit every line, branch and cover point bin that all tests hit
+(*Coverage*, Selection), and ``make coverage-all`` runs every test.
 
 Measured times
 ~~~~~~~~~~~~~~
