@@ -486,7 +486,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=3, help="test runs at a time")
     parser.add_argument("--memory-reserve", type=float, default=4.0,
                         help="GB of memory to leave free when a build starts")
-    parser.add_argument("--optimize", default="0", help="C++ optimization level")
+    parser.add_argument("--optimize", default="0", help="C++ optimization level of unit builds")
+    parser.add_argument("--optimize-top", default="0",
+                        help="C++ optimization level of top-level builds")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--sizes", type=int, nargs="+", default=[16],
@@ -570,7 +572,8 @@ def main():
                 wait_for_other_build(group["folder"] / "verilator")
                 if not (options.reuse and up_to_date(group)):
                     wait_for_memory(group, options.build_jobs, options.memory_reserve)
-                failure = build_one(group, options.build_jobs, options.optimize, options.timeout,
+                optimize = options.optimize_top if group["top_level"] else options.optimize
+                failure = build_one(group, options.build_jobs, optimize, options.timeout,
                                     options.reuse)
             finally:
                 with ready:

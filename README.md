@@ -89,7 +89,8 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin (`doc/coverage.rst`) |
+| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with every unit-level test and the top-level tests that `dv/coverage/selected.txt` picks (`doc/coverage.rst`) |
+| `make coverage-all` | The same with every top-level test, and `make coverage-select` to pick the top-level tests of `make coverage` again from its data |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
@@ -98,11 +99,14 @@ make lint elab test
 | `make scan-sweep` | The reference model's centre search and CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
 | `make snr-split` | The reference model at P = 16 on use case 7's channel (100 ps/nm), splitting the gap between the pilot SNR and the emulator's Es/N0 into its parts |
 
-CI (`.ci/run`) sizes its pools to the cores it may use. It runs `make test`
-with `make lint` and `make elab` beside it, starts `make coverage` when the
-tests end, and runs `make mutants-ci` and `make formal` beside coverage once
-lint and elaboration have ended. It prints the wall time and processor time
-of each target (`doc/verification.rst`, Continuous integration).
+CI (`.ci/run`) sizes its pools to the cores it may use. It starts `make coverage`
+first, with `make lint` and `make elab` beside it, then runs `make test`,
+`make mutants-ci` and `make formal` beside coverage once lint has ended. It
+prints the wall time and processor time of each target (`doc/verification.rst`,
+Continuous integration). Every check of these targets runs in CI. `make coverage`
+runs every unit-level test and the top-level tests that `dv/coverage/selected.txt`
+picks, which hit every line, branch and cover point bin that all tests hit,
+and `make coverage-all` runs every test (`doc/coverage.rst`, Selection).
 `make synth`, `make gate`, `make pnr` and `make perf` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
