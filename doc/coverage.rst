@@ -46,7 +46,21 @@ top-level testbench then needs 1.8 GB to compile. Only one top-level build
 runs at a time, the top-level builds are started first, and a build starts
 only when the machine has its estimated memory free beside a reserve of
 4 GB (1.5 GB for each compile job of a top-level build, 0.8 GB for a unit
-build). While a build waits for memory the run says so.
+build). While a build waits for memory the run says so. Note that Verilator
+itself stays resident while the C++ compiles, with about 2.7 GB for the
+top-level testbench.
+
+Every build links the same Verilator runtime library (``verilated.cpp``,
+coverage, cover groups, threads and timing), which takes about 22 s of
+processor time to compile at ``-O0``. The first build of a run keeps its
+runtime objects in ``build/coverage/runtime_O<level>``, and each later
+build copies them in and tells make to take them as they are, because they
+depend on the makefile that each build writes anew. A kept object that is
+older than one of its sources is dropped. This cut the unit builds of
+``mon`` and ``tr`` from 70 s and 56 s to 45 s and 34 s of processor time.
+Within each build, the runs start longest first, by the seconds in
+``selected.txt`` (see Selection), and a test that the selection has not
+seen starts before them.
 
 Sizes
 -----

@@ -2276,15 +2276,27 @@ mutants-ci`` beside it, because it could not end in the time left.
      - 356 s
      - Two jobs, loaded
 
-The six targets add up to about 11,700 s of processor time, with coverage
-counted at 8,296 s less about 1,800 s for the two builds that it no longer
-makes. Two cores cannot do that in less than about 98 minutes, so
-``.ci/run`` is not shown to end within 100 minutes on two cores, and the
-tests that are still to come would take it past that. Coverage and the tests
-hold most of the time. The next steps are to let coverage run only the tests
-that add lines, branches or cover point bins, chosen from the data of a
-whole run, and to shorten the top-level tests whose beats after lock add no
-state.
+The six targets added up to about 11,700 s of processor time before coverage
+was limited to the selection, with coverage counted at 8,296 s less about
+1,800 s for the two builds that it no longer makes. Two cores cannot do
+that in less than about 98 minutes.
+
+The schedule above has not yet run on two cores, and the estimate below is
+built from the processor times of single targets. In the last whole
+coverage run on the loaded eight-core machine, the builds and runs that the
+selection keeps took about 11,200 s of the 19,600 s of all of them (57 %),
+counting about 480 s saved by the shared runtime library and about 700 s
+for ``top_16qam_overflow``, which had not ended in that run. Processor
+times on the loaded machine were 30 to 40 % above those on two cores (the
+top-level build took 1,053 s there and 636 s on two cores, and
+``make test`` 5,112 s against 3,654 s). Scaled either by the 57 % share of
+the earlier 8,296 s run or by 0.65 from the loaded run, coverage needs
+about 4,700 to 7,300 s on two cores. With ``make test`` 3,654 s,
+``make lint`` 802 s, ``make mutants-ci`` 398 s, ``make formal`` 356 s and
+``make elab`` 36 s, the whole run needs about 10,000 to 12,500 s of
+processor time, which is 83 to 105 minutes on two cores with no core idle.
+The 100 minutes on two cores is therefore not shown. The shortened
+top-level tests will lower both coverage and the tests.
 
 The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
 eight idle cores, took 2,698 s in all, with the earlier schedule of two
