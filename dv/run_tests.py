@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import time
@@ -37,7 +38,9 @@ def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
     log.write(f"$ {' '.join(map(str, command))}\n")
     log.flush()
     start = time.time()
-    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
+    # Give the step its own process group, so that a time-out also ends what it started
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env,
+                               start_new_session=True)
 
     # Reap the step with wait4, which also gives the processor time of everything it ran
     while True:
@@ -45,7 +48,10 @@ def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
         if pid:
             break
         if time.time() - start > timeout:
-            process.kill()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                process.kill()
             _, status, resources = os.wait4(process.pid, 0)
             process.returncode = -9
             log.write(f"time-out after {timeout} s\n")
