@@ -33,14 +33,32 @@ def read_list(path):
     return tests
 
 
+def descendants(parent):
+    """Process ids below the given one, from the parent links in /proc."""
+    children = {}
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    waiting = [parent]
+    while waiting:
+        below = children.get(waiting.pop(), [])
+        found += below
+        waiting += below
+    return found
+
+
 def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
     """Run one step into the log; add its processor seconds to usage and its peak memory to peaks."""
     log.write(f"$ {' '.join(map(str, command))}\n")
     log.flush()
     start = time.time()
-    # Give the step its own process group, so that a time-out also ends what it started
-    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env,
-                               start_new_session=True)
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
 
     # Reap the step with wait4, which also gives the processor time of everything it ran
     while True:
@@ -48,10 +66,12 @@ def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
         if pid:
             break
         if time.time() - start > timeout:
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                process.kill()
+            # End what the step started as well, such as the compiler under a build
+            for pid in [process.pid, *descendants(process.pid)]:
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
             _, status, resources = os.wait4(process.pid, 0)
             process.returncode = -9
             log.write(f"time-out after {timeout} s\n")
