@@ -196,6 +196,6 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has not run to its end on two cores, because both runs on two cores of the loaded machine were stopped when they could no longer finish in the time left. Its targets add up to about 11,700 s of processor time (`make test` 3,654 s and `make lint` 802 s on two cores, `make coverage` an estimated 6,500 s from its whole run on eight cores without the two builds that the twin tests no longer need, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 36 s), so two cores need at least about 98 minutes with no core idle: the 100 minutes on two cores is not shown, and the tests still to come would pass it. On 8 idle cores the earlier schedule took 44 minutes 58 s against the aim of half an hour, and `make lint elab test` 792 s against the ten-minute aim. Coverage is not yet limited to the tests that add coverage, and no test was shortened. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` has not run to its end on two cores, and the new schedule (coverage first, the tests after lint) has not run at all. From the processor times of single targets, `make coverage` on its selection needs about 4,700 to 7,300 s on two cores, against 8,296 s or more for every test, and the whole run about 10,000 to 12,500 s (`make test` 3,654 s, `make lint` 802 s, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 36 s), so 83 to 105 minutes on two cores with no core idle: the 100 minutes on two cores is not shown (`doc/verification.rst`, Measured times). Every check runs in CI; none was moved out |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
