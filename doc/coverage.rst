@@ -50,6 +50,20 @@ build). While a build waits for memory the run says so. Note that Verilator
 itself stays resident while the C++ compiles, with about 2.7 GB for the
 top-level testbench.
 
+A top-level build at ``-O1`` (``--optimize-top 1``) was measured against
+``-O0`` on the loaded shared machine, with the blocks of ``top_regs``,
+``top_los`` and ``top_16qam_fixed_cd``. Verilator took 266 s of processor
+time and the C++ of 17 of its 20 compile units took 2,099 s, against
+1,053 s for the whole ``-O0`` build of all the top-level blocks in the last
+whole run, and the build passed the runner's limit of 3,600 s of wall time
+before it ended. So ``-O1`` costs at least 1,300 s more in the shared
+top-level build alone, and about as much again in the build of
+``top_capture_backpressure``, while the selected top-level runs take about
+4,600 s at ``-O0``. The runs from the ``-O1`` build were not timed, so it is
+not known whether they save that much, and ``-O0`` stays the default for
+every build. At ``-O0`` on the same machine, ``top_regs`` took 90 s and
+``top_16qam_fixed_cd`` 229 s of processor time.
+
 Every build links the same Verilator runtime library (``verilated.cpp``,
 coverage, cover groups, threads and timing), which takes about 22 s of
 processor time to compile at ``-O0``. The first build of a run keeps its
