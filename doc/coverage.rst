@@ -55,7 +55,7 @@ A top-level build at ``-O1`` (``--optimize-top 1``) was measured against
 ``top_los`` and ``top_16qam_fixed_cd``. Verilator took 266 s of processor
 time and the C++ of 17 of its 20 compile units took 2,099 s, against
 1,053 s for the whole ``-O0`` build of all the top-level blocks in the last
-whole run, and the build passed the runner's limit of 3,600 s of wall time
+whole run, and the build ran past the runner's limit of 3,600 s of wall time
 before it ended. So ``-O1`` costs at least 1,300 s more in the shared
 top-level build alone, and about as much again in the build of
 ``top_capture_backpressure``, while the selected top-level runs take about
