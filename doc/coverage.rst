@@ -53,15 +53,17 @@ top-level testbench.
 A top-level build at ``-O1`` (``--optimize-top 1``) was measured against
 ``-O0`` on the loaded shared machine, with the blocks of ``top_regs``,
 ``top_los`` and ``top_16qam_fixed_cd``. Verilator took 266 s of processor
-time and the C++ of 17 of its 20 compile units took 2,099 s, against
-1,053 s for the whole ``-O0`` build of all the top-level blocks in the last
-whole run, and the build ran past the runner's limit of 3,600 s of wall time
-before it ended. So ``-O1`` costs at least 1,300 s more in the shared
-top-level build alone, and about as much again in the build of
-``top_capture_backpressure``, while the selected top-level runs take about
-4,600 s at ``-O0``. The runs from the ``-O1`` build were not timed, so it is
-not known whether they save that much, and ``-O0`` stays the default for
-every build. At ``-O0`` on the same machine, ``top_regs`` took 90 s and
+time, 21 of the 22 C++ objects took 2,099 s, and the last one (a compile
+unit of the slow code) had taken 1,025 s without ending when it was
+stopped, against 1,053 s for the whole ``-O0`` build of all the top-level
+blocks in the last whole run. The build ran past the runner's limit of
+3,600 s of wall time. So ``-O1`` costs at least 2,300 s more in the shared
+top-level build alone, and an estimated as much again in the build of
+``top_capture_backpressure``. To pay, the runs from ``-O1`` builds would
+have to save about as much as the selected top-level runs take at ``-O0``
+(about 4,600 s), so ``-O0`` stays the default for every build. The runs
+from the ``-O1`` build were not timed, and ``-O2`` was not tried, because
+it can only cost more to build. At ``-O0`` on the same machine, ``top_regs`` took 90 s and
 ``top_16qam_fixed_cd`` 229 s of processor time.
 
 Every build links the same Verilator runtime library (``verilated.cpp``,
