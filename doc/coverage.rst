@@ -46,7 +46,37 @@ top-level testbench then needs 1.8 GB to compile. Only one top-level build
 runs at a time, the top-level builds are started first, and a build starts
 only when the machine has its estimated memory free beside a reserve of
 4 GB (1.5 GB for each compile job of a top-level build, 0.8 GB for a unit
-build). While a build waits for memory the run says so.
+build). While a build waits for memory the run says so. Note that Verilator
+itself stays resident while the C++ compiles, with about 2.7 GB for the
+top-level testbench.
+
+A top-level build at ``-O1`` (``--optimize-top 1``) was measured against
+``-O0`` on the loaded shared machine, with the blocks of ``top_regs``,
+``top_los`` and ``top_16qam_fixed_cd``. Verilator took 266 s of processor
+time, 21 of the 22 C++ objects took 2,099 s, and the last one (a compile
+unit of the slow code) had taken 1,025 s without ending when it was
+stopped, against 1,053 s for the whole ``-O0`` build of all the top-level
+blocks in the last whole run. The build ran past the runner's limit of
+3,600 s of wall time. So ``-O1`` costs at least 2,300 s more in the shared
+top-level build alone, and an estimated as much again in the build of
+``top_capture_backpressure``. To pay, the runs from ``-O1`` builds would
+have to save about as much as the selected top-level runs take at ``-O0``
+(about 4,600 s), so ``-O0`` stays the default for every build. The runs
+from the ``-O1`` build were not timed, and ``-O2`` was not tried, because
+it can only cost more to build. At ``-O0`` on the same machine, ``top_regs`` took 90 s and
+``top_16qam_fixed_cd`` 229 s of processor time.
+
+Every build links the same Verilator runtime library (``verilated.cpp``,
+coverage, cover groups, threads and timing), which takes about 22 s of
+processor time to compile at ``-O0``. The first build of a run keeps its
+runtime objects in ``build/coverage/runtime_O<level>``, and each later
+build copies them in and tells make to take them as they are, because they
+depend on the makefile that each build writes anew. A kept object that is
+older than one of its sources is dropped. This cut the unit builds of
+``mon`` and ``tr`` from 70 s and 56 s to 45 s and 34 s of processor time.
+Within each build, the runs start longest first, by the seconds in
+``selected.txt`` (see Selection), and a test that the selection has not
+seen starts before them.
 
 Sizes
 -----
@@ -72,11 +102,55 @@ twin.
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
 figures in ``dv/coverage/recorded.txt`` hold for the default size only.
 
+Selection
+---------
+
+``make coverage`` runs every unit-level test and only those top-level tests
+that ``dv/coverage/selected.txt`` marks ``run``. The top-level tests take far
+longer in Verilator than in the simulator, and most of them hit no RTL line,
+branch or cover point bin that another test does not hit. ``selected.txt`` is
+a generated file. ``dv/coverage/select_tests.py`` writes it from the
+``coverage.dat`` of each test of a whole run. It counts the RTL lines and
+branches as the report does, and the cover point bins by name. It starts
+from the points that the unit-level tests hit, then adds top-level tests by
+a greedy cover that takes the test with the most new points per second of
+processor time (its run, plus its build when it has one of its own). Last,
+it drops any pick whose points the other picks already hit, the dearest
+first. The pick must hit every point that the whole set hits, or the
+script fails.
+
+Each ``run`` row gives the test's processor seconds in that run and the
+number of points that no other test of the selection hits. Each ``skip``
+row names a top-level test that the pick leaves out. A test that
+``selected.txt`` does not name at all, such as a test added after the pick,
+runs, and the run says so.
+
+The selection in ``selected.txt`` was made from the whole run at P = 16 of
+107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
+run and is not named in ``selected.txt``, so it runs. The pick keeps 11 of
+the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
+``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
+``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,
+``top_adc_saturation``, ``top_soft_reset_traffic`` and ``top_qpsk_overflow``.
+They took 5,840 s of processor time in that run, against 8,727 s for the 21
+that it leaves out. The 4,757 RTL lines, 1,828 RTL branches and 20 cover
+point bins that the whole set hits are all hit by the selection. The merge
+of the selected tests' data files from that run gave the same figure for
+every unit as the merge of all of them.
+
+``make coverage-all`` (or ``make coverage COVERAGE_ALL=1``) runs every
+test, and ``make coverage TESTS="..."`` runs the tests named. To redo the
+pick, run ``make coverage-all`` and then ``make coverage-select``, which
+writes ``selected.txt`` from ``build/coverage``. Redo it when the top-level
+tests or the RTL change much, because a shortened or changed test can
+lose points that the pick relied on. The report then shows a drop against
+``recorded.txt``.
+
 Running coverage
 ----------------
 
 ``make coverage`` builds and runs the tests of ``dv/tests.list`` at the
-sizes above, then merges and reports. ``make coverage TESTS="fsync_acquire
+sizes above that the selection keeps, then merges and reports. ``make coverage TESTS="fsync_acquire
 llr_qpsk"`` runs some tests, which is useful to check a testbench in
 Verilator, but the report then fails because the other tests gave no data.
 ``make coverage COVERAGE_OPTIONS=--reuse`` keeps every build whose binary is
@@ -106,10 +180,13 @@ memory.
    * - ``COVERAGE_SIZES``
      - 16
      - Sizes that are built and run
+   * - ``COVERAGE_ALL``
+     -
+     - Any value runs every test, not only the selection
    * - ``COVERAGE_OPTIONS``
      -
-     - Further options of the runner, such as ``--reuse`` or
-       ``--memory-reserve GB``
+     - Further options of the runner, such as ``--reuse``,
+       ``--memory-reserve GB`` or ``--optimize-top LEVEL``
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +200,11 @@ memory.
      - Merges every test's ``coverage.dat`` with ``verilator_coverage``,
        reports lines and branches per RTL file and per unit, and lists every
        cover point bin with its hits
+   * - ``dv/coverage/select_tests.py``
+     - Picks the top-level tests of ``make coverage`` from the data of a
+       whole run
+   * - ``dv/coverage/selected.txt``
+     - The pick, generated by ``select_tests.py``
    * - ``dv/coverage/exclusions.txt``
      - Excluded lines and branches, one ``file:line[-line] kind reason`` row
        each

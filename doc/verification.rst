@@ -2225,18 +2225,53 @@ Continuous integration
 
 CI (``.ci/run``) sizes its pools to the cores that it may use, as ``nproc``
 gives them, so that the same script fits a machine of two cores and one of
-eight. ``make lint`` (with half of the cores, at most three, as
-``LINT_JOBS``) and ``make elab`` start at once in the background, and
-``make test`` runs beside them at niceness 10 with one test for each core
-(``TEST_JOBS``). When the tests end, ``make coverage`` starts in the
-background, with one build and one run for each core on fewer than four
-cores, and two builds and three runs on more. When lint and elaboration
-have ended too, ``make mutants-ci`` (one mutant for each core,
-``MUTANT_JOBS``) and then ``make formal`` (up to three proofs,
-``FORMAL_JOBS``) run beside coverage at niceness 10. The lines of a
-background target carry its name as a tag (``[lint]``, ``[elab]``,
-``[coverage]``). CI fails if any target fails, and it names every failed
-target at the end.
+eight. It starts the longest target first. ``make coverage`` starts at once
+in the background, beside ``make lint`` (with half of the cores, at most
+three, as ``LINT_JOBS``) and ``make elab``. ``make test`` starts when lint and
+elaboration have ended, with one test for each core (``TEST_JOBS``), and
+``make mutants-ci`` (one mutant for each core, ``MUTANT_JOBS``) and then
+``make formal`` (up to three proofs, ``FORMAL_JOBS``) follow it, while
+coverage goes on beside them. The lines of a background target carry its
+name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
+target fails, and it names every failed target at the end.
+
+The tests wait for lint because of memory. The Verilator lint of chd_cdc at
+P = 128 peaks near 9 GB, and the three top-level tests at P = 128, which the
+runner starts first, take about 4 GB each, so together with the lint of
+chd_mimo and the coverage builds they would pass the 24 GB of the machine.
+Coverage starts a build only when the machine has its memory free
+(*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
+steps, the estimated peak of the whole run is near 20 GB on eight cores and
+near 15 GB on two. It has not been measured.
+
+.. list-table:: Pools of ``.ci/run``
+   :header-rows: 1
+
+   * - Target
+     - Two cores
+     - Eight cores
+   * - ``make coverage``
+     - 1 build of 2 compile jobs, 2 runs, niceness 5
+     - 2 builds of 2 compile jobs, 3 runs, niceness 0
+   * - ``make lint``
+     - 1 run
+     - 3 runs
+   * - ``make test``
+     - 2 tests
+     - 8 tests
+   * - ``make mutants-ci``
+     - 2 mutants, niceness 5
+     - 8 mutants, niceness 0
+   * - ``make formal``
+     - 2 proofs, niceness 5
+     - 3 proofs, niceness 0
+
+On fewer than four cores coverage, the mutants and the proofs run at
+niceness 5. The tests then keep about two thirds of the cores while
+coverage runs beside them, so that a top-level test at P = 128 (about 380 s
+of processor time) stays well inside the runner's limit of 1,200 s per step.
+At niceness 10 against other work at niceness 0 such tests were starved past
+that limit (see below).
 
 CI prints the wall time and the processor time of each target, and of the
 whole run at the end. The processor time is the user and system time of the
@@ -2252,17 +2287,26 @@ runs, longest first, both slang sizes at once, and skips Verilator's
 data-flow optimization (``-fno-dfg``), which gives no lint message.
 
 The simulator compiles and runs a test in one call, and the compile is the
-small part of it. Its batch mode, which runs several tests from one compile,
-ran every test after the first more slowly (``tools/README.rst``), so
-``make test`` keeps one call per test. Coverage builds each Verilator
-testbench once and runs all of its tests from that build (*Coverage*,
-Builds).
+small part of it. To measure it, each of the 89 distinct pairs of file list
+and size in ``dv/tests.list`` was run with the simulator's run cut at time
+step 1, which leaves the compile and the work of time 0. Over the 205 tests
+this came to about 440 s of processor time, 9 % of the 5,112 s of the last
+whole ``make test``. The top-level tests each have their own ``tb.sv``, so
+they share no file list, and a compile once for each file list, size and
+feature set would save about 140 s, under 3 %. Its batch mode, which runs
+several tests from one compile, ran every test after the first more slowly
+(``tools/README.rst``). ``make test`` therefore keeps one call per test.
+Coverage builds each Verilator testbench once and runs all of its tests
+from that build (*Coverage*, Builds).
 
 The aims are ten minutes for ``make lint elab test`` and half an hour for
 all six targets on eight cores, and the limit of CI is 120 minutes on a
 machine that may have only two cores, where the whole of ``.ci/run`` must
 end within 100 minutes to leave room for the tests that are still to come.
-No check has been moved out of CI.
+No check has been moved out of CI. ``make coverage`` runs every unit-level
+test and the top-level tests that a pick from the data of a whole run
+needs to hit every line, branch and cover point bin that all tests hit
+(*Coverage*, Selection), and ``make coverage-all`` runs every test.
 
 Measured times
 ~~~~~~~~~~~~~~
@@ -2325,15 +2369,27 @@ mutants-ci`` beside it, because it could not end in the time left.
      - 356 s
      - Two jobs, loaded
 
-The six targets add up to about 11,700 s of processor time, with coverage
-counted at 8,296 s less about 1,800 s for the two builds that it no longer
-makes. Two cores cannot do that in less than about 98 minutes, so
-``.ci/run`` is not shown to end within 100 minutes on two cores, and the
-tests that are still to come would take it past that. Coverage and the tests
-hold most of the time. The next steps are to let coverage run only the tests
-that add lines, branches or cover point bins, chosen from the data of a
-whole run, and to shorten the top-level tests whose beats after lock add no
-state.
+The six targets added up to about 11,700 s of processor time before coverage
+was limited to the selection, with coverage counted at 8,296 s less about
+1,800 s for the two builds that it no longer makes. Two cores cannot do
+that in less than about 98 minutes.
+
+The schedule above has not yet run on two cores, and the estimate below is
+built from the processor times of single targets. In the last whole
+coverage run on the loaded eight-core machine, the builds and runs that the
+selection keeps took about 11,200 s of the 19,600 s of all of them (57 %),
+counting about 480 s saved by the shared runtime library and about 700 s
+for ``top_16qam_overflow``, which had not ended in that run. Processor
+times on the loaded machine were 30 to 40 % above those on two cores (the
+top-level build took 1,053 s there and 636 s on two cores, and
+``make test`` 5,112 s against 3,654 s). Scaled either by the 57 % share of
+the earlier 8,296 s run or by 0.65 from the loaded run, coverage needs
+about 4,700 to 7,300 s on two cores. With ``make test`` 3,654 s,
+``make lint`` 802 s, ``make mutants-ci`` 398 s, ``make formal`` 356 s and
+``make elab`` 36 s, the whole run needs about 10,000 to 12,500 s of
+processor time, which is 83 to 105 minutes on two cores with no core idle.
+The 100 minutes on two cores is therefore not shown. The shortened
+top-level tests will lower both coverage and the tests.
 
 The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
 eight idle cores, took 2,698 s in all, with the earlier schedule of two

@@ -26,6 +26,8 @@ OUTPUT_SPLIT = 5000
 OUTPUT_GROUPS = 4
 # Verilator settings of a top-level test that gets a build of its own
 OWN_BUILD_CONFIG = ROOT / "dv" / "coverage" / "own_build.vlt"
+# Tests that make coverage runs, written by select_tests.py
+SELECTION = ROOT / "dv" / "coverage" / "selected.txt"
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -189,6 +191,43 @@ def choose_tests(tests, sizes):
     return chosen, left, orphans
 
 
+def read_selection(path=SELECTION):
+    """Return the tests that the pick runs, with their processor seconds, and those it skips."""
+    chosen, dropped = {}, []
+    if not path.is_file():
+        sys.exit(f"coverage: no {path.name}, so no selection to run (redo it with select_tests.py)")
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) == 4 and words[0] == "run":
+            chosen[words[1]] = float(words[2])
+        elif len(words) == 3 and words[0] == "skip":
+            dropped.append(words[1])
+        else:
+            sys.exit(f"{path.name}:{number}: cannot parse '{line}'")
+    return chosen, dropped
+
+
+def apply_selection(tests, path=SELECTION):
+    """Leave out the top-level tests that the pick skips; a test it has not seen still runs."""
+    chosen, dropped = read_selection(path)
+    names = {test["name"] for test in tests}
+    for name in sorted((set(chosen) | set(dropped)) - names):
+        print(f"coverage: {path.name} names {name}, which is not a test of the sizes run")
+    unseen = [test["name"] for test in tests
+              if test["name"] not in chosen and test["name"] not in dropped]
+    if unseen:
+        print(f"coverage: the pick has not seen {' '.join(unseen)}, so they run until it is redone",
+              flush=True)
+
+    # Start the longest runs of each build first, and a test the pick has not seen before them
+    for test in tests:
+        test["expected_seconds"] = chosen.get(test["name"], float("inf"))
+    skipped = [test for test in tests if test["name"] in dropped]
+    return [test for test in tests if test["name"] not in dropped], skipped
+
+
 def write_if_changed(path, text):
     """Keep the file's time when its text is the same, so that a kept build stays valid."""
     if not path.is_file() or path.read_text() != text:
@@ -285,6 +324,49 @@ def wait_for_other_build(objects):
         time.sleep(10)
 
 
+RUNTIME_OBJECT = re.compile(r"verilated\w*\.[od]")
+runtime_lock = threading.Lock()
+
+
+def runtime_current(runtime):
+    """Whether every kept runtime object is newer than each source its dependency file names."""
+    for depends in runtime.glob("*.d"):
+        built = depends.with_suffix(".o")
+        if not built.is_file():
+            return False
+        names = depends.read_text().replace("\\\n", " ").split(":", 1)[-1].split()
+        if any(not pathlib.Path(name).is_file()
+               or pathlib.Path(name).stat().st_mtime > built.stat().st_mtime for name in names):
+            return False
+    return True
+
+
+def seed_runtime(objects, runtime):
+    """Copy in the Verilator runtime objects of an earlier build with the same flags."""
+    with runtime_lock:
+        if runtime.is_dir() and not runtime_current(runtime):
+            shutil.rmtree(runtime)
+        if not runtime.is_dir():
+            return []
+        for path in runtime.iterdir():
+            shutil.copy2(path, objects / path.name)
+        return sorted(path.name for path in runtime.glob("*.o"))
+
+
+def keep_runtime(objects, runtime):
+    """Keep a build's runtime objects for the builds after it."""
+    with runtime_lock:
+        if runtime.is_dir():
+            return
+        scratch = runtime.with_name(runtime.name + ".part")
+        shutil.rmtree(scratch, ignore_errors=True)
+        scratch.mkdir(parents=True)
+        for path in objects.iterdir():
+            if RUNTIME_OBJECT.fullmatch(path.name):
+                shutil.copy2(path, scratch / path.name)
+        scratch.rename(runtime)
+
+
 def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
@@ -298,6 +380,12 @@ def build_one(group, jobs, optimize, timeout, reuse):
     if objects.exists():
         shutil.rmtree(objects)
     objects.mkdir(parents=True)
+
+    # Compile the runtime library once for each optimization level, since every build compiles
+    # it with the same flags. The objects depend on the makefile that each build writes anew,
+    # so make is told to take the copies as they are
+    runtime = folder.parent.parent / f"runtime_O{optimize}"
+    seeded = seed_runtime(objects, runtime)
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs),
                "-MAKEFLAGS", f"OPT_FAST=-O{optimize}", "-MAKEFLAGS", f"OPT_SLOW=-O{optimize}",
@@ -305,6 +393,8 @@ def build_one(group, jobs, optimize, timeout, reuse):
                f"-GSymbolsPerBeat={group['symbols']}", "-Mdir", str(objects), "-o", "tb",
                "--output-split", str(OUTPUT_SPLIT), "--output-split-cfuncs", str(OUTPUT_SPLIT),
                "--output-groups", str(OUTPUT_GROUPS * jobs)]
+    for name in seeded:
+        command += ["-MAKEFLAGS", f"--old-file={name}"]
     # Draw X values at run time, so that one build serves a random start and a zero start
     if group["random_init"] or group["merged"]:
         command += ["--x-initial", "unique", "--x-assign", "unique"]
@@ -322,6 +412,8 @@ def build_one(group, jobs, optimize, timeout, reuse):
     group["peak"] = max(peaks, default=0.0)
     if failure:
         return f"build {failure}, log: {folder / 'build.log'}"
+    if not seeded:
+        keep_runtime(objects, runtime)
     return None
 
 
@@ -394,11 +486,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=3, help="test runs at a time")
     parser.add_argument("--memory-reserve", type=float, default=4.0,
                         help="GB of memory to leave free when a build starts")
-    parser.add_argument("--optimize", default="0", help="C++ optimization level")
+    parser.add_argument("--optimize", default="0", help="C++ optimization level of unit builds")
+    parser.add_argument("--optimize-top", default="0",
+                        help="C++ optimization level of top-level builds")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--sizes", type=int, nargs="+", default=[16],
                         help="sizes to build; a test of another size needs a twin of these")
+    parser.add_argument("--selection", default=None,
+                        help="run the tests that this file from select_tests.py picks")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build that is newer than its sources, and the results and "
                         "data of its tests that ran from it")
@@ -415,6 +511,13 @@ def main():
         print(f"coverage: {len(left)} tests of other sizes are left out, each with a twin of "
               f"the sizes {' '.join(map(str, options.sizes))}: "
               f"{' '.join(test['name'] for test in left)}", flush=True)
+
+    # Leave out the top-level tests whose points the picked ones hit
+    if options.selection:
+        tests, skipped = apply_selection(tests, pathlib.Path(options.selection))
+        print(f"coverage: {len(skipped)} top-level tests are left out, because the tests that "
+              f"{pathlib.Path(options.selection).name} picks hit every point they hit: "
+              f"{' '.join(test['name'] for test in skipped)}", flush=True)
     if options.only:
         unknown = set(options.only) - {test["name"] for test in tests}
         if unknown:
@@ -469,7 +572,8 @@ def main():
                 wait_for_other_build(group["folder"] / "verilator")
                 if not (options.reuse and up_to_date(group)):
                     wait_for_memory(group, options.build_jobs, options.memory_reserve)
-                failure = build_one(group, options.build_jobs, options.optimize, options.timeout,
+                optimize = options.optimize_top if group["top_level"] else options.optimize
+                failure = build_one(group, options.build_jobs, optimize, options.timeout,
                                     options.reuse)
             finally:
                 with ready:
@@ -481,7 +585,8 @@ def main():
                   f"{group.get('peak', 0.0):.1f} GB peak" + (f", {failure}" if failure else ""),
                   flush=True)
             jobs = []
-            for test in group["tests"]:
+            order = sorted(group["tests"], key=lambda test: -test.get("expected_seconds", 0.0))
+            for test in order:
                 if failure or "build_only" in test["features"]:
                     with lock:
                         results[test["name"]] = (test, failure, 0.0)

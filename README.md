@@ -89,7 +89,8 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin (`doc/coverage.rst`) |
+| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with every unit-level test and the top-level tests that `dv/coverage/selected.txt` picks (`doc/coverage.rst`) |
+| `make coverage-all` | The same with every top-level test, and `make coverage-select` to pick the top-level tests of `make coverage` again from its data |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
@@ -98,11 +99,14 @@ make lint elab test
 | `make scan-sweep` | The reference model's centre search and CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
 | `make snr-split` | The reference model at P = 16 on use case 7's channel (100 ps/nm), splitting the gap between the pilot SNR and the emulator's Es/N0 into its parts |
 
-CI (`.ci/run`) sizes its pools to the cores it may use. It runs `make test`
-with `make lint` and `make elab` beside it, starts `make coverage` when the
-tests end, and runs `make mutants-ci` and `make formal` beside coverage once
-lint and elaboration have ended. It prints the wall time and processor time
-of each target (`doc/verification.rst`, Continuous integration).
+CI (`.ci/run`) sizes its pools to the cores it may use. It starts `make coverage`
+first, with `make lint` and `make elab` beside it, then runs `make test`,
+`make mutants-ci` and `make formal` beside coverage once lint has ended. It
+prints the wall time and processor time of each target (`doc/verification.rst`,
+Continuous integration). Every check of these targets runs in CI. `make coverage`
+runs every unit-level test and the top-level tests that `dv/coverage/selected.txt`
+picks, which hit every line, branch and cover point bin that all tests hit,
+and `make coverage-all` runs every test (`doc/coverage.rst`, Selection).
 `make synth`, `make gate`, `make pnr` and `make perf` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
@@ -192,6 +196,6 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has not run to its end on two cores, because both runs on two cores of the loaded machine were stopped when they could no longer finish in the time left. Its targets add up to about 11,700 s of processor time (`make test` 3,654 s and `make lint` 802 s on two cores, `make coverage` an estimated 6,500 s from its whole run on eight cores without the two builds that the twin tests no longer need, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 36 s), so two cores need at least about 98 minutes with no core idle: the 100 minutes on two cores is not shown, and the tests still to come would pass it. On 8 idle cores the earlier schedule took 44 minutes 58 s against the aim of half an hour, and `make lint elab test` 792 s against the ten-minute aim. Coverage is not yet limited to the tests that add coverage, and no test was shortened. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` has not run to its end on two cores, and the new schedule (coverage first, the tests after lint) has not run at all. From the processor times of single targets, `make coverage` on its selection needs about 4,700 to 7,300 s on two cores, against 8,296 s or more for every test, and the whole run about 10,000 to 12,500 s (`make test` 3,654 s, `make lint` 802 s, `make mutants-ci` 398 s, `make formal` 356 s, `make elab` 36 s), so 83 to 105 minutes on two cores with no core idle: the 100 minutes on two cores is not shown (`doc/verification.rst`, Measured times). Every check runs in CI; none was moved out |
 | Netlist checks | `top_regs` passes on chd_top around the ten unit netlists at P = 16, with no datapath traffic and without the unit checkers, which bind to RTL internals. No chain test has run on a netlist |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
