@@ -511,6 +511,40 @@ module chd_top_harness
     end
   endtask
 
+  // RDE on a valid estimate
+  function automatic bit rde_running(input logic [31:0] rings, input logic [31:0] noise);
+    return rings[2:0] == 3'b111 && noise[17];
+  endfunction
+
+  // Wait for RDE on a valid estimate
+  task automatic wait_rde(input int max_beats, input string since, output logic [31:0] rings,
+                          output logic [31:0] noise);
+    int start_beat = u_adc.beats_played;
+    do begin
+      repeat (16) @(posedge clk);
+      read_rings(rings, noise);
+    end while (!rde_running(
+        rings, noise
+    ) && u_adc.beats_played < start_beat + max_beats && !u_adc.file_ended);
+
+    check(rde_running(rings, noise), $sformatf(
+          "no RDE within %0d ADC beats of %s: MIMO_RDE %h, LLR_NOISE %h",
+          max_beats,
+          since,
+          rings,
+          noise
+          ));
+    if (rde_running(rings, noise))
+      check(int'(rings[24:8]) == ring_offset(noise[15:0]), $sformatf(
+            "ring offset %0d, %0d from noise_variance %0d",
+            rings[24:8],
+            ring_offset(
+                noise[15:0]
+            ),
+            noise[15:0]
+            ));
+  endtask
+
   task automatic finish();
     $display("%0d checks, %0d failed", checks, failures);
     if (failures == 0 && checks > 0) $display("TEST PASSED");

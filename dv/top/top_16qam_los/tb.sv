@@ -13,10 +13,6 @@ module tb #(
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
-  function automatic bit rde_running(input logic [31:0] rings, input logic [31:0] noise);
-    return rings[2:0] == 3'b111 && noise[17];
-  endfunction
-
   initial begin
     bit locked;
     logic [31:0] status, irq, rings, noise;
@@ -32,33 +28,13 @@ module tb #(
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
       // Wait for RDE on a valid estimate
-      lock_beat = h.u_adc.beats_played;
-      do begin
-        repeat (16) @(posedge h.clk);
-        h.read_rings(rings, noise);
-      end while (!rde_running(
-          rings, noise
-      ) && h.u_adc.beats_played < lock_beat + RingBeats && !h.u_adc.file_ended);
-      h.check(rde_running(rings, noise), $sformatf(
-              "no RDE within %0d ADC beats of frame lock: MIMO_RDE %h, LLR_NOISE %h",
-              RingBeats,
-              rings,
-              noise
-              ));
+      h.wait_rde(RingBeats, "frame lock", rings, noise);
       h.check(h.u_adc.beats_played < loss_beat, $sformatf(
               "RDE started after %0d ADC beats, not before the loss at %0d",
               h.u_adc.beats_played,
               loss_beat
               ));
       h.note("rde_beat", h.u_adc.beats_played);
-      h.check(int'(rings[24:8]) == h.ring_offset(noise[15:0]), $sformatf(
-              "ring offset %0d, %0d from noise_variance %0d",
-              rings[24:8],
-              h.ring_offset(
-                  noise[15:0]
-              ),
-              noise[15:0]
-              ));
       $display("[%0d] RDE on after %0d ADC beats, MIMO_RDE %h", h.cycle, h.u_adc.beats_played,
                rings);
 
@@ -68,7 +44,7 @@ module tb #(
         repeat (16) @(posedge h.clk);
         h.read_rings(rings, noise);
         h.read(h.RegStatus, status);
-        if (rde_running(rings, noise)) offset_before = int'(rings[24:8]);
+        if (h.rde_running(rings, noise)) offset_before = int'(rings[24:8]);
         if (cleared_beat < 0 && !rings[2] && !noise[17] && !status[3]) begin
           cleared_beat = h.u_adc.beats_played;
           $display("[%0d] estimate cleared after %0d ADC beats, STATUS %h", h.cycle, cleared_beat,
@@ -116,27 +92,8 @@ module tb #(
         h.check(!rings[2], $sformatf("estimate valid at frame lock: MIMO_RDE %h", rings));
 
         // RDE again on a fresh estimate
-        do begin
-          repeat (16) @(posedge h.clk);
-          h.read_rings(rings, noise);
-        end while (!rde_running(
-            rings, noise
-        ) && h.u_adc.beats_played < lock_beat + RingBeats && !h.u_adc.file_ended);
-        h.check(rde_running(rings, noise), $sformatf(
-                "no RDE within %0d ADC beats of frame lock again: MIMO_RDE %h, LLR_NOISE %h",
-                RingBeats,
-                rings,
-                noise
-                ));
+        h.wait_rde(RingBeats, "frame lock again", rings, noise);
         h.note("offset_after", int'(rings[24:8]));
-        h.check(int'(rings[24:8]) == h.ring_offset(noise[15:0]), $sformatf(
-                "ring offset %0d, %0d from noise_variance %0d",
-                rings[24:8],
-                h.ring_offset(
-                    noise[15:0]
-                ),
-                noise[15:0]
-                ));
         $display("[%0d] RDE on again %0d ADC beats after lock, ring offset %0d before, %0d after",
                  h.cycle, h.u_adc.beats_played - lock_beat, offset_before, rings[24:8]);
       end

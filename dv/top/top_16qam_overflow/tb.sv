@@ -12,9 +12,20 @@ module tb #(
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
-  function automatic bit rde_running(input logic [31:0] rings, input logic [31:0] noise);
-    return rings[2:0] == 3'b111 && noise[17];
-  endfunction
+  // Wait for RDE after a lock and note its offset
+  task automatic wait_rings(output bit running, output int offset);
+    logic [31:0] rings, noise;
+    int lock_beat = h.u_adc.beats_played;
+    h.wait_rde(RingBeats, "frame lock", rings, noise);
+    running = h.rde_running(rings, noise);
+    offset  = int'(rings[24:8]);
+    if (running) begin
+      $display("[%0d] RDE on %0d ADC beats after lock, ring offset %0d", h.cycle,
+               h.u_adc.beats_played - lock_beat, offset);
+      h.note("rde_beat", h.u_adc.beats_played);
+      h.note("offset_after", offset);
+    end
+  endtask
 
   initial begin
     bit locked;
@@ -25,11 +36,9 @@ module tb #(
     int overflows;
     int relocks;
     int drop_beat;
-    int relock_beat;
     int offset;
     int offset_before;
     bit waiting_relock;
-    bit waiting_rings;
     bit rde_seen;
 
     relock_beats = int'(h.setting("relock_beats", 3000));
@@ -45,10 +54,7 @@ module tb #(
       overflows = 0;
       relocks = 0;
       waiting_relock = 0;
-      waiting_rings = 1;
-      rde_seen = 0;
-      relock_beat = h.u_adc.beats_played;
-      offset_before = 0;
+      wait_rings(rde_seen, offset_before);
 
       // Poll gearbox, sequencer and rings
       while (!h.u_adc.file_ended) begin
@@ -93,27 +99,9 @@ module tb #(
           h.check(!rings[2] && !noise[17], $sformatf(
                   "estimate valid before frame lock again: MIMO_RDE %h, LLR_NOISE %h", rings, noise
                   ));
-        end else if (rde_running(rings, noise)) begin
-          if (waiting_rings) begin
-            waiting_rings = 0;
-            $display("[%0d] RDE on %0d ADC beats after lock, ring offset %0d", h.cycle,
-                     h.u_adc.beats_played - relock_beat, offset);
-            h.note("rde_beat", h.u_adc.beats_played);
-            h.note("offset_after", offset);
-            h.check(offset == h.ring_offset(noise[15:0]), $sformatf(
-                    "ring offset %0d, %0d from noise_variance %0d",
-                    offset,
-                    h.ring_offset(
-                        noise[15:0]
-                    ),
-                    noise[15:0]
-                    ));
-          end
+        end else if (h.rde_running(rings, noise)) begin
           rde_seen = 1;
           offset_before = offset;
-        end else if (waiting_rings && h.u_adc.beats_played > relock_beat + RingBeats) begin
-          h.check(0, $sformatf("no RDE within %0d ADC beats of frame lock", RingBeats));
-          waiting_rings = 0;
         end
 
         // Follow the sequencer
@@ -130,11 +118,10 @@ module tb #(
           if (int'(status[6:4]) == StepTrack && waiting_relock) begin
             relocks++;
             waiting_relock = 0;
-            waiting_rings = 1;
-            relock_beat = h.u_adc.beats_played;
             h.note("relock_beat", h.u_adc.beats_played);
             $display("[%0d] frame lock again %0d ADC beats after the overflow", h.cycle,
                      h.u_adc.beats_played - drop_beat);
+            wait_rings(rde_seen, offset_before);
           end
           last_step = int'(status[6:4]);
         end
