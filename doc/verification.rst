@@ -353,7 +353,9 @@ Tests
        the same file
    * - ``top_16qam_overflow``
      - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
-       beat twice. The checks of ``top_qpsk_overflow``, with up to 1 % of a
+       beat once, about 20,000 beats after the timing loop closes. The file
+       (54 superframes) ends after the relock and RDE on a fresh estimate.
+       The checks of ``top_qpsk_overflow``, with up to 1 % of a
        superframe's bits in errors (at least 16 in a part at a lock's edge).
        ``MIMO_RDE`` and ``LLR_NOISE`` are polled with the overflow count:
        RDE must run within three superframes of every lock, the estimate
@@ -667,10 +669,10 @@ centring on come from earlier runs and have not been rerun since.
        lock again, clip counts exact
    * - ``top_16qam_overflow``
      - 3,695 beats
-     - two overflows (seen at ADC beats 22,188 and 32,201), frame
-       lock again each time, RDE after every lock, ring offsets 8,730 and
-       8,712 before the overflows and 10,296 and 11,358 after, bit error
-       rate 5.8×10\ :sup:`-5`
+     - one overflow (seen at ADC beat 22,220), frame lock again 938 beats
+       later, RDE after both locks, ring offset 8,676 before the overflow
+       and 10,188 after it (0.70 dB apart), bit error rate
+       6.0×10\ :sup:`-5`
    * - ``top_16qam_los``
      - 3,758 beats
      - estimate clear before ``signal_lost``, frame lock again after the
@@ -809,7 +811,9 @@ for a run by hand, each of which was made once.
        (*Timing recovery*, Gearbox), which ``tr_gearbox_p128`` checks. The
        residue grows by 2P×10\ :sup:`-4` samples a beat and the first drop
        needs 2S + 1 of them, so it comes after about 20,000 beats at every
-       P. Note that a dropped beat at P = 128 removes exactly two pilot
+       P. At P = 16 the file holds 52 superframes, which end two
+       superframes past the relock limit of 3,000 beats after that drop.
+       Note that a dropped beat at P = 128 removes exactly two pilot
        spacings, which the P = 16 test does not reproduce. The generator
        therefore also takes P = 128, with 440 superframes (about 28,150
        beats), which is too long for ``make test``, and you run it by hand

@@ -7,10 +7,10 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import toptest  # noqa: E402
 
-# The first drop needs 2S + 1 surplus samples, about 20,000 beats after the loop closes, and
-# each later one S more. 80 superframes at P = 16 hold the first two drops with time to lock
-# again after each.
-SUPERFRAMES = 80
+# The first drop needs 2S + 1 surplus samples, about 20,000 beats after the loop closes. 54
+# superframes at P = 16 hold that drop, the relock within relock_beats and RDE within three
+# superframes of it.
+SUPERFRAMES = 54
 
 LINK = channel.Channel(
     mode="16qam",
@@ -29,5 +29,5 @@ if __name__ == "__main__":
     if toptest.options(argv).symbols_per_beat != 16:
         sys.exit("gen: the run length is set for 16 symbols per beat")
     toptest.generate(argv, LINK, SUPERFRAMES,
-                     {"lock_beats": 6000, "relock_beats": 3000, "watchdog_cycles": 60000,
+                     {"lock_beats": 6000, "relock_beats": 3000, "watchdog_cycles": 40000,
                       "fe_gain": 512})

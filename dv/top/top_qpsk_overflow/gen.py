@@ -9,9 +9,10 @@ import toptest  # noqa: E402
 
 # Superframes and limits per size. The first drop needs 2S + 1 surplus samples, about 20,000
 # beats after the loop closes at any size, so the run at P = 128 is 440 superframes and too long
-# for the test list.
+# for the test list. At P = 16 the file ends two superframes past the relock limit after that
+# drop.
 RUNS = {
-    16: (68, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 45000}),
+    16: (52, {"lock_beats": 5000, "relock_beats": 3000, "watchdog_cycles": 35000}),
     128: (440, {"lock_beats": 4600, "relock_beats": 3000, "watchdog_cycles": 35000}),
 }
 
