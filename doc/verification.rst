@@ -342,7 +342,7 @@ Tests
    * - ``top_16qam_threshold``
      - DP-16QAM with the DGD, PDL, SOP, offset and linewidth of use case 1,
        but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
-       20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
+       20 dB, then 13 superframes at 13.46 dB Es/N0, of which the last 11 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance. ``MIMO_RDE`` and
        ``LLR_NOISE`` are read once per superframe: every superframe whose
@@ -613,10 +613,11 @@ centring on come from earlier runs and have not been rerun since.
      - 3,691 beats
      - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
        2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
-       default (3,695 beats): 2.44×10\ :sup:`-2` against the model's
-       2.39×10\ :sup:`-2` (0.04 dB), bound 2.75×10\ :sup:`-2`, the model
-       0.14 dB ahead of CMA tracking, median ring offset 39,744 against the
-       model's 39,078
+       default (3,695 beats, 11 superframes counted): 2.43×10\ :sup:`-2`
+       against the model's 2.39×10\ :sup:`-2` (0.03 dB), bound
+       2.75×10\ :sup:`-2` (17,100 bit errors, 19,355 expected at the bound
+       and 19,787 allowed), the model 0.13 dB ahead of CMA tracking, median
+       ring offset 40,698 against the model's 39,762
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
