@@ -615,23 +615,27 @@ centring on come from earlier runs and have not been rerun since.
        2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
        default (3,695 beats, 11 superframes counted): 2.43×10\ :sup:`-2`
        against the model's 2.39×10\ :sup:`-2` (0.03 dB), bound
-       2.75×10\ :sup:`-2` (17,100 bit errors, 19,355 expected at the bound
-       and 19,787 allowed), the model 0.13 dB ahead of CMA tracking, median
-       ring offset 40,698 against the model's 39,762
+       2.75×10\ :sup:`-2` (17,100 bit errors, about 19,360 expected at the
+       bound and 19,789 allowed), the model 0.13 dB ahead of CMA tracking,
+       median ring offset 40,698 against the model's 39,762
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
        2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats):
-       2.45×10\ :sup:`-2` against the model's 2.42×10\ :sup:`-2` (0.02 dB),
-       bound 2.78×10\ :sup:`-2`, with the same lock checks
+       lock and no re-seed after lock. On RDE by default (3,628 beats, 11
+       superframes counted): 2.45×10\ :sup:`-2` against the model's
+       2.41×10\ :sup:`-2` (0.03 dB), bound 2.77×10\ :sup:`-2` (17,227 bit
+       errors, about 19,480 expected at the bound and 19,909 allowed), with
+       the same lock checks
    * - ``top_16qam_sop_fast``
      - 3,619 beats
      - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
        2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats):
-       2.79×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.04 dB),
-       bound 3.13×10\ :sup:`-2`, with the same lock checks
+       lock and no re-seed after lock. On RDE by default (3,628 beats, 11
+       superframes counted): 2.68×10\ :sup:`-2` against the model's
+       2.63×10\ :sup:`-2` (0.05 dB), bound 3.01×10\ :sup:`-2` (18,901 bit
+       errors, about 21,160 expected at the bound and 21,607 allowed), with
+       the same lock checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
