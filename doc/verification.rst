@@ -446,7 +446,8 @@ Tests
        and the net slip count in lock must take all 32 block-edge phases,
        each for a pilot spacing or more. At P = 128 two pilots sit in every
        block and all 128 phases would take 128 slips, so the generator
-       places a block edge on a pilot's centre sample at ADC beat 4,500, and
+       places a block edge on a pilot's centre sample at ADC beat 4,150,
+       about 700 beats after lock, in a file of 74 superframes, and
        the edges estimated from the block positions of *Dispersion
        compensation* must pass a pilot with 8 samples to spare on each side,
        with a block that begins within a sample of a pilot in a received
@@ -862,13 +863,14 @@ earlier runs of the same tests before the centring step grew took 233 to
        against a bound of 3, latency 189 cycles
      - 1,163 s, 1,104 s of it in the simulator, at a load of about 25
    * - ``top_qpsk_slip_pilot_edge_p128``
-     - 3,614 beats
-     - 82 timing slips, 48 of them in lock and each paired with a slip of
-       the model. Block starts from 23.5 to -24.9 samples after the nearest
-       pilot, 78 blocks starting within a sample of one, in superframes 70
-       and 71. No bit error in 1,056,132 bits against a bound of 3, latency
-       189 cycles
-     - 255 s, 191 s of it in the simulator
+     - 3,406 beats
+     - 60 timing slips, 31 of them in lock and each paired with a slip of
+       the model. Block starts from 18.8 to -11.9 samples after the nearest
+       pilot, 78 blocks starting within a sample of one, in superframes 64
+       and 65. No bit error in 704,088 bits against a bound of 2, latency
+       168 cycles
+     - 274 s, 234 s of it in the simulator, 396 s of processor time in all,
+       at a load of about 25
 
 With the longer centring step, frame lock at P = 128 comes after about
 3,300 to 3,550 beats, and the generators of the overflow and reset runs now

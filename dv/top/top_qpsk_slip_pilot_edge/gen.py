@@ -13,11 +13,13 @@ CLOCK_PPM = -100.0
 # Run limits per size
 RUNS = {
     16: (30, {"lock_beats": 5000, "watchdog_cycles": 40000}),
-    128: (88, {"lock_beats": 4600, "watchdog_cycles": 12000}),
+    128: (74, {"lock_beats": 4600, "watchdog_cycles": 10000}),
 }
 
-# ADC beat at which a block edge should sit on a pilot at P = 128, halfway through the lock
-STRADDLE_BEAT = 4500
+# ADC beat at which a block edge should sit on a pilot at P = 128. The edges move 0.0256 samples
+# a beat, so they need about 320 beats on each side of it to pass the pilot with 8 samples to
+# spare.
+STRADDLE_BEAT = 4150
 
 
 def straddle_start(symbols, beat):
