@@ -837,9 +837,10 @@ for a run by hand, each of which was made once.
        P = 128
      - ``top_reset_lock``
 
-At P = 128 a slip test plays 88 superframes (5,632 beats), of which about
-2,000 come after frame lock, and its check runs the reference model on the
-same samples in about 20 s. The start symbol of
+At P = 128 the training-word test plays 88 superframes (5,632 beats) and
+the pilot-edge test 74 (4,736 beats), of which about 2,000 and 1,300 come
+after frame lock, and each check runs the reference model on the same
+samples. The start symbol of
 ``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
 training word halfway through the lock, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
