@@ -11,11 +11,12 @@ import toptest  # noqa: E402
 # Superframes, clock offset in ppm and start symbol per size.
 #
 # At P = 16 one sample of drift per superframe keeps the slips in one place of it, and the start
-# puts them on the training word for seed 1. At P = 128 a block holds 128 symbols and a slip
-# falls 48 symbols earlier in the superframe than the one before, so the slips walk over about
-# ten blocks in lock. The start puts a block centre near symbol 32, so that the block holds the
-# whole word, and puts the reference model's slips on seed 3 into that block halfway through the
-# lock.
+# puts them on the training word for seed 1. The loop jitter spreads each slip over a few hundred
+# symbols, so only about one in ten lands in the word's blocks and the run needs its length. At
+# P = 128 a block holds 128 symbols and a slip falls 48 symbols earlier in the superframe than
+# the one before, so the slips walk over about ten blocks in lock. The start puts a block centre
+# near symbol 32, so that the block holds the whole word, and puts the reference model's slips on
+# seed 3 into that block halfway through the lock.
 PLACEMENT = {
     16: (24, -1e6 / (2 * framing.SUPERFRAME), 1344),
     128: (88, -1e6 / (2 * (framing.SUPERFRAME - 48)), 4412),
