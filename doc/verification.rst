@@ -430,8 +430,10 @@ Tests
        the slips keep their place in the superframe. At P = 128 it is
        61.39 ppm slow, so each slip falls 48 symbols earlier in the
        superframe than the one before, and the start symbol puts a block
-       centre near symbol 32 and the model's slips into that block in the
-       middle of the lock. At least one slip in lock in a block centred on
+       centre near symbol 32 and the model's slips into that block near
+       ADC beat 4,100, after lock. The file ends about five superframes
+       later, at 70 superframes. At least one slip in lock in a block
+       centred on
        the training word, the superframe of that word received, one lock to
        the end, at most 16 bit errors in every superframe and in every part
        of one at the edges of the lock, ``TR_SLIP_COUNT`` within two of the
@@ -837,12 +839,11 @@ for a run by hand, each of which was made once.
        P = 128
      - ``top_reset_lock``
 
-At P = 128 the training-word test plays 88 superframes (5,632 beats) and
-the pilot-edge test 74 (4,736 beats), of which about 2,000 and 1,300 come
+At P = 128 the training-word test plays 70 superframes (4,480 beats) and
+the pilot-edge test 74 (4,736 beats), of which about 1,100 and 1,300 come
 after frame lock, and each check runs the reference model on the same
-samples. The start symbol of
-``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
-training word halfway through the lock, and that of
+samples. The start symbol of ``top_qpsk_slip_training_p128`` puts the model's slips into
+the block of the training word near ADC beat 4,100, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
 *Dispersion compensation*. The run times below were measured with ``make
 test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores, and
@@ -857,12 +858,13 @@ earlier runs of the same tests before the centring step grew took 233 to
      - Result
      - Run time
    * - ``top_qpsk_slip_training_p128``
-     - 3,678 beats
-     - 44 timing slips, 29 of them in lock and each paired with a slip of
-       the model. Three in a block that holds the whole training word
-       (blocks 4,382, 4,446 and 4,510). No bit error in 1,024,128 bits
-       against a bound of 3, latency 189 cycles
-     - 1,163 s, 1,104 s of it in the simulator, at a load of about 25
+     - 3,406 beats
+     - 32 timing slips, 15 of them in lock and each paired with a slip of
+       the model. Two in a block that holds the whole training word (blocks
+       4,064 and 4,128). No bit error in 608,076 bits against a bound of 2,
+       latency 168 cycles
+     - 162 s, 136 s of it in the simulator, 356 s of processor time in all,
+       at a load of about 20
    * - ``top_qpsk_slip_pilot_edge_p128``
      - 3,406 beats
      - 60 timing slips, 31 of them in lock and each paired with a slip of

@@ -14,18 +14,19 @@ import toptest  # noqa: E402
 # puts them on the training word for seed 1. The loop jitter spreads each slip over a few hundred
 # symbols, so only about one in ten lands in the word's blocks and the run needs its length. At
 # P = 128 a block holds 128 symbols and a slip falls 48 symbols earlier in the superframe than
-# the one before, so the slips walk over about ten blocks in lock. The start puts a block centre
+# the one before, so the slips walk over several blocks in lock. The start puts a block centre
 # near symbol 32, so that the block holds the whole word, and puts the reference model's slips on
-# seed 3 into that block halfway through the lock.
+# seed 3 into that block near ADC beat 4,100, after lock. The file ends about five superframes
+# later.
 PLACEMENT = {
     16: (24, -1e6 / (2 * framing.SUPERFRAME), 1344),
-    128: (88, -1e6 / (2 * (framing.SUPERFRAME - 48)), 4412),
+    128: (70, -1e6 / (2 * (framing.SUPERFRAME - 48)), 4153),
 }
 
 # Run limits per size
 LIMITS = {
     16: {"lock_beats": 5000, "watchdog_cycles": 30000},
-    128: {"lock_beats": 4600, "watchdog_cycles": 12000},
+    128: {"lock_beats": 4600, "watchdog_cycles": 10000},
 }
 
 
