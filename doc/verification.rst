@@ -433,8 +433,8 @@ Tests
        centre near symbol 32 and the model's slips into that block near
        ADC beat 4,100, after lock. The file ends about five superframes
        later, at 70 superframes. At least one slip in lock in a block
-       centred on
-       the training word, the superframe of that word received, one lock to
+       centred on the training word, the superframe of that word received,
+       one lock to
        the end, at most 16 bit errors in every superframe and in every part
        of one at the edges of the lock, ``TR_SLIP_COUNT`` within two of the
        drift, no overflow, ``FSYNC_SLIP_COUNT`` and
