@@ -344,7 +344,7 @@ Tests
    * - ``top_16qam_threshold``
      - DP-16QAM with the DGD, PDL, SOP, offset and linewidth of use case 1,
        but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
-       20 dB, then 16 superframes at 13.46 dB Es/N0, of which the last 14 are
+       20 dB, then 13 superframes at 13.46 dB Es/N0, of which the last 11 are
        counted. The design's bit error rate must be within the model's at
        0.3 dB less SNR, with the Poisson allowance. ``MIMO_RDE`` and
        ``LLR_NOISE`` are read once per superframe: every superframe whose
@@ -355,7 +355,9 @@ Tests
        the same file
    * - ``top_16qam_overflow``
      - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
-       beat twice. The checks of ``top_qpsk_overflow``, with up to 1 % of a
+       beat once, about 20,000 beats after the timing loop closes. The file
+       (54 superframes) ends after the relock and RDE on a fresh estimate.
+       The checks of ``top_qpsk_overflow``, with up to 1 % of a
        superframe's bits in errors (at least 16 in a part at a lock's edge).
        ``MIMO_RDE`` and ``LLR_NOISE`` are polled with the overflow count:
        RDE must run within three superframes of every lock, the estimate
@@ -430,9 +432,11 @@ Tests
        the slips keep their place in the superframe. At P = 128 it is
        61.39 ppm slow, so each slip falls 48 symbols earlier in the
        superframe than the one before, and the start symbol puts a block
-       centre near symbol 32 and the model's slips into that block in the
-       middle of the lock. At least one slip in lock in a block centred on
-       the training word, the superframe of that word received, one lock to
+       centre near symbol 32 and the model's slips into that block near
+       ADC beat 4,100, after lock. The file ends about five superframes
+       later, at 70 superframes. At least one slip in lock in a block
+       centred on the training word, the superframe of that word received,
+       one lock to
        the end, at most 16 bit errors in every superframe and in every part
        of one at the edges of the lock, ``TR_SLIP_COUNT`` within two of the
        drift, no overflow, ``FSYNC_SLIP_COUNT`` and
@@ -446,7 +450,8 @@ Tests
        and the net slip count in lock must take all 32 block-edge phases,
        each for a pilot spacing or more. At P = 128 two pilots sit in every
        block and all 128 phases would take 128 slips, so the generator
-       places a block edge on a pilot's centre sample at ADC beat 4,500, and
+       places a block edge on a pilot's centre sample at ADC beat 4,150,
+       about 700 beats after lock, in a file of 74 superframes, and
        the edges estimated from the block positions of *Dispersion
        compensation* must pass a pilot with 8 samples to spare on each side,
        with a block that begins within a sample of a pilot in a received
@@ -613,24 +618,29 @@ centring on come from earlier runs and have not been rerun since.
      - 3,691 beats
      - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
        2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
-       default (3,695 beats): 2.44×10\ :sup:`-2` against the model's
-       2.39×10\ :sup:`-2` (0.04 dB), bound 2.75×10\ :sup:`-2`, the model
-       0.14 dB ahead of CMA tracking, median ring offset 39,744 against the
-       model's 39,078
+       default (3,695 beats, 11 superframes counted): 2.43×10\ :sup:`-2`
+       against the model's 2.39×10\ :sup:`-2` (0.03 dB), bound
+       2.75×10\ :sup:`-2` (17,100 bit errors, about 19,360 expected at the
+       bound and 19,789 allowed), the model 0.13 dB ahead of CMA tracking,
+       median ring offset 40,698 against the model's 39,762
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
        2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats):
-       2.45×10\ :sup:`-2` against the model's 2.42×10\ :sup:`-2` (0.02 dB),
-       bound 2.78×10\ :sup:`-2`, with the same lock checks
+       lock and no re-seed after lock. On RDE by default (3,628 beats, 11
+       superframes counted): 2.45×10\ :sup:`-2` against the model's
+       2.41×10\ :sup:`-2` (0.03 dB), bound 2.77×10\ :sup:`-2` (17,227 bit
+       errors, about 19,480 expected at the bound and 19,909 allowed), with
+       the same lock checks
    * - ``top_16qam_sop_fast``
      - 3,619 beats
      - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
        2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
-       lock and no re-seed after lock. On RDE by default (3,628 beats):
-       2.79×10\ :sup:`-2` against the model's 2.74×10\ :sup:`-2` (0.04 dB),
-       bound 3.13×10\ :sup:`-2`, with the same lock checks
+       lock and no re-seed after lock. On RDE by default (3,628 beats, 11
+       superframes counted): 2.68×10\ :sup:`-2` against the model's
+       2.63×10\ :sup:`-2` (0.05 dB), bound 3.01×10\ :sup:`-2` (18,901 bit
+       errors, about 21,160 expected at the bound and 21,607 allowed), with
+       the same lock checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -669,10 +679,10 @@ centring on come from earlier runs and have not been rerun since.
        lock again, clip counts exact
    * - ``top_16qam_overflow``
      - 3,695 beats
-     - two overflows (seen at ADC beats 22,188 and 32,201), frame
-       lock again each time, RDE after every lock, ring offsets 8,730 and
-       8,712 before the overflows and 10,296 and 11,358 after, bit error
-       rate 5.8×10\ :sup:`-5`
+     - one overflow (seen at ADC beat 22,220), frame lock again 938 beats
+       later, RDE after both locks, ring offset 8,676 before the overflow
+       and 10,188 after it (0.70 dB apart), bit error rate
+       6.0×10\ :sup:`-5`
    * - ``top_16qam_los``
      - 3,758 beats
      - estimate clear before ``signal_lost``, frame lock again after the
@@ -811,7 +821,9 @@ for a run by hand, each of which was made once.
        (*Timing recovery*, Gearbox), which ``tr_gearbox_p128`` checks. The
        residue grows by 2P×10\ :sup:`-4` samples a beat and the first drop
        needs 2S + 1 of them, so it comes after about 20,000 beats at every
-       P. Note that a dropped beat at P = 128 removes exactly two pilot
+       P. At P = 16 the file holds 52 superframes, which end two
+       superframes past the relock limit of 3,000 beats after that drop.
+       Note that a dropped beat at P = 128 removes exactly two pilot
        spacings, which the P = 16 test does not reproduce. The generator
        therefore also takes P = 128, with 440 superframes (about 28,150
        beats), which is too long for ``make test``, and you run it by hand
@@ -829,11 +841,11 @@ for a run by hand, each of which was made once.
        P = 128
      - ``top_reset_lock``
 
-At P = 128 a slip test plays 88 superframes (5,632 beats), of which about
-2,000 come after frame lock, and its check runs the reference model on the
-same samples in about 20 s. The start symbol of
-``top_qpsk_slip_training_p128`` puts the model's slips into the block of the
-training word halfway through the lock, and that of
+At P = 128 the training-word test plays 70 superframes (4,480 beats) and
+the pilot-edge test 74 (4,736 beats), of which about 1,100 and 1,300 come
+after frame lock, and each check runs the reference model on the same
+samples. The start symbol of ``top_qpsk_slip_training_p128`` puts the model's slips into
+the block of the training word near ADC beat 4,100, and that of
 ``top_qpsk_slip_pilot_edge_p128`` is worked out from the block positions of
 *Dispersion compensation*. The run times below were measured with ``make
 test TESTS=...`` on the shared machine at a load of 20 to 34 on 8 cores, and
@@ -848,20 +860,22 @@ earlier runs of the same tests before the centring step grew took 233 to
      - Result
      - Run time
    * - ``top_qpsk_slip_training_p128``
-     - 3,678 beats
-     - 44 timing slips, 29 of them in lock and each paired with a slip of
-       the model. Three in a block that holds the whole training word
-       (blocks 4,382, 4,446 and 4,510). No bit error in 1,024,128 bits
-       against a bound of 3, latency 189 cycles
-     - 1,163 s, 1,104 s of it in the simulator, at a load of about 25
+     - 3,406 beats
+     - 32 timing slips, 15 of them in lock and each paired with a slip of
+       the model. Two in a block that holds the whole training word (blocks
+       4,064 and 4,128). No bit error in 608,076 bits against a bound of 2,
+       latency 168 cycles
+     - 162 s, 136 s of it in the simulator, 356 s of processor time in all,
+       at a load of about 20
    * - ``top_qpsk_slip_pilot_edge_p128``
-     - 3,614 beats
-     - 82 timing slips, 48 of them in lock and each paired with a slip of
-       the model. Block starts from 23.5 to -24.9 samples after the nearest
-       pilot, 78 blocks starting within a sample of one, in superframes 70
-       and 71. No bit error in 1,056,132 bits against a bound of 3, latency
-       189 cycles
-     - 255 s, 191 s of it in the simulator
+     - 3,406 beats
+     - 60 timing slips, 31 of them in lock and each paired with a slip of
+       the model. Block starts from 18.8 to -11.9 samples after the nearest
+       pilot, 78 blocks starting within a sample of one, in superframes 64
+       and 65. No bit error in 704,088 bits against a bound of 2, latency
+       168 cycles
+     - 274 s, 234 s of it in the simulator, 396 s of processor time in all,
+       at a load of about 25
 
 With the longer centring step, frame lock at P = 128 comes after about
 3,300 to 3,550 beats, and the generators of the overflow and reset runs now
