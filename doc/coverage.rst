@@ -105,14 +105,15 @@ figures in ``dv/coverage/recorded.txt`` hold for the default size only.
 Selection
 ---------
 
-``make coverage`` runs every unit-level test and only those top-level tests
-that ``dv/coverage/selected.txt`` marks ``run``. The top-level tests take far
-longer in Verilator than in the simulator, and most of them hit no RTL line,
-branch or cover point bin that another test does not hit. ``selected.txt`` is
+``make coverage`` runs every unit-level test and only those top-level and
+chain tests (``dv/top`` and ``dv/unit/rx_chain``) that
+``dv/coverage/selected.txt`` marks ``run``. These tests take far longer in
+Verilator than in the simulator, and most of them hit no RTL line, branch or
+cover point bin that another test does not hit. ``selected.txt`` is
 a generated file. ``dv/coverage/select_tests.py`` writes it from the
 ``coverage.dat`` of each test of a whole run. It counts the RTL lines and
 branches as the report does, and the cover point bins by name. It starts
-from the points that the unit-level tests hit, then adds top-level tests by
+from the points that the unit-level tests hit, then adds top-level and chain tests by
 a greedy cover that takes the test with the most new points per second of
 processor time (its run, plus its build when it has one of its own). Last,
 it drops any pick whose points the other picks already hit, the dearest
@@ -121,7 +122,7 @@ script fails.
 
 Each ``run`` row gives the test's processor seconds in that run and the
 number of points that no other test of the selection hits. Each ``skip``
-row names a top-level test that the pick leaves out. A test that
+row names a top-level or chain test that the pick leaves out. A test that
 ``selected.txt`` does not name at all, such as a test added after the pick,
 runs, and the run says so.
 
@@ -133,7 +134,9 @@ the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
 ``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,
 ``top_adc_saturation``, ``top_soft_reset_traffic`` and ``top_qpsk_overflow``.
 They took 5,840 s of processor time in that run, against 8,727 s for the 21
-that it leaves out. The 4,757 RTL lines, 1,828 RTL branches and 20 cover
+that it leaves out. The three chain tests (``rx_chain_plus``,
+``rx_chain_minus`` and ``rx_chain_qam``) hit no point of their own either,
+so the pick leaves them out too, with the 603 s of their shared build. The 4,757 RTL lines, 1,828 RTL branches and 20 cover
 point bins that the whole set hits are all hit by the selection. The merge
 of the selected tests' data files from that run gave the same figure for
 every unit as the merge of all of them.
