@@ -41,8 +41,16 @@ grep -E "TEST (PASSED|FAILED)|Error|error:" "$build/sim.log" | head -20 || true
 [ "$status" -eq 0 ] || { tail -20 "$build/sim.log"; exit 1; }
 grep -q "TEST PASSED" "$build/sim.log" || { echo "gate-top: no TEST PASSED line"; exit 1; }
 
-# The test's own check of its outputs, where it has one
+# Judge the outputs with the test's own check, as on RTL
 if [ -f "$test_dir/check.py" ]; then
-  (cd "$test_dir" && PYTHONPATH="$root/dv/model" python3 check.py --out "$build" --symbols-per-beat "$symbols")
+  echo "gate-top: check.py on the netlist run's outputs"
+  check_status=0
+  (cd "$test_dir" && PYTHONPATH="$root/dv/model" python3 check.py --out "$build" \
+    --symbols-per-beat "$symbols") >"$build/check.log" 2>&1 || check_status=$?
+  cat "$build/check.log"
+  [ "$check_status" -eq 0 ] || { echo "gate-top: check.py exit $check_status"; exit 1; }
+  grep -q "^check: passed" "$build/check.log" || { echo "gate-top: no check pass line"; exit 1; }
+else
+  echo "gate-top: $name has no check.py, the simulation's verdict alone decides"
 fi
 echo "gate-top: $name PASS"
