@@ -36,7 +36,9 @@ status=0
   poppy sim -nospecify --top tb -G SymbolsPerBeat="$symbols" \
   -v "$cells"/asap7sc7p5t_*_RVT_*.v -v "$cells/empty.v" \
   -f "$build/files/gate_top.f" +data_dir="$build" --seed "$seed" >"$build/sim.log" 2>&1 || status=$?
-echo "gate-top: simulation took $(( ($(date +%s) - start) / 60 )) min, peak $(awk '{printf "%.1f", $1 / 1048576}' "$build/peak_kb") GB, exit $status"
+# Read the peak from the last line, as time puts a note of a signal above it
+peak_gb=$(tail -n 1 "$build/peak_kb" | awk '{printf "%.1f", $1 / 1048576}')
+echo "gate-top: simulation took $(( ($(date +%s) - start) / 60 )) min, peak $peak_gb GB, exit $status"
 grep -E "TEST (PASSED|FAILED)|Error|error:" "$build/sim.log" | head -20 || true
 [ "$status" -eq 0 ] || { tail -20 "$build/sim.log"; exit 1; }
 grep -q "TEST PASSED" "$build/sim.log" || { echo "gate-top: no TEST PASSED line"; exit 1; }
