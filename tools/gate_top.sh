@@ -36,13 +36,23 @@ status=0
   poppy sim -nospecify --top tb -G SymbolsPerBeat="$symbols" \
   -v "$cells"/asap7sc7p5t_*_RVT_*.v -v "$cells/empty.v" \
   -f "$build/files/gate_top.f" +data_dir="$build" --seed "$seed" >"$build/sim.log" 2>&1 || status=$?
-echo "gate-top: simulation took $(( ($(date +%s) - start) / 60 )) min, peak $(awk '{printf "%.1f", $1 / 1048576}' "$build/peak_kb") GB, exit $status"
+# Read the peak from the last line, as time puts a note of a signal above it
+peak_gb=$(tail -n 1 "$build/peak_kb" | awk '{printf "%.1f", $1 / 1048576}')
+echo "gate-top: simulation took $(( ($(date +%s) - start) / 60 )) min, peak $peak_gb GB, exit $status"
 grep -E "TEST (PASSED|FAILED)|Error|error:" "$build/sim.log" | head -20 || true
 [ "$status" -eq 0 ] || { tail -20 "$build/sim.log"; exit 1; }
 grep -q "TEST PASSED" "$build/sim.log" || { echo "gate-top: no TEST PASSED line"; exit 1; }
 
-# The test's own check of its outputs, where it has one
+# Judge the outputs with the test's own check, as on RTL
 if [ -f "$test_dir/check.py" ]; then
-  (cd "$test_dir" && PYTHONPATH="$root/dv/model" python3 check.py --out "$build" --symbols-per-beat "$symbols")
+  echo "gate-top: check.py on the netlist run's outputs"
+  check_status=0
+  (cd "$test_dir" && PYTHONPATH="$root/dv/model" python3 check.py --out "$build" \
+    --symbols-per-beat "$symbols") >"$build/check.log" 2>&1 || check_status=$?
+  cat "$build/check.log"
+  [ "$check_status" -eq 0 ] || { echo "gate-top: check.py exit $check_status"; exit 1; }
+  grep -q "^check: passed" "$build/check.log" || { echo "gate-top: no check pass line"; exit 1; }
+else
+  echo "gate-top: $name has no check.py, the simulation's verdict alone decides"
 fi
 echo "gate-top: $name PASS"
