@@ -40,8 +40,10 @@ layout and 16 or 32 in most simulations.
 - 2x2 butterfly equalizer with 15 T/2-spaced taps, Booth partial products
   in carry-save trees and one carry-propagate add per output, taps and
   samples sent to the filter slices through registered copies, CMA updates
-  once per beat, an error power per output for the CMA exit, and
-  singularity re-seeding about the X taps' centroid. A 16QAM link changes to
+  once per beat, an error power per output for the CMA exit,
+  singularity re-seeding about the X taps' centroid, and a re-centre of each
+  output's taps to their energy centroid by whole symbols when a 16QAM link
+  leaves the CMA step (`MIMO_CONTROL.recentre_enable`). A 16QAM link changes to
   RDE after the CMA step by default, with its ring powers and thresholds
   raised by the noise that the demapper estimates from the pilots, behind a
   valid bit that any loss of lock, loss of signal, overflow, soft reset or
@@ -89,8 +91,8 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with every unit-level test and the top-level tests that `dv/coverage/selected.txt` picks (`doc/coverage.rst`) |
-| `make coverage-all` | The same with every top-level test, and `make coverage-select` to pick the top-level tests of `make coverage` again from its data |
+| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with every unit-level test and the top-level and chain tests that `dv/coverage/selected.txt` picks (`doc/coverage.rst`) |
+| `make coverage-all` | The same with every top-level and chain test, and `make coverage-select` to pick those of `make coverage` again from its data |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
