@@ -739,6 +739,23 @@ at a move.
        every 50 beats, and per level EVM below the channel's at 3 dB less
        SNR, the outputs on different polarizations, and a mean output power
        above that of the same run on nominal rings
+   * - ``mimo_recentre``
+     - 16QAM with a DGD of 6.4 samples and 53 ps/nm, CMA, then ``track``
+       rising while a re-seed is in progress, a singularity and a second
+       rise inside the re-centre, ``counter_clear``, a QPSK run,
+       ``recentre_enable`` low, ``track`` held through a soft reset and a
+       rise under ``tap_reset``
+     - Every output, tap and error power exactly against the cycle model,
+       the shifts and ``recentre_count`` in the status, and no move in QPSK,
+       with the enable low or under ``tap_reset``
+   * - ``mimo_recentre_p128``
+     - At P = 128 only: use case 7's seed 72 case, 18 dB, 70 ps/nm and a DGD
+       of 6.4 samples, 500 CMA beats, 100 beats with ``track`` high, then 700
+       RDE beats
+     - Exact outputs against the cycle model, the SNR of each output at
+       least 15.6 dB (the model reads 16.18 and 16.40 dB with the move and
+       12.83 and 14.58 dB without it), the outputs on different
+       polarizations and each output's centroid within two taps of tap 7
 
 Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
 P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because
