@@ -309,32 +309,87 @@ def count_increments(notes, final_cycle):
     return found
 
 
+def assignment(cost):
+    """Column of each row of a square cost matrix at the least total cost (Hungarian method)."""
+    size = len(cost)
+    row_potential = [0] * (size + 1)
+    column_potential = [0] * (size + 1)
+    owner = [0] * (size + 1)
+    way = [0] * (size + 1)
+    for row in range(1, size + 1):
+        owner[0] = row
+        column = 0
+        least = [float("inf")] * (size + 1)
+        used = [False] * (size + 1)
+        while True:
+            used[column] = True
+            here = owner[column]
+            delta = float("inf")
+            step = 0
+            for other in range(1, size + 1):
+                if used[other]:
+                    continue
+                reduced = (cost[here - 1][other - 1] - row_potential[here]
+                           - column_potential[other])
+                if reduced < least[other]:
+                    least[other] = reduced
+                    way[other] = column
+                if least[other] < delta:
+                    delta = least[other]
+                    step = other
+            for other in range(size + 1):
+                if used[other]:
+                    row_potential[owner[other]] += delta
+                    column_potential[other] -= delta
+                else:
+                    least[other] -= delta
+            column = step
+            if owner[column] == 0:
+                break
+        while column:
+            previous = way[column]
+            owner[column] = owner[previous]
+            column = previous
+    found = [0] * size
+    for column in range(1, size + 1):
+        found[owner[column] - 1] = column - 1
+    return found
+
+
 def match(slips, increments, window_cycles):
     """Pair each counted slip with a real one that came at most window_cycles before it.
 
     Returns (paired, invented, missed): paired holds (slip, count cycle) per real slip that
-    the count covers in full.
+    the count covers in full. The pairing covers as many counts as it can, and among those
+    takes the shortest total delay, because the frame synchronizer decides a slip a fixed
+    number of slots after it. A count is therefore not charged to an older slip that it
+    did not decide. Slips of the same cycle stay interchangeable.
     """
     units = []
     for number, slip in enumerate(slips):
         units += [number] * slip[3]
-    used = [False] * len(units)
+    counts = [cycle for cycle, rise in increments for _ in range(rise)]
+    # Leave a count unpaired only when no pairing covers it
+    unpaired = (window_cycles + 1) * (len(counts) + 1)
+    size = len(counts) + len(units)
+    cost = [[unpaired] * size for _ in range(size)]
+    for row, cycle in enumerate(counts):
+        for unit, number in enumerate(units):
+            if slips[number][5] <= cycle <= slips[number][5] + window_cycles:
+                cost[row][unit] = cycle - slips[number][5]
+    for row in range(len(counts), size):
+        cost[row] = [0] * size
+    picked = assignment(cost) if size else []
     invented = []
     covered = [0] * len(slips)
     cycle_counted = [None] * len(slips)
-    for cycle, rise in increments:
-        for _ in range(rise):
-            pick = None
-            for unit, number in enumerate(units):
-                if not used[unit] and slips[number][5] <= cycle <= slips[number][5] + window_cycles:
-                    pick = unit
-                    break
-            if pick is None:
-                invented.append(cycle)
-                continue
-            used[pick] = True
-            covered[units[pick]] += 1
-            cycle_counted[units[pick]] = cycle
+    for row, cycle in enumerate(counts):
+        unit = picked[row]
+        if unit >= len(units) or cost[row][unit] >= unpaired:
+            invented.append(cycle)
+            continue
+        covered[units[unit]] += 1
+        cycle_counted[units[unit]] = cycle
     paired = [(slip, cycle_counted[number]) for number, slip in enumerate(slips)
               if covered[number] == slip[3]]
     missed = [slip for number, slip in enumerate(slips)
