@@ -1206,7 +1206,11 @@ of ``make test`` at P = 16.
        false slip at P = 16 and 32 and one false excursion at P = 128
        (``fsync_false_slip_flags`` at each size, a known issue at P = 128).
        ``top_16qam_slip_bursts`` (P = 16) puts the bursts of ``uc6`` through
-       the chain. ``uc6`` puts noise bursts through carrier recovery
+       the chain. ``uc6`` puts noise bursts through carrier recovery.
+       ``fsync_slip_before_word``, ``fsync_slip_before_word_p32`` and
+       ``fsync_slip_before_word_p128`` place quarter-turn slips on both
+       outputs at the same symbol, 144 to 1,536 symbols before a training
+       word, with and without flags: 12 of 12 counted at each size
    * - 7, monitoring and capture
      - SNR within 0.3 dB and CD within ±100 ps/nm of the emulator, captures
        complete under AXI4 backpressure with the LLR output unchanged
@@ -1396,9 +1400,13 @@ counted, and the check reports how many occurred.
 
 Each rise of ``FSYNC_SLIP_COUNT`` noted by the testbench is paired with a
 real slip that left chd_cpr at most 1,024 symbols plus 64 beats, 400 cycles
-and one poll before it (536 cycles at P = 128, 592 at P = 16). A rise with
-no real slip is an invented slip, and a real slip with no rise is a missed
-one. A slip in the last 512 symbols of the log is not called missed, because
+and one poll before it (536 cycles at P = 128, 592 at P = 16). The pairing
+covers as many rises as it can and, among those pairings, takes the least
+total delay from slip to rise, because chd_fsync decides a slip a fixed
+number of slots after it. A rise is therefore not charged to an older slip
+that is still inside the window. Slips that left chd_cpr in the same cycle
+cannot be told apart by the count. A rise with no real slip is an invented
+slip, and a real slip with no rise is a missed one. A slip in the last 512 symbols of the log is not called missed, because
 the frame synchronizer cannot decide it before the input ends. Every
 corrupted data symbol at the LLR port is given to the last slip or excursion
 of its polarization that began, at the reference point before the change,
@@ -2067,6 +2075,84 @@ seed 31's return, the last of them on this release's RTL.
        - 1.09×10\ :sup:`-2`
        - 9.19×10\ :sup:`-3`
        - 2
+
+* ``make perf RUNS=uc6`` at P = 128 on this release's RTL (commit fa68a80,
+  seed 61) failed on two slips at symbol 7,040 of superframe 106 that it
+  called not counted. They were counted. ``FSYNC_SLIP_COUNT`` rose by 2 at
+  cycle 7,048, 76 cycles after they left carrier recovery, and both outputs
+  are right from pilot 110 on, with superframes 107 to 109 free of errors.
+  The check then paired each rise with the oldest unpaired slip inside its
+  window of 536 cycles, so it gave that rise to a slip and its return on
+  output X at pilots 94 and 95 of superframe 102, 340 cycles earlier. That
+  pair is the one chd_fsync did not count. In the burst at symbol 6,001,
+  carrier recovery's output X is a quarter turn back only in the sub-block
+  of symbols 6,016 to 6,023, which holds pilot 94, and the sub-blocks on
+  both sides keep the channel's offset. chd_fsync keeps that offset too,
+  and its output has no corrupted symbol from symbol 6,048 on, where taking
+  the excursion would have turned the rest of slot 94. The slip truth counts
+  such a one-pilot excursion as two slips (see Carrier slip truth). The
+  pairing of this run, with the least-delay pairing now used, is below.
+
+  .. list-table:: Slips of ``uc6`` after lock, seed 61
+     :header-rows: 1
+
+     * - Slip (output, superframe, symbol, turn)
+       - Left chd_cpr (cycle)
+       - Rise paired before
+       - Rise paired now
+     * - X, 98, 63, -1
+       - 6,405
+       - 6,466
+       - 6,466
+     * - X, 100, 4,160, -1
+       - 6,565
+       - 6,633
+       - 6,633
+     * - Y, 100, 4,224, +1
+       - 6,566
+       - 6,633
+       - 6,633
+     * - Y, 102, 6,016, +1
+       - 6,708
+       - 6,798
+       - 6,798
+     * - X, 102, 6,016, -1
+       - 6,708
+       - 7,048
+       - none
+     * - X, 102, 6,080, +1
+       - 6,708
+       - 7,048
+       - none
+     * - Y, 106, 7,040, -1
+       - 6,972
+       - none
+       - 7,048
+     * - X, 106, 7,040, -1
+       - 6,972
+       - none
+       - 7,048
+
+  The three slips of superframe 102 left chd_cpr in the same cycle, so the
+  count alone cannot tell which of them the rise at 6,798 belongs to. It is
+  output Y's lasting slip, because output Y carries the new offset with no
+  corrupted symbol from symbol 6,048 on. The new pairing was checked with
+  ``run_perf.py --check-only`` on a copy of this run's files, and ``uc6``
+  still fails, now on the pair of output X. A slip 1,152 symbols (9 beats)
+  before a training word, inside the look-ahead of 12 beats, is not a
+  hazard. ``fsync_slip_before_word`` puts pairs of quarter turns on both
+  outputs 144 to 1,536 symbols before a word, with and without flags, and the design and the model count all 12 slips at P = 16, 32 and
+  128. A run of the unit model alone with an 8-symbol excursion over pilot
+  94 (16QAM, P = 128, light noise) counts no slip without flags and two with
+  a flag at each end, so whether chd_fsync should have counted the pair in
+  ``uc6`` depends on carrier recovery's flags there. ``carrier.txt`` does
+  not hold the flags, so this was not settled. ``uc6`` was not simulated
+  again, and the files of the run on the earlier RTL, which passed, were not
+  examined. Not fixed. A later release should log ``cpr_fsync_marginal``
+  beside the symbols in ``carrier.txt``, so that the check can expect a
+  one-pilot excursion to be counted only when both of its ends are flagged
+  (*Frame synchronizer*, Error rates), or should state in the ``uc6``
+  criterion how a change seen in one pilot's sub-block alone is judged.
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
