@@ -369,27 +369,44 @@ def match(slips, increments, window_cycles):
     for number, slip in enumerate(slips):
         units += [number] * slip[3]
     counts = [cycle for cycle, rise in increments for _ in range(rise)]
-    # Leave a count unpaired only when no pairing covers it
-    unpaired = (window_cycles + 1) * (len(counts) + 1)
-    size = len(counts) + len(units)
-    cost = [[unpaired] * size for _ in range(size)]
-    for row, cycle in enumerate(counts):
-        for unit, number in enumerate(units):
-            if slips[number][5] <= cycle <= slips[number][5] + window_cycles:
-                cost[row][unit] = cycle - slips[number][5]
-    for row in range(len(counts), size):
-        cost[row] = [0] * size
-    picked = assignment(cost) if size else []
     invented = []
     covered = [0] * len(slips)
     cycle_counted = [None] * len(slips)
-    for row, cycle in enumerate(counts):
-        unit = picked[row]
-        if unit >= len(units) or cost[row][unit] >= unpaired:
-            invented.append(cycle)
-            continue
-        covered[units[unit]] += 1
-        cycle_counted[units[unit]] = cycle
+
+    # Split into groups more than a window apart, to keep each assignment small
+    events = sorted([(slips[number][5], 0, unit) for unit, number in enumerate(units)]
+                    + [(cycle, 1, row) for row, cycle in enumerate(counts)])
+    groups = []
+    last = None
+    for event in events:
+        if last is None or event[0] - last > window_cycles:
+            groups.append(([], []))
+        groups[-1][event[1]].append(event[2])
+        last = event[0]
+
+    for group_units, group_counts in groups:
+        # Leave a count unpaired only when no pairing covers it
+        unpaired = (window_cycles + 1) * (len(group_counts) + 1)
+        size = len(group_counts) + len(group_units)
+        cost = [[unpaired] * size for _ in range(size)]
+        for row, count in enumerate(group_counts):
+            cycle = counts[count]
+            for column, unit in enumerate(group_units):
+                start = slips[units[unit]][5]
+                if start <= cycle <= start + window_cycles:
+                    cost[row][column] = cycle - start
+        for row in range(len(group_counts), size):
+            cost[row] = [0] * size
+        picked = assignment(cost)
+        for row, count in enumerate(group_counts):
+            column = picked[row]
+            if column >= len(group_units) or cost[row][column] >= unpaired:
+                invented.append(counts[count])
+                continue
+            number = units[group_units[column]]
+            covered[number] += 1
+            cycle_counted[number] = counts[count]
+    invented.sort()
     paired = [(slip, cycle_counted[number]) for number, slip in enumerate(slips)
               if covered[number] == slip[3]]
     missed = [slip for number, slip in enumerate(slips)
