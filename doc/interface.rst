@@ -1227,10 +1227,12 @@ running. ``ring_valid`` and ``ring_offset`` follow ``LLR_NOISE.ring_valid``
 and chd_llr's offset one cycle later. All four fields read 0 after reset and
 soft reset.
 
-``MIMO_RECENTRE`` shows the latest re-centre of the equalizer taps (see the
-chd_mimo page, Re-centre). ``shift_x`` and ``shift_y`` read from −3 to 3 and
-are 0 after reset and soft reset. ``recentre_count`` is cleared by
-``COMMAND.counter_clear``, reset and soft reset.
+``MIMO_RECENTRE`` shows the latest re-centre of the equalizer taps
+(Adaptive equalizer, section Re-centre). In 16QAM mode a re-centre is made
+each time the sequencer leaves the CMA step while ``recentre_enable`` is
+set. ``shift_x`` and ``shift_y`` read from −3 to 3 and are 0 after reset
+and soft reset. ``recentre_count`` is cleared by ``COMMAND.counter_clear``,
+reset and soft reset.
 
 Frequency offset (chd_foe), 0x0500
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1643,7 +1645,7 @@ chd_fsync reports the tag of a superframe ``A`` superframes before that
 superframe reaches its alignment stage, with ``A`` = 4 at ``P = 128``, 2 at
 ``P = 64`` and 1 below (Frame synchronizer, section Commit tag). The
 committed superframe then needs the frame synchronizer's look-ahead and the
-demapper's five cycles to reach the LLR port, which is 37 to 68 beats and
+demapper's five cycles to reach the LLR port, which is 19 to 46 beats and
 less than one superframe at every ``P``. ``COMMIT_HOLD`` must therefore be at
 least ``A + 1`` (2 at ``P`` = 16 and 32, 3 at ``P = 64`` and 5 at
 ``P = 128``), so that the frozen set stays in place until the last unit has
