@@ -13,7 +13,9 @@ the sequencer asks for it and chd_llr's noise estimate is valid. The RDE rings
 and the thresholds between them are raised in step with the noise power that
 chd_llr estimates from the pilots. Without
 a valid estimate, or with ``SEQ_CONTROL.rde_enable`` cleared, a 16QAM link
-keeps CMA with a smaller tracking step.
+keeps CMA with a smaller tracking step. When a 16QAM link leaves the CMA
+step, each output's taps are moved once by whole symbols to their energy
+centroid (see Re-centre).
 
 Throughout this page ``P`` is ``SymbolsPerBeat``, ``L = log2(P)``, the
 polarizations are ``x`` (0) and ``y`` (1), and every index 0 is the earliest
@@ -656,9 +658,9 @@ Verification
 The unit tests use a bit-accurate NumPy model of this page
 (``dv/unit/mimo_common``), which runs the same cycle schedule as the
 testbench, including the tap loop delay, the correlation windows and the
-re-seed sequence. Every test compares every output beat and its tag with the
-model exactly, reads back the status where stated, and runs with the bound
-checker ``dv/bind/chd_mimo_chk.sv``. The stimulus drives ``llr_mimo_ring``
+re-seed and re-centre sequences. Every test compares every output beat and
+its tag with the model exactly, reads back the status where stated, and runs
+with the bound checker ``dv/bind/chd_mimo_chk.sv``. The stimulus drives ``llr_mimo_ring``
 cycle by cycle, valid with ``N = 0`` unless a test says otherwise, so
 ``mimo_rde`` runs RDE on the nominal rings. ``mimo_rings`` tests the raised
 rings at the unit, and ``top_16qam_threshold``, ``top_16qam_overflow`` and
@@ -757,9 +759,10 @@ at a move.
        12.83 and 14.58 dB without it), the outputs on different
        polarizations and each output's centroid within two taps of tap 7
 
-Each test runs at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. At
-P = 128 (seed 3) only ``mimo_rde`` and ``mimo_reseed`` are registered, because
-a run at that size can take minutes. Between them they cover CMA and RDE with
+Each test but ``mimo_recentre_p128`` runs at P = 16 (seed 1) and P = 32
+(seed 2) from ``make test``. At P = 128 (seed 3) only ``mimo_rde``,
+``mimo_reseed`` and ``mimo_recentre_p128`` are registered, because a run at
+that size can take minutes. Between them they cover CMA and RDE with
 the ring decision, the correlation windows, the re-seed and the longest tap
 loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
 ``mimo_overflow`` and ``mimo_commit`` do not run at P = 128. All 18 registered
@@ -775,14 +778,16 @@ on the unit at P = 128, where it needs more memory than the machine has.
 The testbench also builds under Verilator (``--binary --timing --assert``),
 which ``make coverage`` uses.
 
-``make synth`` (``UNITS=mimo``, P = 16) gives 2,638,958 cells, 195,348 of
-them registers, and meets the 1,739 ps clock with an estimated 5 ps to spare
-at the slow corner. Synthesis notes that it traded spare time for area and
-that a build for speed would have some 486 ps to spare. The latest path runs
+``make synth`` (``UNITS=mimo``, P = 16) on RTL commit 9d3f67f, with the
+gradient delay line in RAM, gives 2,613,194 cells, 185,349 of them
+registers, and 32 RAM macros, and meets the 1,739 ps clock with an estimated
+37 ps to spare at the slow corner (``syn/README.rst``). The latest path runs
 from a window copy register into the first stage of a filter tree (stage 2).
-Before the window copies the unit met the clock by 34 ps. The same run on
-the RTL before the carry-save restructure gave 2,640,387 cells, 308,598 of
-them registers, and missed by 270 ps in the filter multiply of its stage 1.
+With the delay line in registers (commit f2139f0) the unit had 2,638,958
+cells and 195,348 registers and met the clock by 5 ps, and before the window
+copies by 34 ps. The same run on the RTL before the carry-save restructure
+gave 2,640,387 cells, 308,598 of them registers, and missed by 270 ps in the
+filter multiply of its stage 1.
 
 ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` gives 22,852,442 cells,
 1,476,148 of them registers, and misses by an estimated 29 ps. The latest
@@ -800,7 +805,8 @@ have not been measured again since.
 Known limitations
 -----------------
 
-* The slow-corner margin at P = 16 is an estimated 5 ps before layout, and
+* The slow-corner margin at P = 16 is an estimated 37 ps before layout and
+  before the re-centre, and
   with the hierarchy kept at P = 128 the window copies miss the filter slice
   ports by an estimated 29 ps (see Verification). The ``window`` and
   ``window_sum`` ports have no explicit budget in that build.
