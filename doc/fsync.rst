@@ -199,7 +199,10 @@ of slot ``j`` holds its symbols after pilot ``j``, ``n = 64 j + 1`` to
 before it counts as a flag on ``n = 64 j + 1``, because the sub-block that
 carries it can start before the pilot. Slot ``j`` is flagged when its pilot
 interval holds a flag, and each symbol of the interval from the first flag on
-is marked. The training slot (``j = 0``) is treated the same way.
+is marked. The training slot (``j = 0``) is treated the same way. The marks
+are formed in the alignment stage and registered there beside the aligned
+symbols, so that a register drives them into the slot stage and the hold
+line.
 
 A flag on pilot ``j`` or on one of the seven symbols after it also flags slot
 ``j - 1``, without marking any of its symbols. The sub-block that holds a
@@ -655,6 +658,16 @@ beat with it, together with the status at the end of the run.
      - input valid low in 30 % of the cycles, a soft reset in lock in
        superframe 4, a reset in lock in superframe 8 and flagged slips after
        the second lock
+   * - ``fsync_slip_before_word``, ``fsync_slip_before_word_p32``,
+       ``fsync_slip_before_word_p128``
+     - 16QAM at light noise with the inputs swapped, and in each of six
+       superframes a quarter-turn slip on both outputs at the same symbol,
+       before the next training word by 1,152 symbols twice (9 beats at
+       P = 128), 288 (9 beats at P = 32), 144 (9 beats at P = 16), 1,536
+       (12 beats at P = 128) and 1,151. The first pair and the pair at
+       1,536 carry no flag, the others are flagged on the sub-block grid.
+       All 12 slips must be counted, and the corrupted data symbols of each
+       slip must equal the model's and be at most 128
 
 The testbench of every unit test checks the hold line after reset, soft
 reset and the start of the run: ``fsync_llr_valid`` must first rise in step
@@ -694,10 +707,16 @@ The results of ``make test`` with the seeds of ``dv/tests.list`` are below.
      - 0
      - 2
      - 156 in all, with no slip injected
+   * - ``fsync_slip_before_word``, ``fsync_slip_before_word_p32``,
+       ``fsync_slip_before_word_p128``
+     - 12
+     - 12
+     - 4
 
 The sliding trellis gives the same counts and the same most corrupted
 symbols per slip as the backward-window trellis it replaced, on every test
-above, and ``top_qpsk_cycle_slip``, ``top_16qam_slip_bursts``,
+above but ``fsync_slip_before_word``, which was added later and ran only on
+the sliding trellis, and ``top_qpsk_cycle_slip``, ``top_16qam_slip_bursts``,
 ``top_qpsk_slip_pilot_edge`` and ``top_qpsk_slip_training`` corrupt the same
 symbols as before. In ``fsync_burst_p32`` one output misses a single-pilot
 excursion whose ends are flagged, because its one rotated pilot reads the old
