@@ -15,7 +15,7 @@ Builds
 ------
 
 Unit tests whose file lists name the same sources at the same size share one
-build, so twelve of the frame synchronizer tests at P = 16 run from one
+build, so 17 of the frame synchronizer tests at P = 16 run from one
 binary. The top-level tests share one build for each size. ``dv/coverage/run_coverage.py``
 turns each test's ``tb.sv`` into a named generate block of one testbench and
 starts its initial blocks only when ``+test=NAME`` names the test. A test
@@ -81,23 +81,24 @@ seen starts before them.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 100 of the 191 tests
+Coverage builds and runs the tests at P = 16, which are 110 of the 211 tests
 in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other
-targets. Every test left out has a twin at P = 16 that runs the same
+targets. A test left out normally has a twin at P = 16 that runs the same
 testbench and test folder with another seed, so its lines are counted from
 the twin. ``make coverage`` checks this and fails if a test has no twin at
 the sizes it builds, unless the test is named in ``dv/coverage/left_out.txt``
-with its reason. ``top_16qam_offset_minus_p32`` is the one test named there.
-Its -520 ps/nm link needs the overlap-save block of P = 32, and it has no
-twin at P = 16, so its lines are not counted. Code that only another size elaborates, such as a
+with its reason. Two tests are named there, and their lines are not counted.
+The -520 ps/nm link of ``top_16qam_offset_minus_p32`` needs the overlap-save
+block of P = 32. ``mimo_recentre_p128`` has a test folder of its own,
+because its channel is built for P = 128, and ``mimo_recentre`` runs the
+re-centre at P = 16. Code that only another size elaborates, such as a
 generate branch taken only at that size, is not in any build and is not
 counted, neither as hit nor as missed.
 
-``make coverage`` prints the names of the 90 tests at P = 32 and P = 128
-that it leaves out, all with a twin at P = 16, and the one test without a
-twin.
+``make coverage`` prints the names of the 101 tests at P = 32 and P = 128
+that it leaves out, and the reason for each of the two without a twin.
 
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
 figures in ``dv/coverage/recorded.txt`` hold for the default size only.
@@ -128,7 +129,9 @@ runs, and the run says so.
 
 The selection in ``selected.txt`` was made from the whole run at P = 16 of
 107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
-run and is not named in ``selected.txt``, so it runs. The pick keeps 11 of
+run, and ``mimo_recentre`` and ``fsync_slip_before_word`` were added after
+it. None of the three is named in ``selected.txt``, so they run, and
+``make coverage`` runs 86 of the 110 tests at P = 16. The pick keeps 11 of
 the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
 ``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
 ``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,
@@ -247,8 +250,23 @@ rules above. When a change raises the figures, record the new ones in
 Results
 -------
 
-The figures below come from one whole ``make coverage`` run at P = 16 on a
-clean clone of this release's RTL, with two builds of two jobs and three
+The figures of this release's whole run at P = 16 were taken before its last
+test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over all RTL it
+hit 98.1 % of the lines and 97.0 % of the branches, every unit reached
+93.5 % or more in both, and all 20 cover point bins were hit. The
+figures of cdc, foe, fsync, llr and mimo fell below those of the earlier
+run below, because the sliding trellis, the ring estimate, the carry-save
+arithmetic and the delay lines in RAM added arms that no test takes, among
+them the P = 128 arm of the trellis, the saturation of the pilot error count
+and the equalizer's output clamp. ``recorded.txt`` holds the lowered figures
+of those units and of all RTL. The two saturation functions of the FFT are
+excluded (see Exclusions). The selection was made from this run. The
+re-centre of chd_mimo and the registered marks of chd_fsync came after it,
+and no whole run has been made since, so their lines and branches have not
+been counted.
+
+The figures below come from an earlier whole ``make coverage`` run at P = 16
+on a clean clone, with two builds of two jobs and three
 tests at a time, while the machine also ran other work. It took 8,296 s of
 processor time in builds and runs. All 100 tests at P = 16 ran and passed,
 and every test of another size has its twin among them, except
@@ -258,7 +276,7 @@ point bins hit. It failed only its comparison with the recorded figures of
 an earlier run, because the input SNR added to chd_mon brought three branches
 that no test takes: the saturation arms of the window totals in
 ``chd_mon_band.sv`` (``power_total``, ``noise_sum_q`` and ``power_sum_q``).
-``recorded.txt`` now holds the figures of this run.
+``recorded.txt`` then took the figures of this run.
 
 After this run, the adder trees of chd_mon and chd_llr became one shared
 tree, ``chd_sum_tree.sv``, which ``chd_common.f`` lists and the report
@@ -270,7 +288,7 @@ branches of the tree, 35 lines and 10 branches of the reset blocks), so
 of branches (147 of 154), computed from the table below less those points.
 chd_llr lost the 2 branches of its tree, of which 1 was hit, and common
 gained the tree with every line and branch hit, so their figures can only
-rise. The whole run has not been repeated on this RTL.
+rise. This release's run above came after these changes.
 
 .. list-table:: Lines and branches at P = 16
    :header-rows: 1
@@ -336,7 +354,7 @@ Verilator counted 1,841 branches in the first whole run at P = 16, against 3,313
 partial run at P = 16 and 32, where the builds of the two sizes gave the same
 lines separate branch points. The branch figures of chd_cdc, chd_ctl,
 chd_fsync, chd_llr, chd_mimo and chd_tr are 0.3 to 2.5 points lower than in
-that run, and ``dv/coverage/recorded.txt`` now holds the figures of this run.
+that run, and ``dv/coverage/recorded.txt`` then took the figures of this run.
 The lowest are chd_llr at 93.2 % (``chd_llr_slice.sv`` has 20 of 27 branches
 hit, and the adder tree 1 of 2) and chd_cdc at 95.7 %. The ten
 tests of chd_fsync at P = 32 that ran in the stopped part of the run hit no
@@ -387,7 +405,10 @@ carrier recovery and the butterfly slots, rotations and twiddle entries of
 the FFT), so no simulation step runs them. The fourth excludes the rotation
 functions of ``chd_fft_butterfly``, whose arm is chosen by a parameter.
 Verilator folds each call at elaboration and counts none of its arms, not
-even the one that every FFT test runs through.
+even the one that every FFT test runs through. The last two exclude the
+saturation functions of ``chd_fft_butterfly`` and ``chd_fft_twiddle``, which
+are called only from continuous assignments. Verilator counts no such call,
+so their arms read zero although every FFT test runs through them.
 
 Testbenches in Verilator
 ------------------------
