@@ -332,8 +332,9 @@ Tests
      - Every register of the map in *Ports and registers*, parsed from that
        page by the test's generator: reset value, RW and RW-S readback with
        reserved bits reading 0, byte strobes, SLVERR with no side effect for
-       RO registers, refused values and unmapped addresses, W1C and WO
-       behaviour, and histogram clear and read
+       RO registers, refused values and 16 unmapped addresses (among them
+       0x0420, the word after ``MIMO_RECENTRE``), W1C and WO behaviour, and
+       histogram clear and read
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
@@ -553,9 +554,9 @@ through the reset, so the superframes after the relock are held to a
 converged model.
 
 The model's timing loop had no loop delay and a detector gain fixed at 1.5
-times the averaged magnitude, where *Timing recovery* specifies a delay of
-``22 + T`` beats and a normalization by the power of two of the averaged log
-of the larger part. The model's front end applied its DC and orthogonalizer
+times the averaged magnitude, where *Timing recovery* then specified a delay
+of ``22 + T`` beats and a normalization by the power of two of the averaged
+log of the larger part. The model's front end applied its DC and orthogonalizer
 updates to the next beat, where *Front end* specifies ``L2 + 1`` and
 ``L2 + 8`` beats. Its timing phase jittered about half as much as the
 design's, and the 16QAM tests at 20 dB, which are the most sensitive to
@@ -588,8 +589,9 @@ tracking.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
-The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_cycle_slip`` and
-``top_los_flip`` come from runs with the settling walk of the centre search
+The row of ``top_qpsk_fixed_cd`` comes from a run on this release's RTL.
+The rows of ``top_qpsk_cycle_slip`` and ``top_los_flip`` come from runs
+with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
 step at this size by 500 to 600 beats. The other rows that lock with band
 centring on come from earlier runs and have not been rerun since.
@@ -601,9 +603,10 @@ centring on come from earlier runs and have not been rerun since.
      - Frame lock after
      - Result
    * - ``top_qpsk_fixed_cd``
-     - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
-       198 cycles
+     - 3,695 beats
+     - On this release's RTL: 1.2×10\ :sup:`-3` (153 bit errors in 128,016)
+       against a bound of 1.46×10\ :sup:`-3` (230 errors allowed), latency
+       173 cycles
    * - ``top_16qam_fixed_cd``
      - 3,197 beats
      - On RDE by default: 1.6×10\ :sup:`-4` (50 bit errors) against a bound
@@ -1554,8 +1557,9 @@ cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
 that beat is measured on every matched superframe. It must stay within 200
-cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (30 at
-P = 128).
+cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
+P = 128 on this release's RTL, 30 on the RTL of the runs below). The runs
+report the latency and do not judge it.
 
 .. list-table::
    :header-rows: 1
@@ -2390,8 +2394,8 @@ The simulator compiles and runs a test in one call, and the compile is the
 small part of it. To measure it, each of the 89 distinct pairs of file list
 and size in ``dv/tests.list`` was run with the simulator's run cut at time
 step 1, which leaves the compile and the work of time 0. Over the 205 tests
-this came to about 440 s of processor time, 9 % of the 5,112 s of the last
-whole ``make test``. The top-level tests each have their own ``tb.sv``, so
+then in the list this came to about 440 s of processor time, 9 % of the
+5,112 s of the last whole ``make test``. The top-level tests each have their own ``tb.sv``, so
 they share no file list, and a compile once for each file list, size and
 feature set would save about 140 s, under 3 %. Its batch mode, which runs
 several tests from one compile, ran every test after the first more slowly
