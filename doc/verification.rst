@@ -1447,7 +1447,9 @@ and 487 s of simulation for the two sweeps). It passed: 13.63 dB at
 12.71 dB for the closed form, with no overflow and the symbols conserved.
 Against the slip truth ``uc1_plus`` had 70 real slips after lock, 68
 counted, and ``uc1_minus`` 83 real, 81 of them counted and 4 counts with no
-slip behind them. No other use case has run on that RTL.
+slip behind them. No other use case has run on that RTL. ``uc6`` was later
+simulated on commit fa68a80 and failed on the slip truth (the last item of
+Findings).
 
 The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
 simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
@@ -2017,7 +2019,10 @@ seed 31's return, the last of them on this release's RTL.
   back to the centre. A larger tracking step drives the edge tap up to the
   size of the centre tap, and the longer CMA step locks 948 beats later
   (its figures start 1,500 beats after that lock) with edge taps of 0.7.
-  No RTL was changed for this finding.
+  This release adds the move to chd_mimo as its re-centre (*Adaptive
+  equalizer*, Re-centre), which ``mimo_recentre_p128`` tests on a
+  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` has not
+  been run with it.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
@@ -2600,7 +2605,11 @@ Known issues
        bursts
      - 10 counted. The burst inside the training word is corrected without a
        corrupted symbol but not counted. Output X carries 4,998 corrupted
-       symbols in the 18 superframes after lock, before the first burst
+       symbols in the 18 superframes after lock, before the first burst.
+       On commit fa68a80 the slip truth with the least-delay pairing finds
+       every slip counted but a slip and its return on output X across
+       pilot 94 of superframe 102, which carrier recovery turned in one
+       sub-block only (Performance runs, Findings)
      - Not located. ``top_16qam_slip_bursts`` (P = 16) and
        ``top_16qam_slip_bursts_p128`` count the burst inside the training
        word on both outputs, and ``fsync_slip_lock`` and
@@ -2632,7 +2641,10 @@ Known issues
      - The capture part with the input SNR. Seed 72's loss is chd_mimo's
        filter placement: CMA leaves one principal state of the 50 ps DGD at
        the end of the 15-tap span, in the model as well (Performance runs,
-       Findings). Not fixed
+       Findings). The re-centre of this release moves the taps back at the
+       end of the CMA step and passes ``mimo_recentre_p128`` on a
+       unit-level copy of this channel, but ``uc7`` has not been run with
+       it
    * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 128, spurious marginal flags on one sub-block in 370, no slip
