@@ -1932,10 +1932,10 @@ seed 31's return, the last of them on this release's RTL.
   weaker one is built about 6.4 taps away, at the end of the 15-tap span
   (tap 0 on output X, tap 14 on output Y). The span then cuts that state's
   pulse, and the cut costs more as the residual CD widens the pulse.
-  Nothing moves the filters back. After lock the edge tap grows from about
-  0.45 to 0.6 of the largest tap's energy at 18 dB and 0.7 at 20 dB, and
-  the energy centroids drift from taps 5.7 and 8.3 at the end of the CMA
-  step to 4.9 and 9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus``
+  Nothing in that RTL moves the filters back. After lock the edge tap grows
+  from about 0.45 to 0.6 of the largest tap's energy at 18 dB and 0.7 at
+  20 dB, and the energy centroids drift from taps 5.7 and 8.3 at the end
+  of the CMA step to 4.9 and 9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus``
   sample file of the last ``uc7`` run in the model from ADC beat 8,214,
   where the design starts centring, and gives the SNR of chd_mimo's output
   (turned by the emulator's carrier) and of chd_cpr's output against the
