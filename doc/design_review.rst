@@ -53,7 +53,7 @@ so.
      - serious
      - Reflection about the X taps' energy centroid, per-output detection and
        deskew in chd_fsync, one word on both outputs treated as singular.
-     - ``mimo_reseed`` (forced singular start), ``fsync_singularity``, ``top_qpsk_singular`` (both outputs on one polarization at the top level). Use case 4 over 50 seeded SOPs is ``make perf`` run ``uc4``, of which 2 SOPs have run to their end
+     - ``mimo_reseed`` (forced singular start), ``fsync_singularity``, ``top_qpsk_singular`` (both outputs on one polarization at the top level). Use case 4 over 50 seeded SOPs is ``make perf`` run ``uc4``, in which all 50 locked with their outputs on different polarizations on RTL 86455a7
    * - R6
      - Godard products over both band edges make det M real, and a band
        centred on N/4 loses the tone at ±2.5 GHz offset.
@@ -74,7 +74,7 @@ so.
      - moderate
      - One micro-rotation and one compare-select level per stage, multiplies
        over 12 × 12 across two stages.
-     - ``make synth`` at P = 16, every unit but chd_mimo met (see README)
+     - ``make synth`` at P = 16, every unit met on RTL 9d3f67f, before the re-centre of chd_mimo (``syn/README.rst``)
    * - R9
      - Loop budgets were shorter than the stage counts their paths need.
      - moderate
@@ -129,7 +129,7 @@ so.
        the acquisition bound.
      - moderate
      - At least 32 bins per cycle, 64-beat integration.
-     - ``cdc_change`` (64 bins per cycle, old coefficients until the swap). The scan duration at P = 128 is not measured yet.
+     - ``cdc_change`` (64 bins per cycle, old coefficients until the swap). At P = 128 the scan took 6,004 beats in runs by hand of use case 3 (*Verification*, Findings) and 5,890 beats in the reference model (``make scan-sweep``).
    * - S1
      - At P = 128 and 100 ppm the timing phase turns 0.161 rad per beat, a
        stable proportional gain cannot capture it, and the integrator's drive
@@ -166,9 +166,12 @@ so.
      - The outcome of a step timeout was undefined, and retrying the step after
        the dispersion changed under a short dark gap never relocks.
      - serious
-     - Any step timeout sets a sticky status bit and restarts from the CD scan
-       (or the clock step with the CD fixed), taps and loops reset.
-     - ``ctl`` (a step timeout restarts from the CD scan, or the clock step with the CD fixed)
+     - Any step timeout sets a sticky status bit and restarts from the first
+       step (the centring step while it is enabled, otherwise the CD scan, or
+       the clock step with the CD fixed), taps and loops reset. A timeout of
+       the centring step keeps the centre reached and goes on to the next
+       step.
+     - ``ctl`` (a step timeout restarts from the CD scan, or the clock step with the CD fixed, and a centring timeout goes on to the next step)
    * - C1
      - Carrier at +10 bins with the centre at 0: the upper band-edge window
        sits on the flat part of the spectrum and is the stronger one, so
@@ -198,7 +201,7 @@ so.
      - moderate
      - Units are laid out whole where the flow can take them, otherwise cut
        by butterfly branch or output polarization with both sides registered.
-     - ``make pnr`` at P = 16 (six units whole, the four largest not yet laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (seven units, see README)
+     - ``make pnr`` at P = 16 (six units whole and equivalent, chd_fe routed whole without an equivalence proof, chd_mimo, chd_cpr and chd_cdc not laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten units, see ``syn/README.rst``)
 
 Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)
 --------------------------------------------------------------------------------------------------
@@ -232,8 +235,8 @@ delay lines held in RAM) added the rows below.
      - ``make synth`` of chd_fsync at P = 128, flat, with 63 ps of slack
        (*Frame synchronizer*, Size and timing), the hold and look-ahead by
        ``make test`` (every chd_fsync unit test checks the first valid
-       output step), the latency by ``make perf``, which was not run on this
-       design
+       output step). The latency is reported by ``make perf`` and has not
+       been measured at P = 128 on this design
    * - D2
      - After a gearbox overflow drops a beat in 16QAM, chd_llr compares
        pilots with the wrong known values until chd_fsync notices, estimates
