@@ -2466,8 +2466,8 @@ mutants-ci`` beside it, because it could not end in the time left.
      - Two cores, second run
    * - ``make coverage``
      - 1,906 s
-     - 8,296 s in the whole run of *Coverage*, less two top-level builds
-       that the twin tests no longer need (not yet measured)
+     - 8,296 s in the earlier whole run of *Coverage*, less two top-level
+       builds that the twin tests no longer need (not yet measured)
      - Eight cores, the earlier CI schedule
    * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
      - 355 s
