@@ -2344,10 +2344,13 @@ coverage goes on beside them. The lines of a background target carry its
 name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
 target fails, and it names every failed target at the end.
 
-The tests wait for lint because of memory. The Verilator lint of chd_cdc at
-P = 128 peaks near 9 GB, and the three top-level tests at P = 128, which the
-runner starts first, take about 4 GB each, so together with the lint of
-chd_mimo and the coverage builds they would pass the 24 GB of the machine.
+The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
+for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
+tests at P = 128, which the runner starts first, take about 4 GB each, so
+together with the lint of chd_mimo and the coverage builds they would pass
+the 24 GB of the machine. Note that the lint of chd_cdc peaked at 3.1 GB on earlier
+RTL (Processor time of single steps) and has not been measured on this
+release's RTL.
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
 steps, the estimated peak of the whole run is near 20 GB on eight cores and
@@ -2512,8 +2515,8 @@ The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 three lint runs at a time, chd_mimo and then chd_cpr run in one lane beside
 chd_cdc and the top, so the Verilator lint needs about 340 s on its own
 cores. Three lint runs at a time need about 7 GB beside the tests (3.1 GB
-for chd_cdc, 3.0 GB for chd_mimo and 1.0 GB for the top), which is why CI
-gives lint half of its cores, at most three.
+for chd_cdc, 3.2 GB for chd_mimo at P = 16 and 1.0 GB for the top), which
+is why CI gives lint half of its cores, at most three.
 
 Options that skip Verilator's optional passes in the lint (``-fno-life``,
 ``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
@@ -2535,7 +2538,8 @@ machine). These options are not used.
    * - Verilator lint of ``chd_cdc`` at P = 128
      - 340 s
      - 3.1 GB
-   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128
+   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128, before
+       ``make lint`` moved chd_mimo to P = 16, where it needs 3.2 GB
      - 171 and 166 s
      - 3.0 and 1.6 GB
    * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
