@@ -1144,7 +1144,8 @@ and status fields left out, ``mimo_recentre_p128`` matched the model with
 move and then failed on the outputs, the taps and the re-centre status. With
 the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
-the other mimo unit tests at P = 16. The deliberate test bug M34, which lets
+the other mimo unit tests at P = 16. On the final RTL of this release every
+mimo unit test at P = 16 and 32 passed again. The deliberate test bug M34, which lets
 QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
 
 In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
