@@ -770,8 +770,8 @@ runs passed before the tracking step was added, and again after it. With
 the window copies all 18 passed. ``mimo_recentre`` runs at P = 16 and 32, and
 ``mimo_recentre_p128``, a test of its own, at P = 128. With the re-centre the
 P = 16 runs, ``mimo_rde_p128``, ``mimo_reseed_p128`` and the three re-centre
-runs passed, and on the final RTL of this release all 20 runs at P = 16 and
-32 passed again (``make test``). At P = 128 the tap loop is 14 cycles, within
+runs passed, and on the RTL of commit fa68a80 all 20 runs at P = 16 and 32
+passed again (``make test``). At P = 128 the tap loop is 14 cycles, within
 the budget of 20, by the checker's count. The unit is lint clean under Verilator
 ``-Wall`` at P = 16 and under slang at P = 16, 32 and 128. Verilator is not run
 on the unit at P = 128, where it needs more memory than the machine has.

@@ -589,7 +589,7 @@ tracking.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
-The row of ``top_qpsk_fixed_cd`` comes from a run on this release's RTL.
+The row of ``top_qpsk_fixed_cd`` comes from a run on RTL commit fa68a80.
 The rows of ``top_qpsk_cycle_slip`` and ``top_los_flip`` come from runs
 with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
@@ -604,7 +604,7 @@ centring on come from earlier runs and have not been rerun since.
      - Result
    * - ``top_qpsk_fixed_cd``
      - 3,695 beats
-     - On this release's RTL: 1.2×10\ :sup:`-3` (153 bit errors in 128,016)
+     - On RTL fa68a80: 1.2×10\ :sup:`-3` (153 bit errors in 128,016)
        against a bound of 1.46×10\ :sup:`-3` (230 errors allowed), latency
        173 cycles
    * - ``top_16qam_fixed_cd``
@@ -1144,8 +1144,8 @@ and status fields left out, ``mimo_recentre_p128`` matched the model with
 move and then failed on the outputs, the taps and the re-centre status. With
 the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
-the other mimo unit tests at P = 16. On the final RTL of this release every
-mimo unit test at P = 16 and 32 passed again. The deliberate test bug M34, which lets
+the other mimo unit tests at P = 16. On the RTL of commit fa68a80 every mimo
+unit test at P = 16 and 32 passed again. The deliberate test bug M34, which lets
 QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
 
 In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
