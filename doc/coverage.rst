@@ -250,10 +250,10 @@ rules above. When a change raises the figures, record the new ones in
 Results
 -------
 
-The figures of this release's whole run at P = 16 were taken before its last
-test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over all RTL it
-hit 98.1 % of the lines and 97.0 % of the branches, every unit reached
-93.5 % or more in both, and all 20 cover point bins were hit. The
+The figures of this release's whole run at P = 16 were taken before its
+last test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over
+all RTL it hit 98.1 % of the lines and 97.0 % of the branches, every unit
+reached 93.5 % or more in both, and all 20 cover point bins were hit. The
 figures of cdc, foe, fsync, llr and mimo fell below those of the earlier
 run below, because the sliding trellis, the ring estimate, the carry-save
 arithmetic and the delay lines in RAM added arms that no test takes, among
