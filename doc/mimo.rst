@@ -660,8 +660,9 @@ The unit tests use a bit-accurate NumPy model of this page
 testbench, including the tap loop delay, the correlation windows and the
 re-seed and re-centre sequences. Every test compares every output beat and
 its tag with the model exactly, reads back the status where stated, and runs
-with the bound checker ``dv/bind/chd_mimo_chk.sv``. The stimulus drives ``llr_mimo_ring``
-cycle by cycle, valid with ``N = 0`` unless a test says otherwise, so
+with the bound checker ``dv/bind/chd_mimo_chk.sv``. The stimulus drives
+``llr_mimo_ring`` cycle by cycle, valid with ``N = 0`` unless a test says
+otherwise, so
 ``mimo_rde`` runs RDE on the nominal rings. ``mimo_rings`` tests the raised
 rings at the unit, and ``top_16qam_threshold``, ``top_16qam_overflow`` and
 ``top_16qam_los`` test them in the chain. The checker asserts the output latency

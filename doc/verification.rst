@@ -1145,8 +1145,8 @@ move and then failed on the outputs, the taps and the re-centre status. With
 the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
 the other mimo unit tests at P = 16. On the RTL of commit fa68a80 every mimo
-unit test at P = 16 and 32 passed again. The deliberate test bug M34, which lets
-QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
+unit test at P = 16 and 32 passed again. The deliberate test bug M34, which
+lets QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
 
 In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
 DGD of 6.4 to 8 samples, two seeds) the model's shifts after CMA were 0 or
@@ -1929,31 +1929,30 @@ seed 31's return, the last of them on this release's RTL.
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
   in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
   is 6.4 samples. CMA builds each output's filter about the centre spike of
-  the tap reset, so the stronger principal state stays at tap 7 and the
-  weaker one is built about 6.4 taps away, at the end of the 15-tap span
-  (tap 0 on output X, tap 14 on output Y). The span then cuts that state's
-  pulse, and the cut costs more as the residual CD widens the pulse.
-  Nothing in that RTL moves the filters back. After lock the edge tap grows
-  from about 0.45 to 0.6 of the largest tap's energy at 18 dB and 0.7 at
-  20 dB, and the energy centroids drift from taps 5.7 and 8.3 at the end
-  of the CMA step to 4.9 and 9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus``
-  sample file of the last ``uc7`` run in the model from ADC beat 8,214,
-  where the design starts centring, and gives the SNR of chd_mimo's output
-  (turned by the emulator's carrier) and of chd_cpr's output against the
-  transmitted symbols. Its ``--recentre`` trial moves each output's taps
-  by whole symbols to their centroid when the CMA step ends (two taps on
-  each output here). Moving the gradients in flight with the taps, dropping
-  them or leaving them as they are gives the same figures within 0.03 dB
-  (``--in-flight``). The trial now calls ``Equalizer.recentre``, which
-  rounds and clamps the shift as chd_mimo does and leaves the gradients in
-  flight as they are. The table below was made before that, with the
-  gradients moved, and the trial has not been rerun since, because the
-  sample file of that run is no longer in the build folder. The model locks at ADC
-  beat 11,804 (the design at 10,427). The figures below are for outputs X
-  and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB and over the
-  last eight superframes of the 14 and 20 dB levels. The best linear
-  filters, fitted on chd_tr's output turned by the emulator's carrier, reach
-  17.10 and 17.21 dB with 15 taps and 17.42 and 17.57 dB with 31 taps at
+  the tap reset, so the stronger principal state stays at tap 7 and the weaker
+  one is built about 6.4 taps away, at the end of the 15-tap span (tap 0 on
+  output X, tap 14 on output Y). The span then cuts that state's pulse, and
+  the cut costs more as the residual CD widens the pulse. Nothing in that RTL
+  moves the filters back. After lock the edge tap grows from about 0.45 to 0.6
+  of the largest tap's energy at 18 dB and 0.7 at 20 dB, and the energy
+  centroids drift from taps 5.7 and 8.3 at the end of the CMA step to 4.9 and
+  9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus`` sample file of
+  the last ``uc7`` run in the model from ADC beat 8,214, where the design
+  starts centring, and gives the SNR of chd_mimo's output (turned by the
+  emulator's carrier) and of chd_cpr's output against the transmitted symbols.
+  Its ``--recentre`` trial moves each output's taps by whole symbols to their
+  centroid when the CMA step ends (two taps on each output here). Moving the
+  gradients in flight with the taps, dropping them or leaving them as they are
+  gives the same figures within 0.03 dB (``--in-flight``). The trial now calls
+  ``Equalizer.recentre``, which rounds and clamps the shift as chd_mimo does
+  and leaves the gradients in flight as they are. The table below was made
+  before that, with the gradients moved, and the trial has not been rerun
+  since, because the sample file of that run is no longer in the build folder.
+  The model locks at ADC beat 11,804 (the design at 10,427). The figures below
+  are for outputs X and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB
+  and over the last eight superframes of the 14 and 20 dB levels. The best
+  linear filters, fitted on chd_tr's output turned by the emulator's carrier,
+  reach 17.10 and 17.21 dB with 15 taps and 17.42 and 17.57 dB with 31 taps at
   18 dB and -2,020 ps/nm, so a centred 15-tap span is enough.
 
   .. list-table:: Seed 72 at P = 128 in the model, SNR at chd_cpr (dB)
@@ -2349,9 +2348,9 @@ The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
 for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
 tests at P = 128, which the runner starts first, take about 4 GB each, so
 together with the lint of chd_mimo and the coverage builds they would pass
-the 24 GB of the machine. Note that the lint of chd_cdc peaked at 3.1 GB on earlier
-RTL (Processor time of single steps) and has not been measured on this
-release's RTL.
+the 24 GB of the machine. Note that the lint of chd_cdc peaked at 3.1 GB on
+earlier RTL (Processor time of single steps) and has not been measured on
+this release's RTL.
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
 steps, the estimated peak of the whole run is near 20 GB on eight cores and
@@ -2404,12 +2403,12 @@ small part of it. To measure it, each of the 89 distinct pairs of file list
 and size in ``dv/tests.list`` was run with the simulator's run cut at time
 step 1, which leaves the compile and the work of time 0. Over the 205 tests
 then in the list this came to about 440 s of processor time, 9 % of the
-5,112 s of the last whole ``make test``. The top-level tests each have their own ``tb.sv``, so
-they share no file list, and a compile once for each file list, size and
-feature set would save about 140 s, under 3 %. Its batch mode, which runs
-several tests from one compile, ran every test after the first more slowly
-(``tools/README.rst``). ``make test`` therefore keeps one call per test.
-Coverage builds each Verilator testbench once and runs all of its tests
+5,112 s of the last whole ``make test``. The top-level tests each have their own
+``tb.sv``, so they share no file list, and a compile once for each file list,
+size and feature set would save about 140 s, under 3 %. Its batch mode, which
+runs several tests from one compile, ran every test after the first more
+slowly (``tools/README.rst``). ``make test`` therefore keeps one call per
+test. Coverage builds each Verilator testbench once and runs all of its tests
 from that build (*Coverage*, Builds).
 
 The aims are ten minutes for ``make lint elab test`` and half an hour for
