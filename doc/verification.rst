@@ -332,8 +332,9 @@ Tests
      - Every register of the map in *Ports and registers*, parsed from that
        page by the test's generator: reset value, RW and RW-S readback with
        reserved bits reading 0, byte strobes, SLVERR with no side effect for
-       RO registers, refused values and unmapped addresses, W1C and WO
-       behaviour, and histogram clear and read
+       RO registers, refused values and 16 unmapped addresses (among them
+       0x0420, the word after ``MIMO_RECENTRE``), W1C and WO behaviour, and
+       histogram clear and read
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
@@ -553,9 +554,9 @@ through the reset, so the superframes after the relock are held to a
 converged model.
 
 The model's timing loop had no loop delay and a detector gain fixed at 1.5
-times the averaged magnitude, where *Timing recovery* specifies a delay of
-``22 + T`` beats and a normalization by the power of two of the averaged log
-of the larger part. The model's front end applied its DC and orthogonalizer
+times the averaged magnitude, where *Timing recovery* then specified a delay
+of ``22 + T`` beats and a normalization by the power of two of the averaged
+log of the larger part. The model's front end applied its DC and orthogonalizer
 updates to the next beat, where *Front end* specifies ``L2 + 1`` and
 ``L2 + 8`` beats. Its timing phase jittered about half as much as the
 design's, and the 16QAM tests at 20 dB, which are the most sensitive to
@@ -588,8 +589,9 @@ tracking.
 ``top_random_init`` runs with seed 2, whose start state once exposed an
 interrupt that was high in reset.
 
-The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_cycle_slip`` and
-``top_los_flip`` come from runs with the settling walk of the centre search
+The row of ``top_qpsk_fixed_cd`` comes from a run on RTL commit fa68a80.
+The rows of ``top_qpsk_cycle_slip`` and ``top_los_flip`` come from runs
+with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
 step at this size by 500 to 600 beats. The other rows that lock with band
 centring on come from earlier runs and have not been rerun since.
@@ -601,9 +603,10 @@ centring on come from earlier runs and have not been rerun since.
      - Frame lock after
      - Result
    * - ``top_qpsk_fixed_cd``
-     - 3,691 beats
-     - 1.2×10\ :sup:`-3` against a bound of 1.6×10\ :sup:`-3`, latency
-       198 cycles
+     - 3,695 beats
+     - On RTL fa68a80: 1.2×10\ :sup:`-3` (153 bit errors in 128,016)
+       against a bound of 1.46×10\ :sup:`-3` (230 errors allowed), latency
+       173 cycles
    * - ``top_16qam_fixed_cd``
      - 3,197 beats
      - On RDE by default: 1.6×10\ :sup:`-4` (50 bit errors) against a bound
@@ -1141,8 +1144,9 @@ and status fields left out, ``mimo_recentre_p128`` matched the model with
 move and then failed on the outputs, the taps and the re-centre status. With
 the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
-the other mimo unit tests at P = 16. The deliberate test bug M34, which lets
-QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
+the other mimo unit tests at P = 16. On the RTL of commit fa68a80 every mimo
+unit test at P = 16 and 32 passed again. The deliberate test bug M34, which
+lets QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
 
 In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
 DGD of 6.4 to 8 samples, two seeds) the model's shifts after CMA were 0 or
@@ -1444,7 +1448,9 @@ and 487 s of simulation for the two sweeps). It passed: 13.63 dB at
 12.71 dB for the closed form, with no overflow and the symbols conserved.
 Against the slip truth ``uc1_plus`` had 70 real slips after lock, 68
 counted, and ``uc1_minus`` 83 real, 81 of them counted and 4 counts with no
-slip behind them. No other use case has run on that RTL.
+slip behind them. No other use case has run on that RTL. ``uc6`` was later
+simulated on commit fa68a80 and failed on the slip truth (the last item of
+Findings).
 
 The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
 simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
@@ -1554,8 +1560,9 @@ cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
 that beat is measured on every matched superframe. It must stay within 200
-cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (30 at
-P = 128).
+cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
+P = 128 on this release's RTL, 30 on the RTL of the runs below). The runs
+report the latency and do not judge it.
 
 .. list-table::
    :header-rows: 1
@@ -1922,31 +1929,30 @@ seed 31's return, the last of them on this release's RTL.
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
   in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
   is 6.4 samples. CMA builds each output's filter about the centre spike of
-  the tap reset, so the stronger principal state stays at tap 7 and the
-  weaker one is built about 6.4 taps away, at the end of the 15-tap span
-  (tap 0 on output X, tap 14 on output Y). The span then cuts that state's
-  pulse, and the cut costs more as the residual CD widens the pulse.
-  Nothing moves the filters back. After lock the edge tap grows from about
-  0.45 to 0.6 of the largest tap's energy at 18 dB and 0.7 at 20 dB, and
-  the energy centroids drift from taps 5.7 and 8.3 at the end of the CMA
-  step to 4.9 and 9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus``
-  sample file of the last ``uc7`` run in the model from ADC beat 8,214,
-  where the design starts centring, and gives the SNR of chd_mimo's output
-  (turned by the emulator's carrier) and of chd_cpr's output against the
-  transmitted symbols. Its ``--recentre`` trial moves each output's taps
-  by whole symbols to their centroid when the CMA step ends (two taps on
-  each output here). Moving the gradients in flight with the taps, dropping
-  them or leaving them as they are gives the same figures within 0.03 dB
-  (``--in-flight``). The trial now calls ``Equalizer.recentre``, which
-  rounds and clamps the shift as chd_mimo does and leaves the gradients in
-  flight as they are. The table below was made before that, with the
-  gradients moved, and the trial has not been rerun since, because the
-  sample file of that run is no longer in the build folder. The model locks at ADC
-  beat 11,804 (the design at 10,427). The figures below are for outputs X
-  and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB and over the
-  last eight superframes of the 14 and 20 dB levels. The best linear
-  filters, fitted on chd_tr's output turned by the emulator's carrier, reach
-  17.10 and 17.21 dB with 15 taps and 17.42 and 17.57 dB with 31 taps at
+  the tap reset, so the stronger principal state stays at tap 7 and the weaker
+  one is built about 6.4 taps away, at the end of the 15-tap span (tap 0 on
+  output X, tap 14 on output Y). The span then cuts that state's pulse, and
+  the cut costs more as the residual CD widens the pulse. Nothing in that RTL
+  moves the filters back. After lock the edge tap grows from about 0.45 to 0.6
+  of the largest tap's energy at 18 dB and 0.7 at 20 dB, and the energy
+  centroids drift from taps 5.7 and 8.3 at the end of the CMA step to 4.9 and
+  9.6. ``dv/perf/unit_snr.py`` replays the ``monitor_minus`` sample file of
+  the last ``uc7`` run in the model from ADC beat 8,214, where the design
+  starts centring, and gives the SNR of chd_mimo's output (turned by the
+  emulator's carrier) and of chd_cpr's output against the transmitted symbols.
+  Its ``--recentre`` trial moves each output's taps by whole symbols to their
+  centroid when the CMA step ends (two taps on each output here). Moving the
+  gradients in flight with the taps, dropping them or leaving them as they are
+  gives the same figures within 0.03 dB (``--in-flight``). The trial now calls
+  ``Equalizer.recentre``, which rounds and clamps the shift as chd_mimo does
+  and leaves the gradients in flight as they are. The table below was made
+  before that, with the gradients moved, and the trial has not been rerun
+  since, because the sample file of that run is no longer in the build folder.
+  The model locks at ADC beat 11,804 (the design at 10,427). The figures below
+  are for outputs X and Y at chd_cpr, over ADC beats 13,304 to 15,994 at 18 dB
+  and over the last eight superframes of the 14 and 20 dB levels. The best
+  linear filters, fitted on chd_tr's output turned by the emulator's carrier,
+  reach 17.10 and 17.21 dB with 15 taps and 17.42 and 17.57 dB with 31 taps at
   18 dB and -2,020 ps/nm, so a centred 15-tap span is enough.
 
   .. list-table:: Seed 72 at P = 128 in the model, SNR at chd_cpr (dB)
@@ -2013,7 +2019,10 @@ seed 31's return, the last of them on this release's RTL.
   back to the centre. A larger tracking step drives the edge tap up to the
   size of the centre tap, and the longer CMA step locks 948 beats later
   (its figures start 1,500 beats after that lock) with edge taps of 0.7.
-  No RTL was changed for this finding.
+  This release adds the move to chd_mimo as its re-centre (*Adaptive
+  equalizer*, Re-centre), which ``mimo_recentre_p128`` tests on a
+  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` has not
+  been run with it.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
@@ -2335,10 +2344,13 @@ coverage goes on beside them. The lines of a background target carry its
 name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
 target fails, and it names every failed target at the end.
 
-The tests wait for lint because of memory. The Verilator lint of chd_cdc at
-P = 128 peaks near 9 GB, and the three top-level tests at P = 128, which the
-runner starts first, take about 4 GB each, so together with the lint of
-chd_mimo and the coverage builds they would pass the 24 GB of the machine.
+The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
+for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
+tests at P = 128, which the runner starts first, take about 4 GB each, so
+together with the lint of chd_mimo and the coverage builds they would pass
+the 24 GB of the machine. Note that the lint of chd_cdc peaked at 3.1 GB on
+earlier RTL (Processor time of single steps) and has not been measured on
+this release's RTL.
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
 steps, the estimated peak of the whole run is near 20 GB on eight cores and
@@ -2390,13 +2402,13 @@ The simulator compiles and runs a test in one call, and the compile is the
 small part of it. To measure it, each of the 89 distinct pairs of file list
 and size in ``dv/tests.list`` was run with the simulator's run cut at time
 step 1, which leaves the compile and the work of time 0. Over the 205 tests
-this came to about 440 s of processor time, 9 % of the 5,112 s of the last
-whole ``make test``. The top-level tests each have their own ``tb.sv``, so
-they share no file list, and a compile once for each file list, size and
-feature set would save about 140 s, under 3 %. Its batch mode, which runs
-several tests from one compile, ran every test after the first more slowly
-(``tools/README.rst``). ``make test`` therefore keeps one call per test.
-Coverage builds each Verilator testbench once and runs all of its tests
+then in the list this came to about 440 s of processor time, 9 % of the
+5,112 s of the last whole ``make test``. The top-level tests each have their own
+``tb.sv``, so they share no file list, and a compile once for each file list,
+size and feature set would save about 140 s, under 3 %. Its batch mode, which
+runs several tests from one compile, ran every test after the first more
+slowly (``tools/README.rst``). ``make test`` therefore keeps one call per
+test. Coverage builds each Verilator testbench once and runs all of its tests
 from that build (*Coverage*, Builds).
 
 The aims are ten minutes for ``make lint elab test`` and half an hour for
@@ -2457,8 +2469,8 @@ mutants-ci`` beside it, because it could not end in the time left.
      - Two cores, second run
    * - ``make coverage``
      - 1,906 s
-     - 8,296 s in the whole run of *Coverage*, less two top-level builds
-       that the twin tests no longer need (not yet measured)
+     - 8,296 s in the earlier whole run of *Coverage*, less two top-level
+       builds that the twin tests no longer need (not yet measured)
      - Eight cores, the earlier CI schedule
    * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
      - 355 s
@@ -2503,8 +2515,8 @@ The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
 three lint runs at a time, chd_mimo and then chd_cpr run in one lane beside
 chd_cdc and the top, so the Verilator lint needs about 340 s on its own
 cores. Three lint runs at a time need about 7 GB beside the tests (3.1 GB
-for chd_cdc, 3.0 GB for chd_mimo and 1.0 GB for the top), which is why CI
-gives lint half of its cores, at most three.
+for chd_cdc, 3.2 GB for chd_mimo at P = 16 and 1.0 GB for the top), which
+is why CI gives lint half of its cores, at most three.
 
 Options that skip Verilator's optional passes in the lint (``-fno-life``,
 ``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
@@ -2526,7 +2538,8 @@ machine). These options are not used.
    * - Verilator lint of ``chd_cdc`` at P = 128
      - 340 s
      - 3.1 GB
-   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128
+   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128, before
+       ``make lint`` moved chd_mimo to P = 16, where it needs 3.2 GB
      - 171 and 166 s
      - 3.0 and 1.6 GB
    * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
@@ -2596,7 +2609,11 @@ Known issues
        bursts
      - 10 counted. The burst inside the training word is corrected without a
        corrupted symbol but not counted. Output X carries 4,998 corrupted
-       symbols in the 18 superframes after lock, before the first burst
+       symbols in the 18 superframes after lock, before the first burst.
+       On commit fa68a80 the slip truth with the least-delay pairing finds
+       every slip counted but a slip and its return on output X across
+       pilot 94 of superframe 102, which carrier recovery turned in one
+       sub-block only (Performance runs, Findings)
      - Not located. ``top_16qam_slip_bursts`` (P = 16) and
        ``top_16qam_slip_bursts_p128`` count the burst inside the training
        word on both outputs, and ``fsync_slip_lock`` and
@@ -2628,7 +2645,10 @@ Known issues
      - The capture part with the input SNR. Seed 72's loss is chd_mimo's
        filter placement: CMA leaves one principal state of the 50 ps DGD at
        the end of the 15-tap span, in the model as well (Performance runs,
-       Findings). Not fixed
+       Findings). The re-centre of this release moves the taps back at the
+       end of the CMA step and passes ``mimo_recentre_p128`` on a
+       unit-level copy of this channel, but ``uc7`` has not been run with
+       it
    * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 128, spurious marginal flags on one sub-block in 370, no slip
