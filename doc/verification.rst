@@ -2383,11 +2383,10 @@ niceness 5. The tests then keep about two thirds of the cores while
 coverage runs beside them, so that a top-level test at P = 128 (about 380 s
 of processor time) stays well inside the runner's wall-clock limit per step.
 That limit is 3,600 s, as in the coverage runner, and only stops a simulator
-that has hung outside its testbench's cycle watchdog. It was 1,200 s, which a
-P = 128 test passed on two cores of this machine when memory ran short
-(``top_qpsk_slip_training_p128``, 1,370 ADC beats in 1,200 s), and which
-tests at niceness 10 against other work at niceness 0 passed too (see
-below).
+that has hung outside its testbench's cycle watchdog. At the earlier limit of 1,200 s,
+a P = 128 test ran out of time on two cores of this machine when memory ran
+short (``top_qpsk_slip_training_p128``, 1,370 ADC beats in 1,200 s), and so
+did tests at niceness 10 against other work at niceness 0 (see below).
 
 CI prints the wall time and the processor time of each target, and of the
 whole run at the end. The processor time is the user and system time of the
