@@ -15,79 +15,12 @@ module tb
   logic rst_n = 1'b0;
   logic ctl_dp_reset = 1'b0;
   commit_t ctl_dp_commit = '0;
-  fsync_cfg_t ctl_fsync_cfg = '0;
-  fsync_ctrl_t ctl_fsync_ctrl = '0;
   llr_cfg_t ctl_llr_cfg = '0;
   llr_ctrl_t ctl_llr_ctrl;
-  logic cpr_fsync_valid = 1'b0;
-  symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol = '0;
-  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal = '0;
-  beat_tag_t cpr_fsync_tag = '0;
-  logic fsync_mimo_singularity;
-  logic fsync_llr_valid;
-  symbol_t [Pols-1:0][P-1:0] fsync_llr_symbol;
-  logic [P-1:0] fsync_llr_mask;
-  logic [P-1:0] fsync_llr_pilot;
-  logic [Pols-1:0][P-1:0][1:0] fsync_llr_reference;
-  logic fsync_llr_sf_start;
-  beat_tag_t fsync_llr_tag;
-  fsync_status_t fsync_ctl_status;
-  logic llr_fec_valid;
-  llr_t [P-1:0][Pols-1:0][3:0] llr_fec_llr;
-  logic [P-1:0] llr_fec_mask;
-  logic llr_fec_sf_start;
-  mode_t llr_fec_mode;
-  llr_status_t llr_ctl_status;
-  llr_ring_t llr_mimo_ring;
 
-  chd_fsync #(
-      .SymbolsPerBeat(P)
-  ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ctl_dp_reset          (ctl_dp_reset),
-      .ctl_dp_commit         (ctl_dp_commit),
-      .ctl_fsync_cfg         (ctl_fsync_cfg),
-      .ctl_fsync_ctrl        (ctl_fsync_ctrl),
-      .cpr_fsync_valid       (cpr_fsync_valid),
-      .cpr_fsync_symbol      (cpr_fsync_symbol),
-      .cpr_fsync_marginal    (cpr_fsync_marginal),
-      .cpr_fsync_tag         (cpr_fsync_tag),
-      .fsync_mimo_singularity(fsync_mimo_singularity),
-      .fsync_llr_valid       (fsync_llr_valid),
-      .fsync_llr_symbol      (fsync_llr_symbol),
-      .fsync_llr_mask        (fsync_llr_mask),
-      .fsync_llr_pilot       (fsync_llr_pilot),
-      .fsync_llr_reference   (fsync_llr_reference),
-      .fsync_llr_sf_start    (fsync_llr_sf_start),
-      .fsync_llr_tag         (fsync_llr_tag),
-      .fsync_ctl_status      (fsync_ctl_status)
-  );
+  `include "../fsync_model/fsync_dut.svh"
 
-  chd_llr #(
-      .SymbolsPerBeat(P)
-  ) dut_llr (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctl_dp_reset       (ctl_dp_reset),
-      .ctl_dp_commit      (ctl_dp_commit),
-      .ctl_llr_cfg        (ctl_llr_cfg),
-      .ctl_llr_ctrl       (ctl_llr_ctrl),
-      .fsync_llr_valid    (fsync_llr_valid),
-      .fsync_llr_symbol   (fsync_llr_symbol),
-      .fsync_llr_mask     (fsync_llr_mask),
-      .fsync_llr_pilot    (fsync_llr_pilot),
-      .fsync_llr_reference(fsync_llr_reference),
-      .fsync_llr_sf_start (fsync_llr_sf_start),
-      .fsync_llr_tag      (fsync_llr_tag),
-      .llr_fec_valid      (llr_fec_valid),
-      .llr_fec_llr        (llr_fec_llr),
-      .llr_fec_mask       (llr_fec_mask),
-      .llr_fec_sf_start   (llr_fec_sf_start),
-      .llr_fec_mode       (llr_fec_mode),
-      .llr_ctl_status     (llr_ctl_status),
-      .llr_mimo_ring      (llr_mimo_ring)
-  );
+  `include "../llr_model/llr_dut.svh"
 
   assign ctl_llr_ctrl.frame_locked = fsync_ctl_status.locked;
   assign ctl_llr_ctrl.ring_clear = 1'b0;
@@ -95,11 +28,8 @@ module tb
 
   always #1 clk = !clk;
 
-  string data_dir;
-  int params[string];
-  bit params_ready = 1'b0;
-  int errors = 0;
-  int checks = 0;
+  `include "../model_common/params.svh"
+
   int fsync_handle;
   int llr_handle;
   int fsync_beats = 0;
@@ -109,24 +39,6 @@ module tb
   int last_sf_tag = -1;
   logic locked_q = 1'b0;
   logic [LlrLatency-1:0][15:0] tag_pipe = '0;
-
-  task automatic check(input bit condition, input string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("%s", message);
-    end
-  endtask
-
-  task automatic read_params();
-    int handle;
-    string key;
-    int value;
-    handle = $fopen({data_dir, "/params.txt"}, "r");
-    if (handle == 0) $fatal(1, "cannot open params.txt in %s", data_dir);
-    while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(handle);
-  endtask
 
   // Log both output ports
   always @(posedge clk) begin
@@ -229,19 +141,7 @@ module tb
       $display("tb: %0d assertion failures in the bound checkers",
                dut.u_fsync_chk.failures + dut_llr.u_llr_chk.failures);
     end
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
-    $finish;
-  end
-
-  // Stop a run that hangs
-  initial begin
-    int limit;
-    // Wait on a flag, because Verilator writes a string key in a wait condition into unquoted C++.
-    wait (params_ready);
-    limit = params["cycles"] + 1000;
-    repeat (limit) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles passed", limit);
+    finish_test();
   end
 
 endmodule

@@ -14,53 +14,13 @@ module tb
   logic rst_n = 1'b0;
   logic ctl_dp_reset = 1'b0;
   commit_t ctl_dp_commit = '0;
-  fsync_cfg_t ctl_fsync_cfg = '0;
-  fsync_ctrl_t ctl_fsync_ctrl = '0;
-  logic cpr_fsync_valid = 1'b0;
-  symbol_t [Pols-1:0][P-1:0] cpr_fsync_symbol = '0;
-  logic [Pols-1:0][P/SubBlockSymbols-1:0] cpr_fsync_marginal = '0;
-  beat_tag_t cpr_fsync_tag = '0;
-  logic fsync_mimo_singularity;
-  logic fsync_llr_valid;
-  symbol_t [Pols-1:0][P-1:0] fsync_llr_symbol;
-  logic [P-1:0] fsync_llr_mask;
-  logic [P-1:0] fsync_llr_pilot;
-  logic [Pols-1:0][P-1:0][1:0] fsync_llr_reference;
-  logic fsync_llr_sf_start;
-  beat_tag_t fsync_llr_tag;
-  fsync_status_t fsync_ctl_status;
 
-  chd_fsync #(
-      .SymbolsPerBeat(P)
-  ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ctl_dp_reset          (ctl_dp_reset),
-      .ctl_dp_commit         (ctl_dp_commit),
-      .ctl_fsync_cfg         (ctl_fsync_cfg),
-      .ctl_fsync_ctrl        (ctl_fsync_ctrl),
-      .cpr_fsync_valid       (cpr_fsync_valid),
-      .cpr_fsync_symbol      (cpr_fsync_symbol),
-      .cpr_fsync_marginal    (cpr_fsync_marginal),
-      .cpr_fsync_tag         (cpr_fsync_tag),
-      .fsync_mimo_singularity(fsync_mimo_singularity),
-      .fsync_llr_valid       (fsync_llr_valid),
-      .fsync_llr_symbol      (fsync_llr_symbol),
-      .fsync_llr_mask        (fsync_llr_mask),
-      .fsync_llr_pilot       (fsync_llr_pilot),
-      .fsync_llr_reference   (fsync_llr_reference),
-      .fsync_llr_sf_start    (fsync_llr_sf_start),
-      .fsync_llr_tag         (fsync_llr_tag),
-      .fsync_ctl_status      (fsync_ctl_status)
-  );
+  `include "fsync_dut.svh"
 
   always #1 clk = !clk;
 
-  string data_dir;
-  int params[string];
-  bit params_ready = 1'b0;
-  int errors = 0;
-  int checks = 0;
+  `include "../model_common/params.svh"
+
   int singularity_pulses = 0;
   int lock_cycle = -1;
   int cycle = 0;
@@ -79,24 +39,6 @@ module tb
 
   // Allow for the detector pipeline and the tracker register after the second word.
   localparam int LockSlack = 16;
-
-  task automatic check(input bit condition, input string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("%s", message);
-    end
-  endtask
-
-  task automatic read_params();
-    int handle;
-    string key;
-    int value;
-    handle = $fopen({data_dir, "/params.txt"}, "r");
-    if (handle == 0) $fatal(1, "cannot open params.txt in %s", data_dir);
-    while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(handle);
-  endtask
 
   // Watch the outputs every cycle
   always @(posedge clk) begin
@@ -320,19 +262,7 @@ module tb
       errors += dut.u_fsync_chk.failures;
       $display("tb: %0d assertion failures in the bound checker", dut.u_fsync_chk.failures);
     end
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
-    $finish;
-  end
-
-  // Stop a run that hangs
-  initial begin
-    int limit;
-    // Wait on a flag, because Verilator writes a string key in a wait condition into unquoted C++.
-    wait (params_ready);
-    limit = params["cycles"] + 1000;
-    repeat (limit) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles passed", limit);
+    finish_test();
   end
 
 endmodule

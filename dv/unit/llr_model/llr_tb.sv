@@ -22,61 +22,18 @@ module tb
   logic [Pols-1:0][P-1:0][1:0] fsync_llr_reference = '0;
   logic fsync_llr_sf_start = 1'b0;
   beat_tag_t fsync_llr_tag = '0;
-  logic llr_fec_valid;
-  llr_t [P-1:0][Pols-1:0][3:0] llr_fec_llr;
-  logic [P-1:0] llr_fec_mask;
-  logic llr_fec_sf_start;
-  mode_t llr_fec_mode;
-  llr_status_t llr_ctl_status;
-  llr_ring_t llr_mimo_ring;
 
-  chd_llr #(
-      .SymbolsPerBeat(P)
-  ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctl_dp_reset       (ctl_dp_reset),
-      .ctl_dp_commit      (ctl_dp_commit),
-      .ctl_llr_cfg        (ctl_llr_cfg),
-      .ctl_llr_ctrl       (ctl_llr_ctrl),
-      .fsync_llr_valid    (fsync_llr_valid),
-      .fsync_llr_symbol   (fsync_llr_symbol),
-      .fsync_llr_mask     (fsync_llr_mask),
-      .fsync_llr_pilot    (fsync_llr_pilot),
-      .fsync_llr_reference(fsync_llr_reference),
-      .fsync_llr_sf_start (fsync_llr_sf_start),
-      .fsync_llr_tag      (fsync_llr_tag),
-      .llr_fec_valid      (llr_fec_valid),
-      .llr_fec_llr        (llr_fec_llr),
-      .llr_fec_mask       (llr_fec_mask),
-      .llr_fec_sf_start   (llr_fec_sf_start),
-      .llr_fec_mode       (llr_fec_mode),
-      .llr_ctl_status     (llr_ctl_status),
-      .llr_mimo_ring      (llr_mimo_ring)
-  );
+  `include "llr_dut.svh"
 
   always #1 clk = !clk;
 
-  string data_dir;
-  int params[string];
-  bit params_ready = 1'b0;
-  int errors = 0;
-  int checks = 0;
+  `include "../model_common/params.svh"
+
   int applied_cycle = -1;
   int dump_handle;
   int beats_out = 0;
   int ring_handle;
   llr_ring_t ring_logged = '0;
-
-  task automatic read_params();
-    int handle;
-    string key;
-    int value;
-    handle = $fopen({data_dir, "/params.txt"}, "r");
-    if (handle == 0) $fatal(1, "cannot open params.txt in %s", data_dir);
-    while ($fscanf(handle, "%s %d\n", key, value) == 2) params[key] = value;
-    $fclose(handle);
-  endtask
 
   // Record every change of the ring estimate port
   always @(posedge clk) begin
@@ -185,23 +142,11 @@ module tb
     $fclose(status_handle);
     $display("tb: %0d output beats, final noise variance %0d", beats_out,
              int'(llr_ctl_status.noise_variance));
-    if (dut.u_llr_chk.failures > 0) begin
-      errors += dut.u_llr_chk.failures;
-      $display("tb: %0d assertion failures in the bound checker", dut.u_llr_chk.failures);
+    if (dut_llr.u_llr_chk.failures > 0) begin
+      errors += dut_llr.u_llr_chk.failures;
+      $display("tb: %0d assertion failures in the bound checker", dut_llr.u_llr_chk.failures);
     end
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
-    $finish;
-  end
-
-  // Stop a run that hangs
-  initial begin
-    int limit;
-    // Wait on a flag, since Verilator writes a string key in a wait condition into unquoted C++
-    wait (params_ready);
-    limit = params["cycles"] + 1000;
-    repeat (limit) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles passed", limit);
+    finish_test();
   end
 
 endmodule
