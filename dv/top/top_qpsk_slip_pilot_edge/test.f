@@ -1,3 +1,3 @@
 -F ../common/files.f
 ../common/chd_slip_log.sv
-tb.sv
+../top_qpsk_slip_training/tb.sv

@@ -1,4 +1,4 @@
-// Timing slips in the blocks that carry the training word, at full rate
+// Timing slips at full rate with the frame lock held
 
 module tb #(
     parameter int SymbolsPerBeat = 16
