@@ -440,7 +440,8 @@ up half a symbol away from its best position, and CMA moves it there over a
 few hundred beats (see the ``mimo_reseed`` results).
 
 ``singularity_count`` counts the loads, saturates at 65,535 and is cleared by
-``counter_clear``, reset and soft reset. Singularities in cycles ``T`` to
+``counter_clear``, reset and soft reset. A clear in the cycle of a load wins,
+and that load is not counted. Singularities in cycles ``T`` to
 ``T + 35`` are dropped. At the load the correlation restarts: the window sums
 are cleared, beats that entered the correlation in or before that cycle are
 dropped, and so are pending window decisions. Nothing happens, and nothing is
@@ -502,7 +503,8 @@ The move does not restart the correlation and is not counted in
 ``recentre_shift[o]`` holds the shift of output ``o`` at the latest move as a
 4-bit signed value and reads 0 after reset and soft reset.
 ``recentre_count`` counts the moves, saturates at 65,535 and is cleared by
-``counter_clear``, reset and soft reset. A move that ``tap_reset`` overrides
+``counter_clear``, reset and soft reset. A clear in the cycle of a move wins
+in the same way, so the count reads 0 after it. A move that ``tap_reset`` overrides
 is still counted and its shifts are shown, as a re-seed load is counted.
 
 Configuration and status

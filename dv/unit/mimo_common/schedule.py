@@ -140,9 +140,6 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             centring_status.append(0)
             pending = [item for item in pending if item[0] + OUTPUT_LATENCY < cycle]
             continue
-        if row["counter_clear"]:
-            count = 0
-            centring_count = 0
 
         # Track edge of the beat that loads stage 6 in this cycle
         for sample in [item for item in centring.samples if item[0] == cycle]:
@@ -203,6 +200,11 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             sing.sums = [0, 0, 0, 0]
             sing.count = 0
             sing.decisions = []
+
+        # A counter clear wins over a count in the same cycle
+        if row["counter_clear"]:
+            count = 0
+            centring_count = 0
 
         if samples is not None:
             model.hold_filter_taps()
