@@ -68,6 +68,31 @@ module tb
   int status_kind[$];
   int status_value[$];
 
+  // Preset the tap accumulators
+  localparam int AccBits = chd_mimo_pkg::Filters * chd_mimo_pkg::Taps * 2 * chd_mimo_pkg::AccWidth;
+
+  int preset_file;
+  int preset_cycle[$];
+  logic [AccBits-1:0] preset_word[$];
+  chd_mimo_pkg::acc_t [chd_mimo_pkg::Filters-1:0][chd_mimo_pkg::Taps-1:0] preset_acc;
+  logic preset_on = 1'b0;
+
+  // Force every accumulator for one cycle. A released variable keeps the forced value until
+  // its next assignment, so a preset must fall where updates, moves and loads are held off.
+  for (genvar filter = 0; filter < chd_mimo_pkg::Filters; filter++) begin : g_preset_filter
+    for (genvar index = 0; index < chd_mimo_pkg::Taps; index++) begin : g_preset_tap
+      always @(posedge preset_on) begin
+        force dut.g_filter[filter].g_tap[index].u_tap.acc_re_q = preset_acc[filter][index].re;
+        force dut.g_filter[filter].g_tap[index].u_tap.acc_im_q = preset_acc[filter][index].im;
+      end
+
+      always @(negedge preset_on) begin
+        release dut.g_filter[filter].g_tap[index].u_tap.acc_re_q;
+        release dut.g_filter[filter].g_tap[index].u_tap.acc_im_q;
+      end
+    end
+  end
+
   task automatic compare_beat();
     int tag;
     logic [SymbolBits-1:0] expected;
@@ -241,6 +266,19 @@ module tb
         status_value.push_back(v);
       end
     end
+    // Read the presets, if the test has any
+    preset_file = $fopen({data_dir, "/preset.txt"}, "r");
+    if (preset_file != 0) begin
+      int c;
+      logic [AccBits-1:0] w;
+      while ($fscanf(preset_file, "%d %h\n", c, w) == 2) begin
+        preset_cycle.push_back(c);
+        preset_word.push_back(w);
+      end
+      $fclose(preset_file);
+      $display("mimo tb: %0d tap presets", preset_cycle.size());
+    end
+
     code = $fscanf(stim_file, "%d\n", cycles);
     $display("mimo tb: P=%0d, %0d cycles, %0d status checks, tolerance %0d", P, cycles,
              status_cycle.size(), tolerance);
@@ -358,9 +396,16 @@ module tb
       ctl_mimo_cfg.singularity_threshold = 8'(threshold);
       ctl_mimo_cfg.reseed_enable = reseed[0];
       ctl_mimo_cfg.recentre_enable = recentre[0];
+      if (preset_cycle.size() > 0 && preset_cycle[0] == cycle) begin
+        void'(preset_cycle.pop_front());
+        preset_acc = preset_word.pop_front();
+        preset_on  = 1'b1;
+      end
+
       // Sample at the following negedge, where this cycle's outputs are stable.
       @(posedge clk);
       @(negedge clk);
+      preset_on = 1'b0;
       if (mimo_foe_valid) compare_beat();
       check_status();
       if (cycle % 500 == 0) begin
@@ -372,6 +417,10 @@ module tb
       end
     end
 
+    if (preset_cycle.size() != 0) begin
+      $error("%0d tap presets never applied", preset_cycle.size());
+      errors++;
+    end
     if (status_cycle.size() != 0) begin
       $error("%0d status checks never ran", status_cycle.size());
       errors++;

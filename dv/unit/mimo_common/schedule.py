@@ -126,6 +126,12 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         beat_cfg = cfg_after[cycle]
         samples = entry.get("samples")
         writer.cycle(samples, **{k: v for k, v in row.items() if k != "valid"})
+
+        # The testbench forces the accumulators through this cycle
+        preset = entry.get("preset")
+        if preset is not None:
+            model.acc = preset.copy()
+            writer.preset(cycle, preset)
         if cycle in readback:
             taps = taps_of(model.acc)
             index = row["tap_index"]
@@ -205,6 +211,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         if row["counter_clear"]:
             count = 0
             centring_count = 0
+        if preset is not None:
+            model.acc = preset.copy()
 
         if samples is not None:
             model.hold_filter_taps()

@@ -10,6 +10,7 @@ DEFAULTS = dict(valid=0, dp_reset=0, tap_reset=0, update_enable=1, rde_enable=0,
                 commit_immediate=0, commit_beat=0, track=0, mu_qam=10, ring_valid=1,
                 ring_offset=0, recentre=0)
 FIELDS = list(DEFAULTS)
+ACC_WIDTH = 28
 
 
 def pack(values, width):
@@ -49,6 +50,7 @@ class Writer:
         self.lines = []
         self.outputs = []
         self.status = []
+        self.presets = []
 
     def cycle(self, samples=None, **fields):
         row = dict(DEFAULTS)
@@ -68,6 +70,9 @@ class Writer:
     def check(self, cycle, kind, value):
         self.status.append((cycle, kind, value))
 
+    def preset(self, cycle, acc):
+        self.presets.append(f"{cycle} {pack_accumulators(acc)}")
+
     def write(self):
         with open(os.path.join(self.dir, "stim.txt"), "w") as handle:
             handle.write(f"{len(self.lines)}\n")
@@ -78,6 +83,14 @@ class Writer:
             for cycle, kind, value in sorted(self.status, key=lambda item: item[0]):
                 handle.write(f"{cycle} {kind} {value & 0xFFFFFF:x}\n")
 
+        # Leave no preset file behind for a test without presets
+        preset_path = os.path.join(self.dir, "preset.txt")
+        if self.presets:
+            with open(preset_path, "w") as handle:
+                handle.write("".join(line + "\n" for line in self.presets))
+        elif os.path.exists(preset_path):
+            os.remove(preset_path)
+
 
 def read_outputs(out_dir, symbols_per_beat):
     beats = []
@@ -86,6 +99,18 @@ def read_outputs(out_dir, symbols_per_beat):
             tag, word = line.split()
             beats.append((int(tag), unpack(word, 2, symbols_per_beat, 12)))
     return beats
+
+
+def pack_accumulators(acc):
+    """Pack [filter][tap][re, im] accumulators into one hex number, element [0][0] lowest."""
+    mask = (1 << ACC_WIDTH) - 1
+    word = 0
+    for filter_index in range(acc.shape[0]):
+        for index in range(acc.shape[1]):
+            element = ((int(acc[filter_index, index, 0]) & mask) << ACC_WIDTH) \
+                | (int(acc[filter_index, index, 1]) & mask)
+            word |= element << (2 * ACC_WIDTH * (filter_index * acc.shape[1] + index))
+    return format(word, "x")
 
 
 def tap_word(tap):
