@@ -27,8 +27,11 @@ module chd_mimo_chk
     input logic                                             beat_valid,
     input mode_t                                            beat_mode,
     input acc_t      [  Filters-1:0][   Taps-1:0]           accumulator,
+    input logic                                             track,
+    input logic                                             recentre_enable,
+    input logic                                             counter_clear,
     input logic                                             recentre_move,
-    input shift_t    [     Pols-1:0]                        recentre_shift,
+    input shift_t    [     Pols-1:0]                        status_shift,
     input counter_t                                         recentre_count
 );
 
@@ -46,7 +49,7 @@ module chd_mimo_chk
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mimo_foe_valid, update_valid, reseed_busy, reseed_load}
+      {mimo_foe_valid, update_valid, reseed_busy, reseed_load, recentre_move}
   ))
   else $error("chd_mimo_chk: control output unknown");
 
@@ -103,32 +106,124 @@ module chd_mimo_chk
   assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> reseed_busy)
   else $error("chd_mimo_chk: re-seed load outside the sequence");
 
-  // Bound the cycles from a 16QAM beat in stage 6 to its move, a re-seed's wait included
-  localparam int RecentreCycles = 36;
-  localparam int MoveWindow = 2 * RecentreCycles;
+  // Follow each re-centre from its trigger, the cycle after a re-seed load if it was held
+  localparam int ReadStart = 1;
+  localparam int MoveAt = 35;
+  localparam int AgeLimit = 127;
+  localparam longint Centre = CentreTap;
 
-  int qam_age_q;
+  logic track_prior_q;
+  logic trigger;
+  logic running;
+  logic reseed_running;
+  logic start;
+  logic held_q;
+  logic load_prior_q;
+  logic active_q;
+  int age_q;
+  int age;
+  logic move_due;
+  longint energy_q[Pols];
+  longint weighted_q[Pols];
+  shift_t [Pols-1:0] expected_shift;
   acc_t [Filters-1:0][Taps-1:0] moved;
 
-  // Count cycles since the last 16QAM beat
+  // Keep the track sample of the previous beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qam_age_q <= MoveWindow;
-    end else if (beat_valid && (beat_mode == Mode16qam)) begin
-      qam_age_q <= 0;
-    end else if (qam_age_q < MoveWindow) begin
-      qam_age_q <= qam_age_q + 1;
+      track_prior_q <= 1'b0;
+    end else if (ctl_dp_reset) begin
+      track_prior_q <= 1'b0;
+    end else if (beat_valid) begin
+      track_prior_q <= track;
     end
   end
 
-  // Shift each filter by its output's shift
+  // Trigger on a rising track sample of a 16QAM beat, and drop a trigger during a re-centre
+  assign trigger = beat_valid && (beat_mode == Mode16qam) && track && !track_prior_q
+      && recentre_enable && !tap_clear;
+  assign running = active_q && (age_q <= MoveAt);
+  assign reseed_running = reseed_busy && !running;
+  assign start = (held_q && load_prior_q) || (trigger && !running && !reseed_running && !held_q);
+  assign age = start ? 0 : age_q;
+  assign move_due = running && (age_q == MoveAt);
+
+  // Hold one trigger behind a re-seed and count the cycles from the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      load_prior_q <= 1'b0;
+      active_q <= 1'b0;
+      age_q <= AgeLimit;
+    end else if (ctl_dp_reset) begin
+      held_q <= 1'b0;
+      load_prior_q <= 1'b0;
+      active_q <= 1'b0;
+      age_q <= AgeLimit;
+    end else begin
+      load_prior_q <= reseed_load;
+      if (start) begin
+        held_q <= 1'b0;
+      end else if (trigger && reseed_running) begin
+        held_q <= 1'b1;
+      end
+      if (start) begin
+        active_q <= 1'b1;
+      end else if (move_due) begin
+        active_q <= 1'b0;
+      end
+      age_q <= (age < AgeLimit) ? age + 1 : AgeLimit;
+    end
+  end
+
+  // Sum each output's tap energies as the taps are read
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      if (start) begin
+        energy_q[pol] <= 0;
+        weighted_q[pol] <= 0;
+      end else if (running && (age_q >= ReadStart) && (age_q < ReadStart + Taps)) begin
+        longint tap_energy;
+        tap_energy = 0;
+        for (int filter = 2 * pol; filter < 2 * pol + 2; filter++) begin
+          longint part_re;
+          longint part_im;
+          part_re = longint'(tap[filter][age_q-ReadStart].re >>> 2);
+          part_im = longint'(tap[filter][age_q-ReadStart].im >>> 2);
+          tap_energy += part_re * part_re + part_im * part_im;
+        end
+        energy_q[pol] <= energy_q[pol] + tap_energy;
+        weighted_q[pol] <= weighted_q[pol] + longint'(age_q - ReadStart) * tap_energy;
+      end
+    end
+  end
+
+  // Round the centroid's offset from the centre tap to whole symbols, half away from zero
+  always_comb begin
+    for (int pol = 0; pol < Pols; pol++) begin
+      longint distance;
+      longint symbols;
+      distance = Centre * energy_q[pol] - weighted_q[pol];
+      if (energy_q[pol] == 0) begin
+        symbols = 0;
+      end else begin
+        symbols = ((distance < 0 ? -distance : distance) + energy_q[pol]) / (2 * energy_q[pol]);
+      end
+      if (symbols > ShiftLimit) begin
+        symbols = ShiftLimit;
+      end
+      expected_shift[pol] = shift_t'(distance < 0 ? -symbols : symbols);
+    end
+  end
+
+  // Shift each filter by its output's expected shift
   always_comb begin
     for (int filter = 0; filter < Filters; filter++) begin
       int pol;
       pol = (filter == FilterXx || filter == FilterXy) ? PolX : PolY;
       for (int index = 0; index < Taps; index++) begin
         int source;
-        source = index - 2 * int'(recentre_shift[pol]);
+        source = index - 2 * int'(expected_shift[pol]);
         moved[filter][index] = '0;
         for (int candidate = 0; candidate < Taps; candidate++) begin
           if (candidate == source) begin
@@ -143,40 +238,53 @@ module chd_mimo_chk
   always_ff @(posedge clk) begin
     if (rst_n && recentre_move) begin
       $display("chd_mimo_chk: re-centre at %0t, output X by %0d, output Y by %0d symbols%s", $time,
-               recentre_shift[PolX], recentre_shift[PolY], tap_clear ? ", cleared" : "");
+               expected_shift[PolX], expected_shift[PolY], tap_clear ? ", cleared" : "");
     end
   end
+
+  a_recentre_move_due :
+  assert property (@(posedge clk) disable iff (!rst_n) move_due |-> recentre_move)
+  else $error("chd_mimo_chk: re-centre move missing %0d cycles after its start", MoveAt);
+
+  a_recentre_move_scheduled :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre_move |-> move_due)
+  else $error("chd_mimo_chk: re-centre move without a trigger %0d cycles before", MoveAt);
 
   a_recentre_moves_taps :
   assert property (@(posedge clk) disable iff (!rst_n) recentre_move && !tap_clear |=>
                    accumulator == $past(
       moved
   ))
-  else $error("chd_mimo_chk: re-centre did not shift the accumulators by whole symbols");
+  else $error("chd_mimo_chk: re-centre did not move the accumulators by the taps' centroid");
 
-  a_recentre_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n) recentre_move |->
-                   recentre_shift[PolX] inside {[-ShiftLimit : ShiftLimit]}
-                   && recentre_shift[PolY] inside {[-ShiftLimit : ShiftLimit]})
-  else $error("chd_mimo_chk: re-centre shift outside three symbols");
+  a_recentre_status_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre_move && !ctl_dp_reset |=>
+                   status_shift == $past(
+      expected_shift
+  ))
+  else $error("chd_mimo_chk: re-centre shifts in the status differ from the taps' centroid");
 
-  a_recentre_after_qam :
-  assert property (@(posedge clk) disable iff (!rst_n) recentre_move |-> qam_age_q < MoveWindow)
-  else $error("chd_mimo_chk: re-centre without a 16QAM beat before it");
-
+  // A re-seed load within 70 cycles of a re-centre's start means the two overlapped
   a_recentre_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(recentre_move && reseed_load))
-  else $error("chd_mimo_chk: re-centre and re-seed in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> age > 2 * MoveAt)
+  else $error("chd_mimo_chk: re-seed load %0d cycles after a re-centre started", $sampled(age));
 
   a_recentre_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) recentre_count != $past(
-      recentre_count
-  ) |-> recentre_count == 0 || (recentre_count == $past(
-      recentre_count
-  ) + 1 && $past(
-      recentre_move
-  )))
-  else $error("chd_mimo_chk: re-centre count jumped");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recentre_move && !counter_clear && !ctl_dp_reset |=> recentre_count == (
+      ($past(recentre_count) == '1) ? $past(recentre_count) : $past(recentre_count) + 1'b1
+  ))
+  else $error("chd_mimo_chk: re-centre count did not step at a move");
+
+  a_recentre_count_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !recentre_move && !counter_clear && !ctl_dp_reset |=> $stable(recentre_count))
+  else $error("chd_mimo_chk: re-centre count changed without a move");
+
+  a_recentre_count_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counter_clear || ctl_dp_reset |=> recentre_count == 0)
+  else $error("chd_mimo_chk: re-centre count not cleared");
 
   a_count_steps :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_reset) singularity_count != $past(
@@ -211,7 +319,10 @@ bind chd_mimo chd_mimo_chk #(
     .beat_valid       (valid_q[MagnitudeStage-1]),
     .beat_mode        (cfg_q[MagnitudeStage-1].mode),
     .accumulator      (accumulator),
+    .track            (ctl_mimo_ctrl.track),
+    .recentre_enable  (cfg_now.recentre_enable),
+    .counter_clear    (ctl_mimo_ctrl.counter_clear),
     .recentre_move    (recentre_move),
-    .recentre_shift   (u_centroid.shift),
+    .status_shift     (mimo_ctl_status.recentre_shift),
     .recentre_count   (mimo_ctl_status.recentre_count)
 );
