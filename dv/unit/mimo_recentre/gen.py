@@ -101,6 +101,9 @@ def main():
     for cycle in range(rise + 10, rise + 15):
         run.schedule[cycle]["track"] = 0
     run.marks["dropped"] = rise + 15
+
+    # Wait long enough for a move that the dropped edge would have started
+    run.idle(40, track=1, update_enable=0, **qam)
     run.check_status(track=1, update_enable=0, **qam)
     run.idle(3, track=1, counter_clear=1, **qam)
     run.check_status(track=1, **qam)
