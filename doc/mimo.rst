@@ -673,12 +673,19 @@ and tag, that every gradient reaches the tap accumulators exactly
 the accumulators of two cycles before (except after a clear), that the loop
 delay ``D``, counted with those two stages and less the window stage, is
 within the budget of 20, and
-the re-seed handshake and count steps. For the re-centre it asserts that the
-accumulators after a move equal their shifted copies from the cycle before
-(unless a clear takes precedence), that each shift is within ±3, that no move
-happens more than 71 cycles after the last 16QAM beat in stage 6, that a move
-never coincides with a re-seed load, and that ``recentre_count`` steps by one
-at a move.
+the re-seed handshake and count steps. For the re-centre the checker forms
+the triggers itself from the ``track`` samples of 16QAM beats in stage 6,
+holds a trigger that arrives during a re-seed as the unit does, and sums each
+output's tap energies from the taps it sees in cycles ``T + 1`` to ``T + 15``,
+from which it computes the expected shifts. It asserts that a move comes in
+cycle ``T + 35`` of every re-centre that starts and in no other cycle, that
+the accumulators after a move equal their copies from the cycle before moved by
+the expected shifts (unless a clear takes precedence), that the status then
+shows the expected shifts, that no re-seed load comes within 70 cycles of a
+re-centre's start, that ``recentre_move`` is never unknown, and that
+``recentre_count`` steps by one at a move, holds without one and reads 0 after
+a clear. Besides the ports, the checker reaches the reader's busy flag and the
+active ``recentre_enable`` inside the unit through its bind.
 
 .. list-table::
    :header-rows: 1
@@ -753,6 +760,15 @@ at a move.
      - Every output, tap and error power exactly against the cycle model,
        the shifts and ``recentre_count`` in the status, and no move in QPSK,
        with the enable low or under ``tap_reset``
+   * - ``mimo_recentre_shift``
+     - 16QAM on random samples with updates off. Before each of five rises of
+       ``track`` all 60 accumulators are preset about chosen centroids, so
+       that X and Y move by +3 and -3, +2 and -2, -2 and +2, -3 and +3 (both
+       past the limit) and +1 and -1, with nonzero taps moved out at the
+       edges. A sixth rise on the moved taps has ``counter_clear`` in its move
+       cycle
+     - All taps, the shifts and ``recentre_count`` after every move, the count
+       0 after the clear in the move cycle
    * - ``mimo_recentre_p128``
      - At P = 128 only: use case 7's seed 72 case, 18 dB, 70 ps/nm and a DGD
        of 6.4 samples, 500 CMA beats, 100 beats with ``track`` high, then 700

@@ -1093,10 +1093,11 @@ each output near the edge of the span.
        re-centre waits behind the re-seed, and a second pulse falls inside
        the re-centre. ``track`` then falls and rises again on frozen taps,
        with a second rise inside that re-centre, and ``counter_clear``
-       follows. After soft resets, QPSK with ``track`` rising, 16QAM with
-       ``recentre_enable`` low, 16QAM with ``track`` held high through the
-       reset, and a rise of ``track`` while ``tap_reset`` is high. Bubbles in
-       one cycle of ten
+       follows 40 cycles after the last beat, late enough for a move that
+       the second rise would wrongly start. After soft resets, QPSK with
+       ``track`` rising, 16QAM with ``recentre_enable`` low, 16QAM with
+       ``track`` held high through the reset, and a rise of ``track`` while
+       ``tap_reset`` is high. Bubbles in one cycle of ten
      - Shifts and count after each part (count 1, then 2 with the second
        rise dropped, then 0 after the clear, 0 in QPSK and with the enable
        low, 1 after the reset and still 1 after the rise under
@@ -1112,6 +1113,18 @@ each output near the edge of the span.
        ``recentre_enable`` low), the outputs on different polarizations, all
        taps read back and each output's tap centroid within two taps (one
        symbol) of tap 7
+   * - ``mimo_recentre_shift``, ``mimo_recentre_shift_p32``
+     - 16QAM on random samples with ``update_enable`` low throughout. Before
+       each of five rises of ``track`` the testbench presets all 60
+       accumulators, drawn about centroids chosen so that the model moves X
+       and Y by +3 and -3, +2 and -2, -2 and +2, -3 and +3 (centroids past
+       the limit) and +1 and -1. A sixth rise on the moved taps has
+       ``counter_clear`` in its move cycle. Bubbles in one cycle of ten
+     - Shifts and count after every move (the count 0 after the clear in the
+       move cycle), all taps read back after every move. The generator fails
+       if the model's shifts differ from the targets of a preset, or if a
+       move of three symbols does not move nonzero taps out of the span and
+       zeros in at the other edge
 
 The model's figures for ``mimo_recentre_p128`` with ``recentre_enable`` high
 and low are below (``gen.py --no-recentre`` writes the second). The bound of
@@ -1146,13 +1159,21 @@ the re-centre in the RTL the three tests passed with 19, 29 and 113 s of
 processor time by the test runner's count, and so did ``mimo_commit`` and
 the other mimo unit tests at P = 16. On the RTL of commit fa68a80 every mimo
 unit test at P = 16 and 32 passed again. The deliberate test bug M34, which
-lets QPSK beats trigger the re-centre, is killed by ``mimo_recentre``.
+lets QPSK beats trigger the re-centre, is killed by ``mimo_recentre``. M35,
+in which positive shifts move the taps by one tap per symbol, and M36, which
+limits the shift to ±1, pass ``mimo_recentre`` and are killed by
+``mimo_recentre_shift`` (``dv/mutants/run_mutants.py --only M35 M36``).
 
 In 24 draws of such channels at P = 16 (power splits of 0.72 to 0.8 rad,
 DGD of 6.4 to 8 samples, two seeds) the model's shifts after CMA were 0 or
-±1, so no test reaches a shift of ±2 or ±3 or the limit of ±3. The unit has no port
-that loads the taps, and random full-scale samples spread the tap energy
-evenly, so these shifts are left to the bound checker's range assertion.
+±1, and ``mimo_recentre`` only moves output X by -1. The unit has no port that
+loads the taps, so ``mimo_recentre_shift`` presets them from the testbench.
+It forces every tap accumulator to the preset value for one cycle with
+``track`` low and releases it, and the cycle model takes the same values in
+that cycle. Because ``update_enable`` is low, the accumulators then hold the
+preset until the move. The expected shifts, taps and status come from the
+cycle model, and the bound checker computes the shifts again from the taps
+that it sees during the read.
 
 Use-case targets
 ----------------
