@@ -77,22 +77,6 @@ module tb
   chd_mimo_pkg::acc_t [chd_mimo_pkg::Filters-1:0][chd_mimo_pkg::Taps-1:0] preset_acc;
   logic preset_on = 1'b0;
 
-  // Force every accumulator for one cycle. A released variable keeps the forced value until
-  // its next assignment, so a preset must fall where updates, moves and loads are held off.
-  for (genvar filter = 0; filter < chd_mimo_pkg::Filters; filter++) begin : g_preset_filter
-    for (genvar index = 0; index < chd_mimo_pkg::Taps; index++) begin : g_preset_tap
-      always @(posedge preset_on) begin
-        force dut.g_filter[filter].g_tap[index].u_tap.acc_re_q = preset_acc[filter][index].re;
-        force dut.g_filter[filter].g_tap[index].u_tap.acc_im_q = preset_acc[filter][index].im;
-      end
-
-      always @(negedge preset_on) begin
-        release dut.g_filter[filter].g_tap[index].u_tap.acc_re_q;
-        release dut.g_filter[filter].g_tap[index].u_tap.acc_im_q;
-      end
-    end
-  end
-
   task automatic compare_beat();
     int tag;
     logic [SymbolBits-1:0] expected;
