@@ -126,6 +126,12 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         beat_cfg = cfg_after[cycle]
         samples = entry.get("samples")
         writer.cycle(samples, **{k: v for k, v in row.items() if k != "valid"})
+
+        # The testbench forces the accumulators through this cycle
+        preset = entry.get("preset")
+        if preset is not None:
+            model.acc = preset.copy()
+            writer.preset(cycle, preset)
         if cycle in readback:
             taps = taps_of(model.acc)
             index = row["tap_index"]
@@ -140,9 +146,6 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             centring_status.append(0)
             pending = [item for item in pending if item[0] + OUTPUT_LATENCY < cycle]
             continue
-        if row["counter_clear"]:
-            count = 0
-            centring_count = 0
 
         # Track edge of the beat that loads stage 6 in this cycle
         for sample in [item for item in centring.samples if item[0] == cycle]:
@@ -203,6 +206,13 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             sing.sums = [0, 0, 0, 0]
             sing.count = 0
             sing.decisions = []
+
+        # A counter clear wins over a count in the same cycle
+        if row["counter_clear"]:
+            count = 0
+            centring_count = 0
+        if preset is not None:
+            model.acc = preset.copy()
 
         if samples is not None:
             model.hold_filter_taps()
