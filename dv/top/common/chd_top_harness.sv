@@ -35,8 +35,10 @@ module chd_top_harness
   localparam logic [15:0] RegTrStatus = 16'h0308;
   localparam logic [15:0] RegTrOverflowCount = 16'h0314;
   localparam logic [15:0] RegTrSlipCount = 16'h0318;
+  localparam logic [15:0] RegMimoControl = 16'h0400;
   localparam logic [15:0] RegMimoErrorPower = 16'h0410;
   localparam logic [15:0] RegMimoRde = 16'h0418;
+  localparam logic [15:0] RegMimoRecentre = 16'h041C;
   localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
   localparam logic [15:0] RegFsyncStatus = 16'h0704;
   localparam logic [15:0] RegFsyncSlipCount = 16'h0708;
@@ -292,6 +294,7 @@ module chd_top_harness
     int fe_gain = int'(setting("fe_gain", 256));
     logic [31:0] thresholds;
     logic [31:0] seq_control;
+    logic [31:0] mimo_control;
 
     // Set the fine loop gains
     write(RegCdFixed, 32'(cd_ps_nm) & 32'hFFFF);
@@ -307,6 +310,12 @@ module chd_top_harness
       if (mode == Mode16qam) thresholds[31:16] = 16'(setting("cma_threshold", 0));
       else thresholds[15:0] = 16'(setting("cma_threshold", 0));
       write(RegCmaThreshold, thresholds);
+    end
+    // Set recentre_enable only when the test asks
+    if (setting("recentre_enable", -1) >= 0) begin
+      read(RegMimoControl, mimo_control);
+      mimo_control[17] = setting("recentre_enable", 0) != 0;
+      write(RegMimoControl, mimo_control);
     end
     write(RegCommand, 32'h1);
 
@@ -479,6 +488,15 @@ module chd_top_harness
     logic [31:0] value;
     read(address, value);
     note(name, value);
+  endtask
+
+  // Note the latest re-centre
+  task automatic note_recentre(input string when);
+    logic [31:0] value;
+    read(RegMimoRecentre, value);
+    note({"mimo_recentre_", when}, value);
+    $display("[%0d] MIMO_RECENTRE at %s: shift_x %0d, shift_y %0d, recentre_count %0d", cycle, when,
+             int'($signed(value[3:0])), int'($signed(value[7:4])), int'(value[23:8]));
   endtask
 
   // Pulse the soft reset
