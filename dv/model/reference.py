@@ -1343,5 +1343,9 @@ def chain_ber(out, meta):
                            % (dict(chain.steps) or "none"))
     print("reference: %d bit errors in %d bits, %d slips corrected, %d timing slips"
           % (errors, bits, chain.frame.slips, chain.timing.slips))
+    print("reference: %d re-centres, latest shifts %+d and %+d symbols"
+          % (chain.equalizer.recentres, *chain.equalizer.shifts))
     return {"ber": errors / bits, "bits": bits, "errors": errors, "steps": dict(chain.steps),
-            "preload": preload, "slip_blocks": chain.slip_blocks}
+            "preload": preload, "slip_blocks": chain.slip_blocks,
+            "recentres": chain.equalizer.recentres,
+            "recentre_shifts": list(chain.equalizer.shifts)}

@@ -215,7 +215,7 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
 
 def model_errors(out, meta, measured, rde_enable=True):
     """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
-    keeps."""
+    keeps, and the model's re-centres as recentre_checks takes them."""
     import reference
 
     tx, _ = vectors.load_truth(out)
@@ -243,7 +243,11 @@ def model_errors(out, meta, measured, rde_enable=True):
     print("check: model re-seeds %d" % chain.equalizer.reseeds)
     if rde_enable and meta["mode"] == "16qam":
         print("check: model RDE from beat %s, ring offsets %s" % (chain.rde_beats or "none", offsets))
-    return errors, bits, offsets
+    print("check: model re-centres %d, latest shifts %+d and %+d symbols"
+          % (chain.equalizer.recentres, *chain.equalizer.shifts))
+    recentre = {"recentres": chain.equalizer.recentres,
+                "recentre_shifts": list(chain.equalizer.shifts)}
+    return errors, bits, offsets, recentre
 
 
 def latency_cycles(out, matched, record, meta):
@@ -269,12 +273,51 @@ def latency_cycles(out, matched, record, meta):
     return [int(latencies.min()), float(latencies.mean()), int(latencies.max())]
 
 
+def recentre_fields(value):
+    """shift_x, shift_y and recentre_count of a MIMO_RECENTRE reading."""
+    def signed(nibble):
+        return nibble - 16 if nibble & 8 else nibble
+
+    return signed(value & 0xF), signed(value >> 4 & 0xF), value >> 8 & 0xFFFF
+
+
+def recentre_checks(out, model):
+    """MIMO_RECENTRE at lock and at the end of the file against the model's re-centres.
+
+    The model re-centres once per CMA step, and a link that locks once has
+    passed its only CMA step before lock, so both readings must show the
+    model's count and its latest shifts. With recentre_enable low in the
+    settings the model must not move the taps either.
+    """
+    failures = []
+    notes = read_notes(out)
+    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    expected = (*model["recentre_shifts"], model["recentres"])
+    if int(settings.get("recentre_enable", 1)) == 0 and expected != (0, 0, 0):
+        failures.append("the model re-centred %d times (shifts %+d, %+d) with recentre_enable low"
+                        % (expected[2], expected[0], expected[1]))
+    result = {"model": list(expected)}
+    for when in ("lock", "end"):
+        value = note(notes, "mimo_recentre_" + when, failures)
+        if value is None:
+            continue
+        design = recentre_fields(value)
+        result[when] = list(design)
+        print("check: MIMO_RECENTRE %06x at %s, shifts %+d and %+d, count %d; model %+d and %+d, "
+              "count %d" % (value, when, *design, *expected))
+        if design != expected:
+            failures.append("MIMO_RECENTRE at %s reads shifts %+d and %+d and count %d, the model "
+                            "gives %+d, %+d and %d" % (when, *design, *expected))
+    return failures, result
+
+
 def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
-                may_fail=None):
+                may_fail=None, recentre=False):
     """Align the received superframes with the transmitted ones and bound the BER.
 
     extra, if given, is called with (out, matched, record, meta) and returns
-    further failures.
+    further failures. With recentre, the MIMO_RECENTRE readings that the
+    testbench noted must match the re-centres of the reference.
     """
     args = options(argv, check=True)
     out = pathlib.Path(args.out)
@@ -284,6 +327,7 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
 
     # Bound the bit error rate by the floating-point reference
     result = {"bits": bits, "errors": errors, "superframes": len(matched)}
+    ref = None
     if bits:
         ber = errors / bits
         result["ber"] = ber
@@ -297,6 +341,14 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
                   " less, %d errors allowed" % (ref["ber"], snr, bound, ber_margin_db, allowed))
             if errors > allowed:
                 failures.append("%d bit errors, the reference bound allows %d" % (errors, allowed))
+
+    # Compare the re-centre with the reference's
+    if recentre:
+        if ref is None:
+            failures.append("no reference run to compare MIMO_RECENTRE with")
+        else:
+            recentre_failures, result["recentre"] = recentre_checks(out, ref)
+            failures += recentre_failures
 
     # Latency from the ADC beat to the LLR beat holding its symbols
     latencies = latency_cycles(out, matched, record, meta)
