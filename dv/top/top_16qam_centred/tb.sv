@@ -7,7 +7,13 @@ module tb #(
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
   initial begin
-    h.run_chain(chd_tb_pkg::PaceEvery);
+    bit locked;
+
+    // Read the re-centre at lock and at the end
+    h.start_chain(chd_tb_pkg::PaceEvery, locked);
+    if (locked) h.note_recentre("lock");
+    h.end_chain();
+    h.note_recentre("end");
     h.finish();
   end
 

@@ -1,4 +1,4 @@
-# Bit error rate and latency of the DP-16QAM chain
+# Bit error rate, latency and re-centre of the DP-16QAM chain
 
 import pathlib
 import sys
@@ -8,4 +8,4 @@ import reference  # noqa: E402
 import toptest  # noqa: E402
 
 if __name__ == "__main__":
-    toptest.check_chain(sys.argv[1:], reference=reference.chain_ber)
+    toptest.check_chain(sys.argv[1:], reference=reference.chain_ber, recentre=True)
