@@ -1,0 +1,11 @@
+# Bit error rate of the DP-16QAM chain with the re-centre off, and no move
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import reference  # noqa: E402
+import toptest  # noqa: E402
+
+if __name__ == "__main__":
+    toptest.check_chain(sys.argv[1:], reference=reference.chain_ber, recentre=True)
