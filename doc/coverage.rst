@@ -128,7 +128,12 @@ runs, and the run says so.
 
 The selection in ``selected.txt`` was made from the whole run at P = 16 of
 107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
-run and is not named in ``selected.txt``, so it runs. The pick keeps 11 of
+run and is not named in ``selected.txt``, so it runs. ``top_16qam_no_recentre``
+came after the pick and runs for the same reason. Its file list takes the
+``tb.sv`` of ``top_16qam_fixed_cd``, so it runs that test's block of the
+shared top-level build with its own data and adds a run but no build.
+``left_out.txt`` names only tests of other sizes without a twin, and a test
+at P = 16 named there would still run. The pick keeps 11 of
 the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
 ``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
 ``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,

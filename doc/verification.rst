@@ -338,9 +338,19 @@ Tests
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
        taken from Gray 16QAM, with band centring off (``CDC_CONTROL`` 0x50)
-       in the design and the model
+       in the design and the model. ``MIMO_RECENTRE`` is read at lock and at
+       the end of the file, and both readings must hold the model's
+       re-centre count and the shifts of its latest re-centre
    * - ``top_16qam_centred``
      - The same link and checks with band centring on, its reset state
+   * - ``top_16qam_no_recentre``
+     - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
+       superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
+       first commit and band centring on. The checks of
+       ``top_16qam_fixed_cd`` against the model run with the re-centre off,
+       so ``MIMO_RECENTRE`` must read 0 at lock and at the end. The
+       generator fails unless the model with the re-centre on moves an
+       output on the same file
    * - ``top_16qam_threshold``
      - DP-16QAM with the DGD, PDL, SOP, offset and linewidth of use case 1,
        but 100 ps/nm, which the overlap-save block holds at P = 16. Lock at
@@ -352,7 +362,8 @@ Tests
        with a ring offset equal to the one that ``noise_variance`` gives,
        and the median offset within 0.5 dB of the model's. The model on RDE
        must need at most 0.3 dB more SNR than the model on CMA tracking on
-       the same file
+       the same file. ``MIMO_RECENTRE`` is checked as in
+       ``top_16qam_fixed_cd``
    * - ``top_16qam_overflow``
      - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
        beat once, about 20,000 beats after the timing loop closes. The file
@@ -393,7 +404,8 @@ Tests
        from the first sample (use case 4), and the same lock, SNR step and
        bound against the model on the same file. After the first lock there
        must be one lock at the LLR port, no loss-of-lock or singularity
-       interrupt and no change of ``MIMO_SINGULARITY_COUNT``
+       interrupt and no change of ``MIMO_SINGULARITY_COUNT``.
+       ``MIMO_RECENTRE`` is checked as in ``top_16qam_fixed_cd``
    * - ``top_16qam_sop_fast``
      - The same at 800 krad/s, which turns the SOP as far per beat of 16
        symbols as 100 krad/s turns it per beat of 128, with the same checks
@@ -688,6 +700,11 @@ centring on come from earlier runs and have not been rerun since.
      - estimate clear before ``signal_lost``, frame lock again after the
        return, ring offset 9,378 before the loss and 12,096 after, bit error
        rate 1.3×10\ :sup:`-4`
+   * - ``top_16qam_no_recentre``
+     - 3,761 beats
+     - ``MIMO_RECENTRE`` 0 at lock and at the end, 8.7×10\ :sup:`-5` (28 bit
+       errors) against a bound of 1.2×10\ :sup:`-4` from the model with the
+       re-centre off (57 errors allowed)
 
 Band centring
 ~~~~~~~~~~~~~
@@ -1149,6 +1166,71 @@ DGD of 6.4 to 8 samples, two seeds) the model's shifts after CMA were 0 or
 ±1, so no test reaches a shift of ±2 or ±3 or the limit of ±3. The unit has no port
 that loads the taps, and random full-scale samples spread the tap energy
 evenly, so these shifts are left to the bound checker's range assertion.
+
+At the top level, the 16QAM chain tests at P = 16 read ``MIMO_RECENTRE``
+over AXI4-Lite at lock and at the end of the file. Both readings must hold
+the re-centre count and the latest shifts of ``Equalizer.recentre`` in the
+model that bounds the same test (``chain_ber`` in ``dv/model/reference.py``
+or ``model_errors`` in ``dv/model/toptest.py``). ``top_16qam_no_recentre``
+clears ``recentre_enable`` in the design and the model, and its generator
+checks that the model with the re-centre on would move output X by -1 on
+its file. The table gives the model's ``(7 − W/E) / 2`` of each output at
+the end of the CMA step, which the re-centre rounds half away from zero.
+
+.. list-table:: ``MIMO_RECENTRE`` in the 16QAM chain tests at P = 16
+   :header-rows: 1
+
+   * - Test
+     - Model ``(7 − W/E) / 2``, X and Y
+     - Model shifts and count
+     - Design shifts and count
+     - Result
+   * - ``top_16qam_fixed_cd``
+     - +0.10, -0.09
+     - 0, 0, 1
+     - 0, 0, 1
+     - Pass
+   * - ``top_16qam_centred``
+     - +0.12, -0.12
+     - 0, 0, 1
+     - 0, 0, 1
+     - Pass
+   * - ``top_16qam_no_recentre``
+     - -0.78, +0.42 with the re-centre on
+     - 0, 0, 0
+     - 0, 0, 0
+     - Pass
+   * - ``top_16qam_threshold``
+     - +0.44, -0.43
+     - 0, 0, 1
+     - 0, -1, 1
+     - Fail, known
+   * - ``top_16qam_sop_rotation``
+     - +0.34, -0.42
+     - 0, 0, 1
+     - 0, -1, 1
+     - Fail, known
+   * - ``top_16qam_sop_fast``
+     - +0.43, -0.62
+     - 0, -1, 1
+     - +1, -1, 1
+     - Fail, known
+
+Every output on which the design and the model differ has a model figure
+within 0.09 symbol of a rounding boundary, and every output on which they
+agree is at least 0.11 symbol from one. The three failing tests run the
+50 ps DGD and 1.5 dB PDL link with seed 1, two of them with the SOP
+turning. On ``top_16qam_threshold``'s file a probe bound
+into chd_mimo, run by hand and not kept, recorded the 12-bit taps of the 40
+cycles before the move. With tap ``k`` taken in cycle ``T + 1 + k``, the rule
+of *Adaptive equalizer* (Re-centre) gives -0.51 symbol for output Y and
++0.43 for output X on these taps, so the shifts -1 and 0 that the design
+reported. Output Y's figure moved from -0.46 in cycle ``T`` to -0.53 at the
+move, because CMA was still pulling the edge taps in, while the model takes
+its float taps at the step change and reads -0.43. The exact shift of the
+model is therefore not a firm expectation on these links, and the three
+tests stay listed as known until the expectation or the model changes (see
+Known issues).
 
 Use-case targets
 ----------------
@@ -2639,6 +2721,17 @@ Known issues
        quarter turn off by 672. The design and the model agree on every
        symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
+   * - ``top_16qam_threshold``, ``top_16qam_sop_rotation``,
+       ``top_16qam_sop_fast``
+     - The 50 ps DGD and 1.5 dB PDL links of these tests at P = 16, seed 1,
+       with ``MIMO_RECENTRE`` read at lock and at the end of the file
+     - The model's shifts and count: 0 and 0, 0 and 0, 0 and -1, count 1
+     - 0 and -1, 0 and -1, +1 and -1, count 1. Every other check of the
+       three tests passes. Each output that differs has a model figure
+       within 0.09 symbol of a rounding boundary, and the taps that the
+       design read give its own shifts (Equalizer re-centre)
+     - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
+       fault located in the design
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.32 and 0.49 before the pilot error
