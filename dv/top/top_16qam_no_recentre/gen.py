@@ -36,9 +36,10 @@ def main(argv):
     symbols = toptest.options(argv).symbols_per_beat
     chain = reference.run_chain(adc[:, :CMA_END_BEATS * 2 * symbols], symbols, LINK.cd_ps_nm,
                                 LINK.mode, fe_gain=SETTINGS["fe_gain"])
+    shifts = chain.equalizer.shifts
     print("gen: with recentre_enable set, the model's re-centres in the first %d beats: %d, "
-          "shifts %+d and %+d" % (CMA_END_BEATS, chain.equalizer.recentres, *chain.equalizer.shifts))
-    if chain.equalizer.recentres != 1 or chain.equalizer.shifts == [0, 0]:
+          "shifts %+d and %+d" % (CMA_END_BEATS, chain.equalizer.recentres, *shifts))
+    if chain.equalizer.recentres != 1 or shifts == [0, 0]:
         sys.exit("gen: the model's re-centre moves no output on this file, so clearing "
                  "recentre_enable would change nothing")
 
