@@ -213,19 +213,29 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
-def model_errors(out, meta, measured, rde_enable=True):
-    """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
-    keeps, and the model's re-centres as recentre_checks takes them."""
+def run_model(out, meta, rde_enable=True, beats=None):
+    """The model's chain on the sample file of a run, or on its first beats only."""
     import reference
 
-    tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    if beats is not None:
+        adc = adc[:, :beats * 2 * symbols]
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
     chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
                                 int(settings["fe_gain"]),
                                 progress=lambda text: print(text, flush=True),
                                 rde_enable=rde_enable)
+    print("check: model re-centres %d, latest shifts %+d and %+d symbols"
+          % (chain.equalizer.recentres, *chain.equalizer.shifts))
+    return chain
+
+
+def model_errors(out, meta, measured, rde_enable=True):
+    """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
+    keeps."""
+    tx, _ = vectors.load_truth(out)
+    chain = run_model(out, meta, rde_enable)
     sent = transmitted_superframes(tx, meta)
     data = framing.symbol_kinds() == framing.KIND_DATA
     errors = 0
@@ -243,11 +253,7 @@ def model_errors(out, meta, measured, rde_enable=True):
     print("check: model re-seeds %d" % chain.equalizer.reseeds)
     if rde_enable and meta["mode"] == "16qam":
         print("check: model RDE from beat %s, ring offsets %s" % (chain.rde_beats or "none", offsets))
-    print("check: model re-centres %d, latest shifts %+d and %+d symbols"
-          % (chain.equalizer.recentres, *chain.equalizer.shifts))
-    recentre = {"recentres": chain.equalizer.recentres,
-                "recentre_shifts": list(chain.equalizer.shifts)}
-    return errors, bits, offsets, recentre
+    return errors, bits, offsets
 
 
 def latency_cycles(out, matched, record, meta):

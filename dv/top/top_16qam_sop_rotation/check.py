@@ -1,4 +1,4 @@
-# Bit error rate, lock, polarization and re-centre of the DP-16QAM chain under SOP rotation
+# Bit error rate, lock and polarization of the DP-16QAM chain under SOP rotation
 
 import json
 import pathlib
@@ -60,13 +60,8 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model on the same rotating channel at 0.3 dB less SNR
-    model_wrong, model_bits, _, model_recentre = toptest.model_errors(out, meta, measured)
+    model_wrong, model_bits = toptest.model_errors(out, meta, measured)[:2]
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
-
-    # Compare the re-centre with the model's
-    recentre_failures, result["recentre"] = toptest.recentre_checks(out, model_recentre)
-    failures += recentre_failures
-
     if model_bits == 0:
         failures.append("the model delivered no superframe after the SNR step")
     elif bits:

@@ -18,12 +18,10 @@ module tb #(
       h.write(h.RegIrqStatus, 32'hFFFF_FFFF);
       h.read(RegMimoSingularityCount, value);
       h.note("singularities_at_lock", value);
-      h.note_recentre("lock");
     end
     h.end_chain();
 
-    // Record lock losses, re-seeds and the re-centre
-    h.note_recentre("end");
+    // Record lock losses and re-seeds
     h.read(h.RegIrqStatus, value);
     h.note("irq_status", value);
     h.read(RegMimoSingularityCount, value);

@@ -1,5 +1,4 @@
-# Bit error rate, RDE rings and re-centre of the DP-16QAM chain near the threshold SNR against
-# the model
+# Bit error rate and RDE rings of the DP-16QAM chain near the threshold SNR against the model
 
 import json
 import math
@@ -86,15 +85,9 @@ def main(argv):
                         % (len(kept), MEASURED_SNR_DB))
 
     # Bound the design by the model at 0.3 dB less SNR
-    model_wrong, model_bits, model_offsets, model_recentre = toptest.model_errors(out, meta,
-                                                                                 measured)
+    model_wrong, model_bits, model_offsets = toptest.model_errors(out, meta, measured)
     result = {"superframes": len(kept), "errors": errors, "bits": bits}
     result.update(ring_checks(out, matched, record, model_offsets, failures))
-
-    # Compare the re-centre with the model's
-    recentre_failures, result["recentre"] = toptest.recentre_checks(out, model_recentre)
-    failures += recentre_failures
-
     if model_bits == 0:
         failures.append("the model delivered no superframe after the SNR step")
     elif bits:

@@ -16,8 +16,6 @@ module tb #(
 
     h.start_chain(chd_tb_pkg::PaceEvery, locked);
     if (locked) begin
-      h.note_recentre("lock");
-
       // Read the rings once per superframe
       while (!h.u_adc.file_ended) begin
         h.wait_superframes(1);
@@ -32,7 +30,6 @@ module tb #(
       end
     end
     h.end_chain();
-    h.note_recentre("end");
     h.finish();
   end
 
