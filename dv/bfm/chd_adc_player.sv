@@ -24,6 +24,7 @@ module chd_adc_player
   longint unsigned cycle = 0;
   int beats_played = 0;
   bit file_ended = 0;
+  bit cut = 0;
 
   logic [8*Samples-1:0] lane_word[Lanes];
 
@@ -45,6 +46,7 @@ module chd_adc_player
       if (log_file == 0) $fatal(1, "adc player: cannot open %s", log_path);
     end
     file_ended = 0;
+    cut = 0;
     beats_played = 0;
   endtask
 
@@ -115,7 +117,7 @@ module chd_adc_player
         drive_idle();
         continue;
       end
-      if (!read_beat()) begin
+      if (cut || !read_beat()) begin
         file_ended = 1;
         drive_idle();
         break;
@@ -145,6 +147,11 @@ module chd_adc_player
       adc_yi[index] <= index % 2 ? value : -value;
       adc_yq[index] <= index % 2 ? -value : value;
     end
+  endtask
+
+  // End the file at the next beat
+  task automatic cut_file();
+    cut = 1;
   endtask
 
   task automatic stop();

@@ -469,6 +469,7 @@ class Equalizer:
         self.reseeds = 0
         self.recentres = 0
         self.shifts = [0, 0]
+        self.centre_offsets = [0.0, 0.0]
         self.window = []
         positions = 2 * np.arange(symbols)[:, None] - 13 + np.arange(self.TAPS)[None, :]
         self.index = positions + 13
@@ -551,10 +552,12 @@ class Equalizer:
         """Move each output's taps by whole symbols to their energy centroid, rounded half away
         from zero and held within 3 symbols. The gradients in flight stay as they are."""
         shifts = []
+        offsets = []
         for output in range(2):
             energy = np.sum(np.abs(self.taps[output] * 1024.0) ** 2, axis=0)
             total = energy.sum()
             distance = self.TAPS // 2 * total - np.sum(np.arange(self.TAPS) * energy)
+            offsets.append(distance / total / 2 if total > 0 else 0.0)
             shift = 0
             for symbols in range(1, 4):
                 if total > 0 and distance >= (2 * symbols - 1) * total:
@@ -569,6 +572,7 @@ class Equalizer:
             self.taps[output] = moved
             shifts.append(shift)
         self.shifts = shifts
+        self.centre_offsets = offsets
         self.recentres += 1
         return shifts
 

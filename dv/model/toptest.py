@@ -1,6 +1,7 @@
 # Stimulus and checks shared by the top-level chain tests
 
 import argparse
+import importlib.util
 import json
 import math
 import pathlib
@@ -315,6 +316,51 @@ def recentre_checks(out, model):
             failures.append("MIMO_RECENTRE at %s reads shifts %+d and %+d and count %d, the model "
                             "gives %+d, %+d and %d" % (when, *design, *expected))
     return failures, result
+
+
+def boundary_distance(offset):
+    """Symbols from a centroid offset to the nearest rounding boundary of the re-centre."""
+    return abs(offset - (math.floor(offset) + 0.5))
+
+
+def check_recentre_at_lock(argv):
+    """MIMO_RECENTRE against the model on the ADC beats that the design took.
+
+    The testbench ends the file a few superframes after lock, so the model
+    runs on the beats played and nothing after them.
+    """
+    args = options(argv, check=True)
+    out = pathlib.Path(args.out)
+    _, meta = vectors.load_truth(out)
+    failures = []
+    played = note(read_notes(out), "beats_played", failures)
+    result = {}
+    if played is not None:
+        print("check: model on the first %d of %d ADC beats" % (played, meta["beats"]), flush=True)
+        equalizer = run_model(out, meta, beats=played).equalizer
+        offsets = equalizer.centre_offsets
+        print("check: model centroid offsets %+.3f and %+.3f symbols, %.3f and %.3f from a "
+              "rounding boundary" % (*offsets, *map(boundary_distance, offsets)))
+        model = {"recentres": equalizer.recentres, "recentre_shifts": list(equalizer.shifts)}
+        recentre_failures, result = recentre_checks(out, model)
+        result.update({"beats": played, "model_centre_offsets": offsets})
+        failures += recentre_failures
+
+    (out / "result.json").write_text(json.dumps(result, indent=1))
+    for failure in failures:
+        print("check: FAIL %s" % failure)
+    if failures:
+        raise SystemExit(1)
+    print("check: passed")
+
+
+def load_test_module(test, name):
+    """A module such as gen.py from another top-level test's folder."""
+    path = pathlib.Path(__file__).resolve().parents[1] / "top" / test / (name + ".py")
+    spec = importlib.util.spec_from_file_location("%s_%s" % (test, name), path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 
 def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
