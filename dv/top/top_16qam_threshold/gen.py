@@ -29,7 +29,12 @@ LINK = channel.Channel(
     snr_steps=((ACQUISITION_SUPERFRAMES * framing.SUPERFRAME - START_SYMBOL, MEASURED_SNR_DB),),
 )
 
-if __name__ == "__main__":
+
+def generate(argv):
     # Lock at 20 dB, then drop to the middle point of the use case 1 sweep
-    toptest.generate(sys.argv[1:], LINK, ACQUISITION_SUPERFRAMES + MEASURED_SUPERFRAMES,
+    toptest.generate(argv, LINK, ACQUISITION_SUPERFRAMES + MEASURED_SUPERFRAMES,
                      {"lock_beats": 5000, "watchdog_cycles": 100000, "fe_gain": 512})
+
+
+if __name__ == "__main__":
+    generate(sys.argv[1:])

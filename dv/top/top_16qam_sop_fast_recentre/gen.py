@@ -1,0 +1,11 @@
+# Stimulus of top_16qam_sop_fast, for its re-centre at lock
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import toptest  # noqa: E402
+
+if __name__ == "__main__":
+    fast = toptest.load_test_module("top_16qam_sop_fast", "gen")
+    fast.rotation.generate(sys.argv[1:], fast.LINK)

@@ -1,0 +1,2 @@
+-F ../common/files.f
+../top_16qam_threshold_recentre/tb.sv
