@@ -132,6 +132,15 @@ run and is not named in ``selected.txt``, so it runs. ``top_16qam_no_recentre``
 came after the pick and runs for the same reason. Its file list takes the
 ``tb.sv`` of ``top_16qam_fixed_cd``, so it runs that test's block of the
 shared top-level build with its own data and adds a run but no build.
+``top_16qam_threshold_recentre``, ``top_16qam_sop_rotation_recentre`` and
+``top_16qam_sop_fast_recentre`` came after the pick as well and run. They
+add one block to the shared top-level build, that of
+``top_16qam_threshold_recentre``, whose ``tb.sv`` the other two take. They
+are listed as known, so a failure of theirs in Verilator is reported as a
+known issue and does not fail ``make coverage``, and their data is merged
+all the same. The long tests on the same links (``top_16qam_threshold``,
+``top_16qam_sop_rotation`` and ``top_16qam_sop_fast``) stay skipped by the
+pick. The three re-centre tests have not run in Verilator.
 ``left_out.txt`` names only tests of other sizes without a twin, and a test
 at P = 16 named there would still run. The pick keeps 11 of
 the 32 top-level tests with data: ``top_reset``, ``top_random_init``,

@@ -362,8 +362,14 @@ Tests
        with a ring offset equal to the one that ``noise_variance`` gives,
        and the median offset within 0.5 dB of the model's. The model on RDE
        must need at most 0.3 dB more SNR than the model on CMA tracking on
-       the same file. ``MIMO_RECENTRE`` is checked as in
-       ``top_16qam_fixed_cd``
+       the same file
+   * - ``top_16qam_threshold_recentre``
+     - The generator, seed and settings of ``top_16qam_threshold``, so the
+       same file, but the testbench cuts the file two superframes after
+       lock. ``MIMO_RECENTRE`` is read at lock and after the cut, and both
+       readings must hold the re-centre count and latest shifts of the
+       model run on the ADC beats that the design took. Listed as known
+       (Known issues)
    * - ``top_16qam_overflow``
      - DP-16QAM at 20 dB, +100 ppm and full rate, so that the gearbox drops a
        beat once, about 20,000 beats after the timing loop closes. The file
@@ -404,11 +410,14 @@ Tests
        from the first sample (use case 4), and the same lock, SNR step and
        bound against the model on the same file. After the first lock there
        must be one lock at the LLR port, no loss-of-lock or singularity
-       interrupt and no change of ``MIMO_SINGULARITY_COUNT``.
-       ``MIMO_RECENTRE`` is checked as in ``top_16qam_fixed_cd``
+       interrupt and no change of ``MIMO_SINGULARITY_COUNT``
    * - ``top_16qam_sop_fast``
      - The same at 800 krad/s, which turns the SOP as far per beat of 16
        symbols as 100 krad/s turns it per beat of 128, with the same checks
+   * - ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
+     - The files of ``top_16qam_sop_rotation`` and ``top_16qam_sop_fast``
+       with the testbench and checks of ``top_16qam_threshold_recentre``.
+       Listed as known (Known issues)
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - DP-QPSK at +100 and -100 ppm clock offset and 87 % beat duty, 20 dB.
        Consecutive superframes in order with at most 16 bit errors each, so
@@ -603,8 +612,11 @@ interrupt that was high in reset.
 The rows of ``top_qpsk_fixed_cd``, ``top_qpsk_cycle_slip`` and
 ``top_los_flip`` come from runs with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
-step at this size by 500 to 600 beats. The other rows that lock with band
-centring on come from earlier runs and have not been rerun since.
+step at this size by 500 to 600 beats. The RDE figures of the 16QAM rows
+from ``top_16qam_fixed_cd`` to ``top_16qam_sop_fast`` and the row of
+``top_16qam_no_recentre`` come from runs of this release's RTL, one test at
+a time. The other rows that lock with band centring on come from earlier
+runs and have not been rerun since.
 
 .. list-table:: Chain test results at P = 16
    :header-rows: 1
@@ -618,41 +630,39 @@ centring on come from earlier runs and have not been rerun since.
        198 cycles
    * - ``top_16qam_fixed_cd``
      - 3,197 beats
-     - On RDE by default: 1.6×10\ :sup:`-4` (50 bit errors) against a bound
-       of 1.5×10\ :sup:`-4` (48 errors), 71 errors allowed, so passing on
+     - On RDE by default: 1.4×10\ :sup:`-4` (46 bit errors) against a bound
+       of 1.33×10\ :sup:`-4` (43 errors), 64 errors allowed, so passing on
        the Poisson allowance
    * - ``top_16qam_centred``
      - 3,695 beats
-     - On RDE by default: 1.3×10\ :sup:`-4` (67 bit errors) against a bound
-       of 1.2×10\ :sup:`-4` (63 errors), 89 errors allowed, so passing on
+     - On RDE by default: 1.3×10\ :sup:`-4` (66 bit errors) against a bound
+       of 1.16×10\ :sup:`-4` (59 errors), 84 errors allowed, so passing on
        the Poisson allowance
    * - ``top_16qam_threshold``
      - 3,691 beats
      - On CMA tracking: 2.59×10\ :sup:`-2` against the model's
        2.56×10\ :sup:`-2` (0.03 dB), bound 2.93×10\ :sup:`-2`. On RDE by
-       default (3,695 beats, 11 superframes counted): 2.43×10\ :sup:`-2`
-       against the model's 2.39×10\ :sup:`-2` (0.03 dB), bound
-       2.75×10\ :sup:`-2` (17,100 bit errors, about 19,360 expected at the
-       bound and 19,789 allowed), the model 0.13 dB ahead of CMA tracking,
-       median ring offset 40,698 against the model's 39,762
+       default (3,695 beats, 11 superframes counted): 2.39×10\ :sup:`-2`
+       against the model's 2.39×10\ :sup:`-2` (0.00 dB), bound
+       2.75×10\ :sup:`-2` (16,800 bit errors, 19,789 allowed), the model
+       0.13 dB ahead of CMA tracking, median ring offset 40,041 against the
+       model's 39,762
    * - ``top_16qam_sop_rotation``
      - 3,619 beats
      - On CMA tracking: 2.61×10\ :sup:`-2` against the model's
        2.60×10\ :sup:`-2` (0.01 dB), bound 2.98×10\ :sup:`-2`, no loss of
        lock and no re-seed after lock. On RDE by default (3,628 beats, 11
-       superframes counted): 2.45×10\ :sup:`-2` against the model's
-       2.41×10\ :sup:`-2` (0.03 dB), bound 2.77×10\ :sup:`-2` (17,227 bit
-       errors, about 19,480 expected at the bound and 19,909 allowed), with
-       the same lock checks
+       superframes counted): 2.40×10\ :sup:`-2` against the model's
+       2.41×10\ :sup:`-2` (-0.01 dB), bound 2.77×10\ :sup:`-2` (16,882 bit
+       errors, 19,909 allowed), with the same lock checks
    * - ``top_16qam_sop_fast``
      - 3,619 beats
      - On CMA tracking: 2.77×10\ :sup:`-2` against the model's
        2.74×10\ :sup:`-2` (0.03 dB), bound 3.12×10\ :sup:`-2`, no loss of
        lock and no re-seed after lock. On RDE by default (3,628 beats, 11
-       superframes counted): 2.68×10\ :sup:`-2` against the model's
-       2.63×10\ :sup:`-2` (0.05 dB), bound 3.01×10\ :sup:`-2` (18,901 bit
-       errors, about 21,160 expected at the bound and 21,607 allowed), with
-       the same lock checks
+       superframes counted): 2.59×10\ :sup:`-2` against the model's
+       2.55×10\ :sup:`-2` (0.04 dB), bound 2.92×10\ :sup:`-2` (18,263 bit
+       errors, 21,016 allowed), with the same lock checks
    * - ``top_qpsk_ppm_plus``, ``top_qpsk_ppm_minus``
      - 2,760 and 2,660 beats
      - no bit error, 16 and 15 timing slips
@@ -700,6 +710,11 @@ centring on come from earlier runs and have not been rerun since.
      - estimate clear before ``signal_lost``, frame lock again after the
        return, ring offset 9,378 before the loss and 12,096 after, bit error
        rate 1.3×10\ :sup:`-4`
+   * - ``top_16qam_threshold_recentre``,
+       ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
+     - 3,695, 3,628 and 3,628 beats
+     - ``MIMO_RECENTRE`` against the model as in Equalizer re-centre,
+       failing as a known issue on one output each
    * - ``top_16qam_no_recentre``
      - 3,761 beats
      - ``MIMO_RECENTRE`` 0 at lock and at the end, 8.7×10\ :sup:`-5` (28 bit
@@ -1170,12 +1185,20 @@ evenly, so these shifts are left to the bound checker's range assertion.
 At the top level, the 16QAM chain tests at P = 16 read ``MIMO_RECENTRE``
 over AXI4-Lite at lock and at the end of the file. Both readings must hold
 the re-centre count and the latest shifts of ``Equalizer.recentre`` in the
-model that bounds the same test (``chain_ber`` in ``dv/model/reference.py``
-or ``model_errors`` in ``dv/model/toptest.py``). ``top_16qam_no_recentre``
-clears ``recentre_enable`` in the design and the model, and its generator
-checks that the model with the re-centre on would move output X by -1 on
-its file. The table gives the model's ``(7 − W/E) / 2`` of each output at
-the end of the CMA step, which the re-centre rounds half away from zero.
+model on the same file. ``top_16qam_fixed_cd``, ``top_16qam_centred`` and
+``top_16qam_no_recentre`` compare them with the model that bounds their bit
+error rate (``chain_ber`` in ``dv/model/reference.py``).
+``top_16qam_no_recentre`` clears ``recentre_enable`` in the design and the
+model, and its generator checks that the model with the re-centre on would
+move output X by -1 on its file. The links of ``top_16qam_threshold``,
+``top_16qam_sop_rotation`` and ``top_16qam_sop_fast`` get short tests of
+their own for the comparison (``check_recentre_at_lock`` in
+``dv/model/toptest.py``). These take the long tests' generators, so the
+files are the same, cut the file two superframes after lock and run the
+model over the ADC beats that the design took. The long tests do not
+compare ``MIMO_RECENTRE``. The table gives the model's ``(7 − W/E) / 2`` of
+each output at the end of the CMA step (``Equalizer.centre_offsets``),
+which the re-centre rounds half away from zero.
 
 .. list-table:: ``MIMO_RECENTRE`` in the 16QAM chain tests at P = 16
    :header-rows: 1
@@ -1200,17 +1223,17 @@ the end of the CMA step, which the re-centre rounds half away from zero.
      - 0, 0, 0
      - 0, 0, 0
      - Pass
-   * - ``top_16qam_threshold``
+   * - ``top_16qam_threshold_recentre``
      - +0.44, -0.43
      - 0, 0, 1
      - 0, -1, 1
      - Fail, known
-   * - ``top_16qam_sop_rotation``
+   * - ``top_16qam_sop_rotation_recentre``
      - +0.34, -0.42
      - 0, 0, 1
      - 0, -1, 1
      - Fail, known
-   * - ``top_16qam_sop_fast``
+   * - ``top_16qam_sop_fast_recentre``
      - +0.43, -0.62
      - 0, -1, 1
      - +1, -1, 1
@@ -1229,8 +1252,14 @@ reported. Output Y's figure moved from -0.46 in cycle ``T`` to -0.53 at the
 move, because CMA was still pulling the edge taps in, while the model takes
 its float taps at the step change and reads -0.43. The exact shift of the
 model is therefore not a firm expectation on these links, and the three
-tests stay listed as known until the expectation or the model changes (see
-Known issues).
+short tests stay listed as known until the expectation or the model changes
+(see Known issues). With its expectation set by hand to the design's
+reading (0, -1, 1) and not kept, the check of
+``top_16qam_threshold_recentre`` passed on the same output folder. The
+three short tests cut their files after 4,716, 4,615 and 4,615 of the
+12,800 ADC beats and took 157 s of processor time together, against 393 s
+for the three long tests, in the test runner of ``make test`` with one test
+at a time.
 
 Use-case targets
 ----------------
@@ -2721,15 +2750,17 @@ Known issues
        quarter turn off by 672. The design and the model agree on every
        symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
-   * - ``top_16qam_threshold``, ``top_16qam_sop_rotation``,
-       ``top_16qam_sop_fast``
-     - The 50 ps DGD and 1.5 dB PDL links of these tests at P = 16, seed 1,
-       with ``MIMO_RECENTRE`` read at lock and at the end of the file
+   * - ``top_16qam_threshold_recentre``,
+       ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
+     - The files of ``top_16qam_threshold``, ``top_16qam_sop_rotation`` and
+       ``top_16qam_sop_fast`` at P = 16, seed 1, cut two superframes after
+       lock, with ``MIMO_RECENTRE`` read at lock and after the cut
      - The model's shifts and count: 0 and 0, 0 and 0, 0 and -1, count 1
-     - 0 and -1, 0 and -1, +1 and -1, count 1. Every other check of the
-       three tests passes. Each output that differs has a model figure
-       within 0.09 symbol of a rounding boundary, and the taps that the
-       design read give its own shifts (Equalizer re-centre)
+     - 0 and -1, 0 and -1, +1 and -1, count 1. Each output that differs has
+       a model figure within 0.09 symbol of a rounding boundary, and on
+       ``top_16qam_threshold``'s file the taps that the design read give
+       its shifts (Equalizer re-centre).
+       The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
 

@@ -138,12 +138,12 @@ pipelines), and they have not been rerun (see Known issues).
 | Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128 on 86455a7, with 30 beats of slip look-ahead. On this release's RTL (look-ahead 12 beats at P = 128, 39 at P = 16) 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm at P = 16; not measured at P = 128 | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | Of the 205 tests before the top-level re-centre check, 204 pass and 1 fails as a listed known issue (`fsync_false_slip_flags_p128`). With that check, `top_16qam_fixed_cd`, `top_16qam_centred` and the new `top_16qam_no_recentre` pass, and `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` fail on it alone and are listed as known issues, each run on its own. The 206 tests have not run together since | all pass | `make test` |
+| Tests | The last whole run of `make test` had 205 tests, of which 204 passed and 1 failed as a listed known issue (`fsync_false_slip_flags_p128`). `dv/tests.list` now holds 215, and they have not run together since. Run one at a time with the top-level re-centre check, `top_16qam_fixed_cd`, `top_16qam_centred`, `top_16qam_no_recentre`, `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` pass, and `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail on the re-centre comparison as listed known issues | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
-| DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (44 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
-| DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm, RDE by default | BER 2.42×10⁻² against the model's 2.39×10⁻² (0.03 dB); the model on CMA tracking reads 2.56×10⁻², so RDE gains 0.15 dB; every measured superframe on RDE with the ring offset that the noise estimate gives | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
-| The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.44×10⁻² and 2.79×10⁻² against the model's 2.41×10⁻² and 2.75×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
+| DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
+| DP-16QAM at 13.46 dB Es/N0, use case 1's channel with 100 ps/nm, RDE by default | BER 2.39×10⁻² against the model's 2.39×10⁻² (0.00 dB); the model on CMA tracking reads 2.55×10⁻², so RDE gains 0.13 dB; every measured superframe on RDE with the ring offset that the noise estimate gives | within 0.3 dB of the model | `make test`, `top_16qam_threshold` |
+| The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.40×10⁻² and 2.59×10⁻² against the model's 2.41×10⁻² and 2.55×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
 | DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
 | Soft reset in 16QAM traffic | locks again after the reset, 143 bit errors against 149 allowed by the model bound (over the bound at 0.3 dB, inside the Poisson allowance) | within the reference bound | `make test`, `top_soft_reset_traffic` |
 | RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test`, `dv/bind/chd_ring_chk.sv` (`top_16qam_threshold`, `top_16qam_slip_bursts_p128`) |
@@ -184,7 +184,7 @@ begins with `known:` is handled the same way.
 | Use cases not rerun on this release's RTL | After 86455a7 the CD scan grid, the centring timeout, the 16QAM CMA step, the input SNR, RDE by default with noise-aware rings, the equalizer's arithmetic (loop delay 14 beats at P = 128, was 19), the sliding slip trellis (look-ahead 12 beats at P = 128, was 30), the delay lines in RAM and the registered fan-out of the timing recovery (timing loop 24 + T cycles, was 22 + T) changed, and the reference model moved with them. Of the use cases only use case 1 has run at P = 128 on this RTL, so the figures of use cases 2 to 7 are for older RTL |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
-| `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` fail (known) | On the 50 ps DGD links of these tests, `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1), and every other check passes. Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). While the three are listed as known, their bit error rate and ring checks do not fail CI either |
+| `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`), use case 1's sweeps on this release's RTL had 70 and 83 real slips after lock, of which `FSYNC_SLIP_COUNT` counted 68 and 81 and missed 2 each, and the minus sweep's count holds 4 slips that did not happen (85 in all). The BER of both sweeps is within 0.09 dB of the model, and use case 1's criteria do not cover the count. Use case 4 (19 and 22 counted after lock on 86455a7) has not been checked against the truth at P = 128 |
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
