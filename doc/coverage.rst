@@ -129,9 +129,23 @@ runs, and the run says so.
 
 The selection in ``selected.txt`` was made from the whole run at P = 16 of
 107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
-run, and ``mimo_recentre`` and ``fsync_slip_before_word`` were added after
-it. None of the three is named in ``selected.txt``, so they run, and
-``make coverage`` runs 86 of the 110 tests at P = 16. The pick keeps 11 of
+run, and ``mimo_recentre``, ``mimo_recentre_shift`` and
+``fsync_slip_before_word`` were added after it. None of them is named in
+``selected.txt``, so they run. ``top_16qam_no_recentre``
+came after the pick and runs for the same reason. Its file list takes the
+``tb.sv`` of ``top_16qam_fixed_cd``, so it runs that test's block of the
+shared top-level build with its own data and adds a run but no build.
+``top_16qam_threshold_recentre``, ``top_16qam_sop_rotation_recentre`` and
+``top_16qam_sop_fast_recentre`` came after the pick as well and run. They
+add one block to the shared top-level build, that of
+``top_16qam_threshold_recentre``, whose ``tb.sv`` the other two take. They
+are listed as known, so a failure of theirs in Verilator is reported as a
+known issue and does not fail ``make coverage``, and their data is merged
+all the same. The long tests on the same links (``top_16qam_threshold``,
+``top_16qam_sop_rotation`` and ``top_16qam_sop_fast``) stay skipped by the
+pick.
+``left_out.txt`` names only tests of other sizes without a twin, and a test
+at P = 16 named there would still run. The pick keeps 11 of
 the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
 ``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
 ``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,

@@ -1,6 +1,7 @@
 # Stimulus and checks shared by the top-level chain tests
 
 import argparse
+import importlib.util
 import json
 import math
 import pathlib
@@ -213,19 +214,29 @@ def bound_errors(mode, reference_ber, bits, margin_db=0.3):
     return snr, bound, poisson_upper(bound * bits)
 
 
-def model_errors(out, meta, measured, rde_enable=True):
-    """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
-    keeps."""
+def run_model(out, meta, rde_enable=True, beats=None):
+    """The model's chain on the sample file of a run, or on its first beats only."""
     import reference
 
-    tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    if beats is not None:
+        adc = adc[:, :beats * 2 * symbols]
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
     chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
                                 int(settings["fe_gain"]),
                                 progress=lambda text: print(text, flush=True),
                                 rde_enable=rde_enable)
+    print("check: model re-centres %d, latest shifts %+d and %+d symbols"
+          % (chain.equalizer.recentres, *chain.equalizer.shifts))
+    return chain
+
+
+def model_errors(out, meta, measured, rde_enable=True):
+    """Bit errors, bits and valid ring offsets of the model's superframes whose index measured()
+    keeps."""
+    tx, _ = vectors.load_truth(out)
+    chain = run_model(out, meta, rde_enable)
     sent = transmitted_superframes(tx, meta)
     data = framing.symbol_kinds() == framing.KIND_DATA
     errors = 0
@@ -269,12 +280,96 @@ def latency_cycles(out, matched, record, meta):
     return [int(latencies.min()), float(latencies.mean()), int(latencies.max())]
 
 
+def recentre_fields(value):
+    """shift_x, shift_y and recentre_count of a MIMO_RECENTRE reading."""
+    def signed(nibble):
+        return nibble - 16 if nibble & 8 else nibble
+
+    return signed(value & 0xF), signed(value >> 4 & 0xF), value >> 8 & 0xFFFF
+
+
+def recentre_checks(out, model):
+    """MIMO_RECENTRE at lock and at the end of the file against the model's re-centres.
+
+    The model re-centres once per CMA step, and a link that locks once has
+    passed its only CMA step before lock, so both readings must show the
+    model's count and its latest shifts. With recentre_enable low in the
+    settings the model must not move the taps either.
+    """
+    failures = []
+    notes = read_notes(out)
+    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    expected = (*model["recentre_shifts"], model["recentres"])
+    if int(settings.get("recentre_enable", 1)) == 0 and expected != (0, 0, 0):
+        failures.append("the model re-centred %d times (shifts %+d, %+d) with recentre_enable low"
+                        % (expected[2], expected[0], expected[1]))
+    result = {"model": list(expected)}
+    for when in ("lock", "end"):
+        value = note(notes, "mimo_recentre_" + when, failures)
+        if value is None:
+            continue
+        design = recentre_fields(value)
+        result[when] = list(design)
+        print("check: MIMO_RECENTRE %06x at %s, shifts %+d and %+d, count %d; model %+d and %+d, "
+              "count %d" % (value, when, *design, *expected))
+        if design != expected:
+            failures.append("MIMO_RECENTRE at %s reads shifts %+d and %+d and count %d, the model "
+                            "gives %+d, %+d and %d" % (when, *design, *expected))
+    return failures, result
+
+
+def boundary_distance(offset):
+    """Symbols from a centroid offset to the nearest rounding boundary of the re-centre."""
+    return abs(offset - (math.floor(offset) + 0.5))
+
+
+def check_recentre_at_lock(argv):
+    """MIMO_RECENTRE against the model on the ADC beats that the design took.
+
+    The testbench ends the file a few superframes after lock, so the model
+    runs on the beats played and nothing after them.
+    """
+    args = options(argv, check=True)
+    out = pathlib.Path(args.out)
+    _, meta = vectors.load_truth(out)
+    failures = []
+    played = note(read_notes(out), "beats_played", failures)
+    result = {}
+    if played is not None:
+        print("check: model on the first %d of %d ADC beats" % (played, meta["beats"]), flush=True)
+        equalizer = run_model(out, meta, beats=played).equalizer
+        offsets = equalizer.centre_offsets
+        print("check: model centroid offsets %+.3f and %+.3f symbols, %.3f and %.3f from a "
+              "rounding boundary" % (*offsets, *map(boundary_distance, offsets)))
+        model = {"recentres": equalizer.recentres, "recentre_shifts": list(equalizer.shifts)}
+        recentre_failures, result = recentre_checks(out, model)
+        result.update({"beats": played, "model_centre_offsets": offsets})
+        failures += recentre_failures
+
+    (out / "result.json").write_text(json.dumps(result, indent=1))
+    for failure in failures:
+        print("check: FAIL %s" % failure)
+    if failures:
+        raise SystemExit(1)
+    print("check: passed")
+
+
+def load_test_module(test, name):
+    """A module such as gen.py from another top-level test's folder."""
+    path = pathlib.Path(__file__).resolve().parents[1] / "top" / test / (name + ".py")
+    spec = importlib.util.spec_from_file_location("%s_%s" % (test, name), path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
 def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
-                may_fail=None):
+                may_fail=None, recentre=False):
     """Align the received superframes with the transmitted ones and bound the BER.
 
     extra, if given, is called with (out, matched, record, meta) and returns
-    further failures.
+    further failures. With recentre, the MIMO_RECENTRE readings that the
+    testbench noted must match the re-centres of the reference.
     """
     args = options(argv, check=True)
     out = pathlib.Path(args.out)
@@ -284,6 +379,7 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
 
     # Bound the bit error rate by the floating-point reference
     result = {"bits": bits, "errors": errors, "superframes": len(matched)}
+    ref = None
     if bits:
         ber = errors / bits
         result["ber"] = ber
@@ -297,6 +393,14 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
                   " less, %d errors allowed" % (ref["ber"], snr, bound, ber_margin_db, allowed))
             if errors > allowed:
                 failures.append("%d bit errors, the reference bound allows %d" % (errors, allowed))
+
+    # Compare the re-centre with the reference's
+    if recentre:
+        if ref is None:
+            failures.append("no reference run to compare MIMO_RECENTRE with")
+        else:
+            recentre_failures, result["recentre"] = recentre_checks(out, ref)
+            failures += recentre_failures
 
     # Latency from the ADC beat to the LLR beat holding its symbols
     latencies = latency_cycles(out, matched, record, meta)
