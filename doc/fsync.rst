@@ -565,10 +565,10 @@ the small margins below are not a guarantee of closure after layout.
      - 24 ps
    * - 16
      - sliding, hold line in 13 macros
-     - 93,798
-     - 14,948
-     - 16,117
-     - 37 ps
+     - 92,849
+     - 14,980
+     - 16,102
+     - 35 ps
 
    * - 128
      - sliding, hold line in 140 macros
@@ -578,9 +578,14 @@ the small margins below are not a guarantee of closure after layout.
      - 63 ps
 
 The cell counts of the sliding trellis include the macros of the hold line.
-At ``P = 128`` the backward-window trellis was not synthesized. The flat rows
-were measured before the marks of the symbols after a marginal flag moved
-into the alignment stage, and were not measured again. With the hierarchy
+At ``P = 128`` the backward-window trellis was not synthesized. The sliding
+row at ``P = 16`` is of the RTL with the marks of the symbols after a
+marginal flag registered in the alignment stage (93,798 cells and 37 ps
+before the move). The flat row at ``P = 128`` was measured before the move
+and was not measured again. At ``P = 16`` the unit is laid out with every
+net routed, no negative slack at either corner and its routed netlist
+proved equivalent (``make pnr UNITS=fsync``, ``syn/README.rst``, section
+Results). With the hierarchy
 kept (``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept UNITS=fsync``) the
 unit gives 869,374 cells and meets the clock with 61 ps to spare. Before the
 move it missed by 484 ps, because the marks were formed without a register in

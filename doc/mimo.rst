@@ -795,7 +795,9 @@ samples was not what set the miss. The slack of paths across module ports
 is not known at this size.
 
 The synthesis figures above were taken before the re-centre was added and
-have not been measured again since.
+have not been measured again since. A synthesis at P = 16 with the re-centre
+was ended for memory before it finished (``syn/README.rst``, section
+Synthesis at P = 16).
 
 Known limitations
 -----------------

@@ -164,10 +164,10 @@ pipelines), and they have not been rerun (see Known issues).
 | Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | All ten units on RTL 9d3f67f, one unit a call: chd_ctl +8 ps (11,184 cells), chd_mon +1 (24,492), chd_fsync +37 (93,798), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_fe +2 (708,743), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +37 (2,613,194, delay line in RAM). chd_mimo's re-centre and chd_fsync's registered marks came after and are not in these netlists | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (81ab34a): chd_ctl +17 ps (11,246 cells), chd_fsync +35 (92,849, with the slip marks registered). On RTL 9d3f67f, whose other seven units are this release's: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_fe +2 (708,743), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +37 (2,613,194, delay line in RAM). chd_mimo has not been synthesized with the re-centre, because its run on 81ab34a was ended for memory after 6 minutes | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | chd_ctl, chd_tr and chd_fsync (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
-| Netlist checks at P = 16 | On the ten netlists of RTL 9d3f67f: every unit leaves reset from unknown values with every control output known, and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), 3 minutes at 9.5 GB | pass, the same bound as on RTL | `make gate`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
+| Layout at P = 16 | chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Netlist checks at P = 16 | The chd_ctl and chd_fsync netlists of this release's RTL (81ab34a) leave reset from unknown values with every control output known, and chd_mimo's netlist of that RTL is missing. On the ten netlists of RTL 9d3f67f: every unit leaves reset from unknown values with every control output known, and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), 3 minutes at 9.5 GB | pass, the same bound as on RTL | `make gate`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`) of the shared machine at a load average of 10 to 28 from other work: `make elab` passed in 41 s (36 s of processor time) and `make lint` in 828 s (802 s) beside the tests. `make test` passed in 2,456 s (3,654 s of processor time), with 190 tests passing and the listed known issue `fsync_false_slip_flags_p128` failing, so `make lint elab test` took 41 minutes on two cores. The shared top-level build of `make coverage` then took 485 s (636 s of processor time), and the run was stopped 10 minutes into coverage, with `make mutants-ci` beside it, because it could not end in the time left. An earlier run at a load average of 24 to 41 was stopped after 29 minutes, when its first two tests had failed on the runner's 1,200 s wall-clock limit, starved at niceness 10. Timed alone with two jobs on the loaded machine: `make mutants-ci` 355 s (398 s), `make formal` 381 s (356 s). On 8 idle cores with the earlier schedule: 44 minutes 58 s, every target passing, `make test` 792 s (5,206 s of processor time), `make coverage` 1,906 s (8,296 s in its whole run) | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
@@ -187,10 +187,10 @@ begins with `known:` is handled the same way.
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`), use case 1's sweeps on this release's RTL had 70 and 83 real slips after lock, of which `FSYNC_SLIP_COUNT` counted 68 and 81 and missed 2 each, and the minus sweep's count holds 4 slips that did not happen (85 in all). The BER of both sweeps is within 0.09 dB of the model, and use case 1's criteria do not cover the count. Use case 4 (19 and 22 counted after lock on 86455a7) has not been checked against the truth at P = 128 |
 | Acquisition time at P = 128 | Centring takes up to about 2,700 beats (3,100 cycles at 87 % duty) and the CD scan 5,890 to 6,004 beats, so a cold 16QAM acquisition took 10,179 to 15,391 beats against the bound of 20,000 |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
-| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 37 ps on RTL 9d3f67f with the gradient delay line in RAM (5 ps on the register chain), where the RTL before the carry-save trees missed by 270 ps. The re-centre has not been synthesized with the whole unit. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
+| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 37 ps on RTL 9d3f67f with the gradient delay line in RAM (5 ps on the register chain), where the RTL before the carry-save trees missed by 270 ps. The re-centre has not been synthesized with the whole unit (a run on this release's RTL was ended for memory after 6 minutes). With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 139 ps) can eat into the hold margin of an input |
-| Not synthesized on the final RTL | The P = 16 netlists are of RTL 9d3f67f, before chd_mimo's re-centre (about 350 registers and 11,700 cells of move multiplexers by a separate estimate of the changed modules) and chd_fsync's registered marks. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
+| Layout incomplete | chd_mimo, chd_cpr and chd_cdc have not been laid out, because the flow needs 10 GB or more and the machine's free memory stayed below that during this release. chd_fe's routed netlist has no equivalence proof; a second layout of chd_fe stopped in global placement for memory. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
+| Not synthesized on the final RTL | chd_mimo's P = 16 netlist is of RTL 9d3f67f, before its re-centre (about 350 registers and 11,700 cells of move multiplexers by a separate estimate of the changed modules), because its run on this release's RTL was ended for memory. chd_ctl and chd_fsync were synthesized again on this release's RTL, and `make gate-top` has not run on their new netlists. Registers without reset that are only loaded with a constant become that constant in synthesis (24,633 bits in chd_cdc, 4,691 in chd_mimo), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.61 million cells at P = 16 and 22.9 million at P = 128, chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
