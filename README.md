@@ -120,23 +120,21 @@ each step.
 ## Measured results
 
 Only figures that a make target produced are listed, each with its target.
-Simulation figures are at P = 16 unless stated. Use case 1 at P = 128 ran
-on this release's RTL (commit a6df33e). The other use cases ran on the RTL
-of commit 86455a7 (uc2 and uc5 on ba3f98d), which has changed a great deal
-since (RDE by default with noise-aware rings, the equalizer's arithmetic and
-loop delay, the sliding slip trellis, the delay lines in RAM and the timing
-pipelines), and they have not been rerun (see Known issues).
+Simulation figures are at P = 16 unless stated. Every use case ran at
+P = 128 with `make perf` on this release's RTL, whose last change is commit
+fa68a80 (the run names that commit, and the RTL is the same on every later
+commit of this release).
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | On this release's RTL (a6df33e), RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, no overflow, symbols conserved, PASS. On 86455a7 with CMA tracking it read 13.63 dB as well | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
-| Use case 2 at P = 128, DP-QPSK, same channel | 6.61 dB plain (0.36 dB from Gray QPSK, 0.01 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.01 dB from the model), PASS (RTL ba3f98d) | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and return of signal | seeds 36 to 40 ran: all lock after 13,610 to 15,391 beats with the scanned CD within 35 ps/nm, but the BER over the eight superframes after lock is 3.0, 3.5, 1.9, 3.0 and 2.2×10⁻² at 13.71 dB. Seeds 31 to 35 and the two returns of signal did not run. FAIL, incomplete | locked at BER 2×10⁻² within 20,000 beats, ten seeds and a return | `make perf RUNS=uc3` |
+| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, lock after 3,504 and 3,588 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
+| Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), PASS | as use case 1 | `make perf RUNS=uc2` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,199 to 10,951 beats. The CD scan takes 6,004 beats, the centring 1,260 to 1,609 and the equalizer step 110 to 747, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.80 to 1.94×10⁻² on 10 links and 2.05×10⁻² (seed 37, 2,052 ps/nm) and 2.22×10⁻² (seed 40, -1,939 ps/nm) on two, FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.02 dB (13.60 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,448 to 5,730 beats with the outputs on different polarizations, BER at most 9.4×10⁻⁴, no singularity flag, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
-| Use case 5 at P = 128, ±100 ppm at 87 % duty | 101 and 96 timing slips against 101.1 and 96.0 expected, no lost or repeated symbol by symbol identity, no overflow, PASS (RTL ba3f98d) | no lost or repeated symbol | `make perf RUNS=uc5` |
-| Use case 6 at P = 128, phase-noise bursts | at most 44 corrupted symbols per burst and the stream clean after every burst, but `FSYNC_SLIP_COUNT` rose by 7 for 12 quarter turns, FAIL | at most 128 per slip, every slip counted | `make perf RUNS=uc6` |
-| Use case 7 at P = 128, monitor and capture | scanned CD 42 and 33 ps/nm off; Es/N0 from `MON_SNR` 1.16 to 2.34 dB low (seed 71) and 2.81 to 4.97 dB low (seed 72), FAIL. With `MON_INPUT_SNR` (RTL after 86455a7), the two monitor parts alone: within 0.10 dB of the emulator at every level. The capture part was not run on this RTL (it passed on ba3f98d) | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
-| Latency from an ADC beat to the LLR beat holding its symbols | 187 and 188 cycles at full rate (uc1, uc2), 191 to 194 at 87 % duty (uc5) at P = 128 on 86455a7, with 30 beats of slip look-ahead. On this release's RTL (look-ahead 12 beats at P = 128, 39 at P = 16) 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm at P = 16; not measured at P = 128 | at most 200 cycles plus the look-ahead beats | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
+| Use case 5 at P = 128, ±100 ppm at 87 % duty | 62 and 69 timing slips after lock against 62.2 and 68.3 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
+| Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 8 real slips after lock, 6 counted (all real, none invented), 2 missed: a one-pilot excursion of output X at pilot 94 of superframe 102 (a slip and its return, which the truth counts as two). At most 70 corrupted symbols per slip, 1 excursion between pilots. FAIL | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
+| Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
+| Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm | at most 200 cycles plus the look-ahead beats (212 at P = 128) | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
 | Tests | The last whole run of `make test` had 205 tests, of which 204 passed and 1 failed as a listed known issue (`fsync_false_slip_flags_p128`). `dv/tests.list` now holds 215, and they have not run together since. Run one at a time with the top-level re-centre check, `top_16qam_fixed_cd`, `top_16qam_centred`, `top_16qam_no_recentre`, `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` pass, and `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail on the re-centre comparison as listed known issues | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
