@@ -123,14 +123,20 @@ Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
 P = 128 with `make perf` on this release's RTL, whose last change is commit
 fa68a80 (the run names that commit, and the RTL is the same on every later
-commit of this release).
+commit of this release). Memory ran short during these runs, so two parts
+were simulated again in calls of their own with `--shards`, each run then
+checked with the results of its other parts: four of the five SOP groups of
+use case 4, and the capture part of use case 7, whose first simulation the
+kernel had ended twice for memory. The first simulation of seed 32 of use
+case 3 slowed to about one beat a second and was stopped, and the runner
+started it again.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, lock after 3,504 and 3,588 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), PASS | as use case 1 | `make perf RUNS=uc2` |
 | Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,199 to 10,951 beats. The CD scan takes 6,004 beats, the centring 1,260 to 1,609 and the equalizer step 110 to 747, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.80 to 1.94×10⁻² on 10 links and 2.05×10⁻² (seed 37, 2,052 ps/nm) and 2.22×10⁻² (seed 40, -1,939 ps/nm) on two, FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
-| Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.02 dB (13.60 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,448 to 5,730 beats with the outputs on different polarizations, BER at most 9.4×10⁻⁴, no singularity flag, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
+| Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.03 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,447 to 4,971 beats with the outputs on different polarizations, BER at most 7.2×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 62 and 69 timing slips after lock against 62.2 and 68.3 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 8 real slips after lock, 6 counted (all real, none invented), 2 missed: a one-pilot excursion of output X at pilot 94 of superframe 102 (a slip and its return, which the truth counts as two). At most 70 corrupted symbols per slip, 1 excursion between pilots. FAIL | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
