@@ -135,7 +135,7 @@ started it again.
 | --- | --- | --- | --- |
 | Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, lock after 3,504 and 3,588 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,199 to 10,951 beats. The CD scan takes 6,004 beats, the beats before it (centring) 1,220 to 2,382, the clock step 1,260 to 1,609 and the equalizer step 110 to 747, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.80 to 1.94×10⁻² on 10 links and 2.05×10⁻² (seed 37, 2,052 ps/nm) and 2.22×10⁻² (seed 40, -1,939 ps/nm) on two, FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,199 to 10,951 beats. The CD scan takes 6,004 beats, the rest (the centring before it and the holds of the steps) 1,220 to 2,382, the clock step 1,260 to 1,609 and the equalizer step 110 to 747, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.80 to 1.94×10⁻² on 10 links and 2.05×10⁻² (seed 37, 2,052 ps/nm) and 2.22×10⁻² (seed 40, -1,939 ps/nm) on two, FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.03 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,447 to 4,971 beats with the outputs on different polarizations, BER at most 7.2×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 62 and 69 timing slips after lock against 62.2 and 68.3 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 8 real slips after lock, 6 counted (all real, none invented), 2 missed: a one-pilot excursion of output X at pilot 94 of superframe 102 (a slip and its return, which the truth counts as two). At most 70 corrupted symbols per slip, 1 excursion between pilots. FAIL | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
@@ -182,14 +182,14 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the beats before it, the centring, 1,220 to 2,382) |
+| Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on this release's RTL: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed. Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
-| Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring before it 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
+| Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring and the holds of the steps 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 37 ps on RTL 9d3f67f with the gradient delay line in RAM (5 ps on the register chain), where the RTL before the carry-save trees missed by 270 ps. The re-centre has not been synthesized with the whole unit (a run on this release's RTL was ended for memory after 6 minutes). With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
