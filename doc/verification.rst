@@ -1572,6 +1572,556 @@ which holds two chains, 5.7 GB.
 Results
 ^^^^^^^
 
+Every use case was run at P = 128 on this release's RTL, whose last change
+is commit fa68a80, with the runner and testbench of tree commit 81ab34a.
+The figures below come from the ``perf_results.json`` and the console log of
+each ``make perf`` call. Every call had ``--reuse-files`` in
+``PERF_OPTIONS`` and took the sample files that an earlier call had written
+for the same cases. Memory ran short during these runs, so four calls were
+needed:
+
+* The first call ran ``uc6``, ``uc7``, ``uc3``, ``uc1``, ``uc2`` and ``uc5``
+  with ``--jobs 2``. The first simulation of ``seed_32`` of ``uc3`` fell
+  back to the simulator's slow mode and went on at about one beat a second,
+  so it was stopped with signal 9, and the runner started it once more, as
+  it does after a kill. The kernel ended the capture part of ``uc7`` twice
+  for memory, so ``uc7`` failed in this call as not complete.
+* The second call ran ``uc4`` with two simulations at a time. It simulated
+  ``uc4_still``, ``uc4_rotation`` and ``sop_group_1`` and was stopped for
+  memory while ``sop_group_0`` and ``sop_group_2`` were running.
+* The third call, with ``--shards sop_group_0 sop_group_2 sop_group_3
+  sop_group_4``, simulated the other four SOP groups one at a time and
+  checked ``uc4`` with all seven parts. The simulator of ``sop_group_2`` was
+  killed once with signal 9 in this call and started again by the runner.
+  The log does not give the cause.
+* The fourth call, with ``--shards capture``, simulated the capture part of
+  ``uc7`` and checked ``uc7`` with the two monitor parts of the first call.
+
+.. list-table:: Use cases at P = 128 on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Run
+     - Figure at P = 128
+     - Requirement
+     - Verdict
+     - Statistics
+   * - ``uc1``
+     - SNR at BER 2×10\ :sup:`-2` 13.63 dB in both sweeps, 0.92 dB above
+       Gray 16QAM (12.71 dB) and 0.08 and 0.09 dB above the model (13.55 dB
+       in ``uc1_plus``, 13.54 dB in ``uc1_minus``). 2,301,952 symbols in
+       each sweep with no overflow and no loss of lock. In each sweep the
+       227 superframes matched hold 1,859,584 symbols, exactly as many as
+       the LLR port delivered
+     - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
+     - PASS
+     - 2,240,280 bits per level and sweep for the design and the model
+       (2,176,272 for the design at 14.46 dB in ``uc1_plus``, whose file
+       ends inside the last superframe)
+   * - ``uc2``
+     - Plain 6.57 dB, 0.32 dB above Gray QPSK (6.25 dB), and the model
+       6.57 dB. Differential 7.69 dB, 0.37 dB above 2p(1 − p) (7.32 dB),
+       and the model 7.69 dB. No overflow or loss of lock, and the 123 and
+       121 superframes matched hold as many symbols as the LLR port
+       delivered
+     - As ``uc1``
+     - PASS
+     - 448,056 bits per level and sweep
+   * - ``uc3``
+     - All 12 acquisitions report frame lock at beat 20,000, after 9,199 to
+       10,951 beats, with no loss of lock and ``SEQ_CD`` 6 to 61 ps/nm from
+       the emulator's CD. The BER over the last four superframes before beat
+       20,000 is 1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2` on ten of them,
+       2.046×10\ :sup:`-2` on seed 37 (2,052 ps/nm, -2.38 GHz) and
+       2.221×10\ :sup:`-2` on seed 40 (-1,939 ps/nm, +0.89 GHz)
+     - Lock and BER at most 2×10\ :sup:`-2` at beat 20,000, ten seeds cold
+       and two after the return of signal
+     - FAIL (BER of seeds 37 and 40)
+     - 256,032 bits per acquisition
+   * - ``uc4``
+     - The still sweep crosses 2×10\ :sup:`-2` at 13.59 dB and the rotating
+       one at 13.62 dB, a penalty of 0.03 dB, with no loss of lock. All 50
+       seeded SOPs lock after 3,447 to 4,971 beats with their outputs on
+       different polarizations, each at a BER of at most
+       7.2×10\ :sup:`-4` (``sop_42``), and ``FSYNC_STATUS.singularity``
+       clear
+     - Rotation penalty at most 0.5 dB with no loss of lock, no singular
+       convergence over 50 SOPs
+     - PASS
+     - 896,112 bits per level and sweep, and the four to six superframes
+       that left the LLR port after lock for each SOP
+   * - ``uc5``
+     - +100 ppm: lock after 3,970 beats, 62 timing slips after lock against
+       62.18 from the drift, 39 consecutive superframes with at most 1 bit
+       error each. -100 ppm: lock after 3,732 beats, 69 slips against
+       68.30, 42 consecutive superframes with at most 74 bit errors each. No
+       window of symbols shifted against the transmitted stream, no
+       overflow, LLR symbols equal to the superframes they carry
+     - No lost or repeated symbol
+     - PASS
+     - Every data symbol of the superframes after lock, both outputs
+   * - ``uc6``
+     - By the slip truth 8 real slips after lock, of which
+       ``FSYNC_SLIP_COUNT`` counts 6, with none invented. The 2 missed are
+       one excursion of output X at pilot 94 of superframe 102 (a quarter
+       turn back at symbol 6,016 and forward at 6,080). At most 70 corrupted
+       symbols per slip, 1 excursion between pilots, and 105 corrupted
+       symbols away from the bursts on the worse output
+     - Every real slip counted and corrected with at most 128 corrupted
+       symbols, no slip invented
+     - FAIL (2 slips missed)
+     - 2,048 symbols after each slip on both outputs
+   * - ``uc7``
+     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
+       both monitor parts. ``SEQ_CD`` 1,460 ps/nm for 1,398 (seed 71) and
+       -2,020 for -2,073 (seed 72). The Es/N0 taken from ``MON_SNR`` is
+       13.28, 15.96 and 18.71 dB (seed 71) and 12.99, 15.74 and 18.29 dB
+       (seed 72) at 14, 17 and 20 dB. Five captures complete under AXI4
+       backpressure, and the 12,983 LLR beats of the chains with and
+       without capture are identical (201 superframes matched)
+     - SNR within 0.3 dB, CD within 100 ps/nm, captures complete with the
+       LLR output unchanged
+     - PASS
+     - Median of the readings of each level, one per superframe
+
+The figures of each sweep of ``uc1`` and ``uc2`` are below, with the frame
+lock counted in ADC beats from reset.
+
+.. list-table:: Sweeps of ``uc1`` and ``uc2``
+   :header-rows: 1
+
+   * - Sweep
+     - Design (dB)
+     - Model (dB)
+     - Closed form (dB)
+     - Frame lock (beats)
+   * - ``uc1_plus`` (+2,400 ps/nm, +2.5 GHz)
+     - 13.63
+     - 13.55
+     - 12.71
+     - 3,504
+   * - ``uc1_minus`` (-2,400 ps/nm, -2.5 GHz)
+     - 13.63
+     - 13.54
+     - 12.71
+     - 3,588
+   * - ``uc2_plain``
+     - 6.57
+     - 6.57
+     - 6.25
+     - 3,539
+   * - ``uc2_differential``
+     - 7.69
+     - 7.69
+     - 7.32 (2p(1 − p))
+     - 3,641
+
+Each acquisition of ``uc3`` is below. The step columns are ``STEP_BEATS_*``
+read at lock. The results hold no count of the centring step, so its column
+gives the beats between the polls of ``STATUS`` that saw it begin and end,
+to within one poll (64 beats). The lock beat counts from reset or from the
+return of signal, and the CD error is ``SEQ_CD`` less the emulator's CD.
+Every acquisition was still locked at beat 20,000, and the BER is over the
+last four superframes before it.
+
+.. list-table:: Acquisitions of ``uc3`` at 13.71 dB
+   :header-rows: 1
+
+   * - Case
+     - CD (ps/nm)
+     - Offset (GHz)
+     - Centring
+     - CD scan
+     - Clock
+     - CMA
+     - FOE
+     - Frame
+     - Lock (beats)
+     - ``SEQ_CD`` (error)
+     - BER (×10\ :sup:`-2`)
+   * - ``seed_31_cold``
+     - -655
+     - +1.93
+     - 1,462
+     - 6,004
+     - 1,314
+     - 296
+     - 358
+     - 159
+     - 9,699
+     - -640 (+15)
+     - 1.938
+   * - ``seed_31_return``
+     - 1,435
+     - -2.05
+     - 1,521
+     - 6,004
+     - 1,261
+     - 747
+     - 358
+     - 133
+     - 10,019
+     - 1,420 (-15)
+     - 1.886
+   * - ``seed_32_cold``
+     - 910
+     - -0.24
+     - 1,174
+     - 6,004
+     - 1,297
+     - 110
+     - 358
+     - 129
+     - 9,199
+     - 920 (+10)
+     - 1.848
+   * - ``seed_32_return``
+     - -518
+     - +0.99
+     - 1,314
+     - 6,004
+     - 1,609
+     - 242
+     - 358
+     - 111
+     - 9,586
+     - -480 (+38)
+     - 1.867
+   * - ``seed_33_cold``
+     - -801
+     - +2.30
+     - 2,072
+     - 6,004
+     - 1,322
+     - 356
+     - 358
+     - 134
+     - 10,390
+     - -740 (+61)
+     - 1.944
+   * - ``seed_34_cold``
+     - -468
+     - -1.67
+     - 1,935
+     - 6,004
+     - 1,303
+     - 580
+     - 358
+     - 128
+     - 10,485
+     - -440 (+28)
+     - 1.859
+   * - ``seed_35_cold``
+     - 374
+     - +0.25
+     - 1,720
+     - 6,004
+     - 1,267
+     - 144
+     - 358
+     - 114
+     - 9,751
+     - 380 (+6)
+     - 1.804
+   * - ``seed_36_cold``
+     - 726
+     - +2.06
+     - 1,447
+     - 6,004
+     - 1,585
+     - 175
+     - 358
+     - 110
+     - 9,818
+     - 720 (-6)
+     - 1.835
+   * - ``seed_37_cold``
+     - 2,052
+     - -2.38
+     - 1,527
+     - 6,004
+     - 1,260
+     - 403
+     - 358
+     - 142
+     - 9,826
+     - 2,060 (+8)
+     - 2.046
+   * - ``seed_38_cold``
+     - 2,143
+     - +1.94
+     - 1,377
+     - 6,004
+     - 1,334
+     - 164
+     - 358
+     - 162
+     - 9,552
+     - 2,160 (+17)
+     - 1.901
+   * - ``seed_39_cold``
+     - -925
+     - +0.50
+     - 2,284
+     - 6,004
+     - 1,516
+     - 464
+     - 358
+     - 163
+     - 10,951
+     - -880 (+45)
+     - 1.858
+   * - ``seed_40_cold``
+     - -1,939
+     - +0.89
+     - 1,252
+     - 6,004
+     - 1,323
+     - 378
+     - 358
+     - 137
+     - 9,634
+     - -1,880 (+59)
+     - 2.221
+
+The six bursts of ``uc6`` are below, with the real slips that the slip truth
+gives each burst and the corrupted data symbols of each output in the
+2,048 symbols from the burst's start.
+
+.. list-table:: Bursts of ``uc6``, seed 61
+   :header-rows: 1
+
+   * - Burst (superframe, symbol, net turn)
+     - Real slips
+     - Counted
+     - Corrupted symbols per slip
+     - Corrupted symbols in the window (X, Y)
+   * - 96, 3,000, +1
+     - 0
+     - 0
+     - none
+     - 30, 25
+   * - 98, 20, -1 (in the training word)
+     - 1
+     - 1
+     - 3
+     - 3, 0
+   * - 100, 4,128, +2
+     - 2
+     - 2
+     - 70, 11
+     - 45, 38
+   * - 102, 6,001, +1
+     - 3
+     - 1
+     - 47, 23, 14
+     - 27, 28
+   * - 104, 1,000, 0
+     - 0
+     - 0
+     - none
+     - 33, 26
+   * - 106, 7,000, -1
+     - 2
+     - 2
+     - 37, 49
+     - 37, 21
+
+The burst at superframe 96 left no slip at carrier recovery's output, and
+the burst of +2 quarter turns left -1 on output X and +1 on output Y.
+``FSYNC_SLIP_COUNT`` rose from 0 at lock to 6, 61 to 90 cycles after each
+counted slip left chd_cpr. The missed pair is the one described in the last
+item of Findings.
+
+The monitor readings of ``uc7`` per level are below. The Es/N0 is
+``MON_SNR`` less 2.55 dB.
+
+.. list-table:: Monitor parts of ``uc7``, median per level (dB)
+   :header-rows: 1
+
+   * - Part
+     - Emulator Es/N0
+     - ``MON_INPUT_SNR``
+     - ``MON_SNR``
+     - Es/N0 from ``MON_SNR``
+   * - ``monitor_plus`` (seed 71)
+     - 14.0
+     - 13.96
+     - 15.83
+     - 13.28
+   * -
+     - 17.0
+     - 16.94
+     - 18.51
+     - 15.96
+   * -
+     - 20.0
+     - 19.98
+     - 21.27
+     - 18.71
+   * - ``monitor_minus`` (seed 72)
+     - 14.0
+     - 14.10
+     - 15.54
+     - 12.99
+   * -
+     - 17.0
+     - 16.97
+     - 18.29
+     - 15.74
+   * -
+     - 20.0
+     - 20.03
+     - 20.84
+     - 18.29
+
+In the capture part, capture 0 holds ADC beats 3,610 to 3,617 with XI in
+the low bits.
+
+The slip truth of every part that logs carrier recovery's output is below.
+Only ``uc6`` is judged on it (see Carrier slip truth). At the low SNR of the
+sweeps of ``uc1`` and ``uc4`` and at 14 dB in ``uc7`` the corrupted symbols
+given to a slip or an excursion include the noise errors of its window.
+
+.. list-table:: Slip truth after lock
+   :header-rows: 1
+
+   * - Part
+     - Real slips
+     - Counted
+     - Invented
+     - Missed
+     - Excursions between pilots
+     - Corrupted symbols per slip
+   * - ``uc1_plus``
+     - 66
+     - 64
+     - 0
+     - 2
+     - 28
+     - 5 to 366
+   * - ``uc1_minus``
+     - 86
+     - 88
+     - 4
+     - 2
+     - 28
+     - 3 to 379
+   * - ``uc4_still``
+     - 19
+     - 19
+     - 0
+     - 0
+     - 8
+     - 88 to 262
+   * - ``uc4_rotation``
+     - 22
+     - 22
+     - 0
+     - 0
+     - 6
+     - 85 to 251
+   * - ``uc6``, ``bursts``
+     - 8
+     - 6
+     - 0
+     - 2
+     - 1
+     - 3 to 70
+   * - ``uc7``, ``monitor_plus``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+     - none
+   * - ``uc7``, ``monitor_minus``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 124 to 154
+
+The missed slips of ``uc1_plus`` are on output Y at symbol 1,280 and on
+output X at symbol 2,688 of superframe 250. Those of ``uc1_minus`` are a
+quarter turn back and forward on output Y at symbols 2,048 and 2,112 of
+superframe 279, a one-pilot excursion like that of ``uc6``. The invented
+counts of ``uc1_minus`` rose at cycles 7,055, 7,138 and twice at 17,012.
+On seed 72 three of the four slips corrupt more than the 128 symbols that
+``uc6`` allows (140, 149 and 154), at 14 dB. The criteria of ``uc1``,
+``uc4`` and ``uc7`` do not cover these counts.
+
+The latency from an ADC beat to the LLR beat that holds the last symbol of
+that beat is measured on every matched superframe. It must stay within 200
+cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
+P = 128). The runs report the latency and do not judge it.
+
+.. list-table:: Latency at P = 128 on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Beat rate
+     - Run
+     - Latency in cycles
+   * - Full rate
+     - ``uc1`` (``uc1_plus``, ``uc1_minus``)
+     - 166 and 167, the same on every beat
+   * - Full rate
+     - ``uc2`` (both sweeps)
+     - 167
+   * - 87 % duty
+     - ``uc5`` (``ppm_plus``, ``ppm_minus``)
+     - 167 to 168 and 170 to 171
+
+The wall times of the simulated parts are below. The sample files were
+written ahead, so the times do not include them.
+
+.. list-table:: Wall times on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Part
+     - Beats in the sample files
+     - Wall time
+   * - ``uc1_plus``, ``uc1_minus``
+     - 17,984 each
+     - 429 s and 424 s
+   * - ``uc2_plain``, ``uc2_differential``
+     - 11,264 each
+     - 326 s and 348 s
+   * - ``seed_31`` and ``seed_32`` of ``uc3`` (cold and return)
+     - 41,280 each
+     - 900 s, and 5,472 s for ``seed_32`` with its slow first simulation
+       and the restart
+   * - ``seed_33`` to ``seed_40`` of ``uc3``
+     - 20,096 each
+     - 524 s, 478 s, 343 s, 333 s, 327 s, 309 s, 481 s and 522 s
+   * - ``uc4_still``, ``uc4_rotation``
+     - 10,240 each
+     - 543 s and 559 s
+   * - ``sop_group_0`` to ``sop_group_4`` of ``uc4``
+     - ten SOPs each
+     - 832 s, 895 s, 1,864 s (with a restart), 663 s and 657 s
+   * - ``ppm_plus``, ``ppm_minus`` of ``uc5``
+     - 6,399 and 6,400
+     - 251 s and 290 s
+   * - ``bursts`` of ``uc6``
+     - 7,040
+     - 200 s
+   * - ``monitor_plus``, ``monitor_minus`` of ``uc7``
+     - 17,920 each
+     - 348 s and 399 s
+   * - ``capture`` of ``uc7``, two chains
+     - 16,384
+     - 906 s
+
+Each run's folder under ``build/perf`` keeps its ``result.json``, which has
+every figure above with the RTL and tree commit of each simulated part.
+
+Results on earlier RTL
+^^^^^^^^^^^^^^^^^^^^^^
+
+The runs below are of RTL before this release's, and their figures are not
+this release's.
+
 ``uc1`` was simulated again on RTL commit a6df33e, with RDE on by default,
 the equalizer's carry-save arithmetic, the sliding slip trellis and the delay
 lines in RAM, beside the CI's tests at a load of 10 to 28 on 8 cores (473 s
