@@ -1557,13 +1557,11 @@ low SNR of the sweeps the corrupted symbols given to a slip include the noise
 errors of its window, so they are not compared with 128 there.
 
 The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
-stops eight superframes after lock and a seeded SOP three, so a whole run
-simulates about 550,000 beats, most of them in ``uc3`` and the 50 SOPs of
-``uc4``. Once under way, a P = 128 simulation ran at up to 2,000 ADC beats a
-minute on the shared machine, and several times slower in its first 5 to 15
-minutes. At that rate four simulations at once would take about 70 minutes,
-but an SOP group of about 50,000 beats runs as one simulation, and the
-runs here took far longer on the loaded machine. The simulator can start a run afresh, which the testbench allows for by
+stops at its judged beat and a seeded SOP three superframes after lock, so
+most of the simulated beats are in ``uc3`` and the 50 SOPs of ``uc4``. On
+the shared machine a P = 128 simulation ran several times slower in its
+first 5 to 15 minutes than once under way. The wall times of this release's
+runs are in Results, and an SOP group of ten SOPs runs as one simulation. The simulator can start a run afresh, which the testbench allows for by
 rewriting its notes at the start of every case. The runner starts a
 simulation once more if the system kills it, which a full memory does. A
 P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
@@ -2130,16 +2128,14 @@ and 487 s of simulation for the two sweeps). It passed: 13.63 dB at
 12.71 dB for the closed form, with no overflow and the symbols conserved.
 Against the slip truth ``uc1_plus`` had 70 real slips after lock, 68
 counted, and ``uc1_minus`` 83 real, 81 of them counted and 4 counts with no
-slip behind them. No other use case has run on that RTL. ``uc6`` was later
-simulated on commit fa68a80 and failed on the slip truth (the last item of
-Findings).
+slip behind them. No other use case ran on that RTL.
 
 The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
-simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
-whose lock windows with the dispersion fixed and whose capture file are
-longer than before (see above). A first call with the earlier windows took
-``uc6`` to the end of its file without a lock, because with the dispersion
-fixed frame lock now comes after 3,400 to 5,800 beats, and the capture run
+simulated at P = 128 on RTL commit 86455a7 with a runner whose lock windows
+with the dispersion fixed and whose capture file were longer than those of
+the runs before it. A first call with the earlier windows took ``uc6`` to
+the end of its file without a lock, because with the dispersion fixed frame
+lock came after 3,400 to 5,800 beats on that RTL, and the capture run
 of ``uc7`` started its fifth capture after the end of its file. ``uc2`` and ``uc5`` were
 not rerun and keep their results from RTL commit ba3f98d. Each verdict comes
 from ``make perf RUNS=... PERF_OPTIONS=--check-only`` over the folders that
@@ -2148,7 +2144,7 @@ the simulations left, or from the call that simulated the run's last part
 and other P = 128 simulations ran beside these at a load of 9 to 57 on 8
 cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
-.. list-table::
+.. list-table:: Use cases at P = 128 on RTL commits 86455a7 and ba3f98d
    :header-rows: 1
 
    * - Run
@@ -2240,13 +2236,10 @@ cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
      - 86455a7
      - Median of eight readings per level, one per superframe
 
-The latency from an ADC beat to the LLR beat that holds the last symbol of
-that beat is measured on every matched superframe. It must stay within 200
-cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
-P = 128 on this release's RTL, 30 on the RTL of the runs below). The runs
-report the latency and do not judge it.
+The latencies of these runs are below. On their RTL the look-ahead of
+chd_fsync was 30 beats at P = 128.
 
-.. list-table::
+.. list-table:: Latency at P = 128 on earlier RTL
    :header-rows: 1
 
    * - Beat rate
@@ -2266,13 +2259,11 @@ report the latency and do not judge it.
      - ba3f98d
      - 191 to 192 and 193 to 194
 
-Each run's folder under ``build/perf`` keeps its ``result.json``, which has
-every figure above with the RTL and tree commit of each simulated part.
+The wall times of the simulated parts on RTL commit 86455a7 are below. They
+include writing their sample files unless the files were written ahead, and
+a restart where there was one.
 
-The wall times of the simulated parts below include writing their sample
-files unless the files were written ahead, and a restart where there was one.
-
-.. list-table::
+.. list-table:: Wall times on RTL commit 86455a7
    :header-rows: 1
 
    * - Part
@@ -2291,7 +2282,7 @@ files unless the files were written ahead, and a restart where there was one.
    * - ``monitor_minus``, ``monitor_plus`` of ``uc7``
      - 887 s and 1,154 s
 
-The simulator started eight of the 26 simulations of this work again from
+The simulator started eight of the 26 simulations of those runs again from
 time 0 at a slower setting (``tools/README.rst``, Known behaviour), seven of
 them within the first 150 beats and one after its verdict. A restarted run
 went on at about 50 beats a minute, so it was killed, and the runner started
@@ -2302,12 +2293,12 @@ simulation as finished only if no pass from cycle 0 follows its verdict.
 What did not finish
 ^^^^^^^^^^^^^^^^^^^
 
-Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated.
+On RTL commit 86455a7, seeds 31 to 35 and both returns of signal of
+``uc3`` were not simulated.
 Seed 31 was stopped at ADC beat 1,138 of its cold case, in the centring
 step, to give its place to the parts above, and seeds 32 to 35 were not
-started. ``uc2`` and ``uc5`` were not rerun on this RTL, and a rerun takes
-the longer lock windows of this runner. The capture run of ``uc7`` was not
-simulated on this RTL with its longer file. Its run with the earlier file of
+started. ``uc2`` and ``uc5`` were not rerun on that RTL. The capture run of
+``uc7`` was not simulated on that RTL with its longer file. Its run with the earlier file of
 11,264 beats locked after 4,196 beats and completed four captures, and the
 fifth started after the file had ended
 (``build/perf/uc7/capture_11264_beats.log``).
@@ -2315,8 +2306,8 @@ fifth started after the file had ended
 Cases for the designers
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Each failure below was found by the runs above on RTL commit 86455a7, and
-the design was not changed. The folders are under ``build/perf`` of the tree
+Each failure below was found by the runs on RTL commit 86455a7 above, and
+the design was not changed for it then. The folders are under ``build/perf`` of the tree
 that ran them, one per case, each with the testbench's ``notes.txt``, the
 LLR record ``llr.txt``, the emulator's ``run.json`` and the sample file, and
 one ``*_sim`` folder per simulation with its ``sim.log``. The bit error rates
@@ -2393,23 +2384,27 @@ count 64,008 bits per superframe.
        end (``quadrant_x`` 3, ``quadrant_y`` 1). Output X has moved by the
        bursts' net two quarter turns and output Y by one, so either carrier
        recovery followed part of a burst on Y, or a change on Y was made
-       and not counted. The testbench reads the count only at lock and at
-       the end, so this run does not tell which bursts went uncounted
+       and not counted. The testbench then read the count only at lock and
+       at the end, so this run does not tell which bursts went uncounted
      - ``uc6/bursts``, ``uc6/bursts_sim/sim.log``, ``uc6/result.json``
 
 The passing runs also count carrier slips that no criterion covers.
 ``FSYNC_SLIP_COUNT`` reaches 66 in ``uc1_plus`` and 109 in ``uc1_minus``
 over the noise sweep, and 19 and 22 after lock in the two sweeps of
-``uc4``. The testbench reads it only at lock and at the end, so the levels
-at which these slips came are not known. The design's BER in ``uc1`` still
+``uc4``. The testbench of these runs read it only at lock and at the end,
+so the levels at which these slips came are not known. The design's BER in ``uc1`` still
 agrees with the model's within 0.03 dB.
 
 Findings
 ^^^^^^^^
 
-The cases below were found by the runs above, for which the design was not
-changed. The last four items come from later runs by hand that looked into
-seed 31's return, the last of them on this release's RTL.
+The cases below were found by earlier runs and by runs by hand. The first
+six items and the item on ``uc4_rotation`` come from runs on RTL commit
+ba3f98d, older than 86455a7, whose table is not kept here. The four items
+after them that look into seed 31's return, and the items on seed 72 and on
+the carrier sign, come from runs by hand and model replays on RTL before
+this release's. Only the last item, on ``uc6``, comes from a
+run on this release's RTL. No figure of the other items is this release's.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -2606,8 +2601,9 @@ seed 31's return, the last of them on this release's RTL.
   replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
   beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
-  11.52, 13.74 and 15.62 dB with 13 slips. The design has not been run on
-  this case since those changes.
+  11.52, 13.74 and 15.62 dB with 13 slips. On this release's RTL, which has
+  both changes and the equalizer's re-centre, the design scans -2,020 ps/nm
+  and reads 12.99, 15.74 and 18.29 dB with 4 slips after lock (Results).
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
   in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
   is 6.4 samples. CMA builds each output's filter about the centre spike of
@@ -2703,8 +2699,8 @@ seed 31's return, the last of them on this release's RTL.
   (its figures start 1,500 beats after that lock) with edge taps of 0.7.
   This release adds the move to chd_mimo as its re-centre (*Adaptive
   equalizer*, Re-centre), which ``mimo_recentre_p128`` tests on a
-  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` has not
-  been run with it.
+  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` on this
+  release's RTL, which has the re-centre, is in Results.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
