@@ -3248,88 +3248,55 @@ Known issues
      - Expected
      - Observed
      - Unit and section
-   * - ``make perf``, ``uc1``
-     - DP-16QAM at full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL,
-       500 kHz linewidth, 12.46 to 14.46 dB, P = 128, seeds 11 and 12
-     - SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM and 0.3 dB of
-       the model
-     - 14.10 and 14.11 dB, 1.39 and 1.40 dB above Gray 16QAM and 0.46 and
-       0.47 dB above the model. The errors per superframe drift for about
-       1,000 beats after each noise step (Performance runs, Findings).
-       DP-QPSK on the same channel (``uc2``) agrees with the model. These
-       runs tracked 16QAM with RDE. With CMA tracking at two extra step
-       shifts (*Equalizer*), ``uc1_plus`` alone reaches 13.64 dB, 0.93 dB
-       above Gray 16QAM and 0.03 dB above the model; ``uc1_minus`` was not
-       rerun
-     - chd_mimo, RDE in tracking (*Equalizer*)
    * - ``make perf``, ``uc3``
      - DP-16QAM from reset with the CD scan at 13.71 dB, seeds 31 to 40,
        and the return of signal with a new CD and offset for seeds 31 and 32
-     - Frame lock and BER at most 2×10\ :sup:`-2` within 20,000 beats
-     - Every cold seed locks after 11,966 to 12,650 beats at a BER of
-       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` over the superframes after
-       lock. After the return of signal seed 32 locks at
-       5.3×10\ :sup:`-2`, and seed 31 does not lock and raises two
-       assertion errors of the centre search (Performance runs, Findings)
-     - As ``uc1``, and chd_cdc, *Dispersion compensation* (Centre search)
-       for seed 31
-   * - ``make perf``, ``uc4``
-     - DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz, 50 seeded SOPs, and the
-       rotation sweeps at 100 krad/s
-     - Every SOP locked with distinct outputs, rotation penalty at most
-       0.5 dB
-     - With rotation the BER stays at 3.4×10\ :sup:`-2` to
-       4.1×10\ :sup:`-2` from 12.96 to 14.46 dB with 127 slips counted, so
-       it never reaches 2×10\ :sup:`-2`. 43 of the 50 SOPs ran, all locked
-       with distinct outputs
+     - Frame lock and BER at most 2×10\ :sup:`-2` at beat 20,000
+     - On RTL commit fa68a80 every acquisition reports lock at beat 20,000,
+       after 9,199 to 10,951 beats, but the BER over the last four
+       superframes before it is 2.046×10\ :sup:`-2` on seed 37 and
+       2.221×10\ :sup:`-2` on seed 40. The other ten read
+       1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2`. The run is at
+       13.71 dB, where ``uc1`` needs 13.63 dB once settled (Performance
+       runs, Results)
      - Not located
    * - ``make perf``, ``uc6``
      - DP-16QAM at 22 dB, +2,400 ps/nm, six phase-noise bursts of 16
-       symbols, one inside the training word of superframe 66, seed 61
-     - Every quarter turn counted (12), no corrupted symbol outside the
-       bursts
-     - 10 counted. The burst inside the training word is corrected without a
-       corrupted symbol but not counted. Output X carries 4,998 corrupted
-       symbols in the 18 superframes after lock, before the first burst.
-       On commit fa68a80 the slip truth with the least-delay pairing finds
-       every slip counted but a slip and its return on output X across
-       pilot 94 of superframe 102, which carrier recovery turned in one
-       sub-block only (Performance runs, Findings)
-     - Not located. ``top_16qam_slip_bursts`` (P = 16) and
-       ``top_16qam_slip_bursts_p128`` count the burst inside the training
-       word on both outputs, and ``fsync_slip_lock`` and
-       ``fsync_slip_lock_p128`` count flagged slips inside training words.
-       In ``top_16qam_slip_bursts_p128`` the frame synchronizer tracks from
-       superframe 66 (4,375 beats to lock), after superframe 64, where
-       ``uc6`` puts its first burst, so a ``uc6`` run on this RTL can miss
-       that burst's count for this reason alone. In a run of
-       ``top_16qam_slip_bursts`` with the bursts moved two superframes
-       earlier, carrier recovery followed the training-word burst, so no
-       offset changed and nothing was corrupted. The ``uc6`` criterion
-       counts the net turn of every burst, which holds only when carrier
-       recovery slips on each. The tail after lock was not seen at P = 16 or
-       128 with 100 ps/nm. chd_fsync and chd_cpr hold no state that settles
-       over superframes, so the equalizer's convergence after lock is the
-       likely source
-   * - ``make perf``, ``uc7``
-     - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
-       (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
-     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0
-     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
-       both seeds (*Monitor*, section Input SNR), from the two monitor parts
-       simulated alone; the capture part was not run with it. The Es/N0
-       from ``MON_SNR`` reads 1.16 to 2.28 dB low for seed 71, as the SNR
-       after the DSP is (*Monitor*, section Gap between the pilot SNR and
-       the channel). Seed 72 slips 19 times after lock and reads 2.78 to
-       5.24 dB low. The model locked at the same beat reads within 0.14 dB
-       of it, with 10 slips (Performance runs, Findings)
-     - The capture part with the input SNR. Seed 72's loss is chd_mimo's
-       filter placement: CMA leaves one principal state of the 50 ps DGD at
-       the end of the 15-tap span, in the model as well (Performance runs,
-       Findings). The re-centre of this release moves the taps back at the
-       end of the CMA step and passes ``mimo_recentre_p128`` on a
-       unit-level copy of this channel, but ``uc7`` has not been run with
-       it
+       symbols, one in a training word, seed 61
+     - Every real slip of the slip truth counted and corrected with at most
+       128 corrupted symbols, none invented
+     - On RTL commit fa68a80, 6 of the 8 real slips are counted, none is
+       invented, and no slip corrupts more than 70 symbols. The 2 missed
+       are one excursion of output X at pilot 94 of superframe 102, which
+       carrier recovery turned in one sub-block only. chd_fsync kept the
+       channel's offset there, with no corrupted symbol after that
+       sub-block (Performance runs, Findings)
+     - chd_fsync or the ``uc6`` criterion, not settled, because
+       ``carrier.txt`` does not hold carrier recovery's marginal flags
+       (*Frame synchronizer*, Error rates)
+   * - ``make perf``, ``uc1``, ``uc4`` and ``uc7``, slip truth
+     - The sweeps of ``uc1`` and ``uc4`` and the monitor parts of ``uc7``
+       (seeds 71 and 72)
+     - No criterion of these runs covers the count. Every real slip counted
+       and none invented, as for ``uc6``
+     - On RTL commit fa68a80, ``uc1_plus`` misses 2 of 66 real slips, and
+       ``uc1_minus`` misses 2 of 86 (a one-pilot excursion on output Y at
+       superframe 279) and counts 4 with no real slip behind them. ``uc4``
+       counts all 19 and 22. On seed 72 of ``uc7`` all 4 are counted, but
+       three of them corrupt 140 to 154 symbols at 14 dB (Performance runs,
+       Results). The BER and SNR criteria of the three runs pass
+     - chd_fsync, not located
+   * - ``make perf``, ``uc7``, ``MON_SNR``
+     - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm) and 72
+       (-2,073 ps/nm), 14, 17 and 20 dB
+     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0, ``MON_SNR``
+       reported
+     - On RTL commit fa68a80 ``MON_INPUT_SNR`` reads within 0.10 dB of the
+       emulator. The Es/N0 taken from ``MON_SNR`` reads 13.28, 15.96 and
+       18.71 dB on seed 71 and 12.99, 15.74 and 18.29 dB on seed 72, which
+       is the SNR after the equalizer and carrier recovery
+     - chd_mon, *Monitor* (Gap between the pilot SNR and the channel). Not
+       a fault, because the criterion is met by ``MON_INPUT_SNR``
    * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 128, spurious marginal flags on one sub-block in 370, no slip
