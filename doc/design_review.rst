@@ -296,4 +296,9 @@ delay lines held in RAM) added the rows below.
        symbols. A counted slip is a change of offset between consecutive
        pilots, and excursions between two pilots (at most 63 symbols) are
        stated as uncounted and reported.
-     - Use case 6 at P = 128 (``make perf RUNS=uc6``), ``top_16qam_slip_bursts`` (P = 16) and ``top_16qam_slip_bursts_p128``
+     - Use case 6 at P = 128 (``make perf RUNS=uc6``), ``top_16qam_slip_bursts`` (P = 16) and ``top_16qam_slip_bursts_p128``.
+       On this release's RTL use case 6 fails on one excursion of output X
+       across a single pilot, which the truth counts as two slips and
+       chd_fsync does not count. Whether it should be counted depends on
+       carrier recovery's marginal flags, which the carrier log does not
+       hold (*Verification*, Findings)
