@@ -1464,7 +1464,9 @@ impulse response in samples, which these runs do not cover. A superframe is
        lock. Every SOP locks within 8,192 beats, and its two outputs carry
        different polarizations, each at a BER below 0.05, with
        ``FSYNC_STATUS.singularity`` clear
-     - 896,112 bits per level, three superframes per SOP
+     - 896,112 bits per level, and every superframe that leaves the LLR
+       port after lock for each SOP (the case stops three superframes after
+       lock)
    * - ``uc5``
      - DP-16QAM at 22 dB and +2,400 ps/nm, +100 and -100 ppm, 87 % beat duty,
        100 superframes
