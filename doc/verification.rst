@@ -1464,7 +1464,9 @@ impulse response in samples, which these runs do not cover. A superframe is
        lock. Every SOP locks within 8,192 beats, and its two outputs carry
        different polarizations, each at a BER below 0.05, with
        ``FSYNC_STATUS.singularity`` clear
-     - 896,112 bits per level, three superframes per SOP
+     - 896,112 bits per level, and every superframe that leaves the LLR
+       port after lock for each SOP (the case stops three superframes after
+       lock)
    * - ``uc5``
      - DP-16QAM at 22 dB and +2,400 ps/nm, +100 and -100 ppm, 87 % beat duty,
        100 superframes
@@ -1557,13 +1559,11 @@ low SNR of the sweeps the corrupted symbols given to a slip include the noise
 errors of its window, so they are not compared with 128 there.
 
 The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
-stops eight superframes after lock and a seeded SOP three, so a whole run
-simulates about 550,000 beats, most of them in ``uc3`` and the 50 SOPs of
-``uc4``. Once under way, a P = 128 simulation ran at up to 2,000 ADC beats a
-minute on the shared machine, and several times slower in its first 5 to 15
-minutes. At that rate four simulations at once would take about 70 minutes,
-but an SOP group of about 50,000 beats runs as one simulation, and the
-runs here took far longer on the loaded machine. The simulator can start a run afresh, which the testbench allows for by
+stops at its judged beat and a seeded SOP three superframes after lock, so
+most of the simulated beats are in ``uc3`` and the 50 SOPs of ``uc4``. On
+the shared machine a P = 128 simulation ran several times slower in its
+first 5 to 15 minutes than once under way. The wall times of this release's
+runs are in Results, and an SOP group of ten SOPs runs as one simulation. The simulator can start a run afresh, which the testbench allows for by
 rewriting its notes at the start of every case. The runner starts a
 simulation once more if the system kills it, which a full memory does. A
 P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
@@ -1571,6 +1571,556 @@ which holds two chains, 5.7 GB.
 
 Results
 ^^^^^^^
+
+Every use case was run at P = 128 on this release's RTL, whose last change
+is commit fa68a80, with the runner and testbench of tree commit 81ab34a.
+The figures below come from the ``perf_results.json`` and the console log of
+each ``make perf`` call. Every call had ``--reuse-files`` in
+``PERF_OPTIONS`` and took the sample files that an earlier call had written
+for the same cases. Memory ran short during these runs, so four calls were
+needed:
+
+* The first call ran ``uc6``, ``uc7``, ``uc3``, ``uc1``, ``uc2`` and ``uc5``
+  with ``--jobs 2``. The first simulation of ``seed_32`` of ``uc3`` fell
+  back to the simulator's slow mode and went on at about one beat a second,
+  so it was stopped with signal 9, and the runner started it once more, as
+  it does after a kill. The kernel ended the capture part of ``uc7`` twice
+  for memory, so ``uc7`` failed in this call as not complete.
+* The second call ran ``uc4`` with two simulations at a time. It simulated
+  ``uc4_still``, ``uc4_rotation`` and ``sop_group_1`` and was stopped for
+  memory while ``sop_group_0`` and ``sop_group_2`` were running.
+* The third call, with ``--shards sop_group_0 sop_group_2 sop_group_3
+  sop_group_4``, simulated the other four SOP groups one at a time and
+  checked ``uc4`` with all seven parts. The simulator of ``sop_group_2`` was
+  killed once with signal 9 in this call and started again by the runner.
+  The log does not give the cause.
+* The fourth call, with ``--shards capture``, simulated the capture part of
+  ``uc7`` and checked ``uc7`` with the two monitor parts of the first call.
+
+.. list-table:: Use cases at P = 128 on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Run
+     - Figure at P = 128
+     - Requirement
+     - Verdict
+     - Statistics
+   * - ``uc1``
+     - SNR at BER 2×10\ :sup:`-2` 13.63 dB in both sweeps, 0.92 dB above
+       Gray 16QAM (12.71 dB) and 0.08 and 0.09 dB above the model (13.55 dB
+       in ``uc1_plus``, 13.54 dB in ``uc1_minus``). 2,301,952 symbols in
+       each sweep with no overflow and no loss of lock. In each sweep the
+       227 superframes matched hold 1,859,584 symbols, exactly as many as
+       the LLR port delivered
+     - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
+     - PASS
+     - 2,240,280 bits per level and sweep for the design and the model
+       (2,176,272 for the design at 14.46 dB in ``uc1_plus``, whose file
+       ends inside the last superframe)
+   * - ``uc2``
+     - Plain 6.57 dB, 0.32 dB above Gray QPSK (6.25 dB), and the model
+       6.57 dB. Differential 7.69 dB, 0.37 dB above 2p(1 − p) (7.32 dB),
+       and the model 7.69 dB. No overflow or loss of lock, and the 123 and
+       121 superframes matched hold as many symbols as the LLR port
+       delivered
+     - As ``uc1``
+     - PASS
+     - 448,056 bits per level and sweep
+   * - ``uc3``
+     - All 12 acquisitions report frame lock at beat 20,000, after 9,199 to
+       10,951 beats, with no loss of lock and ``SEQ_CD`` 6 to 61 ps/nm from
+       the emulator's CD. The BER over the last four superframes before beat
+       20,000 is 1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2` on ten of them,
+       2.046×10\ :sup:`-2` on seed 37 (2,052 ps/nm, -2.38 GHz) and
+       2.221×10\ :sup:`-2` on seed 40 (-1,939 ps/nm, +0.89 GHz)
+     - Lock and BER at most 2×10\ :sup:`-2` at beat 20,000, ten seeds cold
+       and two after the return of signal
+     - FAIL (BER of seeds 37 and 40)
+     - 256,032 bits per acquisition
+   * - ``uc4``
+     - The still sweep crosses 2×10\ :sup:`-2` at 13.59 dB and the rotating
+       one at 13.62 dB, a penalty of 0.03 dB, with no loss of lock. All 50
+       seeded SOPs lock after 3,447 to 4,971 beats with their outputs on
+       different polarizations, each at a BER of at most
+       7.2×10\ :sup:`-4` (``sop_42``), and ``FSYNC_STATUS.singularity``
+       clear
+     - Rotation penalty at most 0.5 dB with no loss of lock, no singular
+       convergence over 50 SOPs
+     - PASS
+     - 896,112 bits per level and sweep, and the four to six superframes
+       that left the LLR port after lock for each SOP
+   * - ``uc5``
+     - +100 ppm: lock after 3,970 beats, 62 timing slips after lock against
+       62.18 from the drift, 39 consecutive superframes with at most 1 bit
+       error each. -100 ppm: lock after 3,732 beats, 69 slips against
+       68.30, 42 consecutive superframes with at most 74 bit errors each. No
+       window of symbols shifted against the transmitted stream, no
+       overflow, LLR symbols equal to the superframes they carry
+     - No lost or repeated symbol
+     - PASS
+     - Every data symbol of the superframes after lock, both outputs
+   * - ``uc6``
+     - By the slip truth 8 real slips after lock, of which
+       ``FSYNC_SLIP_COUNT`` counts 6, with none invented. The 2 missed are
+       one excursion of output X at pilot 94 of superframe 102 (a quarter
+       turn back at symbol 6,016 and forward at 6,080). At most 70 corrupted
+       symbols per slip, 1 excursion between pilots, and 105 corrupted
+       symbols away from the bursts on the worse output
+     - Every real slip counted and corrected with at most 128 corrupted
+       symbols, no slip invented
+     - FAIL (2 slips missed)
+     - 2,048 symbols after each slip on both outputs
+   * - ``uc7``
+     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
+       both monitor parts. ``SEQ_CD`` 1,460 ps/nm for 1,398 (seed 71) and
+       -2,020 for -2,073 (seed 72). The Es/N0 taken from ``MON_SNR`` is
+       13.28, 15.96 and 18.71 dB (seed 71) and 12.99, 15.74 and 18.29 dB
+       (seed 72) at 14, 17 and 20 dB. Five captures complete under AXI4
+       backpressure, and the 12,983 LLR beats of the chains with and
+       without capture are identical (201 superframes matched)
+     - SNR within 0.3 dB, CD within 100 ps/nm, captures complete with the
+       LLR output unchanged
+     - PASS
+     - Median of the readings of each level, one per superframe
+
+The figures of each sweep of ``uc1`` and ``uc2`` are below, with the frame
+lock counted in ADC beats from reset.
+
+.. list-table:: Sweeps of ``uc1`` and ``uc2``
+   :header-rows: 1
+
+   * - Sweep
+     - Design (dB)
+     - Model (dB)
+     - Closed form (dB)
+     - Frame lock (beats)
+   * - ``uc1_plus`` (+2,400 ps/nm, +2.5 GHz)
+     - 13.63
+     - 13.55
+     - 12.71
+     - 3,504
+   * - ``uc1_minus`` (-2,400 ps/nm, -2.5 GHz)
+     - 13.63
+     - 13.54
+     - 12.71
+     - 3,588
+   * - ``uc2_plain``
+     - 6.57
+     - 6.57
+     - 6.25
+     - 3,539
+   * - ``uc2_differential``
+     - 7.69
+     - 7.69
+     - 7.32 (2p(1 − p))
+     - 3,641
+
+Each acquisition of ``uc3`` is below. The step columns are ``STEP_BEATS_*``
+read at lock. The results hold no count of the centring step, so its column
+gives the beats between the polls of ``STATUS`` that saw it begin and end,
+to within one poll (64 beats). The lock beat counts from reset or from the
+return of signal, and the CD error is ``SEQ_CD`` less the emulator's CD.
+Every acquisition was still locked at beat 20,000, and the BER is over the
+last four superframes before it.
+
+.. list-table:: Acquisitions of ``uc3`` at 13.71 dB
+   :header-rows: 1
+
+   * - Case
+     - CD (ps/nm)
+     - Offset (GHz)
+     - Centring
+     - CD scan
+     - Clock
+     - CMA
+     - FOE
+     - Frame
+     - Lock (beats)
+     - ``SEQ_CD`` (error)
+     - BER (×10\ :sup:`-2`)
+   * - ``seed_31_cold``
+     - -655
+     - +1.93
+     - 1,462
+     - 6,004
+     - 1,314
+     - 296
+     - 358
+     - 159
+     - 9,699
+     - -640 (+15)
+     - 1.938
+   * - ``seed_31_return``
+     - 1,435
+     - -2.05
+     - 1,521
+     - 6,004
+     - 1,261
+     - 747
+     - 358
+     - 133
+     - 10,019
+     - 1,420 (-15)
+     - 1.886
+   * - ``seed_32_cold``
+     - 910
+     - -0.24
+     - 1,174
+     - 6,004
+     - 1,297
+     - 110
+     - 358
+     - 129
+     - 9,199
+     - 920 (+10)
+     - 1.848
+   * - ``seed_32_return``
+     - -518
+     - +0.99
+     - 1,314
+     - 6,004
+     - 1,609
+     - 242
+     - 358
+     - 111
+     - 9,586
+     - -480 (+38)
+     - 1.867
+   * - ``seed_33_cold``
+     - -801
+     - +2.30
+     - 2,072
+     - 6,004
+     - 1,322
+     - 356
+     - 358
+     - 134
+     - 10,390
+     - -740 (+61)
+     - 1.944
+   * - ``seed_34_cold``
+     - -468
+     - -1.67
+     - 1,935
+     - 6,004
+     - 1,303
+     - 580
+     - 358
+     - 128
+     - 10,485
+     - -440 (+28)
+     - 1.859
+   * - ``seed_35_cold``
+     - 374
+     - +0.25
+     - 1,720
+     - 6,004
+     - 1,267
+     - 144
+     - 358
+     - 114
+     - 9,751
+     - 380 (+6)
+     - 1.804
+   * - ``seed_36_cold``
+     - 726
+     - +2.06
+     - 1,447
+     - 6,004
+     - 1,585
+     - 175
+     - 358
+     - 110
+     - 9,818
+     - 720 (-6)
+     - 1.835
+   * - ``seed_37_cold``
+     - 2,052
+     - -2.38
+     - 1,527
+     - 6,004
+     - 1,260
+     - 403
+     - 358
+     - 142
+     - 9,826
+     - 2,060 (+8)
+     - 2.046
+   * - ``seed_38_cold``
+     - 2,143
+     - +1.94
+     - 1,377
+     - 6,004
+     - 1,334
+     - 164
+     - 358
+     - 162
+     - 9,552
+     - 2,160 (+17)
+     - 1.901
+   * - ``seed_39_cold``
+     - -925
+     - +0.50
+     - 2,284
+     - 6,004
+     - 1,516
+     - 464
+     - 358
+     - 163
+     - 10,951
+     - -880 (+45)
+     - 1.858
+   * - ``seed_40_cold``
+     - -1,939
+     - +0.89
+     - 1,252
+     - 6,004
+     - 1,323
+     - 378
+     - 358
+     - 137
+     - 9,634
+     - -1,880 (+59)
+     - 2.221
+
+The six bursts of ``uc6`` are below, with the real slips that the slip truth
+gives each burst and the corrupted data symbols of each output in the
+2,048 symbols from the burst's start.
+
+.. list-table:: Bursts of ``uc6``, seed 61
+   :header-rows: 1
+
+   * - Burst (superframe, symbol, net turn)
+     - Real slips
+     - Counted
+     - Corrupted symbols per slip
+     - Corrupted symbols in the window (X, Y)
+   * - 96, 3,000, +1
+     - 0
+     - 0
+     - none
+     - 30, 25
+   * - 98, 20, -1 (in the training word)
+     - 1
+     - 1
+     - 3
+     - 3, 0
+   * - 100, 4,128, +2
+     - 2
+     - 2
+     - 70, 11
+     - 45, 38
+   * - 102, 6,001, +1
+     - 3
+     - 1
+     - 47, 23, 14
+     - 27, 28
+   * - 104, 1,000, 0
+     - 0
+     - 0
+     - none
+     - 33, 26
+   * - 106, 7,000, -1
+     - 2
+     - 2
+     - 37, 49
+     - 37, 21
+
+The burst at superframe 96 left no slip at carrier recovery's output, and
+the burst of +2 quarter turns left -1 on output X and +1 on output Y.
+``FSYNC_SLIP_COUNT`` rose from 0 at lock to 6, 61 to 90 cycles after each
+counted slip left chd_cpr. The missed pair is the one described in the last
+item of Findings.
+
+The monitor readings of ``uc7`` per level are below. The Es/N0 is
+``MON_SNR`` less 2.55 dB.
+
+.. list-table:: Monitor parts of ``uc7``, median per level (dB)
+   :header-rows: 1
+
+   * - Part
+     - Emulator Es/N0
+     - ``MON_INPUT_SNR``
+     - ``MON_SNR``
+     - Es/N0 from ``MON_SNR``
+   * - ``monitor_plus`` (seed 71)
+     - 14.0
+     - 13.96
+     - 15.83
+     - 13.28
+   * -
+     - 17.0
+     - 16.94
+     - 18.51
+     - 15.96
+   * -
+     - 20.0
+     - 19.98
+     - 21.27
+     - 18.71
+   * - ``monitor_minus`` (seed 72)
+     - 14.0
+     - 14.10
+     - 15.54
+     - 12.99
+   * -
+     - 17.0
+     - 16.97
+     - 18.29
+     - 15.74
+   * -
+     - 20.0
+     - 20.03
+     - 20.84
+     - 18.29
+
+In the capture part, capture 0 holds ADC beats 3,610 to 3,617 with XI in
+the low bits.
+
+The slip truth of every part that logs carrier recovery's output is below.
+Only ``uc6`` is judged on it (see Carrier slip truth). At the low SNR of the
+sweeps of ``uc1`` and ``uc4`` and at 14 dB in ``uc7`` the corrupted symbols
+given to a slip or an excursion include the noise errors of its window.
+
+.. list-table:: Slip truth after lock
+   :header-rows: 1
+
+   * - Part
+     - Real slips
+     - Counted
+     - Invented
+     - Missed
+     - Excursions between pilots
+     - Corrupted symbols per slip
+   * - ``uc1_plus``
+     - 66
+     - 64
+     - 0
+     - 2
+     - 28
+     - 5 to 366
+   * - ``uc1_minus``
+     - 86
+     - 88
+     - 4
+     - 2
+     - 28
+     - 3 to 379
+   * - ``uc4_still``
+     - 19
+     - 19
+     - 0
+     - 0
+     - 8
+     - 88 to 262
+   * - ``uc4_rotation``
+     - 22
+     - 22
+     - 0
+     - 0
+     - 6
+     - 85 to 251
+   * - ``uc6``, ``bursts``
+     - 8
+     - 6
+     - 0
+     - 2
+     - 1
+     - 3 to 70
+   * - ``uc7``, ``monitor_plus``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+     - none
+   * - ``uc7``, ``monitor_minus``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 124 to 154
+
+The missed slips of ``uc1_plus`` are on output Y at symbol 1,280 and on
+output X at symbol 2,688 of superframe 250. Those of ``uc1_minus`` are a
+quarter turn back and forward on output Y at symbols 2,048 and 2,112 of
+superframe 279, a one-pilot excursion like that of ``uc6``. The invented
+counts of ``uc1_minus`` rose at cycles 7,055, 7,138 and twice at 17,012.
+On seed 72 three of the four slips corrupt more than the 128 symbols that
+``uc6`` allows (140, 149 and 154), at 14 dB. The criteria of ``uc1``,
+``uc4`` and ``uc7`` do not cover these counts.
+
+The latency from an ADC beat to the LLR beat that holds the last symbol of
+that beat is measured on every matched superframe. It must stay within 200
+cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
+P = 128). The runs report the latency and do not judge it.
+
+.. list-table:: Latency at P = 128 on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Beat rate
+     - Run
+     - Latency in cycles
+   * - Full rate
+     - ``uc1`` (``uc1_plus``, ``uc1_minus``)
+     - 166 and 167, the same on every beat
+   * - Full rate
+     - ``uc2`` (both sweeps)
+     - 167
+   * - 87 % duty
+     - ``uc5`` (``ppm_plus``, ``ppm_minus``)
+     - 167 to 168 and 170 to 171
+
+The wall times of the simulated parts are below. The sample files were
+written ahead, so the times do not include them.
+
+.. list-table:: Wall times on RTL commit fa68a80
+   :header-rows: 1
+
+   * - Part
+     - Beats in the sample files
+     - Wall time
+   * - ``uc1_plus``, ``uc1_minus``
+     - 17,984 each
+     - 429 s and 424 s
+   * - ``uc2_plain``, ``uc2_differential``
+     - 11,264 each
+     - 326 s and 348 s
+   * - ``seed_31`` and ``seed_32`` of ``uc3`` (cold and return)
+     - 41,280 each
+     - 900 s, and 5,472 s for ``seed_32`` with its slow first simulation
+       and the restart
+   * - ``seed_33`` to ``seed_40`` of ``uc3``
+     - 20,096 each
+     - 524 s, 478 s, 343 s, 333 s, 327 s, 309 s, 481 s and 522 s
+   * - ``uc4_still``, ``uc4_rotation``
+     - 10,240 each
+     - 543 s and 559 s
+   * - ``sop_group_0`` to ``sop_group_4`` of ``uc4``
+     - ten SOPs each
+     - 832 s, 895 s, 1,864 s (with a restart), 663 s and 657 s
+   * - ``ppm_plus``, ``ppm_minus`` of ``uc5``
+     - 6,399 and 6,400
+     - 251 s and 290 s
+   * - ``bursts`` of ``uc6``
+     - 7,040
+     - 200 s
+   * - ``monitor_plus``, ``monitor_minus`` of ``uc7``
+     - 17,920 each
+     - 348 s and 399 s
+   * - ``capture`` of ``uc7``, two chains
+     - 16,384
+     - 906 s
+
+Each run's folder under ``build/perf`` keeps its ``result.json``, which has
+every figure above with the RTL and tree commit of each simulated part.
+
+Results on earlier RTL
+^^^^^^^^^^^^^^^^^^^^^^
+
+The runs below are of RTL before this release's, and their figures are not
+this release's.
 
 ``uc1`` was simulated again on RTL commit a6df33e, with RDE on by default,
 the equalizer's carry-save arithmetic, the sliding slip trellis and the delay
@@ -1580,16 +2130,14 @@ and 487 s of simulation for the two sweeps). It passed: 13.63 dB at
 12.71 dB for the closed form, with no overflow and the symbols conserved.
 Against the slip truth ``uc1_plus`` had 70 real slips after lock, 68
 counted, and ``uc1_minus`` 83 real, 81 of them counted and 4 counts with no
-slip behind them. No other use case has run on that RTL. ``uc6`` was later
-simulated on commit fa68a80 and failed on the slip truth (the last item of
-Findings).
+slip behind them. No other use case ran on that RTL.
 
 The runs of ``uc1``, ``uc3``, ``uc4``, ``uc6`` and ``uc7`` below were
-simulated at P = 128 on RTL commit 86455a7 with the runner of this branch,
-whose lock windows with the dispersion fixed and whose capture file are
-longer than before (see above). A first call with the earlier windows took
-``uc6`` to the end of its file without a lock, because with the dispersion
-fixed frame lock now comes after 3,400 to 5,800 beats, and the capture run
+simulated at P = 128 on RTL commit 86455a7 with a runner whose lock windows
+with the dispersion fixed and whose capture file were longer than those of
+the runs before it. A first call with the earlier windows took ``uc6`` to
+the end of its file without a lock, because with the dispersion fixed frame
+lock came after 3,400 to 5,800 beats on that RTL, and the capture run
 of ``uc7`` started its fifth capture after the end of its file. ``uc2`` and ``uc5`` were
 not rerun and keep their results from RTL commit ba3f98d. Each verdict comes
 from ``make perf RUNS=... PERF_OPTIONS=--check-only`` over the folders that
@@ -1598,7 +2146,7 @@ the simulations left, or from the call that simulated the run's last part
 and other P = 128 simulations ran beside these at a load of 9 to 57 on 8
 cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
 
-.. list-table::
+.. list-table:: Use cases at P = 128 on RTL commits 86455a7 and ba3f98d
    :header-rows: 1
 
    * - Run
@@ -1690,13 +2238,10 @@ cores, so a simulation ran at 50 to 6,000 ADC beats a minute.
      - 86455a7
      - Median of eight readings per level, one per superframe
 
-The latency from an ADC beat to the LLR beat that holds the last symbol of
-that beat is measured on every matched superframe. It must stay within 200
-cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
-P = 128 on this release's RTL, 30 on the RTL of the runs below). The runs
-report the latency and do not judge it.
+The latencies of these runs are below. On their RTL the look-ahead of
+chd_fsync was 30 beats at P = 128.
 
-.. list-table::
+.. list-table:: Latency at P = 128 on earlier RTL
    :header-rows: 1
 
    * - Beat rate
@@ -1716,13 +2261,11 @@ report the latency and do not judge it.
      - ba3f98d
      - 191 to 192 and 193 to 194
 
-Each run's folder under ``build/perf`` keeps its ``result.json``, which has
-every figure above with the RTL and tree commit of each simulated part.
+The wall times of the simulated parts on RTL commit 86455a7 are below. They
+include writing their sample files unless the files were written ahead, and
+a restart where there was one.
 
-The wall times of the simulated parts below include writing their sample
-files unless the files were written ahead, and a restart where there was one.
-
-.. list-table::
+.. list-table:: Wall times on RTL commit 86455a7
    :header-rows: 1
 
    * - Part
@@ -1741,7 +2284,7 @@ files unless the files were written ahead, and a restart where there was one.
    * - ``monitor_minus``, ``monitor_plus`` of ``uc7``
      - 887 s and 1,154 s
 
-The simulator started eight of the 26 simulations of this work again from
+The simulator started eight of the 26 simulations of those runs again from
 time 0 at a slower setting (``tools/README.rst``, Known behaviour), seven of
 them within the first 150 beats and one after its verdict. A restarted run
 went on at about 50 beats a minute, so it was killed, and the runner started
@@ -1752,12 +2295,12 @@ simulation as finished only if no pass from cycle 0 follows its verdict.
 What did not finish
 ^^^^^^^^^^^^^^^^^^^
 
-Of ``uc3``, seeds 31 to 35 and both returns of signal were not simulated.
+On RTL commit 86455a7, seeds 31 to 35 and both returns of signal of
+``uc3`` were not simulated.
 Seed 31 was stopped at ADC beat 1,138 of its cold case, in the centring
 step, to give its place to the parts above, and seeds 32 to 35 were not
-started. ``uc2`` and ``uc5`` were not rerun on this RTL, and a rerun takes
-the longer lock windows of this runner. The capture run of ``uc7`` was not
-simulated on this RTL with its longer file. Its run with the earlier file of
+started. ``uc2`` and ``uc5`` were not rerun on that RTL. The capture run of
+``uc7`` was not simulated on that RTL with its longer file. Its run with the earlier file of
 11,264 beats locked after 4,196 beats and completed four captures, and the
 fifth started after the file had ended
 (``build/perf/uc7/capture_11264_beats.log``).
@@ -1765,8 +2308,8 @@ fifth started after the file had ended
 Cases for the designers
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Each failure below was found by the runs above on RTL commit 86455a7, and
-the design was not changed. The folders are under ``build/perf`` of the tree
+Each failure below was found by the runs on RTL commit 86455a7 above, and
+the design was not changed for it then. The folders are under ``build/perf`` of the tree
 that ran them, one per case, each with the testbench's ``notes.txt``, the
 LLR record ``llr.txt``, the emulator's ``run.json`` and the sample file, and
 one ``*_sim`` folder per simulation with its ``sim.log``. The bit error rates
@@ -1843,23 +2386,27 @@ count 64,008 bits per superframe.
        end (``quadrant_x`` 3, ``quadrant_y`` 1). Output X has moved by the
        bursts' net two quarter turns and output Y by one, so either carrier
        recovery followed part of a burst on Y, or a change on Y was made
-       and not counted. The testbench reads the count only at lock and at
-       the end, so this run does not tell which bursts went uncounted
+       and not counted. The testbench then read the count only at lock and
+       at the end, so this run does not tell which bursts went uncounted
      - ``uc6/bursts``, ``uc6/bursts_sim/sim.log``, ``uc6/result.json``
 
 The passing runs also count carrier slips that no criterion covers.
 ``FSYNC_SLIP_COUNT`` reaches 66 in ``uc1_plus`` and 109 in ``uc1_minus``
 over the noise sweep, and 19 and 22 after lock in the two sweeps of
-``uc4``. The testbench reads it only at lock and at the end, so the levels
-at which these slips came are not known. The design's BER in ``uc1`` still
+``uc4``. The testbench of these runs read it only at lock and at the end,
+so the levels at which these slips came are not known. The design's BER in ``uc1`` still
 agrees with the model's within 0.03 dB.
 
 Findings
 ^^^^^^^^
 
-The cases below were found by the runs above, for which the design was not
-changed. The last four items come from later runs by hand that looked into
-seed 31's return, the last of them on this release's RTL.
+The cases below were found by earlier runs and by runs by hand. The first
+six items and the item on ``uc4_rotation`` come from runs on RTL commit
+ba3f98d, older than 86455a7, whose table is not kept here. The four items
+after them that look into seed 31's return, and the items on seed 72 and on
+the carrier sign, come from runs by hand and model replays on RTL before
+this release's. Only the last item, on ``uc6``, comes from a
+run on this release's RTL. No figure of the other items is this release's.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -2056,8 +2603,9 @@ seed 31's return, the last of them on this release's RTL.
   replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
   beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
-  11.52, 13.74 and 15.62 dB with 13 slips. The design has not been run on
-  this case since those changes.
+  11.52, 13.74 and 15.62 dB with 13 slips. On this release's RTL, which has
+  both changes and the equalizer's re-centre, the design scans -2,020 ps/nm
+  and reads 12.99, 15.74 and 18.29 dB with 4 slips after lock (Results).
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
   in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
   is 6.4 samples. CMA builds each output's filter about the centre spike of
@@ -2153,8 +2701,8 @@ seed 31's return, the last of them on this release's RTL.
   (its figures start 1,500 beats after that lock) with edge taps of 0.7.
   This release adds the move to chd_mimo as its re-centre (*Adaptive
   equalizer*, Re-centre), which ``mimo_recentre_p128`` tests on a
-  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` has not
-  been run with it.
+  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` on this
+  release's RTL, which has the re-centre, is in Results.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
@@ -2702,88 +3250,55 @@ Known issues
      - Expected
      - Observed
      - Unit and section
-   * - ``make perf``, ``uc1``
-     - DP-16QAM at full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL,
-       500 kHz linewidth, 12.46 to 14.46 dB, P = 128, seeds 11 and 12
-     - SNR at BER 2×10\ :sup:`-2` within 1.0 dB of Gray 16QAM and 0.3 dB of
-       the model
-     - 14.10 and 14.11 dB, 1.39 and 1.40 dB above Gray 16QAM and 0.46 and
-       0.47 dB above the model. The errors per superframe drift for about
-       1,000 beats after each noise step (Performance runs, Findings).
-       DP-QPSK on the same channel (``uc2``) agrees with the model. These
-       runs tracked 16QAM with RDE. With CMA tracking at two extra step
-       shifts (*Equalizer*), ``uc1_plus`` alone reaches 13.64 dB, 0.93 dB
-       above Gray 16QAM and 0.03 dB above the model; ``uc1_minus`` was not
-       rerun
-     - chd_mimo, RDE in tracking (*Equalizer*)
    * - ``make perf``, ``uc3``
      - DP-16QAM from reset with the CD scan at 13.71 dB, seeds 31 to 40,
        and the return of signal with a new CD and offset for seeds 31 and 32
-     - Frame lock and BER at most 2×10\ :sup:`-2` within 20,000 beats
-     - Every cold seed locks after 11,966 to 12,650 beats at a BER of
-       2.7×10\ :sup:`-2` to 7.5×10\ :sup:`-2` over the superframes after
-       lock. After the return of signal seed 32 locks at
-       5.3×10\ :sup:`-2`, and seed 31 does not lock and raises two
-       assertion errors of the centre search (Performance runs, Findings)
-     - As ``uc1``, and chd_cdc, *Dispersion compensation* (Centre search)
-       for seed 31
-   * - ``make perf``, ``uc4``
-     - DP-16QAM at 20 dB, +2,400 ps/nm, +2.5 GHz, 50 seeded SOPs, and the
-       rotation sweeps at 100 krad/s
-     - Every SOP locked with distinct outputs, rotation penalty at most
-       0.5 dB
-     - With rotation the BER stays at 3.4×10\ :sup:`-2` to
-       4.1×10\ :sup:`-2` from 12.96 to 14.46 dB with 127 slips counted, so
-       it never reaches 2×10\ :sup:`-2`. 43 of the 50 SOPs ran, all locked
-       with distinct outputs
+     - Frame lock and BER at most 2×10\ :sup:`-2` at beat 20,000
+     - On RTL commit fa68a80 every acquisition reports lock at beat 20,000,
+       after 9,199 to 10,951 beats, but the BER over the last four
+       superframes before it is 2.046×10\ :sup:`-2` on seed 37 and
+       2.221×10\ :sup:`-2` on seed 40. The other ten read
+       1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2`. The run is at
+       13.71 dB, where ``uc1`` needs 13.63 dB once settled (Performance
+       runs, Results)
      - Not located
    * - ``make perf``, ``uc6``
      - DP-16QAM at 22 dB, +2,400 ps/nm, six phase-noise bursts of 16
-       symbols, one inside the training word of superframe 66, seed 61
-     - Every quarter turn counted (12), no corrupted symbol outside the
-       bursts
-     - 10 counted. The burst inside the training word is corrected without a
-       corrupted symbol but not counted. Output X carries 4,998 corrupted
-       symbols in the 18 superframes after lock, before the first burst.
-       On commit fa68a80 the slip truth with the least-delay pairing finds
-       every slip counted but a slip and its return on output X across
-       pilot 94 of superframe 102, which carrier recovery turned in one
-       sub-block only (Performance runs, Findings)
-     - Not located. ``top_16qam_slip_bursts`` (P = 16) and
-       ``top_16qam_slip_bursts_p128`` count the burst inside the training
-       word on both outputs, and ``fsync_slip_lock`` and
-       ``fsync_slip_lock_p128`` count flagged slips inside training words.
-       In ``top_16qam_slip_bursts_p128`` the frame synchronizer tracks from
-       superframe 66 (4,375 beats to lock), after superframe 64, where
-       ``uc6`` puts its first burst, so a ``uc6`` run on this RTL can miss
-       that burst's count for this reason alone. In a run of
-       ``top_16qam_slip_bursts`` with the bursts moved two superframes
-       earlier, carrier recovery followed the training-word burst, so no
-       offset changed and nothing was corrupted. The ``uc6`` criterion
-       counts the net turn of every burst, which holds only when carrier
-       recovery slips on each. The tail after lock was not seen at P = 16 or
-       128 with 100 ps/nm. chd_fsync and chd_cpr hold no state that settles
-       over superframes, so the equalizer's convergence after lock is the
-       likely source
-   * - ``make perf``, ``uc7``
-     - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm, +0.32 GHz) and 72
-       (-2,073 ps/nm, -2.40 GHz), 14, 17 and 20 dB
-     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0
-     - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
-       both seeds (*Monitor*, section Input SNR), from the two monitor parts
-       simulated alone; the capture part was not run with it. The Es/N0
-       from ``MON_SNR`` reads 1.16 to 2.28 dB low for seed 71, as the SNR
-       after the DSP is (*Monitor*, section Gap between the pilot SNR and
-       the channel). Seed 72 slips 19 times after lock and reads 2.78 to
-       5.24 dB low. The model locked at the same beat reads within 0.14 dB
-       of it, with 10 slips (Performance runs, Findings)
-     - The capture part with the input SNR. Seed 72's loss is chd_mimo's
-       filter placement: CMA leaves one principal state of the 50 ps DGD at
-       the end of the 15-tap span, in the model as well (Performance runs,
-       Findings). The re-centre of this release moves the taps back at the
-       end of the CMA step and passes ``mimo_recentre_p128`` on a
-       unit-level copy of this channel, but ``uc7`` has not been run with
-       it
+       symbols, one in a training word, seed 61
+     - Every real slip of the slip truth counted and corrected with at most
+       128 corrupted symbols, none invented
+     - On RTL commit fa68a80, 6 of the 8 real slips are counted, none is
+       invented, and no slip corrupts more than 70 symbols. The 2 missed
+       are one excursion of output X at pilot 94 of superframe 102, which
+       carrier recovery turned in one sub-block only. chd_fsync kept the
+       channel's offset there, with no corrupted symbol after that
+       sub-block (Performance runs, Findings)
+     - chd_fsync or the ``uc6`` criterion, not settled, because
+       ``carrier.txt`` does not hold carrier recovery's marginal flags
+       (*Frame synchronizer*, Error rates)
+   * - ``make perf``, ``uc1``, ``uc4`` and ``uc7``, slip truth
+     - The sweeps of ``uc1`` and ``uc4`` and the monitor parts of ``uc7``
+       (seeds 71 and 72)
+     - No criterion of these runs covers the count. Every real slip counted
+       and none invented, as for ``uc6``
+     - On RTL commit fa68a80, ``uc1_plus`` misses 2 of 66 real slips, and
+       ``uc1_minus`` misses 2 of 86 (a one-pilot excursion on output Y at
+       superframe 279) and counts 4 with no real slip behind them. ``uc4``
+       counts all 19 and 22. On seed 72 of ``uc7`` all 4 are counted, but
+       three of them corrupt 140 to 154 symbols at 14 dB (Performance runs,
+       Results). The BER and SNR criteria of the three runs pass
+     - chd_fsync, not located
+   * - ``make perf``, ``uc7``, ``MON_SNR``
+     - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm) and 72
+       (-2,073 ps/nm), 14, 17 and 20 dB
+     - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0, ``MON_SNR``
+       reported
+     - On RTL commit fa68a80 ``MON_INPUT_SNR`` reads within 0.10 dB of the
+       emulator. The Es/N0 taken from ``MON_SNR`` reads 13.28, 15.96 and
+       18.71 dB on seed 71 and 12.99, 15.74 and 18.29 dB on seed 72, which
+       is the SNR after the equalizer and carrier recovery
+     - chd_mon, *Monitor* (Gap between the pilot SNR and the channel). Not
+       a fault, because the criterion is met by ``MON_INPUT_SNR``
    * - ``fsync_false_slip_flags_p128``
      - 40 superframes of QPSK pilots at a bit error rate of 2×10\ :sup:`-2`,
        P = 128, spurious marginal flags on one sub-block in 370, no slip
