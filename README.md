@@ -142,7 +142,7 @@ started it again.
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm | at most 200 cycles plus the look-ahead beats of chd_cpr (1) and chd_fsync (12 at P = 128), 213 at full rate | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | The last whole run of `make test` had 205 tests, of which 204 passed and 1 failed as a listed known issue (`fsync_false_slip_flags_p128`). `dv/tests.list` now holds 215, and they have not run together since. Run one at a time with the top-level re-centre check, `top_16qam_fixed_cd`, `top_16qam_centred`, `top_16qam_no_recentre`, `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` pass, and `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail on the re-centre comparison as listed known issues | all pass | `make test` |
+| Tests | 213 of the 217 tests in `dv/tests.list` pass, and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`), in the CI run of this release's tree | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -167,7 +167,7 @@ started it again.
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
 | Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
-| Deliberate test bugs | 31 in the table: 27 killed (M33, no weakening of a pilot beside a lone marginal flag, by `fsync_false_slip_flags`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
+| Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (81ab34a): chd_ctl +17 ps (11,246 cells), chd_fsync +35 (92,849, with the slip marks registered). On RTL 9d3f67f, whose other seven units are this release's: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_fe +2 (708,743), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +37 (2,613,194, delay line in RAM). chd_mimo has not been synthesized with the re-centre, because its run on 81ab34a was ended for memory after 6 minutes | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
