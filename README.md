@@ -165,14 +165,14 @@ started it again.
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
-| Coverage at P = 16 | 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
+| Coverage at P = 16 | From an earlier whole run, before this release's added tests (the run of this release's tree had not ended, see CI run): 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (81ab34a): chd_ctl +17 ps (11,246 cells), chd_fsync +35 (92,849, with the slip marks registered). On RTL 9d3f67f, whose other seven units are this release's: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_fe +2 (708,743), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +37 (2,613,194, delay line in RAM). chd_mimo has not been synthesized with the re-centre, because its run on 81ab34a was ended for memory after 6 minutes | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | The chd_ctl and chd_fsync netlists of this release's RTL (81ab34a) leave reset from unknown values with every control output known, and chd_mimo's netlist of that RTL is missing. On the ten netlists of RTL 9d3f67f: every unit leaves reset from unknown values with every control output known, and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), 3 minutes at 9.5 GB | pass, the same bound as on RTL | `make gate`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` took COVTIME. On two cores (`taskset -c 0,1`) while the other six cores ran the use cases at P = 128, two runs were stopped before their end: `make elab` passed in 144 s (66 s) and `make lint` in 1,843 s (1,012 s), but a top-level test at P = 128 ran past the runner's earlier wall-clock limit of 1,200 s at 1,370 ADC beats when memory was short, and coverage's top-level build waited for free memory until its limit of 3,600 s | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`) while the other six cores ran the use cases at P = 128, two runs were stopped before their end: `make elab` passed in 144 s (66 s) and `make lint` in 1,843 s (1,012 s), but a top-level test at P = 128 ran past the runner's earlier wall-clock limit of 1,200 s at 1,370 ADC beats when memory was short, and coverage's top-level build waited for free memory until its limit of 3,600 s | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
