@@ -1,5 +1,8 @@
 """Play a cycle schedule through the model and write the testbench files."""
 
+import json
+import os
+
 import numpy as np
 
 from mimo_model import (MimoModel, TAPS, beat_correlation, centroid, moved, recentre_shift,
@@ -310,3 +313,12 @@ def reseed_about(tap_xx, tap_xy, centre):
             yy[k] = (tap_xx[m, 0], neg(tap_xx[m, 1]))
             yx[k] = (neg(tap_xy[m, 0]), tap_xy[m, 1])
     return yx, yy
+
+
+def finish(out, events, problems):
+    """Write the re-centre events for the check and report the generator's problems."""
+    with open(os.path.join(out, "events.json"), "w") as handle:
+        json.dump([[int(e[0]), int(e[1]), int(e[2]), list(e[3])] for e in events], handle)
+    for problem in problems:
+        print(f"gen: {problem}")
+    return 1 if problems else 0

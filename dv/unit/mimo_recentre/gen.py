@@ -2,7 +2,6 @@
 """Re-centre of the taps when track rises in 16QAM mode, and the cases in which nothing moves."""
 
 import argparse
-import json
 import os
 import sys
 
@@ -11,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, qpsk, quantize, random_unitary, rotation, transmit_dispersed  # noqa: E402
 from mimo_model import TAPS  # noqa: E402
-from schedule import LOAD_AT, play  # noqa: E402
+from schedule import LOAD_AT, finish, play  # noqa: E402
 
 SNR_DB = 20.0
 DGD_SAMPLES = 6.4
@@ -180,11 +179,7 @@ def main():
             problems.append("the first re-centre did not wait behind a re-seed")
         if not any(waited[3]):
             problems.append("the first re-centre moved no output")
-    with open(os.path.join(args.out, "events.json"), "w") as handle:
-        json.dump([[int(e[0]), int(e[1]), int(e[2]), list(e[3])] for e in events], handle)
-    for problem in problems:
-        print(f"gen: {problem}")
-    return 1 if problems else 0
+    return finish(args.out, events, problems)
 
 
 if __name__ == "__main__":

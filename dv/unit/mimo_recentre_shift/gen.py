@@ -2,7 +2,6 @@
 """Re-centre shifts of +3 to -3 on both outputs from preset taps."""
 
 import argparse
-import json
 import os
 import sys
 
@@ -10,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from mimo_model import ACC_FRAC, TAPS, moved, recentre_shift, tap_energy, taps_of  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import finish, play  # noqa: E402
 
 # Target shifts of X and Y and the tap centroids that give them. A centroid past tap 1 or 13
 # asks for more than the limit of three symbols.
@@ -156,11 +155,7 @@ def main():
                 problems.append(f"preset at {cycle}: output {output} does not test the zero fill")
     if writer.recentre_status[clear_at] >> 8 != 0:
         problems.append("the counter clear in the move cycle did not win")
-    with open(os.path.join(args.out, "events.json"), "w") as handle:
-        json.dump([[int(e[0]), int(e[1]), int(e[2]), list(e[3])] for e in events], handle)
-    for problem in problems:
-        print(f"gen: {problem}")
-    return 1 if problems else 0
+    return finish(args.out, events, problems)
 
 
 if __name__ == "__main__":
