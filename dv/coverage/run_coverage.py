@@ -28,6 +28,8 @@ OUTPUT_GROUPS = 4
 OWN_BUILD_CONFIG = ROOT / "dv" / "coverage" / "own_build.vlt"
 # Tests that make coverage runs, written by select_tests.py
 SELECTION = ROOT / "dv" / "coverage" / "selected.txt"
+# Testbench sources that join the build of the same testbench without them, with the reason
+JOINED = ROOT / "dv" / "coverage" / "joined.txt"
 HEADER = re.compile(r"^module\s+tb\b(?P<imports>.*?)#\(\s*parameter\s+int\s+SymbolsPerBeat\s*=\s*16\s*\);",
                     re.M | re.S)
 
@@ -237,6 +239,7 @@ def write_if_changed(path, text):
 def plan_builds(tests, build):
     """Group the tests that can share one Verilator build."""
     groups = {}
+    joined = read_joined()
     for test in tests:
         folder = test["folder"]
         random_init = "random_init" in test["features"]
@@ -252,21 +255,52 @@ def plan_builds(tests, build):
             key = ("top", test["symbols"])
             name = f"top_p{test['symbols']}"
         else:
-            sources = tuple(expand(folder / "test.f"))
-            key = (sources, test["symbols"], random_init)
+            sources = expand(folder / "test.f")
+            key = (tuple(source for source in sources if source not in joined), test["symbols"],
+                   random_init)
             name = test["name"]
         group = groups.setdefault(key, {"name": name, "tests": [], "merged": mergeable,
                                         "top_level": folder.parent == TOP_FOLDER,
-                                        "random_init": False, "symbols": test["symbols"]})
+                                        "random_init": False, "symbols": test["symbols"],
+                                        "joined": []})
         group["tests"].append(test)
         group["random_init"] |= random_init
+        if not mergeable:
+            group["joined"] += [source for source in sources
+                                if source in joined and source not in group["joined"]]
     for group in groups.values():
         group["folder"] = build / "builds" / group["name"]
         if group["merged"]:
             group["file_list"] = write_top(group["tests"], group["folder"] / "source")
+        elif group["joined"]:
+            group["file_list"] = write_joined(group, joined)
         else:
             group["file_list"] = group["tests"][0]["folder"] / "test.f"
     return list(groups.values())
+
+
+def read_joined():
+    """Sources that may join another build of their testbench, by resolved path."""
+    entries = {}
+    for line in JOINED.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            entries[(ROOT / name).resolve()] = reason
+    return entries
+
+
+def write_joined(group, joined):
+    """Write one file list with the group's sources and the joined ones that its tests add."""
+    sources = [source for source in expand(group["tests"][0]["folder"] / "test.f")
+               if source not in joined]
+    for source in group["joined"]:
+        users = [test["name"] for test in group["tests"] if source in expand(test["folder"] / "test.f")]
+        print(f"coverage: {group['name']} builds with {source.relative_to(ROOT)} for "
+              f"{' '.join(users)}: {joined[source]}", flush=True)
+    folder = group["folder"] / "source"
+    folder.mkdir(parents=True, exist_ok=True)
+    write_if_changed(folder / "test.f", "".join(f"{source}\n" for source in sources + group["joined"]))
+    return folder / "test.f"
 
 
 def extra_sources(group):
