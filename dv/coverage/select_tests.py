@@ -17,15 +17,6 @@ import report  # noqa: E402
 import run_coverage  # noqa: E402
 
 
-CHAIN_FOLDER = ROOT / "dv" / "unit" / "rx_chain"
-
-
-def chain_level(test):
-    """Top-level and unit chain tests, which the pick may leave out."""
-    return (test["folder"].is_relative_to(run_coverage.TOP_FOLDER)
-            or test["folder"].is_relative_to(CHAIN_FOLDER))
-
-
 def normalize(name, checkout):
     """A source's path relative to the checkout whose run wrote the data."""
     path = pathlib.Path(name)
@@ -55,30 +46,43 @@ def read_points(data, checkout, scratch):
 
 
 def read_costs(build):
-    """Processor seconds of each test's run, with the build of a test that has one of its own."""
+    """Processor seconds of each test's run, and of each build with the tests it served."""
     costs = {}
     for row in run_coverage.read_rows(build / "results.txt").values():
         words = row.split()
-        if len(words) == 6 and words[3] == "pass":
+        # Count a known issue's run too, as the report merges its data
+        if len(words) == 6 and (words[3] == "pass" or words[1] == "known"):
             costs[words[0]] = float(words[5])
+    builds = {}
     for row in run_coverage.read_rows(build / "builds.txt").values():
         words = row.split()
-        if len(words) == 5 and words[0] == words[4] and words[0] in costs:
-            costs[words[0]] += float(words[2])
-    return costs
+        if len(words) >= 5:
+            builds[words[0]] = (float(words[2]), words[4:])
+    return costs, builds
 
 
-def pick(candidates, points, costs, covered):
-    """Greedy cover weighted by cost, then drop any pick that the others make redundant."""
+def pick(candidates, points, costs, covered, build_of, build_costs):
+    """Greedy cover weighted by cost, then drop any pick that the others make redundant.
+
+    A test's cost is its run, plus its build while no chosen test shares that build.
+    """
     wanted = set().union(*(points[name] for name in candidates)) - covered
     chosen = []
+    opened = set()
     left = set(wanted)
+
+    def price(name):
+        build = build_of.get(name)
+        extra = build_costs.get(build, 0.0) if build is not None and build not in opened else 0.0
+        return max(costs[name] + extra, 1.0)
+
     while left:
         best = max((name for name in candidates if name not in chosen),
-                   key=lambda name: len(points[name] & left) / max(costs[name], 1.0))
+                   key=lambda name: len(points[name] & left) / price(name))
         if not points[best] & left:
             break
         chosen.append(best)
+        opened.add(build_of.get(best))
         left -= points[best]
 
     # Drop the dearest picks first while the others still hit every point
@@ -101,59 +105,65 @@ def main():
     tests = [test for test in tests if "build_only" not in test["features"]]
 
     # Read every test's hits, from the last folder that has them
-    points, costs, source = {}, {}, {}
+    points, costs, source, build_of, build_costs = {}, {}, {}, {}, {}
     with tempfile.TemporaryDirectory() as scratch:
         for folder in map(lambda name: pathlib.Path(name).resolve(), options.data):
             checkout = folder.parent.parent
-            folder_costs = read_costs(folder)
+            folder_costs, folder_builds = read_costs(folder)
             for test in tests:
                 data = folder / "tests" / test["name"] / "coverage.dat"
                 if data.is_file() and test["name"] in folder_costs:
                     points[test["name"]] = read_points(data, checkout, pathlib.Path(scratch))
                     costs[test["name"]] = folder_costs[test["name"]]
                     source[test["name"]] = folder
+            for name, (seconds, served) in folder_builds.items():
+                build_costs[name] = seconds
+                for test in served:
+                    if source.get(test) == folder:
+                        build_of[test] = name
             print(f"select: read {sum(1 for name in source.values() if name == folder)} tests "
                   f"from {folder}", flush=True)
 
-    units = [test["name"] for test in tests if not chain_level(test)]
-    tops = [test["name"] for test in tests if chain_level(test) and test["name"] in points]
+    # Pick among every test with data, so that a unit-level test also runs only when it adds a point
+    candidates = [test["name"] for test in tests if test["name"] in points]
     unseen = [test["name"] for test in tests if test["name"] not in points]
     for name in unseen:
         print(f"select: no data from {name}, so coverage will run it until the pick is redone")
-    covered = set().union(*(points[name] for name in units if name in points))
-    whole = covered.union(*(points[name] for name in tops))
-    chosen = pick(tops, points, costs, covered)
-    kept = covered.union(*(points[name] for name in chosen))
+    whole = set().union(*(points[name] for name in candidates))
+    chosen = pick(candidates, points, costs, set(), build_of, build_costs)
+    kept = set().union(*(points[name] for name in chosen))
     if kept != whole:
         sys.exit(f"select: the pick misses {len(whole - kept)} points")
 
     # Count what each test alone adds to the selection
-    runs = [name for name in units if name in points] + chosen
+    runs = [name for name in candidates if name in chosen]
     counts = collections.Counter(point for name in runs for point in points[name])
     alone = {name: sum(1 for point in points[name] if counts[point] == 1) for name in runs}
     kinds = collections.Counter(point[0] for point in whole)
-    dropped = [name for name in tops if name not in chosen]
-    spent = sum(costs[name] for name in chosen)
-    saved = sum(costs[name] for name in dropped)
+    dropped = [name for name in candidates if name not in chosen]
+    builds_run = {build_of[name] for name in runs if name in build_of}
+    builds_left = {build_of[name] for name in dropped if name in build_of} - builds_run
+    spent = sum(costs[name] for name in runs) + sum(build_costs[name] for name in builds_run)
+    saved = sum(costs[name] for name in dropped) + sum(build_costs[name] for name in builds_left)
 
     text = [
         "# Generated by dv/coverage/select_tests.py from the per-test data of a whole",
-        "# make coverage run; do not edit. Coverage runs the tests marked run, every unit-level",
-        "# test among them, and leaves out the top-level and chain tests marked skip. A test named in",
-        "# neither runs.",
+        "# make coverage run; do not edit. Coverage runs the tests marked run and leaves out",
+        "# the tests marked skip. A test named in neither runs.",
         f"# Together they hit the {kinds['line']} RTL lines, {kinds['branch']} RTL branches and "
         f"{kinds['bin']} cover point bins that all",
-        f"# {len(points)} tests with data hit. The picked top-level and chain tests took {spent:.0f} s of "
-        f"processor time, the skipped ones {saved:.0f} s.",
+        f"# {len(points)} tests with data hit. The picked tests and their builds took {spent:.0f} s "
+        f"of processor time, the skipped ones and the {len(builds_left)} builds that only they need "
+        f"{saved:.0f} s.",
         "# run NAME SECONDS POINTS_ONLY_IT_HITS, skip NAME SECONDS",
         *[f"run {name} {costs[name]:.0f} {alone[name]}" for name in runs],
         *[f"skip {name} {costs[name]:.0f}" for name in sorted(dropped)],
         "",
     ]
     pathlib.Path(options.out).write_text("\n".join(text))
-    print(f"select: {len(chosen)} of {len(tops)} top-level and chain tests, {spent:.0f} s of "
-          f"{spent + saved:.0f} s of processor time, hit all {len(whole)} points; "
-          f"wrote {options.out}")
+    print(f"select: {len(chosen)} of {len(candidates)} tests, {spent:.0f} s of "
+          f"{spent + saved:.0f} s of processor time with their builds, hit all {len(whole)} "
+          f"points; wrote {options.out}")
 
 
 if __name__ == "__main__":
