@@ -15,7 +15,7 @@ SYNTH_HIERARCHY ?= flat
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
+.PHONY: all lint lint-verilator lint-slang lint-header test test-sizes size-twins test-seconds elab mutants mutants-ci \
 	mutants-draw coverage coverage-all coverage-select formal synth gate gate-top pnr perf centre-sweep scan-sweep snr-split \
 	clean
 
@@ -57,12 +57,26 @@ lint-header:
 	@echo "lint: register header against doc/interface.rst"
 	@$(PYTHON) sw/gen_regs_header.py --check
 
-# Tests at a time, by default one for each core this run may use
+# Tests at a time, by default one for each core this run may use. make test leaves the tests
+# of dv/size_twins.txt to make test-sizes unless tests are named
 TEST_JOBS ?=
+TEST_RUN = $(PYTHON) dv/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
 
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) \
-	  $(if $(TESTS),--only $(TESTS))
+	@$(TEST_RUN) --build $(BUILD)/tests $(if $(TESTS),--only $(TESTS),--twins leave)
+
+# Check that each test still takes the arms of its twin at P = 16, then run them
+test-sizes:
+	@$(PYTHON) dv/size_twins.py --check
+	@$(TEST_RUN) --build $(BUILD)/sizes --twins only
+
+# Write dv/size_twins.txt again from the elaboration at both sizes
+size-twins:
+	@$(PYTHON) dv/size_twins.py
+
+# Write dv/test_seconds.txt again from the output of a whole make test run
+test-seconds:
+	@$(PYTHON) dv/test_seconds.py $(LOG)
 
 # Elaborate for synthesis at both sizes
 elab:

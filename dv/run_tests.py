@@ -12,6 +12,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests.list"
+# Twins at P = 32 that make test leaves to make test-sizes, written by dv/size_twins.py
+TWINS = ROOT / "dv" / "size_twins.txt"
+# Seconds of each test in a whole run, for the order of a run with no times of its own
+SECONDS = ROOT / "dv" / "test_seconds.txt"
 
 
 def read_list(path):
@@ -125,6 +129,21 @@ def run_test(test, build, simulate, timeout):
     return test, failure, time.time() - start
 
 
+def read_twins(path, tests):
+    """Names of the twins that make test leaves out, or None without the file."""
+    if not path.is_file():
+        return None
+    names = set()
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words:
+            names.add(words[0])
+    unknown = names - {test["name"] for test in tests}
+    if unknown:
+        sys.exit(f"{path.name} names tests that are not in the test list: {' '.join(sorted(unknown))}")
+    return names
+
+
 def read_times(path):
     """Seconds and processor seconds of each test in the last run into this folder."""
     times = {}
@@ -142,10 +161,23 @@ def write_times(path, times):
             out.write(f"{name} {seconds:.1f} {processor:.1f}\n")
 
 
-def expected_seconds(test, times):
-    """Last run's time, or a guess that puts the top level and the large sizes first."""
+def read_recorded(path):
+    """Seconds of each test in the whole run that test_seconds.py read."""
+    recorded = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 2:
+                recorded[words[0]] = float(words[1])
+    return recorded
+
+
+def expected_seconds(test, times, recorded):
+    """Last run's time, the recorded one, or a guess that puts the top level and large sizes first."""
     if test["name"] in times:
         return times[test["name"]][0]
+    if test["name"] in recorded:
+        return recorded[test["name"]]
     top_level = test["folder"].is_relative_to(ROOT / "dv" / "top")
     return (1000.0 if top_level else 0.0) + test["symbols"]
 
@@ -157,24 +189,42 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--list", default=str(TEST_LIST))
+    parser.add_argument("--twins", choices=["leave", "only"], default=None,
+                        help="leave out the tests of dv/size_twins.txt, or run only them")
     options = parser.parse_args()
 
     simulator = os.environ.get("CHD_SIM_RUN")
     if not simulator:
         sys.exit("CHD_SIM_RUN is not set; run through make")
     tests = read_list(pathlib.Path(options.list))
+    listed = list(tests)
     if options.only:
         unknown = set(options.only) - {t["name"] for t in tests}
         if unknown:
             sys.exit(f"not in the test list: {' '.join(sorted(unknown))}")
         tests = [t for t in tests if t["name"] in options.only]
+    if options.twins:
+        twins = read_twins(TWINS, listed)
+        keep = options.twins == "only"
+        if twins is None and keep:
+            sys.exit(f"tests: no {TWINS.name}, so no size twins to run (make size-twins writes it)")
+        if twins is None:
+            print(f"tests: no {TWINS.name}, so every test runs", flush=True)
+            twins = set()
+        print(f"{'running only' if keep else 'leaving out'} the {len(twins)} tests of "
+              f"{TWINS.name} (make test-sizes)", flush=True)
+        tests = [t for t in tests if (t["name"] in twins) == keep]
+        if keep and not twins:
+            print(f"tests: {TWINS.name} names no test")
+            sys.exit(0)
     if not tests:
         sys.exit("no test selected")
 
     build = pathlib.Path(options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     times = read_times(build / "times.txt")
-    tests.sort(key=lambda t: expected_seconds(t, times), reverse=True)
+    recorded = read_recorded(SECONDS)
+    tests.sort(key=lambda t: expected_seconds(t, times, recorded), reverse=True)
     print(f"running {len(tests)} tests, {options.jobs} at a time, longest first", flush=True)
     passed, failed, known_failed, unexpected_pass = [], [], [], []
     start = time.time()
