@@ -88,7 +88,9 @@ slave and the LLR file format.
 Running a test
 --------------
 
-``make test`` runs every test in ``dv/tests.list``. To run one test by hand at
+``make test`` runs every test in ``dv/tests.list`` except the size twins of
+``dv/size_twins.txt``, which ``make test-sizes`` runs (Size twins outside
+CI). To run one test by hand at
 P = 16, generate its stimulus into your build folder and start the simulator
 with the test's file list::
 
@@ -3028,9 +3030,8 @@ The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
 for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
 tests at P = 128, which the runner starts first, take about 4 GB each, so
 together with the lint of chd_mimo and the coverage builds they would pass
-the 24 GB of the machine. Note that the lint of chd_cdc peaked at 3.1 GB on
-earlier RTL (Processor time of single steps) and has not been measured on
-this release's RTL.
+the 24 GB of the machine. Note that Verilator reported 5.0 GB allocated for
+the lint of chd_cdc on this release's RTL (Processor time of single steps).
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
 steps, the estimated peak of the whole run is near 20 GB on eight cores and
@@ -3074,8 +3075,12 @@ target and of everything that it ran, which the shell's ``times`` gives in a
 subshell that runs the target alone.
 
 ``make test`` starts the tests that took longest in the last run into the same
-build folder first (``build/tests/times.txt``), or, without that file, the
-top-level tests and the larger sizes first. Each test's ``run.log`` gives the
+build folder first (``build/tests/times.txt``). Without that file, as in a
+clean clone, it takes the seconds in ``dv/test_seconds.txt``, a generated
+file that ``make test-seconds LOG=FILE`` (``dv/test_seconds.py``) writes from
+the output of a whole run, and a test that neither file names goes by a
+guess that puts the top-level tests and the larger sizes first. The file
+now holds the seconds of the two-core run below. Each test's ``run.log`` gives the
 time, processor time and peak memory of each step. ``make lint`` runs the
 Verilator lint of the top and of the units in one pool of ``LINT_JOBS`` (4)
 runs, longest first, both slang sizes at once, and skips Verilator's
@@ -3098,108 +3103,170 @@ The aims are ten minutes for ``make lint elab test`` and half an hour for
 all six targets on eight cores, and the limit of CI is 120 minutes on a
 machine that may have only two cores, where the whole of ``.ci/run`` must
 end within 100 minutes to leave room for the tests that are still to come.
-No check has been moved out of CI. ``make coverage`` runs every unit-level
-test and the top-level tests that a pick from the data of a whole run
+``make coverage`` runs the tests that a pick from the data of a whole run
 needs to hit every line, branch and cover point bin that all tests hit
-(*Coverage*, Selection), and ``make coverage-all`` runs every test.
+(*Coverage*, Selection), and ``make coverage-all`` runs every test. The size
+twins below run in ``make test-sizes`` instead of ``make test``. Every other
+check of the six targets runs in CI.
+
+Size twins outside CI
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` leaves out the tests named in ``dv/size_twins.txt``, and
+``make test-sizes`` runs them, after it has checked that the file is up to
+date. Each is a test at P = 32 whose test folder also holds a test at
+P = 16. ``dv/size_twins.py`` (``make size-twins``) elaborates the test
+folder's file list in slang at both sizes and compares the modules and
+generate blocks that each size elaborates, with the indices of generate
+arrays dropped. A test is named in the file only when both sizes give the
+same set, so that it takes no generate arm or module that its twin at
+P = 16 does not take. The two tests then differ in widths, counts and seeds
+only. Note that the comparison does not see a condition on a parameter
+inside a process, so an arm that such a condition takes at P = 32 alone is
+not found. A test whose testbench slang does not elaborate stays
+in ``make test``, and so does every test at P = 128, the product size.
+
+``dv/size_twins.txt`` is not yet in the repository, so ``make test`` still
+runs every test, and ``make test-sizes`` fails until ``make size-twins`` has
+written the file. The script has not run to its end on this release's tree.
+A first run over the test folders in the order of their names ended at the
+controller's testbench, which slang does not elaborate because it refuses an
+automatic variable in a ``force``, and the script now keeps such a test in
+``make test``. Up to there, the eight tests of chd_cdc at P = 32
+(``cdc_cd_p32``, ``cdc_centre_p32``, ``cdc_change_p32``, ``cdc_slip_p32``
+and the four ``cdc_search_*_p32``) gave the same set as their twins at
+P = 16. The four carrier recovery tests at P = 32 (``cpr_p32``,
+``cpr_qam_p32``, ``cpr_loop_p32`` and ``cpr_loop_qam_p32``) did not, because
+chd_cpr_unwrap takes its carry arm at P = 32 and its direct arm at P = 16, so
+they stay in ``make test`` in any case.
 
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` has not yet run to its end on two cores. A first run
-was started on a clean clone with an empty HOME under ``taskset -c 0,1``, on
-the shared machine while other work kept its load average at 24 to 41, and
-it was stopped after 29 minutes, because it could not end in the time that
-was left. ``make elab`` and ``make lint`` passed in it. The first two tests,
-the top-level tests at P = 128, failed on the runner's wall-clock limit of
-1,200 s per step, because the tests run at niceness 10 and the other work on
-cores 0 and 1 ran at niceness 0, so that each got 16 to 18 % of a core in a
-sample. In the simulator such a test takes about 280 s of processor time
-(``top_16qam_slip_bursts_p128`` in a run with three tests at a time). ``make
-mutants-ci`` and ``make formal`` were then timed on their own with two jobs
-each, on the same loaded machine without an affinity mask. The processor
-time does not depend much on the load, while the wall times below do.
+Two runs of ``.ci/run`` on this release's tree give the figures below, each
+on a clean clone with an empty HOME. The first ran on all eight cores with
+no other simulation on the machine. The second ran under ``taskset -c 0,1``
+while other work used the other six cores, and it was stopped after
+``make formal``, because coverage could not end in the time left. Neither
+run reached the end of ``make coverage``.
 
-A second run on two cores, again on a clean clone with an empty HOME under
-``taskset -c 0,1``, started when the load average had fallen to about 9, and
-it rose to between 10 and 28 during the run. ``make elab`` passed in 41 s
-(36 s of processor time) and ``make lint`` in 828 s (802 s) beside the
-tests. ``make test`` passed in 2,456 s (3,654 s of processor time), with 190
-tests passing and the listed known issue ``fsync_false_slip_flags_p128``
-failing, so ``make lint elab test`` took 41 minutes on two cores. The shared
-top-level build of ``make coverage`` then took 485 s (636 s of processor
-time), and the run was stopped 10 minutes into coverage, with ``make
-mutants-ci`` beside it, because it could not end in the time left.
-
-.. list-table:: Time of each target
+.. list-table:: Time of each target in CI, before the changes below
    :header-rows: 1
 
    * - Target
-     - Wall time
-     - Processor time
-     - Run
+     - Two cores, wall
+     - Two cores, processor
+     - Eight cores, wall
+     - Eight cores, processor
    * - ``make elab``
-     - 41 s
-     - 36 s
-     - Two cores, second run
-   * - ``make lint`` (``LINT_JOBS=1``)
-     - 828 s
-     - 802 s
-     - Two cores, second run
+     - 85 s
+     - 60 s
+     - 81 s
+     - 72 s
+   * - ``make lint``
+     - 886 s
+     - 853 s
+     - 560 s
+     - 933 s
    * - ``make test``
-     - 2,456 s
-     - 3,654 s
-     - Two cores, second run
+     - 4,047 s
+     - 6,355 s
+     - 1,542 s
+     - 8,021 s
+   * - ``make mutants-ci``
+     - 691 s
+     - 591 s
+     - 171 s
+     - 712 s
+   * - ``make formal``
+     - 834 s
+     - 432 s
+     - 295 s
+     - 369 s
    * - ``make coverage``
-     - 1,906 s
-     - 8,296 s in the earlier whole run of *Coverage*, less two top-level
-       builds that the twin tests no longer need (not yet measured)
-     - Eight cores, the earlier CI schedule
-   * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
-     - 355 s
-     - 398 s
-     - Two jobs, loaded
-   * - ``make formal`` (``FORMAL_JOBS=2``)
-     - 381 s
-     - 356 s
-     - Two jobs, loaded
+     - not ended
+     - about 13,900 s, estimated below
+     - not ended after 86 minutes
+     -
 
-The six targets added up to about 11,700 s of processor time before coverage
-was limited to the selection, with coverage counted at 8,296 s less about
-1,800 s for the two builds that it no longer makes. Two cores cannot do
-that in less than about 98 minutes.
+Most of the time goes to the tests and to coverage. In ``make test`` on two
+cores the three top-level tests at P = 128 took 1,591 s of wall time
+(``top_16qam_slip_bursts_p128`` 573 s, ``top_qpsk_slip_training_p128``
+548 s, ``top_qpsk_slip_pilot_edge_p128`` 470 s), the 37 top-level tests at
+P = 16 2,870 s, ``top_16qam_offset_minus_p32`` 149 s, the 40 unit-level tests
+at P = 128 1,383 s, the 58 other tests at P = 32 1,069 s and the 78 unit-level
+tests at P = 16 984 s. These wall times add up to 8,046 s against 6,355 s of
+processor time, because coverage ran beside the tests. A top-level test at
+P = 16 spends much of its run in acquisition, so ``top_qpsk_fixed_cd``
+locks after 3,691 of its 6,144 ADC beats. In ``make lint`` the Verilator lint of chd_cdc at P = 128 took 483 s
+of processor time, chd_cpr 128 s and the top at P = 16 114 s.
 
-The schedule above has not yet run on two cores, and the estimate below is
-built from the processor times of single targets. In the last whole
-coverage run on the loaded eight-core machine, the builds and runs that the
-selection keeps took about 11,200 s of the 19,600 s of all of them (57 %),
-counting about 480 s saved by the shared runtime library and about 700 s
-for ``top_16qam_overflow``, which had not ended in that run. Processor
-times on the loaded machine were 30 to 40 % above those on two cores (the
-top-level build took 1,053 s there and 636 s on two cores, and
-``make test`` 5,112 s against 3,654 s). Scaled either by the 57 % share of
-the earlier 8,296 s run or by 0.65 from the loaded run, coverage needs
-about 4,700 to 7,300 s on two cores. With ``make test`` 3,654 s,
-``make lint`` 802 s, ``make mutants-ci`` 398 s, ``make formal`` 356 s and
-``make elab`` 36 s, the whole run needs about 10,000 to 12,500 s of
-processor time, which is 83 to 105 minutes on two cores with no core idle.
-The 100 minutes on two cores is therefore not shown. The shortened
-top-level tests will lower both coverage and the tests.
+Coverage is the largest target. In the eight-core run its 23 builds took
+6,650 s of processor time: 2,381 s for the separate build of
+``top_capture_backpressure``, whose testbench holds two harnesses, 1,413 s for the
+shared top-level build (1,227 s on two cores), 640 s for the equalizer
+testbench, 608 s for a second build of that testbench for
+``mimo_recentre_shift`` alone and 1,608 s for the other 18. In the run that
+made the pick, the unit-level tests took 1,709 s and the 11 picked
+top-level tests 5,840 s, counting the capture test's own build, which
+leaves about 3,460 s if that build took as long as in the eight-core run. The five top-level tests that the pick had not seen
+come on top. ``top_16qam_no_recentre`` took 376 s of processor time on two
+cores, and from their wall times on eight cores ``top_16qam_overflow`` takes
+about 1,200 s and the three re-centre comparisons about 750 s together. So
+coverage needs about 6,500 s for its builds and 7,400 s for its runs, about
+13,900 s. With the other targets the whole run needs about 22,200 s of
+processor time, which is about 185 minutes on two cores with no core idle,
+against 100 minutes.
 
-The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
-eight idle cores, took 2,698 s in all, with the earlier schedule of two
-phases. The first phase took 792 s (``make test`` with ``make lint`` at
-441 s and ``make elab`` at 51 s beside it), and the second 1,906 s
-(``make coverage``, with ``make mutants-ci`` at 116 s and ``make formal``
-at 303 s beside it).
+The changes of this release to the schedule, and what each saves by the
+figures above, are listed below. The processor times of ``make test`` are
+taken as 0.79 of the wall times that its runner printed, the ratio of the
+whole two-core run.
 
-The longest single step of ``make lint`` is the lint of chd_cdc at P = 128
-(340 s on one core on an idle machine, 645 s in the loaded run above). With
-three lint runs at a time, chd_mimo and then chd_cpr run in one lane beside
-chd_cdc and the top, so the Verilator lint needs about 340 s on its own
-cores. Three lint runs at a time need about 7 GB beside the tests (3.1 GB
-for chd_cdc, 3.2 GB for chd_mimo at P = 16 and 1.0 GB for the top), which
-is why CI gives lint half of its cores, at most three.
+.. list-table:: Changes to the CI schedule
+   :header-rows: 1
+
+   * - Change
+     - Measured
+     - Saves on two cores
+   * - The size twins run in ``make test-sizes`` (Size twins outside CI)
+     - Not yet in effect, because ``dv/size_twins.txt`` has not been written
+     - nothing yet, and at most about 850 s, the 58 tests at P = 32 other
+       than ``top_16qam_offset_minus_p32`` (1,069 s of wall time)
+   * - ``mimo_recentre_shift`` runs from the coverage build of the other
+       equalizer tests (*Coverage*, Builds)
+     - The build with the tap preset bind took 608 s of processor time and
+       1.7 GB, against 640 s without it in the eight-core run, and
+       ``mimo_filter`` passed from it. ``mimo_recentre_shift``
+       itself has not yet run from it, because the run was stopped before it
+     - about 600 s
+   * - A clean clone starts the longest tests first by
+       ``dv/test_seconds.txt``
+     - Not timed. It puts the three top-level tests at P = 128 first, as the
+       guess did, and then the longest of the rest instead of the top-level
+       tests in list order
+     - no processor time, less idle time at the end of ``make test``
+   * - The coverage pick chooses among every test and counts a known
+       issue's data (*Coverage*, Selection)
+     - Not run, because ``selected.txt`` can only be written again from a
+       whole ``make coverage-all`` run
+     - nothing until the pick is redone, at most the five top-level tests
+       that it has not seen (about 2,300 s) and the unit-level tests and
+       builds that add no point
+
+Together the measured changes take off about 600 s, so the whole run
+still needs about 21,600 s of processor time, about 180 minutes on two
+cores, and about 20,800 s or 173 minutes once every test at P = 32 but the
+carrier recovery ones has moved to ``make test-sizes``. The 100 minutes on two cores is therefore not met, and 120 minutes is
+not met either. No test was shortened. The top-level tests spend much of
+their beats in acquisition, the overflow tests need their first drop about
+20,000 beats after the loop closes, the error counts of the BER tests set
+their Poisson allowance, and the windows of the SOP tests set how far the
+SOP turns. Halving the 13 measured superframes of ``top_16qam_threshold``,
+whose beats after lock add only statistics, would save about 40 s of its
+159 s, and ``top_16qam_threshold_recentre`` runs the same stimulus. The
+simulator compiles a test in a small part of its run (see above), so
+``make test`` keeps one call per test.
 
 Options that skip Verilator's optional passes in the lint (``-fno-life``,
 ``-fno-localize``, ``-fno-combine``, ``-fno-subst``, ``-fno-split``,
@@ -3214,30 +3281,34 @@ machine). These options are not used.
 
    * - Step
      - Processor time
-     - Peak memory
+     - Memory that Verilator reports
    * - Verilator lint of ``chd_top`` at P = 16
-     - 204 s
-     - 1.0 GB
+     - 114 s
+     - 1.8 GB
    * - Verilator lint of ``chd_cdc`` at P = 128
-     - 340 s
-     - 3.1 GB
-   * - Verilator lint of ``chd_mimo`` and ``chd_cpr`` at P = 128, before
-       ``make lint`` moved chd_mimo to P = 16, where it needs 3.2 GB
-     - 171 and 166 s
-     - 3.0 and 1.6 GB
+     - 483 s
+     - 5.0 GB
+   * - Verilator lint of ``chd_cpr`` at P = 128 and ``chd_mimo`` at P = 16
+     - 128 and 50 s
+     - 1.5 and 1.1 GB
    * - Verilator lint of ``chd_fe``, ``chd_tr``, ``chd_llr``, ``chd_mon``,
        ``chd_ctl``, ``chd_foe`` and ``chd_fsync`` at P = 128
-     - 7.7, 2.7, 5.3, 0.3, 0.5, 12.4 and 15.0 s
-     - 0.1 to 0.34 GB
+     - 15.3, 2.3, 5.6, 1.4, 0.3, 12.6 and 16.6 s
+     - 0.03 to 0.34 GB
    * - slang at P = 16 and 128, and the register header check
-     - 12 s
+     - about 23 s
      -
-   * - ``top_qpsk_fixed_cd`` in the simulator
-     - 32 s
-     -
-   * - A unit test in the simulator
-     - 1 to 25 s
-     -
+   * - Coverage build of the top-level testbench at P = 16
+     - 1,227 s
+     - 2.9 GB peak
+   * - Coverage build of the equalizer testbench with the tap preset bind
+     - 608 s
+     - 1.7 GB peak
+
+The lint figures are those that Verilator printed in the two-core run, and
+the slang figure is the rest of the lint's processor time. The build of the
+equalizer testbench ran on one shared core of this machine with one compile
+job (``run_coverage.py --builds 1 --build-jobs 1``).
 
 Known issues
 ------------

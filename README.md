@@ -87,7 +87,8 @@ make lint elab test
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the whole top at P = 16 and on each unit at P = 128 except chd_mimo, which it lints at P = 16 because at P = 128 it needs more memory than the machine has. slang on the top at P = 16 and 128 and on chd_mimo alone at P = 128, and the register header check |
 | `make elab` | Synthesis elaboration of the whole design at P = 16 and P = 128, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Every test in `dv/tests.list` in the simulator, one at a time for each core (`TEST_JOBS`), longest first (`make test TESTS="mon fft_p16"` runs some) |
+| `make test` | Every test in `dv/tests.list` in the simulator except the size twins of `dv/size_twins.txt`, one at a time for each core (`TEST_JOBS`), longest first (`make test TESTS="mon fft_p16"` runs some, twins among them) |
+| `make test-sizes` | The size twins of `dv/size_twins.txt`, tests at P = 32 that elaborate exactly the generate blocks and modules of their twins at P = 16, after checking that the file is up to date (`make size-twins` writes it again) |
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
@@ -105,10 +106,12 @@ CI (`.ci/run`) sizes its pools to the cores it may use. It starts `make coverage
 first, with `make lint` and `make elab` beside it, then runs `make test`,
 `make mutants-ci` and `make formal` beside coverage once lint has ended. It
 prints the wall time and processor time of each target (`doc/verification.rst`,
-Continuous integration). Every check of these targets runs in CI. `make coverage`
-runs every unit-level test and the top-level tests that `dv/coverage/selected.txt`
-picks, which hit every line, branch and cover point bin that all tests hit,
-and `make coverage-all` runs every test (`doc/coverage.rst`, Selection).
+Continuous integration). Every check of these targets runs in CI except the
+size twins of `dv/size_twins.txt`, which `make test-sizes` runs (see Known
+issues). `make coverage` runs the tests that
+`dv/coverage/selected.txt` picks, which hit every line, branch and cover point
+bin that all tests hit, and `make coverage-all` runs every test
+(`doc/coverage.rst`, Selection).
 `make synth`, `make gate`, `make pnr` and `make perf` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
@@ -172,7 +175,7 @@ started it again.
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | The chd_ctl and chd_fsync netlists of this release's RTL (81ab34a) leave reset from unknown values with every control output known, and chd_mimo's netlist of that RTL is missing. On the ten netlists of RTL 9d3f67f: every unit leaves reset from unknown values with every control output known, and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), 3 minutes at 9.5 GB | pass, the same bound as on RTL | `make gate`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`) while the other six cores ran the use cases at P = 128, two runs were stopped before their end: `make elab` passed in 144 s (66 s) and `make lint` in 1,843 s (1,012 s), but a top-level test at P = 128 ran past the runner's earlier wall-clock limit of 1,200 s at 1,370 ADC beats when memory was short, and coverage's top-level build waited for free memory until its limit of 3,600 s | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`) of this release's tree, with other work on the other six cores, `make elab` passed in 85 s (60 s), `make lint` in 886 s (853 s), `make test` in 4,047 s (6,355 s, with 213 passing and the 4 listed known issues failing), `make mutants-ci` in 691 s (591 s) and `make formal` in 834 s (432 s), so `make lint elab test` took 82 minutes. Coverage had finished its shared top-level build (2,366 s, 1,227 s of processor time) and 2 of its runs when the run was stopped after `make formal`, because coverage could not end in time, so that run reports coverage as failed | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -203,7 +206,8 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has still not run to its end on two cores. Both runs this release were on a machine whose other cores ran the P = 128 use cases, with memory near zero at times, and were stopped (see Measured results). From the processor times of single targets, the whole run needs about 10,000 to 12,500 s of processor time on two cores (`make test` 3,654 s and `make lint` 1,012 s there), so 83 to 105 minutes with no core idle: the 100 minutes on two cores is not shown. On 8 cores the tests take 8,021 s of processor time, against 5,206 s in the last release with fewer tests. How much of the rise comes from the added tests was not measured. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` has not run to its end on two cores, and it does not meet the 100 minutes there. In the two-core run of this release's tree (see CI run) `make elab` took 60 s of processor time, `make lint` 853 s, `make test` 6,355 s, `make mutants-ci` 591 s and `make formal` 432 s, and coverage needs about 13,900 s by an estimate from the builds and runs that were timed, so the whole run needs about 22,200 s, which is 185 minutes on two cores with no core idle. This release's changes take off about 600 s with one coverage build of the equalizer testbench for all its tests, and the size twins at P = 32 at most about 850 s more once their list is written, so about 21,600 s or 180 minutes remain. The pick of the coverage tests was not redone, because that needs the data of a whole `make coverage-all` run on this tree. The largest items left are coverage's separate build of `top_capture_backpressure` (2,381 s), its shared top-level build (1,227 s), the top-level runs in Verilator at `-O0` and the three top-level tests at P = 128 in `make test` (1,591 s of wall time on two cores). Every check still runs in some make target (`doc/verification.rst`, Measured times) |
+| Size twins outside CI | `make test-sizes` runs the tests at P = 32 of `dv/size_twins.txt`, which `make test` then leaves out, and `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang. The file has not been written on this tree, so `make test` still runs every test and `make test-sizes` fails until it is. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `top_regs` was not run again on this release's netlists, and `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
