@@ -3256,9 +3256,9 @@ whole two-core run.
 
 Together the measured changes take off about 600 s, so the whole run
 still needs about 21,600 s of processor time, about 180 minutes on two
-cores, and about 20,800 s or 173 minutes once every test at P = 32 but the
-carrier recovery ones has moved to ``make test-sizes``. The 100 minutes on two cores is therefore not met, and 120 minutes is
-not met either. No test was shortened. The top-level tests spend much of
+cores. Even with all 58 of those tests at P = 32 in ``make test-sizes`` it
+would need about 20,750 s, or 173 minutes. The 100 minutes on two cores is
+therefore not met, and 120 minutes is not met either. No test was shortened. The top-level tests spend much of
 their beats in acquisition, the overflow tests need their first drop about
 20,000 beats after the loop closes, the error counts of the BER tests set
 their Poisson allowance, and the windows of the SOP tests set how far the
