@@ -3237,8 +3237,8 @@ whole two-core run.
        equalizer tests (*Coverage*, Builds)
      - The build with the tap preset bind took 608 s of processor time and
        1.7 GB, against 640 s without it in the eight-core run, and
-       ``mimo_filter`` passed from it. ``mimo_recentre_shift``
-       itself has not yet run from it, because the run was stopped before it
+       ``mimo_filter`` and ``mimo_recentre_shift`` (5 tap presets, 24 s
+       of processor time in the simulation step) passed from it
      - about 600 s
    * - A clean clone starts the longest tests first by
        ``dv/test_seconds.txt``
