@@ -3126,19 +3126,28 @@ inside a process, so an arm that such a condition takes at P = 32 alone is
 not found. A test whose testbench slang does not elaborate stays
 in ``make test``, and so does every test at P = 128, the product size.
 
-``dv/size_twins.txt`` is not yet in the repository, so ``make test`` still
-runs every test, and ``make test-sizes`` fails until ``make size-twins`` has
-written the file. The script has not run to its end on this release's tree.
-A first run over the test folders in the order of their names ended at the
-controller's testbench, which slang does not elaborate because it refuses an
-automatic variable in a ``force``, and the script now keeps such a test in
-``make test``. Up to there, the eight tests of chd_cdc at P = 32
-(``cdc_cd_p32``, ``cdc_centre_p32``, ``cdc_change_p32``, ``cdc_slip_p32``
-and the four ``cdc_search_*_p32``) gave the same set as their twins at
-P = 16. The four carrier recovery tests at P = 32 (``cpr_p32``,
-``cpr_qam_p32``, ``cpr_loop_p32`` and ``cpr_loop_qam_p32``) did not, because
-chd_cpr_unwrap takes its carry arm at P = 32 and its direct arm at P = 16, so
-they stay in ``make test`` in any case.
+``dv/size_twins.txt`` names 30 tests, those at P = 32 of chd_cdc, chd_fe,
+chd_fft, chd_foe, chd_llr, chd_mimo and chd_mon. They took 592 s of wall
+time in ``make test`` of the two-core run, about 470 s of processor time.
+``make test-sizes`` has not yet run on this tree, so these tests last passed
+in that run of ``make test``. The other 28 tests at P = 32 stay in
+``make test``:
+
+.. list-table:: Tests at P = 32 that stay in ``make test``
+   :header-rows: 1
+
+   * - Tests
+     - What P = 32 elaborates differently
+   * - The 14 frame synchronizer tests at P = 32
+     - ``chd_ram_2p`` places its small register-file tile instead of the
+       medium one
+   * - ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``, ``cpr_loop_qam_p32``
+       and ``rx_chain_plus_p32``
+     - ``chd_cpr_unwrap`` takes its carry arm instead of its direct arm
+   * - ``tr_p32``, ``tr_loop_p32`` and ``tr_gearbox_p32``
+     - ``chd_tr_tree`` places a node whose second input is zero
+   * - ``ctl_p32`` and the five ``tr_chain_*_p32``
+     - Not compared, because slang does not elaborate their testbenches
 
 Measured times
 ~~~~~~~~~~~~~~
@@ -3230,9 +3239,9 @@ whole two-core run.
      - Measured
      - Saves on two cores
    * - The size twins run in ``make test-sizes`` (Size twins outside CI)
-     - Not yet in effect, because ``dv/size_twins.txt`` has not been written
-     - nothing yet, and at most about 850 s, the 58 tests at P = 32 other
-       than ``top_16qam_offset_minus_p32`` (1,069 s of wall time)
+     - 30 tests named, 592 s of wall time in the two-core run.
+       ``make test-sizes`` not run
+     - about 470 s
    * - ``mimo_recentre_shift`` runs from the coverage build of the other
        equalizer tests (*Coverage*, Builds)
      - The build with the tap preset bind took 608 s of processor time and
@@ -3254,11 +3263,10 @@ whole two-core run.
        that it has not seen (about 2,300 s) and the unit-level tests and
        builds that add no point
 
-Together the measured changes take off about 600 s, so the whole run
-still needs about 21,600 s of processor time, about 180 minutes on two
-cores. Even with all 58 of those tests at P = 32 in ``make test-sizes`` it
-would need about 20,750 s, or 173 minutes. The 100 minutes on two cores is
-therefore not met, and 120 minutes is not met either. No test was shortened. The top-level tests spend much of
+Together the changes take off about 1,070 s, so the whole run still
+needs about 21,130 s of processor time, about 176 minutes on two cores. The
+100 minutes on two cores is therefore not met, and 120 minutes is not met
+either. No test was shortened. The top-level tests spend much of
 their beats in acquisition, the overflow tests need their first drop about
 20,000 beats after the loop closes, the error counts of the BER tests set
 their Poisson allowance, and the windows of the SOP tests set how far the

@@ -156,7 +156,7 @@ started it again.
 | RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test`, `dv/bind/chd_ring_chk.sv` (`top_16qam_threshold`, `top_16qam_slip_bursts_p128`) |
 | Gearbox overflow at +100 ppm and loss of signal mid-superframe in 16QAM | the ring estimate clears at the event, the receiver locks again and RDE resumes within three superframes on a fresh estimate | lock again, RDE on a fresh estimate | `make test`, `top_16qam_overflow`, `top_16qam_los` |
 | Commits of differential decoding and of the mode under traffic | every chd_fsync beat and all 7,726 LLR beats bit-exact against the models across the superframe boundary | new settings from symbol 0, none of the old | `make test`, `top_commit_diff_mode` |
-| Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `mon_input_p32`, `top_mon_snr` |
+| Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `top_mon_snr`, and `make test-sizes`, `mon_input_p32` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
 | Use case 6's bursts with 100 ps/nm after lock, P = 16 and 128 | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, `top_16qam_slip_bursts_p128` |
@@ -164,7 +164,7 @@ started it again.
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
 | Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 128, 80 at P = 32 (one single-pilot excursion missed), at most 19, 41 and 30 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
 | Spurious marginal flags at the noise rate, QPSK pilots at BER 2×10⁻², 40 superframes | no slip at P = 16 and 32, 2 false slips at P = 128 (known issue) | no slip | `make test`, `fsync_false_slip_flags` (and `_p32`, `_p128`) |
-| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz, 2,400 ps/nm | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends within half a bin at P = 16, 32 and 128; the model's search takes at most 968, 1,012 and 2,656 valid beats | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`) |
+| Band centre search at 6.3 dB, -2.5, 0 and +2.5 GHz, 2,400 ps/nm | the model ends within half a bin of the carrier in 120 of 120 searches at each size; the design ends within half a bin at P = 16, 32 and 128; the model's search takes at most 968, 1,012 and 2,656 valid beats | within half a bin | `make centre-sweep`, `make test` (`cdc_search_*`), and `make test-sizes` (`cdc_search_*_p32`) |
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
@@ -206,8 +206,8 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has not run to its end on two cores, and it does not meet the 100 minutes there. In the two-core run of this release's tree (see CI run) `make elab` took 60 s of processor time, `make lint` 853 s, `make test` 6,355 s, `make mutants-ci` 591 s and `make formal` 432 s, and coverage needs about 13,900 s by an estimate from the builds and runs that were timed, so the whole run needs about 22,200 s, which is 185 minutes on two cores with no core idle. This release's changes take off about 600 s with one coverage build of the equalizer testbench for all its tests, and the size twins at P = 32 at most about 850 s more once their list is written, so about 21,600 s or 180 minutes remain. The pick of the coverage tests was not redone, because that needs the data of a whole `make coverage-all` run on this tree. The largest items left are coverage's separate build of `top_capture_backpressure` (2,381 s), its shared top-level build (1,227 s), the top-level runs in Verilator at `-O0` and the three top-level tests at P = 128 in `make test` (1,591 s of wall time on two cores). Every check still runs in some make target (`doc/verification.rst`, Measured times) |
-| Size twins outside CI | `make test-sizes` runs the tests at P = 32 of `dv/size_twins.txt`, which `make test` then leaves out, and `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang. The file has not been written on this tree, so `make test` still runs every test and `make test-sizes` fails until it is. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
+| CI time | The whole `.ci/run` has not run to its end on two cores, and it does not meet the 100 minutes there. In the two-core run of this release's tree (see CI run) `make elab` took 60 s of processor time, `make lint` 853 s, `make test` 6,355 s, `make mutants-ci` 591 s and `make formal` 432 s, and coverage needs about 13,900 s by an estimate from the builds and runs that were timed, so the whole run needs about 22,200 s, which is 185 minutes on two cores with no core idle. This release's changes take off about 600 s with one coverage build of the equalizer testbench for all its tests and about 470 s with 30 size twins at P = 32 in `make test-sizes`, so about 21,130 s or 176 minutes remain. The pick of the coverage tests was not redone, because that needs the data of a whole `make coverage-all` run on this tree. The largest items left are coverage's separate build of `top_capture_backpressure` (2,381 s), its shared top-level build (1,227 s), the top-level runs in Verilator at `-O0` and the three top-level tests at P = 128 in `make test` (1,591 s of wall time on two cores). Every check still runs in some make target (`doc/verification.rst`, Measured times) |
+| Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI on two cores is far over its time. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes` has not been run on this tree, and these tests last passed in `make test` of the two-core CI run. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `top_regs` was not run again on this release's netlists, and `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
