@@ -172,7 +172,7 @@ started it again.
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | The chd_ctl and chd_fsync netlists of this release's RTL (81ab34a) leave reset from unknown values with every control output known, and chd_mimo's netlist of that RTL is missing. On the ten netlists of RTL 9d3f67f: every unit leaves reset from unknown values with every control output known, and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), 3 minutes at 9.5 GB | pass, the same bound as on RTL | `make gate`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`) while the other six cores ran the use cases at P = 128, two runs were stopped before their end: `make elab` passed in 144 s (66 s) and `make lint` in 1,843 s (1,012 s), but a top-level test at P = 128 ran past the runner's earlier wall-clock limit of 1,200 s at 1,370 ADC beats when memory was short, and coverage's top-level build waited for free memory until its limit of 3,600 s | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`), from a clean clone of this release's tree (commit 9450e66) with an empty HOME, while the other six cores ran the team's synthesis and unit simulations: `make elab` passed in 85 s (60 s of processor time), `make lint` in 886 s (853 s), `make test` in 4,047 s (6,355 s; 213 pass, 4 fail as listed known issues), `make mutants-ci` in 691 s (591 s) and `make formal` in 834 s (432 s). `make coverage` failed there, because at its lower priority beside the tests its top-level build took 2,366 s, and both `top_16qam_overflow` (3,679 s) and the build for `top_capture_backpressure` ran past its limit of 3,600 s per step. The run was stopped after 6,475 s (108 minutes) with 4 of coverage's 91 tests done, so the whole `.ci/run` does not pass on two cores (see CI time) | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -203,7 +203,7 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` has still not run to its end on two cores. Both runs this release were on a machine whose other cores ran the P = 128 use cases, with memory near zero at times, and were stopped (see Measured results). From the processor times of single targets, the whole run needs about 10,000 to 12,500 s of processor time on two cores (`make test` 3,654 s and `make lint` 1,012 s there), so 83 to 105 minutes with no core idle: the 100 minutes on two cores is not shown. On 8 cores the tests take 8,021 s of processor time, against 5,206 s in the last release with fewer tests. How much of the rise comes from the added tests was not measured. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` does not fit two cores. On two cores this release's tree failed `make coverage` (two steps past their one-hour limit) and was stopped after 108 minutes with coverage far from its end (see Measured results). In the 8-core run above, coverage's 90 tests took 11,383 s of wall time added over the tests, and its 23 builds 6,650 s of processor time, so coverage alone needs about 18,000 s of processor time, about 150 minutes on two cores, beside the 8,300 s of the other targets there. The 100 minutes on two cores therefore needs coverage cut to a fraction, by a smaller pick of top-level tests and shorter coverage runs, which is not done in this release. Every check runs in CI; none was moved out |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `top_regs` was not run again on this release's netlists, and `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
