@@ -3106,85 +3106,67 @@ needs to hit every line, branch and cover point bin that all tests hit
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` has not yet run to its end on two cores. A first run
-was started on a clean clone with an empty HOME under ``taskset -c 0,1``, on
-the shared machine while other work kept its load average at 24 to 41, and
-it was stopped after 29 minutes, because it could not end in the time that
-was left. ``make elab`` and ``make lint`` passed in it. The first two tests,
-the top-level tests at P = 128, failed on the runner's wall-clock limit of
-1,200 s per step, because the tests run at niceness 10 and the other work on
-cores 0 and 1 ran at niceness 0, so that each got 16 to 18 % of a core in a
-sample. In the simulator such a test takes about 280 s of processor time
-(``top_16qam_slip_bursts_p128`` in a run with three tests at a time). ``make
-mutants-ci`` and ``make formal`` were then timed on their own with two jobs
-each, on the same loaded machine without an affinity mask. The processor
-time does not depend much on the load, while the wall times below do.
+The whole ``.ci/run`` does not pass on two cores. The latest run, on a clean
+clone of commit 9450e66 with an empty HOME under ``taskset -c 0,1``, ran
+while the other six cores held the team's synthesis and unit simulations
+(load average 11 to 19, available memory 3.1 to 14.6 GB). ``make coverage``
+failed in it, and the run was stopped after 6,475 s, when every other
+target had ended and coverage had finished 4 of its 91 tests. At its lower
+priority beside the tests, coverage's shared top-level build took 2,366 s
+(1,227 s of processor time), and both ``top_16qam_overflow`` (3,679 s) and
+the build for ``top_capture_backpressure`` ran past the runner's limit of
+3,600 s per step.
 
-A second run on two cores, again on a clean clone with an empty HOME under
-``taskset -c 0,1``, started when the load average had fallen to about 9, and
-it rose to between 10 and 28 during the run. ``make elab`` passed in 41 s
-(36 s of processor time) and ``make lint`` in 828 s (802 s) beside the
-tests. ``make test`` passed in 2,456 s (3,654 s of processor time), with 190
-tests passing and the listed known issue ``fsync_false_slip_flags_p128``
-failing, so ``make lint elab test`` took 41 minutes on two cores. The shared
-top-level build of ``make coverage`` then took 485 s (636 s of processor
-time), and the run was stopped 10 minutes into coverage, with ``make
-mutants-ci`` beside it, because it could not end in the time left.
-
-.. list-table:: Time of each target
+.. list-table:: Time of each target on two cores, commit 9450e66
    :header-rows: 1
 
    * - Target
      - Wall time
      - Processor time
-     - Run
+     - Result
    * - ``make elab``
-     - 41 s
-     - 36 s
-     - Two cores, second run
+     - 85 s
+     - 60 s
+     - passed
    * - ``make lint`` (``LINT_JOBS=1``)
-     - 828 s
-     - 802 s
-     - Two cores, second run
-   * - ``make test``
-     - 2,456 s
-     - 3,654 s
-     - Two cores, second run
-   * - ``make coverage``
-     - 1,906 s
-     - 8,296 s in the earlier whole run of *Coverage*, less two top-level
-       builds that the twin tests no longer need (not yet measured)
-     - Eight cores, the earlier CI schedule
+     - 886 s
+     - 853 s
+     - passed
+   * - ``make test`` (``TEST_JOBS=2``)
+     - 4,047 s
+     - 6,355 s
+     - passed, 213 pass and 4 fail as listed known issues
    * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
-     - 355 s
-     - 398 s
-     - Two jobs, loaded
+     - 691 s
+     - 591 s
+     - passed
    * - ``make formal`` (``FORMAL_JOBS=2``)
-     - 381 s
-     - 356 s
-     - Two jobs, loaded
+     - 834 s
+     - 432 s
+     - passed
+   * - ``make coverage``
+     - stopped at 6,475 s
+     - not known
+     - failed, two steps past 3,600 s
 
-The six targets added up to about 11,700 s of processor time before coverage
-was limited to the selection, with coverage counted at 8,296 s less about
-1,800 s for the two builds that it no longer makes. Two cores cannot do
-that in less than about 98 minutes.
+In the last run on eight cores (commit e33dea5), coverage's 90 tests took
+11,383 s of wall time added over the tests and its 23 builds 6,650 s of
+processor time, so coverage needs about 18,000 s of processor time, about
+150 minutes on two cores by itself, beside about 8,300 s for the other
+five targets. The estimate of 83 to 105 minutes in earlier releases counted
+coverage at 4,700 to 7,300 s and the tests at 3,654 s, before this
+release's added tests, and is superseded. Fitting two cores needs coverage
+cut to a fraction of its time, by a smaller pick of top-level tests and
+shorter coverage runs of the longest tests (``top_16qam_overflow``,
+``top_qpsk_overflow``, ``mimo_rings``, ``top_soft_reset_traffic``), and
+the runner's limit per step must not count time spent at a lower priority
+beside other targets. No check has been moved out of CI.
 
-The schedule above has not yet run on two cores, and the estimate below is
-built from the processor times of single targets. In the last whole
-coverage run on the loaded eight-core machine, the builds and runs that the
-selection keeps took about 11,200 s of the 19,600 s of all of them (57 %),
-counting about 480 s saved by the shared runtime library and about 700 s
-for ``top_16qam_overflow``, which had not ended in that run. Processor
-times on the loaded machine were 30 to 40 % above those on two cores (the
-top-level build took 1,053 s there and 636 s on two cores, and
-``make test`` 5,112 s against 3,654 s). Scaled either by the 57 % share of
-the earlier 8,296 s run or by 0.65 from the loaded run, coverage needs
-about 4,700 to 7,300 s on two cores. With ``make test`` 3,654 s,
-``make lint`` 802 s, ``make mutants-ci`` 398 s, ``make formal`` 356 s and
-``make elab`` 36 s, the whole run needs about 10,000 to 12,500 s of
-processor time, which is 83 to 105 minutes on two cores with no core idle.
-The 100 minutes on two cores is therefore not shown. The shortened
-top-level tests will lower both coverage and the tests.
+Two earlier runs on two cores, on older trees, were stopped before their
+end. In the first, top-level tests at P = 128 ran past the runner's earlier
+limit of 1,200 s at niceness 10. In the second, ``make test`` passed in
+2,456 s (3,654 s of processor time) with 191 tests, and ``make lint elab
+test`` took 41 minutes.
 
 The first ``.ci/run`` with coverage, on a clean clone with an empty HOME on
 eight idle cores, took 2,698 s in all, with the earlier schedule of two
