@@ -170,7 +170,7 @@ started it again.
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call, every unit on this release's RTL (fa68a80): chd_ctl +17 ps (11,246 cells), chd_mon +1 (24,492), chd_fsync +35 (92,849, with the slip marks registered), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_fe +2 (708,743), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM) | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | chd_cdc on this release's RTL (fa68a80, 847,705 cells in and 1,148,136 out, over the 400,000-cell limit and laid out with it raised, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB chd_cpr was routed whole on this release's RTL (929,114 cells in, 1,175,376 out, no DRC) but misses hold at the fast corner by 5.9 ps on 3 pins of one RAM macro, and its proof refused the RTL reference as too large | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Layout at P = 16 | chd_cdc on this release's RTL (fa68a80, 847,705 cells in and 1,148,136 out, over the 400,000-cell limit and laid out with it raised, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB. chd_cpr was routed whole on this release's RTL (929,114 cells in, 1,175,376 out, no DRC) but misses hold at the fast corner by 5.9 ps on 3 pins of one RAM macro, and its proof refused the RTL reference as too large | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On all 8 cores of the machine with no other simulation running, on this release's tests and RTL (commit e33dea5): `make elab` passed in 81 s (72 s of processor time), `make lint` in 560 s (933 s), `make test` in 1,542 s (8,021 s), `make mutants-ci` in 171 s (712 s) and `make formal` in 295 s (369 s), so `make lint elab test` took 35 minutes. `make coverage` had run every test of its selection except `top_capture_backpressure`, each passing or failing only as a listed known issue, when this README was written 86 minutes into the run, so its end, its report and its floors on this tree were not seen. On two cores (`taskset -c 0,1`) while the other six cores ran the use cases at P = 128, two runs were stopped before their end: `make elab` passed in 144 s (66 s) and `make lint` in 1,843 s (1,012 s), but a top-level test at P = 128 ran past the runner's earlier wall-clock limit of 1,200 s at 1,370 ADC beats when memory was short, and coverage's top-level build waited for free memory until its limit of 3,600 s | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
