@@ -204,6 +204,7 @@ begins with `known:` is handled the same way.
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | The whole `.ci/run` does not fit two cores. On two cores this release's tree failed `make coverage` (two steps past their one-hour limit) and was stopped after 108 minutes with coverage far from its end (see Measured results). In the 8-core run above, coverage's 90 tests took 11,383 s of wall time added over the tests, and its 23 builds 6,650 s of processor time, so coverage alone needs about 18,000 s of processor time, about 150 minutes on two cores, beside the 8,300 s of the other targets there. The 100 minutes on two cores therefore needs coverage cut to a fraction, by a smaller pick of top-level tests and shorter coverage runs, which is not done in this release. Every check runs in CI; none was moved out |
+| Latency and model weaknesses found by reading | No test fails on the latency. Every chain test and `make perf` print the latency from the ADC beat to the LLR beat, and the figures against 213 cycles in this README are read off those prints. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` expects a loss of lock | Its check counts the clean superframes only in a lock that begins after the one the burst falls in, and lets every superframe of that lock be corrupted. A design that rides through the burst without losing lock, with clean superframes after it, therefore fails, and errors later in the same lock are not judged. The check should judge the superframes after the burst by their distance from it, whichever lock they fall in |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
