@@ -3109,7 +3109,7 @@ Measured times
 The whole ``.ci/run`` does not pass on two cores. The latest run, on a clean
 clone of commit 9450e66 with an empty HOME under ``taskset -c 0,1``, ran
 while the other six cores held the team's synthesis and unit simulations
-(load average 11 to 19, available memory 3.1 to 14.6 GB). ``make coverage``
+(load average 3.0 to 19.9 and available memory 3.1 to 20.6 GB, sampled every 30 s from its seventh minute). ``make coverage``
 failed in it, and the run was stopped after 6,475 s, when every other
 target had ended and coverage had finished 4 of its 91 tests. At its lower
 priority beside the tests, coverage's shared top-level build took 2,366 s
