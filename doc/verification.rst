@@ -3152,80 +3152,67 @@ in that run of ``make test``. The other 28 tests at P = 32 stay in
 Measured times
 ~~~~~~~~~~~~~~
 
-Two runs of ``.ci/run`` on this release's tree give the figures below, each
-on a clean clone with an empty HOME. The first ran on all eight cores with
-no other simulation on the machine. The second ran under ``taskset -c 0,1``
-while other work used the other six cores, and it was stopped after
-``make formal``, because coverage could not end in the time left. Neither
-run reached the end of ``make coverage``.
+The whole ``.ci/run`` does not pass on two cores. The latest run, on a clean
+clone of commit 9450e66 with an empty HOME under ``taskset -c 0,1``, ran
+while the other six cores held the team's synthesis and unit simulations
+(load average 3.0 to 19.9 and available memory 3.1 to 20.6 GB, sampled every 30 s from its seventh minute). ``make coverage``
+failed in it, and the run was stopped after 6,475 s, when every other
+target had ended and coverage had finished 4 of its 91 tests. At its lower
+priority beside the tests, coverage's shared top-level build took 2,366 s
+(1,227 s of processor time), and both ``top_16qam_overflow`` (3,679 s) and
+the build for ``top_capture_backpressure`` ran past the runner's limit of
+3,600 s per step.
 
-.. list-table:: Time of each target in CI, before the changes below
+.. list-table:: Time of each target on two cores, commit 9450e66
    :header-rows: 1
 
    * - Target
-     - Two cores, wall
-     - Two cores, processor
-     - Eight cores, wall
-     - Eight cores, processor
+     - Wall time
+     - Processor time
+     - Result
    * - ``make elab``
      - 85 s
      - 60 s
-     - 81 s
-     - 72 s
-   * - ``make lint``
+     - passed
+   * - ``make lint`` (``LINT_JOBS=1``)
      - 886 s
      - 853 s
-     - 560 s
-     - 933 s
-   * - ``make test``
+     - passed
+   * - ``make test`` (``TEST_JOBS=2``)
      - 4,047 s
      - 6,355 s
-     - 1,542 s
-     - 8,021 s
-   * - ``make mutants-ci``
+     - passed, 213 pass and 4 fail as listed known issues
+   * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
      - 691 s
      - 591 s
-     - 171 s
-     - 712 s
-   * - ``make formal``
+     - passed
+   * - ``make formal`` (``FORMAL_JOBS=2``)
      - 834 s
      - 432 s
-     - 295 s
-     - 369 s
+     - passed
    * - ``make coverage``
-     - not ended
-     - about 13,900 s, estimated below
-     - not ended after 86 minutes
-     -
+     - stopped at 6,475 s
+     - not known
+     - failed, two steps past 3,600 s
 
-Most of the time goes to the tests and to coverage. In ``make test`` on two
-cores the three top-level tests at P = 128 took 1,591 s of wall time
-(``top_16qam_slip_bursts_p128`` 573 s, ``top_qpsk_slip_training_p128``
-548 s, ``top_qpsk_slip_pilot_edge_p128`` 470 s), the 37 top-level tests at
-P = 16 2,870 s, ``top_16qam_offset_minus_p32`` 149 s, the 40 unit-level tests
-at P = 128 1,383 s, the 58 other tests at P = 32 1,069 s and the 78 unit-level
-tests at P = 16 984 s. These wall times add up to 8,046 s against 6,355 s of
-processor time, because coverage ran beside the tests. A top-level test at
-P = 16 spends much of its run in acquisition, so ``top_qpsk_fixed_cd``
-locks after 3,691 of its 6,144 ADC beats. In ``make lint`` the Verilator lint of chd_cdc at P = 128 took 483 s
-of processor time, chd_cpr 128 s and the top at P = 16 114 s.
+In the last run on eight cores (commit e33dea5), coverage's 90 tests took
+11,383 s of wall time added over the tests and its 23 builds 6,650 s of
+processor time, so coverage needs about 18,000 s of processor time, about
+150 minutes on two cores by itself, beside about 8,300 s for the other
+five targets. The estimate of 83 to 105 minutes in earlier releases counted
+coverage at 4,700 to 7,300 s and the tests at 3,654 s, before this
+release's added tests, and is superseded. Fitting two cores needs coverage
+cut to a fraction of its time, by a smaller pick of top-level tests and
+shorter coverage runs of the longest tests (``top_16qam_overflow``,
+``top_qpsk_overflow``, ``mimo_rings``, ``top_soft_reset_traffic``), and
+the runner's limit per step must not count time spent at a lower priority
+beside other targets. No check has been moved out of CI.
 
-Coverage is the largest target. In the eight-core run its 23 builds took
-6,650 s of processor time: 2,381 s for the separate build of
-``top_capture_backpressure``, whose testbench holds two harnesses, 1,413 s for the
-shared top-level build (1,227 s on two cores), 640 s for the equalizer
-testbench, 608 s for a second build of that testbench for
-``mimo_recentre_shift`` alone and 1,608 s for the other 18. In the run that
-made the pick, the unit-level tests took 1,709 s and the 11 picked
-top-level tests 5,840 s, counting the capture test's own build, which
-leaves about 3,460 s if that build took as long as in the eight-core run. The five top-level tests that the pick had not seen
-come on top. ``top_16qam_no_recentre`` took 376 s of processor time on two
-cores, and from their wall times on eight cores ``top_16qam_overflow`` takes
-about 1,200 s and the three re-centre comparisons about 750 s together. So
-coverage needs about 6,500 s for its builds and 7,400 s for its runs, about
-13,900 s. With the other targets the whole run needs about 22,200 s of
-processor time, which is about 185 minutes on two cores with no core idle,
-against 100 minutes.
+Two earlier runs on two cores, on older trees, were stopped before their
+end. In the first, top-level tests at P = 128 ran past the runner's earlier
+limit of 1,200 s at niceness 10. In the second, ``make test`` passed in
+2,456 s (3,654 s of processor time) with 191 tests, and ``make lint elab
+test`` took 41 minutes.
 
 The changes of this release to the schedule, and what each saves by the
 figures above, are listed below. The processor times of ``make test`` are
