@@ -650,6 +650,24 @@ module tb
     repeat (2) @(posedge clk);
   endtask
 
+  // Drive a write request by hand
+  task automatic present_write(input logic [15:0] address, input logic [31:0] data);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hF;
+    bready  = 1'b1;
+  endtask
+
+  // Stop the driver and request a write at the next falling edge
+  task automatic hold_write(input logic [15:0] address, input logic [31:0] data);
+    drain();
+    driver_enable = 1'b0;
+    @(negedge clk);
+    present_write(address, data);
+  endtask
+
   // Histogram responder
 
   logic [15:0] hist_counts[2][1024];
@@ -951,6 +969,34 @@ module tb
     return text;
   endfunction
 
+  // Check the steps visited, against one path or either of two
+  task automatic check_path(input int trace[$], input string what, input string path,
+                            input string other = "");
+    check(trace_text(trace) == path || (other != "" && trace_text(trace) == other), $sformatf(
+          "%s %s", what, trace_text(trace)));
+  endtask
+
+  task automatic check_reached(input int trace[$], input int step, input string what);
+    check(trace[$] == step, $sformatf("%s %s", what, trace_text(trace)));
+  endtask
+
+  task automatic stop_sequencer(input logic [31:0] control);
+    write_ok(RegSeqControl, control);
+    wait_step(StepIdleValue, 50, "sequencer disabled");
+  endtask
+
+  // Commit a mode from idle and start the sequencer again
+  task automatic restart_in_mode(input logic [31:0] mode);
+    stop_sequencer(32'h32);
+    write_ok(RegMode, mode);
+    write_ok(RegCommand, 32'h1);
+    write_ok(RegSeqControl, 32'h33);
+  endtask
+
+  task automatic report(input string name, input int failures);
+    $display("tb: %s %s", name, (errors == failures) ? "passed" : "FAILED");
+  endtask
+
   // Expect the CD scan result
   function automatic int expected_scan_cd(input int integrate);
     longint best_sum = -1;
@@ -1002,7 +1048,7 @@ module tb
       check(value == ((word % 8 == 3) ? 32'd256 : 32'd0), $sformatf(
             "skew tap %0d reset %h", word, value));
     end
-    $display("tb: reset values %s", (errors == failures) ? "passed" : "FAILED");
+    report("reset values", failures);
   endtask
 
   bit random_safe = 1'b0;
@@ -1037,7 +1083,7 @@ module tb
     drain();
     foreach (mapped_list[index]) post_read(mapped_list[index]);
     drain();
-    $display("tb: random traffic %s", (errors == failures) ? "passed" : "FAILED");
+    report("random traffic", failures);
   endtask
 
   task automatic scenario_refused_writes();
@@ -1079,7 +1125,7 @@ module tb
     read_reg(16'h3004, value, resp);
     check(resp == Slverr && value == '0, "unmapped read not refused");
     drain();
-    $display("tb: refused writes %s", (errors == failures) ? "passed" : "FAILED");
+    report("refused writes", failures);
   endtask
 
   task automatic scenario_same_cycle();
@@ -1118,7 +1164,7 @@ module tb
     check(write_edge_log[write_ticket] == read_edge_log[read_ticket],
           "different registers not performed together");
     stall_percent = 30;
-    $display("tb: same-cycle access %s", (errors == failures) ? "passed" : "FAILED");
+    report("same-cycle access", failures);
   endtask
 
   task automatic scenario_histogram();
@@ -1189,7 +1235,7 @@ module tb
     read_value(16'h0000, value);
     check(value == 32'h4348_4453, "register read after hist time-out");
     stall_percent = 30;
-    $display("tb: histogram %s", (errors == failures) ? "passed" : "FAILED");
+    report("histogram", failures);
   endtask
 
   task automatic scenario_interrupt();
@@ -1265,15 +1311,7 @@ module tb
     check(value == 32'h020, "slip event before the timed clear");
     for (int lands = 0; lands < 2; lands++) begin
       int ticket;
-      drain();
-      driver_enable = 1'b0;
-      @(negedge clk);
-      awvalid = 1'b1;
-      awaddr  = RegIrqStatus;
-      wvalid  = 1'b1;
-      wdata   = 32'h020;
-      wstrb   = 4'hF;
-      bready  = 1'b1;
+      hold_write(RegIrqStatus, 32'h020);
       if (lands == 1) fsync_status.slip_count++;
       ticket = writes_issued;
       writes_issued++;
@@ -1296,7 +1334,7 @@ module tb
     end
     check(!irq, "irq after the last clear");
     write_ok(RegIrqEnable, 32'd0);
-    $display("tb: interrupt %s", (errors == failures) ? "passed" : "FAILED");
+    report("interrupt", failures);
   endtask
 
   // Capture the next commit
@@ -1346,7 +1384,7 @@ module tb
     set_centring(1'b1);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace_text(trace) == "7 2 3 4 5 6 ", $sformatf("centring path %s", trace_text(trace)));
+    check_path(trace, "centring path", "7 2 3 4 5 6 ");
     read_value(RegCdcCentre, value);
     check(value == 32'h103, $sformatf("CDC_CENTRE %h after the search, expected 103", value));
     read_value(RegStepBeatsCentre, value);
@@ -1374,8 +1412,7 @@ module tb
     check(value >= 100 && value <= 102, $sformatf("centring beats at time-out %0d", value));
     centre_allow = 1'b1;
     trace_steps(StepTrackValue, 600, trace);
-    check(trace[$] == StepTrackValue, $sformatf("no track after the time-out: %s", trace_text(trace)
-          ));
+    check_reached(trace, StepTrackValue, "no track after the time-out:");
     write_ok(RegCommand, 32'h2);
     trace_steps(StepClockValue, 400, trace);
     read_value(RegStatus, value);
@@ -1393,28 +1430,24 @@ module tb
     @(negedge clk);
     signal_on = 1'b1;
     trace_steps(StepTrackValue, 600, trace);
-    check(trace_text(trace) == "0 7 2 3 4 5 6 " || trace_text(trace) == "7 2 3 4 5 6 ", $sformatf(
-          "return path %s", trace_text(trace)));
+    check_path(trace, "return path", "0 7 2 3 4 5 6 ", "7 2 3 4 5 6 ");
     check(search_starts == starts + 1, $sformatf(
           "%0d searches on the return", search_starts - starts));
 
     $display("tb: centring disabled starts at the next step");
-    write_ok(RegSeqControl, 32'h32);
-    wait_step(StepIdleValue, 50, "sequencer disabled");
+    stop_sequencer(32'h32);
     set_centring(1'b0);
     write_ok(RegSeqControl, 32'h33);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "6 2 3 4 5 6 ", $sformatf(
-          "path without centring %s", trace_text(trace)));
+    check_path(trace, "path without centring", "2 3 4 5 6 ", "6 2 3 4 5 6 ");
     check(!cdc_ctrl.centre_track, "handover on with centring disabled");
     write_ok(RegTimeoutCentre, 32'd4096);
     write_ok(RegIrqStatus, 32'h1FF);
-    write_ok(RegSeqControl, 32'h32);
-    wait_step(StepIdleValue, 50, "sequencer disabled");
+    stop_sequencer(32'h32);
     do read_value(RegStatus, value); while (value[1:0] != 2'b00);
     check_step_outputs = 1'b0;
-    $display("tb: centring %s", (errors == failures) ? "passed" : "FAILED");
+    report("centring", failures);
   endtask
 
   task automatic bring_to_track();
@@ -1431,7 +1464,7 @@ module tb
     write_ok(RegSeqControl, 32'h33);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 400, trace);
-    check(trace[$] == StepTrackValue, $sformatf("track not reached: %s", trace_text(trace)));
+    check_reached(trace, StepTrackValue, "track not reached:");
   endtask
 
   task automatic scenario_commit();
@@ -1443,8 +1476,7 @@ module tb
     longint unsigned distance;
     $display("tb: immediate commit with the frozen set held");
     model_enable = 1'b1;
-    write_ok(RegSeqControl, 32'h30);
-    wait_step(StepIdleValue, 50, "sequencer disabled");
+    stop_sequencer(32'h30);
     write_ok(RegMode, 32'h1);
     write_ok(RegTrLoop, 32'h345);
     repeat (4) @(posedge clk);
@@ -1519,7 +1551,7 @@ module tb
     check(value[0] == 1'b0, "busy after lock loss");
     fsync_allow = 1'b1;
     write_ok(RegIrqStatus, 32'h1FF);
-    $display("tb: commit %s", (errors == failures) ? "passed" : "FAILED");
+    report("commit", failures);
   endtask
 
   task automatic scenario_sequencer();
@@ -1541,7 +1573,7 @@ module tb
     write_ok(RegSeqControl, 32'h33);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace_text(trace) == "2 3 4 5 6 ", $sformatf("fixed-CD path %s", trace_text(trace)));
+    check_path(trace, "fixed-CD path", "2 3 4 5 6 ");
     read_value(RegSeqCd, value);
     check(value == 32'h0000_FF38, $sformatf("SEQ_CD %h with CD fixed at -200", value));
     check(cdc_ctrl.cd_ps_nm == -16'sd200, "fixed CD not sent to chd_cdc");
@@ -1553,7 +1585,7 @@ module tb
     write_ok(RegSeqControl, 32'h131);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 8000, trace);
-    check(trace_text(trace) == "1 2 3 4 5 6 ", $sformatf("scan path %s", trace_text(trace)));
+    check_path(trace, "scan path", "1 2 3 4 5 6 ");
     read_value(RegSeqCd, value);
     check($signed(value[15:0]) == expected_cd, $sformatf(
           "scan chose %0d, expected %0d", $signed(value[15:0]), expected_cd));
@@ -1594,8 +1626,7 @@ module tb
     @(negedge clk);
     signal_on = 1'b1;
     trace_steps(StepTrackValue, 8000, trace);
-    check(trace_text(trace) == "0 1 2 3 4 5 6 " || trace_text(trace) == "1 2 3 4 5 6 ", $sformatf(
-          "return path %s", trace_text(trace)));
+    check_path(trace, "return path", "0 1 2 3 4 5 6 ", "1 2 3 4 5 6 ");
     read_value(RegSeqCd, value);
     check($signed(value[15:0]) == expected_cd, $sformatf(
           "rescan chose %0d, expected %0d", $signed(value[15:0]), expected_cd));
@@ -1606,8 +1637,7 @@ module tb
     @(negedge clk);
     fsync_allow = 1'b0;
     trace_steps(StepFoeValue, 200, trace);
-    check(trace_text(trace) == "6 4 " || trace_text(trace) == "4 ", $sformatf(
-          "relock path %s", trace_text(trace)));
+    check_path(trace, "relock path", "6 4 ", "4 ");
     read_value(RegIrqStatus, value);
     check(value[3], "loss-of-lock status not set");
     fsync_allow = 1'b1;
@@ -1624,7 +1654,7 @@ module tb
     @(negedge clk);
     pilot_errors_on = 1'b1;
     trace_steps(StepFoeValue, 400, trace);
-    check(trace[$] == StepFoeValue, $sformatf("pilot errors path %s", trace_text(trace)));
+    check_reached(trace, StepFoeValue, "pilot errors path");
     @(negedge clk);
     pilot_errors_on = 1'b0;
     trace_steps(StepTrackValue, 400, trace);
@@ -1650,7 +1680,7 @@ module tb
     check(value[6:4] == 3'(StepTrackValue), "left the track step at the error limit");
     write_ok(RegLolErrors, 32'd15);
     trace_steps(StepFoeValue, 400, trace);
-    check(trace[$] == StepFoeValue, $sformatf("saturated counters path %s", trace_text(trace)));
+    check_reached(trace, StepFoeValue, "saturated counters path");
     read_value(RegIrqStatus, value);
     check(value[3], "no loss of lock from pilot errors after the counters saturated");
     @(negedge clk);
@@ -1671,13 +1701,13 @@ module tb
             "dip of %0d beats with LOS_BEATS 16: loss of signal %0d", beats, value[2]));
     end
     trace_steps(StepTrackValue, 400, trace);
-    check(trace[$] == StepTrackValue, $sformatf("no return after the dip: %s", trace_text(trace)));
+    check_reached(trace, StepTrackValue, "no return after the dip:");
 
     $display("tb: gearbox overflow re-enters at the frame step");
     @(negedge clk);
     tr_status.overflow_count++;
     trace_steps(StepFrameValue, 200, trace);
-    check(trace[$] == StepFrameValue, $sformatf("overflow path %s", trace_text(trace)));
+    check_reached(trace, StepFrameValue, "overflow path");
     trace_steps(StepTrackValue, 400, trace);
 
     $display("tb: step time-out restarts from the first step");
@@ -1689,7 +1719,7 @@ module tb
     write_ok(RegCommand, 32'h2);
     trace_steps(StepCmaValue, 400, trace);
     trace_steps(StepClockValue, 400, trace);
-    check(trace_text(trace) == "3 2 ", $sformatf("time-out path %s", trace_text(trace)));
+    check_path(trace, "time-out path", "3 2 ");
     read_value(RegIrqStatus, value);
     check(value[8], "time-out status not set");
     read_value(RegStepBeatsCma, value);
@@ -1699,7 +1729,7 @@ module tb
     write_ok(RegCommand, 32'h2);
     trace_steps(StepCmaValue, 8000, trace);
     trace_steps(StepCdScanValue, 400, trace);
-    check(trace_text(trace) == "3 1 ", $sformatf("time-out with scan %s", trace_text(trace)));
+    check_path(trace, "time-out with scan", "3 1 ");
     mimo_allow = 1'b1;
     write_ok(RegTimeoutCma, 32'd4096);
     write_ok(RegSeqControl, 32'h33);
@@ -1707,7 +1737,7 @@ module tb
     trace_steps(StepTrackValue, 600, trace);
     check_step_outputs = 1'b0;
     stall_percent = 30;
-    $display("tb: sequencer %s", (errors == failures) ? "passed" : "FAILED");
+    report("sequencer", failures);
   endtask
 
   task automatic scenario_clock_hold();
@@ -1733,8 +1763,7 @@ module tb
     preload_hold_beats = -1;
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 3000, trace);
-    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "6 2 3 4 5 6 ", $sformatf(
-          "clock hold path %s", trace_text(trace)));
+    check_path(trace, "clock hold path", "2 3 4 5 6 ", "6 2 3 4 5 6 ");
     $display("tb: preload after %0d held beats (CLOCK_HOLD %0d), loop enabled %0d cycle later",
              preload_hold_beats, hold, enable_cycle - preload_cycle);
 
@@ -1772,10 +1801,9 @@ module tb
     write_ok(RegClockHold, 32'd24);
     write_ok(RegCommand, 32'h2);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace[$] == StepTrackValue, $sformatf("no lock after the time-out: %s", trace_text(trace)
-          ));
+    check_reached(trace, StepTrackValue, "no lock after the time-out:");
     check_step_outputs = 1'b0;
-    $display("tb: clock hold %s", (errors == failures) ? "passed" : "FAILED");
+    report("clock hold", failures);
   endtask
 
   task automatic scenario_cma_threshold();
@@ -1790,26 +1818,17 @@ module tb
     write_ok(RegIrqStatus, 32'h1FF);
 
     // 16QAM under CMA settles near 4,700, above the QPSK threshold
-    write_ok(RegSeqControl, 32'h32);
-    wait_step(StepIdleValue, 50, "sequencer disabled");
-    write_ok(RegMode, 32'h1);
-    write_ok(RegCommand, 32'h1);
-    write_ok(RegSeqControl, 32'h33);
+    restart_in_mode(32'h1);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace_text(trace) == "2 3 4 5 6 " || trace_text(trace) == "0 2 3 4 5 6 ", $sformatf(
-          "16QAM path %s", trace_text(trace)));
+    check_path(trace, "16QAM path", "2 3 4 5 6 ", "0 2 3 4 5 6 ");
     read_value(RegIrqStatus, value);
     check(!value[8], "16QAM CMA step timed out");
 
     // Check QPSK keeps CMA step
-    write_ok(RegSeqControl, 32'h32);
-    wait_step(StepIdleValue, 50, "sequencer disabled");
-    write_ok(RegMode, 32'h0);
-    write_ok(RegCommand, 32'h1);
-    write_ok(RegSeqControl, 32'h33);
+    restart_in_mode(32'h0);
     trace_steps(StepCmaValue, 400, trace);
     trace_steps(StepClockValue, 400, trace);
-    check(trace_text(trace) == "3 2 ", $sformatf("QPSK path %s", trace_text(trace)));
+    check_path(trace, "QPSK path", "3 2 ");
     read_value(RegIrqStatus, value);
     check(value[8], "QPSK CMA step at 4,700 did not time out");
     read_value(RegStepBeatsCma, value);
@@ -1818,10 +1837,10 @@ module tb
     mimo_converged_power = 16'h0100;
     write_ok(RegTimeoutCma, 32'd4096);
     trace_steps(StepTrackValue, 600, trace);
-    check(trace[$] == StepTrackValue, $sformatf("QPSK track not reached: %s", trace_text(trace)));
+    check_reached(trace, StepTrackValue, "QPSK track not reached:");
     write_ok(RegIrqStatus, 32'h1FF);
     check_step_outputs = 1'b0;
-    $display("tb: CMA threshold %s", (errors == failures) ? "passed" : "FAILED");
+    report("CMA threshold", failures);
   endtask
 
   // Converge one output late
@@ -1846,13 +1865,11 @@ module tb
       mimo_converge_count[1-pol] = 20;
 
       // Restart and run to track
-      write_ok(RegSeqControl, 32'h32);
-      wait_step(StepIdleValue, 50, "sequencer disabled");
+      stop_sequencer(32'h32);
       write_ok(RegCommand, 32'h1);
       write_ok(RegSeqControl, 32'h33);
       trace_steps(StepTrackValue, 2000, trace);
-      check(trace[$] == StepTrackValue, $sformatf("late output %0d path %s", pol, trace_text(trace)
-            ));
+      check_reached(trace, StepTrackValue, $sformatf("late output %0d path", pol));
       read_value(RegStepBeatsCma, value);
       $display("tb: output %0d converges %0d cycles into the CMA step, which lasts %0d beats", pol,
                late, value);
@@ -1875,7 +1892,7 @@ module tb
     write_ok(RegMode, 32'h0);
     write_ok(RegIrqStatus, 32'h1FF);
     check_step_outputs = 1'b0;
-    $display("tb: CMA per output %s", (errors == failures) ? "passed" : "FAILED");
+    report("CMA per output", failures);
   endtask
 
   // Force power-up values into the flops, because the simulator's random start covers chd_top only
@@ -1904,7 +1921,7 @@ module tb
     release dut.u_axil.b_valid_q;
     release dut.u_axil.r_valid_q;
     release rst_n;
-    $display("tb: random start %s", (errors == failures) ? "passed" : "FAILED");
+    report("random start", failures);
   endtask
 
   task automatic scenario_resets();
@@ -1948,16 +1965,8 @@ module tb
 
     // Release with an early read
     stall_percent = 0;
-    drain();
-    driver_enable = 1'b0;
-    @(negedge clk);
-    awvalid = 1'b1;
-    awaddr  = RegControl;
-    wvalid  = 1'b1;
-    wdata   = 32'h0;
-    wstrb   = 4'hF;
-    bready  = 1'b1;
-    rready  = 1'b1;
+    hold_write(RegControl, 32'h0);
+    rready = 1'b1;
     @(posedge clk);
     check(awready && wready, "soft reset release write not taken");
     ticket = writes_issued;
@@ -2016,14 +2025,9 @@ module tb
     rst_n_raw = 1'b1;
 
     // Request from the first edge
-    awvalid = 1'b1;
-    awaddr = RegLosBeats;
-    wvalid = 1'b1;
-    wdata = 32'd99;
-    wstrb = 4'hF;
+    present_write(RegLosBeats, 32'd99);
     arvalid = 1'b1;
     araddr = RegId;
-    bready = 1'b1;
     rready = 1'b1;
     for (int edge_number = 1; edge_number <= 3; edge_number++) begin
       @(posedge clk);
@@ -2049,7 +2053,7 @@ module tb
     check(value == 32'd99, "write at the first accepting edge lost");
     read_value(RegLolErrors, value);
     check(value == 32'd128, $sformatf("LOL_ERRORS %0d after reset", value));
-    $display("tb: resets %s", (errors == failures) ? "passed" : "FAILED");
+    report("resets", failures);
   endtask
 
   // Run the scenarios
