@@ -8,12 +8,10 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "perf"))
 import framing  # noqa: E402
+import slip_damage  # noqa: E402
 import slip_truth  # noqa: E402
 import toptest  # noqa: E402
 from gen import PLACEMENT, bursts  # noqa: E402
-
-CORRUPTED_PER_SLIP = 128
-WINDOW = 2048
 
 
 def burst_checks(out, matched, record, meta):
@@ -34,28 +32,10 @@ def burst_checks(out, matched, record, meta):
                       for index, wrong in sorted(corrupted.items())))
 
     # Count each burst's symbols
-    counted = np.zeros(2, dtype=int)
-    for superframe, position, quarters in placed:
-        following = superframe + 1
-        if superframe not in corrupted or following not in corrupted:
-            failures.append("superframes %d and %d around the burst were not both received"
-                            % (superframe, following))
-            continue
-        joined = np.concatenate((corrupted[superframe], corrupted[following]), axis=1)
-        count = joined[:, position:position + WINDOW].sum(axis=1)
-        counted += count
-        print("check: burst of %d quarter turns at symbol %d of superframe %d corrupts %s symbols"
-              % (quarters, position, superframe, count.tolist()))
-        if count.max() > CORRUPTED_PER_SLIP:
-            failures.append("burst at superframe %d symbol %d corrupts %d symbols, at most %d"
-                            % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
+    counted = slip_damage.count_jumps(corrupted, placed, "burst", failures)
 
     # Bound the stray errors
-    total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else np.zeros(2)
-    stray = int(np.max(total - counted)) if corrupted else 0
-    print("check: %d corrupted symbols away from the bursts" % stray)
-    if stray > 4 * len(corrupted):
-        failures.append("%d corrupted symbols away from the bursts" % stray)
+    slip_damage.stray_checks(corrupted, counted, "burst", failures)
 
     # Check the slip count
     notes = toptest.read_notes(out)

@@ -7,11 +7,9 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import framing  # noqa: E402
+import slip_damage  # noqa: E402
 import toptest  # noqa: E402
 from gen import JUMPS  # noqa: E402
-
-CORRUPTED_PER_SLIP = 128
-WINDOW = 2048
 
 
 def slip_checks(out, matched, record, meta):
@@ -29,31 +27,15 @@ def slip_checks(out, matched, record, meta):
         corrupted[index] = wrong
 
     # Count the symbols each slip corrupts, per polarization
-    counted = np.zeros(2, dtype=int)
-    for superframe, position, quarters in JUMPS:
-        following = superframe + 1
-        if superframe not in corrupted or following not in corrupted:
-            failures.append("superframes %d and %d around the slip were not both received"
-                            % (superframe, following))
-            continue
-        joined = np.concatenate((corrupted[superframe], corrupted[following]), axis=1)
-        count = joined[:, position:position + WINDOW].sum(axis=1)
-        counted += count
-        print("check: slip of %d quarter turns at symbol %d of superframe %d corrupts %s symbols"
-              % (quarters, position, superframe, count.tolist()))
-        if count.max() > CORRUPTED_PER_SLIP:
-            failures.append("slip at superframe %d symbol %d corrupts %d symbols, at most %d"
-                            % (superframe, position, count.max(), CORRUPTED_PER_SLIP))
+    def training_word_check(superframe, position, count):
         if position < framing.TRAINING and count.max() > 0:
             failures.append("slip inside the training word of superframe %d corrupts %d data "
                             "symbols, none expected" % (superframe, count.max()))
 
+    counted = slip_damage.count_jumps(corrupted, JUMPS, "slip", failures, training_word_check)
+
     # Allow only noise errors away from the slips
-    total = sum(wrong.sum(axis=1) for wrong in corrupted.values()) if corrupted else np.zeros(2)
-    stray = int(np.max(total - counted)) if corrupted else 0
-    print("check: %d corrupted symbols away from the slips" % stray)
-    if stray > 4 * len(corrupted):
-        failures.append("%d corrupted symbols away from the slips" % stray)
+    slip_damage.stray_checks(corrupted, counted, "slip", failures)
 
     # Count every slip with its size on each output, since the jumps turn both polarizations
     notes = toptest.read_notes(out)
