@@ -67,17 +67,7 @@ module tb
   int sent;
 
   initial begin
-    ctl_dp_reset = 1'b0;
-    ctl_dp_commit = '0;
-    ctl_tr_cfg = '0;
-    ctl_tr_ctrl = '0;
-    cdc_tr_valid = 1'b0;
-    cdc_tr_sample = '0;
-    cdc_tr_window = SlipNone;
-    cdc_tr_tag = '0;
-    cdc_tr_edge_valid = 1'b0;
-    cdc_tr_edge_low = '0;
-    cdc_tr_edge_high = '0;
+    idle_inputs();
     sent = 0;
     #1;
     ctl_tr_cfg.kp_shift = 4'd6;

@@ -43,3 +43,18 @@
       .tr_mimo_tag      (tr_mimo_tag),
       .tr_ctl_status    (tr_ctl_status)
   );
+
+  // Hold every input idle
+  task automatic idle_inputs();
+    ctl_dp_reset = 1'b0;
+    ctl_dp_commit = '0;
+    ctl_tr_cfg = '0;
+    ctl_tr_ctrl = '0;
+    cdc_tr_valid = 1'b0;
+    cdc_tr_sample = '0;
+    cdc_tr_window = SlipNone;
+    cdc_tr_tag = '0;
+    cdc_tr_edge_valid = 1'b0;
+    cdc_tr_edge_low = '0;
+    cdc_tr_edge_high = '0;
+  endtask

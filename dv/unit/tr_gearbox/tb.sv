@@ -181,17 +181,7 @@ module tb
     int start_drops;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    ctl_dp_reset = 1'b0;
-    ctl_dp_commit = '0;
-    ctl_tr_cfg = '0;
-    ctl_tr_ctrl = '0;
-    cdc_tr_valid = 1'b0;
-    cdc_tr_sample = '0;
-    cdc_tr_window = SlipNone;
-    cdc_tr_tag = '0;
-    cdc_tr_edge_valid = 1'b0;
-    cdc_tr_edge_low = '0;
-    cdc_tr_edge_high = '0;
+    idle_inputs();
     pipe_valid = '{0, 0};
     reset_pipe = '{0, 0};
     checks = 0;

@@ -334,17 +334,7 @@ module tb
     int advances_before;
     int retards_before;
     longint expected_rate;
-    ctl_dp_reset = 1'b0;
-    ctl_dp_commit = '0;
-    ctl_tr_cfg = '0;
-    ctl_tr_ctrl = '0;
-    cdc_tr_valid = 1'b0;
-    cdc_tr_sample = '0;
-    cdc_tr_window = SlipNone;
-    cdc_tr_tag = '0;
-    cdc_tr_edge_valid = 1'b0;
-    cdc_tr_edge_low = '0;
-    cdc_tr_edge_high = '0;
+    idle_inputs();
     for (int stage = 0; stage < EdgeDelay; stage++) edge_valid_pipe[stage] = 1'b0;
     for (int stage = 0; stage < SampleDelay; stage++) block_valid_pipe[stage] = 1'b0;
     checks = 0;
