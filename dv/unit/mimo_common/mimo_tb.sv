@@ -77,6 +77,80 @@ module tb
   chd_mimo_pkg::acc_t [chd_mimo_pkg::Filters-1:0][chd_mimo_pkg::Taps-1:0] preset_acc;
   logic preset_on = 1'b0;
 
+  // Stimulus of one cycle
+  int valid;
+  int dp_reset;
+  int tap_reset;
+  int update_enable;
+  int rde_enable;
+  int tap_filter;
+  int tap_index;
+  int counter_clear;
+  int fsync;
+  int mode;
+  int mu_cma;
+  int mu_rde;
+  int window_log2;
+  int threshold;
+  int reseed;
+  int in_beat;
+  int out_beat;
+  int commit;
+  int commit_immediate;
+  int commit_beat;
+  int track;
+  int mu_qam;
+  int ring_valid;
+  int ring_offset;
+  int recentre;
+  logic [SampleBits-1:0] samples;
+
+  function automatic int read_stimulus();
+    return $fscanf(
+        stim_file,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
+        valid,
+        dp_reset,
+        tap_reset,
+        update_enable,
+        rde_enable,
+        tap_filter,
+        tap_index,
+        counter_clear,
+        fsync,
+        mode,
+        mu_cma,
+        mu_rde,
+        window_log2,
+        threshold,
+        reseed,
+        in_beat,
+        out_beat,
+        commit,
+        commit_immediate,
+        commit_beat,
+        track,
+        mu_qam,
+        ring_valid,
+        ring_offset,
+        recentre,
+        samples
+    );
+  endfunction
+
+  task automatic apply_configuration();
+    ctl_mimo_cfg.mode = mode_t'(mode);
+    ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);
+    ctl_mimo_cfg.mu_rde_shift = 4'(mu_rde);
+    ctl_mimo_cfg.mu_qam_shift = 4'(mu_qam);
+    ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
+    ctl_mimo_cfg.singularity_threshold = 8'(threshold);
+    ctl_mimo_cfg.reseed_enable = reseed[0];
+    ctl_mimo_cfg.recentre_enable = recentre[0];
+    llr_mimo_ring.valid = ring_valid[0];
+    llr_mimo_ring.offset = 17'(ring_offset);
+  endtask
+
   task automatic compare_beat();
     int tag;
     logic [SymbolBits-1:0] expected;
@@ -202,32 +276,6 @@ module tb
 
   initial begin
     int code;
-    int valid;
-    int dp_reset;
-    int tap_reset;
-    int update_enable;
-    int rde_enable;
-    int tap_filter;
-    int tap_index;
-    int counter_clear;
-    int fsync;
-    int mode;
-    int mu_cma;
-    int mu_rde;
-    int window_log2;
-    int threshold;
-    int reseed;
-    int in_beat;
-    int out_beat;
-    int commit;
-    int commit_immediate;
-    int commit_beat;
-    int track;
-    int mu_qam;
-    int ring_valid;
-    int ring_offset;
-    int recentre;
-    logic [SampleBits-1:0] samples;
 
     if (!$value$plusargs("data_dir=%s", data_dir)) $fatal(1, "missing +data_dir");
     if (!$value$plusargs("tolerance=%d", tolerance)) tolerance = 0;
@@ -277,81 +325,14 @@ module tb
     fsync_mimo_singularity = 1'b0;
 
     // Read the first line early, so the configuration is in place at reset release.
-    code = $fscanf(
-        stim_file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
-        valid,
-        dp_reset,
-        tap_reset,
-        update_enable,
-        rde_enable,
-        tap_filter,
-        tap_index,
-        counter_clear,
-        fsync,
-        mode,
-        mu_cma,
-        mu_rde,
-        window_log2,
-        threshold,
-        reseed,
-        in_beat,
-        out_beat,
-        commit,
-        commit_immediate,
-        commit_beat,
-        track,
-        mu_qam,
-        ring_valid,
-        ring_offset,
-        recentre,
-        samples
-    );
-    ctl_mimo_cfg.mode = mode_t'(mode);
-    ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);
-    ctl_mimo_cfg.mu_rde_shift = 4'(mu_rde);
-    ctl_mimo_cfg.mu_qam_shift = 4'(mu_qam);
-    ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
-    ctl_mimo_cfg.singularity_threshold = 8'(threshold);
-    ctl_mimo_cfg.reseed_enable = reseed[0];
-    ctl_mimo_cfg.recentre_enable = recentre[0];
-    llr_mimo_ring.valid = ring_valid[0];
-    llr_mimo_ring.offset = 17'(ring_offset);
+    code = read_stimulus();
+    apply_configuration();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     for (cycle = 0; cycle < cycles; cycle++) begin
       if (cycle > 0) begin
-        code = $fscanf(
-            stim_file,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h\n",
-            valid,
-            dp_reset,
-            tap_reset,
-            update_enable,
-            rde_enable,
-            tap_filter,
-            tap_index,
-            counter_clear,
-            fsync,
-            mode,
-            mu_cma,
-            mu_rde,
-            window_log2,
-            threshold,
-            reseed,
-            in_beat,
-            out_beat,
-            commit,
-            commit_immediate,
-            commit_beat,
-            track,
-            mu_qam,
-            ring_valid,
-            ring_offset,
-            recentre,
-            samples
-        );
+        code = read_stimulus();
         if (code != 26) $fatal(1, "stim line %0d unparsed (%0d fields)", cycle, code);
       end
       tr_mimo_valid = valid[0];
@@ -369,17 +350,8 @@ module tb
       ctl_mimo_ctrl.tap_filter = 2'(tap_filter);
       ctl_mimo_ctrl.tap_index = 4'(tap_index);
       ctl_mimo_ctrl.counter_clear = counter_clear[0];
-      llr_mimo_ring.valid = ring_valid[0];
-      llr_mimo_ring.offset = 17'(ring_offset);
       fsync_mimo_singularity = fsync[0];
-      ctl_mimo_cfg.mode = mode_t'(mode);
-      ctl_mimo_cfg.mu_cma_shift = 4'(mu_cma);
-      ctl_mimo_cfg.mu_rde_shift = 4'(mu_rde);
-      ctl_mimo_cfg.mu_qam_shift = 4'(mu_qam);
-      ctl_mimo_cfg.singularity_window_log2 = 5'(window_log2);
-      ctl_mimo_cfg.singularity_threshold = 8'(threshold);
-      ctl_mimo_cfg.reseed_enable = reseed[0];
-      ctl_mimo_cfg.recentre_enable = recentre[0];
+      apply_configuration();
       if (preset_cycle.size() > 0 && preset_cycle[0] == cycle) begin
         void'(preset_cycle.pop_front());
         preset_acc = preset_word.pop_front();
