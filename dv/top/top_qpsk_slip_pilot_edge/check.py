@@ -6,20 +6,14 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import framing  # noqa: E402
-import reference  # noqa: E402
 import toptest  # noqa: E402
 
-# Results of the model on the same samples, kept for the slip checks
-model = {}
+# Share the model run and the slip checks
+training = toptest.load_test_module("top_qpsk_slip_training", "check")
 
 # Samples on each side of a pilot that the estimated block edges must pass, because the block
 # positions of *Dispersion compensation* leave out the front end's filter delay and tau
 EDGE_MARGIN = 8
-
-
-def model_bound(out, meta):
-    model.update(reference.chain_ber(out, meta))
-    return model
 
 
 def swept_phases(in_lock, last, samples, pilot_beats):
@@ -43,20 +37,13 @@ def edge_distance(block, meta):
 
 
 def pilot_edge_checks(out, matched, record, meta):
-    failures = toptest.clock_offset_checks(out, matched, record, meta)
-    notes = toptest.read_notes(out)
-    locked = toptest.note(notes, "lock_beat", failures)
-    played = toptest.note(notes, "beats_played", failures)
-    slips = toptest.slip_positions(out, meta)
-    if slips is None:
-        failures.append("no slip log")
+    failures, run = training.read_slips(out, matched, record, meta)
+    if run is None:
         return failures
-    if locked is None or played is None:
-        return failures
+    locked, last, slips = run
 
     symbols = meta["symbols_per_beat"]
     samples = 2 * symbols
-    last = played - 2 * framing.SUPERFRAME // symbols
     in_lock = [(block, direction) for block, direction, _ in slips if locked <= block < last]
     print("check: %d slips in lock" % len(in_lock))
     if not in_lock:
@@ -105,17 +92,9 @@ def pilot_edge_checks(out, matched, record, meta):
         if not split:
             failures.append("no received superframe holds a block edge on a pilot")
 
-    # Compare the slips in lock with the model's
-    if "slip_blocks" in model:
-        design = [(block, direction) for block, direction, _ in slips]
-        failures += toptest.model_slip_checks(design, model["slip_blocks"], locked, last, meta)
-
-    # One lock to the end, and every beat of it in place
-    if len(set(toptest.lock_segments(record).tolist())) != 1:
-        failures.append("frame lock lost and found again")
-    failures += toptest.partial_superframe_checks(out, record, matched, meta)
+    failures += training.lock_checks(out, matched, record, meta, locked, last, slips)
     return failures
 
 
 if __name__ == "__main__":
-    toptest.check_chain(sys.argv[1:], reference=model_bound, extra=pilot_edge_checks)
+    toptest.check_chain(sys.argv[1:], reference=training.model_bound, extra=pilot_edge_checks)

@@ -4,7 +4,6 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
@@ -35,21 +34,6 @@ def straddle_start(symbols, beat):
     return int(round((-edge % spacing) / 2)) % framing.PILOT_SPACING
 
 
-def link(start_symbol):
-    return channel.Channel(
-        mode="qpsk",
-        cd_ps_nm=100.0,
-        dgd_ps=5.0,
-        sop="random",
-        freq_offset_hz=1.0e9,
-        linewidth_hz=500e3,
-        clock_ppm=CLOCK_PPM,
-        snr_db=20.0,
-        adc_rms=32.0,
-        start_symbol=start_symbol,
-    )
-
-
 if __name__ == "__main__":
     argv = sys.argv[1:]
     symbols = toptest.options(argv).symbols_per_beat
@@ -64,4 +48,6 @@ if __name__ == "__main__":
         start_symbol = straddle_start(symbols, STRADDLE_BEAT)
         print("gen: start symbol %d puts a block edge on a pilot at ADC beat %d"
               % (start_symbol, STRADDLE_BEAT))
-    toptest.generate(argv, link(start_symbol), superframes, dict(limits, fe_gain=512))
+    training = toptest.load_test_module("top_qpsk_slip_training", "gen")
+    link = training.link(CLOCK_PPM, start_symbol)
+    toptest.generate(argv, link, superframes, dict(limits, fe_gain=512))

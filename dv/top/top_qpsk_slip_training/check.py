@@ -17,7 +17,9 @@ def model_bound(out, meta):
     return model
 
 
-def training_slip_checks(out, matched, record, meta):
+def read_slips(out, matched, record, meta):
+    """Clock offset failures and, if the notes and the slip log are there, the lock beat, the
+    last beat that slips are judged up to and the slips."""
     failures = toptest.clock_offset_checks(out, matched, record, meta)
     notes = toptest.read_notes(out)
     locked = toptest.note(notes, "lock_beat", failures)
@@ -25,15 +27,37 @@ def training_slip_checks(out, matched, record, meta):
     slips = toptest.slip_positions(out, meta)
     if slips is None:
         failures.append("no slip log")
+    if slips is None or locked is None or played is None:
+        return failures, None
+    last = played - 2 * framing.SUPERFRAME // meta["symbols_per_beat"]
+    return failures, (locked, last, slips)
+
+
+def lock_checks(out, matched, record, meta, locked, last, slips):
+    failures = []
+
+    # Compare the slips in lock with the model's
+    if "slip_blocks" in model:
+        design = [(block, direction) for block, direction, _ in slips]
+        failures += toptest.model_slip_checks(design, model["slip_blocks"], locked, last, meta)
+
+    # One lock to the end, and every beat of it in place
+    if len(set(toptest.lock_segments(record).tolist())) != 1:
+        failures.append("frame lock lost and found again")
+    failures += toptest.partial_superframe_checks(out, record, matched, meta)
+    return failures
+
+
+def training_slip_checks(out, matched, record, meta):
+    failures, run = read_slips(out, matched, record, meta)
+    if run is None:
         return failures
-    if locked is None or played is None:
-        return failures
+    locked, last, slips = run
 
     # Find the slips in lock whose block is centred on the training word
     hits = 0
     received = {index for _, index, _, _ in matched}
     symbols = meta["symbols_per_beat"]
-    last = played - 2 * framing.SUPERFRAME // symbols
     for block, direction, symbol in slips:
         in_lock = locked <= block < last
         in_word = symbol < framing.TRAINING
@@ -53,15 +77,7 @@ def training_slip_checks(out, matched, record, meta):
     if not hits:
         failures.append("no timing slip in lock fell in a block of the training word")
 
-    # Compare the slips in lock with the model's
-    if "slip_blocks" in model:
-        design = [(block, direction) for block, direction, _ in slips]
-        failures += toptest.model_slip_checks(design, model["slip_blocks"], locked, last, meta)
-
-    # One lock to the end, and every beat of it in place
-    if len(set(toptest.lock_segments(record).tolist())) != 1:
-        failures.append("frame lock lost and found again")
-    failures += toptest.partial_superframe_checks(out, record, matched, meta)
+    failures += lock_checks(out, matched, record, meta, locked, last, slips)
     return failures
 
 
