@@ -4,34 +4,11 @@ import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-import channel  # noqa: E402
-import framing  # noqa: E402
 import toptest  # noqa: E402
 
 SUPERFRAMES = 21
-START_SYMBOL = 1000
 SWITCH_SUPERFRAME = 14
 
-LINK = channel.Channel(
-    mode="qpsk",
-    cd_ps_nm=100.0,
-    dgd_ps=5.0,
-    sop="random",
-    freq_offset_hz=1.0e9,
-    linewidth_hz=500e3,
-    snr_db=20.0,
-    adc_rms=32.0,
-    start_symbol=START_SYMBOL,
-)
-
 if __name__ == "__main__":
-    argv = sys.argv[1:]
-    symbols = toptest.options(argv).symbols_per_beat
-
-    # Find the switch beat
-    switch_beat = (SWITCH_SUPERFRAME * framing.SUPERFRAME - START_SYMBOL) // symbols
-    toptest.generate(argv, LINK, SUPERFRAMES,
-                     {"lock_beats": 4000, "watchdog_cycles": 100000, "fe_gain": 512,
-                      "switch_beat": switch_beat},
-                     switch=(SWITCH_SUPERFRAME, "16qam"))
-    print("gen: 16QAM from superframe %d, ADC beat %d" % (SWITCH_SUPERFRAME, switch_beat))
+    mode = toptest.load_test_module("top_commit_mode", "gen")
+    mode.generate(sys.argv[1:], SUPERFRAMES, SWITCH_SUPERFRAME, 100000)

@@ -24,14 +24,18 @@ LINK = channel.Channel(
     start_symbol=START_SYMBOL,
 )
 
-if __name__ == "__main__":
-    argv = sys.argv[1:]
+
+def generate(argv, superframes, switch_superframe, watchdog_cycles):
     symbols = toptest.options(argv).symbols_per_beat
 
     # Find the switch beat
-    switch_beat = (SWITCH_SUPERFRAME * framing.SUPERFRAME - START_SYMBOL) // symbols
-    toptest.generate(argv, LINK, SUPERFRAMES,
-                     {"lock_beats": 4000, "watchdog_cycles": 70000, "fe_gain": 512,
+    switch_beat = (switch_superframe * framing.SUPERFRAME - START_SYMBOL) // symbols
+    toptest.generate(argv, LINK, superframes,
+                     {"lock_beats": 4000, "watchdog_cycles": watchdog_cycles, "fe_gain": 512,
                       "switch_beat": switch_beat},
-                     switch=(SWITCH_SUPERFRAME, "16qam"))
-    print("gen: 16QAM from superframe %d, ADC beat %d" % (SWITCH_SUPERFRAME, switch_beat))
+                     switch=(switch_superframe, "16qam"))
+    print("gen: 16QAM from superframe %d, ADC beat %d" % (switch_superframe, switch_beat))
+
+
+if __name__ == "__main__":
+    generate(sys.argv[1:], SUPERFRAMES, SWITCH_SUPERFRAME, 70000)
