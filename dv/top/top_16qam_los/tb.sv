@@ -13,9 +13,11 @@ module tb #(
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
+  `include "../common/signal_loss.svh"
+
   initial begin
     bit locked;
-    logic [31:0] status, irq, rings, noise;
+    logic [31:0] status, rings, noise;
     int llr_beats;
     int relock_beats;
     int loss_beat;
@@ -60,12 +62,7 @@ module tb #(
               "estimate valid with the signal lost: MIMO_RDE %h, LLR_NOISE %h", rings, noise));
       h.note("cleared_beat", cleared_beat);
       h.note("offset_before", offset_before);
-      h.note("signal_lost_cycle", h.cycle);
-      $display("[%0d] signal lost after %0d ADC beats, STATUS %h", h.cycle, h.u_adc.beats_played,
-               status);
-      h.check(!status[2], $sformatf("frame_locked with the signal lost, STATUS %h", status));
-      h.read(h.RegIrqStatus, irq);
-      h.check(irq[2], $sformatf("IRQ_STATUS %h without loss_of_signal", irq));
+      check_signal_lost(status);
 
       // Wait for return, port idle, rings on CMA
       llr_beats = h.u_llr.beats;
@@ -75,11 +72,7 @@ module tb #(
         h.read(h.RegMimoRde, rings);
         h.check(!rings[2], $sformatf("estimate valid with the signal lost: MIMO_RDE %h", rings));
       end while (status[3] && !h.u_adc.file_ended);
-      h.check(!status[3], "STATUS.signal_lost still set at the end of the file");
-      h.check(h.u_llr.beats == llr_beats, $sformatf(
-              "%0d LLR beats while the signal was lost", h.u_llr.beats - llr_beats));
-      h.note("signal_back_cycle", h.cycle);
-      $display("[%0d] signal back after %0d ADC beats", h.cycle, h.u_adc.beats_played);
+      check_signal_back(status, llr_beats);
 
       // Lock again, the estimate clear until then
       h.wait_lock(h.u_adc.beats_played + relock_beats, locked);

@@ -30,16 +30,23 @@ LINK = channel.Channel(
     signal_loss=((LOSS_FIRST, LOSS_SYMBOLS),),
 )
 
-if __name__ == "__main__":
-    argv = sys.argv[1:]
+
+def generate(argv, link, superframes, extra=None):
+    """Samples and settings of a QPSK link, with the loss threshold from the samples."""
     settings = {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 90000,
                 "fe_gain": 512}
-    out, adc, tx = toptest.generate(argv, LINK, SUPERFRAMES, settings)
+    out, adc, tx = toptest.generate(argv, link, superframes, settings)
 
     # Set the loss threshold 10 dB under the signal's power, in FE_POWER units
     power = 256 * np.mean(adc.astype(float) ** 2)
     settings["los_threshold"] = int(power / 10)
-    settings.update({"cd_ps_nm": round(LINK.cd_ps_nm), "mode": 0, "diff_decode": 0})
+    settings.update({"cd_ps_nm": round(link.cd_ps_nm), "mode": 0, "diff_decode": 0})
+    settings.update(extra or {})
     toptest.write_settings(out, settings)
+    return settings
+
+
+if __name__ == "__main__":
+    settings = generate(sys.argv[1:], LINK, SUPERFRAMES)
     print("gen: loss of signal from stream symbol %d for %d symbols, threshold %d"
           % (LOSS_FIRST, LOSS_SYMBOLS, settings["los_threshold"]))

@@ -3,8 +3,6 @@
 import pathlib
 import sys
 
-import numpy as np
-
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import channel  # noqa: E402
 import framing  # noqa: E402
@@ -34,17 +32,9 @@ LINK = channel.Channel(
 )
 
 if __name__ == "__main__":
-    argv = sys.argv[1:]
-    settings = {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 90000,
-                "fe_gain": 512}
-    out, adc, tx = toptest.generate(argv, LINK, SUPERFRAMES, settings)
-
-    # Set the loss threshold 10 dB under the signal's power, in FE_POWER units
-    power = 256 * np.mean(adc.astype(float) ** 2)
-    settings["los_threshold"] = int(power / 10)
-    settings.update({"cd_ps_nm": round(LINK.cd_ps_nm), "mode": 0, "diff_decode": 0,
-                     "offset_mhz": round(OFFSET_HZ / 1e6)})
-    toptest.write_settings(out, settings)
+    loss = toptest.load_test_module("top_los", "gen")
+    settings = loss.generate(sys.argv[1:], LINK, SUPERFRAMES,
+                             {"offset_mhz": round(OFFSET_HZ / 1e6)})
     print("gen: loss of signal from stream symbol %d for %d symbols, threshold %d, offset %+.1f"
           " GHz before and %+.1f GHz after" % (LOSS_FIRST, LOSS_SYMBOLS, settings["los_threshold"],
                                              OFFSET_HZ / 1e9, -OFFSET_HZ / 1e9))

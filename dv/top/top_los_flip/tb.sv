@@ -6,9 +6,11 @@ module tb #(
 
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
+  `include "../common/signal_loss.svh"
+
   initial begin
     bit locked;
-    logic [31:0] status, irq, centre;
+    logic [31:0] status, centre;
     int llr_beats;
     int relock_beats;
 
@@ -22,29 +24,14 @@ module tb #(
                centre[8]);
 
       // Wait for the loss
-      do begin
-        repeat (16) @(posedge h.clk);
-        h.read(h.RegStatus, status);
-      end while (!status[3] && !h.u_adc.file_ended);
+      poll_signal_lost(1'b1, status);
       h.check(status[3], "STATUS.signal_lost never set");
-      h.note("signal_lost_cycle", h.cycle);
-      $display("[%0d] signal lost after %0d ADC beats, STATUS %h", h.cycle, h.u_adc.beats_played,
-               status);
-      h.check(!status[2], $sformatf("frame_locked with the signal lost, STATUS %h", status));
-      h.read(h.RegIrqStatus, irq);
-      h.check(irq[2], $sformatf("IRQ_STATUS %h without loss_of_signal", irq));
+      check_signal_lost(status);
 
       // Wait for return, port idle
       llr_beats = h.u_llr.beats;
-      do begin
-        repeat (16) @(posedge h.clk);
-        h.read(h.RegStatus, status);
-      end while (status[3] && !h.u_adc.file_ended);
-      h.check(!status[3], "STATUS.signal_lost still set at the end of the file");
-      h.check(h.u_llr.beats == llr_beats, $sformatf(
-              "%0d LLR beats while the signal was lost", h.u_llr.beats - llr_beats));
-      h.note("signal_back_cycle", h.cycle);
-      $display("[%0d] signal back after %0d ADC beats", h.cycle, h.u_adc.beats_played);
+      poll_signal_lost(1'b0, status);
+      check_signal_back(status, llr_beats);
 
       // Check the centring restart
       do begin
