@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """CMA on QPSK with the Y input 12 dB down, so that output Y converges long after X."""
 
-import argparse
 import os
 import sys
 
@@ -9,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qpsk, quantize, transmit  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 BEATS = 1200
 SNR_DB = 20.0
@@ -27,11 +26,7 @@ def first_below(trace, threshold):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     rng = np.random.default_rng(args.seed)
 

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Configuration commits on a tagged beat, at once, and across a soft reset."""
 
-import argparse
 import os
 import sys
 
@@ -9,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qpsk, quantize, transmit  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 BEATS = 700
 QPSK = {"mode": 0, "mu_cma": 8, "window_log2": 8, "threshold": 192, "reseed": 1}
@@ -22,11 +21,7 @@ RESET_BEAT = 560
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     s = 2 * p
     rng = np.random.default_rng(args.seed)

@@ -1,5 +1,6 @@
 """Play a cycle schedule through the model and write the testbench files."""
 
+import argparse
 import json
 import os
 
@@ -19,6 +20,40 @@ POWER_DELAY = 10
 RDE_STATUS_DELAY = 8
 TRACK_SAMPLE = 6
 MOVE_AT = 35
+
+
+def arguments():
+    """Output folder, seed and symbols per beat from a generator's command line."""
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols-per-beat", type=int, default=16)
+    return parser.parse_args()
+
+
+class Run:
+    """Cycles of a run, with the cycles of the status checks that the generator asks for."""
+
+    def __init__(self, rng, p, bubble_rate):
+        self.rng = rng
+        self.p = p
+        self.bubble_rate = bubble_rate
+        self.schedule = []
+        self.beat = 0
+        self.status_checks = []
+
+    def valid_beats(self, count, samples_of, bubbles, row):
+        """Valid beats with the samples of samples_of(index) and random bubbles between them;
+        returns the cycle of the first."""
+        first = None
+        for index in range(count):
+            while bubbles and index > 0 and self.rng.random() < self.bubble_rate:
+                self.schedule.append(dict(row))
+            if first is None:
+                first = len(self.schedule)
+            self.schedule.append(dict(row, samples=samples_of(index), out_beat=self.beat & 0xFFFF))
+            self.beat += 1
+        return first
 
 
 class Singularity:
@@ -313,6 +348,15 @@ def reseed_about(tap_xx, tap_xy, centre):
             yy[k] = (tap_xx[m, 0], neg(tap_xx[m, 1]))
             yx[k] = (neg(tap_xy[m, 0]), tap_xy[m, 1])
     return yx, yy
+
+
+def report_recentres(writer, cycles):
+    """Print the model's re-centre events and its re-centre status at the given cycles."""
+    print(f"gen: re-centres (trigger, start, move, shifts) {writer.recentre_events}")
+    for cycle in cycles:
+        value = writer.recentre_status[cycle]
+        print(f"gen: cycle {cycle}: re-centre count {value >> 8}, shifts "
+              f"{(value & 15) - 16 * (value >> 3 & 1)} {(value >> 4 & 15) - 16 * (value >> 7 & 1)}")
 
 
 def finish(out, events, problems):

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Fixed taps on full-scale samples with bubbles, tap readback and tap reset."""
 
-import argparse
 import os
 import sys
 
@@ -9,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qpsk, quantize, transmit  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 ADAPT_BEATS = 200
 FIXED_BEATS = 150
@@ -24,11 +23,7 @@ def readback_pass(schedule, readback, fields):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     s = 2 * p
     rng = np.random.default_rng(args.seed)

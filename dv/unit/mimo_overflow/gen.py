@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Unstable step size on full-scale samples, so taps run into the accumulator limits."""
 
-import argparse
 import os
 import sys
 
@@ -9,17 +8,13 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from mimo_model import ACC_MAX, ACC_MIN  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 BEATS = 300
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     s = 2 * p
     rng = np.random.default_rng(args.seed)

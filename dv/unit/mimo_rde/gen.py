@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """16QAM acquisition by CMA, then RDE, with T/2 DGD, random SOP and AWGN."""
 
-import argparse
 import os
 import sys
 
@@ -10,7 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, quantize, transmit  # noqa: E402
 from mimo_model import MimoModel  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 CMA_BEATS = 1200
 RDE_BEATS = 800
@@ -27,11 +26,7 @@ def spike_error_power(samples, p, qam):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     s = 2 * p
     rng = np.random.default_rng(args.seed)

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Re-centre of the taps when track rises in 16QAM mode, and the cases in which nothing moves."""
 
-import argparse
 import os
 import sys
 
@@ -10,7 +9,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, qpsk, quantize, random_unitary, rotation, transmit_dispersed  # noqa: E402
 from mimo_model import TAPS  # noqa: E402
-from schedule import LOAD_AT, finish, play  # noqa: E402
+import schedule  # noqa: E402
+from schedule import LOAD_AT, arguments, finish, play, report_recentres  # noqa: E402
 
 SNR_DB = 20.0
 DGD_SAMPLES = 6.4
@@ -24,30 +24,18 @@ RESET_CYCLES = 2
 BUBBLE_RATE = 0.1
 
 
-class Run:
+class Run(schedule.Run):
     """Cycles of the whole run, with the checks the generator asks for."""
 
     def __init__(self, rng, p):
-        self.rng = rng
-        self.p = p
-        self.schedule = []
-        self.beat = 0
-        self.status_checks = []
+        super().__init__(rng, p, BUBBLE_RATE)
         self.marks = {}
 
     def beats(self, samples, count, bubbles=True, **row):
         """Valid beats from samples, with random bubbles; returns the cycle of the first."""
         s = 2 * self.p
-        first = None
-        for index in range(count):
-            while bubbles and index > 0 and self.rng.random() < BUBBLE_RATE:
-                self.schedule.append(dict(row))
-            if first is None:
-                first = len(self.schedule)
-            self.schedule.append(dict(row, samples=samples[:, s * index:s * (index + 1), :],
-                                      out_beat=self.beat & 0xFFFF))
-            self.beat += 1
-        return first
+        return self.valid_beats(count, lambda index: samples[:, s * index:s * (index + 1), :],
+                                bubbles, row)
 
     def idle(self, count, **row):
         self.schedule += [dict(row) for _ in range(count)]
@@ -67,11 +55,7 @@ def link_samples(rng, p, beats, mode):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     rng = np.random.default_rng(args.seed)
     run = Run(rng, p)
@@ -159,11 +143,7 @@ def main():
     writer.check(run.status_checks[0], 2, 1)
     writer.write()
     events = writer.recentre_events
-    print(f"gen: re-centres (trigger, start, move, shifts) {events}")
-    for cycle in run.status_checks:
-        value = writer.recentre_status[cycle]
-        print(f"gen: cycle {cycle}: re-centre count {value >> 8}, shifts "
-              f"{(value & 15) - 16 * (value >> 3 & 1)} {(value >> 4 & 15) - 16 * (value >> 7 & 1)}")
+    report_recentres(writer, run.status_checks)
 
     # The stimulus must reach the cases it is for
     problems = []

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Re-centre shifts of +3 to -3 on both outputs from preset taps."""
 
-import argparse
 import os
 import sys
 
@@ -9,7 +8,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from mimo_model import ACC_FRAC, TAPS, moved, recentre_shift, tap_energy, taps_of  # noqa: E402
-from schedule import finish, play  # noqa: E402
+import schedule  # noqa: E402
+from schedule import arguments, finish, play, report_recentres  # noqa: E402
 
 # Target shifts of X and Y and the tap centroids that give them. A centroid past tap 1 or 13
 # asks for more than the limit of three symbols.
@@ -60,27 +60,17 @@ def preset_for(rng, targets, centres):
     return acc
 
 
-class Run:
+class Run(schedule.Run):
     def __init__(self, rng, p):
-        self.rng = rng
-        self.p = p
-        self.schedule = []
-        self.beat = 0
-        self.status_checks = []
+        super().__init__(rng, p, BUBBLE_RATE)
         self.readback = []
 
     def beats(self, count, bubbles=True, **row):
         """Valid beats of random samples, with random bubbles; returns the cycle of the first."""
-        first = None
-        for index in range(count):
-            while bubbles and index > 0 and self.rng.random() < BUBBLE_RATE:
-                self.schedule.append(dict(row))
-            if first is None:
-                first = len(self.schedule)
-            samples = self.rng.integers(-SAMPLE_LIMIT, SAMPLE_LIMIT, size=(2, 2 * self.p, 2))
-            self.schedule.append(dict(row, samples=samples, out_beat=self.beat & 0xFFFF))
-            self.beat += 1
-        return first
+        return self.valid_beats(count, self.random_samples, bubbles, row)
+
+    def random_samples(self, index):
+        return self.rng.integers(-SAMPLE_LIMIT, SAMPLE_LIMIT, size=(2, 2 * self.p, 2))
 
     def read_taps(self, **row):
         """Status check, then every tap through the readback."""
@@ -93,11 +83,7 @@ class Run:
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     rng = np.random.default_rng(args.seed)
     run = Run(rng, p)
@@ -132,11 +118,7 @@ def main():
     _, _, writer, _ = play(args.out, p, run.schedule, readback=run.readback,
                            recentre_checks=run.status_checks)
     events = writer.recentre_events
-    print(f"gen: re-centres (trigger, start, move, shifts) {events}")
-    for cycle in run.status_checks:
-        value = writer.recentre_status[cycle]
-        print(f"gen: cycle {cycle}: re-centre count {value >> 8}, shifts "
-              f"{(value & 15) - 16 * (value >> 3 & 1)} {(value >> 4 & 15) - 16 * (value >> 7 & 1)}")
+    report_recentres(writer, run.status_checks)
 
     # The stimulus must reach the cases it is for
     for (cycle, targets), event in zip(presets, events):

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Forced singular start, re-seed, recovery, and a re-seed from chd_fsync on frozen taps."""
 
-import argparse
 import os
 import sys
 
@@ -9,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qpsk, quantize, transmit  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 SINGULAR_BEATS = 300
 DUAL_BEATS = 1200
@@ -17,11 +16,7 @@ FROZEN_BEATS = 20
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
     s = 2 * p
     rng = np.random.default_rng(args.seed)

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """16QAM RDE on rings raised by the noise power, at three noise levels."""
 
-import argparse
 import json
 import os
 import sys
@@ -10,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mimo_common"))
 from channel import qam16, quantize, transmit  # noqa: E402
-from schedule import play  # noqa: E402
+from schedule import arguments, play  # noqa: E402
 
 SNR_DB = (13.5, 17.0, 22.0)
 HELD_BEATS = 100
@@ -96,11 +95,7 @@ def output_powers(outputs, ends, measured=300):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols-per-beat", type=int, default=16)
-    args = parser.parse_args()
+    args = arguments()
     p = args.symbols_per_beat
 
     # Build the levels one after the other, each CMA step ending as the sequencer ends it
