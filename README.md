@@ -205,5 +205,5 @@ begins with `known:` is handled the same way.
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | The whole `.ci/run` has still not run to its end on two cores. Both runs this release were on a machine whose other cores ran the P = 128 use cases, with memory near zero at times, and were stopped (see Measured results). From the processor times of single targets, the whole run needs about 10,000 to 12,500 s of processor time on two cores (`make test` 3,654 s and `make lint` 1,012 s there), so 83 to 105 minutes with no core idle: the 100 minutes on two cores is not shown. On 8 cores the tests take 8,021 s of processor time, against 5,206 s in the last release with fewer tests. How much of the rise comes from the added tests was not measured. Every check runs in CI; none was moved out |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `top_regs` was not run again on this release's netlists, and `make gate-top` runs `top_regs` unless a test is named |
-| Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
+| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`) |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
