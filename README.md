@@ -211,5 +211,5 @@ begins with `known:` is handled the same way.
 | `top_adc_saturation` expects a loss of lock | Its check counts the clean superframes only in a lock that begins after the one the burst falls in, and lets every superframe of that lock be corrupted. A design that rides through the burst without losing lock, with clean superframes after it, therefore fails, and errors later in the same lock are not judged. The check should judge the superframes after the burst by their distance from it, whichever lock they fall in |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI on two cores is far over its time. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes` has not been run on this tree, and these tests last passed in `make test` of the two-core CI run. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
-| Repeated test code | This release shared the timing, carrier, frame synchronizer and demapper testbench code and the slip and overflow tests, but its new generators repeat older ones: `mimo_recentre_shift/gen.py` repeats the argument and stimulus set-up of `mimo_recentre/gen.py` and the other equalizer generators (their shared ending is now `finish` in `dv/unit/mimo_common/schedule.py`), and `top_16qam_no_recentre/gen.py` the link of `top_16qam_threshold/gen.py` (`duplicates --change`). `dv/unit/ctl/tb.sv` repeats scenario set-ups that differ in their registers and values |
+| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`) |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
