@@ -145,6 +145,39 @@ module chd_top_harness
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Control port log
+  int port_file = 0;
+  logic [15:0] port_read_address = '0;
+  logic [15:0] port_write_address = '0;
+  logic [31:0] port_write_data = '0;
+  logic [3:0] port_write_strobe = '0;
+  logic port_irq = 1'b0;
+
+  initial begin
+    port_file = $fopen(own_path("axil.txt"), "w");
+    if (port_file == 0)
+      $display("harness: cannot open %s, no control port log", own_path("axil.txt"));
+  end
+
+  // Write every completed access and every interrupt change, sampled before the edge
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) port_read_address <= s_axil_araddr;
+    if (s_axil_awvalid && s_axil_awready) port_write_address <= s_axil_awaddr;
+    if (s_axil_wvalid && s_axil_wready) begin
+      port_write_data <= s_axil_wdata;
+      port_write_strobe <= s_axil_wstrb;
+    end
+    if (port_file != 0 && s_axil_rvalid && s_axil_rready)
+      $fwrite(port_file, "%0d R %h %h %0d\n", cycle, port_read_address, s_axil_rdata, s_axil_rresp);
+    if (port_file != 0 && s_axil_bvalid && s_axil_bready)
+      $fwrite(port_file, "%0d W %h %h %h %0d\n", cycle, port_write_address, port_write_data,
+              port_write_strobe, s_axil_bresp);
+    if (port_file != 0 && irq !== port_irq) begin
+      $fwrite(port_file, "%0d I %b\n", cycle, irq);
+      port_irq <= irq;
+    end
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     if (cycle >= watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
@@ -567,6 +600,8 @@ module chd_top_harness
     $display("%0d checks, %0d failed", checks, failures);
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
+    if (port_file != 0) $fclose(port_file);
+    port_file = 0;
     $finish;
   endtask
 
