@@ -17,7 +17,7 @@ include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-header test elab mutants mutants-ci \
 	mutants-draw coverage coverage-all coverage-select formal synth gate gate-top pnr perf centre-sweep scan-sweep snr-split \
-	clean
+	compare clean
 
 all: lint test elab
 
@@ -213,6 +213,18 @@ PERF_OPTIONS ?=
 
 perf:
 	@$(PYTHON) dv/perf/run_perf.py --build $(BUILD)/perf $(if $(RUNS),--runs $(RUNS)) $(PERF_OPTIONS)
+
+# Block outputs of top-level tests on two RTL trees, NEW against REF
+REF ?=
+NEW ?= .
+ALLOW_CHANGE ?=
+
+compare:
+	@if [ -z "$(REF)" ] || [ -z "$(TESTS)" ]; then \
+	  echo "compare: give REF (a revision or a folder with rtl/) and TESTS"; exit 2; \
+	fi
+	@$(PYTHON) dv/compare/compare_trees.py --ref $(REF) --new $(NEW) --tests $(TESTS) \
+	  --build $(BUILD)/compare $(if $(ALLOW_CHANGE),--allow-change)
 
 clean:
 	rm -rf $(BUILD)
