@@ -214,8 +214,9 @@ def llr_field(ref, new, symbols):
 
     count = sum(1 for item in range(symbols * 8)
                 if (changed >> (6 * item)) & 0x3F)
+    spread = "the only one in the beat" if count == 1 else f"{count} LLRs differ in the beat"
     return (f"LLR of symbol {symbol}, polarization {'XY'[polarization]}, bit {position}: "
-            f"{value(ref_vector)} against {value(new_vector)} ({count} LLRs differ in the beat)")
+            f"{value(ref_vector)} against {value(new_vector)} ({spread})")
 
 
 def compare_fec(name, ref_lines, new_lines, symbols):
