@@ -23,6 +23,7 @@ INTERNAL_LOGS = {"carrier.txt", "slips.txt", "fsync_input.txt", "fsync_output.tx
                  "commits.txt", "slip_counts.txt"}
 STATUS_LINE = re.compile(r"^  ([A-Z][A-Z0-9_]+) (.+)$")
 CHECKS_LINE = re.compile(r"^(\d+) checks, (\d+) failed$")
+ENDINGS = ("TEST PASSED", "TEST FAILED", "watchdog: no end after")
 
 
 def load_runner():
@@ -137,34 +138,46 @@ def generate(test, folder, timeout):
 
 
 def run_side(test, side, tree, stimulus, folder, simulator, timeout):
-    """Simulate one side on a copy of the stimulus and run the test's checker on it."""
+    """Simulate one side on a copy of the stimulus and run the test's checker on it.
+
+    A run that reaches the testbench's verdict or its cycle watchdog is
+    compared, whether the test passed or not. A run without either, such as
+    a build error, a crash or a time-out, cannot be compared.
+    """
     if folder.exists():
         shutil.rmtree(folder)
     shutil.copytree(stimulus, folder)
     staged = dict(test, folder=tree / test["folder"].relative_to(ROOT))
     with open(folder / "run.log", "w") as log:
-        failure = runner.run_step(runner.hook_command(simulator, staged, folder), folder, log,
-                                  timeout, python_env())
-        if failure:
-            raise CompareError(f"{test['name']} {side}: simulation {failure}, "
-                               f"see {folder / 'run.log'}")
-        checked = None
-        if (test["folder"] / "check.py").is_file():
-            args = ["--out", str(folder), "--symbols-per-beat", str(test["symbols"])]
+        simulated = runner.run_step(runner.hook_command(simulator, staged, folder), folder, log,
+                                    timeout, python_env())
+    text = (folder / "run.log").read_text(errors="replace")
+    ended = any(mark in text for mark in ENDINGS)
+    if simulated == "time-out" or not ended:
+        raise CompareError(f"{test['name']} {side}: the simulation ended without a verdict "
+                           f"({simulated or 'exit 0'}), see {folder / 'run.log'}")
+
+    # Run the checker even on a failed simulation, for its figures
+    checked = None
+    if (test["folder"] / "check.py").is_file():
+        args = ["--out", str(folder), "--symbols-per-beat", str(test["symbols"])]
+        with open(folder / "run.log", "a") as log:
             failure = runner.run_step([sys.executable, "check.py", *args], test["folder"], log,
                                       timeout, python_env())
-            if failure == "time-out":
-                raise CompareError(f"{test['name']} {side}: check.py time-out")
-            checked = failure is None
-    text = (folder / "run.log").read_text(errors="replace")
-    if "Traceback (most recent call last)" in text:
-        raise CompareError(f"{test['name']} {side}: check.py stopped on an exception, "
-                           f"see {folder / 'run.log'}")
-    if "TEST PASSED" not in text and "TEST FAILED" not in text:
-        raise CompareError(f"{test['name']} {side}: the simulation gave no verdict, "
-                           f"see {folder / 'run.log'}")
-    passed = "TEST PASSED" in text and checked is not False
-    say(f"{test['name']} {side}: test {'passed' if passed else 'FAILED'}")
+        if failure == "time-out":
+            raise CompareError(f"{test['name']} {side}: check.py time-out")
+        checked = failure is None
+        text = (folder / "run.log").read_text(errors="replace")
+        if "Traceback (most recent call last)" in text:
+            raise CompareError(f"{test['name']} {side}: check.py stopped on an exception, "
+                               f"see {folder / 'run.log'}")
+
+    passed = simulated is None and "TEST PASSED" in text and checked is not False
+    reasons = [f"simulation {simulated}"] if simulated else []
+    reasons += ["watchdog"] if ENDINGS[2] in text else []
+    reasons += ["check.py failed"] if checked is False else []
+    say(f"{test['name']} {side}: test "
+        + ("passed" if passed else "FAILED" + (f" ({', '.join(reasons)})" if reasons else "")))
     return passed
 
 
