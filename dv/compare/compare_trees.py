@@ -277,9 +277,11 @@ def compare_port(ref_lines, new_lines):
                if first[1] != second[1]]
     if changed:
         first, second = ref_access[changed[0]], new_access[changed[0]]
-        differences.append(f"axil.txt: {len(changed)} register accesses differ, the first is "
-                           f"access {changed[0]}, '{first[1]}' at cycle {first[0]} in ref and "
-                           f"'{second[1]}' at cycle {second[0]} in new")
+        count = ("1 register access differs" if len(changed) == 1
+                 else f"{len(changed)} register accesses differ")
+        differences.append(f"axil.txt: {count}, the first is access {changed[0]}, "
+                           f"'{first[1]}' at cycle {first[0]} in ref and '{second[1]}' at cycle "
+                           f"{second[0]} in new")
     shifts = collections.Counter(second[0] - first[0]
                                  for first, second in zip(ref_access, new_access))
     notes.append("register accesses: " + (", ".join(
