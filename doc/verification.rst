@@ -79,6 +79,13 @@ data folder. The harness task ``note`` appends a named value to
 ``end_chain`` split a chain run so that a test can act in the middle of the
 traffic.
 
+The harness also writes ``axil.txt``, with one line for every completed
+AXI4-Lite read (cycle, ``R``, address, data, response), every write response
+(cycle, ``W``, address, data, strobes, response) and every change of ``irq``
+(cycle, ``I``, level). The cycle is that of the handshake, counted from the
+start of the simulation as in ``llr.txt``. No check reads the file. It is kept
+for ``make compare`` (see Comparing two RTL trees).
+
 The BFMs and the checker have a self-test of their own,
 ``dv/bfm/selftest``, that connects them to small behavioural peers inside the
 test folder. It checks the played beats against the file, the pacing, the
@@ -101,6 +108,126 @@ The simulator command is given in ``tools/``. Pass ``--out`` as an absolute
 path, because the generator runs in the test folder and the simulator in the
 data folder. ``top_random_init`` needs the random start state options that
 ``sim.opts`` in its folder lists.
+
+Comparing two RTL trees
+-----------------------
+
+A change that only adds pipeline registers must leave the block's function as
+it was. The top-level tests bound each run by the reference model, so a small
+change of function can still pass them. ``make compare`` runs top-level tests
+on two RTL trees from one stimulus and tells whether the block's outputs are
+the same, apart from one constant delay::
+
+   make compare REF=main TESTS="top_regs top_qpsk_fixed_cd top_16qam_fixed_cd"
+
+``REF`` is a revision of this repository or a folder that holds ``rtl/``.
+``NEW`` is the tree under test, the working tree by default, and can be
+given the same way. Only ``rtl/`` is taken from each of them. The testbench,
+the generators and the checkers are those of the tree in which you run the
+command, so that nothing but the RTL differs. Run it from the branch under
+test when that branch has changed the testbench, for example a checker bound
+to a unit's internals. The build goes to ``build/compare`` (set ``BUILD`` to
+move it).
+
+Every test is taken from ``dv/tests.list`` with its seed and size, and only
+tests at P = 16 and 32 are accepted. The stimulus is generated once and
+copied into the run folder of each tree. Each tree is then simulated and the
+test's checker is run on its output. The records are compared as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - File
+     - Rule
+   * - LLR port
+     - ``llr.txt`` (and the files of a second harness)
+     - Beats are paired in order. Superframe start, mode, data mask and
+       every LLR must be equal, and every beat must be later by one offset
+       in cycles, which is printed
+   * - Register accesses
+     - ``axil.txt``
+     - Address, data, strobes and response of every access, in order. The
+       cycles are not compared, because the testbench starts an access after
+       its own waits. How far the accesses moved is printed
+   * - Interrupt
+     - ``axil.txt``
+     - The same levels in order, later by one offset of their own
+   * - Noted values and status report
+     - ``notes.txt``, ``run.log``
+     - Equal. These hold the lock beat, the step beats, the re-centre and the
+       counters of the final status report, such as ``TR_SLIP_COUNT`` and
+       ``FSYNC_SLIP_COUNT``
+   * - Checker figures
+     - ``result.json``
+     - Equal, except the latency, which must move by the LLR offset
+   * - Verdict
+     - ``run.log``
+     - The test passes on both trees or fails on both
+   * - Other output files
+     - such as ``adc_log.txt`` and capture files
+     - Equal byte for byte. The logs of unit internals that some tests write
+       (``carrier.txt``, ``slips.txt`` and those of
+       ``top_commit_diff_mode``) are compared and reported, but a difference
+       there does not count, because a pipeline change moves them on purpose
+
+Where a record differs, the tool prints the first beat or access that
+differs, with the field (for an LLR its symbol, polarization, bit position
+and both values), and every figure that differs with both values and the
+change, such as the bit error rate, the bit errors, the lock beat, the slip
+counts and the latency. The command fails when any test differs by more than
+a constant offset. With ``ALLOW_CHANGE=1`` (``--allow-change``) it still
+prints every difference but passes. A run that fails its test or stops at the
+testbench's cycle watchdog is compared like any other. The command also
+fails, whatever the option, when a run ends without a verdict (a build error,
+a crash or a time-out), when the checker stops on an exception or when a
+record is missing. Each run is left in
+``build/compare/<test>/ref`` and ``build/compare/<test>/new``.
+
+Note that the lock wait reads ``STATUS`` every 64 cycles or so. When a change
+moves the lock or a step change by a few cycles across one of these reads,
+that read and the following ones differ, and the lock beat moves by one read
+interval, although the block may work as before. The tool reports this as a
+difference, because it cannot tell it from a change of function. Judge such
+a case by the LLR comparison and the other figures.
+
+The tool was run with ``REF=main`` on the three tests above at P = 16, unless
+the table names others, against main itself and against copies of main with
+deliberate test bugs.
+Each bug was planted in a copy of ``rtl/chd_top.sv`` outside the repository
+and changes only the assignment of one output port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - NEW
+     - Result
+     - Measured by
+   * - The same RTL as ``REF``
+     - Identical on all three tests, offset 0, and on
+       ``top_capture_backpressure`` with its second harness and its five
+       capture files
+     - ``make compare``
+   * - Test bug: every LLR port output delayed by one register
+     - Identical on all three, offset +1 cycle on both chain tests, whose
+       latency reads 174 cycles against 173. Also identical with offset +1
+       on ``top_16qam_offset_minus_p32`` at P = 32 (latency 167 against 166)
+     - ``make compare``
+   * - Test bug: the sign of one LLR inverted once, on valid beat 1,000
+     - Both chain tests differ at LLR beat 1,000 only (symbol 8,
+       polarization X, bit 0, 31 against -1) with one more bit error (154
+       against 153 and 47 against 46), so the command fails, while both tests
+       still pass. ``top_regs`` is identical
+     - ``make compare``
+   * - Test bug: bit 0 of the AXI4-Lite read data inverted on the 300th read
+     - ``top_regs`` differs at access 551, where ``MON_CAPTURE`` reads
+       ``0x00001E05`` against ``0x00001E04``, and the test fails on this copy
+       alone, so the command fails
+     - ``make compare TESTS=top_regs``
+
+``irq`` did not change in any of these runs, nor in ``top_los``, which reads
+``IRQ_STATUS`` but leaves the interrupt disabled, so the comparison of the
+interrupt has not been exercised.
 
 Channel emulator and sample files
 ---------------------------------

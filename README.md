@@ -97,6 +97,7 @@ make lint elab test
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
+| `make compare REF=main TESTS="top_regs top_qpsk_fixed_cd"` | Top-level tests at P = 16 or 32 on the RTL of `REF` and of `NEW` (the working tree by default) from one stimulus, with the LLR port, register accesses, counters and test figures compared, bit-exact after one constant offset in cycles (`doc/verification.rst`, Comparing two RTL trees) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
 | `make scan-sweep` | The reference model's centre search and CD scan on the cold links of use case 3 at P = 128, with the sequencer's grid and the earlier one |
 | `make snr-split` | The reference model at P = 16 on use case 7's channel (100 ps/nm), splitting the gap between the pilot SNR and the emulator's Es/N0 into its parts |
@@ -109,7 +110,7 @@ Continuous integration). Every check of these targets runs in CI. `make coverage
 runs every unit-level test and the top-level tests that `dv/coverage/selected.txt`
 picks, which hit every line, branch and cover point bin that all tests hit,
 and `make coverage-all` runs every test (`doc/coverage.rst`, Selection).
-`make synth`, `make gate`, `make pnr` and `make perf` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
+`make synth`, `make gate`, `make pnr`, `make perf` and `make compare` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
 
