@@ -491,6 +491,9 @@ def main():
     differing = [name for name, entry in summary.items() if entry["state"] == "differs"]
     for name, entry in summary.items():
         say(f"{entry['state']:9s} {name}, {describe(entry['offset'])}")
+    offsets = sorted({entry["offset"] for entry in summary.values() if entry["offset"] is not None})
+    if len(offsets) > 1:
+        say(f"the tests moved by different offsets, {', '.join(f'{o:+d}' for o in offsets)} cycles")
     say(f"{len(summary) - len(differing)} of {len(summary)} tests identical after a constant "
         "offset")
     if differing and not options.allow_change:
