@@ -171,11 +171,12 @@ test's checker is run on its output. The records are compared as follows.
        ``top_commit_diff_mode``) are compared and reported, but a difference
        there does not count, because a pipeline change moves them on purpose
 
-Where a record differs, the tool prints the first beat or access that
-differs, with the field (for an LLR its symbol, polarization, bit position
-and both values), and every figure that differs with both values and the
-change, such as the bit error rate, the bit errors, the lock beat, the slip
-counts and the latency. The command fails when any test differs by more than
+Each test is judged on its own offset, and the tool says when the tests moved
+by different offsets. Where a record differs, the tool prints the first beat
+or access that differs, with the field (for an LLR its symbol, polarization,
+bit position and both values), and every figure that differs with both values
+and the change, such as the bit error rate, the bit errors, the lock beat,
+the slip counts and the latency. The command fails when any test differs by more than
 a constant offset. With ``ALLOW_CHANGE=1`` (``--allow-change``) it still
 prints every difference but passes. A run that fails its test or stops at the
 testbench's cycle watchdog is compared like any other. The command also
