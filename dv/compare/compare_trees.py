@@ -260,10 +260,10 @@ def compare_fec(name, ref_lines, new_lines, symbols):
     return offset, differences
 
 
-def compare_port(ref_lines, new_lines):
+def compare_port(name, ref_lines, new_lines):
     """Register accesses in order by their values, and interrupt changes with their own offset."""
-    ref = split_cycle(ref_lines, "axil.txt")
-    new = split_cycle(new_lines, "axil.txt")
+    ref = split_cycle(ref_lines, name)
+    new = split_cycle(new_lines, name)
     differences = []
     notes = []
 
@@ -271,7 +271,7 @@ def compare_port(ref_lines, new_lines):
     ref_access = [record for record in ref if record[1][0] in "RW"]
     new_access = [record for record in new if record[1][0] in "RW"]
     if len(ref_access) != len(new_access):
-        differences.append(f"axil.txt: {len(ref_access)} register accesses in ref, "
+        differences.append(f"{name}: {len(ref_access)} register accesses in ref, "
                            f"{len(new_access)} in new")
     changed = [index for index, (first, second) in enumerate(zip(ref_access, new_access))
                if first[1] != second[1]]
@@ -279,7 +279,7 @@ def compare_port(ref_lines, new_lines):
         first, second = ref_access[changed[0]], new_access[changed[0]]
         count = ("1 register access differs" if len(changed) == 1
                  else f"{len(changed)} register accesses differ")
-        differences.append(f"axil.txt: {count}, the first is access {changed[0]}, "
+        differences.append(f"{name}: {count}, the first is access {changed[0]}, "
                            f"'{first[1]}' at cycle {first[0]} in ref and '{second[1]}' at cycle "
                            f"{second[0]} in new")
     shifts = collections.Counter(second[0] - first[0]
@@ -292,12 +292,12 @@ def compare_port(ref_lines, new_lines):
     ref_irq = [record for record in ref if record[1][0] == "I"]
     new_irq = [record for record in new if record[1][0] == "I"]
     if [record[1] for record in ref_irq] != [record[1] for record in new_irq]:
-        differences.append(f"axil.txt: interrupt changes differ, {len(ref_irq)} in ref, "
+        differences.append(f"{name}: interrupt changes differ, {len(ref_irq)} in ref, "
                            f"{len(new_irq)} in new")
     else:
         irq_shifts = {second[0] - first[0] for first, second in zip(ref_irq, new_irq)}
         if len(irq_shifts) > 1:
-            differences.append(f"axil.txt: interrupt changes move by {sorted(irq_shifts)} cycles")
+            differences.append(f"{name}: interrupt changes move by {sorted(irq_shifts)} cycles")
         notes.append(f"interrupt changes: {len(ref_irq)}"
                      + (f", offset {irq_shifts.pop():+d} cycles" if irq_shifts else ""))
     return differences, notes
@@ -378,7 +378,7 @@ def compare_test(test, folders, verdicts):
         raise CompareError(f"{test['name']}: the run wrote no axil.txt, a harness without the "
                            "control port log")
     for name in port_names:
-        found, port_notes = compare_port(read_lines(ref_folder / name),
+        found, port_notes = compare_port(name, read_lines(ref_folder / name),
                                          read_lines(new_folder / name))
         differences += found
         for line in port_notes:
