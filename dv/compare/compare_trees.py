@@ -299,7 +299,7 @@ def compare_port(name, ref_lines, new_lines):
         if len(irq_shifts) > 1:
             differences.append(f"{name}: interrupt changes move by {sorted(irq_shifts)} cycles")
         notes.append(f"interrupt changes: {len(ref_irq)}"
-                     + (f", offset {irq_shifts.pop():+d} cycles" if irq_shifts else ""))
+                     + (f", offset {irq_shifts.pop():+d} cycles" if len(irq_shifts) == 1 else ""))
     return differences, notes
 
 
