@@ -113,7 +113,7 @@ issues). `make coverage` runs the tests that
 `dv/coverage/selected.txt` picks, which hit every line, branch and cover point
 bin that all tests hit, and `make coverage-all` runs every test
 (`doc/coverage.rst`, Selection).
-`make synth`, `make gate`, `make pnr` `make perf` and `make compare` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
+`make synth`, `make gate`, `make pnr`, `make perf` and `make compare` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
 
