@@ -257,14 +257,26 @@ def model_errors(out, meta, measured, rde_enable=True):
     return errors, bits, offsets
 
 
-def latency_cycles(out, matched, record, meta):
-    """Cycles from an ADC beat to the LLR beat holding its last symbol, as [min, mean, max]."""
-    if not matched:
-        return None
+# Latency budget (Frame synchronizer, Beat steps and look-ahead)
+LATENCY_CYCLES = 200
+CPR_LOOK_AHEAD = 1
+FSYNC_LOOK_AHEAD = {16: 39, 32: 23, 64: 15, 128: 12}
+
+
+def latency_samples(out, matched, record, meta):
+    """Latency of every ADC beat of the matched superframes, and the cycles that the
+    look-ahead beats after it took, as two arrays.
+
+    The latency runs from the ADC beat to the LLR beat holding its last symbol.
+    The look-ahead span runs from the ADC beat to the beat CPR_LOOK_AHEAD +
+    FSYNC_LOOK_AHEAD later, which is that many cycles when beats arrive in every
+    cycle and more at a lower beat rate.
+    """
     symbols = meta["symbols_per_beat"]
+    ahead = CPR_LOOK_AHEAD + FSYNC_LOOK_AHEAD[symbols]
     beat_index, beat_cycle = vectors.read_beat_log(out / "adc_log.txt")
     cycle_of_beat = dict(zip(beat_index.tolist(), beat_cycle.tolist()))
-    latencies = []
+    latencies, spans = [], []
     total = meta["superframes"] * framing.SUPERFRAME
     beats = framing.SUPERFRAME // symbols
     for start, index, _, _ in matched:
@@ -272,12 +284,39 @@ def latency_cycles(out, matched, record, meta):
             last_symbol = index * framing.SUPERFRAME + (offset + 1) * symbols - 1
             stream_index = (last_symbol - meta["start_symbol"]) % total
             adc_beat = (2 * stream_index + 1) // (2 * symbols)
-            if adc_beat in cycle_of_beat:
+            if adc_beat in cycle_of_beat and adc_beat + ahead in cycle_of_beat:
                 latencies.append(record["cycle"][start + offset] - cycle_of_beat[adc_beat])
-    if not latencies:
-        return None
-    latencies = np.array(latencies)
-    return [int(latencies.min()), float(latencies.mean()), int(latencies.max())]
+                spans.append(cycle_of_beat[adc_beat + ahead] - cycle_of_beat[adc_beat])
+    return np.array(latencies, dtype=np.int64), np.array(spans, dtype=np.int64)
+
+
+def latency_checks(out, matched, record, meta, result):
+    """Bound every ADC beat's latency by LATENCY_CYCLES plus the cycles of the look-ahead
+    beats that follow it, which is 200 + 1 + 39 = 240 cycles at full rate and P = 16."""
+    symbols = meta["symbols_per_beat"]
+    ahead = CPR_LOOK_AHEAD + FSYNC_LOOK_AHEAD[symbols]
+    latencies, spans = latency_samples(out, matched, record, meta)
+    if not len(latencies):
+        return ["no ADC beat of a received superframe to measure the latency on"] if matched else []
+
+    # Report the range and the worst beat against its own bound
+    excess = latencies - spans
+    worst = int(np.argmax(excess))
+    result["latency_cycles"] = [int(latencies.min()), float(latencies.mean()),
+                                int(latencies.max())]
+    result["latency_bound_cycles"] = LATENCY_CYCLES + int(spans[worst])
+    result["latency_past_look_ahead_cycles"] = [int(excess.min()), int(excess.max())]
+    print("check: latency from ADC beat to LLR beat %d to %d cycles, mean %.1f, over %d beats"
+          % (latencies.min(), latencies.max(), latencies.mean(), len(latencies)))
+    print("check: latency less its %d look-ahead beats (%d to %d cycles) at most %d cycles, "
+          "bound %d" % (ahead, spans.min(), spans.max(), excess.max(), LATENCY_CYCLES))
+    over = int(np.sum(excess > LATENCY_CYCLES))
+    if over:
+        return ["latency over its bound on %d beats, worst %d cycles against %d (%d plus %d "
+                "cycles of look-ahead beats)" % (over, latencies[worst],
+                                                 LATENCY_CYCLES + spans[worst], LATENCY_CYCLES,
+                                                 spans[worst])]
+    return []
 
 
 def recentre_fields(value):
@@ -402,12 +441,8 @@ def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=No
             recentre_failures, result["recentre"] = recentre_checks(out, ref)
             failures += recentre_failures
 
-    # Latency from the ADC beat to the LLR beat holding its symbols
-    latencies = latency_cycles(out, matched, record, meta)
-    if latencies is not None:
-        result["latency_cycles"] = latencies
-        print("check: latency from ADC beat to LLR beat %d to %d cycles, mean %.1f"
-              % (latencies[0], latencies[2], latencies[1]))
+    # Bound the latency from the ADC beat to the LLR beat holding its symbols
+    failures += latency_checks(out, matched, record, meta, result)
 
     if extra is not None:
         failures += extra(out, matched, record, meta)

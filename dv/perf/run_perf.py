@@ -506,8 +506,9 @@ class SweepRun(Run):
                    "model_snr_db": model_snr, "lock_beat": last(notes, "lock_beat"),
                    "model_steps": steps, "superframes_matched": len(matched),
                    "tr_overflow_count": last(notes, "tr_overflow_count"),
-                   "lock_lost_beats": notes.get("lock_lost_beat", []),
-                   "latency_cycles": toptest.latency_cycles(folder, matched, record, meta)}
+                   "lock_lost_beats": notes.get("lock_lost_beat", [])}
+        for problem in toptest.latency_checks(folder, matched, record, meta, figures):
+            self.fail("%s: %s" % (case.name, problem))
         if last(notes, "lock_beat") is None:
             self.fail("%s: no frame lock in the acquisition segment" % case.name)
         if design_snr is None:
@@ -891,8 +892,9 @@ class UseCase5(Run):
             figures = {"superframes_matched": len(matched), "worst_superframe_bit_errors": worst,
                        "tr_slips_after_lock": slips, "tr_slip_count": last(notes, "tr_slip_count"),
                        "tr_overflow_count": last(notes, "tr_overflow_count"),
-                       "lock_beat": lock, "beats_played": played, "conservation": counted,
-                       "latency_cycles": toptest.latency_cycles(folder, matched, record, meta)}
+                       "lock_beat": lock, "beats_played": played, "conservation": counted}
+            for problem in toptest.latency_checks(folder, matched, record, meta, figures):
+                self.fail("%s: %s" % (case.name, problem))
             if lock is None:
                 self.fail("%s: no frame lock" % case.name)
             else:
