@@ -197,10 +197,13 @@ def match_superframes(out, symbols, expected=None, may_fail=None):
               % (start, best, name, wrong))
 
     # Conserve symbols from superframe to superframe within each lock
+    # Count the superframes between two matches from their LLR beats, because one that may_fail
+    # let match none still holds its place in the stream.
+    beats = framing.SUPERFRAME // symbols
     for first, second in zip(matched, matched[1:]):
         if segments[first[0]] != segments[second[0]]:
             continue
-        if second[1] != (first[1] + 1) % superframes:
+        if second[1] != (first[1] + (second[0] - first[0]) // beats) % superframes:
             failures.append("superframe %d follows superframe %d" % (second[1], first[1]))
     if not matched:
         failures.append("no complete superframe received")
