@@ -10,7 +10,7 @@ import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 24
+SUPERFRAMES = 28
 START_SYMBOL = 1000
 
 # Place the saturation burst
