@@ -438,7 +438,7 @@ Tests
        the track step, the mask, start and mode of every beat, every complete
        superframe matched to a transmitted one in order, the bit error rate
        against the reference bound, and the latency from an ADC beat to the
-       LLR beat holding its symbols (reported)
+       LLR beat holding its symbols against the bound of Latency
    * - ``top_qpsk_duty87``
      - The same at 87 % beat duty with another seed
    * - ``top_qpsk_hisnr_fixed_cd``, ``top_qpsk_hisnr_duty87``
@@ -664,10 +664,21 @@ Tests
        restart of the search jumps by more than one bin under the bound
        checker
    * - ``top_adc_saturation``
-     - The lanes at eight times their level for 2,000 symbols. Each
-       ``FE_CLIP_COUNT`` equal to the rail samples in the file, lock at the
-       end, at least two superframes after the burst and at most 16 bit
-       errors in every superframe away from it
+     - The lanes at eight times their level for 2,000 symbols of superframe
+       8 of 28. Each ``FE_CLIP_COUNT`` equal to the rail samples in the file
+       and lock at the end. Every received superframe is judged by its
+       distance from the burst, whichever lock it falls in. No page bounds
+       the traffic after a saturation burst, so the test assumes two bounds.
+       Superframes up to two pilot windows after the burst (2 × 1,024 pilots
+       of ``LOL_WINDOW`` at 254 pilots per superframe, 9 superframes) may be
+       corrupted or missing, because a chain that does not ride through must
+       drop lock by the end of the window after the one that sees the burst.
+       Clean traffic must be back within that stretch, a relock no longer
+       than the cold acquisition at the start of the file, and one
+       superframe. Every superframe before the burst and past the stretch
+       must hold at most 16 bit errors, and every superframe from the first
+       clean one past the stretch to the end of the file must arrive. The
+       test fails when the file ends before the recovery bound
    * - ``top_checker_probe``
      - One fault forced into each of ``chd_cpr_chk``, ``chd_llr_chk`` and
        ``chd_chain_chk`` at P = 128 after lock, each followed by its own
@@ -829,9 +840,10 @@ runs and have not been rerun since.
        checker's earlier one-bin rule the run stopped on its assertion at the
        restart
    * - ``top_adc_saturation``
-     - 2,696 beats
-     - two corrupted superframes after the burst, then loss of lock and
-       lock again, clip counts exact
+     - 3,208 beats
+     - superframes 8 and 9 at bit error rates of 0.30 and 0.50, loss of
+       lock, the LLR port idle for 1,538 cycles and clean from superframe 15
+       (7 after the burst, due by 25) to 27, clip counts exact
    * - ``top_16qam_overflow``
      - 3,695 beats
      - one overflow (seen at ADC beat 22,220), frame lock again 938 beats
@@ -853,6 +865,66 @@ runs and have not been rerun since.
      - ``MIMO_RECENTRE`` 0 at lock and at the end, 8.7×10\ :sup:`-5` (28 bit
        errors) against a bound of 1.2×10\ :sup:`-4` from the model with the
        re-centre off (57 errors allowed)
+
+Latency
+~~~~~~~
+
+The symbols of an ADC beat must reach the LLR port within 200 cycles plus the
+cycles that the look-ahead beats of carrier recovery (one) and the frame
+synchronizer (39 at P = 16, 23 at P = 32 and 12 at P = 128) take to arrive.
+With a beat in every cycle that is 240 cycles at P = 16, 224 at P = 32 and
+213 at P = 128. At a lower beat rate the look-ahead beats take more cycles,
+so the bound of each ADC beat is 200 cycles plus the cycles from that beat to
+the ADC beat one look-ahead later in the testbench's beat log.
+
+Every top-level test that checks its superframes with ``check_chain`` of
+``dv/model/toptest.py``, and every run of ``make perf`` that reports a
+latency, measures it on each ADC beat of every matched superframe, from the
+cycle in which the beat is taken to the cycle of the LLR beat that holds its
+last symbol. The test fails when any beat is over its bound, and a test
+with matched superframes but no beat to measure fails as well. The log gives
+the range of latencies and the largest latency less its look-ahead span,
+which must be at most 200. The make perf runs at P = 128 have not been made
+with this check.
+
+.. list-table:: Latency in make test
+   :header-rows: 1
+
+   * - Test
+     - P
+     - Beat rate
+     - Latency in cycles
+     - Less the look-ahead span
+   * - ``top_qpsk_fixed_cd``
+     - 16
+     - Full rate
+     - 173
+     - 133
+   * - ``top_adc_saturation``
+     - 16
+     - Full rate
+     - 173
+     - 133
+   * - ``top_qpsk_duty87``
+     - 16
+     - 87 % duty
+     - 180 to 181
+     - 135
+   * - ``top_qpsk_ppm_plus``
+     - 16
+     - 87 % duty, +100 ppm
+     - 179 to 180
+     - 134
+   * - ``top_qpsk_ppm_minus``
+     - 16
+     - 87 % duty, -100 ppm
+     - 180 to 181
+     - 135
+   * - ``top_16qam_offset_minus_p32``
+     - 32
+     - Full rate
+     - 166
+     - 142
 
 Band centring
 ~~~~~~~~~~~~~
@@ -2182,9 +2254,8 @@ On seed 72 three of the four slips corrupt more than the 128 symbols that
 ``uc4`` and ``uc7`` do not cover these counts.
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
-that beat is measured on every matched superframe. It must stay within 200
-cycles plus the look-ahead beats of chd_cpr (one) and chd_fsync (12 at
-P = 128). The runs report the latency and do not judge it.
+that beat is measured on every matched superframe and judged as in Latency.
+The figures below were read off runs made before that check existed.
 
 .. list-table:: Latency at P = 128 on RTL commit fa68a80
    :header-rows: 1
@@ -3518,6 +3589,8 @@ Known issues
        fault located in the design
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
-superframes at bit error rates of 0.32 and 0.49 before the pilot error
-window of *Control unit* ends the lock. The test allows this stretch, since
-no page bounds it.
+superframes at bit error rates of 0.30 and 0.50 before the pilot error
+window of *Control unit* ends the lock. No page bounds this stretch or the
+time to clean traffic, so ``top_adc_saturation`` assumes the bounds given in
+its row of Tests. A chain that keeps lock but corrupts up to 9 superframes
+after the burst passes them.

@@ -144,7 +144,7 @@ started it again.
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 62 and 69 timing slips after lock against 62.2 and 68.3 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 8 real slips after lock, 6 counted (all real, none invented), 2 missed: a one-pilot excursion of output X at pilot 94 of superframe 102 (a slip and its return, which the truth counts as two). At most 70 corrupted symbols per slip, 1 excursion between pilots. FAIL | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
-| Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm | at most 200 cycles plus the look-ahead beats of chd_cpr (1) and chd_fsync (12 at P = 128), 213 at full rate | `make perf`, `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`) |
+| Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128, before its check existed), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), which fails above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
 | Tests | 213 of the 217 tests in `dv/tests.list` pass, and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`), in the CI run of this release's tree | all pass | `make test` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
@@ -208,8 +208,8 @@ begins with `known:` is handled the same way.
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | The whole `.ci/run` does not fit two cores. On two cores this release's tree failed `make coverage` (two steps past their one-hour limit) and was stopped after 108 minutes with coverage far from its end (see Measured results). In the 8-core run above, coverage's 90 tests took 11,383 s of wall time added over the tests, and its 23 builds 6,650 s of processor time, so coverage alone needs about 18,000 s of processor time, about 150 minutes on two cores, beside the 8,300 s of the other targets there. The 100 minutes on two cores therefore needs coverage cut to a fraction, by a smaller pick of top-level tests and shorter coverage runs, which is not done in this release. Every check runs in CI; none was moved out |
-| Latency and model weaknesses found by reading | No test fails on the latency. Every chain test and `make perf` print the latency from the ADC beat to the LLR beat, and the figures against 213 cycles in this README are read off those prints. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
-| `top_adc_saturation` expects a loss of lock | Its check counts the clean superframes only in a lock that begins after the one the burst falls in, and lets every superframe of that lock be corrupted. A design that rides through the burst without losing lock, with clean superframes after it, therefore fails, and errors later in the same lock are not judged. The check should judge the superframes after the burst by their distance from it, whichever lock they fall in |
+| Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
+| `top_adc_saturation` bounds are assumed | No page bounds how long traffic may stay corrupted after an ADC saturation burst or how soon it must be clean again, so the test assumes both (`doc/verification.rst`, Tests). It judges every received superframe by its distance from the burst, whichever lock it falls in: superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) may be corrupted or missing, clean traffic must be back within the settle stretch, a relock no longer than the cold acquisition at the start of the file and one superframe, and from then on every superframe must arrive clean. A design that keeps lock but corrupts up to 9 superframes therefore passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It has no twin at P = 32 |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI on two cores is far over its time. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes` has not been run on this tree, and these tests last passed in `make test` of the two-core CI run. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`) |
