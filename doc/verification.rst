@@ -926,6 +926,12 @@ with this check.
      - 166
      - 142
 
+The other 22 tests at P = 16 that use ``check_chain`` passed with the check,
+run one at a time by the test runner of ``make test``, at 172 to 175 cycles
+and at most 135 past the
+look-ahead span (``top_qpsk_slip_training``, ``top_qpsk_slip_pilot_edge``
+and ``top_qpsk_hisnr_duty87``).
+
 Band centring
 ~~~~~~~~~~~~~
 
