@@ -273,9 +273,12 @@ def main():
         broken.append("no cover points in the testbenches")
 
     # Hold the recorded figures of every unit that has them
-    print(f"\nrecorded: {len(recorded['units'])} figures, "
+    print(f"\nrecorded in {pathlib.Path(options.recorded).name}: {len(recorded['units'])} figures, "
           f"{len(recorded['missed'])} cover point bins known to miss")
     for unit, (line_record, branch_record) in sorted(recorded["units"].items()):
+        if min(line_record, branch_record) < TARGET:
+            broken.append(f"{unit}: floor of {line_record:.1f} % and {branch_record:.1f} % "
+                          f"under the target of {TARGET:.0f} %")
         if unit not in figures:
             continue
         line_figure, branch_figure = figures[unit]
