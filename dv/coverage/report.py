@@ -150,7 +150,7 @@ def main():
     print(f"coverage: {len(left)} tests of other sizes left out, their twins run instead")
     if options.selection:
         tests, skipped = run_coverage.apply_selection(tests, pathlib.Path(options.selection))
-        print(f"coverage: {len(skipped)} top-level tests left out by the pick in "
+        print(f"coverage: {len(skipped)} tests left out by the pick in "
               f"{pathlib.Path(options.selection).name}")
     results = {}
     summary = build / "results.txt"

@@ -570,11 +570,11 @@ def main():
               f"the sizes {' '.join(map(str, options.sizes))}: "
               f"{' '.join(test['name'] for test in left)}", flush=True)
 
-    # Leave out the top-level tests whose points the picked ones hit
+    # Leave out the tests that the pick skips
     if options.selection:
         tests, skipped = apply_selection(tests, pathlib.Path(options.selection))
-        print(f"coverage: {len(skipped)} top-level tests are left out, because the tests that "
-              f"{pathlib.Path(options.selection).name} picks hit every point they hit: "
+        print(f"coverage: {len(skipped)} tests are left out by the pick in "
+              f"{pathlib.Path(options.selection).name}, and make coverage-all runs them: "
               f"{' '.join(test['name'] for test in skipped)}", flush=True)
     if options.only:
         unknown = set(options.only) - {test["name"] for test in tests}
