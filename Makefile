@@ -181,8 +181,8 @@ formal:
 	@$(PYTHON) dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
 # Line, branch and cover point coverage in Verilator, with one build per testbench
-# and size. By default only the top-level tests that dv/coverage/selected.txt
-# picks run beside every unit test, and COVERAGE_ALL=1 or coverage-all runs them all
+# and size. By default only the tests that dv/coverage/selected.txt picks run,
+# held to the pick's own floors, and COVERAGE_ALL=1 or coverage-all runs them all
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_BUILDS ?= 2
 COVERAGE_BUILD_JOBS ?= 2
@@ -190,7 +190,9 @@ COVERAGE_JOBS ?= 3
 COVERAGE_SIZES ?= 16
 COVERAGE_OPTIONS ?=
 COVERAGE_ALL ?=
+COVERAGE_BUDGET ?= 3500
 COVERAGE_SELECTION = $(if $(COVERAGE_ALL)$(TESTS),,--selection dv/coverage/selected.txt)
+COVERAGE_RECORDED = dv/coverage/$(if $(COVERAGE_ALL)$(TESTS),recorded.txt,recorded_pick.txt)
 
 coverage:
 	@status=0; \
@@ -198,15 +200,15 @@ coverage:
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --jobs $(COVERAGE_JOBS) --sizes $(COVERAGE_SIZES) \
 	  $(COVERAGE_SELECTION) $(COVERAGE_OPTIONS) $(if $(TESTS),--only $(TESTS)) || status=1; \
 	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) --sizes $(COVERAGE_SIZES) \
-	  $(COVERAGE_SELECTION) || status=1; \
+	  --recorded $(COVERAGE_RECORDED) $(COVERAGE_SELECTION) || status=1; \
 	exit $$status
 
 coverage-all:
 	@$(MAKE) --no-print-directory coverage COVERAGE_ALL=1
 
-# Pick the top-level tests for coverage again from the data of a whole run
+# Pick the tests of make coverage again within the processor-time budget
 coverage-select:
-	@$(PYTHON) dv/coverage/select_tests.py --data $(COVERAGE_BUILD)
+	@$(PYTHON) dv/coverage/select_tests.py --data $(COVERAGE_BUILD) --budget $(COVERAGE_BUDGET)
 
 # Lay out each unit at P = 16, largest first, then check every result
 PNR_SIZE := 16
