@@ -112,71 +112,80 @@ figures in ``dv/coverage/recorded.txt`` hold for the default size only.
 Selection
 ---------
 
-``make coverage`` runs the tests that ``dv/coverage/selected.txt`` marks
-``run`` and every test that it does not name. Most tests hit no RTL line,
-branch or cover point bin that another test does not hit, and the top-level
-tests take far longer in Verilator than in the simulator. ``selected.txt`` is
-a generated file. ``dv/coverage/select_tests.py`` writes it from the
-``coverage.dat`` of each test of a whole run. It counts the RTL lines and
-branches as the report does, and the cover point bins by name. A greedy
-cover then takes the test with the most new points per second of processor
-time, counting its run and, while no test taken so far shares its build, the
-build too. Last, it drops any pick whose points the other picks already hit,
-the dearest first. The pick must hit every point that the whole set hits,
-or the script fails. The data of a known issue counts, because the report
-merges it as well.
+``make coverage``, which CI runs, runs the tests that
+``dv/coverage/selected.txt`` marks ``run`` and every test that it does not
+name, and leaves out those marked ``skip``. Every test together needs about
+18,000 s of processor time, and CI on two cores leaves coverage about 3,500 s
+beside the other targets, so the pick is made for that budget
+(``COVERAGE_BUDGET``). ``make coverage-all`` runs every test and holds the
+figures of the whole run.
 
-The ``selected.txt`` of this release was written by an earlier form of the
-script, which kept every unit-level test and picked only among the
-top-level and chain tests (``dv/top`` and ``dv/unit/rx_chain``), so it marks
-every unit-level test ``run``. It has not been redone since the script
-changed, because that needs the data of a whole ``make coverage-all`` run on
-this release's tree, which has not been run.
+``selected.txt`` is a generated file. ``make coverage-select`` writes it with
+``dv/coverage/select_tests.py --budget SECONDS`` from the ``coverage.dat`` of
+each test in ``build/coverage``, and ``--data`` can name further runs. The
+script counts the RTL lines and branches as the report does, less the
+exclusions, and the cover point bins by name. A test costs its run, and its
+build as well while no test taken so far shares that build. The pick is made
+in four steps:
 
-Each ``run`` row gives the test's processor seconds in that run and the
-number of points that no other test of the selection hits. Each ``skip``
-row names a test that the pick leaves out. A test that
-``selected.txt`` does not name at all, such as a test added after the pick,
-runs, and the run says so.
+#. Take the tests that hit the cover point bins, by the most bins not yet hit
+   per second.
+#. Add tests until every unit and all RTL reach 90 % of lines and of
+   branches, by the most needed points per second.
+#. Add tests by the most new points per second while the total stays within
+   the budget.
+#. Drop any pick whose points the other picks hit, the dearest first.
 
-The selection in ``selected.txt`` was made from the whole run at P = 16 of
-107 tests with data (*Results*). ``top_16qam_overflow`` gave no data in that
-run, and ``mimo_recentre``, ``mimo_recentre_shift`` and
-``fsync_slip_before_word`` were added after it. None of them is named in
-``selected.txt``, so they run. ``top_16qam_no_recentre``
-came after the pick and runs for the same reason. Its file list takes the
-``tb.sv`` of ``top_16qam_fixed_cd``, so it runs that test's block of the
-shared top-level build with its own data and adds a run but no build.
-``top_16qam_threshold_recentre``, ``top_16qam_sop_rotation_recentre`` and
-``top_16qam_sop_fast_recentre`` came after the pick as well and run. They
-add one block to the shared top-level build, that of
-``top_16qam_threshold_recentre``, whose ``tb.sv`` the other two take. They
-are listed as known, so a failure of theirs in Verilator is reported as a
-known issue and does not fail ``make coverage``, and their data is merged
-all the same. The long tests on the same links (``top_16qam_threshold``,
-``top_16qam_sop_rotation`` and ``top_16qam_sop_fast``) stay skipped by the
-pick.
-``left_out.txt`` names only tests of other sizes without a twin, and a test
-at P = 16 named there would still run. The pick keeps 11 of
-the 32 top-level tests with data: ``top_reset``, ``top_random_init``,
-``top_regs``, ``top_16qam_fixed_cd``, ``top_commit_locked``,
-``top_qpsk_ppm_minus``, ``top_capture_backpressure``, ``top_los``,
-``top_adc_saturation``, ``top_soft_reset_traffic`` and ``top_qpsk_overflow``.
-They took 5,840 s of processor time in that run, against 8,727 s for the 21
-that it leaves out. The three chain tests (``rx_chain_plus``,
-``rx_chain_minus`` and ``rx_chain_qam``) hit no point of their own either,
-so the pick leaves them out too, with the 603 s of their shared build. The 4,757 RTL lines, 1,828 RTL branches and 20 cover
-point bins that the whole set hits are all hit by the selection. The merge
-of the selected tests' data files from that run gave the same figure for
-every unit as the merge of all of them.
+Only tests with data are candidates. A test without data in the runs read is
+written as ``skip`` with ``-`` for its seconds, and a test that
+``selected.txt`` does not name, such as a test added after the pick, runs,
+and the run says so. The data of a known issue counts, because the report
+merges it as well. Without ``--budget`` the script picks the cheapest set
+that hits every point of the runs read.
 
-``make coverage-all`` (or ``make coverage COVERAGE_ALL=1``) runs every
-test, and ``make coverage TESTS="..."`` runs the tests named. To redo the
-pick, run ``make coverage-all`` and then ``make coverage-select``, which
-writes ``selected.txt`` from ``build/coverage``. Redo it when the top-level
-tests or the RTL change much, because a shortened or changed test can
-lose points that the pick relied on. The report then shows a drop against
-``recorded.txt``.
+Redo the pick when the tests or the RTL change much, because a shortened or
+changed test can lose points that the pick relied on. Run the candidates
+(``make coverage-all``, or ``make coverage TESTS="..."`` for a part), then
+``make coverage-select``, then ``make coverage`` to measure the pick, and
+write its figures into ``dv/coverage/recorded_pick.txt``.
+
+The pick of this release was made from one run of 82 candidates at P = 16
+(``dv/coverage/run_coverage.py --only``, which ``make coverage TESTS="..."``
+starts): every unit-level test except ``mimo_rings``, ``mimo_cma_late`` and
+``mimo_reset``, and the top-level tests ``top_reset``, ``top_random_init``,
+``top_regs``, ``top_16qam_fixed_cd``, ``top_qpsk_ppm_minus``,
+``top_qpsk_cycle_slip``, ``top_commit_locked``, ``top_soft_reset_traffic``,
+``top_los`` and ``top_adc_saturation``. The last four were stopped after a
+few seconds, because they could not have ended in the time there was for the
+run, so 78 tests gave data. The run took 2,790 s of processor time in its 21
+builds (1,056 s in the top-level build) and 1,827 s in its runs.
+
+With ``--budget 3500`` the script keeps 20 of the 78 tests, and in that run
+they and their 12 builds took 3,119 s of processor time (2,046 s in builds
+and 1,073 s in runs). They hit every one of the 4,785 RTL lines, 1,858 RTL
+branches and 12 cover point bins that the 78 tests hit, so nothing cheaper
+was left to fill the budget with.
+
+.. list-table:: Tests of ``make coverage``
+   :header-rows: 1
+
+   * - Group
+     - Tests
+   * - Top level (one build)
+     - ``top_reset``, ``top_random_init``, ``top_regs``,
+       ``top_16qam_fixed_cd``, ``top_qpsk_ppm_minus``, ``top_qpsk_cycle_slip``
+   * - Unit level
+     - ``ctl``, ``mon``, ``mon_input``, ``fe_gsop``, ``fe_clip``,
+       ``tr_loop``, ``tr_gearbox``, ``mimo_filter``, ``mimo_recentre``,
+       ``cdc_slip``, ``cdc_centre``, ``llr_quiet``, ``fsync_mode``,
+       ``fsync_slip_unlock``
+
+Every other test at P = 16 is left to ``make coverage-all``: the other 61
+unit-level tests, the three chain tests and their build, and the other 31
+top-level tests, among them the build and run of ``top_capture_backpressure``,
+``top_qpsk_overflow`` and ``top_16qam_overflow``, the three re-centre tests,
+and the long runs such as ``top_soft_reset_traffic``, ``top_adc_saturation``,
+``top_los`` and ``top_commit_locked``.
 
 Running coverage
 ----------------
@@ -193,6 +202,18 @@ per test in ``tests``, the merged ``merged.dat`` and ``merged.info``, the
 annotated sources in ``annotated``, and ``results.txt`` and ``builds.txt``
 with each test's result and each build's time, processor time and peak
 memory.
+
+Each process of a build or run is stopped when it has used ``--timeout``
+seconds of processor time (3,600 by default), through ``prlimit``. A wall-clock
+limit would also count the time that a step spends behind other work, and on
+two loaded cores that stopped the top-level build and ``top_16qam_overflow``
+in CI although neither had hung. The time a build waits for memory is spent
+before its step starts and counts against neither limit. A step that hangs
+without computing is stopped by the wall-clock limit of ``--wall-timeout``
+(four times ``--timeout`` by default), and a simulation that hangs inside the
+testbench by its cycle watchdog. The ``gen.py`` and ``check.py`` steps of a
+test have the wall-clock limit only, because they run through the test
+runner of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -215,6 +236,10 @@ memory.
    * - ``COVERAGE_ALL``
      -
      - Any value runs every test, not only the selection
+   * - ``COVERAGE_BUDGET``
+     - 3500
+     - Processor seconds of builds and runs that ``make coverage-select``
+       picks for
    * - ``COVERAGE_OPTIONS``
      -
      - Further options of the runner, such as ``--reuse``,
@@ -243,8 +268,11 @@ memory.
      - Excluded lines and branches, one ``file:line[-line] kind reason`` row
        each
    * - ``dv/coverage/recorded.txt``
-     - The figures of the last whole run and the cover point bins known to
-       miss
+     - The floors of ``make coverage-all`` from the last whole run, and the
+       cover point bins known to miss
+   * - ``dv/coverage/recorded_pick.txt``
+     - The floors of ``make coverage`` from a measured run of the pick, and
+       the bins that the pick leaves to ``make coverage-all``
 
 A branch is what Verilator counts as one (each arm of an ``if``, a ``case``
 item or a conditional operator). Testbench, checker and macro model files are
@@ -265,18 +293,115 @@ Pass and fail
 * a line of a data file or of the merged ``.info`` file that the report
   cannot read, an exclusion row that it cannot read or that names lines that
   do not exist,
-* a unit's line or branch figure, or that of all RTL, under the one that
-  ``dv/coverage/recorded.txt`` holds for it,
-* a cover point bin that no test hits and that ``recorded.txt`` does not list
+* a unit's line or branch figure, or that of all RTL, under the floor that
+  the floors file holds for it,
+* a floor in the floors file under 90 %,
+* a cover point bin that no test hits and that the floors file does not list
   as a known miss.
 
-A figure under 90 % is a miss of the target. The report prints it, and it is
-listed under Results below, but it fails ``make coverage`` only through the
-rules above. When a change raises the figures, record the new ones in
-``recorded.txt``, so that the next run holds them.
+The floors file of ``make coverage`` is ``dv/coverage/recorded_pick.txt``,
+and that of ``make coverage-all`` and of ``make coverage TESTS="..."`` is
+``dv/coverage/recorded.txt``. A figure under 90 % is a miss of the target.
+The report prints it, and it is listed under Results below, but it fails the
+run only through the rules above. When a change raises the figures, record
+the new ones in the floors file of the target that measured them, so that the
+next run holds them. A floor must not be set above the figure that its
+target measured.
 
 Results
 -------
+
+The report of ``make coverage`` (``report.py --selection
+dv/coverage/selected.txt --recorded dv/coverage/recorded_pick.txt``) on the
+data of the pick's 20 tests from the candidate run gave the figures below,
+which ``dv/coverage/recorded_pick.txt`` holds as the floors of
+``make coverage``. A whole ``make coverage`` run of the pick alone, with its
+smaller top-level build, has not been made. Every unit and all RTL meet
+90 %, and 12 of the 20 cover point bins are hit.
+
+.. list-table:: The pick at P = 16, ``make coverage`` report on the candidate run
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Floor of the whole run (``recorded.txt``)
+   * - cdc
+     - 97.2 %
+     - 95.5 %
+     - 97.1 %, 95.5 %
+   * - common
+     - 93.5 %
+     - 95.3 %
+     - 90.8 %, 93.4 %
+   * - cpr
+     - 97.9 %
+     - 97.3 %
+     - 97.9 %, 97.3 %
+   * - ctl
+     - 99.6 %
+     - 98.1 %
+     - 99.6 %, 98.1 %
+   * - fe
+     - 97.9 %
+     - 98.5 %
+     - 97.9 %, 98.5 %
+   * - fft
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %, 100.0 %
+   * - foe
+     - 98.4 %
+     - 98.5 %
+     - 98.4 %, 98.3 %
+   * - fsync
+     - 98.8 %
+     - 97.2 %
+     - 98.8 %, 97.6 %
+   * - llr
+     - 99.7 %
+     - 94.0 %
+     - 99.7 %, 93.2 %
+   * - mimo
+     - 95.6 %
+     - 98.7 %
+     - 95.5 %, 98.1 %
+   * - mon
+     - 95.7 %
+     - 94.8 %
+     - 98.6 %, 95.5 %
+   * - tr
+     - 98.3 %
+     - 96.6 %
+     - 98.3 %, 96.6 %
+   * - All RTL
+     - 97.8 % (4,785 of 4,891)
+     - 97.0 % (1,858 of 1,916)
+     - 98.1 %, 97.0 %
+
+The pick does not hit these bins, which ``recorded_pick.txt`` lists as known
+misses of ``make coverage``: ``capture_address_stall`` and
+``capture_data_stall`` (``top_capture_backpressure``), ``gearbox_overflow``
+(the overflow tests), ``commit_in_lock``, ``soft_reset_in_lock``,
+``signal_lost_in_lock``, ``llr_mode`` QPSK with differential decoding and
+``timing_slip_in_lock`` advance. No test of the candidate run hit them. The
+tests named with them, and by their stimulus ``top_commit_locked``,
+``top_soft_reset_traffic``, ``top_los``, ``top_commit_diff_mode`` and
+``top_qpsk_ppm_plus``, are expected to hit the others, but they gave no data
+in that run. Each of them costs from about 300 s (``top_qpsk_ppm_plus``) to several
+thousand seconds (the capture build and run) of processor time, against the
+381 s that the pick leaves of the budget.
+
+Against the floors of the whole run, the pick stays 2.9 points lower in the
+lines of chd_mon and 0.7 in its branches, and 0.4 lower in the branches of
+chd_fsync. The lines that the pick misses in chd_mon are in ``chd_mon.sv``
+(10 of 22 hit) and ``chd_mon_capture.sv`` (92 of 97), which suggests the
+capture paths that ``top_capture_backpressure`` drives. Which lines and
+branches of this tree the whole run hits and the pick does not was not
+determined point by point, because no whole run of this tree has data, and
+the floors of ``recorded.txt`` come from an earlier tree. A unit whose figure
+is higher in the pick than in ``recorded.txt`` counts other RTL than in that
+run.
 
 The figures of this release's whole run at P = 16 were taken before its
 last test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over
@@ -288,7 +413,7 @@ arithmetic and the delay lines in RAM added arms that no test takes, among
 them the P = 128 arm of the trellis, the saturation of the pilot error count
 and the equalizer's output clamp. ``recorded.txt`` holds the lowered figures
 of those units and of all RTL. The two saturation functions of the FFT are
-excluded (see Exclusions). The selection was made from this run. The
+excluded (see Exclusions). The earlier pick was made from this run. The
 re-centre of chd_mimo and the registered marks of chd_fsync came after it,
 and no whole run has been made since, so their lines and branches have not
 been counted.

@@ -92,8 +92,8 @@ make lint elab test
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
 | `make formal` | The formal proofs of `dv/formal/` and their simulation twins |
-| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with every unit-level test and the top-level and chain tests that `dv/coverage/selected.txt` picks (`doc/coverage.rst`) |
-| `make coverage-all` | The same with every top-level and chain test, and `make coverage-select` to pick those of `make coverage` again from its data |
+| `make coverage` | Line and branch coverage and the cover points in Verilator, one build per testbench at P = 16, each test of another size counted through its twin, with the tests that `dv/coverage/selected.txt` picks for about 3,500 s of processor time, held to the floors of `dv/coverage/recorded_pick.txt` (`doc/coverage.rst`) |
+| `make coverage-all` | The same with every test, held to the floors of the whole run in `dv/coverage/recorded.txt`, and `make coverage-select` to pick those of `make coverage` again from a run's data within `COVERAGE_BUDGET` |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
 | `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
@@ -110,9 +110,8 @@ prints the wall time and processor time of each target (`doc/verification.rst`,
 Continuous integration). Every check of these targets runs in CI except the
 size twins of `dv/size_twins.txt`, which `make test-sizes` runs (see Known
 issues). `make coverage` runs the tests that
-`dv/coverage/selected.txt` picks, which hit every line, branch and cover point
-bin that all tests hit, and `make coverage-all` runs every test
-(`doc/coverage.rst`, Selection).
+`dv/coverage/selected.txt` picks within a processor-time budget, and
+`make coverage-all` runs every test (`doc/coverage.rst`, Selection).
 `make synth`, `make gate`, `make pnr`, `make perf` and `make compare` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
 every unit is past 40,000 cells even at that size.
@@ -169,6 +168,7 @@ started it again.
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
+| Coverage at P = 16, CI pick | The 20 tests of `dv/coverage/selected.txt` on the data of a run of 82 candidates on this tree: 97.8 % of lines (4,785 of 4,891) and 97.0 % of branches (1,858 of 1,916) over the RTL, every unit at 93.5 % of lines and 94.0 % of branches or more, 12 of 20 cover point bins hit (the other 8 are left to `make coverage-all`, see Known issues), 3,119 s of processor time with their builds in that run. A whole run of the pick alone has not been made | 90 % of lines and branches, every cover point bin hit | `make coverage` (its report step on the candidate run) |
 | Coverage at P = 16 | From an earlier whole run, before this release's added tests (the run of this release's tree had not ended, see CI run): 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
@@ -204,6 +204,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage floors lowered | This release's whole coverage run at P = 16 (before its last test, `top_16qam_overflow`, had ended) gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more. cdc, foe, fsync, llr and mimo fell below their recorded floors, because the new RTL has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
+| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data, and `make coverage-all` has not been run on this tree (`doc/coverage.rst`, Selection) |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
