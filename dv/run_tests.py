@@ -12,8 +12,11 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests.list"
-# Twins at P = 32 that make test leaves to make test-sizes, written by dv/size_twins.py
-TWINS = ROOT / "dv" / "size_twins.txt"
+# Lists of tests that make test leaves to other targets
+SET_ASIDE = {
+    "size_twins.txt": "make test-sizes",
+    "long_tests.txt": "make test-long",
+}
 # Seconds of each test in a whole run, for the order of a run with no times of its own
 SECONDS = ROOT / "dv" / "test_seconds.txt"
 
@@ -97,8 +100,11 @@ def hook_command(simulator, test, out):
             str(test["seed"]), *test["features"]]
 
 
-def run_test(test, build, simulate, timeout):
-    """Generate, simulate and check one test; simulate is a hook path or a command builder."""
+def run_test(test, build, simulate, timeout, drop=False):
+    """Generate, simulate and check one test; simulate is a hook path or a command builder.
+
+    With drop, a passing test deletes its large data after check.py has read it.
+    """
     if isinstance(simulate, str):
         simulate = lambda out, hook=simulate: hook_command(hook, test, out)  # noqa: E731
     out = build / test["name"]
@@ -126,11 +132,19 @@ def run_test(test, build, simulate, timeout):
     text = (out / "run.log").read_text(errors="replace")
     if failure is None and "TEST PASSED" not in text:
         failure = "no TEST PASSED line"
+
+    # Keep every file of a failing test
+    test["bytes"] = folder_bytes(out)
+    test["kept_bytes"] = test["bytes"]
+    if failure is None and drop:
+        test["kept_bytes"] -= drop_data(out)
+        with open(out / "run.log", "a") as log:
+            log.write(f"kept {test['kept_bytes'] / 1e6:.1f} MB of {test['bytes'] / 1e6:.1f} MB\n")
     return test, failure, time.time() - start
 
 
-def read_twins(path, tests):
-    """Names of the twins that make test leaves out, or None without the file."""
+def read_set_aside(path, tests):
+    """Names of the tests in one list that make test leaves out, or None without the file."""
     if not path.is_file():
         return None
     names = set()
@@ -142,6 +156,29 @@ def read_twins(path, tests):
     if unknown:
         sys.exit(f"{path.name} names tests that are not in the test list: {' '.join(sorted(unknown))}")
     return names
+
+
+# Data that check.py has read; a passing test drops it and keeps its log and results
+LARGE_SUFFIXES = {".hex", ".npy", ".npz", ".vcd", ".fst", ".bin", ".raw"}
+LARGE_BYTES = 1 << 18
+KEEP_NAMES = {"run.log", "result.json", "notes.txt"}
+
+
+def folder_bytes(folder):
+    return sum(path.stat().st_size for path in folder.rglob("*") if path.is_file())
+
+
+def drop_data(folder):
+    """Delete the samples, waveforms and other large files of a passing test."""
+    dropped = 0
+    for path in folder.rglob("*"):
+        if not path.is_file() or path.name in KEEP_NAMES:
+            continue
+        size = path.stat().st_size
+        if path.suffix in LARGE_SUFFIXES or size > LARGE_BYTES:
+            path.unlink()
+            dropped += size
+    return dropped
 
 
 def read_times(path):
@@ -189,8 +226,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--list", default=str(TEST_LIST))
-    parser.add_argument("--twins", choices=["leave", "only"], default=None,
-                        help="leave out the tests of dv/size_twins.txt, or run only them")
+    parser.add_argument("--leave", nargs="*", default=[], choices=sorted(SET_ASIDE),
+                        help="leave out the tests of these lists in dv/")
+    parser.add_argument("--from", dest="source", choices=sorted(SET_ASIDE),
+                        help="run only the tests of this list in dv/")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep the data files of passing tests")
     options = parser.parse_args()
 
     simulator = os.environ.get("CHD_SIM_RUN")
@@ -203,20 +244,22 @@ def main():
         if unknown:
             sys.exit(f"not in the test list: {' '.join(sorted(unknown))}")
         tests = [t for t in tests if t["name"] in options.only]
-    if options.twins:
-        twins = read_twins(TWINS, listed)
-        keep = options.twins == "only"
-        if twins is None and keep:
-            sys.exit(f"tests: no {TWINS.name}, so no size twins to run (make size-twins writes it)")
-        if twins is None:
-            print(f"tests: no {TWINS.name}, so every test runs", flush=True)
-            twins = set()
-        print(f"{'running only' if keep else 'leaving out'} the {len(twins)} tests of "
-              f"{TWINS.name} (make test-sizes)", flush=True)
-        tests = [t for t in tests if (t["name"] in twins) == keep]
-        if keep and not twins:
-            print(f"tests: {TWINS.name} names no test")
+    for name in options.leave:
+        names = read_set_aside(ROOT / "dv" / name, listed)
+        if names is None:
+            print(f"tests: no dv/{name}, so its tests run here", flush=True)
+            continue
+        print(f"leaving out the {len(names)} tests of {name} ({SET_ASIDE[name]})", flush=True)
+        tests = [t for t in tests if t["name"] not in names]
+    if options.source:
+        names = read_set_aside(ROOT / "dv" / options.source, listed)
+        if names is None:
+            sys.exit(f"tests: no dv/{options.source}")
+        if not names:
+            print(f"tests: dv/{options.source} names no test")
             sys.exit(0)
+        print(f"running only the {len(names)} tests of {options.source}", flush=True)
+        tests = [t for t in tests if t["name"] in names]
     if not tests:
         sys.exit("no test selected")
 
@@ -229,7 +272,8 @@ def main():
     passed, failed, known_failed, unexpected_pass = [], [], [], []
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        jobs = [pool.submit(run_test, t, build, simulator, options.timeout) for t in tests]
+        jobs = [pool.submit(run_test, t, build, simulator, options.timeout, not options.keep)
+                for t in tests]
         for job in concurrent.futures.as_completed(jobs):
             test, failure, seconds = job.result()
             times[test["name"]] = (seconds, test.get("processor_seconds", 0.0))
@@ -238,7 +282,8 @@ def main():
                 passed.append(test)
                 if test["state"] == "known":
                     unexpected_pass.append(test)
-                print(f"PASS  {test['name']} ({seconds:.0f} s) {tag}", flush=True)
+                print(f"PASS  {test['name']} ({seconds:.0f} s, {test['bytes'] / 1e6:.0f} MB written) {tag}",
+                      flush=True)
             else:
                 (known_failed if test["state"] == "known" else failed).append(test)
                 print(f"FAIL  {test['name']} ({seconds:.0f} s) {failure} {tag}"
@@ -247,6 +292,10 @@ def main():
     write_times(build / "times.txt", times)
     processor = sum(t.get("processor_seconds", 0.0) for t in tests)
     print(f"tests: {time.time() - start:.0f} s, {processor:.0f} s of processor time")
+    written = sum(t.get("bytes", 0) for t in tests)
+    kept = sum(t.get("kept_bytes", 0) for t in tests)
+    print(f"tests: {written / 1e6:.0f} MB written, {kept / 1e6:.0f} MB kept, "
+          f"largest written {max((t.get('bytes', 0) for t in tests), default=0) / 1e6:.0f} MB")
     for test in known_failed:
         print(f"known issue, still failing: {test['name']}")
     for test in unexpected_pass:
