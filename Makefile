@@ -15,7 +15,7 @@ SYNTH_HIERARCHY ?= flat
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-header test test-sizes size-twins test-seconds elab mutants mutants-ci \
+.PHONY: all lint lint-verilator lint-slang lint-header test test-sizes test-long size-twins test-seconds elab mutants mutants-ci \
 	mutants-draw coverage coverage-all coverage-select formal synth gate gate-top pnr perf centre-sweep scan-sweep snr-split \
 	compare clean
 
@@ -58,17 +58,26 @@ lint-header:
 	@$(PYTHON) sw/gen_regs_header.py --check
 
 # Tests at a time, by default one for each core this run may use. make test leaves the tests
-# of dv/size_twins.txt to make test-sizes unless tests are named
+# of dv/size_twins.txt and dv/long_tests.txt to make test-sizes and make test-long unless
+# tests are named. A passing test keeps its log and results only, and TEST_KEEP=1 keeps
+# its data as well
 TEST_JOBS ?=
-TEST_RUN = $(PYTHON) dv/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
+TEST_KEEP ?=
+TEST_RUN = $(PYTHON) dv/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) $(if $(TEST_KEEP),--keep)
 
 test:
-	@$(TEST_RUN) --build $(BUILD)/tests $(if $(TESTS),--only $(TESTS),--twins leave)
+	@$(TEST_RUN) --build $(BUILD)/tests \
+	  $(if $(TESTS),--only $(TESTS),--leave size_twins.txt long_tests.txt)
 
 # Check that each test still takes the arms of its twin at P = 16, then run them
 test-sizes:
 	@$(PYTHON) dv/size_twins.py --check
-	@$(TEST_RUN) --build $(BUILD)/sizes --twins only
+	@$(TEST_RUN) --build $(BUILD)/sizes --from size_twins.txt
+
+# Check that each long test has its twin in make test and a known issue, then run them
+test-long:
+	@$(PYTHON) dv/long_tests.py
+	@$(TEST_RUN) --build $(BUILD)/long --from long_tests.txt
 
 # Write dv/size_twins.txt again from the elaboration at both sizes
 size-twins:
