@@ -60,6 +60,26 @@ def descendants(parent):
     return found
 
 
+# A step's time limit counts its own processor time, so that a step waiting behind other
+# work at a lower priority never runs out. A step that gains under a second of processor
+# time in STALL_SECONDS, or runs WALL_FACTOR times its limit, counts as hung as well
+STALL_SECONDS = 1200
+WALL_FACTOR = 4
+CHECK_SECONDS = 5
+
+
+def tree_seconds(parent):
+    """Processor seconds so far of a process and every process below it, reaped ones included."""
+    total = 0
+    for member in [parent, *descendants(parent)]:
+        try:
+            fields = pathlib.Path(f"/proc/{member}/stat").read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        total += sum(int(value) for value in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK")
+
+
 def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
     """Run one step into the log; add its processor seconds to usage and its peak memory to peaks."""
     log.write(f"$ {' '.join(map(str, command))}\n")
@@ -68,11 +88,28 @@ def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
 
     # Reap the step with wait4, which also gives the processor time of everything it ran
+    checked = start
+    progress = (start, 0.0)
     while True:
         pid, status, resources = os.wait4(process.pid, os.WNOHANG)
         if pid:
             break
-        if time.time() - start > timeout:
+        time.sleep(0.05)
+        now = time.time()
+        if now - checked < CHECK_SECONDS:
+            continue
+        checked = now
+        used = tree_seconds(process.pid)
+        if used >= progress[1] + 1:
+            progress = (now, used)
+        reason = None
+        if used > timeout:
+            reason = f"time-out after {used:.0f} s of processor time"
+        elif now - progress[0] > STALL_SECONDS:
+            reason = f"time-out, under 1 s of processor time in the last {STALL_SECONDS} s"
+        elif now - start > WALL_FACTOR * timeout:
+            reason = f"time-out after {now - start:.0f} s of wall time"
+        if reason:
             # End what the step started as well, such as the compiler under a build
             for pid in [process.pid, *descendants(process.pid)]:
                 try:
@@ -81,9 +118,8 @@ def run_step(command, cwd, log, timeout, env, usage=None, peaks=None):
                     pass
             _, status, resources = os.wait4(process.pid, 0)
             process.returncode = -9
-            log.write(f"time-out after {timeout} s\n")
+            log.write(f"{reason}\n")
             return "time-out"
-        time.sleep(0.05)
     process.returncode = os.waitstatus_to_exitcode(status)
     seconds = resources.ru_utime + resources.ru_stime
     if usage is not None:
