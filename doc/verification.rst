@@ -96,8 +96,13 @@ Running a test
 --------------
 
 ``make test`` runs every test in ``dv/tests.list`` except the size twins of
-``dv/size_twins.txt``, which ``make test-sizes`` runs (Size twins outside
-CI). To run one test by hand at
+``dv/size_twins.txt`` and the long tests of ``dv/long_tests.txt``, which
+``make test-sizes`` and ``make test-long`` run (Size twins outside CI, Long
+tests outside CI). Once a test has passed, the runner deletes its samples,
+waveforms and every other file over 256 kB except ``run.log``,
+``result.json`` and ``notes.txt``, and notes in ``run.log`` how much it kept.
+A failing test keeps all of its files, and ``TEST_KEEP=1`` keeps them for
+every test. To run one test by hand at
 P = 16, generate its stimulus into your build folder and start the simulator
 with the test's file list::
 
@@ -3155,10 +3160,10 @@ name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
 target fails, and it names every failed target at the end.
 
 The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
-for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
-tests at P = 128, which the runner starts first, take about 4 GB each, so
-together with the lint of chd_mimo and the coverage builds they would pass
-the 24 GB of the machine. Note that Verilator reported 5.0 GB allocated for
+for a Verilator lint at P = 128 such as chd_cdc's beside the coverage builds.
+The three top-level tests at P = 128, which took about 4 GB each, are no
+longer in ``make test`` (Long tests outside CI). On two cores the wait costs
+no processor time, because coverage takes the second core while lint runs. Note that Verilator reported 5.0 GB allocated for
 the lint of chd_cdc on this release's RTL (Processor time of single steps).
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
@@ -3188,14 +3193,19 @@ near 15 GB on two. It has not been measured.
      - 3 proofs, niceness 0
 
 On fewer than four cores coverage, the mutants and the proofs run at
-niceness 5. The tests then keep about two thirds of the cores while
-coverage runs beside them, so that a top-level test at P = 128 (about 380 s
-of processor time) stays well inside the runner's wall-clock limit per step.
-That limit is 3,600 s, as in the coverage runner, and only stops a simulator
-that has hung outside its testbench's cycle watchdog. At the earlier limit of 1,200 s,
-a P = 128 test ran out of time on two cores of this machine when memory ran
-short (``top_qpsk_slip_training_p128``, 1,370 ADC beats in 1,200 s), and so
-did tests at niceness 10 against other work at niceness 0 (see below).
+niceness 5, and the tests keep most of the cores while coverage runs beside
+them. The runner's limit per step (``dv/run_tests.py``, which the coverage,
+mutant and comparison runners share) is 3,600 s of the step's own processor
+time, that of the step and of every process under it, so a step that waits
+behind other targets at a lower priority does not run out of time. It only
+stops a simulator that has hung outside its testbench's cycle watchdog. A
+step that gains less than 1 s of processor time in 1,200 s, or runs four
+times its limit in wall time, is stopped as hung too. A wall-clock limit
+stopped steps before: at 1,200 s a P = 128 test ran out of time on two cores
+when memory ran short (``top_qpsk_slip_training_p128``, 1,370 ADC beats in
+1,200 s), and at 3,600 s two coverage steps ran out beside the tests (see
+below). The time-out was checked on small commands only: a busy loop with a
+limit of 3 s, one whose processes were reaped under it, and a sleeping one.
 
 CI prints the wall time and the processor time of each target, and of the
 whole run at the end. The processor time is the user and system time of the
@@ -3276,6 +3286,39 @@ in that run of ``make test``. The other 28 tests at P = 32 stay in
      - ``chd_tr_tree`` places a node whose second input is zero
    * - ``ctl_p32`` and the five ``tr_chain_*_p32``
      - Not compared, because slang does not elaborate their testbenches
+
+Long tests outside CI
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` leaves out the tests of ``dv/long_tests.txt``, and
+``make test-long`` runs them. These are the three top-level tests at
+P = 128, ``top_16qam_slip_bursts_p128``, ``top_qpsk_slip_training_p128`` and
+``top_qpsk_slip_pilot_edge_p128``, which took 573, 548 and 470 s of wall
+time and about 4 GB each in ``make test`` of the two-core run below. Their
+twins at P = 16 in the same test folders stay in ``make test``. Before it
+runs them, ``make test-long`` (``dv/long_tests.py``) checks that each listed
+test has a twin of a smaller size in its folder that ``make test`` runs, and
+that the README's known issues name the test with ``make test-long``.
+
+Unlike the size twins, these tests elaborate arms that their twins at P = 16
+do not. In slang the testbenches at P = 128 add the carry arm of
+``chd_cpr_unwrap``, the pair arm of ``chd_fsync_branch`` and the small tile
+of ``chd_ram_2p``, and drop the direct, single and medium arms. The unit
+tests at P = 128 of chd_cpr and chd_fsync elaborate the same arms and stay in
+``make test``, but the whole chain at P = 128 is then run only by
+``make test-long`` and ``make perf``. ``make test-long`` has not been run on
+this tree, so these tests last passed in ``make test`` of the two-core run.
+
+The same comparison in slang, P = 128 against P = 16, finds 12 unit tests at
+P = 128 that elaborate exactly the arms of their twins:
+``cdc_centre_p128``, the three ``cdc_search_*_p128``, ``fft_p128``,
+``foe_p128``, the four ``llr_*_p128``, ``mimo_rde_p128`` and
+``mimo_reseed_p128``. They took 671 s of wall time in the two-core run. They
+stay in ``make test``, because they are the only tests of these units at the
+product size in CI, and the comparison does not see widths. The other unit
+tests at P = 128 elaborate arms of their own (chd_cpr, chd_fsync and chd_tr),
+have no twin (``mimo_recentre_p128``), or have a testbench that slang does
+not elaborate (``ctl_p128``). Every unit test at P = 128 stays in CI.
 
 Measured times
 ~~~~~~~~~~~~~~
