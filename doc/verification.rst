@@ -3244,8 +3244,9 @@ end within 100 minutes to leave room for the tests that are still to come.
 ``make coverage`` runs the tests that a pick from the data of a whole run
 needs to hit every line, branch and cover point bin that all tests hit
 (*Coverage*, Selection), and ``make coverage-all`` runs every test. The size
-twins below run in ``make test-sizes`` instead of ``make test``. Every other
-check of the six targets runs in CI.
+twins and the long tests below run in ``make test-sizes`` and
+``make test-long`` instead of ``make test``. Every other check of the six
+targets runs in CI.
 
 Size twins outside CI
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3323,7 +3324,98 @@ not elaborate (``ctl_p128``). Every unit test at P = 128 stays in CI.
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` does not pass on two cores. The latest run, on a clean
+``make test`` and ``make mutants-ci`` of this tree were each run once on a
+clean clone of the branch, into the clone's ``build/``, under
+``taskset -c 0,1`` at niceness 5 (``TEST_JOBS=2``, ``MUTANT_JOBS=2``). The
+other six cores held other simulations, synthesis and layout, with a load
+average of about 15, and ``make mutants-ci`` shared the two cores with
+``make test`` from its 18th to its 26th minute, so both wall times are longer
+than on two free cores. The whole ``.ci/run`` was not run on this tree, and
+the exit status of the two targets was not recorded apart from their
+summary lines.
+
+.. list-table:: This tree on two shared cores
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Processor time
+     - Result
+     - Left in ``build/``
+   * - ``make test`` (``TEST_JOBS=2``)
+     - 2,423 s
+     - 3,632 s
+     - 184 tests, 180 pass and 4 fail as listed known issues, no unexpected
+       failure
+     - 76 MB of the 1,599 MB that the tests wrote
+   * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
+     - 502 s
+     - not recorded
+     - 32 killed or waived and 2 proved equivalent, 0 not
+     - 436 MB
+
+The largest test folder held 53 MB before its data was deleted, and a
+failing test keeps all of it (37 MB for ``fsync_false_slip_flags_p128``).
+Each mutant keeps its copy of ``rtl``, ``dv``, ``tools``, ``doc`` and ``sw``
+(about 8 MB) and the files of the tests that it ran, 5 to 32 MB in all, because
+the mutant runner does not delete the data of its tests. Most of the disk
+of a CI run goes to coverage's Verilator builds, which the coverage runner
+keeps: 21 of its builds held 5.8 GB in another coverage run on this machine,
+read while that run went on. ``.ci/run`` prints the free disk at its start
+and end, and stops before the first target if less than 12 GB is free. That
+is the 0.5 GB of ``make test`` and ``make mutants-ci`` and about 6.2 GB of
+coverage, with a margin for the proofs (not measured) and for failing tests.
+
+From these parts the whole ``.ci/run`` on two cores needs about 9,070 s of
+processor time, about 76 minutes if both cores stay busy. This is an
+estimate. Only ``make test`` was measured on this tree, and the other figures
+are taken from the two-core run of commit 9450e66 below, except coverage,
+which is the figure expected from the shorter coverage runs, not a
+measurement.
+
+.. list-table:: Estimate of ``.ci/run`` on two cores
+   :header-rows: 1
+
+   * - Target
+     - Processor time
+     - Source
+   * - ``make elab``
+     - 60 s
+     - two-core run of commit 9450e66
+   * - ``make lint``
+     - 853 s
+     - two-core run of commit 9450e66
+   * - ``make test``
+     - 3,632 s
+     - this tree, above
+   * - ``make mutants-ci``
+     - 591 s
+     - two-core run of commit 9450e66
+   * - ``make formal``
+     - 432 s
+     - two-core run of commit 9450e66
+   * - ``make coverage``
+     - about 3,500 s
+     - expected after the shorter coverage runs, not measured
+   * - Total
+     - about 9,070 s
+     - about 76 minutes on two busy cores
+
+Idle time at the end of a target, when one job is left on two cores, comes
+on top of this. In the run of commit 9450e66 the tests kept the two cores 78 %
+busy (4,047 s of wall time for 6,355 s of processor time) beside coverage,
+and at that rate the 9,070 s would take about 96 minutes. The limit of 100
+minutes on two cores is therefore met by the estimate, with little margin if
+coverage keeps no core busy beside the tests.
+
+Nothing in the lint could go without dropping a check. Verilator's lint of
+chd_cdc at P = 128 takes 483 s of its 853 s, and it lints the product build,
+which slang alone would check less strictly. slang's lint of chd_mimo alone
+at P = 128 took 1 s. The compile of the simulator is about 9 % of
+``make test`` (see Continuous integration), so one build for many tests would
+save under 3 %, and ``make test`` keeps one call per test.
+
+The whole ``.ci/run`` does not pass on two cores on the older trees below. The latest run, on a clean
 clone of commit 9450e66 with an empty HOME under ``taskset -c 0,1``, ran
 while the other six cores held the team's synthesis and unit simulations
 (load average 3.0 to 19.9 and available memory 3.1 to 20.6 GB, sampled every 30 s from its seventh minute). ``make coverage``
@@ -3377,7 +3469,9 @@ cut to a fraction of its time, by a smaller pick of top-level tests and
 shorter coverage runs of the longest tests (``top_16qam_overflow``,
 ``top_qpsk_overflow``, ``mimo_rings``, ``top_soft_reset_traffic``), and
 the runner's limit per step must not count time spent at a lower priority
-beside other targets. No check has been moved out of CI.
+beside other targets. The limit now counts processor time, and the three
+top-level tests at P = 128 have since moved out of CI (Long tests outside
+CI).
 
 Two earlier runs on two cores, on older trees, were stopped before their
 end. In the first, top-level tests at P = 128 ran past the runner's earlier
@@ -3420,11 +3514,22 @@ whole two-core run.
      - nothing until the pick is redone, at most the five top-level tests
        that it has not seen (about 2,300 s) and the unit-level tests and
        builds that add no point
+   * - The three top-level tests at P = 128 run in ``make test-long``
+       (Long tests outside CI)
+     - 1,591 s of wall time in the two-core run, ``make test`` of this tree
+       3,632 s of processor time in all. ``make test-long`` not run
+     - about 1,260 s
+   * - The runner's limit per step counts processor time
+     - Checked on small commands only
+     - no processor time, no coverage step stopped for waiting
+   * - A passing test deletes its data
+     - 76 MB left of 1,599 MB written in ``make test``
+     - no time, about 1.5 GB of disk
 
-Together the changes take off about 1,070 s, so the whole run still
-needs about 21,130 s of processor time, about 176 minutes on two cores. The
-100 minutes on two cores is therefore not met, and 120 minutes is not met
-either. No test was shortened. The top-level tests spend much of
+With coverage at its full 18,000 s, the first four changes take off about
+1,070 s and leave about 21,130 s of processor time, about 176 minutes on two
+cores. With the long tests out and coverage cut to about 3,500 s, the
+estimate above gives about 9,070 s. No test was shortened here. The top-level tests spend much of
 their beats in acquisition, the overflow tests need their first drop about
 20,000 beats after the loop closes, the error counts of the BER tests set
 their Poisson allowance, and the windows of the SOP tests set how far the

@@ -87,7 +87,8 @@ make lint elab test
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the whole top at P = 16 and on each unit at P = 128 except chd_mimo, which it lints at P = 16 because at P = 128 it needs more memory than the machine has. slang on the top at P = 16 and 128 and on chd_mimo alone at P = 128, and the register header check |
 | `make elab` | Synthesis elaboration of the whole design at P = 16 and P = 128, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Every test in `dv/tests.list` in the simulator except the size twins of `dv/size_twins.txt`, one at a time for each core (`TEST_JOBS`), longest first (`make test TESTS="mon fft_p16"` runs some, twins among them) |
+| `make test` | Every test in `dv/tests.list` in the simulator except the size twins of `dv/size_twins.txt` and the long tests of `dv/long_tests.txt`, one at a time for each core (`TEST_JOBS`), longest first (`make test TESTS="mon fft_p16"` runs some, twins among them). A passing test keeps its `run.log`, `result.json`, `notes.txt` and files under 256 kB, and `TEST_KEEP=1` keeps all of its files. A failing test keeps everything |
+| `make test-long` | The three top-level tests at P = 128 of `dv/long_tests.txt`, after checking that each has its twin at P = 16 in `make test` and a row in Known issues |
 | `make test-sizes` | The size twins of `dv/size_twins.txt`, tests at P = 32 that elaborate exactly the generate blocks and modules of their twins at P = 16, after checking that the file is up to date (`make size-twins` writes it again) |
 | `make mutants-ci` | The deliberate test bugs (`dv/mutants/mutants.tsv`) of the units listed in `dv/mutants/ci_units.txt`, each applied to a copy of the tree |
 | `make mutants` | All of them |
@@ -106,9 +107,11 @@ make lint elab test
 CI (`.ci/run`) sizes its pools to the cores it may use. It starts `make coverage`
 first, with `make lint` and `make elab` beside it, then runs `make test`,
 `make mutants-ci` and `make formal` beside coverage once lint has ended. It
-prints the wall time and processor time of each target (`doc/verification.rst`,
-Continuous integration). Every check of these targets runs in CI except the
-size twins of `dv/size_twins.txt`, which `make test-sizes` runs (see Known
+prints the free disk at its start and end, and stops at once if less than 12 GB
+is free, and it prints the wall time and processor time of each target
+(`doc/verification.rst`, Continuous integration). Every check of these targets
+runs in CI except the size twins of `dv/size_twins.txt` and the long tests of
+`dv/long_tests.txt`, which `make test-sizes` and `make test-long` run (see Known
 issues). `make coverage` runs the tests that
 `dv/coverage/selected.txt` picks, which hit every line, branch and cover point
 bin that all tests hit, and `make coverage-all` runs every test
@@ -207,10 +210,10 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` does not fit two cores. On two cores this release's tree failed `make coverage` (two steps past their one-hour limit) and was stopped after 108 minutes with coverage far from its end (see Measured results). In the 8-core run above, coverage's 90 tests took 11,383 s of wall time added over the tests, and its 23 builds 6,650 s of processor time, so coverage alone needs about 18,000 s of processor time, about 150 minutes on two cores, beside the 8,300 s of the other targets there. The 100 minutes on two cores therefore needs coverage cut to a fraction, by a smaller pick of top-level tests and shorter coverage runs, which is not done in this release. Every check runs in CI; none was moved out |
+| CI time | The whole `.ci/run` has not been run on two cores on this tree, and its two-core time is an estimate. `make test` of this tree took 2,423 s of wall time and 3,632 s of processor time on two shared cores (`make test TEST_JOBS=2`, 180 pass and 4 fail as listed known issues). With the other targets' processor times from the two-core run of an older tree (elab 60 s, lint 853 s, mutants-ci 591 s, formal 432 s) and coverage at the 3,500 s expected after its shorter runs (not measured), the run needs about 9,070 s of processor time, 76 minutes on two busy cores and about 96 minutes at the 78 % use of the older run, so the 100 minutes is met by the estimate with little margin. On the older tree, two-core CI failed `make coverage` with two steps past a one-hour wall-clock limit, and the runner's limit per step now counts the step's own processor time instead. The size twins and the three top-level tests at P = 128 are left out of CI (see the rows below) |
 | Latency and model weaknesses found by reading | No test fails on the latency. Every chain test and `make perf` print the latency from the ADC beat to the LLR beat, and the figures against 213 cycles in this README are read off those prints. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` expects a loss of lock | Its check counts the clean superframes only in a lock that begins after the one the burst falls in, and lets every superframe of that lock be corrupted. A design that rides through the burst without losing lock, with clean superframes after it, therefore fails, and errors later in the same lock are not judged. The check should judge the superframes after the burst by their distance from it, whichever lock they fall in |
-| Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
+| Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI on two cores is far over its time. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes` has not been run on this tree, and these tests last passed in `make test` of the two-core CI run. The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`) |
