@@ -3268,8 +3268,9 @@ in ``make test``, and so does every test at P = 128, the product size.
 ``dv/size_twins.txt`` names 30 tests, those at P = 32 of chd_cdc, chd_fe,
 chd_fft, chd_foe, chd_llr, chd_mimo and chd_mon. They took 592 s of wall
 time in ``make test`` of the two-core run, about 470 s of processor time.
-``make test-sizes`` has not yet run on this tree, so these tests last passed
-in that run of ``make test``. The other 28 tests at P = 32 stay in
+``make test-sizes`` (``TEST_JOBS=2``) passed on this tree on two shared
+cores, with the list up to date and all 30 tests passing, in 329 s of wall
+time with the check and 261 s of processor time in the tests. The other 28 tests at P = 32 stay in
 ``make test``:
 
 .. list-table:: Tests at P = 32 that stay in ``make test``
@@ -3492,7 +3493,7 @@ whole two-core run.
      - Saves on two cores
    * - The size twins run in ``make test-sizes`` (Size twins outside CI)
      - 30 tests named, 592 s of wall time in the two-core run.
-       ``make test-sizes`` not run
+       ``make test-sizes`` passed, 261 s of processor time
      - about 470 s
    * - ``mimo_recentre_shift`` runs from the coverage build of the other
        equalizer tests (*Coverage*, Builds)
