@@ -96,8 +96,13 @@ Running a test
 --------------
 
 ``make test`` runs every test in ``dv/tests.list`` except the size twins of
-``dv/size_twins.txt``, which ``make test-sizes`` runs (Size twins outside
-CI). To run one test by hand at
+``dv/size_twins.txt`` and the long tests of ``dv/long_tests.txt``, which
+``make test-sizes`` and ``make test-long`` run (Size twins outside CI, Long
+tests outside CI). Once a test has passed, the runner deletes its samples,
+waveforms and every other file over 256 kB except ``run.log``,
+``result.json`` and ``notes.txt``, and notes in ``run.log`` how much it kept.
+A failing test keeps all of its files, and ``TEST_KEEP=1`` keeps them for
+every test. To run one test by hand at
 P = 16, generate its stimulus into your build folder and start the simulator
 with the test's file list::
 
@@ -3232,10 +3237,10 @@ name as a tag (``[lint]``, ``[elab]``, ``[coverage]``). CI fails if any
 target fails, and it names every failed target at the end.
 
 The tests wait for lint because of memory. ``.ci/run`` counts on up to 9 GB
-for a Verilator lint at P = 128 such as chd_cdc's, and the three top-level
-tests at P = 128, which the runner starts first, take about 4 GB each, so
-together with the lint of chd_mimo and the coverage builds they would pass
-the 24 GB of the machine. Note that Verilator reported 5.0 GB allocated for
+for a Verilator lint at P = 128 such as chd_cdc's beside the coverage builds.
+The three top-level tests at P = 128, which took about 4 GB each, are no
+longer in ``make test`` (Long tests outside CI). On two cores the wait costs
+no processor time, because coverage takes the second core while lint runs. Note that Verilator reported 5.0 GB allocated for
 the lint of chd_cdc on this release's RTL (Processor time of single steps).
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
@@ -3265,14 +3270,19 @@ near 15 GB on two. It has not been measured.
      - 3 proofs, niceness 0
 
 On fewer than four cores coverage, the mutants and the proofs run at
-niceness 5. The tests then keep about two thirds of the cores while
-coverage runs beside them, so that a top-level test at P = 128 (about 380 s
-of processor time) stays well inside the runner's wall-clock limit per step.
-That limit is 3,600 s, as in the coverage runner, and only stops a simulator
-that has hung outside its testbench's cycle watchdog. At the earlier limit of 1,200 s,
-a P = 128 test ran out of time on two cores of this machine when memory ran
-short (``top_qpsk_slip_training_p128``, 1,370 ADC beats in 1,200 s), and so
-did tests at niceness 10 against other work at niceness 0 (see below).
+niceness 5, and the tests keep most of the cores while coverage runs beside
+them. The runner's limit per step (``dv/run_tests.py``, which the coverage,
+mutant and comparison runners share) is 3,600 s of the step's own processor
+time, that of the step and of every process under it, so a step that waits
+behind other targets at a lower priority does not run out of time. It only
+stops a simulator that has hung outside its testbench's cycle watchdog. A
+step that gains less than 1 s of processor time in 1,200 s, or runs four
+times its limit in wall time, is stopped as hung too. A wall-clock limit
+stopped steps before: at 1,200 s a P = 128 test ran out of time on two cores
+when memory ran short (``top_qpsk_slip_training_p128``, 1,370 ADC beats in
+1,200 s), and at 3,600 s two coverage steps ran out beside the tests (see
+below). The time-out was checked on small commands only: a busy loop with a
+limit of 3 s, one whose processes were reaped under it, and a sleeping one.
 
 CI prints the wall time and the processor time of each target, and of the
 whole run at the end. The processor time is the user and system time of the
@@ -3311,8 +3321,9 @@ end within 100 minutes to leave room for the tests that are still to come.
 ``make coverage`` runs the tests that a pick from the data of a whole run
 needs to hit every line, branch and cover point bin that all tests hit
 (*Coverage*, Selection), and ``make coverage-all`` runs every test. The size
-twins below run in ``make test-sizes`` instead of ``make test``. Every other
-check of the six targets runs in CI.
+twins and the long tests below run in ``make test-sizes`` and
+``make test-long`` instead of ``make test``. Every other check of the six
+targets runs in CI.
 
 Size twins outside CI
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3334,8 +3345,9 @@ in ``make test``, and so does every test at P = 128, the product size.
 ``dv/size_twins.txt`` names 30 tests, those at P = 32 of chd_cdc, chd_fe,
 chd_fft, chd_foe, chd_llr, chd_mimo and chd_mon. They took 592 s of wall
 time in ``make test`` of the two-core run, about 470 s of processor time.
-``make test-sizes`` has not yet run on this tree, so these tests last passed
-in that run of ``make test``. The other 28 tests at P = 32 stay in
+``make test-sizes`` (``TEST_JOBS=2``) passed on this tree on two shared
+cores, with the list up to date and all 30 tests passing, in 329 s of wall
+time with the check and 261 s of processor time in the tests. The other 28 tests at P = 32 stay in
 ``make test``:
 
 .. list-table:: Tests at P = 32 that stay in ``make test``
@@ -3354,10 +3366,134 @@ in that run of ``make test``. The other 28 tests at P = 32 stay in
    * - ``ctl_p32`` and the five ``tr_chain_*_p32``
      - Not compared, because slang does not elaborate their testbenches
 
+Long tests outside CI
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` leaves out the tests of ``dv/long_tests.txt``, and
+``make test-long`` runs them. These are the three top-level tests at
+P = 128, ``top_16qam_slip_bursts_p128``, ``top_qpsk_slip_training_p128`` and
+``top_qpsk_slip_pilot_edge_p128``, which took 573, 548 and 470 s of wall
+time and 3 to 6 GB each in ``make test`` of the two-core run below. Their
+twins at P = 16 in the same test folders stay in ``make test``. Before it
+runs them, ``make test-long`` (``dv/long_tests.py``) checks that each listed
+test has a twin of a smaller size in its folder that ``make test`` runs, and
+that the README's known issues name the test with ``make test-long``.
+
+Unlike the size twins, these tests elaborate arms that their twins at P = 16
+do not. In slang the testbenches at P = 128 add the carry arm of
+``chd_cpr_unwrap``, the pair arm of ``chd_fsync_branch`` and the small tile
+of ``chd_ram_2p``, and drop the direct, single and medium arms. The unit
+tests at P = 128 of chd_cpr and chd_fsync elaborate the same arms and stay in
+``make test``, but the whole chain at P = 128 is then run only by
+``make test-long`` and ``make perf``. ``make test-long`` has not been run on
+this tree, so these tests last passed in ``make test`` of the two-core run.
+
+The same comparison in slang, P = 128 against P = 16, finds 12 unit tests at
+P = 128 that elaborate exactly the arms of their twins:
+``cdc_centre_p128``, the three ``cdc_search_*_p128``, ``fft_p128``,
+``foe_p128``, the four ``llr_*_p128``, ``mimo_rde_p128`` and
+``mimo_reseed_p128``. They took 671 s of wall time in the two-core run. They
+stay in ``make test``, because they are the only tests of these units at the
+product size in CI, and the comparison does not see widths. The other unit
+tests at P = 128 elaborate arms of their own (chd_cpr, chd_fsync and chd_tr),
+have no twin (``mimo_recentre_p128``), or have a testbench that slang does
+not elaborate (``ctl_p128``). Every unit test at P = 128 stays in CI.
+
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` does not pass on two cores. The latest run, on a clean
+``make test`` and ``make mutants-ci`` of this tree were each run once on a
+clean clone of the branch, into the clone's ``build/``, under
+``taskset -c 0,1`` at niceness 5 (``TEST_JOBS=2``, ``MUTANT_JOBS=2``). The
+other six cores held other simulations, synthesis and layout, with a load
+average of about 15, and ``make mutants-ci`` shared the two cores with
+``make test`` from its 18th to its 26th minute, so both wall times are longer
+than on two free cores. The whole ``.ci/run`` was not run on this tree, and
+the exit status of the two targets was not recorded apart from their
+summary lines.
+
+.. list-table:: This tree on two shared cores
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Processor time
+     - Result
+     - Left in ``build/``
+   * - ``make test`` (``TEST_JOBS=2``)
+     - 2,423 s
+     - 3,632 s
+     - 184 tests, 180 pass and 4 fail as listed known issues, no unexpected
+       failure
+     - 76 MB of the 1,599 MB that the tests wrote
+   * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
+     - 502 s
+     - not recorded
+     - 32 killed or waived and 2 proved equivalent, 0 not
+     - 436 MB
+
+The largest test folder held 53 MB before its data was deleted, and a
+failing test keeps all of it (37 MB for ``fsync_false_slip_flags_p128``).
+Each mutant keeps its copy of ``rtl``, ``dv``, ``tools``, ``doc`` and ``sw``
+(about 8 MB) and the files of the tests that it ran, 5 to 32 MB in all, because
+the mutant runner does not delete the data of its tests. Most of the disk
+of a CI run goes to coverage's Verilator builds, which the coverage runner
+keeps: 21 of its builds held 5.8 GB in another coverage run on this machine,
+read while that run went on. ``.ci/run`` prints the free disk at its start
+and end, and stops before the first target if less than 12 GB is free. That
+is the 0.5 GB of ``make test`` and ``make mutants-ci`` and about 6.2 GB of
+coverage, with a margin for the proofs (not measured) and for failing tests.
+
+From these parts the whole ``.ci/run`` on two cores needs about 9,070 s of
+processor time, about 76 minutes if both cores stay busy. This is an
+estimate. Only ``make test`` was measured on this tree, and the other figures
+are taken from the two-core run of commit 9450e66 below, except coverage,
+which is the figure expected from the shorter coverage runs, not a
+measurement.
+
+.. list-table:: Estimate of ``.ci/run`` on two cores
+   :header-rows: 1
+
+   * - Target
+     - Processor time
+     - Source
+   * - ``make elab``
+     - 60 s
+     - two-core run of commit 9450e66
+   * - ``make lint``
+     - 853 s
+     - two-core run of commit 9450e66
+   * - ``make test``
+     - 3,632 s
+     - this tree, above
+   * - ``make mutants-ci``
+     - 591 s
+     - two-core run of commit 9450e66
+   * - ``make formal``
+     - 432 s
+     - two-core run of commit 9450e66
+   * - ``make coverage``
+     - about 3,500 s
+     - expected after the shorter coverage runs, not measured
+   * - Total
+     - about 9,070 s
+     - about 76 minutes on two busy cores
+
+Idle time at the end of a target, when one job is left on two cores, comes
+on top of this. In the run of commit 9450e66 the tests kept the two cores 78 %
+busy (4,047 s of wall time for 6,355 s of processor time) beside coverage,
+and at that rate the 9,070 s would take about 96 minutes. The limit of 100
+minutes on two cores is therefore met by the estimate, with little margin if
+coverage keeps no core busy beside the tests.
+
+Nothing in the lint could go without dropping a check. Verilator's lint of
+chd_cdc at P = 128 takes 483 s of its 853 s, and it lints the product build,
+which slang alone would check less strictly. slang's lint of chd_mimo alone
+at P = 128 took 1 s. The compile of the simulator is about 9 % of
+``make test`` (see Continuous integration), so one build for many tests would
+save under 3 %, and ``make test`` keeps one call per test.
+
+The whole ``.ci/run`` does not pass on two cores on the older trees below. The latest run, on a clean
 clone of commit 9450e66 with an empty HOME under ``taskset -c 0,1``, ran
 while the other six cores held the team's synthesis and unit simulations
 (load average 3.0 to 19.9 and available memory 3.1 to 20.6 GB, sampled every 30 s from its seventh minute). ``make coverage``
@@ -3411,7 +3547,9 @@ cut to a fraction of its time, by a smaller pick of top-level tests and
 shorter coverage runs of the longest tests (``top_16qam_overflow``,
 ``top_qpsk_overflow``, ``mimo_rings``, ``top_soft_reset_traffic``), and
 the runner's limit per step must not count time spent at a lower priority
-beside other targets. No check has been moved out of CI.
+beside other targets. The limit now counts processor time, and the three
+top-level tests at P = 128 have since moved out of CI (Long tests outside
+CI).
 
 Two earlier runs on two cores, on older trees, were stopped before their
 end. In the first, top-level tests at P = 128 ran past the runner's earlier
@@ -3432,7 +3570,7 @@ whole two-core run.
      - Saves on two cores
    * - The size twins run in ``make test-sizes`` (Size twins outside CI)
      - 30 tests named, 592 s of wall time in the two-core run.
-       ``make test-sizes`` not run
+       ``make test-sizes`` passed, 261 s of processor time
      - about 470 s
    * - ``mimo_recentre_shift`` runs from the coverage build of the other
        equalizer tests (*Coverage*, Builds)
@@ -3454,11 +3592,22 @@ whole two-core run.
      - nothing until the pick is redone, at most the five top-level tests
        that it has not seen (about 2,300 s) and the unit-level tests and
        builds that add no point
+   * - The three top-level tests at P = 128 run in ``make test-long``
+       (Long tests outside CI)
+     - 1,591 s of wall time in the two-core run, ``make test`` of this tree
+       3,632 s of processor time in all. ``make test-long`` not run
+     - about 1,260 s
+   * - The runner's limit per step counts processor time
+     - Checked on small commands only
+     - no processor time, no coverage step stopped for waiting
+   * - A passing test deletes its data
+     - 76 MB left of 1,599 MB written in ``make test``
+     - no time, about 1.5 GB of disk
 
-Together the changes take off about 1,070 s, so the whole run still
-needs about 21,130 s of processor time, about 176 minutes on two cores. The
-100 minutes on two cores is therefore not met, and 120 minutes is not met
-either. No test was shortened. The top-level tests spend much of
+With coverage at its full 18,000 s, the first four changes take off about
+1,070 s and leave about 21,130 s of processor time, about 176 minutes on two
+cores. With the long tests out and coverage cut to about 3,500 s, the
+estimate above gives about 9,070 s. No test was shortened here. The top-level tests spend much of
 their beats in acquisition, the overflow tests need their first drop about
 20,000 beats after the loop closes, the error counts of the BER tests set
 their Poisson allowance, and the windows of the SOP tests set how far the
