@@ -314,8 +314,10 @@ Results
 The report of ``make coverage`` (``report.py --selection
 dv/coverage/selected.txt --recorded dv/coverage/recorded_pick.txt``) on the
 data of the pick's 20 tests from the candidate run gave the figures below,
-which ``dv/coverage/recorded_pick.txt`` holds as the floors of
-``make coverage``. A whole ``make coverage`` run of the pick alone, with its
+which less 0.5 are the floors of ``make coverage`` in
+``dv/coverage/recorded_pick.txt``. The floors sit below the figures because
+the start state that ``top_random_init`` draws, and the 16 points that only it
+hits, can move with the set of blocks in the shared top-level build. A whole ``make coverage`` run of the pick alone, with its
 smaller top-level build, has not been made. Every unit and all RTL meet
 90 %, and 12 of the 20 cover point bins are hit.
 
