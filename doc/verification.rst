@@ -3318,8 +3318,8 @@ The aims are ten minutes for ``make lint elab test`` and half an hour for
 all six targets on eight cores, and the limit of CI is 120 minutes on a
 machine that may have only two cores, where the whole of ``.ci/run`` must
 end within 100 minutes to leave room for the tests that are still to come.
-``make coverage`` runs the tests that a pick from the data of a whole run
-needs to hit every line, branch and cover point bin that all tests hit
+``make coverage`` runs a pick of tests within a budget of processor time,
+which leaves 8 of the 20 cover point bins to ``make coverage-all``
 (*Coverage*, Selection), and ``make coverage-all`` runs every test. The size
 twins and the long tests below run in ``make test-sizes`` and
 ``make test-long`` instead of ``make test``. Every other check of the six
