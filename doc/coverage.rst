@@ -317,8 +317,10 @@ data of the pick's 20 tests from the candidate run gave the figures below,
 which less 0.5 are the floors of ``make coverage`` in
 ``dv/coverage/recorded_pick.txt``. The floors sit below the figures because
 the start state that ``top_random_init`` draws, and the 16 points that only it
-hits, can move with the set of blocks in the shared top-level build. A whole ``make coverage`` run of the pick alone, with its
-smaller top-level build, has not been made. Every unit and all RTL meet
+hits, can move with the set of blocks in the shared top-level build. The whole ``make coverage`` of the pick alone, with its smaller
+top-level build, gave the same figures for every unit in the two-core CI
+run of commit e6fff1c, in 3,892 s of wall time and 2,974 s of processor
+time beside the other targets. Every unit and all RTL meet
 90 %, and 12 of the 20 cover point bins are hit.
 
 .. list-table:: The pick at P = 16, ``make coverage`` report on the candidate run
@@ -387,12 +389,44 @@ misses of ``make coverage``: ``capture_address_stall`` and
 (the overflow tests), ``commit_in_lock``, ``soft_reset_in_lock``,
 ``signal_lost_in_lock``, ``llr_mode`` QPSK with differential decoding and
 ``timing_slip_in_lock`` advance. No test of the candidate run hit them. The
-tests named with them, and by their stimulus ``top_commit_locked``,
-``top_soft_reset_traffic``, ``top_los``, ``top_commit_diff_mode`` and
-``top_qpsk_ppm_plus``, are expected to hit the others, but they gave no data
-in that run. Each of them costs from about 300 s (``top_qpsk_ppm_plus``) to several
-thousand seconds (the capture build and run) of processor time, against the
-381 s that the pick leaves of the budget.
+capture and overflow tests named with them were not run. A later run of
+further candidates on commit e6fff1c, outside CI, found the other six:
+``top_commit_locked`` and ``top_commit_diff_mode`` hit ``commit_in_lock``
+and ``llr_mode`` QPSK with differential decoding, ``top_los`` hits
+``signal_lost_in_lock``, ``top_qpsk_ppm_plus`` the advance bin of
+``timing_slip_in_lock`` and ``top_soft_reset_traffic`` ``soft_reset_in_lock``.
+
+.. list-table:: Candidates for the missed bins, commit e6fff1c, 3 runs at a time on shared cores
+   :header-rows: 1
+
+   * - Test
+     - Wall time of the run
+     - Bins of the pick's misses that it hits
+   * - ``top_qpsk_ppm_plus``
+     - 241 s
+     - ``timing_slip_in_lock`` advance
+   * - ``top_commit_locked``
+     - 365 s
+     - ``commit_in_lock``, ``llr_mode`` QPSK differential
+   * - ``top_commit_diff_mode``
+     - 372 s, and a build of its own (878 s of processor time)
+     - ``commit_in_lock``, ``llr_mode`` QPSK differential
+   * - ``top_los``
+     - 390 s
+     - ``signal_lost_in_lock``
+   * - ``top_soft_reset_traffic``
+     - 511 s, failed its bit error bound (151 errors against 149)
+     - ``soft_reset_in_lock``
+   * - ``top_adc_saturation``
+     - 475 s
+     - none
+
+``top_qpsk_ppm_plus``, ``top_commit_locked`` and ``top_los`` would add three
+of the eight bins (four counting the differential mode) for about 1,000 s of
+wall time, against the 381 s that the pick leaves of its budget.
+``top_soft_reset_traffic`` fails in Verilator by 2 errors over its bound,
+where it passes in the simulator with 144 errors, so ``make coverage-all``
+fails on it today.
 
 Against the floors of the whole run, the pick stays 2.9 points lower in the
 lines of chd_mon and 0.7 in its branches, and 0.4 lower in the branches of

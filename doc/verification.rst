@@ -3402,35 +3402,54 @@ not elaborate (``ctl_p128``). Every unit test at P = 128 stays in CI.
 Measured times
 ~~~~~~~~~~~~~~
 
-``make test`` and ``make mutants-ci`` of this tree were each run once on a
-clean clone of the branch, into the clone's ``build/``, under
-``taskset -c 0,1`` at niceness 5 (``TEST_JOBS=2``, ``MUTANT_JOBS=2``). The
-other six cores held other simulations, synthesis and layout, with a load
-average of about 15, and ``make mutants-ci`` shared the two cores with
-``make test`` from its 18th to its 26th minute, so both wall times are longer
-than on two free cores. The whole ``.ci/run`` was not run on this tree, and
-the exit status of the two targets was not recorded apart from their
-summary lines.
+The whole ``.ci/run`` of commit e6fff1c passed in 3,975 s (66 minutes) on
+two cores, from a clean clone with an empty HOME under ``taskset -c 0,1``.
+The other six cores ran other simulations for part of the run (load average
+2.9 to 15.2, and 9.4 GB or more of memory available, sampled every 30 s).
+The disk had 52.8 GB free at the start and 45.0 GB at the end, and the build
+folder held 4.3 GB.
 
-.. list-table:: This tree on two shared cores
+.. list-table:: ``.ci/run`` on two cores, commit e6fff1c
    :header-rows: 1
 
    * - Target
      - Wall time
      - Processor time
      - Result
-     - Left in ``build/``
+   * - ``make elab``
+     - 48 s
+     - 46 s
+     - passed
+   * - ``make lint`` (``LINT_JOBS=1``)
+     - 771 s
+     - 754 s
+     - passed
    * - ``make test`` (``TEST_JOBS=2``)
-     - 2,423 s
-     - 3,632 s
-     - 184 tests, 180 pass and 4 fail as listed known issues, no unexpected
-       failure
-     - 76 MB of the 1,599 MB that the tests wrote
+     - 2,146 s
+     - 3,292 s
+     - passed, 184 tests, 180 pass and 4 fail as listed known issues
    * - ``make mutants-ci`` (``MUTANT_JOBS=2``)
-     - 502 s
-     - not recorded
-     - 32 killed or waived and 2 proved equivalent, 0 not
-     - 436 MB
+     - 509 s
+     - 442 s
+     - passed
+   * - ``make formal`` (``FORMAL_JOBS=2``)
+     - 549 s
+     - 363 s
+     - passed
+   * - ``make coverage`` (``COVERAGE_BUILDS=1``, ``COVERAGE_JOBS=2``),
+       beside the others at niceness 5
+     - 3,892 s
+     - 2,974 s
+     - passed, 20 of 20 tests, every floor of ``recorded_pick.txt`` held
+   * - Whole run
+     - 3,975 s
+     - 7,871 s
+     - passed
+
+Coverage's shared top-level build took 1,489 s of wall time for 930 s of
+processor time beside the tests. On the same commit and outside CI,
+``make test-sizes`` passed its 30 tests (272 s of processor time) and
+``make test-long`` its 3 tests (758 s of processor time, one job).
 
 The largest test folder held 53 MB before its data was deleted, and a
 failing test keeps all of it (37 MB for ``fsync_false_slip_flags_p128``).
@@ -3438,53 +3457,8 @@ Each mutant keeps its copy of ``rtl``, ``dv``, ``tools``, ``doc`` and ``sw``
 (about 8 MB) and the files of the tests that it ran, 5 to 32 MB in all, because
 the mutant runner does not delete the data of its tests. Most of the disk
 of a CI run goes to coverage's Verilator builds, which the coverage runner
-keeps: 21 of its builds held 5.8 GB in another coverage run on this machine,
-read while that run went on. ``.ci/run`` prints the free disk at its start
-and end, and stops before the first target if less than 12 GB is free. That
-is the 0.5 GB of ``make test`` and ``make mutants-ci`` and about 6.2 GB of
-coverage, with a margin for the proofs (not measured) and for failing tests.
-
-From these parts the whole ``.ci/run`` on two cores needs about 9,070 s of
-processor time, about 76 minutes if both cores stay busy. This is an
-estimate. Only ``make test`` was measured on this tree, and the other figures
-are taken from the two-core run of commit 9450e66 below, except coverage,
-which is the figure expected from the shorter coverage runs, not a
-measurement.
-
-.. list-table:: Estimate of ``.ci/run`` on two cores
-   :header-rows: 1
-
-   * - Target
-     - Processor time
-     - Source
-   * - ``make elab``
-     - 60 s
-     - two-core run of commit 9450e66
-   * - ``make lint``
-     - 853 s
-     - two-core run of commit 9450e66
-   * - ``make test``
-     - 3,632 s
-     - this tree, above
-   * - ``make mutants-ci``
-     - 591 s
-     - two-core run of commit 9450e66
-   * - ``make formal``
-     - 432 s
-     - two-core run of commit 9450e66
-   * - ``make coverage``
-     - about 3,500 s
-     - expected after the shorter coverage runs, not measured
-   * - Total
-     - about 9,070 s
-     - about 76 minutes on two busy cores
-
-Idle time at the end of a target, when one job is left on two cores, comes
-on top of this. In the run of commit 9450e66 the tests kept the two cores 78 %
-busy (4,047 s of wall time for 6,355 s of processor time) beside coverage,
-and at that rate the 9,070 s would take about 96 minutes. The limit of 100
-minutes on two cores is therefore met by the estimate, with little margin if
-coverage keeps no core busy beside the tests.
+keeps. ``.ci/run`` prints the free disk at its start and end, and stops
+before the first target if less than 12 GB is free.
 
 Nothing in the lint could go without dropping a check. Verilator's lint of
 chd_cdc at P = 128 takes 483 s of its 853 s, and it lints the product build,
@@ -3542,14 +3516,10 @@ processor time, so coverage needs about 18,000 s of processor time, about
 150 minutes on two cores by itself, beside about 8,300 s for the other
 five targets. The estimate of 83 to 105 minutes in earlier releases counted
 coverage at 4,700 to 7,300 s and the tests at 3,654 s, before this
-release's added tests, and is superseded. Fitting two cores needs coverage
-cut to a fraction of its time, by a smaller pick of top-level tests and
-shorter coverage runs of the longest tests (``top_16qam_overflow``,
-``top_qpsk_overflow``, ``mimo_rings``, ``top_soft_reset_traffic``), and
-the runner's limit per step must not count time spent at a lower priority
-beside other targets. The limit now counts processor time, and the three
-top-level tests at P = 128 have since moved out of CI (Long tests outside
-CI).
+release's added tests, and is superseded. This release therefore runs a
+pick of 20 coverage tests within a budget of processor time (*Coverage*,
+Selection), the runner's limit per step counts processor time, and the three
+top-level tests at P = 128 moved out of CI (Long tests outside CI).
 
 Two earlier runs on two cores, on older trees, were stopped before their
 end. In the first, top-level tests at P = 128 ran past the runner's earlier
@@ -3585,17 +3555,17 @@ whole two-core run.
        guess did, and then the longest of the rest instead of the top-level
        tests in list order
      - no processor time, less idle time at the end of ``make test``
-   * - The coverage pick chooses among every test and counts a known
-       issue's data (*Coverage*, Selection)
-     - Not run, because ``selected.txt`` can only be written again from a
-       whole ``make coverage-all`` run
-     - nothing until the pick is redone, at most the five top-level tests
-       that it has not seen (about 2,300 s) and the unit-level tests and
-       builds that add no point
+   * - The coverage pick chooses 20 tests within a budget of 3,500 s of
+       processor time (*Coverage*, Selection)
+     - ``make coverage`` of the two-core CI run took 2,974 s of processor
+       time, against about 18,000 s for every test
+     - about 15,000 s, at the cost of 8 cover point bins left to
+       ``make coverage-all``
    * - The three top-level tests at P = 128 run in ``make test-long``
        (Long tests outside CI)
      - 1,591 s of wall time in the two-core run, ``make test`` of this tree
-       3,632 s of processor time in all. ``make test-long`` not run
+       3,632 s of processor time in all. ``make test-long`` passed on
+       commit e6fff1c
      - about 1,260 s
    * - The runner's limit per step counts processor time
      - Checked on small commands only
@@ -3604,10 +3574,8 @@ whole two-core run.
      - 76 MB left of 1,599 MB written in ``make test``
      - no time, about 1.5 GB of disk
 
-With coverage at its full 18,000 s, the first four changes take off about
-1,070 s and leave about 21,130 s of processor time, about 176 minutes on two
-cores. With the long tests out and coverage cut to about 3,500 s, the
-estimate above gives about 9,070 s. No test was shortened here. The top-level tests spend much of
+With every change in place the whole run took 7,871 s of processor time
+and 66 minutes on two cores (see above). No test was shortened. The top-level tests spend much of
 their beats in acquisition, the overflow tests need their first drop about
 20,000 beats after the loop closes, the error counts of the BER tests set
 their Poisson allowance, and the windows of the SOP tests set how far the
