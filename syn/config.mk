@@ -45,5 +45,9 @@ export HOLD_BUFFER_PERCENT ?= 50
 export PRE_CTS_TCL = $(SYN_DIR)hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)hold_repair.tcl
 
+# Raise the 50 ps hold time of the RAM macros to 80 ps while hold repair runs
+export RAM_HOLD_DERATE ?= 1.6
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)grt_checks.tcl
+
 # Routing and per-corner slack report after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl

@@ -1,5 +1,7 @@
 # Routing and corner slack after the final extraction
 
+source [file join [file dirname [info script]] ram_hold.tcl]
+
 set summary [open $::env(REPORTS_DIR)/6_final_checks.rpt w]
 
 # Count signal nets with two or more pins and no wire
@@ -33,3 +35,6 @@ foreach corner $::env(CORNERS) {
       -from [all_registers] -to [all_registers] >> $path_file
   }
 }
+
+# Compare the RAM pins with their slack on the global route estimate
+report_ram_hold $::env(REPORTS_DIR)/6_ram_hold.rpt
