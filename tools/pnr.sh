@@ -92,13 +92,33 @@ make -C "$flow" -f "$FLOW_HOME/Makefile" "${keep_stages[@]}" \
 flow_end=$(date +%s)
 echo "pnr: $top place and route took $(( (flow_end - start) / 60 )) min"
 
-# Prove the routed netlist equal to the RTL
+# Prove the routed netlist equal to the synthesized one, register by
+# register, and the synthesized netlist equal to the RTL. The RTL reference
+# of chd_cpr is over the checker's default size limit, so the second job
+# takes the largest size the checker reads.
 cp "$results/6_final.v" "$eq/in/routed.v"
+cp "$syn/$top.v" "$eq/in/synth.v"
 lib_list=$(printf "'%s', " "${lib_files[@]}")
+memory_budget=
+[ -z "${EQ_BUDGET_GB:-}" ] || memory_budget="budget_rss_gb: $EQ_BUDGET_GB"
+cat >"$eq/layout_job.yaml" <<JOB
+input_paths:
+  - ['in/synth.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+clock: ['clk']
+threads: $threads
+budget_wall_s: ${EQ_BUDGET_S:-1800}
+$memory_budget
+report_json: 'layout_report.json'
+log_file: 'layout_eqcheck.log'
+JOB
 cat >"$eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
+  - ['in/synth.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
@@ -107,26 +127,56 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
+max_size: 1073741824
 threads: $threads
 budget_wall_s: ${EQ_BUDGET_S:-1800}
+$memory_budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
-echo "pnr: $top equivalence of the routed netlist"
+
+# Run one job and name its verdict
+prove() {
+  local job=$1 log=$2 status=0
+  (cd "$eq" && eqcheck --config "$job" >"$log" 2>&1) || status=$?
+  case $status in
+    0) verdict=equivalent ;;
+    1) verdict="not equivalent" ;;
+    2) verdict="no answer" ;;
+    *) verdict="refused (exit $status)" ;;
+  esac
+  [ "$status" -eq 0 ] || tail -5 "$eq/$log"
+  return "$status"
+}
+
+echo "pnr: $top equivalence of the routed and the synthesized netlist"
 status=0
-(cd "$eq" && eqcheck --config job.yaml >run.log 2>&1) || status=$?
-case $status in
-  0) result=equivalent ;;
-  1) result="not equivalent" ;;
-  2) result="no answer" ;;
-  *) result="refused (exit $status)" ;;
-esac
+layout_verdict="not run"
+synthesis_verdict="not run"
+step_start=$(date +%s)
+if prove layout_job.yaml layout_run.log; then
+  layout_verdict=$verdict
+  echo "pnr: $top routed netlist: $layout_verdict in $(( $(date +%s) - step_start )) s"
+  echo "pnr: $top equivalence of the synthesized netlist and the RTL"
+  step_start=$(date +%s)
+  prove job.yaml run.log || status=$?
+  synthesis_verdict=$verdict
+  echo "pnr: $top synthesized netlist: $synthesis_verdict in $(( $(date +%s) - step_start )) s"
+else
+  status=$?
+  layout_verdict=$verdict
+  echo "pnr: $top routed netlist: $layout_verdict; the synthesized netlist is not checked"
+fi
+if [ "$status" -eq 0 ]; then
+  result=equivalent
+else
+  result="routed $layout_verdict, synthesized $synthesis_verdict"
+fi
 end=$(date +%s)
 echo "$result" >"$eq/result.txt"
 echo "$(( end - flow_end ))" >"$eq/seconds.txt"
 echo "$(( flow_end - start ))" >"$flow/seconds.txt"
 echo "pnr: $top equivalence: $result in $(( end - flow_end )) s"
-[ "$status" -eq 0 ] || tail -5 "$eq/run.log"
 
 # Reset from X on the synthesized netlist, where the unit has a testbench
 testbench=$root/dv/gate/tb_${unit}_reset.sv
