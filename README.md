@@ -96,7 +96,7 @@ make lint elab test
 | `make coverage-all` | The same with every top-level and chain test, and `make coverage-select` to pick those of `make coverage` again from its data |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
-| `make pnr` | Layout unit by unit at P = 16, with an equivalence proof of each routed netlist (`syn/README.rst`) |
+| `make pnr` | Layout unit by unit at P = 16, with equivalence proofs of each routed netlist against its synthesized netlist and of that against the RTL (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make compare REF=main TESTS="top_regs top_qpsk_fixed_cd"` | Top-level tests at P = 16 or 32 on the RTL of `REF` and of `NEW` (the working tree by default) from one stimulus, with the LLR port, register accesses, counters and test figures compared, bit-exact after one constant offset in cycles (`doc/verification.rst`, Comparing two RTL trees) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
@@ -198,7 +198,7 @@ begins with `known:` is handled the same way.
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout incomplete | chd_mimo has never been laid out, and chd_fe has no layout of this release's RTL. chd_cpr's layout of this RTL misses hold at the fast corner by 5.9 ps on 3 data pins of one RAM macro of its symbol delay line, where the fast corner uses the macros' slow-corner models, and has no equivalence proof, because the proof refused its RTL reference as over the size it accepts. chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so each of these layouts runs alone on the machine. chd_fe's routed netlist of earlier RTL has no equivalence proof. chd_cdc meets hold at the fast corner by 1.4 ps only. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
+| Layout incomplete | chd_mimo has never been laid out, and chd_fe has no layout of this release's RTL. chd_cpr's layout of this RTL misses hold at the fast corner by 5.9 ps on 3 data pins of one RAM macro of its symbol delay line, where the fast corner uses the same macro models as the slow one, and has no equivalence proof, because the proof refused its RTL reference as over the size it accepts. Hold repair now gives the RAM pins 30 ps more margin than the registers, and the proof runs in two jobs with the size limit raised, but neither has been run on chd_cpr. chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so each of these layouts runs alone on the machine. chd_fe's routed netlist of earlier RTL has no equivalence proof. chd_cdc meets hold at the fast corner by 1.4 ps only. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on this release's RTL), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
