@@ -3446,8 +3446,17 @@ folder held 4.3 GB.
      - 7,871 s
      - passed
 
+On all 8 cores, from a clean clone of commit ee68c4b (the same CI targets)
+with no other simulation on the machine, the whole run passed in 1,379 s
+with 8,545 s of processor time: ``make elab`` 56 s (56 s of processor time),
+``make lint`` 470 s (841 s), ``make test`` 603 s (4,012 s),
+``make mutants-ci`` 87 s (412 s), ``make formal`` 219 s (288 s) and
+``make coverage`` 1,271 s (2,935 s). ``make lint elab test`` took about 18
+minutes there, against an aim of 10, and the whole run 23 minutes, against
+an aim of 30.
+
 Coverage's shared top-level build took 1,489 s of wall time for 930 s of
-processor time beside the tests. On the same commit and outside CI,
+processor time beside the tests on two cores. On the same commit and outside CI,
 ``make test-sizes`` passed its 30 tests (272 s of processor time) and
 ``make test-long`` its 3 tests (758 s of processor time, one job).
 

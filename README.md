@@ -179,7 +179,7 @@ started it again.
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | chd_cdc on this release's RTL (fa68a80, 847,705 cells in and 1,148,136 out, over the 400,000-cell limit and laid out with it raised, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB. chd_cpr laid out whole on this release's RTL with the RAM hold derate (929,114 cells in, 1,179,506 out, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps), its routed netlist proved equivalent to its synthesized netlist register by register in 30 s, but the proof of that netlist against the RTL gave no answer within 18 GB and 20 GB of memory | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`), from a clean clone of commit e6fff1c with an empty HOME, the whole `.ci/run` passed in 3,975 s (66 minutes) with 7,871 s of processor time: `make elab` in 48 s (46 s of processor time), `make lint` in 771 s (754 s), `make test` in 2,146 s (3,292 s), `make mutants-ci` in 509 s (442 s), `make formal` in 549 s (363 s) and `make coverage`, beside the others at a lower priority, in 3,892 s (2,974 s). Other work ran on the other six cores for part of the run (load average 2.9 to 15.2, 9.4 GB or more of memory available). The build folder held 4.3 GB at the end. The last run on all 8 cores (commit e33dea5, before the cuts of this release) took 35 minutes for `make lint elab test` and did not reach the end of its coverage | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`), from a clean clone of commit e6fff1c with an empty HOME, the whole `.ci/run` passed in 3,975 s (66 minutes) with 7,871 s of processor time: `make elab` in 48 s (46 s of processor time), `make lint` in 771 s (754 s), `make test` in 2,146 s (3,292 s), `make mutants-ci` in 509 s (442 s), `make formal` in 549 s (363 s) and `make coverage`, beside the others at a lower priority, in 3,892 s (2,974 s). Other work ran on the other six cores for part of the run (load average 2.9 to 15.2, 9.4 GB or more of memory available). The build folder held 4.3 GB at the end. On all 8 cores, from a clean clone of commit ee68c4b (the same CI targets as e6fff1c) with an empty HOME and no other simulation on the machine, it passed in 1,379 s (23 minutes) with 8,545 s of processor time: `make elab` in 56 s (56 s), `make lint` in 470 s (841 s), `make test` in 603 s (4,012 s), `make mutants-ci` in 87 s (412 s), `make formal` in 219 s (288 s) and `make coverage` in 1,271 s (2,935 s), so `make lint elab test` took about 18 minutes | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -212,7 +212,7 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` passes in 66 minutes on two cores (see CI run), because the size twins and the three top-level tests at P = 128 left `make test` (see the rows below), coverage runs a pick of 20 tests within a budget of processor time, and a passing test's large files are deleted once it has passed. The aims of 10 minutes for `make lint elab test` and 30 minutes for the whole run on 8 cores have not been measured on this tree. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
+| CI time | The whole `.ci/run` passes in 66 minutes on two cores (see CI run), because the size twins and the three top-level tests at P = 128 left `make test` (see the rows below), coverage runs a pick of 20 tests within a budget of processor time, and a passing test's large files are deleted once it has passed. On 8 cores the whole run takes 23 minutes, inside its aim of 30, but `make lint elab test` takes about 18 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bounds are assumed | No page bounds how long traffic may stay corrupted after an ADC saturation burst or how soon it must be clean again, so the test assumes both (`doc/verification.rst`, Tests). It judges every received superframe by its distance from the burst, whichever lock it falls in: superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) may be corrupted or missing, clean traffic must be back within the settle stretch, a relock no longer than the cold acquisition at the start of the file and one superframe, and from then on every superframe must arrive clean. A design that keeps lock but corrupts up to 9 superframes therefore passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It has no twin at P = 32 |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
