@@ -203,17 +203,17 @@ annotated sources in ``annotated``, and ``results.txt`` and ``builds.txt``
 with each test's result and each build's time, processor time and peak
 memory.
 
-Each process of a build or run is stopped when it has used ``--timeout``
-seconds of processor time (3,600 by default), through ``prlimit``. A wall-clock
-limit would also count the time that a step spends behind other work, and on
-two loaded cores that stopped the top-level build and ``top_16qam_overflow``
-in CI although neither had hung. The time a build waits for memory is spent
-before its step starts and counts against neither limit. A step that hangs
-without computing is stopped by the wall-clock limit of ``--wall-timeout``
-(four times ``--timeout`` by default), and a simulation that hangs inside the
-testbench by its cycle watchdog. The ``gen.py`` and ``check.py`` steps of a
-test have the wall-clock limit only, because they run through the test
-runner of ``make test``.
+Each step of a build or run (the Verilator build with its compile jobs, or
+one test's ``gen.py``, simulation and ``check.py``) is stopped when it and
+the processes it started have used ``--timeout`` seconds of processor time
+(3,600 by default), by the same step limit as in ``make test`` (see Running a
+test in *Verification*). A wall-clock limit would also count the time that a
+step spends behind other work, and on two loaded cores that stopped the
+top-level build and ``top_16qam_overflow`` in CI although neither had hung.
+The time a build waits for memory is spent before its step starts and counts
+against no limit. A step that gains under 1 s of processor time in 1,200 s,
+or runs four times ``--timeout`` in wall time, is stopped as hung, and a
+simulation that hangs inside the testbench is stopped by its cycle watchdog.
 
 .. list-table::
    :header-rows: 1

@@ -401,24 +401,7 @@ def keep_runtime(objects, runtime):
         scratch.rename(runtime)
 
 
-def limited(command, seconds):
-    """Run a command under a limit of processor seconds for each process it starts.
-
-    A wall-clock limit would also count the time a step spends behind other work on a loaded
-    machine, so a build or run is stopped by its own processor time instead, and a step that
-    hangs without computing only by the much longer wall-clock limit of the runner.
-    """
-    return ["prlimit", f"--cpu={seconds}:{seconds + 10}", "--core=0", "--", *map(str, command)]
-
-
-def describe(failure):
-    """Name the processor time limit in a failure, which the kernel gives as SIGXCPU or SIGKILL."""
-    if failure and re.search(r"exit -(24|9)$", failure):
-        return f"{failure} (processor time limit or kill)"
-    return failure
-
-
-def build_one(group, jobs, optimize, timeout, reuse, wall_timeout):
+def build_one(group, jobs, optimize, timeout, reuse):
     """Verilate and compile one testbench; return None or the failure."""
     folder = group["folder"]
     objects = folder / "verilator"
@@ -457,8 +440,7 @@ def build_one(group, jobs, optimize, timeout, reuse, wall_timeout):
     usage = []
     peaks = []
     with open(folder / "build.log", "w") as log:
-        failure = describe(run_tests.run_step(limited(command, timeout), folder, log, wall_timeout,
-                                              os.environ, usage, peaks))
+        failure = run_tests.run_step(command, folder, log, timeout, os.environ, usage, peaks)
     group["seconds"] = time.time() - start
     group["processor_seconds"] = sum(usage)
     group["peak"] = max(peaks, default=0.0)
@@ -518,8 +500,8 @@ def record(build, groups, results):
     (build / "builds.txt").write_text("".join(f"{row}\n" for row in rows.values()))
 
 
-def simulate_command(group, test, out, timeout):
-    """The run of one test on its group's binary, under its limit of processor time."""
+def simulate_command(group, test, out):
+    """The run of one test on its group's binary."""
     command = [str(group["folder"] / "verilator" / "tb"), f"+data_dir={out}",
                f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{out / 'coverage.dat'}",
                "+verilator+error+limit+1000"]
@@ -527,7 +509,7 @@ def simulate_command(group, test, out, timeout):
         command.append(f"+test={test['block']}")
     command.append("+verilator+rand+reset+2" if "random_init" in test["features"]
                    else "+verilator+rand+reset+0")
-    return limited(command, timeout)
+    return command
 
 
 def main():
@@ -542,9 +524,7 @@ def main():
     parser.add_argument("--optimize-top", default="0",
                         help="C++ optimization level of top-level builds")
     parser.add_argument("--timeout", type=int, default=3600,
-                        help="processor seconds of each process of a build or run")
-    parser.add_argument("--wall-timeout", type=int, default=None,
-                        help="wall seconds of each step, four times --timeout by default")
+                        help="processor seconds of each step of a build or run")
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--sizes", type=int, nargs="+", default=[16],
                         help="sizes to build; a test of another size needs a twin of these")
@@ -554,9 +534,6 @@ def main():
                         help="keep a build that is newer than its sources, and the results and "
                         "data of its tests that ran from it")
     options = parser.parse_args()
-    wall_timeout = options.wall_timeout or 4 * options.timeout
-    if not shutil.which("prlimit"):
-        sys.exit("coverage: no prlimit, so no limit of processor time for the builds and runs")
 
     tests = run_tests.read_list(run_tests.TEST_LIST)
 
@@ -599,9 +576,7 @@ def main():
     def run_test(group, test):
         (build / "tests" / test["name"] / "coverage.dat").unlink(missing_ok=True)
         _, failure, seconds = run_tests.run_test(
-            test, build / "tests", lambda out: simulate_command(group, test, out, options.timeout),
-            wall_timeout)
-        failure = describe(failure)
+            test, build / "tests", lambda out: simulate_command(group, test, out), options.timeout)
         with lock:
             results[test["name"]] = (test, failure, seconds)
             record(build, groups, results)
@@ -634,7 +609,7 @@ def main():
                     wait_for_memory(group, options.build_jobs, options.memory_reserve)
                 optimize = options.optimize_top if group["top_level"] else options.optimize
                 failure = build_one(group, options.build_jobs, optimize, options.timeout,
-                                    options.reuse, wall_timeout)
+                                    options.reuse)
             finally:
                 with ready:
                     if group["top_level"]:
