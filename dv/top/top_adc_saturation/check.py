@@ -1,5 +1,6 @@
 # Clip counts, framing and errors around an ADC saturation burst
 
+import functools
 import math
 import pathlib
 import sys
@@ -135,17 +136,23 @@ def saturation_checks(out, matched, record, meta):
     return failures
 
 
-def may_fail(record, start):
-    """A superframe may match none when it started at the LLR port between the ADC beat of
-    the first burst superframe and the latency bound after the last superframe of the
-    settle stretch."""
+@functools.lru_cache(maxsize=None)
+def may_fail_cycles():
+    """LLR port cycles from the ADC beat of the first burst superframe to the latency bound
+    after the last superframe of the settle stretch, or None."""
     first, last = burst_superframes()
     begin = adc_cycle_of_superframe(OUT, META, first)
     end = adc_cycle_of_superframe(OUT, META, last + settle_superframes())
     if begin is None or end is None:
-        return False
+        return None
     ahead = toptest.CPR_LOOK_AHEAD + toptest.FSYNC_LOOK_AHEAD[META["symbols_per_beat"]]
-    return begin <= record["cycle"][start] <= end + toptest.LATENCY_CYCLES + 2 * ahead
+    return begin, end + toptest.LATENCY_CYCLES + 2 * ahead
+
+
+def may_fail(record, start):
+    """A superframe may match none when it started at the LLR port inside may_fail_cycles."""
+    window = may_fail_cycles()
+    return window is not None and window[0] <= record["cycle"][start] <= window[1]
 
 
 if __name__ == "__main__":
