@@ -259,7 +259,10 @@ is outstanding at a time. A capture of ``B`` beats of a tap whose beat is ``W``
 bits wide writes ``B × W / 128`` consecutive 128-bit words starting at
 ``MON_CAPTURE_ADDRESS`` (with its four low bits taken as zero). Each beat is
 the unit's packed output vector as declared at its port, bit 0 in bit 0 of the
-beat's first word, and beat ``k`` follows beat ``k - 1`` with no gap.
+beat's first word, and beat ``k`` follows beat ``k - 1`` with no gap. Every
+tap packs lane or polarization 0 first and, within it, sample or symbol 0
+first. Each complex value of taps 1 to 4 holds Q in its low half and I in its
+high half.
 
 .. list-table::
    :header-rows: 1
@@ -523,7 +526,7 @@ Block control and acquisition, 0x0000
      - commit_waiting
      - RO
      - 0
-     - A commit request waits for the one in flight
+     - A commit request has been performed and not yet issued
    * - 0x001C
      - STATUS
      - 2
@@ -698,42 +701,48 @@ Block control and acquisition, 0x0000
      - beats
      - RO
      - 0
-     - Beats spent in the latest CD scan step
+     - Beats spent in the latest CD scan step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_CD_SCAN`` plus up to 2 if it ended at its timeout
    * - 0x0084
      - STEP_BEATS_CLOCK
      - 31:0
      - beats
      - RO
      - 0
-     - Beats spent in the latest clock step
+     - Beats spent in the latest clock step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_CLOCK`` plus up to 2 if it ended at its timeout
    * - 0x0088
      - STEP_BEATS_CMA
      - 31:0
      - beats
      - RO
      - 0
-     - Beats spent in the latest CMA step
+     - Beats spent in the latest CMA step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_CMA`` plus up to 2 if it ended at its timeout
    * - 0x008C
      - STEP_BEATS_FOE
      - 31:0
      - beats
      - RO
      - 0
-     - Beats spent in the latest FOE step
+     - Beats spent in the latest FOE step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_FOE`` plus up to 2 if it ended at its timeout
    * - 0x0090
      - STEP_BEATS_FRAME
      - 31:0
      - beats
      - RO
      - 0
-     - Beats spent in the latest frame step
+     - Beats spent in the latest frame step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_FRAME`` plus up to 2 if it ended at its timeout
    * - 0x0094
      - STEP_BEATS_TRACK
      - 31:0
      - beats
      - RO
      - 0
-     - Beats spent in the track step since it was entered
+     - Beats spent in the latest track step, counted while it runs, cleared when it is entered
+       and held after it ends
    * - 0x0098
      - ACQ_BEATS
      - 31:0
@@ -747,7 +756,8 @@ Block control and acquisition, 0x0000
      - beats
      - RO
      - 0
-     - Beats spent in the latest centring step
+     - Beats spent in the latest centring step, counted while it runs, cleared when it is entered
+       and held after it ends, ``TIMEOUT_CENTRE`` plus up to 2 if it ended at its timeout
 
 ``CD_FIXED`` is live although it sets the dispersion, because the dispersion
 is a live control of chd_cdc that the sequencer also steps. chd_cdc keeps
@@ -1360,14 +1370,16 @@ Frame synchronizer (chd_fsync), 0x0700
      - quadrant_x
      - RO
      - 0
-     - Quadrant rotation of output X
+     - Quadrant offset of the latest decided slot of output X, shown a few cycles
+       before the slip count moves and before the symbols of the slot leave chd_fsync
    * - 0x0704
      - FSYNC_STATUS
      - 7:6
      - quadrant_y
      - RO
      - 0
-     - Quadrant rotation of output Y
+     - Quadrant offset of the latest decided slot of output Y, shown a few cycles
+       before the slip count moves and before the symbols of the slot leave chd_fsync
    * - 0x0704
      - FSYNC_STATUS
      - 8
@@ -1597,8 +1609,10 @@ completes when chd_mon answers with a one-cycle response. Only one histogram
 access is outstanding at a time. When a read and a write both wait for the
 histogram in one cycle, the read is sent first. chd_mon answers two or three
 cycles after the request, because the access takes the next update slot of
-the RAM and the symbol that would have used the slot is not counted.
-Software accesses are therefore never lost, but one symbol is left out of
+the RAM and the symbol that would have used the slot is not counted. An
+access that finds the histogram port free is performed 5 or 6 cycles after
+its address handshake (the later of its two handshakes for a write).
+Software accesses are never lost, but one symbol is left out of
 the histogram for each access made while updates are enabled and not frozen,
 and counts read in that state move during the read. Freeze
 the histogram before you read it. If no response arrives within 32 cycles of
@@ -1677,6 +1691,9 @@ Requests that meet
      - The request waits (``commit_waiting``) and is issued when
        ``commit_busy`` clears, taking the shadow set as it is then. Further
        requests while one waits merge with it.
+   * - ``COMMAND.commit`` performed at edges ``E`` and ``E + 1``
+     - A request performed at the edge at which a waiting one is issued
+       merges with it.
    * - W1C of an ``IRQ_STATUS`` bit and a new event of that source at the
        same edge
      - The bit stays set.
