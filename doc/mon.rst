@@ -97,7 +97,8 @@ on the ADC tap and compares it with the total power, lane by lane:
 4. About 20 cycles after the last beat of the window, ``MON_INPUT_SNR``
    becomes ``10 log10(2 (T - N) / N)`` in Q8.8 decibels, formed with the log2
    table of the pilot SNR. It reads 0 when ``T ≤ N`` (no signal) and
-   255.996 dB when ``N`` is zero, and holds until the next window ends.
+   255.996 dB when ``N`` is zero and ``T`` is not, and holds until the next
+   window ends.
 
 Each lane carries half of the signal power and half of the complex noise
 power of its polarization, and Es/N0 is twice the ratio of signal power to
@@ -295,8 +296,10 @@ A capture takes a programmed number of consecutive valid beats of one tap.
 
 A ``capture_start`` pulse while the capture is idle latches the tap, the
 number of beats (1 to 64, where 0 or more than 64 means 64) and the address
-(bits 31 to 4, the low four bits are taken as zero). The first valid tap beat
-after the start cycle is beat 0. The capture RAM holds one beat per row in
+(bits 31 to 4, the low four bits are taken as zero). The start cycle is the
+cycle after the edge ``E`` that performs the ``MON_COMMAND`` write, and the
+first valid tap beat after it is beat 0, so at tap 0 beat 0 is the first ADC
+beat taken at edge ``E + 2`` or later. The capture RAM holds one beat per row in
 tiles of 64 × 256-bit macros (``80 P / 256`` tiles).
 
 When the last beat is stored, the drain writes the beats to memory one after
@@ -312,8 +315,9 @@ stay set until the next ``capture_start``, and the interrupt sources take
 their rising edges.
 
 A datapath soft reset abandons a capture that is still filling. During the
-drain it lets an issued or issuing burst finish, with every data beat that is
-presented after the reset carrying a zero ``WSTRB``, then waits for its
+drain it lets an issued or issuing burst finish, with every data beat first
+presented from the second cycle after the edge that sets ``soft_reset``
+carrying a zero ``WSTRB``, then waits for its
 response and stops. The AXI4 channel logic is reset only by ``rst_n``, so the
 protocol is never broken. Capture and drain never use the RAM in the same
 cycle, because the drain starts after the last row is written.
