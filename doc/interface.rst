@@ -1771,3 +1771,24 @@ sequence from its first step (centring while ``centre_enable`` is set,
 otherwise the CD scan, or the clock step when ``cd_fixed`` is set), with
 every tap and loop reset. A timeout of the centring step instead keeps the
 centre reached, sets ``STATUS.centre_timeout`` and goes on to the next step.
+
+Recovery after ADC saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst that drives the ADC lanes to their rails corrupts the symbols it
+covers, and the chain may lose lock over it. Number the superframes so that
+superframe ``n`` holds the last symbol of the burst. From the superframe in
+which the burst starts up to superframe ``n + 9``, superframes may leave the
+LLR port corrupted or not at all, and their slips need not be counted. Nine
+superframes are two pilot error windows at the reset ``LOL_WINDOW`` (2 ×
+1,024 pilots at 254 pilots per superframe, rounded up), the time by which a
+chain that does not ride through the burst must drop lock.
+
+Every other superframe that leaves the port must be clean, which on a QPSK
+link at 20 dB means at most 16 bit errors. The first clean superframe after
+the burst must leave by superframe ``n + 10 + A``, where ``A`` is the time
+the receiver took to acquire the same link from reset, in superframes
+rounded up. From the later of that superframe and superframe ``n + 10``,
+every superframe must leave the port clean and in order, whether the lock
+held through the burst or was regained. ``top_adc_saturation``
+(``make test``) checks this bound at ``P = 16``.

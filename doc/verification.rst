@@ -672,17 +672,9 @@ Tests
      - The lanes at eight times their level for 2,000 symbols of superframe
        8 of 28. Each ``FE_CLIP_COUNT`` equal to the rail samples in the file
        and lock at the end. Every received superframe is judged by its
-       distance from the burst, whichever lock it falls in. No page bounds
-       the traffic after a saturation burst, so the test assumes two bounds.
-       Superframes up to two pilot windows after the burst (2 × 1,024 pilots
-       of ``LOL_WINDOW`` at 254 pilots per superframe, 9 superframes) may be
-       corrupted or missing, because a chain that does not ride through must
-       drop lock by the end of the window after the one that sees the burst.
-       Clean traffic must be back within that stretch, a relock no longer
-       than the cold acquisition at the start of the file, and one
-       superframe. Every superframe before the burst and past the stretch
-       must hold at most 16 bit errors, and every superframe from the first
-       clean one past the stretch to the end of the file must arrive. The
+       distance from the burst, whichever lock it falls in, against the bound
+       of *Ports and registers* (Recovery after ADC saturation), with the
+       acquisition at the start of the file as the acquisition time. The
        test fails when the file ends before the recovery bound
    * - ``top_checker_probe``
      - One fault forced into each of ``chd_cpr_chk``, ``chd_llr_chk`` and
@@ -3722,7 +3714,7 @@ Known issues
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.30 and 0.50 before the pilot error
-window of *Control unit* ends the lock. No page bounds this stretch or the
-time to clean traffic, so ``top_adc_saturation`` assumes the bounds given in
-its row of Tests. A chain that keeps lock but corrupts up to 9 superframes
-after the burst passes them.
+window of *Control unit* ends the lock. *Ports and registers* (Recovery after
+ADC saturation) bounds this stretch and the time to clean traffic, and
+``top_adc_saturation`` checks that bound at P = 16 only. The bound lets a
+chain that keeps lock corrupt up to 9 superframes after the burst.

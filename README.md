@@ -214,7 +214,7 @@ begins with `known:` is handled the same way.
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | The whole `.ci/run` passes in 66 minutes on two cores (see CI run), because the size twins and the three top-level tests at P = 128 left `make test` (see the rows below), coverage runs a pick of 20 tests within a budget of processor time, and a passing test's large files are deleted once it has passed. On 8 cores the whole run takes 23 minutes, inside its aim of 30, but `make lint elab test` takes about 18 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
-| `top_adc_saturation` bounds are assumed | No page bounds how long traffic may stay corrupted after an ADC saturation burst or how soon it must be clean again, so the test assumes both (`doc/verification.rst`, Tests). It judges every received superframe by its distance from the burst, whichever lock it falls in: superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) may be corrupted or missing, clean traffic must be back within the settle stretch, a relock no longer than the cold acquisition at the start of the file and one superframe, and from then on every superframe must arrive clean. A design that keeps lock but corrupts up to 9 superframes therefore passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It has no twin at P = 32 |
+| `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on this tree, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
