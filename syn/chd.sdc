@@ -26,8 +26,13 @@ set_input_delay -min $clock_to_q_min -clock clk -reference_pin $reference_pin $d
 set_output_delay -max [expr {$clock_period * $port_share}] -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
-# The reset reaches only asynchronous pins and is released by the synchronizer,
-# so its timing is checked as recovery at layout, not as a data path here
-set_input_delay -max [expr {$clock_period * $port_share}] -clock clk [get_ports rst_n]
-set_input_delay -min 0 -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# Time the release of rst_n from the same register clock, with no exception. The
+# port is the last flop of the chip's reset synchronizer, a leaf of the same tree,
+# so the release follows our own edge by that flop's clock-to-Q and the chip's
+# route: at most a fifth of the period, and at least the 30 ps above. These delays
+# set the recovery and removal checks at every clear pin, and the setup and hold of
+# the registers and outputs that read the reset as data. The raw reset of the chip
+# reaches only the synchronizer, in chd_top, which is not laid out, so the one false
+# path of the reset belongs to the chip and none is set here.
+set_input_delay -max [expr {$clock_period * $port_share}] -clock clk -reference_pin $reference_pin [get_ports rst_n]
+set_input_delay -min $clock_to_q_min -clock clk -reference_pin $reference_pin [get_ports rst_n]
