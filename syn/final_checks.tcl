@@ -1,6 +1,7 @@
 # Routing and corner slack after the final extraction
 
 source [file join [file dirname [info script]] ram_hold.tcl]
+source [file join [file dirname [info script]] reset_checks.tcl]
 
 set summary [open $::env(REPORTS_DIR)/6_final_checks.rpt w]
 
@@ -17,10 +18,24 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $summary "unrouted_nets $unrouted"
 
-# Worst slack in picoseconds at each corner
+# Worst slack in picoseconds at each corner, the clear pins apart
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup -max hold -min} {
-    puts $summary "slack $corner $check [format %.1f [worst_slack $delay -corner $corner]]"
+  foreach {check release delay} {setup recovery max hold removal min} {
+    set data [data_slack $corner $delay]
+    set async [async_slack $corner $delay]
+    foreach {name slack} [list $check $data $release $async] {
+      if {$slack ne "none"} {
+        set slack [format %.1f $slack]
+      }
+      puts $summary "slack $corner $name $slack"
+    }
+
+    # Add a line that pnr_report.py refuses if neither figure is the worst slack
+    set worst [worst_slack -$delay -corner $corner]
+    set split [lsort -real [lsearch -all -inline -not [list $data $async] none]]
+    if {$split eq "" || abs([lindex $split 0] - $worst) > 0.05} {
+      puts $summary "split of $corner $delay slack misses the worst path: $worst"
+    }
   }
 }
 close $summary
@@ -33,6 +48,8 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 3 >> $path_file
     report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
       -from [all_registers] -to [all_registers] >> $path_file
+    report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
+      -to [all_registers -async_pins] >> $path_file
   }
 }
 

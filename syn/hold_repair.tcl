@@ -1,6 +1,7 @@
 # Hold repair limits and RAM margin
 
 source [file join [file dirname [info script]] ram_hold.tcl]
+source [file join [file dirname [info script]] reset_checks.tcl]
 
 # Raise the share of buffers that hold repair may insert. At the default of a
 # fifth of the instances, hold repair in chd_fsync stopped at the limit after
@@ -13,9 +14,14 @@ source [file join [file dirname [info script]] ram_hold.tcl]
 # estimate, to the extracted layout. The derate is taken off again before the
 # stage writes its constraints, and chd.sdc sets no other derate, so removing
 # all of them is safe.
+#
+# Print the recovery and removal slack before and after each repair, so that
+# the stage log shows what the repair did at the clear pins. Hold repair takes
+# a removal check as one of its own.
 if {[info commands flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper flow_repair_timing_helper
   proc repair_timing_helper {args} {
+    log_reset_slack "before repair"
     set macros [ram_macros]
     if {$macros ne ""} {
       set_timing_derate -early -cell_check -data $::env(RAM_HOLD_DERATE) $macros
@@ -27,5 +33,6 @@ if {[info commands flow_repair_timing_helper] eq ""} {
         unset_timing_derate
       }
     }
+    log_reset_slack "after repair"
   }
 }

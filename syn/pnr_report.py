@@ -8,7 +8,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 class MissingReport(Exception):
@@ -35,6 +35,8 @@ def read_checks(path):
         fields = line.split()
         if fields[:1] == ["unrouted_nets"] and len(fields) == 2:
             unrouted = int(fields[1])
+        elif fields[:1] == ["slack"] and len(fields) == 4 and fields[3] == "none":
+            raise MissingReport(f"no {fields[1]} {fields[2]} path in {path}")
         elif fields[:1] == ["slack"] and len(fields) == 4:
             slack[fields[1], fields[2]] = float(fields[3])
         else:
