@@ -51,7 +51,7 @@ if [ "$resume" != 1 ]; then
   rm -rf "$eq/in/stages" "$work/resumed.txt"
   gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${boxes[@]}" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --sdc "$root/syn/chd.sdc" --same-polarity --threads "$threads" \
+    --sdc "$root/syn/chd_synth.sdc" --same-polarity --threads "$threads" \
     --stages "$eq/in/stages" -o "$syn/$top.v" --stat "$syn/$top.stat" \
     "${sources[@]}" >"$syn/synth.log" 2>&1 || { tail -20 "$syn/synth.log"; exit 1; }
   grep -h "\[FLOW-040\]" "$syn/synth.log" | sed 's/^[^]]*] /pnr: synthesis /'

@@ -44,7 +44,7 @@ start=$(date +%s)
 /usr/bin/time -f "%M" -o "$out/$name.peak_kb" \
   gatesyn --top "$top" -G SymbolsPerBeat="$symbols" "${libs[@]}" "${keep[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$root/syn/chd.sdc" --same-polarity --threads "$threads" --profile \
+  --sdc "$root/syn/chd_synth.sdc" --same-polarity --threads "$threads" --profile \
   -o "$out/$name.v" --stat "$out/$name.stat" \
   "${units[@]}" "$root"/dv/macros/*.sv >"$log" 2>&1 || { tail -20 "$log"; exit 1; }
 minutes=$(( ($(date +%s) - start + 30) / 60 ))
