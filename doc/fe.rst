@@ -186,17 +186,19 @@ Once per beat chd_fe forms, from the top eight bits of the output samples of
 that beat (``I_s = floor(I_o / 4)`` and ``Q_s = floor(Q_o / 4)``),
 ``PI = Σ I_s²``, ``C = Σ I_s · Q_s`` and ``PQ = Σ Q_s²``. The steps are
 normalized by a power of two, ``2^e`` with ``e = floor(log2(R))``, where ``R``
-is the ``PI`` of an earlier beat. If ``PI`` is not zero, the states become
+is the ``PI`` of an earlier beat. If ``PI`` is at least ``4S``, the states
+become
 
-* ``b ← clamp(b - floor(C · 2^14 / 2^e))``,
-* ``a ← clamp(a + floor((PI - PQ) · 2^13 / 2^e))``,
+* ``b ← clamp(b - sat_17(floor(C · 2^14 / 2^e)), -2^21, 2^21 - 1)``,
+* ``a ← clamp(a + sat_17(floor((PI - PQ) · 2^13 / 2^e)), 2^18, 2^21 - 1)``,
 
-where ``clamp`` limits to ``-2^21`` to ``2^21 - 1``. Every beat that updates
-the states also sets ``R = PI``. A beat taken in cycle ``x`` uses ``R`` as set
-by the latest updating beat taken up to cycle ``x - 2``, so when beats come in
-consecutive cycles the beat just before it is not yet included. Until the first
-update after a reset, or after ``gsop_enable`` was 0, ``e`` is taken from the
-beat's own ``PI``.
+where ``clamp(v, lo, hi)`` limits ``v`` to ``lo`` to ``hi``. A beat with a
+smaller ``PI`` leaves the states and ``R`` as they are. Every beat that
+updates the states also sets ``R = PI``. A beat taken in cycle ``x`` uses
+``R`` as set by the latest updating beat taken up to cycle ``x - 2``, so when
+beats come in consecutive cycles the beat just before it is not yet included.
+Until the first update after a reset, or after ``gsop_enable`` was 0, ``e`` is
+taken from the beat's own ``PI``.
 
 The loop drives ``C`` to zero and ``PQ`` to ``PI``, which is Gram-Schmidt
 orthogonalization with the Q branch scaled to the power of the I branch.
@@ -204,8 +206,19 @@ Taking ``e`` from an earlier beat keeps the normalization independent of the
 beat's own noise, because a power of two taken from the beat's own ``PI``
 weights the beats unevenly and biases the power ratio by several percent. The
 loop gain for ``b`` is between ``2^-6`` and ``2^-5``, and about the same for
-``a``, whatever the input level. That gain is chosen for the loop delay below
-and for the noise of a single beat's estimate at ``P = 16``.
+``a``, whatever the input level above the floor. That gain is chosen for the
+loop delay below and for the noise of a single beat's estimate at ``P = 16``.
+
+The floor of ``4S`` is a mean ``I_s²`` of 4, which a lane reaches at about
+4 LSB RMS at unity gain (18 dB below the reference level of 32 LSB RMS), while
+a silent lane whose DC removal leaves a few quarter LSB gives ``I_s = -1`` and
+``PI = S``. Such a beat would otherwise set a tiny ``R``, and the first beats
+of a returning signal would take steps hundreds of times too large. The step
+limit of ``2^16`` (1/16 of unity) lies well above the steps of normal
+operation. It bounds the steps of the beats that are still normalized by the
+``R`` of a weak updating beat, at most two in a row. The lower bound of ``a``
+keeps the loop away from its second equilibrium near ``a = -1``, which is
+unstable: beyond it every step drives ``a`` further out.
 
 Beat statistics
 ~~~~~~~~~~~~~~~
