@@ -9,7 +9,7 @@ module chd_fe_gsop
     localparam int StateWidth = 22,
     localparam int StatWidth = 20 + SamplesLog2,
     localparam int StepWidth = StatWidth + 16,
-    localparam int ShortWidth = StateWidth + 2
+    localparam int ShortWidth = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,10 +37,15 @@ module chd_fe_gsop
   typedef logic signed [StatWidth-1:0] stat_t;
   typedef logic signed [StepWidth-1:0] step_t;
   typedef logic signed [ShortWidth-1:0] short_t;
-  typedef logic signed [ShortWidth:0] sum_t;
+  typedef logic signed [StateWidth:0] sum_t;
 
   localparam state_t StateOne = state_t'(1) <<< 20;
+  localparam state_t StateQuarter = state_t'(1) <<< 18;
   localparam state_t StateMax = (state_t'(1) <<< (StateWidth - 1)) - 1;
+  localparam state_t StateMin = -StateMax - 1;
+  localparam short_t ShortMax = (short_t'(1) <<< (ShortWidth - 1)) - 1;
+  localparam short_t ShortMin = -ShortMax - 1;
+  localparam stat_t PowerFloor = stat_t'(4 * Samples);
 
   state_t a_q;
   state_t b_q;
@@ -227,7 +232,7 @@ module chd_fe_gsop
   // Hold the beat sums
   logic norm_valid;
   logic [1:0] norm_side;
-  logic norm_nonzero;
+  logic norm_strong;
   stat_t norm_power;
   stat_t norm_cross;
   stat_t norm_difference;
@@ -245,7 +250,7 @@ module chd_fe_gsop
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       norm_side       <= sum_side;
-      norm_nonzero    <= power_i != '0;
+      norm_strong     <= power_i >= PowerFloor;
       norm_power      <= power_i;
       norm_cross      <= cross_sum;
       norm_difference <= power_i - power_q;
@@ -272,9 +277,14 @@ module chd_fe_gsop
   step_t shifted_b;
   step_t shifted_a;
 
-  // A step too large for the short form saturates the state whatever its value
-  function automatic logic fits(input step_t value);
-    return value == step_t'(short_t'(value));
+  // Limit each step
+  function automatic short_t limit_step(input step_t value);
+    if (value > step_t'(ShortMax)) begin
+      return ShortMax;
+    end else if (value < step_t'(ShortMin)) begin
+      return ShortMin;
+    end
+    return short_t'(value);
   endfunction
 
   assign shifted_b = (step_t'(norm_cross) <<< 14) >>> exponent;
@@ -282,14 +292,10 @@ module chd_fe_gsop
 
   logic step_valid;
   logic [1:0] step_side;
-  logic step_nonzero;
+  logic step_strong;
   stat_t step_power;
   short_t step_b;
   short_t step_a;
-  logic step_b_big;
-  logic step_a_big;
-  logic step_b_negative;
-  logic step_a_negative;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,15 +309,11 @@ module chd_fe_gsop
 
   always_ff @(posedge clk) begin
     if (norm_valid) begin
-      step_side       <= norm_side;
-      step_nonzero    <= norm_nonzero;
-      step_power      <= norm_power;
-      step_b          <= short_t'(shifted_b);
-      step_a          <= short_t'(shifted_a);
-      step_b_big      <= !fits(shifted_b);
-      step_a_big      <= !fits(shifted_a);
-      step_b_negative <= shifted_b[StepWidth-1];
-      step_a_negative <= shifted_a[StepWidth-1];
+      step_side   <= norm_side;
+      step_strong <= norm_strong;
+      step_power  <= norm_power;
+      step_b      <= limit_step(shifted_b);
+      step_a      <= limit_step(shifted_a);
     end
   end
 
@@ -327,7 +329,7 @@ module chd_fe_gsop
       if (!step_side[0]) begin
         average_q <= '0;
         primed_q  <= 1'b0;
-      end else if (!step_side[1] && step_nonzero) begin
+      end else if (!step_side[1] && step_strong) begin
         average_q <= step_power;
         primed_q  <= 1'b1;
       end
@@ -335,11 +337,11 @@ module chd_fe_gsop
   end
 
   // Update coefficients per beat
-  function automatic state_t clamp_state(input sum_t value);
+  function automatic state_t clamp_state(input sum_t value, input state_t low);
     if (value > sum_t'(StateMax)) begin
       return StateMax;
-    end else if (value < -sum_t'(StateMax) - 1) begin
-      return -StateMax - 1;
+    end else if (value < sum_t'(low)) begin
+      return low;
     end
     return StateWidth'(value);
   endfunction
@@ -347,12 +349,9 @@ module chd_fe_gsop
   state_t next_a;
   state_t next_b;
 
-  assign next_a = step_a_big ? (step_a_negative ? -StateMax - 1 : StateMax) : clamp_state(
-      sum_t'(a_q) + sum_t'(step_a)
-  );
-  assign next_b = step_b_big ? (step_b_negative ? StateMax : -StateMax - 1) : clamp_state(
-      sum_t'(b_q) - sum_t'(step_b)
-  );
+  // Keep a positive, because its negative equilibrium is unstable
+  assign next_a = clamp_state(sum_t'(a_q) + sum_t'(step_a), StateQuarter);
+  assign next_b = clamp_state(sum_t'(b_q) - sum_t'(step_b), StateMin);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,7 +364,7 @@ module chd_fe_gsop
       if (!step_side[0]) begin
         a_q <= StateOne;
         b_q <= '0;
-      end else if (!step_side[1] && step_nonzero) begin
+      end else if (!step_side[1] && step_strong) begin
         a_q <= next_a;
         b_q <= next_b;
       end

@@ -69,3 +69,56 @@ bind chd_fe chd_fe_chk #(
     .fe_cdc_tag   (fe_cdc_tag),
     .fe_ctl_status(fe_ctl_status)
 );
+
+// Orthogonalizer state checker
+module chd_fe_gsop_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic signed [21:0] a_q,
+    input logic signed [21:0] b_q
+);
+
+  typedef logic signed [22:0] change_t;
+
+  localparam logic signed [21:0] Quarter = 22'sd262144;
+  localparam logic signed [21:0] One = 22'sd1048576;
+  localparam change_t StepLimit = 23'sd65536;
+
+  // Hold the states of the last cycle
+  logic signed [21:0] a_last_q;
+  logic signed [21:0] b_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_last_q <= One;
+      b_last_q <= '0;
+    end else begin
+      a_last_q <= a_q;
+      b_last_q <= b_q;
+    end
+  end
+
+  change_t a_change;
+  change_t b_change;
+
+  assign a_change = change_t'(a_q) - change_t'(a_last_q);
+  assign b_change = change_t'(b_q) - change_t'(b_last_q);
+
+  // Check a stays on its positive side
+  assert property (@(posedge clk) disable iff (!rst_n) a_q >= Quarter)
+  else $error("chd_fe: coefficient a %0d below a quarter", a_q);
+
+  // Check each update stays within the step limit, unless the states return to reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (a_q == One && b_q == '0) || (a_change <= StepLimit && a_change >= -StepLimit
+      && b_change <= StepLimit && b_change >= -StepLimit))
+  else $error("chd_fe: coefficient step past the limit (a by %0d, b by %0d)", a_change, b_change);
+
+endmodule
+
+bind chd_fe_gsop chd_fe_gsop_chk u_chd_fe_gsop_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .a_q  (a_q),
+    .b_q  (b_q)
+);
