@@ -497,7 +497,8 @@ Status
    * - ``swapped``
      - input Y carries the X word
    * - ``quadrant_x``, ``quadrant_y``
-     - current offset of output X and Y (the peak rotation before tracking)
+     - offset of the latest decided slot of output X and Y, and the peak
+       rotation until the first slot is decided
    * - ``singularity``
      - both candidates carry the same word
    * - ``slip_count``

@@ -161,6 +161,7 @@ module chd_fsync_trellis
     end
   end
 
-  assign offset = current_q;
+  // Show the peak rotation until the first step loads it
+  assign offset = (steps_q == '0) ? initial_offset : current_q;
 
 endmodule

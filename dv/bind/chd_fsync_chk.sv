@@ -16,7 +16,8 @@ module chd_fsync_chk
     input logic          [SymbolsPerBeat-1:0]                          fsync_llr_pilot,
     input logic          [          Pols-1:0][SymbolsPerBeat-1:0][1:0] fsync_llr_reference,
     input logic                                                        fsync_llr_sf_start,
-    input fsync_status_t                                               fsync_ctl_status
+    input fsync_status_t                                               fsync_ctl_status,
+    input logic          [          Pols-1:0][               2:0]      slip_add
 );
 
   localparam int P = SymbolsPerBeat;
@@ -93,6 +94,23 @@ module chd_fsync_chk
     $error("fsync: slip count fell");
   end
 
+  // Check the quadrants move in lock only with a counted slip
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_ctl_status.locked && $past(fsync_ctl_status.locked)
+      && fsync_ctl_status.quadrant_x != $past(fsync_ctl_status.quadrant_x) |-> slip_add[PolX] != '0)
+  else begin
+    failures++;
+    $error("fsync: quadrant_x moved in lock without a slip");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_ctl_status.locked && $past(fsync_ctl_status.locked)
+      && fsync_ctl_status.quadrant_y != $past(fsync_ctl_status.quadrant_y) |-> slip_add[PolY] != '0)
+  else begin
+    failures++;
+    $error("fsync: quadrant_y moved in lock without a slip");
+  end
+
 endmodule
 
 bind chd_fsync chd_fsync_chk #(
@@ -109,5 +127,6 @@ bind chd_fsync chd_fsync_chk #(
     .fsync_llr_pilot       (fsync_llr_pilot),
     .fsync_llr_reference   (fsync_llr_reference),
     .fsync_llr_sf_start    (fsync_llr_sf_start),
-    .fsync_ctl_status      (fsync_ctl_status)
+    .fsync_ctl_status      (fsync_ctl_status),
+    .slip_add              (slip_add)
 );
