@@ -609,7 +609,10 @@ Verification
 
 The unit tests drive chd_fsync from a bit-exact model of this page
 (``dv/unit/fsync_model``) and compare every output symbol of every tracked
-beat with it, together with the status at the end of the run.
+beat with it, together with the status at the end of the run. In every
+test the bound checker ``dv/bind/chd_fsync_chk.sv`` also checks that, in
+lock, ``quadrant_x`` and ``quadrant_y`` change only in a cycle in which their
+output counts a slip.
 
 .. list-table::
    :header-rows: 1
