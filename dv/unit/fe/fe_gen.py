@@ -76,7 +76,7 @@ def saturate(scenario, rng, samples):
     # Run the X state up with no Q, and the Y state down with a faint I
     for number in range(200):
         x_i = rng.normal(0, 30, samples)
-        y_i = np.where(np.arange(samples) % 2 == 0, 4, -4)
+        y_i = np.where(np.arange(samples) % 2 == 0, 3, -3)
         y_q = rng.normal(0, 100, samples)
         scenario.beat(below_rail(np.stack([x_i, zero, y_i, y_q])))
         if number == 0:
@@ -89,14 +89,14 @@ def saturate(scenario, rng, samples):
         if number in (0, 1):
             scenario.cycles[-1]["config"] = off if number == 0 else plain
 
-    # Follow faint beats at the power floor with a loud one, whose steps then reach the limit
+    # Follow faint beats with a loud one, whose steps then do not fit the short form
     alternate = np.where(np.arange(samples) % 2 == 0, 1, -1)
     for x_q, y_i, y_q in ((zero, 120, -120 * alternate), (120 * alternate, 40, zero),
                           (-120 * alternate, 40, 126 * alternate), (zero, 120, 120 * alternate)):
-        scenario.beat(below_rail(np.stack([4 * alternate, zero, 4 * alternate, zero])))
+        scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
         scenario.cycles[-1]["config"] = off
         for number in range(12):
-            scenario.beat(below_rail(np.stack([4 * alternate, zero, 4 * alternate, zero])))
+            scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
             if number == 0:
                 scenario.cycles[-1]["config"] = plain
         scenario.beat(below_rail(np.stack([120 * alternate, x_q, y_i * alternate, y_q])))
