@@ -214,9 +214,10 @@ The floor of ``4S`` is a mean ``I_s²`` of 4, which a lane reaches at about
 a silent lane whose DC removal leaves a few quarter LSB gives ``I_s = -1`` and
 ``PI = S``. Such a beat would otherwise set a tiny ``R``, and the first beats
 of a returning signal would take steps hundreds of times too large. The step
-limit of ``2^16`` (1/16 of unity) lies well above the steps of normal
-operation. It bounds the steps of the beats that are still normalized by the
-``R`` of a weak updating beat, at most two in a row. The lower bound of ``a``
+limit of ``2^16`` (1/16 of unity) bounds the steps of the beats that are still
+normalized by the ``R`` of a weak updating beat, at most two in a row.
+Otherwise it is reached only while the Q/I power ratio is above about 5, and
+then it slows the first steps of ``a``. The lower bound of ``a``
 keeps the loop away from its second equilibrium near ``a = -1``, which is
 unstable: beyond it every step drives ``a`` further out.
 
