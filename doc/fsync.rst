@@ -497,7 +497,8 @@ Status
    * - ``swapped``
      - input Y carries the X word
    * - ``quadrant_x``, ``quadrant_y``
-     - current offset of output X and Y (the peak rotation before tracking)
+     - offset of the latest decided slot of output X and Y, and the peak
+       rotation until the first slot is decided
    * - ``singularity``
      - both candidates carry the same word
    * - ``slip_count``
@@ -608,7 +609,10 @@ Verification
 
 The unit tests drive chd_fsync from a bit-exact model of this page
 (``dv/unit/fsync_model``) and compare every output symbol of every tracked
-beat with it, together with the status at the end of the run.
+beat with it, together with the status at the end of the run. In every
+test the bound checker ``dv/bind/chd_fsync_chk.sv`` also checks that, in
+lock, ``quadrant_x`` and ``quadrant_y`` change only in a cycle in which their
+output counts a slip.
 
 .. list-table::
    :header-rows: 1
