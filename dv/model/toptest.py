@@ -72,6 +72,12 @@ def note(notes, name, failures):
     return notes[name][-1]
 
 
+def read_capture(out, number):
+    """Memory image of a capture as bytes, from the lowest address up."""
+    lines = (out / ("capture_%d.txt" % number)).read_text().split()
+    return b"".join(bytes.fromhex(line)[::-1] for line in lines)
+
+
 def qpsk_ber(snr_db):
     """Gray QPSK bit error rate at Es/N0 in dB."""
     return 0.5 * math.erfc(math.sqrt(10 ** (snr_db / 10) / 2))

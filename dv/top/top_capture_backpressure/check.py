@@ -40,11 +40,9 @@ def capture_checks(out, matched, record, meta):
     arranged = {name: [b"".join(lanes[lane] for lane in order) for lanes in split]
                 for name, order in orders.items()}
     for number in range(toptest.note(notes, "captures", failures) or 0):
-        path = out / ("capture_%d.txt" % number)
         if notes.get("capture_tap_%d" % number, [None])[-1] != 0:
             continue
-        words = [bytes.fromhex(line)[::-1] for line in path.read_text().split()]
-        image = b"".join(words)
+        image = toptest.read_capture(out, number)
         beat_bytes = LANES * lane_bytes
         got = [image[index:index + beat_bytes] for index in range(0, len(image), beat_bytes)]
         found = None
