@@ -38,6 +38,8 @@ class Channel:
     phase_bursts: tuple = ()
     snr_steps: tuple = ()
     signal_loss: tuple = ()
+    silence: tuple = ()
+    adc_dc_lsb: float = 0.0
     saturation: tuple = ()
     same_symbols: tuple = ()
 
@@ -215,12 +217,16 @@ def emulate(channel, points, seed):
             delay = channel.iq_skew_ps[pol] * 1e-12 * sample_rate
             lanes[2 * pol + 1] = fractional_delay_real(lanes[2 * pol + 1], delay)
 
-    # Quantize, with the gain set before any saturation burst
+    # Quantize with the DC offset, with the gain set before any saturation burst
     gain = channel.adc_rms / np.sqrt(np.mean(lanes ** 2))
     for symbol, length, factor in channel.saturation:
         lanes[:, 2 * symbol:2 * (symbol + length)] *= factor
     limit = 2 ** (ADC_BITS - 1)
-    codes = np.clip(np.round(lanes * gain), -limit, limit - 1).astype(np.int8)
+    codes = np.clip(np.round(lanes * gain + channel.adc_dc_lsb), -limit, limit - 1).astype(np.int8)
+
+    # Zero every lane in each silence, given as (stream symbol, length)
+    for symbol, length in channel.silence:
+        codes[:, 2 * symbol:2 * (symbol + length)] = 0
 
     truth = {
         "carrier_phase": carrier,

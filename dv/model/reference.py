@@ -1325,11 +1325,11 @@ def superframe_errors(chain, tx, meta, skip=1):
     return errors, bits
 
 
-def chain_ber(out, meta):
-    """Reference bit error rate on the sample file of a top-level run."""
+def chain_ber(out, meta, first_beat=0):
+    """Reference bit error rate on the sample file of a top-level run, from its first_beat on."""
     tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
-    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
+    adc = vectors.read_adc(out / "adc.hex", 2 * symbols)[:, first_beat * 2 * symbols:]
     settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,

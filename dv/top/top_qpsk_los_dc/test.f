@@ -1,0 +1,2 @@
+-F ../common/files.f
+../top_los/tb.sv
