@@ -552,8 +552,8 @@ the P = 16 build lacks. The other units were not compared in this way.
 
 chd_fe reaches 98.5 % of its branches, against 83.7 % before. The unit test
 ``fe_saturate`` drives the gain, the skew filter, both output clamps and both
-orthogonalizer states to both limits, and the steps of the states past their
-24-bit form, and checks every output beat, power and clip count against the
+orthogonalizer states to both limits, the steps of the states to both limits
+of their 17-bit saturation and past their 24-bit form, and checks every output beat, power and clip count against the
 model. Its generator asserts that the model reaches each of these limits.
 Limits that are one LSB off are not seen by it, because the 22-bit states
 reach the outputs only through their top 12 bits.

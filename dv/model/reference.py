@@ -67,7 +67,8 @@ class FrontEnd:
         self.history = extended[:, -7:]
         filtered = np.clip(filtered, -2048, 2047)
 
-        # Orthogonalize each polarization and update once per beat
+        # Orthogonalize each polarization and update once per beat above the power floor
+        # The floor of 4 per sample on the top eight bits is 64 per sample in output LSBs.
         out = np.empty((2, self.samples), dtype=complex)
         a_in_use, b_in_use = self.gsop_in_use
         for pol in range(2):
@@ -76,14 +77,16 @@ class FrontEnd:
                                  + b_in_use[pol] * filtered[2 * pol], -512, 511)
             out[pol] = in_phase + 1j * quadrature
             power_i = np.sum(in_phase ** 2)
-            if self.gsop and not clipped and power_i > 0:
+            if self.gsop and not clipped and power_i >= 64 * self.samples:
                 # Normalize by the power of the updating beat before the previous one
                 reference = self.reference[pol][0] or power_i
                 scale = 2.0 ** math.floor(math.log2(reference))
                 cross = np.sum(in_phase * quadrature)
                 power_q = np.sum(quadrature ** 2)
-                self.b[pol] = np.clip(self.b[pol] - cross * 2 ** -6 / scale, -2, 2)
-                self.a[pol] = np.clip(self.a[pol] + (power_i - power_q) * 2 ** -7 / scale, -2, 2)
+                step_b = np.clip(cross * 2 ** -6 / scale, -1 / 16, 1 / 16)
+                step_a = np.clip((power_i - power_q) * 2 ** -7 / scale, -1 / 16, 1 / 16)
+                self.b[pol] = np.clip(self.b[pol] - step_b, -2, 2)
+                self.a[pol] = np.clip(self.a[pol] + step_a, 0.25, 2)
                 self.reference[pol] = [self.reference[pol][1], power_i]
         self.power = float(np.sum(raw ** 2) / (4 * self.samples))
 

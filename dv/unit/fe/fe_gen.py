@@ -90,16 +90,24 @@ def saturate(scenario, rng, samples):
             scenario.cycles[-1]["config"] = off if number == 0 else plain
 
     # Follow faint beats with a loud one, whose steps then do not fit the short form
+    # The faint beats give PI = 4S, the least that updates, so that their R is the smallest
+    # one possible. Only a gain of 4 lets a step of a pass 24 bits, in the last two rounds.
     alternate = np.where(np.arange(samples) % 2 == 0, 1, -1)
-    for x_q, y_i, y_q in ((zero, 120, -120 * alternate), (120 * alternate, 40, zero),
-                          (-120 * alternate, 40, 126 * alternate), (zero, 120, 120 * alternate)):
-        scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
+    boosted = dict(plain, gain=np.full(model.LANES, 1023))
+    for config, faint, x_i, x_q, y_i, y_q in (
+            (plain, 4, 120, zero, 120, -120 * alternate),
+            (plain, 4, 120, 120 * alternate, 40, zero),
+            (plain, 4, 120, -120 * alternate, 40, 126 * alternate),
+            (plain, 4, 120, zero, 120, 120 * alternate),
+            (boosted, 1, 120, zero, 120, zero),
+            (boosted, 1, 1, 120 * alternate, 1, -120 * alternate)):
+        scenario.beat(below_rail(np.stack([faint * alternate, zero, faint * alternate, zero])))
         scenario.cycles[-1]["config"] = off
         for number in range(12):
-            scenario.beat(below_rail(np.stack([3 * alternate, zero, 3 * alternate, zero])))
+            scenario.beat(below_rail(np.stack([faint * alternate, zero, faint * alternate, zero])))
             if number == 0:
-                scenario.cycles[-1]["config"] = plain
-        scenario.beat(below_rail(np.stack([120 * alternate, x_q, y_i * alternate, y_q])))
+                scenario.cycles[-1]["config"] = config
+        scenario.beat(below_rail(np.stack([x_i * alternate, x_q, y_i * alternate, y_q])))
         for _ in range(30):
             i = rng.normal(0, 20, samples)
             q = rng.normal(0, 20, samples)
@@ -271,7 +279,8 @@ def self_check(name, front, outputs):
         assert front.clip[0] == 65535, front.clip
         print(f"{name}: final clip counts {front.clip}")
     if name == "fe_saturate":
-        for limit in ("gain", "skew filter", "output I", "output Q", "a", "b"):
+        for limit in ("gain", "skew filter", "output I", "output Q", "a", "b", "a step",
+                      "b step"):
             for side in ("high", "low"):
                 print(f"{name}: {limit} {side} {front.saturations[f'{limit} {side}']} times")
                 assert front.saturations[f"{limit} {side}"], f"{limit} never reaches its {side} limit"

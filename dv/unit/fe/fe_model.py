@@ -8,6 +8,11 @@ LANES = 4
 TAPS = 8
 OUTPUT_DELAY = 12
 
+# Orthogonalizer floor of PI per sample, step width and lower bound of a
+POWER_FLOOR = 4
+STEP_BITS = 17
+A_LOW = 1 << 18
+
 
 def round_shift(value, shift):
     return (value + (1 << (shift - 1))) >> shift
@@ -180,29 +185,32 @@ class FrontEnd:
                 power_i = int((i_out * i_out).sum())
                 cross = int((i_out * q_out).sum())
                 power_q = int((q_out * q_out).sum())
-                if power_i == 0:
+                if power_i < POWER_FLOOR * self.samples:
                     continue
                 reference = beat["reference"][pol]
                 if reference is None:
                     reference = power_i
                 exponent = max(reference.bit_length() - 1, 0)
-                limit = (1 << 21) - 1
-                step_b = (cross << 14) >> exponent
-                step_a = ((power_i - power_q) << 13) >> exponent
-                self.note_state("b", int(self.b[pol]) - step_b, step_b, limit)
-                self.note_state("a", int(self.a[pol]) + step_a, step_a, limit)
-                self.b[pol] = min(limit, max(-limit - 1, int(self.b[pol]) - step_b))
-                self.a[pol] = min(limit, max(-limit - 1, int(self.a[pol]) + step_a))
+                step_b = self.limit_step("b", (cross << 14) >> exponent)
+                step_a = self.limit_step("a", ((power_i - power_q) << 13) >> exponent)
+                self.b[pol] = self.bound_state("b", int(self.b[pol]) - step_b, -(1 << 21))
+                self.a[pol] = self.bound_state("a", int(self.a[pol]) + step_a, A_LOW)
                 self.average[pol] = power_i
                 self.primed[pol] = True
 
-    def note_state(self, name, value, step, limit):
-        """Count state updates that saturate, and steps that do not fit 24 bits."""
-        if value > limit:
-            self.saturations[f"{name} high"] += 1
-        elif value < -limit - 1:
-            self.saturations[f"{name} low"] += 1
+    def limit_step(self, name, step):
+        """sat_17 of a step, counting raw steps that do not fit 24 bits."""
         if step >= 1 << 23:
             self.saturations[f"{name} step positive, past 24 bits"] += 1
         elif step < -(1 << 23):
             self.saturations[f"{name} step negative, past 24 bits"] += 1
+        return int(clamp(step, STEP_BITS, self.saturations, f"{name} step"))
+
+    def bound_state(self, name, value, low):
+        """Clamp a state to low and 2^21 - 1, counting each bound reached."""
+        high = (1 << 21) - 1
+        if value > high:
+            self.saturations[f"{name} high"] += 1
+        elif value < low:
+            self.saturations[f"{name} low"] += 1
+        return min(high, max(low, value))
