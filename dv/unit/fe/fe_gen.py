@@ -76,7 +76,7 @@ def saturate(scenario, rng, samples):
     # Run the X state up with no Q, and the Y state down with a faint I
     for number in range(200):
         x_i = rng.normal(0, 30, samples)
-        y_i = np.where(np.arange(samples) % 2 == 0, 3, -3)
+        y_i = np.where(np.arange(samples) % 2 == 0, 4, -4)
         y_q = rng.normal(0, 100, samples)
         scenario.beat(below_rail(np.stack([x_i, zero, y_i, y_q])))
         if number == 0:
@@ -89,9 +89,9 @@ def saturate(scenario, rng, samples):
         if number in (0, 1):
             scenario.cycles[-1]["config"] = off if number == 0 else plain
 
-    # Follow faint beats with a loud one, whose steps then do not fit the short form
-    # The faint beats give PI = 4S, the least that updates, so that their R is the smallest
-    # one possible. Only a gain of 4 lets a step of a pass 24 bits, in the last two rounds.
+    # Follow faint beats at the power floor with a loud one, whose steps then reach the limit
+    # Only a gain of 4 lets a raw step of a pass 24 bits once R is at least 4S, hence the
+    # last two rounds.
     alternate = np.where(np.arange(samples) % 2 == 0, 1, -1)
     boosted = dict(plain, gain=np.full(model.LANES, 1023))
     for config, faint, x_i, x_q, y_i, y_q in (
