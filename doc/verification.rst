@@ -621,6 +621,17 @@ Tests
        every byte written and no error. The two LLR files must be identical
        cycle for cycle, and each ADC capture must be a run of consecutive
        beats of the file
+   * - ``top_fe_silence``, ``top_fe_silence_p32``
+     - Gaussian noise of 32 LSB RMS with 0.4 LSB of DC on every lane for
+       1,500 beats, 150 beats of zero samples with ``adc_valid`` high, then
+       the noise again. chd_fe's output is captured through tap 1 for 64
+       beats from beat 400 and from 1,500 beats after the return. Each
+       capture must equal consecutive output beats of the front-end unit
+       model, fed with the beats in the cycles they were taken, and the Q/I
+       power of each output must lie within five standard deviations of 1.
+       The deviation is the larger of the model's spread over 64-beat windows
+       before the silence and the noise of one window's estimate, which gives
+       a tolerance of 0.229 at P = 16 and 0.156 at P = 32
    * - ``top_commit_locked``
      - In lock, in the middle of a superframe, ``MODE.diff_decode`` set and
        committed on plain DP-QPSK. Every superframe is decoded wholly plain or
@@ -668,6 +679,12 @@ Tests
        the centre at least two bins from zero before the cut, so that the
        restart of the search jumps by more than one bin under the bound
        checker
+   * - ``top_qpsk_los_dc``
+     - ``top_los`` with 0.4 LSB of DC on every lane and 600 beats of zero
+       samples with ``adc_valid`` high in place of the cut. The checks of
+       ``top_los``, lock again within 20,000 beats of the return (use case
+       3), and the bit error rate against the bound of the reference chain
+       run from the first beat after the silence
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols of superframe
        8 of 28. Each ``FE_CLIP_COUNT`` equal to the rail samples in the file
@@ -3706,6 +3723,17 @@ Known issues
        quarter turn off by 672. The design and the model agree on every
        symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
+   * - ``top_fe_silence``, ``top_fe_silence_p32``, ``top_qpsk_los_dc``,
+       ``fe_gain_skew``, ``fe_saturate``
+     - The stimuli of their rows in Tests and of the front-end unit tests
+     - Every check passes
+     - On RTL commit 3e524ff, output X reads Q/I power 4.072 at P = 16 and
+       3.822 at P = 32 1,500 beats after the return, where the front-end
+       model reads 0.972 and 0.977. ``top_qpsk_los_dc`` finds no lock within
+       20,000 beats of the return, because its frame step times out twice.
+       ``fe_gain_skew`` and ``fe_saturate`` leave the model at the first
+       beat to which the step limit or the power floor applies
+     - chd_fe against *Front end* (Gram-Schmidt orthogonalization)
    * - ``top_16qam_threshold_recentre``,
        ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
      - The files of ``top_16qam_threshold``, ``top_16qam_sop_rotation`` and
