@@ -1,6 +1,8 @@
 // AXI4-Lite master
 
-module chd_axil_master (
+module chd_axil_master
+  import chd_tb_pkg::transfer_t;
+(
     input  logic        clk,
     output logic        awvalid,
     input  logic        awready,
@@ -130,6 +132,124 @@ module chd_axil_master (
     data = rdata;
     resp = rresp;
     rready <= 1'b0;
+  endtask
+
+  // Split transfers
+  // With split set, the readies follow hold_rready and hold_bready, and issue_read and
+  // issue_write return after their address handshakes. Do not call read or write then,
+  // because they drive the same readies.
+  bit split = 0;
+  bit hold_rready = 0;
+  bit hold_bready = 0;
+  transfer_t reads[$];
+  transfer_t writes[$];
+  int reads_done = 0;
+  int writes_done = 0;
+
+  // Drive the readies and record the responses
+  always @(posedge clk) begin
+    if (split) begin
+      if (rvalid) begin
+        if (reads_done >= reads.size()) $error("axil master: R beat with no read outstanding");
+        else begin
+          if (reads[reads_done].valid < 0) reads[reads_done].valid = longint'(cycle);
+          if (rready) begin
+            reads[reads_done].data = rdata;
+            reads[reads_done].resp = rresp;
+            reads[reads_done].taken = longint'(cycle);
+            reads_done++;
+          end
+        end
+      end
+      if (bvalid) begin
+        if (writes_done >= writes.size()) $error("axil master: B beat with no write outstanding");
+        else begin
+          if (writes[writes_done].valid < 0) writes[writes_done].valid = longint'(cycle);
+          if (bready) begin
+            writes[writes_done].resp = bresp;
+            writes[writes_done].taken = longint'(cycle);
+            writes_done++;
+          end
+        end
+      end
+      rready <= !hold_rready;
+      bready <= !hold_bready;
+    end
+  end
+
+  // Start split transfers with empty records
+  // Switch at the falling edge, so that a response taken by a blocking task at the last
+  // rising edge is not recorded as well.
+  task automatic begin_split();
+    @(negedge clk);
+    reads.delete();
+    writes.delete();
+    reads_done = 0;
+    writes_done = 0;
+    hold_rready = 0;
+    hold_bready = 0;
+    split = 1;
+  endtask
+
+  // Take every response, then return the readies to the blocking tasks
+  task automatic end_split();
+    hold_rready = 0;
+    hold_bready = 0;
+    wait_responses(reads.size(), writes.size());
+    split = 0;
+    rready <= 1'b0;
+    bready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic issue_read(input logic [15:0] address);
+    transfer_t read = '{address: address, data: 'x, resp: 'x, handshake: -1, valid: -1, taken: -1};
+    arvalid <= 1'b1;
+    araddr <= address;
+    arprot <= 3'($urandom);
+    wait_handshake(ChannelAr, ar_cycle);
+    arvalid <= 1'b0;
+    araddr <= 16'($urandom);
+    read.handshake = longint'(ar_cycle);
+    reads.push_back(read);
+  endtask
+
+  // Present address and data together, handshake at the later of the two
+  task automatic issue_write(input logic [15:0] address, input logic [31:0] data,
+                             input logic [3:0] strobe = 4'hf);
+    transfer_t write = '{address: address, data: data, resp: 'x, handshake: -1, valid: -1,
+                         taken: -1};
+    fork
+      begin
+        awvalid <= 1'b1;
+        awaddr <= address;
+        awprot <= 3'($urandom);
+        wait_handshake(ChannelAw, aw_cycle);
+        awvalid <= 1'b0;
+        awaddr <= 16'($urandom);
+      end
+      begin
+        wvalid <= 1'b1;
+        wdata <= data;
+        wstrb <= strobe;
+        wait_handshake(ChannelW, w_cycle);
+        wvalid <= 1'b0;
+        wdata <= $urandom;
+      end
+    join
+    write.handshake = longint'(aw_cycle > w_cycle ? aw_cycle : w_cycle);
+    writes.push_back(write);
+  endtask
+
+  // Wait for the responses of the first reads and writes issued
+  task automatic wait_responses(input int read_count, input int write_count);
+    int waited = 0;
+    while (reads_done < read_count || writes_done < write_count) begin
+      @(posedge clk);
+      if (++waited > timeout_cycles)
+        $fatal(1, "axil master: %0d of %0d reads and %0d of %0d writes answered in %0d cycles",
+               reads_done, read_count, writes_done, write_count, timeout_cycles);
+    end
   endtask
 
   // Stop on error responses

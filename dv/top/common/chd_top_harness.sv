@@ -443,11 +443,9 @@ module chd_top_harness
     $display("  CDC_STATUS %h", value);
   endtask
 
-  // Start the chain
-  task automatic start_chain(input chd_tb_pkg::pace_t pace, output bit locked);
-    logic [31:0] status;
+  // Reset, play the samples and start acquisition
+  task automatic begin_chain(input chd_tb_pkg::pace_t pace);
     int cd_ps_nm = int'(setting("cd_ps_nm", 0));
-    int lock_beats = int'(setting("lock_beats", 4000));
     mode_t mode = mode_t'(setting("mode", 0));
     bit diff_decode = setting("diff_decode", 0) != 0;
 
@@ -465,6 +463,14 @@ module chd_top_harness
       u_adc.play(1 << 30);
     join_none
     setup_fixed_cd(cd_ps_nm, mode, diff_decode);
+  endtask
+
+  // Start the chain
+  task automatic start_chain(input chd_tb_pkg::pace_t pace, output bit locked);
+    logic [31:0] status;
+    int lock_beats = int'(setting("lock_beats", 4000));
+
+    begin_chain(pace);
     wait_lock(lock_beats, locked);
     check(locked, $sformatf("no frame lock within %0d ADC beats", lock_beats));
     if (!locked) return;
