@@ -45,7 +45,12 @@ of them run in every top-level test.
      - ``dv/bfm/chd_axil_master.sv``
      - ``read`` and ``write`` tasks with independent random delays on the AW,
        W, B, AR and R channels, and a mode that presents a request in the next
-       cycle exactly, for the reset tests.
+       cycle exactly, for the reset tests. In its split mode ``issue_read``
+       and ``issue_write`` return after the address handshakes, so requests
+       can follow one another in every cycle, ``RREADY`` and ``BREADY`` stay
+       low while the test holds them, and every transfer records the cycles
+       of its handshake, of its first valid response and of the response
+       handshake.
    * - AXI4 memory slave
      - ``dv/bfm/chd_axi_mem.sv``
      - Write-only memory with random backpressure on AW, W and B, a checked
@@ -77,7 +82,8 @@ names the output files of the second one, so that both can write into one
 data folder. The harness task ``note`` appends a named value to
 ``notes.txt``, which the Python checker reads, and ``start_chain`` and
 ``end_chain`` split a chain run so that a test can act in the middle of the
-traffic.
+traffic. ``begin_chain`` is the part of ``start_chain`` before the lock wait,
+for a test that watches the acquisition steps itself.
 
 The harness also writes ``axil.txt``, with one line for every completed
 AXI4-Lite read (cycle, ``R``, address, data, response), every write response
@@ -470,6 +476,18 @@ Tests
        RO registers, refused values and 16 unmapped addresses (among them
        0x0420, the word after ``MIMO_RECENTRE``), W1C and WO behaviour, and
        histogram clear and read
+   * - ``top_hist_arbitration``
+     - Histogram bins counted from 1,500 beats of the chain's equalizer
+       output, then frozen. A histogram read and clear on a free port must be
+       performed 5 or 6 cycles after their handshakes. A clear presented
+       after the fourth of 36 back-to-back reads of its bin, with ``RREADY``
+       high, must be performed within 18 cycles (three accesses) with at
+       most 2 reads performed between its handshakes and itself. A clear
+       beside a read whose R beat is held for 200 cycles, with a second read
+       waiting, and a read beside a clear whose B response is held for 200
+       cycles, with a second clear waiting, must each be performed within 6
+       cycles. Every read returns the bin's count or 0, as the order of the
+       performed accesses gives, and every bin used reads 0 at the end
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
@@ -613,6 +631,13 @@ Tests
        compensation* must pass a pilot with 8 samples to spare on each side,
        with a block that begins within a sample of a pilot in a received
        superframe
+   * - ``top_fsync_status_track``
+     - DP-QPSK at 20 dB, random SOP, no offset, with a peak rotation of 2 on
+       output X and 3 on output Y. ``FSYNC_STATUS`` is read in every cycle
+       from the frame step until 1,024 cycles after ``sf_tag_valid`` rises,
+       with a ``STATUS`` read in every 64 that must see the track step begin.
+       Every read after frame lock must show lock and the peak rotation, and
+       ``FSYNC_SLIP_COUNT`` must read 0 afterwards
    * - ``top_capture_backpressure``
      - Two chains on one sample file, one of them taking a capture of 64
        beats from every tap into a memory that stalls 60 % of AW and W
@@ -3719,6 +3744,31 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
+   * - ``top_hist_arbitration``
+     - A histogram clear beside 36 streamed reads of its bin, beside a read
+       whose R beat is held for 200 cycles and a second read, and a read
+       beside a clear whose B response is held for 200 cycles and a second
+       clear
+     - The clear performed within 18 cycles, after at most 2 reads, and the
+       accesses beside held responses within 6 cycles, each read returning
+       the count or 0 in the order of the accesses
+     - On RTL commit 3e524ff the streamed clear is performed 203 cycles
+       after its handshakes, behind 33 reads. Beside the held responses the
+       clear and the read each wait 192 cycles for the ready to return, the
+       read behind the held read returns the count of 7 that the clear
+       removed, and the read beside the held clear returns 0 for a count
+       of 7
+     - chd_ctl, *Control unit* (AXI4-Lite slave). The port is given to a
+       waiting read ahead of a write already passed over, and to an access
+       whose response slot is held
+   * - ``top_fsync_status_track``
+     - DP-QPSK at 20 dB with peak rotations 2 and 3 and no slip,
+       ``FSYNC_STATUS`` read in every cycle across the start of tracking
+     - The peak rotation in ``quadrant_x`` and ``quadrant_y`` on every read
+       after frame lock
+     - On RTL commit 3e524ff six reads, from the one performed at the edge at
+       which ``sf_tag_valid`` is first seen, show both quadrants as 0
+     - chd_fsync, *Frame synchronizer* (Status)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.30 and 0.50 before the pilot error
