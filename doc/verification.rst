@@ -95,7 +95,8 @@ for ``make compare`` (see Comparing two RTL trees).
 The BFMs and the checker have a self-test of their own,
 ``dv/bfm/selftest``, that connects them to small behavioural peers inside the
 test folder. It checks the played beats against the file, the pacing, the
-register and error responses of the AXI4-Lite master, the bursts in the memory
+register and error responses of the AXI4-Lite master and its split transfers
+with held readies, the bursts in the memory
 slave and the LLR file format.
 
 Running a test

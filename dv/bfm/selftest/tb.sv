@@ -257,6 +257,48 @@ module tb
     u_axil.read(16'h0040, data, resp);
     check(resp == 2'b10, "read past the registers not refused");
 
+    // Test split transfers with held readies
+    $display("selftest: AXI4-Lite master split transfers");
+    u_axil.begin_split();
+    u_axil.hold_rready = 1;
+    fork
+      for (int index = 0; index < 3; index++) u_axil.issue_read(16'(4 * index));
+      repeat (20) @(posedge clk);
+    join_any
+    check(u_axil.reads_done == 0 && u_axil.reads.size() == 1 && s_axil_rvalid && !s_axil_rready,
+          $sformatf("held R: %0d of %0d reads answered, rvalid %b, rready %b", u_axil.reads_done,
+                    u_axil.reads.size(), s_axil_rvalid, s_axil_rready));
+    u_axil.hold_rready = 0;
+    wait fork;
+    u_axil.wait_responses(3, 0);
+    for (int index = 0; index < 3; index++) begin
+      automatic chd_tb_pkg::transfer_t read = u_axil.reads[index];
+      check(read.data == (index == 2 ? 32'h1234_FF02 : 32'h1234_0000 + index) && read.resp == 2'b00
+            && read.handshake < read.valid && read.valid <= read.taken,
+            $sformatf("split read %0d: data %h response %0d, cycles %0d %0d %0d", index, read.data,
+                      read.resp, read.handshake, read.valid, read.taken));
+    end
+    check(u_axil.reads[0].taken - u_axil.reads[0].valid >= 15, $sformatf(
+          "held R beat taken %0d cycles after it was valid", u_axil.reads[0].taken - u_axil.reads[0].valid));
+    u_axil.hold_bready = 1;
+    fork
+      begin
+        u_axil.issue_write(16'h000C, 32'h5555_0003);
+        u_axil.issue_write(16'h001C, 32'h0);
+      end
+      repeat (20) @(posedge clk);
+    join_any
+    check(u_axil.writes_done == 0 && u_axil.writes.size() == 1 && s_axil_bvalid && !s_axil_bready,
+          $sformatf("held B: %0d of %0d writes answered, bvalid %b, bready %b", u_axil.writes_done,
+                    u_axil.writes.size(), s_axil_bvalid, s_axil_bready));
+    u_axil.hold_bready = 0;
+    wait fork;
+    u_axil.end_split();
+    check(u_axil.writes[0].resp == 2'b00 && u_axil.writes[1].resp == 2'b10, $sformatf(
+          "split writes answered %0d and %0d", u_axil.writes[0].resp, u_axil.writes[1].resp));
+    u_axil.read_ok(16'h000C, data);
+    check(data == 32'h5555_0003, $sformatf("split write left %h", data));
+
     // Test memory slave bursts
     $display("selftest: AXI4 memory slave");
     u_mem.error_burst = 3;
