@@ -487,7 +487,8 @@ Tests
        beside a read whose R beat is held for 200 cycles, with a second read
        waiting, and a read beside a clear whose B response is held for 200
        cycles, with a second clear waiting, must each be performed within 6
-       cycles. Every read returns the bin's count or 0, as the order of the
+       cycles, and the access waiting behind the held one 4 or 5 cycles after
+       the held response is taken. Every read returns the bin's count or 0, as the order of the
        performed accesses gives, and every bin used reads 0 at the end
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
@@ -3751,11 +3752,13 @@ Known issues
        beside a clear whose B response is held for 200 cycles and a second
        clear
      - The clear performed within 18 cycles, after at most 2 reads, and the
-       accesses beside held responses within 6 cycles, each read returning
-       the count or 0 in the order of the accesses
+       accesses beside held responses within 6 cycles, the access behind a
+       held one 4 or 5 cycles after its release, each read returning the
+       count or 0 in the order of the accesses
      - On RTL commit 3e524ff the streamed clear is performed 203 cycles
        after its handshakes, behind 33 reads. Beside the held responses the
        clear and the read each wait 192 cycles for the ready to return, the
+       access behind the held one is performed at the edge of the release, the
        read behind the held read returns the count of 7 that the clear
        removed, and the read beside the held clear returns 0 for a count
        of 7

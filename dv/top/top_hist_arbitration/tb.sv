@@ -22,6 +22,11 @@ module tb
   localparam int FreeLatency = 6;
   localparam int QueuedLatency = 3 * FreeLatency;
 
+  // An access held back by its own response slot is performed 4 or 5 cycles after the edge
+  // at which the held response is taken
+  localparam int ReleaseEarliest = 4;
+  localparam int ReleaseLatest = 5;
+
   logic [15:0] picked[4];
   logic [31:0] counts[4];
 
@@ -132,6 +137,7 @@ module tb
   // Clear a bin while a read response is held
   task automatic clear_beside_held_read();
     transfer_t write;
+    longint released;
     longint start = longint'(h.cycle);
     h.u_axil.begin_split();
     h.u_axil.hold_rready = 1;
@@ -148,8 +154,14 @@ module tb
     $display("[%0d] held read: clear handshake at %0d, performed after %0d edges, read data taken at %0d",
              h.cycle, write.handshake, latency(write), h.u_axil.reads[0].taken);
     h.note("held_read_clear_latency", latency(write));
+    released = h.u_axil.reads[1].valid - 1 - h.u_axil.reads[0].taken;
+    $display("[%0d] held read: read behind it performed %0d edges after the held one was taken",
+             h.cycle, released);
     check_read(h.u_axil.reads[0], counts[1], "held read");
     check_read(h.u_axil.reads[1], 32'h0, "read behind the held read, performed after the clear");
+    h.check(released inside {[ReleaseEarliest : ReleaseLatest]}, $sformatf(
+            "read behind the held read performed %0d edges after the held R beat was taken, expected 4 or 5",
+            released));
     h.check(write.resp == 2'b00, $sformatf("clear beside a held read answered %0d", write.resp));
     h.check(latency(write) <= FreeLatency, $sformatf(
             "clear beside a held read performed %0d edges after its handshakes, bound %0d",
@@ -160,6 +172,7 @@ module tb
   // Read a bin while a clear response is held
   task automatic read_beside_held_clear();
     transfer_t read;
+    longint released;
     longint start = longint'(h.cycle);
     h.u_axil.begin_split();
     h.u_axil.hold_bready = 1;
@@ -176,7 +189,13 @@ module tb
     $display("[%0d] held clear: read handshake at %0d, performed after %0d edges, clear response taken at %0d",
              h.cycle, read.handshake, latency(read), h.u_axil.writes[0].taken);
     h.note("held_clear_read_latency", latency(read));
+    released = h.u_axil.writes[1].valid - 1 - h.u_axil.writes[0].taken;
+    $display("[%0d] held clear: clear behind it performed %0d edges after the held one was taken",
+             h.cycle, released);
     check_read(read, counts[2], "read beside a held clear, performed before the second clear");
+    h.check(released inside {[ReleaseEarliest : ReleaseLatest]}, $sformatf(
+            "clear behind the held clear performed %0d edges after the held B response was taken, expected 4 or 5",
+            released));
     h.check(latency(read) <= FreeLatency, $sformatf(
             "read beside a held clear performed %0d edges after its handshake, bound %0d",
             latency(read), FreeLatency));
