@@ -3742,17 +3742,6 @@ Known issues
        quarter turn off by 672. The design and the model agree on every
        symbol and count
      - chd_fsync, *Frame synchronizer* (Error rates)
-   * - ``top_fe_silence``, ``top_fe_silence_p32``, ``top_qpsk_los_dc``,
-       ``fe_gain_skew``, ``fe_saturate``
-     - The stimuli of their rows in Tests and of the front-end unit tests
-     - Every check passes
-     - On RTL commit 3e524ff, output X reads Q/I power 4.072 at P = 16 and
-       3.822 at P = 32 1,500 beats after the return, where the front-end
-       model reads 0.972 and 0.977. ``top_qpsk_los_dc`` finds no lock within
-       20,000 beats of the return, because its frame step times out twice.
-       ``fe_gain_skew`` and ``fe_saturate`` leave the model at the first
-       beat to which the step limit or the power floor applies
-     - chd_fe against *Front end* (Gram-Schmidt orthogonalization)
    * - ``top_16qam_threshold_recentre``,
        ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
      - The files of ``top_16qam_threshold``, ``top_16qam_sop_rotation`` and
@@ -3785,14 +3774,6 @@ Known issues
      - chd_ctl, *Control unit* (AXI4-Lite slave). The port is given to a
        waiting read ahead of a write already passed over, and to an access
        whose response slot is held
-   * - ``top_fsync_status_track``
-     - DP-QPSK at 20 dB with peak rotations 2 and 3 and no slip,
-       ``FSYNC_STATUS`` read in every cycle across the start of tracking
-     - The peak rotation in ``quadrant_x`` and ``quadrant_y`` on every read
-       after frame lock
-     - On RTL commit 3e524ff six reads, from the one performed at the edge at
-       which ``sf_tag_valid`` is first seen, show both quadrants as 0
-     - chd_fsync, *Frame synchronizer* (Status)
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.30 and 0.50 before the pilot error
