@@ -48,7 +48,11 @@ synchronized reset, so no request is taken and no response is shown before
 the synchronizer releases, whatever state the flops powered up in.
 
 Histogram accesses share one request port to chd_mon. Only one is
-outstanding. A read waiting in its slot takes the port ahead of a write. The
+outstanding. An access starts only when its response slot is free or frees in
+the same cycle, so a response that the master holds never keeps the port
+busy. When a read and a write can both start, the read goes first and the
+write is marked as passed over. A write passed over starts next, and a read
+goes ahead of it again only while the write's own response slot is held. The
 access waits for chd_mon's one-cycle response, and after 32 cycles without a
 response it completes with ``SLVERR``. The request port then stays closed
 until the owed response arrives or for 32 more cycles, and a response in
@@ -475,6 +479,12 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        one cycle, a strobeless write, ``SLVERR`` within 40 cycles when
        chd_mon does not answer, and a late answer that must not reach the
        next access
+   * - Histogram order
+     - A clear presented behind a stream of 12 histogram reads is sent after
+       at most one read. A clear behind a read whose data is held for 200
+       cycles is answered within 12 cycles of its handshakes, and the read
+       behind the held one waits. A read behind a clear whose response is
+       held is answered within 12 cycles, and the second clear waits
    * - Interrupt
      - Each hardware source sets its bit, enable and W1C, no event on falling
        flags or cleared counters, a clear and an event at the same edge

@@ -1594,8 +1594,13 @@ performed as a write to the other registers, with no effect.
 
 A histogram access leaves chd_ctl as a one-cycle request to chd_mon and
 completes when chd_mon answers with a one-cycle response. Only one histogram
-access is outstanding at a time. When a read and a write both wait for the
-histogram in one cycle, the read is sent first. chd_mon answers two or three
+access is outstanding at a time. An access is sent only when its response
+channel is free (no response is waiting, or the waiting one is taken in that
+cycle), so a response that you hold back never delays an access on the other
+channel. If the response slot is still held when the access could be sent, it
+is performed 4 or 5 cycles after the edge at which the held response is taken.
+When a read and a write can both be sent in one cycle, the read is sent first
+and the write next, ahead of any later read. chd_mon answers two or three
 cycles after the request, because the access takes the next update slot of
 the RAM and the symbol that would have used the slot is not counted.
 Software accesses are therefore never lost, but one symbol is left out of
@@ -1668,8 +1673,11 @@ Requests that meet
        histogram.
    * - Read and write of the same register performed at the same edge
      - The read returns the value before the write.
-   * - Read and write in one cycle, both to the histogram window
-     - The read is sent to chd_mon first, then the write (clear).
+   * - Read and write both waiting for the histogram window
+     - The read is sent to chd_mon first, then the write (clear), ahead of any
+       later read. An access whose response is still held (``RREADY`` or
+       ``BREADY`` low) is not sent, and an access of the other channel goes
+       ahead of it.
    * - Write to an RW-S register while ``commit_busy`` is set
      - The shadow set changes and the frozen set does not. The write is
        applied by the next commit.

@@ -81,6 +81,7 @@ module chd_ctl_axil
   logic [15:0] hist_count_q;
   logic hist_error_q;
   logic hist_owed_q;
+  logic hist_write_passed_q;
   hist_request_t hist_request_q;
 
   logic write_pair;
@@ -89,6 +90,10 @@ module chd_ctl_axil
   logic write_slot_free;
   logic read_slot_free;
   logic read_hist;
+  logic hist_read_waiting;
+  logic hist_write_waiting;
+  logic hist_read_ready;
+  logic hist_write_ready;
   logic hist_read_start;
   logic hist_write_start;
   logic hist_read_done;
@@ -106,9 +111,16 @@ module chd_ctl_axil
   assign read_slot_free = !r_valid_q || s_axil_rready;
   assign read_hist = in_hist_window(ar_address_q[15:12]);
 
-  assign hist_read_start = (hist_state_q == HistIdle) && ar_full_q && read_hist;
-  assign hist_write_start = (hist_state_q == HistIdle) && write_pair && write_hist
-      && !hist_read_start;
+  // Pick the next histogram access. An access starts only with its response
+  // slot free, so a held response never keeps the port busy. A read goes
+  // ahead of a write that waits with it, and a write passed over goes next.
+  assign hist_read_waiting = ar_full_q && read_hist;
+  assign hist_write_waiting = write_pair && write_hist;
+  assign hist_read_ready = hist_read_waiting && read_slot_free;
+  assign hist_write_ready = hist_write_waiting && write_slot_free;
+  assign hist_write_start = (hist_state_q == HistIdle) && hist_write_ready
+      && (hist_write_passed_q || !hist_read_ready);
+  assign hist_read_start = (hist_state_q == HistIdle) && hist_read_ready && !hist_write_start;
   assign hist_read_done = (hist_state_q == HistDone) && !hist_owner_write_q && read_slot_free;
   assign hist_write_done = (hist_state_q == HistDone) && hist_owner_write_q && write_slot_free;
 
@@ -202,7 +214,18 @@ module chd_ctl_axil
     end
   end
 
-  // Access histograms, reads first
+  // Note a write passed over
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_write_passed_q <= 1'b0;
+    end else if (hist_write_start) begin
+      hist_write_passed_q <= 1'b0;
+    end else if (hist_read_start && hist_write_waiting) begin
+      hist_write_passed_q <= 1'b1;
+    end
+  end
+
+  // Access histograms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_state_q <= HistIdle;

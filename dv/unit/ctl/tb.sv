@@ -1238,6 +1238,145 @@ module tb
     report("histogram", failures);
   endtask
 
+  // Histogram port order
+
+  int hist_order[$];
+  longint unsigned hist_order_edge[$];
+  longint unsigned aw_take_edge = 0;
+  longint unsigned w_take_edge = 0;
+  longint unsigned ar_take_edge = 0;
+
+  always @(posedge clk) begin
+    if (hist_request.valid) begin
+      hist_order.push_back(int'(hist_request.clear));
+      hist_order_edge.push_back(cycle - 1);
+    end
+    if (awvalid && awready) aw_take_edge = cycle;
+    if (wvalid && wready) w_take_edge = cycle;
+    if (arvalid && arready) ar_take_edge = cycle;
+  end
+
+  // Hold a request by hand until it is taken
+  task automatic hand_read(input logic [15:0] address);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = address;
+    reads_issued++;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+  endtask
+
+  task automatic hand_write(input logic [15:0] address, input logic [31:0] data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hF;
+    writes_issued++;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1'b1;
+      if (wvalid && wready) w_done = 1'b1;
+      @(negedge clk);
+      if (aw_done) awvalid = 1'b0;
+      if (w_done) wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic scenario_histogram_order();
+    int failures = errors;
+    int write_ticket;
+    int read_ticket;
+    int clear_position;
+    int reads_between;
+    longint unsigned waiting_edge;
+    longint unsigned start;
+    $display("tb: histogram clear behind a stream of histogram reads");
+    foreach (hist_counts[pol, bin]) hist_counts[pol][bin] = 16'(bin + 1);
+    stall_percent = 0;
+    drain();
+    hist_order.delete();
+    hist_order_edge.delete();
+    write_ticket = writes_issued;
+    for (int index = 0; index < 12; index++) post_read(RegHistX + 16'(4 * index));
+    repeat (3) @(posedge clk);
+    post_write(RegHistY + 16'd40, 32'h0);
+    drain();
+    waiting_edge = (aw_take_edge > w_take_edge) ? aw_take_edge : w_take_edge;
+    clear_position = -1;
+    reads_between = 0;
+    foreach (hist_order[index]) begin
+      if (hist_order[index] == 1 && clear_position < 0) clear_position = index;
+      if (hist_order[index] == 0 && clear_position < 0 && hist_order_edge[index] > waiting_edge)
+        reads_between++;
+    end
+    $display("tb: clear sent as request %0d of %0d, %0d reads sent after it was waiting",
+             clear_position, hist_order.size(), reads_between);
+    check(clear_position >= 0, "clear never sent to the histogram");
+    check(reads_between <= 1, $sformatf("%0d reads passed a waiting clear", reads_between));
+    check(hist_order.size() - clear_position - 1 >= 2, "clear sent only after the read stream");
+    check(write_resp_log[write_ticket] == Okay && hist_counts[1][10] == 0, "clear failed");
+
+    $display("tb: histogram clear behind a read whose data is held");
+    driver_enable = 1'b0;
+    read_ticket = reads_issued;
+    write_ticket = writes_issued;
+    @(negedge clk);
+    rready = 1'b0;
+    bready = 1'b1;
+    start = cycle;
+    hand_read(RegHistX + 16'd4);
+    hand_read(RegHistX + 16'd8);
+    hand_write(RegHistY + 16'd12, 32'h0);
+    waiting_edge = (aw_take_edge > w_take_edge) ? aw_take_edge : w_take_edge;
+    wait (writes_done > write_ticket || cycle > waiting_edge + 40);
+    check(writes_done > write_ticket && write_edge_log[write_ticket] <= waiting_edge + 12,
+          $sformatf("clear with read data held answered %0s",
+                    (writes_done > write_ticket)
+                        ? $sformatf("%0d cycles after its handshakes",
+                                    write_edge_log[write_ticket] - waiting_edge)
+                        : "not within 40 cycles"));
+    check(reads_done == read_ticket + 1, "second read performed with the read data held");
+    while (cycle < start + 200) @(negedge clk);
+    rready = 1'b1;
+    wait (reads_done == read_ticket + 2 && writes_done == write_ticket + 1);
+    check(read_data_log[read_ticket] == 32'd2 && read_data_log[read_ticket+1] == 32'd3,
+          "reads behind held data returned wrong counts");
+    check(write_resp_log[write_ticket] == Okay && hist_counts[1][3] == 0,
+          "clear behind held read data failed");
+
+    $display("tb: histogram read behind a clear whose response is held");
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    read_ticket = reads_issued;
+    write_ticket = writes_issued;
+    start = cycle;
+    hand_write(RegHistX + 16'd16, 32'h0);
+    hand_write(RegHistX + 16'd20, 32'h0);
+    hand_read(RegHistY + 16'd24);
+    wait (reads_done > read_ticket || cycle > ar_take_edge + 40);
+    check(reads_done > read_ticket && read_edge_log[read_ticket] <= ar_take_edge + 12,
+          "read behind a held clear response not answered within 12 cycles");
+    check(writes_done == write_ticket + 1, "second clear performed with its response slot held");
+    while (cycle < start + 200) @(negedge clk);
+    bready = 1'b1;
+    wait (reads_done > read_ticket && writes_done == write_ticket + 2);
+    check(read_data_log[read_ticket] == 32'd7, "read behind a held clear returned a wrong count");
+    check(write_resp_log[write_ticket] == Okay && write_resp_log[write_ticket+1] == Okay
+          && hist_counts[0][4] == 0 && hist_counts[0][5] == 0, "clears behind held response failed");
+
+    @(negedge clk);
+    driver_enable = 1'b1;
+    stall_percent = 30;
+    drain();
+    report("histogram order", failures);
+  endtask
+
   task automatic scenario_interrupt();
     logic [31:0] value;
     int failures = errors;
@@ -2070,6 +2209,7 @@ module tb
     scenario_refused_writes();
     scenario_same_cycle();
     scenario_histogram();
+    scenario_histogram_order();
     quiet_status();
     hard_reset();
     scenario_centring();
