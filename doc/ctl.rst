@@ -93,8 +93,9 @@ Commit control
    * - Idle
      - A waiting request is issued unless the datapath soft reset is set.
        Out of lock the frozen set takes the shadow set and an immediate
-       request is sent. In lock with ``sf_tag_valid`` high the frozen set
-       takes the shadow set and a request with chd_fsync's tags is sent.
+       request is sent. In lock, once chd_fsync's tag is far enough ahead of
+       chd_fe's beat count (Ports and registers, section Shadow commit), the
+       frozen set takes the shadow set and a request with that tag is sent.
      - Immediate or Tagged
    * - Immediate
      - ``commit_busy`` is high for this one cycle, in which the request is
@@ -111,6 +112,15 @@ The hold in beats and the distance from the committed tag to chd_fsync's
 current tag are registered before they are compared, which is why the
 tagged state ends one cycle after the tag is reported. The distance of the
 first tagged cycle still belongs to the previous tag and is not used.
+
+chd_fe's beat count (``fe_ctl_in_beat``) is registered on entry. The next
+stage registers chd_fsync's tag together with whether its input beat number
+leads the registered count by at least 8 beats, and a tagged request carries
+that registered tag, so it is always the one that was checked. The margin is
+a power of two, so the compare is the sign and an OR of the upper bits of one
+subtraction. Every unit compares the pending tag for equality, and a tag that
+a unit has already passed would load only when the 16-bit beat number comes
+round, so the request must reach chd_fe before the tagged beat does.
 
 Each unit's ``chd_cfg_commit`` holds the active copy and reloads the frozen
 set after any reset, so the frozen set is the one place where a
@@ -402,7 +412,8 @@ performs the access. Each stage holds at most one carry chain:
 * The pilot window adds each beat's increments in one stage and compares the
   registered sums against ``LOL_WINDOW`` and ``LOL_ERRORS`` in the next.
 * The loss-of-signal compare reads ``LOS_BEATS`` − 1 from a register.
-* The commit hold and the tag distance are registered ahead of their compare.
+* The commit hold and the tag distance are registered ahead of their compare,
+  and so are chd_fe's beat count and the tag lead.
 * The CD scan accumulator adds a 16-bit metric slice into 32 bits, and the
   compare of two 32-bit sums has its own cycle (``PhaseDecide``).
 
@@ -492,6 +503,13 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
      - Immediate commit timing and content, no leak of shadow writes, tagged
        commit with chd_fsync's tags, writes and a second request while busy,
        the hold distance, loss of lock during a tagged commit
+   * - Commit margin
+     - The status model's chd_fe count is moved to 24 beats short of four
+       superframes ahead of the aligned beat. Commits performed at ten phases
+       of the tag, some before and some after the tag falls below 8 beats
+       ahead, must each be issued at the first edge that Ports and registers
+       (section Shadow commit) allows, with the tag checked, and show
+       ``commit_waiting`` alone while they wait
    * - Sequencer
      - Path through every step with the CD fixed and with a scan (chosen
        dispersion against the model's), live controls against the step table
@@ -530,7 +548,7 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        the first edge and taken at edge 3
 
 ``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
-per beat, and all three pass with about 11,900 checks each. Lint (Verilator
+per beat, and all three pass with 14,000 to 18,500 checks each. Lint (Verilator
 ``-Wall`` and slang) is clean on chd_ctl alone at 16 and 128 symbols per
 beat, and the synthesis elaboration check on chd_ctl alone at both sizes
 finds no latch, loop, or undriven or multiply driven net.

@@ -64,6 +64,11 @@ Ports
      - out
      - ``fe_status_t``
      - Clip counters and beat power
+   * - ``fe_ctl_in_beat``
+     - out
+     - ``beat_number_t``
+     - ``in_beat`` of the next beat to be taken, which is the count of beats
+       taken since reset or soft reset (modulo 2\ :sup:`16`), from a register
 
 Registers
 ---------

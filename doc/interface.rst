@@ -1628,14 +1628,26 @@ a commit request to the units.
   coming superframe, which chd_fsync reports while ``sf_tag_valid`` is high.
   Each unit loads the frozen set when that superframe reaches it, inside its
   training word, so every symbol of one superframe is processed with one
-  set. While ``sf_tag_valid`` is low the request waits.
+  set. The request is issued only while that superframe is still far enough
+  ahead to reach chd_fe after the request does. Otherwise, and while
+  ``sf_tag_valid`` is low, the request waits for the next tag.
 
-If ``COMMAND.commit`` is performed at edge ``E``, nothing is in flight, and
-either the sequencer is out of its track step or ``sf_tag_valid`` is high,
-the frozen set takes the shadow set (including every write performed at
-``E`` or earlier) at edge ``E + 1``, and the request is presented to the
-units in the cycle after ``E + 1``. ``STATUS.commit_busy`` is set from
-edge ``E + 1``.
+If ``COMMAND.commit`` is performed at edge ``E`` and nothing is in flight,
+the request is issued at the first edge ``X`` after ``E`` at which it may
+be. Out of the track step that is ``E + 1``. In the track step it is the
+first edge ``X`` at which both of these hold:
+
+* ``sf_tag_valid`` is high in the two cycles before ``X``.
+* The input beat number of the tag reported in the cycle before edge
+  ``X − 1`` is at least 8 beats ahead of the count of ADC beats taken
+  before edge ``X − 2`` since the last reset or soft reset, as a signed
+  distance modulo 2\ :sup:`16`.
+
+A tagged request carries that tag. At edge ``X`` the frozen set takes the
+shadow set (including every write performed at ``X − 1`` or earlier) and
+``STATUS.commit_busy`` is set, and the request is presented to the units in
+the cycle after ``X``. The 8 beats cover the beats that chd_fe can take
+before the request reaches it, with 4 to spare.
 
 The frozen set never changes while ``commit_busy`` is set. An immediate
 commit clears ``commit_busy`` one cycle after its request. A tagged commit
@@ -1656,6 +1668,53 @@ least ``A + 1`` (2 at ``P`` = 16 and 32, 3 at ``P = 64`` and 5 at
 ``P = 128``), so that the frozen set stays in place until the last unit has
 taken it. The reset value of 6 leaves one superframe of margin at
 ``P = 128``.
+
+The same superframe passes chd_fe, the unit furthest ahead of the alignment
+stage, some beats before it reaches that stage, so a new tag leads chd_fe's
+count by ``A × 8192 / P`` beats less that distance. A request can therefore
+be issued in a window of beats after each tag update, given in the table
+below. A commit performed after the window waits for the next tag, so its
+set applies one superframe later than the tag shown when it was performed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - ``A``
+     - ``A × 8192 / P``
+     - chd_fe ahead of the alignment stage, full rate / 87 % duty
+     - Window, full rate / 87 % duty
+   * - 16
+     - 1
+     - 512
+     - 129 / 114
+     - 375 / 390
+   * - 32
+     - 1
+     - 256
+     - 138 / 121
+     - 110 / 127
+   * - 64
+     - 2
+     - 256
+     - 141 / 123
+     - 107 / 125
+   * - 128
+     - 4
+     - 256
+     - 150 / 131
+     - 98 / 117
+
+Distances and windows are in beats. The distance is ``A × 8192 / P`` less
+the smallest lead of a new tag over chd_fe's count that the tag checker of
+``dv/bind/chd_commit_chk.sv`` measured in lock, and the window is that lead
+less 8. The checker asserts in every top-level test that each new tag leads
+by more than 8 beats and reports its smallest lead. The figures come from
+runs by hand of the top-level harness on one DP-QPSK link at 14 dB
+(100 ps/nm, 1 GHz offset), each locked for more than 4,000 beats,
+because the test list holds no top-level test at ``P = 64``. At ``P = 16``
+``make test TESTS="top_commit_locked top_qpsk_duty87"`` reports the same
+smallest leads, 383 and 398 beats.
 
 A commit is never made on its own. Settings that span several registers are
 applied together only when you commit them together.
@@ -1681,6 +1740,10 @@ Requests that meet
    * - Write to an RW-S register while ``commit_busy`` is set
      - The shadow set changes and the frozen set does not. The write is
        applied by the next commit.
+   * - ``COMMAND.commit`` in lock, after the window that follows a tag
+       update (see Shadow commit)
+     - The request waits (``commit_waiting``) for the next tag and is issued
+       with it, so the set applies one superframe later.
    * - ``COMMAND.commit`` while ``commit_busy`` is set
      - The request waits (``commit_waiting``) and is issued when
        ``commit_busy`` clears, taking the shadow set as it is then. Further

@@ -59,6 +59,7 @@ module chd_ctl
 
     // Unit status
     input fe_status_t    fe_ctl_status,
+    input beat_number_t  fe_ctl_in_beat,
     input cdc_status_t   cdc_ctl_status,
     input tr_status_t    tr_ctl_status,
     input mimo_status_t  mimo_ctl_status,
@@ -191,6 +192,7 @@ module chd_ctl
       .shadow_set      (shadow_set),
       .commit_hold     (live_set.commit_hold),
       .frame_locked    (frame_locked),
+      .fe_ctl_in_beat  (fe_ctl_in_beat),
       .fsync_ctl_status(fsync_ctl_status),
       .frozen_set      (frozen_set),
       .ctl_dp_commit   (ctl_dp_commit),

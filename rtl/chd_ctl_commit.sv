@@ -14,6 +14,7 @@ module chd_ctl_commit
     input cfg_set_t            shadow_set,
     input logic          [7:0] commit_hold,
     input logic                frame_locked,
+    input beat_number_t        fe_ctl_in_beat,
     // Only the superframe tags are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input fsync_status_t       fsync_ctl_status,
@@ -29,6 +30,8 @@ module chd_ctl_commit
   localparam int SuperframeShift = $clog2(SuperframeBeats);
   localparam int HoldLimit = 32767;
   localparam int ProductWidth = 24;
+  localparam int TagMargin = 8;
+  localparam int MarginShift = $clog2(TagMargin);
 
   typedef enum logic [1:0] {
     CommitIdle = 2'd0,
@@ -44,8 +47,12 @@ module chd_ctl_commit
   beat_number_t hold_beats_q;
   beat_number_t tag_distance_q;
   logic distance_ready_q;
+  beat_number_t fe_in_beat_q;
+  beat_tag_t next_tag_q;
+  logic next_tag_ahead_q;
 
   logic [ProductWidth-1:0] hold_product;
+  beat_number_t tag_lead;
   logic tag_passed;
   logic issue;
   logic issue_immediate;
@@ -68,13 +75,32 @@ module chd_ctl_commit
     end
   end
 
+  // Check the tag against chd_fe's count. chd_fe can take four more beats
+  // before the request reaches its commit register, and the margin of 8 leaves
+  // four to spare. A power of two keeps the compare an OR of the upper bits.
+  assign tag_lead = fsync_ctl_status.sf_in_beat - fe_in_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_in_beat_q <= '0;
+      next_tag_q <= '0;
+      next_tag_ahead_q <= 1'b0;
+    end else begin
+      fe_in_beat_q <= fe_ctl_in_beat;
+      next_tag_q <= '{in_beat: fsync_ctl_status.sf_in_beat, out_beat: fsync_ctl_status.sf_out_beat};
+      next_tag_ahead_q <= fsync_ctl_status.sf_tag_valid && !tag_lead[BeatNumberWidth-1]
+          && (tag_lead[BeatNumberWidth-2:MarginShift] != '0);
+    end
+  end
+
   // The distance of the first tagged cycle still refers to the previous tag
   assign tag_passed = distance_ready_q && !tag_distance_q[BeatNumberWidth-1]
       && (tag_distance_q >= hold_beats_q);
 
   assign issue = waiting_q && (state_q == CommitIdle) && !ctl_dp_reset;
   assign issue_immediate = issue && !frame_locked;
-  assign issue_tagged = issue && frame_locked && fsync_ctl_status.sf_tag_valid;
+  assign issue_tagged = issue && frame_locked && fsync_ctl_status.sf_tag_valid
+      && next_tag_ahead_q;
 
   assign frozen_set = frozen_q;
   assign ctl_dp_commit = commit_q;
@@ -112,10 +138,10 @@ module chd_ctl_commit
               commit_q <= '{
                   request: 1'b1,
                   immediate: 1'b0,
-                  in_beat: fsync_ctl_status.sf_in_beat,
-                  out_beat: fsync_ctl_status.sf_out_beat
+                  in_beat: next_tag_q.in_beat,
+                  out_beat: next_tag_q.out_beat
               };
-              tag_out_q <= fsync_ctl_status.sf_out_beat;
+              tag_out_q <= next_tag_q.out_beat;
               state_q <= CommitTagged;
             end
           end

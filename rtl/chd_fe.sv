@@ -20,7 +20,8 @@ module chd_fe
     output logic                               fe_cdc_valid,
     output sample_t    [Pols-1:0][Samples-1:0] fe_cdc_sample,
     output beat_tag_t                          fe_cdc_tag,
-    output fe_status_t                         fe_ctl_status
+    output fe_status_t                         fe_ctl_status,
+    output beat_number_t                       fe_ctl_in_beat
 );
 
   localparam int SamplesLog2 = $clog2(Samples);
@@ -159,6 +160,8 @@ module chd_fe
         .out_s12  (fe_cdc_sample[pol])
     );
   end
+
+  assign fe_ctl_in_beat = in_beat_q;
 
   assign fe_cdc_valid = valid[Stages] && !ctl_dp_reset;
   assign fe_cdc_tag   = '{in_beat: tag_q[Stages], out_beat: '0};

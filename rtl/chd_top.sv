@@ -96,6 +96,7 @@ module chd_top
   mon_ctrl_t ctl_mon_ctrl;
 
   fe_status_t fe_ctl_status;
+  beat_number_t fe_ctl_in_beat;
   cdc_status_t cdc_ctl_status;
   tr_status_t tr_ctl_status;
   mimo_status_t mimo_ctl_status;
@@ -171,18 +172,19 @@ module chd_top
   chd_fe #(
       .SymbolsPerBeat(P)
   ) u_fe (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .ctl_dp_reset (ctl_dp_reset),
-      .ctl_dp_commit(ctl_dp_commit),
-      .ctl_fe_cfg   (ctl_fe_cfg),
-      .ctl_fe_ctrl  (ctl_fe_ctrl),
-      .adc_fe_valid (adc_valid),
-      .adc_fe_sample(adc_fe_sample),
-      .fe_cdc_valid (fe_cdc_valid),
-      .fe_cdc_sample(fe_cdc_sample),
-      .fe_cdc_tag   (fe_cdc_tag),
-      .fe_ctl_status(fe_ctl_status)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .ctl_dp_reset  (ctl_dp_reset),
+      .ctl_dp_commit (ctl_dp_commit),
+      .ctl_fe_cfg    (ctl_fe_cfg),
+      .ctl_fe_ctrl   (ctl_fe_ctrl),
+      .adc_fe_valid  (adc_valid),
+      .adc_fe_sample (adc_fe_sample),
+      .fe_cdc_valid  (fe_cdc_valid),
+      .fe_cdc_sample (fe_cdc_sample),
+      .fe_cdc_tag    (fe_cdc_tag),
+      .fe_ctl_status (fe_ctl_status),
+      .fe_ctl_in_beat(fe_ctl_in_beat)
   );
 
   chd_cdc #(
@@ -438,6 +440,7 @@ module chd_top
       .ctl_mon_hist_request (ctl_mon_hist_request),
       .mon_ctl_hist_response(mon_ctl_hist_response),
       .fe_ctl_status        (fe_ctl_status),
+      .fe_ctl_in_beat       (fe_ctl_in_beat),
       .cdc_ctl_status       (cdc_ctl_status),
       .tr_ctl_status        (tr_ctl_status),
       .mimo_ctl_status      (mimo_ctl_status),

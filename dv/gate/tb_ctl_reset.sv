@@ -89,6 +89,7 @@ module tb_ctl_reset;
       .ctl_mon_hist_request (hist_request),
       .mon_ctl_hist_response(hist_response),
       .fe_ctl_status        (fe_status),
+      .fe_ctl_in_beat       (16'd0),
       .cdc_ctl_status       (cdc_status),
       .tr_ctl_status        (tr_status),
       .mimo_ctl_status      (mimo_status),

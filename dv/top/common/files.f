@@ -19,4 +19,5 @@
 ../../bind/chd_ctl_chk.sv
 ../../bind/chd_chain_chk.sv
 ../../bind/chd_ring_chk.sv
+../../bind/chd_commit_chk.sv
 chd_top_harness.sv

@@ -75,7 +75,9 @@ module tb
   localparam int ScanCoarse = 200;
   localparam int ScanFine = 20;
   localparam int ScanSpan = 100;
-  localparam int TestCommitHold = (SuperframeBeats >= 512) ? 1 : 512 / SuperframeBeats;
+  // The hold ends at a tag update, up to one superframe early, so one more
+  // superframe keeps a commit in flight for at least 512 beats
+  localparam int TestCommitHold = (SuperframeBeats >= 512) ? 2 : 512 / SuperframeBeats + 1;
 
   logic clk = 1'b0;
   logic rst_n_raw = 1'b0;
@@ -151,6 +153,7 @@ module tb
   hist_response_t hist_response = '0;
 
   fe_status_t fe_status = '0;
+  beat_number_t fe_in_beat = '0;
   cdc_status_t cdc_status = '0;
   tr_status_t tr_status = '0;
   mimo_status_t mimo_status = '0;
@@ -215,6 +218,7 @@ module tb
       .ctl_mon_hist_request (hist_request),
       .mon_ctl_hist_response(hist_response),
       .fe_ctl_status        (fe_status),
+      .fe_ctl_in_beat       (fe_in_beat),
       .cdc_ctl_status       (cdc_status),
       .tr_ctl_status        (tr_status),
       .mimo_ctl_status      (mimo_status),
@@ -712,6 +716,7 @@ module tb
   int foe_count = -1;
   int fsync_count = 0;
   int out_beat = 0;
+  int fe_lead = 0;
   bit centre_allow = 1'b1;
   bit search_before = 1'b0;
   int centre_beats = 0;
@@ -781,6 +786,7 @@ module tb
       fsync_status.sf_out_beat = 16'((out_beat / SuperframeBeats + 4) * SuperframeBeats);
       fsync_status.sf_in_beat = fsync_status.sf_out_beat + 16'd7;
       fsync_status.sf_tag_valid = fsync_status.locked;
+      fe_in_beat = 16'(out_beat + 7 + fe_lead);
 
       // Count pilots, saturating
       fsync_status.pilot_increment = '0;
@@ -1641,7 +1647,6 @@ module tb
     check(value[1:0] == 2'b00, $sformatf("busy after an immediate commit: %h", value));
 
     $display("tb: tagged commit in lock, writes and a second request while busy");
-    // Hold for at least 512 beats, so the second request finds the first in flight
     write_ok(RegCommitHold, 32'(TestCommitHold));
     bring_to_track();
     write_ok(RegMode, 32'h0);
@@ -1691,6 +1696,103 @@ module tb
     fsync_allow = 1'b1;
     write_ok(RegIrqStatus, 32'h1FF);
     report("commit", failures);
+  endtask
+
+  // Tagged commit against chd_fe's beat count
+
+  bit margin_log_enable = 1'b0;
+  beat_number_t margin_tag_in[longint unsigned];
+  beat_number_t margin_tag_out[longint unsigned];
+  bit margin_tag_valid[longint unsigned];
+  beat_number_t margin_fe[longint unsigned];
+
+  always @(posedge clk) begin
+    if (margin_log_enable) begin
+      margin_tag_in[cycle] = fsync_status.sf_in_beat;
+      margin_tag_out[cycle] = fsync_status.sf_out_beat;
+      margin_tag_valid[cycle] = fsync_status.sf_tag_valid;
+      margin_fe[cycle] = fe_in_beat;
+    end
+  end
+
+  // Lead of the tag sampled at edge X - 1 over the count sampled at edge X - 2
+  function automatic int margin_lead(input longint unsigned edge_x);
+    return int'($signed(margin_tag_in[edge_x-1] - margin_fe[edge_x-2]));
+  endfunction
+
+  function automatic bit margin_allows(input longint unsigned edge_x);
+    return margin_tag_valid[edge_x-1] && margin_tag_valid[edge_x] && (margin_lead(edge_x) >= 8);
+  endfunction
+
+  task automatic scenario_commit_margin();
+    logic [31:0] value;
+    int failures = errors;
+    int phases[$] = '{2, 12, 13, 14, 15, 16, 17, 18, 20, 40};
+    int waited = 0;
+    int at_once = 0;
+    $display("tb: tagged commits against chd_fe's beat count");
+    model_enable = 1'b1;
+    bring_to_track();
+    write_ok(RegCommitHold, 32'd1);
+    stall_percent = 0;
+    drain();
+    @(negedge clk);
+    fe_lead = 4 * SuperframeBeats - 24;
+    margin_log_enable = 1'b1;
+    foreach (phases[index]) begin
+      int count = commit_count;
+      int ticket;
+      longint unsigned performed;
+      longint unsigned issued;
+
+      // Perform the commit at a chosen phase of the tag
+      do @(negedge clk); while (out_beat % SuperframeBeats != phases[index]);
+      ticket = writes_issued;
+      post_write(RegCommand, 32'h1);
+      wait (writes_done > ticket);
+      performed = write_edge_log[ticket];
+      if (commit_count == count) begin
+        read_value(RegStatus, value);
+        if (commit_count == count) begin
+          check(value[1:0] == 2'b10, $sformatf("STATUS %h while the commit waits for a tag", value));
+        end
+      end
+      wait (commit_count > count);
+      issued = seen_commit_cycle - 1;
+      $display("tb: commit performed at edge %0d (tag phase %0d, lead %0d) issued at edge %0d (lead %0d)",
+               performed, phases[index], margin_lead(performed + 1), issued, margin_lead(issued));
+
+      // Check the rule at every edge from the commit to the request
+      check(!seen_commit.immediate, "commit in lock was immediate");
+      check(issued > performed && margin_allows(issued), $sformatf(
+            "request issued at edge %0d with the tag %0d beats ahead", issued, margin_lead(issued)));
+      for (longint unsigned edge_x = performed + 1; edge_x < issued; edge_x++) begin
+        check(!margin_allows(edge_x), $sformatf(
+              "request still waiting at edge %0d with the tag %0d beats ahead", edge_x,
+              margin_lead(edge_x)));
+      end
+      check(
+          seen_commit.in_beat == margin_tag_in[issued-1]
+            && seen_commit.out_beat == margin_tag_out[issued-1],
+          "request carried a tag other than the one checked");
+      if (issued == performed + 1) at_once++;
+      else waited++;
+
+      // Wait for the hold
+      do read_value(RegStatus, value); while (value[1:0] != 2'b00);
+    end
+    check(at_once > 0 && waited > 0, $sformatf(
+          "%0d commits issued at once and %0d after waiting, both expected", at_once, waited));
+    @(negedge clk);
+    fe_lead = 0;
+    margin_log_enable = 1'b0;
+    margin_tag_in.delete();
+    margin_tag_out.delete();
+    margin_tag_valid.delete();
+    margin_fe.delete();
+    write_ok(RegCommitHold, 32'(TestCommitHold));
+    stall_percent = 30;
+    report("commit margin", failures);
   endtask
 
   task automatic scenario_sequencer();
@@ -2215,6 +2317,7 @@ module tb
     scenario_centring();
     scenario_interrupt();
     scenario_commit();
+    scenario_commit_margin();
     scenario_sequencer();
     scenario_clock_hold();
     scenario_cma_threshold();
