@@ -75,7 +75,9 @@ module tb
   localparam int ScanCoarse = 200;
   localparam int ScanFine = 20;
   localparam int ScanSpan = 100;
-  localparam int TestCommitHold = (SuperframeBeats >= 512) ? 1 : 512 / SuperframeBeats;
+  // The hold ends at a tag update, up to one superframe early, so one more
+  // superframe keeps a commit in flight for at least 512 beats
+  localparam int TestCommitHold = (SuperframeBeats >= 512) ? 2 : 512 / SuperframeBeats + 1;
 
   logic clk = 1'b0;
   logic rst_n_raw = 1'b0;
@@ -151,6 +153,7 @@ module tb
   hist_response_t hist_response = '0;
 
   fe_status_t fe_status = '0;
+  beat_number_t fe_in_beat = '0;
   cdc_status_t cdc_status = '0;
   tr_status_t tr_status = '0;
   mimo_status_t mimo_status = '0;
@@ -215,6 +218,7 @@ module tb
       .ctl_mon_hist_request (hist_request),
       .mon_ctl_hist_response(hist_response),
       .fe_ctl_status        (fe_status),
+      .fe_ctl_in_beat       (fe_in_beat),
       .cdc_ctl_status       (cdc_status),
       .tr_ctl_status        (tr_status),
       .mimo_ctl_status      (mimo_status),
@@ -712,6 +716,7 @@ module tb
   int foe_count = -1;
   int fsync_count = 0;
   int out_beat = 0;
+  int fe_lead = 0;
   bit centre_allow = 1'b1;
   bit search_before = 1'b0;
   int centre_beats = 0;
@@ -781,6 +786,7 @@ module tb
       fsync_status.sf_out_beat = 16'((out_beat / SuperframeBeats + 4) * SuperframeBeats);
       fsync_status.sf_in_beat = fsync_status.sf_out_beat + 16'd7;
       fsync_status.sf_tag_valid = fsync_status.locked;
+      fe_in_beat = 16'(out_beat + 7 + fe_lead);
 
       // Count pilots, saturating
       fsync_status.pilot_increment = '0;
@@ -1238,6 +1244,145 @@ module tb
     report("histogram", failures);
   endtask
 
+  // Histogram port order
+
+  int hist_order[$];
+  longint unsigned hist_order_edge[$];
+  longint unsigned aw_take_edge = 0;
+  longint unsigned w_take_edge = 0;
+  longint unsigned ar_take_edge = 0;
+
+  always @(posedge clk) begin
+    if (hist_request.valid) begin
+      hist_order.push_back(int'(hist_request.clear));
+      hist_order_edge.push_back(cycle - 1);
+    end
+    if (awvalid && awready) aw_take_edge = cycle;
+    if (wvalid && wready) w_take_edge = cycle;
+    if (arvalid && arready) ar_take_edge = cycle;
+  end
+
+  // Hold a request by hand until it is taken
+  task automatic hand_read(input logic [15:0] address);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = address;
+    reads_issued++;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+  endtask
+
+  task automatic hand_write(input logic [15:0] address, input logic [31:0] data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hF;
+    writes_issued++;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1'b1;
+      if (wvalid && wready) w_done = 1'b1;
+      @(negedge clk);
+      if (aw_done) awvalid = 1'b0;
+      if (w_done) wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic scenario_histogram_order();
+    int failures = errors;
+    int write_ticket;
+    int read_ticket;
+    int clear_position;
+    int reads_between;
+    longint unsigned waiting_edge;
+    longint unsigned start;
+    $display("tb: histogram clear behind a stream of histogram reads");
+    foreach (hist_counts[pol, bin]) hist_counts[pol][bin] = 16'(bin + 1);
+    stall_percent = 0;
+    drain();
+    hist_order.delete();
+    hist_order_edge.delete();
+    write_ticket = writes_issued;
+    for (int index = 0; index < 12; index++) post_read(RegHistX + 16'(4 * index));
+    repeat (3) @(posedge clk);
+    post_write(RegHistY + 16'd40, 32'h0);
+    drain();
+    waiting_edge = (aw_take_edge > w_take_edge) ? aw_take_edge : w_take_edge;
+    clear_position = -1;
+    reads_between = 0;
+    foreach (hist_order[index]) begin
+      if (hist_order[index] == 1 && clear_position < 0) clear_position = index;
+      if (hist_order[index] == 0 && clear_position < 0 && hist_order_edge[index] > waiting_edge)
+        reads_between++;
+    end
+    $display("tb: clear sent as request %0d of %0d, %0d reads sent after it was waiting",
+             clear_position, hist_order.size(), reads_between);
+    check(clear_position >= 0, "clear never sent to the histogram");
+    check(reads_between <= 1, $sformatf("%0d reads passed a waiting clear", reads_between));
+    check(hist_order.size() - clear_position - 1 >= 2, "clear sent only after the read stream");
+    check(write_resp_log[write_ticket] == Okay && hist_counts[1][10] == 0, "clear failed");
+
+    $display("tb: histogram clear behind a read whose data is held");
+    driver_enable = 1'b0;
+    read_ticket = reads_issued;
+    write_ticket = writes_issued;
+    @(negedge clk);
+    rready = 1'b0;
+    bready = 1'b1;
+    start = cycle;
+    hand_read(RegHistX + 16'd4);
+    hand_read(RegHistX + 16'd8);
+    hand_write(RegHistY + 16'd12, 32'h0);
+    waiting_edge = (aw_take_edge > w_take_edge) ? aw_take_edge : w_take_edge;
+    wait (writes_done > write_ticket || cycle > waiting_edge + 40);
+    check(writes_done > write_ticket && write_edge_log[write_ticket] <= waiting_edge + 12,
+          $sformatf("clear with read data held answered %0s",
+                    (writes_done > write_ticket)
+                        ? $sformatf("%0d cycles after its handshakes",
+                                    write_edge_log[write_ticket] - waiting_edge)
+                        : "not within 40 cycles"));
+    check(reads_done == read_ticket + 1, "second read performed with the read data held");
+    while (cycle < start + 200) @(negedge clk);
+    rready = 1'b1;
+    wait (reads_done == read_ticket + 2 && writes_done == write_ticket + 1);
+    check(read_data_log[read_ticket] == 32'd2 && read_data_log[read_ticket+1] == 32'd3,
+          "reads behind held data returned wrong counts");
+    check(write_resp_log[write_ticket] == Okay && hist_counts[1][3] == 0,
+          "clear behind held read data failed");
+
+    $display("tb: histogram read behind a clear whose response is held");
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    read_ticket = reads_issued;
+    write_ticket = writes_issued;
+    start = cycle;
+    hand_write(RegHistX + 16'd16, 32'h0);
+    hand_write(RegHistX + 16'd20, 32'h0);
+    hand_read(RegHistY + 16'd24);
+    wait (reads_done > read_ticket || cycle > ar_take_edge + 40);
+    check(reads_done > read_ticket && read_edge_log[read_ticket] <= ar_take_edge + 12,
+          "read behind a held clear response not answered within 12 cycles");
+    check(writes_done == write_ticket + 1, "second clear performed with its response slot held");
+    while (cycle < start + 200) @(negedge clk);
+    bready = 1'b1;
+    wait (reads_done > read_ticket && writes_done == write_ticket + 2);
+    check(read_data_log[read_ticket] == 32'd7, "read behind a held clear returned a wrong count");
+    check(write_resp_log[write_ticket] == Okay && write_resp_log[write_ticket+1] == Okay
+          && hist_counts[0][4] == 0 && hist_counts[0][5] == 0, "clears behind held response failed");
+
+    @(negedge clk);
+    driver_enable = 1'b1;
+    stall_percent = 30;
+    drain();
+    report("histogram order", failures);
+  endtask
+
   task automatic scenario_interrupt();
     logic [31:0] value;
     int failures = errors;
@@ -1502,7 +1647,6 @@ module tb
     check(value[1:0] == 2'b00, $sformatf("busy after an immediate commit: %h", value));
 
     $display("tb: tagged commit in lock, writes and a second request while busy");
-    // Hold for at least 512 beats, so the second request finds the first in flight
     write_ok(RegCommitHold, 32'(TestCommitHold));
     bring_to_track();
     write_ok(RegMode, 32'h0);
@@ -1552,6 +1696,103 @@ module tb
     fsync_allow = 1'b1;
     write_ok(RegIrqStatus, 32'h1FF);
     report("commit", failures);
+  endtask
+
+  // Tagged commit against chd_fe's beat count
+
+  bit margin_log_enable = 1'b0;
+  beat_number_t margin_tag_in[longint unsigned];
+  beat_number_t margin_tag_out[longint unsigned];
+  bit margin_tag_valid[longint unsigned];
+  beat_number_t margin_fe[longint unsigned];
+
+  always @(posedge clk) begin
+    if (margin_log_enable) begin
+      margin_tag_in[cycle] = fsync_status.sf_in_beat;
+      margin_tag_out[cycle] = fsync_status.sf_out_beat;
+      margin_tag_valid[cycle] = fsync_status.sf_tag_valid;
+      margin_fe[cycle] = fe_in_beat;
+    end
+  end
+
+  // Lead of the tag sampled at edge X - 1 over the count sampled at edge X - 2
+  function automatic int margin_lead(input longint unsigned edge_x);
+    return int'($signed(margin_tag_in[edge_x-1] - margin_fe[edge_x-2]));
+  endfunction
+
+  function automatic bit margin_allows(input longint unsigned edge_x);
+    return margin_tag_valid[edge_x-1] && margin_tag_valid[edge_x] && (margin_lead(edge_x) >= 8);
+  endfunction
+
+  task automatic scenario_commit_margin();
+    logic [31:0] value;
+    int failures = errors;
+    int phases[$] = '{2, 12, 13, 14, 15, 16, 17, 18, 20, 40};
+    int waited = 0;
+    int at_once = 0;
+    $display("tb: tagged commits against chd_fe's beat count");
+    model_enable = 1'b1;
+    bring_to_track();
+    write_ok(RegCommitHold, 32'd1);
+    stall_percent = 0;
+    drain();
+    @(negedge clk);
+    fe_lead = 4 * SuperframeBeats - 24;
+    margin_log_enable = 1'b1;
+    foreach (phases[index]) begin
+      int count = commit_count;
+      int ticket;
+      longint unsigned performed;
+      longint unsigned issued;
+
+      // Perform the commit at a chosen phase of the tag
+      do @(negedge clk); while (out_beat % SuperframeBeats != phases[index]);
+      ticket = writes_issued;
+      post_write(RegCommand, 32'h1);
+      wait (writes_done > ticket);
+      performed = write_edge_log[ticket];
+      if (commit_count == count) begin
+        read_value(RegStatus, value);
+        if (commit_count == count) begin
+          check(value[1:0] == 2'b10, $sformatf("STATUS %h while the commit waits for a tag", value));
+        end
+      end
+      wait (commit_count > count);
+      issued = seen_commit_cycle - 1;
+      $display("tb: commit performed at edge %0d (tag phase %0d, lead %0d) issued at edge %0d (lead %0d)",
+               performed, phases[index], margin_lead(performed + 1), issued, margin_lead(issued));
+
+      // Check the rule at every edge from the commit to the request
+      check(!seen_commit.immediate, "commit in lock was immediate");
+      check(issued > performed && margin_allows(issued), $sformatf(
+            "request issued at edge %0d with the tag %0d beats ahead", issued, margin_lead(issued)));
+      for (longint unsigned edge_x = performed + 1; edge_x < issued; edge_x++) begin
+        check(!margin_allows(edge_x), $sformatf(
+              "request still waiting at edge %0d with the tag %0d beats ahead", edge_x,
+              margin_lead(edge_x)));
+      end
+      check(
+          seen_commit.in_beat == margin_tag_in[issued-1]
+            && seen_commit.out_beat == margin_tag_out[issued-1],
+          "request carried a tag other than the one checked");
+      if (issued == performed + 1) at_once++;
+      else waited++;
+
+      // Wait for the hold
+      do read_value(RegStatus, value); while (value[1:0] != 2'b00);
+    end
+    check(at_once > 0 && waited > 0, $sformatf(
+          "%0d commits issued at once and %0d after waiting, both expected", at_once, waited));
+    @(negedge clk);
+    fe_lead = 0;
+    margin_log_enable = 1'b0;
+    margin_tag_in.delete();
+    margin_tag_out.delete();
+    margin_tag_valid.delete();
+    margin_fe.delete();
+    write_ok(RegCommitHold, 32'(TestCommitHold));
+    stall_percent = 30;
+    report("commit margin", failures);
   endtask
 
   task automatic scenario_sequencer();
@@ -2070,11 +2311,13 @@ module tb
     scenario_refused_writes();
     scenario_same_cycle();
     scenario_histogram();
+    scenario_histogram_order();
     quiet_status();
     hard_reset();
     scenario_centring();
     scenario_interrupt();
     scenario_commit();
+    scenario_commit_margin();
     scenario_sequencer();
     scenario_clock_hold();
     scenario_cma_threshold();
