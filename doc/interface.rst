@@ -1609,14 +1609,14 @@ completes when chd_mon answers with a one-cycle response. Only one histogram
 access is outstanding at a time. An access is sent only when its response
 channel is free (no response is waiting, or the waiting one is taken in that
 cycle), so a response that you hold back never delays an access on the other
-channel. If the response slot is still held when the access could be sent, it
-is performed 4 or 5 cycles after the edge at which the held response is taken.
-When a read and a write can both be sent in one cycle, the read is sent first
-and the write next, ahead of any later read. chd_mon answers two or three
-cycles after the request, because the access takes the next update slot of
-the RAM and the symbol that would have used the slot is not counted. An
-access that finds the histogram port free is performed 5 or 6 cycles after
-its address handshake (the later of its two handshakes for a write).
+channel. When a read and a write can both be sent in one cycle, the read is
+sent first and the write next, ahead of any later read. chd_mon answers two
+or three cycles after the request, because the access takes the next update
+slot of the RAM and the symbol that would have used the slot is not counted.
+An access that finds the histogram port and its response slot free is
+performed 5 or 6 cycles after its address handshake (the later of its two
+handshakes for a write). If its response slot is still held, it is performed
+4 or 5 cycles after the edge at which the held response is taken.
 Software accesses are never lost, but one symbol is left out of
 the histogram for each access made while updates are enabled and not frozen,
 and counts read in that state move during the read. Freeze
