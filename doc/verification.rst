@@ -3755,25 +3755,7 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
-   * - ``top_hist_arbitration``
-     - A histogram clear beside 36 streamed reads of its bin, beside a read
-       whose R beat is held for 200 cycles and a second read, and a read
-       beside a clear whose B response is held for 200 cycles and a second
-       clear
-     - The clear performed within 18 cycles, after at most 2 reads, and the
-       accesses beside held responses within 6 cycles, the access behind a
-       held one 4 or 5 cycles after its release, each read returning the
-       count or 0 in the order of the accesses
-     - On RTL commit 3e524ff the streamed clear is performed 203 cycles
-       after its handshakes, behind 33 reads. Beside the held responses the
-       clear and the read each wait 192 cycles for the ready to return, the
-       access behind the held one is performed at the edge of the release, the
-       read behind the held read returns the count of 7 that the clear
-       removed, and the read beside the held clear returns 0 for a count
-       of 7
-     - chd_ctl, *Control unit* (AXI4-Lite slave). The port is given to a
-       waiting read ahead of a write already passed over, and to an access
-       whose response slot is held
+
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
 superframes at bit error rates of 0.30 and 0.50 before the pilot error

@@ -194,7 +194,6 @@ begins with `known:` is handled the same way.
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
-| `top_hist_arbitration` fails (known) | A histogram clear on the AXI4-Lite slave waits behind every histogram read that keeps arriving (203 cycles behind 33 streamed reads), and a histogram access beside a held R or B response waits for that ready (192 cycles for a hold of 200), and the wait grows with the stream or the stall. The test expects the clear after at most the access in progress and one read, and accesses that never wait for the other channel's ready (`doc/verification.rst`, Known issues) |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of this release's RTL changes found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on this release's RTL: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
