@@ -585,3 +585,141 @@ def model_slip_checks(design, model, first, last, meta, drift_samples=0.1):
         failures.append("model slips in blocks %s have no design slip within %d blocks"
                         % (missing, window))
     return failures
+
+
+def superframe_pieces(record, symbols_per_beat):
+    """LLR beats of every lock cut at its superframe starts.
+
+    Returns (lock, first beat, beats, symbol of the first beat within its
+    superframe) per piece, with None for the symbol of beats ahead of a
+    lock's first superframe start.
+    """
+    beats = framing.SUPERFRAME // symbols_per_beat
+    segments = lock_segments(record)
+    pieces = []
+    for segment in sorted(set(segments.tolist())):
+        members = np.flatnonzero(segments == segment)
+        starts = members[record["sf_start"][members] != 0]
+        cuts = sorted(set([int(members[0])] + starts.tolist() + [int(members[-1]) + 1]))
+        for first, end in zip(cuts, cuts[1:]):
+            position = None
+            if len(starts):
+                position = (first - int(starts[0])) % beats * symbols_per_beat
+            pieces.append((segment, first, end - first, position))
+    return pieces
+
+
+def tracked_piece_checks(out, record, meta, bound_ber, tail=1e-6):
+    """Bit errors of every piece of a superframe that the LLR port delivered.
+
+    Each piece is compared, on the symbols that the port marks as data, with
+    the same symbols of every transmitted superframe, and the best match must
+    hold no more errors than a Poisson tail of tail above bound_ber on its
+    bits. Returns the failures and (lock, first beat, superframe, errors,
+    bits) per piece.
+    """
+    failures = []
+    symbols = meta["symbols_per_beat"]
+    width = 2 if meta["mode"] == "qpsk" else 4
+    tx, _ = vectors.load_truth(out)
+    sent = transmitted_superframes(tx, meta)[..., :width]
+    judged = []
+    for segment, first, beats, position in superframe_pieces(record, symbols):
+        if position is None:
+            failures.append("lock %d delivers %d LLR beats from beat %d with no superframe start"
+                            % (segment, beats, first))
+            continue
+        keep = record["mask"][first:first + beats].reshape(-1) != 0
+        if not keep.any():
+            print("check: lock %d, LLR beat %d, %d beats with no data symbol" % (segment, first, beats))
+            continue
+        if position + beats * symbols > framing.SUPERFRAME:
+            failures.append("lock %d runs past a superframe end without a start from LLR beat %d"
+                            % (segment, first))
+            continue
+
+        # Match the piece with the same symbols of every transmitted superframe
+        span = slice(position, position + beats * symbols)
+        llr = record["llr"][first:first + beats, :, :, :width]
+        got = (llr.reshape(beats * symbols, 2, width).transpose(1, 0, 2) < 0).astype(np.int8)
+        candidates = sent[:, :, span].transpose(1, 0, 2, 3)[:, :, keep]
+        wrong = np.sum(got[None, :, keep] != candidates, axis=(1, 2, 3))
+        best = int(np.argmin(wrong))
+        bits = int(np.sum(keep)) * 2 * width
+        allowed = poisson_upper(bound_ber * bits, tail)
+        print("check: lock %d, LLR beat %d, %d beats from symbol %d, superframe %d, %d bit errors "
+              "in %d bits (%.2e), %d allowed" % (segment, first, beats, position, best,
+                                                  wrong[best], bits, wrong[best] / max(bits, 1),
+                                                  allowed))
+        if wrong[best] > allowed:
+            failures.append("lock %d delivers %d bit errors in %d bits (%.3f) from LLR beat %d, "
+                            "%d allowed" % (segment, wrong[best], bits, wrong[best] / max(bits, 1),
+                                            first, allowed))
+        judged.append((segment, first, best, int(wrong[best]), bits))
+    return failures, judged
+
+
+def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=1.0):
+    """A lock that delivers the data by lock_limit_beats and no tracked piece far off.
+
+    Every piece of a superframe that the LLR port delivers, in any lock, is
+    bounded by the reference's bit error rate (see tracked_piece_checks). The
+    track step that holds to the end must start by lock_limit_beats, and its
+    lock must deliver a whole superframe. A reference that lies more than
+    floor_margin_db below the Gray curve has missed the data itself, so it
+    sets no bound.
+    """
+    cache = {}
+
+    def cached(out, meta):
+        if "reference" not in cache:
+            cache["reference"] = reference(out, meta)
+        return cache["reference"]
+
+    def acquisition_checks(out, matched, record, meta):
+        failures = []
+        notes = read_notes(out)
+        ref = cached(out, meta)
+        floor = gray_ber(meta["mode"], meta["snr_db"] - floor_margin_db)
+        if ref["ber"] > floor:
+            return ["the reference gives bit error rate %.3e, over %.3e at %.1f dB less than the "
+                    "link, so it sets no bound" % (ref["ber"], floor, floor_margin_db)]
+
+        # List the track steps and the frequency each one took
+        entries = notes.get("lock_beat", [])[:1] + notes.get("track_beat", [])
+        ends = notes.get("track_end_beat", [])
+        frequencies = notes.get("track_nco_freq", [])
+        true_frequency = round(meta["freq_offset_hz"] / meta["symbol_rate"] * (1 << 24))
+        for number, beat in enumerate(entries):
+            frequency = frequencies[number] if number < len(frequencies) else None
+            print("check: track step %d from ADC beat %d, FOE_NCO_FREQ %s, true offset %d"
+                  % (number, beat, frequency, true_frequency))
+        for beat in ends:
+            print("check: track step left at ADC beat %d" % beat)
+
+        # Require the last lock by the limit
+        if not entries:
+            failures.append("no track step")
+        elif len(ends) >= len(entries):
+            failures.append("the track step was left at ADC beat %d and not entered again"
+                            % ends[-1])
+        elif entries[-1] > lock_limit_beats:
+            failures.append("the lock held to the end starts at ADC beat %d, after %d"
+                            % (entries[-1], lock_limit_beats))
+
+        # Bound every tracked piece
+        _, bound, _ = bound_errors(meta["mode"], ref["ber"], 1, 0.3)
+        print("check: each piece bounded at bit error rate %.3e" % bound)
+        piece_failures, judged = tracked_piece_checks(out, record, meta, bound)
+        failures += piece_failures
+        beats = framing.SUPERFRAME // meta["symbols_per_beat"]
+        last = max((piece[0] for piece in judged), default=None)
+        whole = [piece for piece in judged if piece[0] == last and
+                 record["sf_start"][piece[1]] and piece[1] + beats <= len(record["sf_start"])
+                 and lock_segments(record)[piece[1] + beats - 1] == last]
+        print("check: %d whole superframes in the last lock" % len(whole))
+        if not whole:
+            failures.append("the last lock delivers no whole superframe")
+        return failures
+
+    check_chain(argv, reference=cached, extra=acquisition_checks)

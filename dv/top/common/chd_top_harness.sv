@@ -20,6 +20,7 @@ module chd_top_harness
   localparam logic [15:0] RegStatus = 16'h001C;
   localparam logic [15:0] RegIrqStatus = 16'h0020;
   localparam logic [15:0] RegCommitHold = 16'h0028;
+  localparam logic [15:0] RegClockHold = 16'h0070;
   localparam logic [15:0] RegCdcControl = 16'h0200;
   localparam logic [15:0] RegCdcCentre = 16'h0210;
   localparam logic [15:0] RegCmaThreshold = 16'h005C;
@@ -337,6 +338,7 @@ module chd_top_harness
     if (setting("cdc_control", -1) >= 0) write(RegCdcControl, 32'(setting("cdc_control", 0)));
     if (setting("los_threshold", -1) >= 0) write(RegLosThreshold, 32'(setting("los_threshold", 0)));
     if (setting("los_beats", -1) >= 0) write(RegLosBeats, 32'(setting("los_beats", 0)));
+    if (setting("clock_hold", -1) >= 0) write(RegClockHold, 32'(setting("clock_hold", 0)));
     // Override the CMA threshold
     if (setting("cma_threshold", -1) >= 0) begin
       read(RegCmaThreshold, thresholds);
@@ -476,6 +478,35 @@ module chd_top_harness
     read(RegStatus, status);
     check(status[2] && status[6:4] == StepTrack, $sformatf("LLR port valid with STATUS %h", status
           ));
+  endtask
+
+  // Follow the steps to the end of the file, from lock if locked
+  task automatic follow_steps(input bit locked);
+    logic [31:0] status, frequency, error_power;
+    int step = locked ? StepTrack : -1;
+    if (locked) begin
+      read(RegFoeNcoFreq, frequency);
+      note("track_nco_freq", $signed(frequency[23:0]));
+      $display("[%0d] FOE_NCO_FREQ %0d in the first lock", cycle, $signed(frequency[23:0]));
+    end
+    while (!u_adc.file_ended) begin
+      read(RegStatus, status);
+      if (int'(status[6:4]) != step) begin
+        read(RegFoeNcoFreq, frequency);
+        read(RegMimoErrorPower, error_power);
+        $display("[%0d] step %0d at ADC beat %0d, FOE_NCO_FREQ %0d, MIMO_ERROR_POWER %0d %0d",
+                 cycle, status[6:4], u_adc.beats_played, $signed(frequency[23:0]),
+                 error_power[15:0], error_power[31:16]);
+        if (status[6:4] == StepTrack) begin
+          note("track_beat", u_adc.beats_played);
+          note("track_nco_freq", $signed(frequency[23:0]));
+        end else if (step == StepTrack) begin
+          note("track_end_beat", u_adc.beats_played);
+        end
+        step = status[6:4];
+      end
+      repeat (64) @(posedge clk);
+    end
   endtask
 
   // Drain and check the chain
