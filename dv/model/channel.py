@@ -236,17 +236,18 @@ def build(channel, superframes, seed, switch=None):
     """Framing and channel for a whole run.
 
     The symbol stream starts at channel.start_symbol of the first superframe
-    (drawn from the seed when None). switch, if given, is (superframe, mode):
-    from that superframe on the transmitter sends the other modulation.
+    (drawn from the seed when None). switch, if given, is (superframe, mode),
+    or a list of them in order: from that superframe on the transmitter sends
+    that modulation.
     Returns (adc, tx), tx holding the transmitted stream in the order it was
     sent.
     """
     tx = framing.stream(superframes, channel.mode, seed, channel.diff_encode)
 
     # Switch the modulation at a superframe, keeping unit power
-    if switch is not None:
-        first, mode = switch
-        later = framing.stream(superframes, mode, seed + 1)
+    switches = [] if switch is None else [switch] if isinstance(switch[0], int) else switch
+    for number, (first, mode) in enumerate(switches):
+        later = framing.stream(superframes, mode, seed + 1 + number)
         later["points"] = later["points"] * (framing.unit_power_scale(mode)
                                              / framing.unit_power_scale(channel.mode))
         cut = first * framing.SUPERFRAME
