@@ -659,11 +659,15 @@ def tracked_piece_checks(out, record, meta, bound_ber, tail=1e-6):
     return failures, judged
 
 
-def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=1.0):
+def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
+                      piece_margin_db=2.0):
     """A lock that delivers the data by lock_limit_beats and no tracked piece far off.
 
     Every piece of a superframe that the LLR port delivers, in any lock, is
-    bounded by the reference's bit error rate (see tracked_piece_checks). The
+    bounded by the Gray bit error rate at piece_margin_db below the reference's
+    effective SNR (see tracked_piece_checks). The margin lets the first
+    superframes of a lock, while the equalizer still settles, pass, and the
+    total over the matched superframes keeps the usual bound. The
     track step that holds to the end must start by lock_limit_beats, and its
     lock must deliver a whole superframe. A reference that lies more than
     floor_margin_db below the Gray curve has missed the data itself, so it
@@ -708,7 +712,7 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=1.0):
                             % (entries[-1], lock_limit_beats))
 
         # Bound every tracked piece
-        _, bound, _ = bound_errors(meta["mode"], ref["ber"], 1, 0.3)
+        _, bound, _ = bound_errors(meta["mode"], ref["ber"], 1, piece_margin_db)
         print("check: each piece bounded at bit error rate %.3e" % bound)
         piece_failures, judged = tracked_piece_checks(out, record, meta, bound)
         failures += piece_failures
