@@ -479,6 +479,20 @@ Tests
        re-centre count and the shifts of its latest re-centre
    * - ``top_16qam_centred``
      - The same link and checks with band centring on, its reset state
+   * - ``top_qpsk_early_cma``
+     - DP-QPSK at 9 dB Es/N0 with no dispersion, offset, DGD or PDL and one
+       static SOP, ``CD_FIXED`` 0, band centring off, ``CLOCK_HOLD`` 256 and
+       ``coarse_beats_log2`` 6, 42 superframes. The testbench follows the
+       steps to the end of the file and notes every entry to the track step
+       with ``FOE_NCO_FREQ``. Every piece of a superframe that the LLR port
+       delivers, in any lock, is compared with the same symbols of every
+       transmitted superframe and must meet the Gray bit error rate 2 dB below
+       the reference's effective SNR, with a Poisson tail of 10⁻⁶. The lock
+       held to the end must start by ADC beat 20,000 and deliver a whole
+       superframe, and the total meets the reference bound
+   * - ``top_16qam_coarse_fast``
+     - The checks of ``top_qpsk_early_cma`` on the same link in DP-16QAM at
+       22 dB with ``CLOCK_HOLD`` at its reset value
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
@@ -644,6 +658,19 @@ Tests
        of each beat's superframe. Both committed superframes and the ones
        before them must be compared in full, and the slip count must equal
        the model's
+   * - ``top_commit_late``
+     - DP-QPSK at 24 dB that the emulator turns into DP-16QAM from
+       superframe 12 and back into DP-QPSK from superframe 16, with
+       ``COMMIT_HOLD`` 2. The testbench polls ``FSYNC_SF_TAG`` and commits
+       16QAM 477 cycles after the tag changes to superframe 11, past the
+       window in which chd_fe can still meet that tag, so the commit must
+       take superframe 12. It then commits QPSK 50 cycles after the tag
+       changes to superframe 16, which that commit must take. Before each
+       commit the tag, ``sf_tag_valid`` and frame lock are read back, and the
+       tag again after it. Every superframe must reach the port with the mode
+       it was sent in and meet the Gray bit error rate 5 dB below the link,
+       with a Poisson tail of 10⁻⁶, and the superframes on both sides of each
+       switch must be received whole
    * - ``top_soft_reset_traffic``
      - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
        cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read

@@ -148,7 +148,7 @@ started it again.
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128, before its check existed), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), which fails above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | 217 tests in `dv/tests.list`. In the two-core CI run of commit e6fff1c, 180 of the 184 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). On the same commit the 30 size twins pass in `make test-sizes` and the 3 long tests pass in `make test-long` | all pass | `make test`, `make test-sizes`, `make test-long` |
+| Tests | 220 tests in `dv/tests.list`. In the two-core CI run of commit e6fff1c, 180 of the 184 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). The three tests added since, `top_qpsk_early_cma`, `top_16qam_coarse_fast` and `top_commit_late`, fail as listed known issues (see Known issues). On the same commit the 30 size twins pass in `make test-sizes` and the 3 long tests pass in `make test-long` | all pass | `make test`, `make test-sizes`, `make test-long` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -193,6 +193,8 @@ begins with `known:` is handled the same way.
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
+| `top_qpsk_early_cma` and `top_16qam_coarse_fast` fail (known) | The CMA step can end on a single beat on which both error powers read under `CMA_THRESHOLD` while the equalizer has not converged, and the coarse frequency estimate taken then is far off. Neither the FOE step nor the frame step rejects it, so the receiver tracks a false carrier frequency. On the QPSK link at 9 dB the track step starts at ADC beat 4,728 with `FOE_NCO_FREQ` 501,997 on a link with no offset, and every delivered superframe has a bit error rate of 0.49 to the end of the file. On the 16QAM link at 22 dB the track step is entered three times with `FOE_NCO_FREQ` 139,220, 382,936 and -151,060, each delivering a bit error rate of 0.35 to 0.41, before a sound lock at beat 17,597 |
+| `top_commit_late` fails (known) | A tagged commit performed late in a superframe takes the reported tag, which has already passed chd_fe and the units up to chd_cpr. The LLR port switches to 16QAM one superframe before the transmitter, and the units ahead of chd_fsync stay in QPSK, so the four 16QAM superframes carry a bit error rate of 3.2×10⁻² |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of this release's RTL changes found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
