@@ -591,8 +591,8 @@ def superframe_pieces(record, symbols_per_beat):
     """LLR beats of every lock cut at its superframe starts.
 
     Returns (lock, first beat, beats, symbol of the first beat within its
-    superframe) per piece, with None for the symbol of beats ahead of a
-    lock's first superframe start.
+    superframe) per piece, with None for the symbol in a lock that holds no
+    superframe start. Beats ahead of a lock's first start end its superframe.
     """
     beats = framing.SUPERFRAME // symbols_per_beat
     segments = lock_segments(record)
@@ -631,7 +631,8 @@ def tracked_piece_checks(out, record, meta, bound_ber, tail=1e-6):
             continue
         keep = record["mask"][first:first + beats].reshape(-1) != 0
         if not keep.any():
-            print("check: lock %d, LLR beat %d, %d beats with no data symbol" % (segment, first, beats))
+            print("check: lock %d, LLR beat %d, %d beats with no data symbol"
+                  % (segment, first, beats))
             continue
         if position + beats * symbols > framing.SUPERFRAME:
             failures.append("lock %d runs past a superframe end without a start from LLR beat %d"
