@@ -39,6 +39,8 @@ module chd_ctl_seq
   localparam int CdRefineSpan = 100;
   localparam int MetricShift = 8;
   localparam int WindowWidth = CounterWidth + 1;
+  localparam int CmaRunBeatsLog2 = 8;
+  localparam int PullInLog2 = 16;
 
   typedef enum logic [2:0] {
     PhaseHold = 3'd0,
@@ -60,6 +62,7 @@ module chd_ctl_seq
   logic tr_locked_q;
   logic [Pols-1:0][15:0] error_power_q;
   logic coarse_done_q;
+  freq_t nco_freq_q;
   logic fsync_locked_q;
   logic [7:0] pilot_increment_q;
   logic [7:0] pilot_error_increment_q;
@@ -76,6 +79,12 @@ module chd_ctl_seq
   logic [15:0] signal_beats_q;
   logic [StepCount-1:0][31:0] step_record_q;
   logic [31:0] acq_beats_q;
+
+  // CMA convergence run and frequency guard
+  logic [CmaRunBeatsLog2:0] cma_run_q;
+  freq_t coarse_freq_q;
+  logic guard_armed_q;
+  logic [FreqWidth:PullInLog2] freq_drift_q;
 
   // CD scan
   cd_t cd_q;
@@ -101,6 +110,7 @@ module chd_ctl_seq
       tr_locked_q <= 1'b0;
       error_power_q <= '0;
       coarse_done_q <= 1'b0;
+      nco_freq_q <= '0;
       fsync_locked_q <= 1'b0;
       pilot_increment_q <= '0;
       pilot_error_increment_q <= '0;
@@ -115,6 +125,7 @@ module chd_ctl_seq
       tr_locked_q <= tr_ctl_status.locked;
       error_power_q <= mimo_ctl_status.error_power;
       coarse_done_q <= foe_ctl_status.coarse_done;
+      nco_freq_q <= foe_ctl_status.nco_freq;
       fsync_locked_q <= fsync_ctl_status.locked;
       pilot_increment_q <= fsync_ctl_status.pilot_increment;
       pilot_error_increment_q <= fsync_ctl_status.pilot_error_increment;
@@ -159,8 +170,11 @@ module chd_ctl_seq
   // The timeout and pilot error compares are registered to keep them off the next-step path
   logic timeout_reached_q;
   logic rate_lost_q;
+  logic drift_reached_q;
+  logic freq_rejected;
 
   assign timeout_hit = in_acquisition && timeout_reached_q;
+  assign freq_rejected = guard_armed_q && drift_reached_q;
   assign settled = (phase_beats_q >= live_set.settle_beats);
   assign held = (phase_beats_q >= live_set.clock_hold);
 
@@ -175,6 +189,24 @@ module chd_ctl_seq
   end
 
   assign cma_converged = &output_converged;
+
+  // Count converged beats in a row
+  logic cma_counting;
+  logic cma_run_done;
+
+  assign cma_counting = (step_q == StepCma) && (phase_q == PhaseRun) && settled && beat_q;
+  assign cma_run_done = cma_run_q[CmaRunBeatsLog2];
+
+  // Fine loop drift outside the pull-in range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FreqWidth:0] freq_drift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drift_outside;
+  logic coarse_taken;
+
+  assign freq_drift = (FreqWidth + 1)'(nco_freq_q) - (FreqWidth + 1)'(coarse_freq_q);
+  assign drift_outside = (freq_drift_q != '0) && (freq_drift_q != '1);
+  assign coarse_taken = (step_q == StepFoe) && (phase_q == PhaseWait) && coarse_done_q;
 
   // Signal presence count
   assign low_beat = beat_q && (power_q < live_set.los_threshold);
@@ -230,7 +262,7 @@ module chd_ctl_seq
       go = 1'b1;
       go_step = StepIdle;
       go_lost = 1'b1;
-    end else if (timeout_hit) begin
+    end else if (timeout_hit || freq_rejected) begin
       // Go on after a centring timeout, because a new search would start again from bin 0
       event_timeout = 1'b1;
       go = 1'b1;
@@ -312,7 +344,7 @@ module chd_ctl_seq
               phase_go   = 1'b1;
               phase_next = PhaseRun;
             end
-          end else if (settled && beat_q && cma_converged) begin
+          end else if (cma_run_done) begin
             go = 1'b1;
             go_step = StepFoe;
           end
@@ -364,10 +396,12 @@ module chd_ctl_seq
     if (!rst_n) begin
       timeout_reached_q <= 1'b0;
       rate_lost_q <= 1'b0;
+      drift_reached_q <= 1'b0;
     end else begin
       timeout_reached_q <= !go && !ctl_dp_reset && in_acquisition && (step_timeout != '0)
           && (step_beats_q >= step_timeout);
       rate_lost_q <= !go && !ctl_dp_reset && !window_off && rate_lost;
+      drift_reached_q <= !go && !ctl_dp_reset && guard_armed_q && drift_outside;
     end
   end
 
@@ -396,6 +430,10 @@ module chd_ctl_seq
       signal_beats_q <= '0;
       step_record_q <= '0;
       acq_beats_q <= '0;
+      cma_run_q <= '0;
+      coarse_freq_q <= '0;
+      guard_armed_q <= 1'b0;
+      freq_drift_q <= '0;
       cd_q <= '0;
       scan_end_q <= '0;
       best_cd_q <= '0;
@@ -413,6 +451,9 @@ module chd_ctl_seq
       step_beats_q <= '0;
       phase_beats_q <= '0;
       signal_beats_q <= '0;
+      cma_run_q <= '0;
+      guard_armed_q <= 1'b0;
+      freq_drift_q <= '0;
     end else begin
       // Beat counters
       if (beat_q && (step_beats_q != '1)) begin
@@ -436,6 +477,22 @@ module chd_ctl_seq
           signal_beats_q <= signal_beats_q + 1'b1;
         end
       end
+
+      // Converged run
+      if (cma_counting) begin
+        if (!cma_converged) begin
+          cma_run_q <= '0;
+        end else if (!cma_run_done) begin
+          cma_run_q <= cma_run_q + 1'b1;
+        end
+      end
+
+      // Take the coarse estimate and follow the fine loop from it
+      if (coarse_taken) begin
+        coarse_freq_q <= nco_freq_q;
+        guard_armed_q <= 1'b1;
+      end
+      freq_drift_q <= guard_armed_q ? freq_drift[FreqWidth:PullInLog2] : '0;
 
       // Metric integration
       if ((step_q == StepCdScan) && (phase_q == PhaseIntegrate) && metric_valid_q
@@ -485,6 +542,11 @@ module chd_ctl_seq
         phase_q <= PhaseHold;
         phase_beats_q <= '0;
         step_beats_q <= '0;
+        cma_run_q <= '0;
+        if (!((step_q == StepFoe) && (go_step == StepFrame))) begin
+          guard_armed_q <= 1'b0;
+          freq_drift_q <= '0;
+        end
         signal_lost_q <= go_lost;
         signal_beats_q <= '0;
         for (int step = 0; step < StepCount; step++) begin

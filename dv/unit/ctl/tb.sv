@@ -41,6 +41,7 @@ module tb
   localparam logic [15:0] RegClockHold = 16'h0070;
   localparam logic [15:0] RegStepBeatsClock = 16'h0084;
   localparam logic [15:0] RegStepBeatsCma = 16'h0088;
+  localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
   localparam logic [15:0] RegTimeoutCentre = 16'h0074;
   localparam logic [15:0] RegStepBeatsCentre = 16'h009C;
   localparam logic [15:0] RegCdcControl = 16'h0200;
@@ -72,6 +73,8 @@ module tb
   localparam int MinClockHold = 1024;
   localparam int SlowestLockEdges = 3006;
   localparam int CoarseWindowBeats = 10;
+  localparam int CmaRunBeats = 256;
+  localparam int PullIn = 65536;
   localparam int ScanCoarse = 200;
   localparam int ScanFine = 20;
   localparam int ScanSpan = 100;
@@ -703,6 +706,13 @@ module tb
   int beat_percent = 100;
   logic [15:0] mimo_converged_power = 16'h0100;
   int mimo_converge_count[2] = '{20, 20};
+  int mimo_spike_at = -1;
+  int mimo_spike_beats_list[2] = '{1, 100};
+  int mimo_spike_beats = 0;
+  int foe_coarse_freq = 0;
+  int foe_drift = 0;
+  int foe_drift_cycles = 0;
+  int foe_fine_cycles = 0;
   logic [15:0] mimo_open_power = 16'h8000;
   int cd_true = 1234;
   cd_t plant_cd = '0;
@@ -767,12 +777,27 @@ module tb
             : mimo_open_power);
       end
 
+      // Lift both outputs above the threshold for a while
+      if (!mimo_ctrl.tap_reset && (mimo_spike_at >= 0) && (mimo_count >= mimo_spike_at)
+          && (mimo_count < mimo_spike_at + mimo_spike_beats))
+        mimo_status.error_power = {2{mimo_open_power}};
+
       // Restart the coarse window
       if (foe_ctrl.loop_reset) foe_count = -1;
       else if (foe_ctrl.coarse_load) foe_count = 0;
       else if ((foe_count >= 0) && (foe_count < CoarseWindowBeats) && fe_status.power_valid)
         foe_count++;
       foe_status.coarse_done = (foe_count >= CoarseWindowBeats);
+
+      // Load the coarse estimate, then move the fine loop by the drift
+      if (foe_ctrl.loop_reset) begin
+        foe_fine_cycles = 0;
+        foe_status.nco_freq = '0;
+      end else if (foe_status.coarse_done) begin
+        if (foe_ctrl.fine_enable) foe_fine_cycles++;
+        foe_status.nco_freq = freq_t'(foe_coarse_freq
+            + ((foe_fine_cycles > foe_drift_cycles) ? foe_drift : 0));
+      end
 
       if (fsync_ctrl.search_restart) fsync_count = 0;
       else fsync_count++;
@@ -1874,9 +1899,11 @@ module tb
       $display("tb: output %0d converges %0d cycles into the CMA step, which lasts %0d beats", pol,
                late, value);
 
-      // The run phase starts after the hold, and the late output's power is sampled once more
+      // The run phase starts after the hold, the late output's power is sampled once more, and
+      // the step ends after CmaRunBeats converged beats in a row
       settle = int'(model[RegSettleBeats[15:2]][15:0]);
-      check(int'(value) >= settle + late && int'(value) <= settle + late + 4, $sformatf(
+      check(int'(value) >= settle + late + CmaRunBeats
+            && int'(value) <= settle + late + CmaRunBeats + 4, $sformatf(
             "CMA step of %0d beats, hold %0d, output %0d converged after %0d",
             value,
             settle,
@@ -1893,6 +1920,154 @@ module tb
     write_ok(RegIrqStatus, 32'h1FF);
     check_step_outputs = 1'b0;
     report("CMA per output", failures);
+  endtask
+
+  // Break the converged run
+  task automatic scenario_cma_run();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    int settle;
+    int resume;
+    $display("tb: CMA exit needs %0d converged beats in a row", CmaRunBeats);
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    mimo_converged_power = 16'd2800;
+    mimo_open_power = 16'd4500;
+    write_ok(RegTimeoutCma, 32'd4096);
+    write_ok(RegIrqStatus, 32'h1FF);
+    settle = int'(model[RegSettleBeats[15:2]][15:0]);
+    restart_in_mode(32'h0);
+    trace_steps(StepTrackValue, 2000, trace);
+
+    // Run with one beat above the threshold, then with a gap of 100 beats
+    foreach (mimo_spike_beats_list[index]) begin
+      mimo_spike_at = 200;
+      mimo_spike_beats = mimo_spike_beats_list[index];
+      resume = mimo_spike_at + mimo_spike_beats;
+      stop_sequencer(32'h32);
+      write_ok(RegSeqControl, 32'h33);
+      trace_steps(StepTrackValue, 2000, trace);
+      check_reached(trace, StepTrackValue, $sformatf("run broken for %0d beats", mimo_spike_beats));
+      read_value(RegStepBeatsCma, value);
+      $display("tb: above the threshold for %0d beats from cycle %0d, CMA step of %0d beats",
+               mimo_spike_beats, mimo_spike_at, value);
+      check(int'(value) >= settle + resume + CmaRunBeats
+            && int'(value) <= settle + resume + CmaRunBeats + 4, $sformatf(
+            "CMA step of %0d beats, hold %0d, converged again after %0d", value, settle, resume));
+      read_value(RegIrqStatus, value);
+      check(!value[8], "CMA step timed out");
+    end
+
+    // Check the threshold itself, 4,095 converged and 4,096 not
+    mimo_spike_at = -1;
+    mimo_converged_power = 16'd4096;
+    write_ok(RegTimeoutCma, 32'd600);
+    stop_sequencer(32'h32);
+    write_ok(RegSeqControl, 32'h33);
+    trace_steps(StepCmaValue, 400, trace);
+    trace_steps(StepClockValue, 1000, trace);
+    check_path(trace, "error power at the threshold", "3 2 ");
+    mimo_converged_power = 16'd4095;
+    write_ok(RegTimeoutCma, 32'd4096);
+    write_ok(RegIrqStatus, 32'h1FF);
+    trace_steps(StepTrackValue, 2000, trace);
+    check_reached(trace, StepTrackValue, "error power under the threshold:");
+    read_value(RegStepBeatsCma, value);
+    check(int'(value) >= settle + mimo_converge_count[0] + CmaRunBeats
+          && int'(value) <= settle + mimo_converge_count[0] + CmaRunBeats + 4, $sformatf(
+          "CMA step of %0d beats, hold %0d, converged after %0d", value, settle,
+          mimo_converge_count[0]));
+
+    mimo_converged_power = 16'h0100;
+    mimo_open_power = 16'h8000;
+    mimo_spike_beats = 0;
+    write_ok(RegIrqStatus, 32'h1FF);
+    check_step_outputs = 1'b0;
+    report("CMA run", failures);
+  endtask
+
+  // Drift the fine loop from the coarse estimate
+  task automatic guard_case(input int coarse, input int drift, input int after_cycles,
+                            input bit rejected, input string path);
+    logic [31:0] value;
+    int trace[$];
+    $display("tb: coarse estimate %0d, fine loop moves by %0d after %0d fine cycles", coarse,
+             drift, after_cycles);
+    foe_coarse_freq = coarse;
+    foe_drift = drift;
+    foe_drift_cycles = after_cycles;
+    write_ok(RegIrqStatus, 32'h1FF);
+    stop_sequencer(32'h32);
+    write_ok(RegSeqControl, 32'h33);
+    if (rejected) begin
+      trace_steps(StepFoeValue, 2000, trace);
+      trace_steps(StepClockValue, 2000, trace);
+      check_path(trace, $sformatf("drift %0d from %0d", drift, coarse), path);
+      read_value(RegIrqStatus, value);
+      check(value[8], $sformatf("drift %0d from %0d raised no acq_timeout", drift, coarse));
+      check(foe_ctrl.loop_reset, "fine loop not reset after the rejection");
+      foe_drift = 0;
+      trace_steps(StepTrackValue, 2000, trace);
+      check_reached(trace, StepTrackValue, "no lock after the rejection:");
+    end else begin
+      trace_steps(StepFoeValue, 2000, trace);
+      trace_steps(StepTrackValue, 2000, trace);
+      check_path(trace, $sformatf("drift %0d from %0d", drift, coarse), path);
+      read_value(RegIrqStatus, value);
+      check(!value[8], $sformatf("drift %0d from %0d raised acq_timeout", drift, coarse));
+    end
+    read_value(RegFoeNcoFreq, value);
+    check(value == (32'(coarse + foe_drift) & 32'hFF_FFFF), $sformatf(
+          "FOE_NCO_FREQ %h in the track step", value));
+  endtask
+
+  task automatic scenario_freq_guard();
+    logic [31:0] value;
+    int failures = errors;
+    int trace[$];
+    $display("tb: fine loop drift outside -%0d to +%0d rejects the coarse estimate", PullIn,
+             PullIn - 1);
+    model_enable = 1'b1;
+    check_step_outputs = 1'b1;
+    write_ok(RegTimeoutCma, 32'd4096);
+
+    // Drift at the edges of the range, in the FOE step and in the frame step
+    guard_case(1000000, PullIn - 1, 2, 1'b0, "4 5 6 ");
+    guard_case(1000000, PullIn, 2, 1'b1, "4 2 ");
+    guard_case(-1000000, -PullIn, 20, 1'b0, "4 5 6 ");
+    guard_case(-1000000, -PullIn - 1, 20, 1'b1, "4 5 2 ");
+    guard_case(-300, -PullIn - 1, 2, 1'b1, "4 2 ");
+    guard_case(8388607, -PullIn, 20, 1'b0, "4 5 6 ");
+    guard_case(8388607, -16777215, 20, 1'b1, "4 5 2 ");
+    guard_case(-8388608, PullIn - 1, 2, 1'b0, "4 5 6 ");
+
+    // Leave the track step and its re-entry into the frame step alone
+    foe_coarse_freq = 1000;
+    foe_drift = 0;
+    write_ok(RegIrqStatus, 32'h1FF);
+    @(negedge clk);
+    foe_drift = 400000;
+    repeat (200) @(posedge clk);
+    read_value(RegStatus, value);
+    check(value[6:4] == 3'(StepTrackValue), "drift in the track step left it");
+    @(negedge clk);
+    tr_status.overflow_count++;
+    trace_steps(StepFrameValue, 200, trace);
+    trace_steps(StepTrackValue, 400, trace);
+    check_path(trace, "overflow re-entry after a drift", "5 6 ");
+    read_value(RegIrqStatus, value);
+    check(!value[8], "drift before a re-entry into the frame step raised acq_timeout");
+
+    foe_coarse_freq = 0;
+    foe_drift = 0;
+    foe_drift_cycles = 0;
+    write_ok(RegCommand, 32'h2);
+    trace_steps(StepTrackValue, 2000, trace);
+    check_reached(trace, StepTrackValue, "no lock after the guard cases:");
+    write_ok(RegIrqStatus, 32'h1FF);
+    check_step_outputs = 1'b0;
+    report("frequency guard", failures);
   endtask
 
   // Force power-up values into the flops, because the simulator's random start covers chd_top only
@@ -2079,6 +2254,8 @@ module tb
     scenario_clock_hold();
     scenario_cma_threshold();
     scenario_cma_per_output();
+    scenario_cma_run();
+    scenario_freq_guard();
     scenario_resets();
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
