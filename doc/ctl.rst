@@ -162,16 +162,17 @@ starts.
    * - 3 CMA
      - Hold (``tap_reset``), then ``update_enable``
      - The error power of each output below ``CMA_THRESHOLD.error_power`` in
-       QPSK mode, or below ``error_power_16qam`` in 16QAM mode, on a beat
+       QPSK mode, or below ``error_power_16qam`` in 16QAM mode, on 256
+       consecutive beats
      - FOE
    * - 4 FOE
      - Hold (FOE loop reset), one cycle of ``coarse_load``, a wait for
        ``coarse_done``, then ``fine_enable`` for ``SETTLE_BEATS`` beats
-     - Fine phase settled
+     - Fine phase settled, unless the frequency guard rejects the estimate
      - Frame
    * - 5 frame
      - Hold (``search_restart``), then search
-     - ``fsync.locked``
+     - ``fsync.locked``, unless the frequency guard rejects the estimate
      - Track
    * - 6 track
      - ``llr.frame_locked`` high
@@ -240,13 +241,57 @@ mean of the two outputs can start RDE on an output that is still far from its
 target while the other has converged, and RDE can then hold that output in a
 degraded state, as it did after a soft reset in 16QAM.
 
+CMA convergence
+~~~~~~~~~~~~~~~
+
+The CMA step counts the beats in a row on which every output's error power
+is below the threshold of the mode, from ``SETTLE_BEATS`` beats into its run
+phase. A beat on which any output reads at or above the threshold clears the
+count, and the step ends in the cycle after the count reaches 256. With the
+outputs below the threshold from the start of the count, the step therefore
+lasts twice ``SETTLE_BEATS`` plus 256 beats, and a few beats more for the
+status register stages.
+
+A single beat is not enough. Near 9 dB Es/N0 the error power of an
+unconverged QPSK equalizer can stay just above the threshold of 4,096 for
+hundreds of beats, and its noise takes it below on single beats. A coarse
+estimate from those outputs can be off by more than the fine loop's pull-in
+range. The error power is a mean over 16 beats, so 256 beats in a row below
+the threshold need a mean that is below it.
+
 After the CMA step a 16QAM equalizer is told to change to RDE while
 ``SEQ_CONTROL.rde_enable`` is set, which is its reset value. Because the CMA
-step ends only on a beat on which each output's own error power is below the
+step ends only after each output's own error power has stayed below the
 threshold, RDE never starts on an output that is still converging. chd_mimo
 takes RDE only while chd_llr's noise estimate is valid, and runs CMA with the
 tracking step otherwise (Adaptive equalizer, section Error). Clear
 ``rde_enable`` to keep a 16QAM link on CMA after acquisition.
+
+Frequency guard
+~~~~~~~~~~~~~~~
+
+When the FOE step sees ``coarse_done``, the sequencer keeps the NCO frequency
+of that cycle as the coarse estimate. From then until the end of the frame
+step that follows, it compares the NCO frequency with that estimate in every
+cycle. When the difference (``FOE_NCO_FREQ`` less the estimate, as a 25-bit
+signed value) lies outside -131,072 to +131,071, the estimate is rejected. This
+acts as a step timeout of the step the sequencer is in: ``acq_timeout`` is
+set and acquisition restarts from the first step with every tap and loop
+reset. The guard is not armed in the track step, nor in a frame step entered
+from the track step, so the frequency can follow the laser there.
+
+The bound is 1/128 turn per symbol, the residual offset at which chd_cpr's
+32-symbol window of the fourth power spans a full turn. From a residual
+beyond 1/64 turn per symbol the loop is pulled to a false frequency 1/32 turn
+from the offset, at which the fourth power turns once per sub-block and the
+pilots still read right. A loop that reaches such a frequency from an
+estimate within 3/128 turn of the offset therefore moves by more than the
+bound. A coarse estimate from a converged equalizer lies within
+10\ :sup:`-4` turn per symbol of the offset in QPSK and within
+2·10\ :sup:`-3` in 16QAM at 20 dB (Verification, section Equalizer to LLR
+chain). At low SNR and with a short coarse window the estimate spreads much
+wider, and the guard then also rejects some estimates from which the loop
+would have pulled in, at the cost of one more pass through acquisition.
 
 Ring clear
 ~~~~~~~~~~
@@ -341,6 +386,10 @@ The conditions are tested in this order, and the first that holds decides.
    * - Step timeout: beats in the step reach the step's timeout (0 disables)
      - Steps 1 to 5
      - ``acq_timeout`` set, first step with every tap and loop reset
+   * - Frequency guard: the NCO frequency less the coarse estimate outside
+       -131,072 to +131,071
+     - Step 4 after ``coarse_done``, and step 5 entered from step 4
+     - As a step timeout
    * - Centring timeout: beats in the step reach ``TIMEOUT_CENTRE``
        (0 disables)
      - Step 7
@@ -397,6 +446,9 @@ performs the access. Each stage holds at most one carry chain:
   after it becomes true.
 * The pilot window adds each beat's increments in one stage and compares the
   registered sums against ``LOL_WINDOW`` and ``LOL_ERRORS`` in the next.
+* The frequency guard subtracts the coarse estimate from the sampled NCO
+  frequency into a register, and the range check of its top eight bits is
+  registered again before it reaches the next-step decision.
 * The loss-of-signal compare reads ``LOS_BEATS`` − 1 from a register.
 * The commit hold and the tag distance are registered ahead of their compare.
 * The CD scan accumulator adds a 16-bit metric slice into 32 bits, and the
@@ -510,8 +562,24 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        from 6,000 to 1,000 after 20 cycles of the run phase and that of the
        other after 300 (X late) or 400 (Y late), so the mean of the two is
        below the threshold long before the late output. The CMA step must
-       last the hold plus the late output's cycles, within four beats, and
-       must not time out
+       last the hold plus the late output's cycles plus 256 beats, within
+       four beats, and must not time out
+   * - CMA run
+     - In QPSK mode both outputs read 2,800 from cycle 20 of the run phase
+       except at cycle 200, where they read 4,500 for one beat or for 100
+       beats. The CMA step must last the hold plus the cycle at which the
+       outputs are below the threshold again plus 256 beats, within four
+       beats. An error power of exactly 4,096 times the step out, and one of
+       4,095 ends it after the hold plus 20 plus 256 beats
+   * - Frequency guard
+     - The status model loads a coarse estimate and moves the NCO frequency
+       from it 2 or 20 cycles into the fine phase, which is in the FOE step or
+       in the frame step. Moves of +131,071 and -131,072 reach the track step
+       without ``acq_timeout``, and moves of +131,072 and -131,073 go to the
+       first step with ``acq_timeout`` set and the FOE loop reset. Estimates
+       at both ends of the 24-bit range check the 25-bit difference. A move
+       of 400,000 in the track step and a gearbox re-entry into the frame
+       step after it leave the lock alone
    * - Resets
      - Soft reset in mid-traffic with a tagged commit in flight, frozen set
        kept, a histogram read during the soft reset, release write and a read
@@ -520,7 +588,7 @@ and the same pulse and order rules for ``coarse_load``, ``rate_preload`` and
        the first edge and taken at edge 3
 
 ``make test TESTS="ctl ctl_p32 ctl_p128"`` runs it at 16, 32 and 128 symbols
-per beat, and all three pass with about 11,900 checks each. Lint (Verilator
+per beat, and all three pass with about 25,300 checks each. Lint (Verilator
 ``-Wall`` and slang) is clean on chd_ctl alone at 16 and 128 symbols per
 beat, and the synthesis elaboration check on chd_ctl alone at both sizes
 finds no latch, loop, or undriven or multiply driven net.
@@ -530,6 +598,16 @@ Limitations
 
 * A histogram response later than 64 cycles after its request would be
   taken as the answer to the next histogram access.
+* The frequency guard sees only how far the fine loop moves. A coarse
+  estimate that lands within the bound of a false frequency (1/32 turn per
+  symbol from the offset), or near 1/128 turn from it, where the loop barely
+  moves because chd_cpr's window sum vanishes, is not rejected. A sustained
+  CMA exit keeps the estimate far from both at the reset coarse window, but
+  a very short window (``coarse_beats_log2`` near 0) at low SNR can still
+  reach the track step on a false frequency.
+* The guard ends with the frame step. At ``P = 128`` a superframe is 64
+  beats, so the frame step can end before a slow fine loop has moved
+  outside the bound.
 * ``COMMIT_HOLD`` below its minimum of ``A + 1`` (Ports and registers,
   section Shadow commit) and ``CLOCK_HOLD`` below 1,088 are accepted,
   although they can let the frozen set change before the last unit has taken

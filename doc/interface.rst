@@ -642,7 +642,8 @@ Block control and acquisition, 0x0000
      - error_power
      - RW
      - 4096
-     - CMA step ends when the error power of each chd_mimo output is below this in QPSK mode
+     - CMA step ends when the error power of each chd_mimo output has been below this on 256
+       consecutive beats in QPSK mode
    * - 0x005C
      - CMA_THRESHOLD
      - 31:16
@@ -1737,7 +1738,7 @@ at most two cycles after the status change reaches chd_ctl.
      - chd_mon's ``capture_error`` rises
    * - 8
      - acq_timeout
-     - An acquisition step times out
+     - An acquisition step times out, or the frequency guard rejects the coarse estimate
 
 chd_mimo counts a singularity only when it re-seeds, so while
 ``MIMO_CONTROL.reseed_enable`` is 0 its singularities raise no interrupt.
@@ -1749,8 +1750,9 @@ The sequencer, its steps, exit conditions and re-entry rules are described
 in the chd_ctl design document. What you control from here is
 ``SEQ_CONTROL``, the timeouts, thresholds and counts in the 0x0000 block,
 ``CD_FIXED``, ``COMMAND.restart`` and the centring fields of
-``CDC_CONTROL``. A step timeout sets ``acq_timeout`` and restarts the whole
-sequence from its first step (centring while ``centre_enable`` is set,
-otherwise the CD scan, or the clock step when ``cd_fixed`` is set), with
-every tap and loop reset. A timeout of the centring step instead keeps the
+``CDC_CONTROL``. A step timeout, or a fine loop that the frequency guard
+finds outside its pull-in range in the FOE or frame step, sets
+``acq_timeout`` and restarts the whole sequence from its first step
+(centring while ``centre_enable`` is set, otherwise the CD scan, or the clock
+step when ``cd_fixed`` is set), with every tap and loop reset. A timeout of the centring step instead keeps the
 centre reached, sets ``STATUS.centre_timeout`` and goes on to the next step.

@@ -40,7 +40,7 @@ module chd_ctl_seq
   localparam int MetricShift = 8;
   localparam int WindowWidth = CounterWidth + 1;
   localparam int CmaRunBeatsLog2 = 8;
-  localparam int PullInLog2 = 16;
+  localparam int PullInLog2 = 17;
 
   typedef enum logic [2:0] {
     PhaseHold = 3'd0,

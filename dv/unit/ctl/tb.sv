@@ -74,7 +74,7 @@ module tb
   localparam int SlowestLockEdges = 3006;
   localparam int CoarseWindowBeats = 10;
   localparam int CmaRunBeats = 256;
-  localparam int PullIn = 65536;
+  localparam int PullIn = 131072;
   localparam int ScanCoarse = 200;
   localparam int ScanFine = 20;
   localparam int ScanSpan = 100;
