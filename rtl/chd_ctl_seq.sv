@@ -492,6 +492,8 @@ module chd_ctl_seq
         coarse_freq_q <= nco_freq_q;
         guard_armed_q <= 1'b1;
       end
+
+      // Hold the drift at zero while unarmed, so the first armed cycle sees no stale estimate
       freq_drift_q <= guard_armed_q ? freq_drift[FreqWidth:PullInLog2] : '0;
 
       // Metric integration
@@ -543,6 +545,8 @@ module chd_ctl_seq
         phase_beats_q <= '0;
         step_beats_q <= '0;
         cma_run_q <= '0;
+
+        // Keep the guard from the FOE step into the frame step only
         if (!((step_q == StepFoe) && (go_step == StepFrame))) begin
           guard_armed_q <= 1'b0;
           freq_drift_q <= '0;
