@@ -10,11 +10,11 @@ import channel  # noqa: E402
 import framing  # noqa: E402
 import toptest  # noqa: E402
 
-SUPERFRAMES = 22
+SUPERFRAMES = 23
 START_SYMBOL = 500
 
-# Signal cut for 600 beats at P = 16, starting in the middle of superframe 8
-LOSS_FIRST = 8 * framing.SUPERFRAME + 4100 - START_SYMBOL
+# Signal cut for 600 beats at P = 16, starting in the middle of superframe 9
+LOSS_FIRST = 9 * framing.SUPERFRAME + 4100 - START_SYMBOL
 LOSS_SYMBOLS = 9600
 
 LINK = channel.Channel(

@@ -10,7 +10,7 @@ import toptest  # noqa: E402
 # Superframes and limits per size. The run holds three locks, which at P = 128 need about
 # 11,000 beats, too long for the test list.
 RUNS = {
-    16: (30, {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 40000}),
+    16: (33, {"lock_beats": 5000, "relock_beats": 5000, "watchdog_cycles": 40000}),
     128: (200, {"lock_beats": 4600, "relock_beats": 4600, "watchdog_cycles": 20000}),
 }
 
