@@ -603,8 +603,9 @@ Limitations
   symbol from the offset), or near 1/128 turn from it, where the loop barely
   moves because chd_cpr's window sum vanishes, is not rejected. A sustained
   CMA exit keeps the estimate far from both at the reset coarse window, but
-  a very short window (``coarse_beats_log2`` near 0) at low SNR can still
-  reach the track step on a false frequency.
+  with a short window (``coarse_beats_log2`` of 2 or less) the estimate can
+  land there, and the receiver can then reach the track step on a false
+  frequency in QPSK and in 16QAM.
 * The guard ends with the frame step. At ``P = 128`` a superframe is 64
   beats, so the frame step can end before a slow fine loop has moved
   outside the bound.
