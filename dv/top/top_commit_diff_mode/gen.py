@@ -6,8 +6,8 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import toptest  # noqa: E402
 
-SUPERFRAMES = 21
-SWITCH_SUPERFRAME = 14
+SUPERFRAMES = 22
+SWITCH_SUPERFRAME = 15
 
 if __name__ == "__main__":
     mode = toptest.load_test_module("top_commit_mode", "gen")

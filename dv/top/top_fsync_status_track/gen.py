@@ -18,5 +18,5 @@ LINK = channel.Channel(
 
 if __name__ == "__main__":
     toptest.generate(sys.argv[1:], LINK, SUPERFRAMES,
-                     {"lock_beats": 5000, "watchdog_cycles": 60000, "fe_gain": 512,
+                     {"lock_beats": 6000, "watchdog_cycles": 60000, "fe_gain": 512,
                       "after_tag_cycles": 1024})
