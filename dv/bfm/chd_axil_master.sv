@@ -202,14 +202,24 @@ module chd_axil_master
     @(posedge clk);
   endtask
 
+  // Drive split requests in the low phase of the clock with blocking assignments, so that
+  // a request that follows its predecessor in the same time step replaces that one's drop.
+  // Under Verilator two nonblocking assignments of one variable in one time step took
+  // effect in the order of their text, not of their execution, and a request was lost.
+  task automatic wait_low_phase();
+    if (clk !== 1'b0) @(negedge clk);
+  endtask
+
   task automatic issue_read(input logic [15:0] address);
     transfer_t read = '{address: address, data: 'x, resp: 'x, handshake: -1, valid: -1, taken: -1};
-    arvalid <= 1'b1;
-    araddr <= address;
-    arprot <= 3'($urandom);
+    wait_low_phase();
+    arvalid = 1'b1;
+    araddr = address;
+    arprot = 3'($urandom);
     wait_handshake(ChannelAr, ar_cycle);
-    arvalid <= 1'b0;
-    araddr <= 16'($urandom);
+    wait_low_phase();
+    arvalid = 1'b0;
+    araddr = 16'($urandom);
     read.handshake = longint'(ar_cycle);
     reads.push_back(read);
   endtask
@@ -219,22 +229,25 @@ module chd_axil_master
                              input logic [3:0] strobe = 4'hf);
     transfer_t write = '{address: address, data: data, resp: 'x, handshake: -1, valid: -1,
                          taken: -1};
+    wait_low_phase();
     fork
       begin
-        awvalid <= 1'b1;
-        awaddr <= address;
-        awprot <= 3'($urandom);
+        awvalid = 1'b1;
+        awaddr = address;
+        awprot = 3'($urandom);
         wait_handshake(ChannelAw, aw_cycle);
-        awvalid <= 1'b0;
-        awaddr <= 16'($urandom);
+        wait_low_phase();
+        awvalid = 1'b0;
+        awaddr = 16'($urandom);
       end
       begin
-        wvalid <= 1'b1;
-        wdata <= data;
-        wstrb <= strobe;
+        wvalid = 1'b1;
+        wdata = data;
+        wstrb = strobe;
         wait_handshake(ChannelW, w_cycle);
-        wvalid <= 1'b0;
-        wdata <= $urandom;
+        wait_low_phase();
+        wvalid = 1'b0;
+        wdata = $urandom;
       end
     join
     write.handshake = longint'(aw_cycle > w_cycle ? aw_cycle : w_cycle);
