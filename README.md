@@ -127,9 +127,9 @@ each step.
 
 Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
-P = 128 with `make perf` on this release's RTL, whose last change is commit
-fa68a80 (the run names that commit, and the RTL is the same on every later
-commit of this release). Memory ran short during these runs, so two parts
+P = 128 with `make perf` on RTL commit fa68a80, before this release's changes
+to acquisition, commits, the front end, the histogram port and the quadrant
+status, and has not been run on this release's RTL (see Known issues). Memory ran short during these runs, so two parts
 were simulated again in calls of their own with `--shards`, each run then
 checked with the results of its other parts: four of the five SOP groups of
 use case 4, and the capture part of use case 7, whose first simulation the
@@ -189,6 +189,10 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
+| Acquisition with a short coarse window | The CMA step ends only after 256 converged beats in a row, and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). With `FOE_CONTROL.coarse_beats_log2` of 2 or less the coarse estimate can still land where the fine loop barely moves, and in runs by hand outside the test list (QPSK at 9 dB with 0, 16QAM at 22 dB with 2) one link in three reached the track step on a false frequency, left it on loss of lock and locked correctly by beat 11,068. At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
+| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
+| Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
+| Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
 | Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
