@@ -585,7 +585,9 @@ The cell counts of the sliding trellis include the macros of the hold line.
 At ``P = 128`` the backward-window trellis was not synthesized. The sliding
 row at ``P = 16`` is of the RTL with the marks of the symbols after a
 marginal flag registered in the alignment stage (93,798 cells and 37 ps
-before the move). The flat row at ``P = 128`` was measured before the move
+before the move). With the quadrant status that shows the peak rotation
+until the trellis's first step, the synthesis step of ``make pnr UNITS=fsync``
+gives 91,988 cells, 15,073 registers and 55 ps at ``P = 16``. The flat row at ``P = 128`` was measured before the move
 and was not measured again. At ``P = 16`` the unit is laid out with every
 net routed, no negative slack at either corner and its routed netlist
 proved equivalent (``make pnr UNITS=fsync``, ``syn/README.rst``, section
