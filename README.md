@@ -180,7 +180,7 @@ started it again.
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733). On RTL fa68a80, which this release leaves unchanged in the other units: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM), under the earlier constraints, which left the reset's paths into data pins untimed | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | chd_cdc on this release's RTL (fa68a80, 847,705 cells in and 1,148,136 out, over the 400,000-cell limit and laid out with it raised, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_fsync on this release's RTL (81ab34a, 95,115 cells and 13 RAM macros, WC setup +128.2 ps, BC hold +12.9 ps), chd_ctl and chd_tr (chd_tr again this release with the hold repair limit, the same result), and chd_mon, chd_llr and chd_foe from earlier RTL, each whole: every net routed, no DRC, setup and hold met at WC and BC, routed netlist equivalent. chd_fe routed whole earlier (707,204 cells), but its routed netlist has no equivalence proof; its synthesized netlist was proved equivalent in 615 s at 9.2 GB. chd_cpr laid out whole on this release's RTL with the RAM hold derate (929,114 cells in, 1,179,506 out, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps), its routed netlist proved equivalent to its synthesized netlist register by register in 30 s, but the proof of that netlist against the RTL gave no answer within 18 GB and 20 GB of memory | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Layout at P = 16 | With the reset release timed as recovery and removal, on this release's RTL (d2af162): chd_fe (700,965 cells in and 966,897 out, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps, recovery and removal at least +232.3 and +41.6 ps, routed netlist equivalent to the synthesized one and that to the RTL in 359 s), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps, BC hold +14.8 ps, BC removal +22.6 ps) and chd_ctl (14,255 cells, BC hold +16.5 ps, BC removal +37.9 ps), and chd_mon on RTL 3e524ff, which this release leaves unchanged (BC removal +22.1 ps): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC, routed netlist equivalent, and the synthesized netlist leaves reset with its control outputs known. Under the earlier constraints, with a false path on the reset: chd_cdc (fa68a80, 847,705 cells, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_tr, and chd_llr and chd_foe from earlier RTL, each clean and equivalent. chd_cpr (fa68a80, 929,114 cells, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps) has its routed netlist proved equal to its synthesized netlist, but the proof of that netlist against the RTL gave no answer within 18 GB and 20 GB of memory. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`), from a clean clone of commit e6fff1c with an empty HOME, the whole `.ci/run` passed in 3,975 s (66 minutes) with 7,871 s of processor time: `make elab` in 48 s (46 s of processor time), `make lint` in 771 s (754 s), `make test` in 2,146 s (3,292 s), `make mutants-ci` in 509 s (442 s), `make formal` in 549 s (363 s) and `make coverage`, beside the others at a lower priority, in 3,892 s (2,974 s). Other work ran on the other six cores for part of the run (load average 2.9 to 15.2, 9.4 GB or more of memory available). The build folder held 4.3 GB at the end. On all 8 cores, from a clean clone of commit ee68c4b (the same CI targets as e6fff1c) with an empty HOME and no other simulation on the machine, it passed in 1,379 s (23 minutes) with 8,545 s of processor time: `make elab` in 56 s (56 s), `make lint` in 470 s (841 s), `make test` in 603 s (4,012 s), `make mutants-ci` in 87 s (412 s), `make formal` in 219 s (288 s) and `make coverage` in 1,271 s (2,935 s), so `make lint elab test` took about 18 minutes | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
@@ -208,7 +208,7 @@ begins with `known:` is handled the same way.
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout incomplete | This release times the release of each unit's synchronized reset as recovery and removal at both corners, where earlier layouts had a false path on `rst_n`. Only chd_ctl and chd_fsync (RTL d2af162) and chd_mon (whose RTL has not changed since 3e524ff) have been laid out with it, and chd_fe, whose RTL changed in this release, is being laid out again (see Layout at P = 16). chd_tr, chd_llr, chd_foe, chd_cdc and chd_cpr keep layouts of earlier constraints, in which recovery, removal and the reset's paths into data pins were not timed, and chd_mimo has never been laid out. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis no longer estimates recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). chd_cpr's layout meets setup and hold at both corners after hold repair was given 30 ps more margin at the RAM macro pins, and its RAM pins kept only 12.6 ps of that at the fast corner. Its routed netlist is proved equal to its synthesized netlist, but that netlist has no proof against the RTL, because the proof needs more than the 20 GB of memory that it could be given. chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so each of these layouts runs alone on the machine. chd_cdc meets hold at the fast corner by 1.4 ps only. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
+| Layout incomplete | This release times the release of each unit's synchronized reset as recovery and removal at both corners, where earlier layouts had a false path on `rst_n`. Only chd_fe, chd_ctl and chd_fsync (RTL d2af162) and chd_mon (whose RTL has not changed since 3e524ff) have been laid out with it. chd_tr, chd_llr, chd_foe, chd_cdc and chd_cpr keep layouts of earlier constraints, in which recovery, removal and the reset's paths into data pins were not timed, and chd_mimo has never been laid out. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis no longer estimates recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). chd_cpr's layout meets setup and hold at both corners after hold repair was given 30 ps more margin at the RAM macro pins, and its RAM pins kept only 12.6 ps of that at the fast corner. Its routed netlist is proved equal to its synthesized netlist, but that netlist has no proof against the RTL, because the proof needs more than the 20 GB of memory that it could be given. chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so each of these layouts runs alone on the machine. chd_cdc meets hold at the fast corner by 1.4 ps only. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on this release's RTL), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
