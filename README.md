@@ -151,7 +151,7 @@ started it again.
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128, before its check existed), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), which fails above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | 219 tests in `dv/tests.list`. In the two-core CI run of commit e6fff1c, 180 of the 184 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). On the same commit the 30 size twins pass in `make test-sizes` and the 3 long tests pass in `make test-long`. `top_hist_arbitration` and `top_fsync_status_track` were added after that run as known issues | all pass | `make test`, `make test-sizes`, `make test-long` |
+| Tests | 225 tests in `dv/tests.list`. In the eight-core CI run of commit ce9c576, 188 of the 192 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). `make test-sizes` and `make test-long` were last run on commit e6fff1c, before this release's RTL, where the 30 size twins and the 3 long tests passed | all pass | `make test`, `make test-sizes`, `make test-long` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -174,7 +174,7 @@ started it again.
 | CD scan on use case 3's ten cold links, reference model at P = 128 | 5,890 beats with the 200 ps/nm grid and 100 ps/nm refinement (9,610 before), largest error 81 ps/nm | within 100 ps/nm | `make scan-sweep` |
 | Marginal unwrap flags at 6.3 dB | all 42 abrupt steps flagged at P = 16 and 128, about half in the sub-block after the step; 1.6×10⁻³ and 2.7×10⁻³ spurious flags per sub-block | spurious rate at most 1/256 | `make test`, `cpr_marginal`, `cpr_marginal_noise` (and `_p128`) |
 | Capture under 60 % AXI4 backpressure | every capture complete, LLR output identical to a run without capture | complete, LLR output bit-identical | `make test`, `top_capture_backpressure` |
-| Coverage at P = 16, CI pick | The 20 tests of `dv/coverage/selected.txt` in the two-core CI run of commit e6fff1c: 97.8 % of lines (4,785 of 4,891) and 97.0 % of branches (1,858 of 1,916) over the RTL, every unit at 93.5 % of lines and 94.0 % of branches or more, 12 of 20 cover point bins hit (the other 8 are left to `make coverage-all`, see Known issues), 2,974 s of processor time for its 12 builds and 20 runs | 90 % of lines and branches, every cover point bin hit | `make coverage` |
+| Coverage at P = 16, CI pick | The 20 tests of `dv/coverage/selected.txt` and the 8 tests added since the pick, in the eight-core CI run of commit ce9c576: 97.9 % of lines (4,824 of 4,929) and 97.0 % of branches (1,873 of 1,931) over the RTL, every unit at 93.5 % of lines and 94.0 % of branches or more, 16 of 20 cover point bins hit (`gearbox_overflow`, `llr_mode` QPSK with differential decoding, `soft_reset_in_lock` and the advance bin of `timing_slip_in_lock` are left to `make coverage-all`, see Known issues), 5,230 s of processor time | 90 % of lines and branches, every cover point bin hit | `make coverage` |
 | Coverage at P = 16, every test | From an earlier whole run, before the last releases' added tests: 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone. `make coverage-all` has not been run whole on this tree | 90 % of lines and branches, every cover point bin hit | `make coverage-all` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
@@ -182,7 +182,7 @@ started it again.
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | With the reset release timed as recovery and removal, on this release's RTL (d2af162): chd_fe (700,965 cells in and 966,897 out, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps, recovery and removal at least +232.3 and +41.6 ps, routed netlist equivalent to the synthesized one and that to the RTL in 359 s), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps, BC hold +14.8 ps, BC removal +22.6 ps) and chd_ctl (14,255 cells, BC hold +16.5 ps, BC removal +37.9 ps), and chd_mon on RTL 3e524ff, which this release leaves unchanged (BC removal +22.1 ps): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC, routed netlist equivalent, and the synthesized netlist leaves reset with its control outputs known. Under the earlier constraints, with a false path on the reset: chd_cdc (fa68a80, 847,705 cells, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_tr, and chd_llr and chd_foe from earlier RTL, each clean and equivalent. chd_cpr (fa68a80, 929,114 cells, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps) has its routed netlist proved equal to its synthesized netlist, but the proof of that netlist against the RTL gave no answer within 18 GB and 20 GB of memory. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On two cores (`taskset -c 0,1`), from a clean clone of commit e6fff1c with an empty HOME, the whole `.ci/run` passed in 3,975 s (66 minutes) with 7,871 s of processor time: `make elab` in 48 s (46 s of processor time), `make lint` in 771 s (754 s), `make test` in 2,146 s (3,292 s), `make mutants-ci` in 509 s (442 s), `make formal` in 549 s (363 s) and `make coverage`, beside the others at a lower priority, in 3,892 s (2,974 s). Other work ran on the other six cores for part of the run (load average 2.9 to 15.2, 9.4 GB or more of memory available). The build folder held 4.3 GB at the end. On all 8 cores, from a clean clone of commit ee68c4b (the same CI targets as e6fff1c) with an empty HOME and no other simulation on the machine, it passed in 1,379 s (23 minutes) with 8,545 s of processor time: `make elab` in 56 s (56 s), `make lint` in 470 s (841 s), `make test` in 603 s (4,012 s), `make mutants-ci` in 87 s (412 s), `make formal` in 219 s (288 s) and `make coverage` in 1,271 s (2,935 s), so `make lint elab test` took about 18 minutes | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| CI run, clean clone, empty HOME | On eight cores, from a clean clone of commit ce9c576 with an empty HOME and nothing else running, the whole `.ci/run` passed in 2,081 s (35 minutes) with 10,949 s of processor time: `make elab` in 43 s (43 s of processor time), `make lint` in 358 s (643 s), `make test` in 642 s (4,284 s), `make mutants-ci` in 90 s (434 s), `make formal` in 244 s (315 s) and `make coverage` in 2,081 s (5,230 s), beside the others. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -219,7 +219,7 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The whole `.ci/run` passes in 66 minutes on two cores (see CI run), because the size twins and the three top-level tests at P = 128 left `make test` (see the rows below), coverage runs a pick of 20 tests within a budget of processor time, and a passing test's large files are deleted once it has passed. On 8 cores the whole run takes 23 minutes, inside its aim of 30, but `make lint elab test` takes about 18 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
+| CI time | On 8 cores the whole `.ci/run` took 35 minutes on this release, against its aim of 30, because `make coverage` also runs the eight tests added since its pick (see Coverage in CI is a pick). It used 10,949 s of processor time, about 3,100 s more than the last two-core run of 66 minutes, so on two cores it needs at least 91 minutes by processor time alone, and this release was not timed on two cores. `make lint elab test` took about 17 minutes on 8 cores against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
