@@ -29,12 +29,15 @@ module chd_foe_coarse
   localparam int LowWidth = 15;
   localparam int AngleInputWidth = 14;
   localparam int AngleWidth = 20;
+  localparam int CountWidth = 15;
+  localparam int MaxLog2 = 15;
   localparam int InnerLimit = 586;
   localparam int OuterLimit = 948;
 
   typedef logic signed [PhasorWidth-1:0] phasor_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [AccWidth-1:0] acc_t;
+  typedef logic [AngleInputWidth-1:0] threshold_t;
 
   // Entry k stands for the differences 16k to 16k + 12, which are multiples of four, and
   // sits at their centre 16k + 6 so that the table adds no bias to the estimate
@@ -160,25 +163,45 @@ module chd_foe_coarse
   logic carry_x_q;
   logic carry_y_q;
   logic collecting_q;
-  logic [15:0] beat_count_q;
+  logic restart_q;
+  logic [CountWidth-1:0] beat_count_q;
+  logic [3:0] window_log2_q;
+  logic [3:0] full_log2_q;
   logic window_full_q;
-  logic [15:0] last_count;
+  logic [CountWidth-1:0] last_count;
   logic adding;
+  logic window_end;
+  logic accept;
   acc_t beat_x;
   acc_t beat_y;
   sum_t beat_x_scaled;
   sum_t beat_y_scaled;
+  low_t base_x_low;
+  low_t base_y_low;
+  high_t base_x_high;
+  high_t base_y_high;
+  logic base_x_carry;
+  logic base_y_carry;
   logic [LowWidth:0] low_x_sum;
   logic [LowWidth:0] low_y_sum;
 
-  assign last_count = ~(16'hFFFF << beats_log2);
+  assign last_count = ~({CountWidth{1'b1}} << window_log2_q);
   assign beat_x_scaled = tree_x_q[Levels][0] >>> SumShift;
   assign beat_y_scaled = tree_y_q[Levels][0] >>> SumShift;
   assign beat_x = acc_t'(beat_x_scaled);
   assign beat_y = acc_t'(beat_y_scaled);
   assign adding = collecting_q && tree_valid_q[Levels];
-  assign low_x_sum = {1'b0, acc_x_low_q} + {1'b0, beat_x[LowWidth-1:0]};
-  assign low_y_sum = {1'b0, acc_y_low_q} + {1'b0, beat_y[LowWidth-1:0]};
+  assign window_end = adding && (beat_count_q == last_count);
+
+  // Start from zero on the cycle after the longest window has ended
+  assign base_x_low = restart_q ? '0 : acc_x_low_q;
+  assign base_y_low = restart_q ? '0 : acc_y_low_q;
+  assign base_x_high = restart_q ? '0 : acc_x_high_q;
+  assign base_y_high = restart_q ? '0 : acc_y_high_q;
+  assign base_x_carry = carry_x_q && !restart_q;
+  assign base_y_carry = carry_y_q && !restart_q;
+  assign low_x_sum = {1'b0, base_x_low} + {1'b0, beat_x[LowWidth-1:0]};
+  assign low_y_sum = {1'b0, base_y_low} + {1'b0, beat_y[LowWidth-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,9 +212,11 @@ module chd_foe_coarse
       carry_x_q <= 1'b0;
       carry_y_q <= 1'b0;
       collecting_q <= 1'b0;
+      restart_q <= 1'b0;
       beat_count_q <= '0;
+      window_log2_q <= '0;
       window_full_q <= 1'b0;
-    end else if (clear || start) begin
+    end else if (clear || start || accept) begin
       acc_x_low_q <= '0;
       acc_y_low_q <= '0;
       acc_x_high_q <= '0;
@@ -199,25 +224,38 @@ module chd_foe_coarse
       carry_x_q <= 1'b0;
       carry_y_q <= 1'b0;
       collecting_q <= start && !clear;
+      restart_q <= 1'b0;
       beat_count_q <= '0;
+      window_log2_q <= beats_log2;
       window_full_q <= 1'b0;
     end else begin
-      window_full_q <= 1'b0;
-      acc_x_high_q <= acc_x_high_q + (adding ? high_t'(beat_x >>> LowWidth) : '0)
-          + high_t'(carry_x_q);
-      acc_y_high_q <= acc_y_high_q + (adding ? high_t'(beat_y >>> LowWidth) : '0)
-          + high_t'(carry_y_q);
+      window_full_q <= window_end;
+      restart_q <= window_end && (window_log2_q == 4'(MaxLog2));
+      acc_x_high_q <= base_x_high + (adding ? high_t'(beat_x >>> LowWidth) : '0)
+          + high_t'(base_x_carry);
+      acc_y_high_q <= base_y_high + (adding ? high_t'(beat_y >>> LowWidth) : '0)
+          + high_t'(base_y_carry);
       carry_x_q <= adding && low_x_sum[LowWidth];
       carry_y_q <= adding && low_y_sum[LowWidth];
       if (adding) begin
         acc_x_low_q  <= low_x_sum[LowWidth-1:0];
         acc_y_low_q  <= low_y_sum[LowWidth-1:0];
-        beat_count_q <= beat_count_q + 16'd1;
-        if (beat_count_q == last_count) begin
-          collecting_q  <= 1'b0;
-          window_full_q <= 1'b1;
-        end
+        beat_count_q <= beat_count_q + CountWidth'(1);
+      end else if (restart_q) begin
+        acc_x_low_q <= '0;
+        acc_y_low_q <= '0;
       end
+
+      // Double the window, or go back to the shortest after the longest
+      if (window_end) begin
+        window_log2_q <= (window_log2_q == 4'(MaxLog2)) ? beats_log2 : window_log2_q + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_end) begin
+      full_log2_q <= window_log2_q;
     end
   end
 
@@ -225,6 +263,7 @@ module chd_foe_coarse
   logic norm_valid_q;
   logic signed [AngleInputWidth-1:0] norm_x_q;
   logic signed [AngleInputWidth-1:0] norm_y_q;
+  logic [3:0] norm_log2_q;
   acc_t acc_x;
   acc_t acc_y;
 
@@ -235,23 +274,24 @@ module chd_foe_coarse
     if (!rst_n) begin
       norm_valid_q <= 1'b0;
     end else begin
-      norm_valid_q <= window_full_q && !clear && !start;
+      norm_valid_q <= window_full_q && !clear && !start && !accept;
     end
   end
 
   always_ff @(posedge clk) begin
     if (window_full_q) begin
-      norm_x_q <= AngleInputWidth'(acc_x >>> beats_log2);
-      norm_y_q <= AngleInputWidth'(acc_y >>> beats_log2);
+      norm_x_q <= AngleInputWidth'(acc_x >>> full_log2_q);
+      norm_y_q <= AngleInputWidth'(acc_y >>> full_log2_q);
+      norm_log2_q <= full_log2_q;
     end
   end
 
-  // Angle of the summed phasor
+  // Angle and magnitude of the summed phasor
   logic angle_valid;
   logic [AngleWidth-1:0] angle;
   logic signed [AngleInputWidth-1:0] angle_magnitude;
   logic signed [AngleInputWidth-1:0] angle_residual;
-  logic angle_side;
+  logic [3:0] angle_log2;
 
   chd_cordic #(
       .Vectoring (1'b1),
@@ -261,31 +301,65 @@ module chd_foe_coarse
       .Guard     (8),
       .AngleGuard(4),
       .Compensate(1'b0),
-      .SideWidth (1)
+      .SideWidth (4)
   ) u_angle (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (clear || start),
+      .flush    (clear || start || accept),
       .in_valid (norm_valid_q),
       .in_x     (norm_x_q),
       .in_y     (norm_y_q),
       .in_z     ('0),
-      .in_side  (1'b0),
+      .in_side  (norm_log2_q),
       .out_valid(angle_valid),
       .out_x    (angle_magnitude),
       .out_y    (angle_residual),
       .out_z    (angle),
-      .out_side (angle_side)
+      .out_side (angle_log2)
   );
 
+  // Acceptance thresholds by window length
+  threshold_t threshold_table[MaxLog2+1];
+
+  for (genvar log2 = 0; log2 <= MaxLog2; log2++) begin : g_threshold
+    assign threshold_table[log2] = foe_coarse_threshold(P, log2);
+  end
+
+  // Compare the magnitude with the threshold of its window
+  logic result_valid_q;
+  logic result_pass_q;
+  logic [AngleWidth-1:0] result_angle_q;
+  logic angle_pass;
+
+  assign angle_pass = !angle_magnitude[AngleInputWidth-1]
+      && (threshold_t'(angle_magnitude) >= threshold_table[angle_log2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= angle_valid && !clear && !start && !accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      result_pass_q  <= angle_pass;
+      result_angle_q <= angle;
+    end
+  end
+
+  // Take the first window that passes and drop the longer ones behind it
+  assign accept = result_valid_q && result_pass_q;
+
   // Quarter the fourth-power angle
-  assign estimate_valid = angle_valid && !collecting_q && !clear && !start;
-  assign estimate = freq_t'($signed(angle)) <<< 2;
+  assign estimate_valid = accept && !clear && !start;
+  assign estimate = freq_t'($signed(result_angle_q)) <<< 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the angle of the coarse sum is needed
+  // Only the angle and the magnitude of the coarse sum are needed
   logic unused_angle;
-  assign unused_angle = ^{angle_magnitude, angle_residual, angle_side};
+  assign unused_angle = ^angle_residual;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

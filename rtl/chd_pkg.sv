@@ -348,4 +348,18 @@ package chd_pkg;
     logic capture_error;
   } mon_status_t;
 
+  // Coarse frequency estimator acceptance threshold, in units of the uncompensated
+  // angle CORDIC magnitude, for a window of 2^window_log2 beats. A threshold above
+  // the magnitude's full scale is held at 8,192, which the saturated magnitude never reaches.
+  function automatic logic [13:0] foe_coarse_threshold(int symbols_per_beat, int window_log2);
+    real value;
+    int  shift;
+    shift = ($clog2(2 * symbols_per_beat) > 4) ? $clog2(2 * symbols_per_beat) - 4 : 0;
+    value = 16.0 * 511.0 * 1.64676 * $sqrt(2.0 * symbols_per_beat * 2.0 ** window_log2)
+        / (2.0 ** shift * 2.0 ** window_log2);
+    value = $ceil(value);
+    if (value > 8192.0) value = 8192.0;
+    return 14'($rtoi(value));
+  endfunction
+
 endpackage
