@@ -583,10 +583,15 @@ class Equalizer:
 class FrequencyOffset:
     """chd_foe: coarse fourth-power estimator, fine PI loop and NCO."""
 
+    COARSE_GAIN = 1.64676
+    COARSE_FULL_SCALE = 8191
+    COARSE_MAX_LOG2 = 15
+
     def __init__(self, symbols, mode="qpsk", coarse_beats_log2=8, kp_shift=6, ki_shift=12):
         self.symbols = symbols
         self.mode = mode
-        self.coarse_beats = 2 ** coarse_beats_log2
+        self.coarse_beats_log2 = coarse_beats_log2
+        self.window_log2 = coarse_beats_log2
         self.kp = 2.0 ** -kp_shift
         self.ki = 2.0 ** -ki_shift
         self.frequency = 0.0
@@ -600,8 +605,18 @@ class FrequencyOffset:
 
     def coarse_load(self):
         self.window = 0
+        self.window_log2 = self.coarse_beats_log2
         self.accumulator = 0j
         self.coarse_done = False
+
+    def coarse_passes(self):
+        """Whether the window just ended is long enough and far enough above noise."""
+        slots = 2 * self.symbols * self.window
+        shift = 2.0 ** max(0, int(math.log2(2 * self.symbols)) - 4)
+        threshold = 16 * 511 * self.COARSE_GAIN * math.sqrt(slots) / (shift * self.window)
+        if threshold > self.COARSE_FULL_SCALE:
+            return False
+        return abs(self.accumulator) >= 16 * math.sqrt(slots)
 
     def usable(self, symbols):
         if self.mode == "qpsk":
@@ -618,11 +633,18 @@ class FrequencyOffset:
             differences = np.angle(chained[:, 1:] * chained[:, :-1].conj())
             self.accumulator += np.sum(np.exp(4j * differences) * use)
             self.window += 1
-            if self.window == self.coarse_beats:
-                self.frequency = np.angle(self.accumulator) / 4
-                self.integrator = self.frequency
-                self.coarse_done = True
-                self.window = None
+            if self.window == 2 ** self.window_log2:
+                if self.coarse_passes():
+                    self.frequency = np.angle(self.accumulator) / 4
+                    self.integrator = self.frequency
+                    self.coarse_done = True
+                    self.window = None
+                elif self.window_log2 == self.COARSE_MAX_LOG2:
+                    self.window = 0
+                    self.window_log2 = self.coarse_beats_log2
+                    self.accumulator = 0j
+                else:
+                    self.window_log2 += 1
         self.last = beat[:, -1]
         phases = self.phase + np.arange(self.symbols) * self.frequency
         self.phase = wrap(self.phase + self.symbols * self.frequency, 2 * np.pi)

@@ -17,6 +17,9 @@ PHASOR_INPUT = 291
 INNER_LIMIT = 586
 OUTER_LIMIT = 948
 PAIR_LIMIT = 3584
+COARSE_GAIN = 1.64676
+COARSE_MAX_LOG2 = 15
+COARSE_UNREACHABLE = 8192
 
 
 def wrap(value, bits):
@@ -108,38 +111,62 @@ def phasor_table():
     return cos, sin
 
 
-def coarse_estimate(mag, phase, previous_mag, previous_phase, qam, beats_log2):
-    """Coarse frequency from the polar beats of one window.
+def coarse_threshold(p, log2):
+    """Acceptance threshold on the coarse CORDIC magnitude for a 2^log2-beat window."""
+    shift = max(0, int(math.log2(2 * p)) - 4)
+    value = math.ceil(16.0 * 511.0 * COARSE_GAIN * math.sqrt(2.0 * p * 2.0 ** log2)
+                      / (2.0 ** shift * 2.0 ** log2))
+    return min(value, COARSE_UNREACHABLE)
 
-    mag and phase have shape (beats, pols, P); previous_* hold the last symbol
-    per polarization of the beat before the window.
-    """
+
+def coarse_beat_sums(mag, phase, previous_mag, previous_phase, qam):
+    """Shifted phasor sums of each beat, as added to the accumulators."""
     beats, pols, p = phase.shape
     cos, sin = phasor_table()
-    levels = int(np.log2(pols * p))
-    shift = max(0, levels - 4)
-    acc_x = 0
-    acc_y = 0
-    last_phase = np.asarray(previous_phase, dtype=np.int64)
-    last_usable = ring_usable(previous_mag)
-    for beat in range(beats):
-        prev_phase = np.concatenate([last_phase[:, None], phase[beat, :, :-1]], axis=1)
-        prev_usable = np.concatenate([last_usable[:, None], ring_usable(mag[beat, :, :-1])],
-                                     axis=1)
-        delta = ((phase[beat] - prev_phase) * 4) & 0xFFF
-        usable = np.ones_like(delta, dtype=bool) if not qam else \
-            ring_usable(mag[beat]) & prev_usable
-        index = delta >> 4
-        sum_x = int(np.where(usable, cos[index], 0).sum())
-        sum_y = int(np.where(usable, sin[index], 0).sum())
-        acc_x += sum_x >> shift
-        acc_y += sum_y >> shift
-        last_phase = phase[beat, :, -1]
-        last_usable = ring_usable(mag[beat, :, -1])
-    norm_x = int(wrap(acc_x >> beats_log2, 14))
-    norm_y = int(wrap(acc_y >> beats_log2, 14))
-    _, _, angle = cordic([norm_x], [norm_y], [0], FOE_COARSE)
-    return int(wrap(angle[0], 20)) * 4
+    shift = max(0, int(np.log2(pols * p)) - 4)
+    last_phase = np.concatenate([np.asarray(previous_phase, dtype=np.int64)[None, :],
+                                 phase[:-1, :, -1]], axis=0)
+    last_usable = np.concatenate([ring_usable(previous_mag)[None, :],
+                                  ring_usable(mag[:-1, :, -1])], axis=0)
+    prev_phase = np.concatenate([last_phase[:, :, None], phase[:, :, :-1]], axis=2)
+    prev_usable = np.concatenate([last_usable[:, :, None], ring_usable(mag[:, :, :-1])], axis=2)
+    delta = ((phase - prev_phase) * 4) & 0xFFF
+    if qam:
+        usable = ring_usable(mag) & prev_usable
+    else:
+        usable = np.ones_like(delta, dtype=bool)
+    index = delta >> 4
+    sum_x = np.where(usable, cos[index], 0).sum(axis=(1, 2)) >> shift
+    sum_y = np.where(usable, sin[index], 0).sum(axis=(1, 2)) >> shift
+    return sum_x.astype(np.int64), sum_y.astype(np.int64)
+
+
+def coarse_estimate(mag, phase, previous_mag, previous_phase, qam, beats_log2):
+    """Coarse frequency from the polar beats that follow a coarse load.
+
+    mag and phase have shape (beats, pols, P); previous_* hold the last symbol
+    per polarization of the beat before the first. Windows of 2^j beats,
+    j = beats_log2 ... 15, are tested in turn, and a round that ends without a
+    pass starts again from an empty accumulator. Returns (estimate, j, index of
+    the last beat of the window) for the first window that passes, or None if
+    none passes within the beats given.
+    """
+    _, _, p = phase.shape
+    sum_x, sum_y = coarse_beat_sums(mag, phase, previous_mag, previous_phase, qam)
+    start = 0
+    while True:
+        total_x = np.cumsum(sum_x[start:start + (1 << COARSE_MAX_LOG2)])
+        total_y = np.cumsum(sum_y[start:start + (1 << COARSE_MAX_LOG2)])
+        for log2 in range(beats_log2, COARSE_MAX_LOG2 + 1):
+            length = 1 << log2
+            if length > len(total_x):
+                return None
+            norm_x = int(wrap(int(total_x[length - 1]) >> log2, 14))
+            norm_y = int(wrap(int(total_y[length - 1]) >> log2, 14))
+            magnitude, _, angle = cordic([norm_x], [norm_y], [0], FOE_COARSE)
+            if 0 <= int(magnitude[0]) and int(magnitude[0]) >= coarse_threshold(p, log2):
+                return int(wrap(angle[0], 20)) * 4, log2, start + length - 1
+        start += 1 << COARSE_MAX_LOG2
 
 
 def nco_rotations(freqs, p):

@@ -35,6 +35,21 @@ def main():
     print(f"foe check: {len(inputs)} input beats, {len(outputs)} output beats, "
           f"{len(freq_rows)} frequency changes, {len(resets)} reset cycles")
 
+    # Coarse thresholds of the RTL against the model, at every size and window
+    thresholds = read_rows(os.path.join(args.out, "thresholds.txt"))
+    threshold_failures = 0
+    for size, log2, value in thresholds:
+        expected_value = model.coarse_threshold(size, log2)
+        if value != expected_value:
+            print(f"foe check: threshold at P = {size}, window 2^{log2} is {value}, "
+                  f"model {expected_value}")
+            threshold_failures += 1
+    pairs = sorted((row[0], row[1]) for row in thresholds)
+    if pairs != [(size, log2) for size in (16, 32, 64, 128) for log2 in range(16)]:
+        print("foe check: thresholds.txt does not hold every size and window")
+        threshold_failures += 1
+    print(f"foe check: {len(thresholds)} coarse thresholds compared, {threshold_failures} differ")
+
     change_cycles = [row[0] for row in freq_rows]
 
     def freq_at(cycle):
@@ -45,6 +60,15 @@ def main():
 
     reset_cycles = sorted(row[0] for row in resets)
     soft_resets = sorted(row[0] for row in resets if row[1])
+
+    # Polar form of every beat at once
+    pol_mag = []
+    pol_phase = []
+    for pol in range(2):
+        mag, phase = model.foe_polar(beats[:, 2 * pol * p:2 * pol * p + p],
+                                     beats[:, 2 * pol * p + p:2 * pol * p + 2 * p])
+        pol_mag.append(mag)
+        pol_phase.append(phase)
 
     # Expected beats: every beat not dropped or flushed by a soft reset
     expected = {}
@@ -60,15 +84,8 @@ def main():
         n = np.arange(p, dtype=np.int64)
         rotation = (((theta + ((omega * n) & 0xFFFFFF) + (1 << 11)) & 0xFFFFFF) >> 12)
         theta_chain[epoch] = (theta + ((omega * p) & 0xFFFFFF)) & 0xFFFFFF
-        row = beats[beat]
-        mags = []
-        phases = []
-        for pol in range(2):
-            re = row[2 * pol * p:2 * pol * p + p]
-            im = row[2 * pol * p + p:2 * pol * p + 2 * p]
-            mag, phase = model.foe_polar(re, im)
-            mags.append(mag)
-            phases.append((phase - rotation) & 0xFFF)
+        mags = [pol_mag[pol][beat] for pol in range(2)]
+        phases = [(pol_phase[pol][beat] - rotation) & 0xFFF for pol in range(2)]
         expected[beat] = (np.concatenate(mags), np.concatenate(phases))
 
     failures = 0
@@ -92,6 +109,7 @@ def main():
     if missing:
         print(f"foe check: {len(missing)} expected beats missing, first {missing[:5]}")
         failures += len(missing)
+    failures += threshold_failures
     print(f"foe check: {len(seen)} beats compared, {failures} failures")
     if failures or not seen:
         raise SystemExit(1)

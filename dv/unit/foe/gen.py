@@ -24,6 +24,20 @@ COARSE_CASES = [
     ("16qam", -0.025),
     ("16qam", 0.0),
 ]
+
+# Short windows: mode, offset, shortest window (None for the shortest that can pass at
+# this P), Es/N0 in dB, and whether the window must grow
+SHORT_CASES = [
+    ("qpsk", 0.021, 0, 9.0, "longer"),
+    ("16qam", -0.017, 2, 22.0, "longer"),
+    ("qpsk", 0.0, None, 30.0, "shortest"),
+]
+LOW_SNR_TOLERANCE = 1 / 256
+RELOAD_OFFSET = 0.031
+NOISE_SIGMA = 400
+NOISE_SIZES = (16,)
+RESTART_OFFSET = 0.011
+QAM_ENERGY = 10
 FINE_OFFSET = 0.002
 BIAS_WINDOWS = 32
 BIAS_LIMIT = 2e-5
@@ -39,6 +53,8 @@ class Stream:
         self.phase0 = rng.uniform(0, 2 * np.pi, 2)
         self.qam = False
         self.offset = 0.0
+        self.noise = 0.12
+        self.silent = False
 
     def beat(self):
         p = self.p
@@ -47,10 +63,12 @@ class Stream:
         if self.qam:
             levels = np.array([-3, -1, 1, 3])
             points = (self.rng.choice(levels, (2, p)) + 1j * self.rng.choice(levels, (2, p))) * 256
-            sigma = 256 * 0.12
+            sigma = 256 * self.noise
         else:
             points = (self.rng.choice([-1, 1], (2, p)) + 1j * self.rng.choice([-1, 1], (2, p))) * 512
-            sigma = 512 * 0.12
+            sigma = 512 * self.noise
+        if self.silent:
+            points = np.zeros((2, p))
         rotation = np.exp(1j * (2 * np.pi * self.offset * n[None, :] + self.phase0[:, None]))
         noise = sigma * (self.rng.standard_normal((2, p)) + 1j * self.rng.standard_normal((2, p)))
         value = points * rotation + noise
@@ -72,10 +90,25 @@ def coarse_bias(rng, p):
         for i, (re, im) in enumerate(window):
             mag[i], phase[i] = model.foe_polar(re, im)
         prev_mag, prev_phase = model.foe_polar(previous[0], previous[1])
-        estimate = model.coarse_estimate(mag, phase, prev_mag[:, -1], prev_phase[:, -1], False,
-                                         BEATS_LOG2)
-        errors.append(estimate / FREQ_SCALE - stream.offset)
+        result = model.coarse_estimate(mag, phase, prev_mag[:, -1], prev_phase[:, -1], False,
+                                       BEATS_LOG2)
+        if result is None:
+            raise SystemExit("foe gen: a bias window found no estimate")
+        errors.append(result[0] / FREQ_SCALE - stream.offset)
     return float(np.mean(errors)), float(np.std(errors))
+
+
+def noise_fraction(mode, snr_db):
+    """Noise standard deviation per component as a fraction of the constellation unit."""
+    energy = QAM_ENERGY if mode == "16qam" else 2
+    return float(np.sqrt(energy / (2 * 10 ** (snr_db / 10))))
+
+
+def polar_beats(window):
+    """Polar form of a list of (re, im) beats, shape (beats, 2, P)."""
+    re = np.stack([beat[0] for beat in window])
+    im = np.stack([beat[1] for beat in window])
+    return model.foe_polar(re, im)
 
 
 def main():
@@ -89,9 +122,11 @@ def main():
     rng = np.random.default_rng(args.seed)
     stream = Stream(rng, p)
     beats = []
+    beat_cycles = []
     schedule = []
-    state = {"mode": 0, "fine": 0, "slope": 0, "true": 0}
+    state = {"mode": 0, "fine": 0, "slope": 0, "true": 0, "beats_log2": BEATS_LOG2}
     coarse_expected = []
+    coarse_latency = 45 + int(np.log2(2 * p))
 
     def cycle(valid=0, coarse=0, loop_reset=0, dp_reset=0, commit=0, check=0, value=0,
               window_last=-1):
@@ -99,9 +134,10 @@ def main():
         if valid:
             beat = len(beats)
             beats.append(stream.beat())
+            beat_cycles.append(len(schedule))
         schedule.append([valid, beat, coarse, loop_reset, dp_reset, state["fine"],
                          state["slope"], commit, state["mode"], KP_SHIFT, KI_SHIFT,
-                         BEATS_LOG2, check, value, state["true"], window_last])
+                         state["beats_log2"], check, value, state["true"], window_last])
         return beat
 
     def idle(count):
@@ -114,45 +150,74 @@ def main():
                 cycle()
             cycle(valid=1)
 
-    last_before = None
-
-    # Coarse estimates at several offsets
-    for mode, offset in COARSE_CASES:
-        print(f"foe gen: coarse case {mode} at {offset:+.4f} turn per symbol")
+    def set_mode(mode, offset):
         stream.qam = mode == "16qam"
         stream.offset = offset
         state["mode"] = 1 if stream.qam else 0
         state["fine"] = 0
         state["slope"] = 0
+
+    polar_cache = []
+
+    def model_window(first):
+        """Model estimate over the beats from first on: (estimate, log2, last) or None."""
+        if len(polar_cache) < len(beats):
+            mag, phase = polar_beats(beats[len(polar_cache):])
+            polar_cache.extend(zip(mag, phase))
+        mag = np.stack([entry[0] for entry in polar_cache[first:]])
+        phase = np.stack([entry[1] for entry in polar_cache[first:]])
+        if first == 0:
+            prev_mag, prev_phase = np.zeros(2, dtype=np.int64), np.zeros(2, dtype=np.int64)
+        else:
+            pm, pp = model.foe_polar(beats[first - 1][0], beats[first - 1][1])
+            prev_mag, prev_phase = pm[:, -1], pp[:, -1]
+        return model.coarse_estimate(mag, phase, prev_mag, prev_phase, stream.qam,
+                                     state["beats_log2"])
+
+    def collect(first, limit):
+        """Send beats until the model accepts a window that starts at first."""
+        traffic(1 << state["beats_log2"])
+        while True:
+            result = model_window(first)
+            if result is not None:
+                return result
+            if len(beats) - first > limit:
+                raise SystemExit("foe gen: no model window passed")
+            traffic(1 << 4)
+
+    def check_estimate(result, first, offset, tolerance=0.001):
+        estimate, log2, last = result
+        error = estimate / FREQ_SCALE - offset
+        print(f"foe gen: model accepts {1 << log2} beats (log2 {log2}, beats {first} to "
+              f"{first + last}), estimate {estimate} ({estimate / FREQ_SCALE:+.5f}), "
+              f"error {error:+.6f} turn per symbol")
+        if abs(error) > tolerance:
+            raise SystemExit(f"foe gen: model coarse estimate is off by more than {tolerance} turn")
+
+    def finish_window(result, first, mode, offset):
+        estimate, log2, last = result
+        while len(beats) < first + last + 21:
+            cycle(valid=1)
+        idle(80)
+        coarse_expected.append({"mode": mode, "offset": offset, "estimate": estimate,
+                                "log2": log2, "beats_log2": state["beats_log2"]})
+        cycle(check=1, value=estimate, window_last=first + last)
+
+    # Coarse estimates at several offsets
+    for mode, offset in COARSE_CASES:
+        print(f"foe gen: coarse case {mode} at {offset:+.4f} turn per symbol, "
+              f"shortest window {1 << BEATS_LOG2} beats")
+        set_mode(mode, offset)
+        stream.noise = 0.12
+        state["beats_log2"] = BEATS_LOG2
         cycle(commit=1)
         cycle(loop_reset=1)
         idle(40)
         cycle(coarse=1)
         first = len(beats)
-        traffic((1 << BEATS_LOG2) + 20)
-        window = beats[first:first + (1 << BEATS_LOG2)]
-        previous = beats[first - 1] if first > 0 else None
-
-        # Model of the coarse estimate over the window
-        mag = np.zeros((len(window), 2, p), dtype=np.int64)
-        phase = np.zeros_like(mag)
-        for i, (re, im) in enumerate(window):
-            mag[i], phase[i] = model.foe_polar(re, im)
-        if previous is None:
-            prev_mag, prev_phase = np.zeros(2, dtype=np.int64), np.zeros(2, dtype=np.int64)
-        else:
-            pm, pp = model.foe_polar(previous[0], previous[1])
-            prev_mag, prev_phase = pm[:, -1], pp[:, -1]
-        estimate = model.coarse_estimate(mag, phase, prev_mag, prev_phase, stream.qam,
-                                         BEATS_LOG2)
-        error = estimate / FREQ_SCALE - offset
-        print(f"foe gen: model estimate {estimate} ({estimate / FREQ_SCALE:+.5f}), "
-              f"error {error:+.6f} turn per symbol")
-        if abs(error) > 0.001:
-            raise SystemExit("foe gen: model coarse estimate is off by more than 0.001 turn")
-        coarse_expected.append({"mode": mode, "offset": offset, "estimate": estimate})
-        idle(80)
-        cycle(check=1, value=estimate, window_last=first + (1 << BEATS_LOG2) - 1)
+        result = collect(first, 1 << 15)
+        check_estimate(result, first, offset)
+        finish_window(result, first, mode, offset)
         if offset == 0.0123:
             # Clear the loop in mid-traffic
             traffic(15, gaps=True)
@@ -160,7 +225,92 @@ def main():
             traffic(14, gaps=True)
         else:
             traffic(30, gaps=True)
-        last_before = len(beats)
+
+    # Short shortest windows, which must grow at low SNR
+    minimum = next(j for j in range(16) if model.coarse_threshold(p, j) <= 8191)
+    for mode, offset, beats_log2, snr_db, expected in SHORT_CASES:
+        if beats_log2 is None:
+            beats_log2 = minimum
+        print(f"foe gen: short window case {mode} at {snr_db} dB, {offset:+.4f} turn per "
+              f"symbol, shortest window {1 << beats_log2} beats")
+        set_mode(mode, offset)
+        stream.noise = noise_fraction(mode, snr_db)
+        state["beats_log2"] = beats_log2
+        cycle(commit=1)
+        cycle(loop_reset=1)
+        idle(40)
+        cycle(coarse=1)
+        first = len(beats)
+        result = collect(first, 1 << 15)
+        check_estimate(result, first, offset, LOW_SNR_TOLERANCE)
+        if expected == "longer" and result[1] <= max(beats_log2, minimum):
+            raise SystemExit("foe gen: the window did not grow beyond its first usable length")
+        if expected == "shortest" and result[1] != beats_log2:
+            raise SystemExit("foe gen: the shortest window did not pass")
+        finish_window(result, first, mode, offset)
+        traffic(30, gaps=True)
+
+    # Coarse load while a passing window is still in the angle CORDIC
+    print(f"foe gen: coarse load during a window at {RELOAD_OFFSET:+.4f} turn per symbol")
+    set_mode("qpsk", RELOAD_OFFSET)
+    stream.noise = noise_fraction("qpsk", 9.0)
+    state["beats_log2"] = 0
+    cycle(commit=1)
+    cycle(loop_reset=1)
+    idle(40)
+    cycle(coarse=1)
+    first = len(beats)
+    dropped = collect(first, 1 << 15)
+    while len(beats) < first + dropped[2] + 3:
+        cycle(valid=1)
+    dropped_rise = beat_cycles[first + dropped[2]] + coarse_latency
+    idle(28)
+    cycle(coarse=1)
+    if len(schedule) >= dropped_rise - 5:
+        raise SystemExit("foe gen: the second load comes after the first estimate")
+    first = len(beats)
+    result = collect(first, 1 << 15)
+    while len(schedule) < dropped_rise + 8:
+        cycle(valid=1)
+    rise = beat_cycles[first + result[2]] + coarse_latency
+    if rise <= len(schedule):
+        raise SystemExit("foe gen: the second window passes before the quiet check")
+    cycle(valid=1, check=4)
+    check_estimate(result, first, RELOAD_OFFSET, LOW_SNR_TOLERANCE)
+    finish_window(result, first, "qpsk", RELOAD_OFFSET)
+    traffic(30, gaps=True)
+
+    # Pure noise for a whole round of windows, then a signal in the next round
+    if p in NOISE_SIZES:
+        print(f"foe gen: pure noise for {1 << 15} beats, then QPSK at "
+              f"{RESTART_OFFSET:+.4f} turn per symbol")
+        set_mode("qpsk", 0.0)
+        stream.silent = True
+        stream.noise = NOISE_SIGMA / 512
+        state["beats_log2"] = 0
+        cycle(commit=1)
+        cycle(loop_reset=1)
+        idle(40)
+        cycle(coarse=1)
+        first = len(beats)
+        traffic(1 << 15)
+        quiet = beat_cycles[-1] + coarse_latency + 3
+        stream.silent = False
+        stream.noise = 0.05
+        stream.offset = RESTART_OFFSET
+        result = collect(first, (1 << 16) - 1)
+        if result[2] < 1 << 15:
+            raise SystemExit("foe gen: a model window passed on pure noise")
+        while len(schedule) < quiet:
+            cycle(valid=1)
+        if beat_cycles[first + result[2]] + coarse_latency <= len(schedule):
+            raise SystemExit("foe gen: the restarted window passes before the quiet check")
+        cycle(valid=1, check=4)
+        check_estimate(result, first, RESTART_OFFSET)
+        finish_window(result, first, "qpsk", RESTART_OFFSET)
+        traffic(30, gaps=True)
+    state["beats_log2"] = BEATS_LOG2
+    stream.noise = 0.12
 
     # Fine loop from a behavioural slope source
     print(f"foe gen: fine loop towards {FINE_OFFSET} turn per symbol")
@@ -190,7 +340,6 @@ def main():
     cycle(check=3)
     traffic(40, gaps=True)
     idle(60)
-    del last_before
 
     # The coarse estimate must have no bias beyond its noise
     bias, spread = coarse_bias(np.random.default_rng(args.seed + 1000), p)

@@ -7,11 +7,11 @@ module tb
 );
 
   localparam int P = SymbolsPerBeat;
-  localparam int MaxBeats = 4096;
-  localparam int MaxCycles = 8192;
+  localparam int MaxBeats = (P == 16) ? 40960 : 8192;
+  localparam int MaxCycles = (P == 16) ? 49152 : 16384;
   localparam int Latency = 19;
   localparam int SlopeDelay = 40 + $clog2(P / 8);
-  localparam int CoarseLatency = 44 + $clog2(2 * P);
+  localparam int CoarseLatency = 45 + $clog2(2 * P);
   localparam int Columns = 16;
 
   logic clk = 1'b0;
@@ -79,6 +79,7 @@ module tb
       end
       beats++;
     end
+    if (beats == MaxBeats && $fscanf(handle, "%d", code) == 1) $fatal(1, "foe: too many beats");
     $fclose(handle);
     handle = $fopen({data_dir, "/schedule.txt"}, "r");
     if (handle == 0) $fatal(1, "foe: cannot open schedule.txt");
@@ -91,8 +92,19 @@ module tb
       end
       cycles++;
     end
+    if (cycles == MaxCycles && $fscanf(handle, "%d", code) == 1) $fatal(1, "foe: schedule too long");
     $fclose(handle);
     $display("foe: %0d beats over %0d cycles, P = %0d", beats, cycles, P);
+
+    // Dump the coarse thresholds for every size
+    handle = $fopen({data_dir, "/thresholds.txt"}, "w");
+    if (handle == 0) $fatal(1, "foe: cannot write thresholds.txt");
+    for (int size = 16; size <= 128; size *= 2) begin
+      for (int log2 = 0; log2 < 16; log2++) begin
+        $fdisplay(handle, "%0d %0d %0d", size, log2, foe_coarse_threshold(size, log2));
+      end
+    end
+    $fclose(handle);
   end
 
   // Model the slope source
@@ -228,6 +240,14 @@ module tb
           fail("fine loop did not converge within 2 %");
         if (peak_freq > schedule[c][13] + schedule[c][13] / 20)
           fail("fine loop overshoot above 5 %");
+      end
+
+      // Check that no estimate has been loaded yet
+      if (schedule[c][12] == 4) begin
+        checks++;
+        $display("foe: quiet check at cycle %0d, coarse_done %0d", cycle,
+                 foe_ctl_status.coarse_done);
+        if (foe_ctl_status.coarse_done) fail("coarse estimate loaded from a dropped window");
       end
 
       // Check the state after a soft reset
