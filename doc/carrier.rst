@@ -239,26 +239,58 @@ of the low half reaches the high half one cycle later. The normalization
 below adds a carry that is still pending, so the result is the plain sum.
 
 When you pulse ``ctl_foe_ctrl.coarse_load``, chd_foe clears the accumulators and
-``coarse_done`` and opens a window of ``2^coarse_beats_log2`` beats, counted
-from the first beat that reaches the accumulator after the pulse. These are
-the beats presented to chd_foe from cycle ``t - 18 - log2(2P)`` onward, where
-``t`` is the cycle of the pulse. The 30-bit accumulators cannot overflow.
-When the window is full, both accumulators are shifted right by
-``coarse_beats_log2`` and truncated to 14 bits, which always hold them
-because a shifted beat sum is at most 16 · 511 = 8,176. The 14-bit vectoring
-CORDIC returns the 20-bit angle ``a`` of this phasor, which is four times the
-phase advance per symbol. The estimate is ``ω = 4·wrap_20(a)``, which covers ±1/8 turn per symbol. It is
-loaded into the frequency register and the loop integrator, and ``coarse_done``
-is set. It stays set until the next ``coarse_load``, ``loop_reset`` or soft
-reset. A ``coarse_load`` during a window restarts the window.
+``coarse_done`` and opens a window, counted from the first beat that reaches
+the accumulator after the pulse. These are the beats presented to chd_foe from
+cycle ``t - 18 - log2(2P)`` onward, where ``t`` is the cycle of the pulse. The
+window is tested each time its length reaches ``2^j`` beats, for
+``j = L, L + 1, … 15`` with ``L = coarse_beats_log2``, and the accumulators run
+on between tests. The 30-bit accumulators cannot overflow in 2^15 beats. At
+each test both accumulators are shifted right by ``j`` and truncated to 14
+bits, which always hold them because a shifted beat sum is at most
+16 · 511 = 8,176. The 14-bit vectoring CORDIC returns the 20-bit angle ``a`` of
+this phasor, which is four times the phase advance per symbol, and its
+uncompensated magnitude ``m`` (``out_x``, saturated at 8,191). The window
+passes the test when ``m ≥ T_j``, with
+
+``T_j = ⌈16 · 511 · K · sqrt(2P · 2^j) / (2^s · 2^j)⌉``,
+
+where ``K = 1.64676`` and ``s = max(0, log2(2P) - 4)`` is the shift of the beat
+sum. The table of ``T_j`` is computed in double precision at elaboration
+(``foe_coarse_threshold`` in ``chd_pkg``). The test asks that the summed
+phasor is at least 16 times the noise amplitude of the window's ``2P · 2^j``
+phasor slots, where unused 16QAM slots are counted too. The angle error of an
+estimate that passes then has a standard deviation of at most about 0.09 rad
+in the fourth-power domain, even with the correlation of neighbouring
+differences. This is far inside the 0.59 rad (3/128 turn per symbol) from which
+the fine loop can reach a false frequency (Control unit, section Frequency
+guard), and a window of noise alone passes with vanishing probability.
+Because ``m`` saturates, a window whose ``T_j`` is above 8,191 never passes.
+The shortest window that can pass therefore holds 512 symbols (``j = 5`` at
+P = 16, 4 at P = 32, 3 at P = 64 and 2 at P = 128), whatever the value of
+``coarse_beats_log2``.
+
+The first window that passes gives the estimate ``ω = 4·wrap_20(a)``, which
+covers ±1/8 turn per symbol. It is loaded into the frequency register and the
+loop integrator, and ``coarse_done`` is set. The window then stops, and the
+tests of longer windows that are still in the CORDIC are dropped. At small
+``j`` the tests follow each other by a few beats, so several can be in the
+CORDIC at once. They leave it in order, and the shortest window that passes
+gives the estimate. A window that fails at ``j = 15`` as well starts again
+from empty accumulators at ``j = L`` with the next beat, and ``coarse_done``
+stays low. The estimator therefore keeps trying on a FOE step that has no
+timeout (``TIMEOUT_FOE`` of 0) and takes the signal once it is good enough.
+``coarse_done`` stays set until the next ``coarse_load``, ``loop_reset`` or
+soft reset. A ``coarse_load`` during a window restarts the window and drops
+its tests in the CORDIC.
 
 The frequency register takes the estimate and ``coarse_done`` rises
-``44 + log2(2P)`` cycles after the last beat of the window is presented to
-chd_foe (49 at P = 16). This is the sum of the stages in the order above: 17
-for the polar conversion, 1 for the phase differences, 1 for the table,
-``log2(2P)`` for the adder tree, 1 for the accumulator, 1 for the
-normalization, 22 for the uncompensated angle CORDIC and 1 for the frequency
-register. The ``foe`` tests check this cycle for every coarse estimate.
+``45 + log2(2P)`` cycles after the last beat of the window that passes is
+presented to chd_foe (50 at P = 16). This is the sum of the stages in the order
+above: 17 for the polar conversion, 1 for the phase differences, 1 for the
+table, ``log2(2P)`` for the adder tree, 1 for the accumulator, 1 for the
+normalization, 22 for the uncompensated angle CORDIC, 1 for the threshold
+compare and 1 for the frequency register. The ``foe`` tests check this cycle
+for every coarse estimate.
 
 Fine loop
 ~~~~~~~~~
@@ -629,9 +661,16 @@ this page.
      - polar conversion and derotation against the model, coarse estimates for
        QPSK and 16QAM at offsets up to ±0.039 turn per symbol, fine loop
        convergence with a behavioural slope source, soft reset in traffic.
-       Its stimulus generator also checks that the mean error of the model's
-       coarse estimate over 32 QPSK windows at random offsets stays within
-       2·10^-5 turn per symbol
+       Short windows that must grow (QPSK at 9 dB from ``L = 0``, 16QAM at
+       22 dB from ``L = 2``), a shortest window that passes at once, and a
+       ``coarse_load`` while a passing test is in the CORDIC, each checked for
+       the estimate and the cycle of ``coarse_done``, which fix the window
+       that passed. At P = 16 only, 2^15 beats of pure noise give no
+       estimate, and a signal in the next round gives the model's. The
+       threshold table of the RTL is compared with the model at P = 16, 32,
+       64 and 128. The stimulus generator also checks that the mean error of
+       the model's coarse estimate over 32 QPSK windows at random offsets
+       stays within 2·10^-5 turn per symbol
    * - ``cpr``
      - QPSK output, marginal flags and slopes against the model with 500 kHz
        combined linewidth at 64 GBd, phase continuity over a long run,
@@ -646,10 +685,10 @@ this page.
        synchronizer's burst tests assume
    * - ``foe_p32``, ``cpr_p32``, ``cpr_qam_p32``, ``cpr_loop_p32``,
        ``cpr_loop_qam_p32``
-     - the same runs at P = 32
+     - the same runs at P = 32, without the pure-noise case
    * - ``foe_p128``, ``cpr_p128``, ``cpr_qam_p128``, ``cpr_loop_p128``,
        ``cpr_loop_qam_p128``
-     - the same runs at P = 128
+     - the same runs at P = 128, without the pure-noise case
    * - ``cpr_loop``
      - chd_foe and chd_cpr with the fine loop closed, QPSK at 0.002 turn per
        symbol with 500 kHz linewidth: loop delay of every slope, mean frequency

@@ -303,9 +303,11 @@ estimate within 3/128 turn of the offset therefore moves by more than the
 bound. A coarse estimate from a converged equalizer lies within
 10\ :sup:`-4` turn per symbol of the offset in QPSK and within
 2·10\ :sup:`-3` in 16QAM at 20 dB (Verification, section Equalizer to LLR
-chain). At low SNR and with a short coarse window the estimate spreads much
-wider, and the guard then also rejects some estimates from which the loop
-would have pulled in, at the cost of one more pass through acquisition.
+chain). At low SNR, or with a short ``coarse_beats_log2``, the coarse
+estimator lengthens its window until the summed phasor stands 16 times above
+its noise (Carrier recovery, section Coarse estimator). Its error then
+stays far inside 3/128 turn per symbol, and the guard catches a loop that
+still walks away from such an estimate.
 
 Ring clear
 ~~~~~~~~~~
@@ -626,14 +628,13 @@ Limitations
 
 * A histogram response later than 64 cycles after its request would be
   taken as the answer to the next histogram access.
-* The frequency guard sees only how far the fine loop moves. A coarse
-  estimate that lands within the bound of a false frequency (1/32 turn per
-  symbol from the offset), or near 1/128 turn from it, where the loop barely
-  moves because chd_cpr's window sum vanishes, is not rejected. A sustained
-  CMA exit keeps the estimate far from both at the reset coarse window, but
-  with a short window (``coarse_beats_log2`` of 2 or less) the estimate can
-  land there, and the receiver can then reach the track step on a false
-  frequency in QPSK and in 16QAM.
+* The frequency guard sees only how far the fine loop moves. An estimate
+  near 1/128 turn per symbol from the offset, where the loop barely moves
+  because chd_cpr's window sum vanishes, is not rejected. The coarse
+  estimator's threshold keeps the standard deviation of the estimate below
+  about 1/280 turn per symbol, so such an estimate needs an error of at
+  least about two standard deviations. How the receiver behaves after such
+  an estimate has not been measured.
 * The guard ends with the frame step. At ``P = 128`` a superframe is 64
   beats, so the frame step can end before a slow fine loop has moved
   outside the bound.

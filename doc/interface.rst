@@ -1278,7 +1278,7 @@ Frequency offset (chd_foe), 0x0500
      - coarse_beats_log2
      - RW-S
      - 8
-     - Coarse estimator length, log2 of beats
+     - Shortest coarse window, log2 of beats
    * - 0x0504
      - FOE_NCO_FREQ
      - 23:0

@@ -348,8 +348,11 @@ model's rate preload averages the normalized determinant over windows of
      - The fixed-point formats and the singularity test (a zero-lag
        correlation stands in)
    * - chd_foe
-     - *Carrier recovery*, coarse fourth-power estimator, NCO and fine loop
-     - CORDIC precision
+     - *Carrier recovery*, coarse fourth-power estimator with its window
+       doubled from ``2^coarse_beats_log2`` beats until the sum passes its
+       threshold, NCO and fine loop
+     - CORDIC precision, and the saturation of the magnitude, for which
+       lengths whose threshold is above full scale are skipped
    * - chd_cpr
      - *Carrier recovery*, polar Viterbi-Viterbi over 32-symbol windows with
        the half-turn offset, two-stage blind phase search for 16QAM, and the
