@@ -42,22 +42,99 @@ def power_ratio(window):
     return (window[..., 1] ** 2).sum(axis=(0, 2)) / (window[..., 0] ** 2).sum(axis=(0, 2))
 
 
-def run_front_end(adc, beat_cycles, samples):
-    """The front-end model on the beats in the cycles they were taken, outputs by beat."""
-    front = fe_model.FrontEnd(samples)
+class TracedFrontEnd(fe_model.FrontEnd):
+    """The front-end model, keeping each beat's orthogonalizer input and coefficient states."""
+
+    def __init__(self, samples):
+        super().__init__(samples)
+        self.trace = []
+
+    def gsop(self, filtered, enable, coef):
+        self.trace.append((filtered.copy(), coef[0].copy(), coef[1].copy()))
+        return super().gsop(filtered, enable, coef)
+
+
+def run_front_end(adc, beat_cycles, samples, gains):
+    """The front-end model on the beats in the cycles they were taken, as (outputs by beat,
+    model)."""
+    front = TracedFrontEnd(samples)
     config = fe_model.default_config()
+    config["gain"] = np.array(gains, dtype=np.int64)
     taken = dict(zip(beat_cycles.tolist(), range(len(beat_cycles))))
     first = int(beat_cycles[0])
     for cycle in range(first, int(beat_cycles[-1]) + fe_model.OUTPUT_DELAY + 1):
         beat = taken.get(cycle)
         lanes = None if beat is None else adc[:, beat * samples:(beat + 1) * samples]
         front.step(beat is not None, lanes, config=config)
-    return np.stack([values for _, _, values in front.outputs])
+    return np.stack([values for _, _, values in front.outputs]), front
 
 
-def run_reference(adc, samples):
+def fit_coefficients(capture, filtered):
+    """The pairs of 12-bit a' and b' of each polarization that give a captured beat's Q
+    outputs from its orthogonalizer inputs, searched near the least-squares fit."""
+    fitted = []
+    for pol in range(2):
+        in_phase = filtered[2 * pol]
+        quadrature = filtered[2 * pol + 1]
+        output = capture[pol, :, 1]
+        inside = np.abs(2 * output + 1) < 1023
+        design = np.stack([quadrature, in_phase], axis=1)[inside].astype(float)
+        guess = np.rint(np.linalg.lstsq(design, 2048.0 * output[inside], rcond=None)[0])
+        fitted.append([(a, b) for a in range(int(guess[0]) - 4, int(guess[0]) + 5)
+                       for b in range(int(guess[1]) - 4, int(guess[1]) + 5)
+                       if np.array_equal(np.clip(fe_model.round_shift(a * quadrature
+                                                                      + b * in_phase, 11),
+                                                 -512, 511), output)])
+    return fitted
+
+
+def coefficient_checks(number, capture, model, start, failures):
+    """Bound the coefficients that the captured beats show by those of the Gram-Schmidt loop."""
+    low, high = fe_model.A_LOW >> 10, (1 << 11) - 1
+    fits = [fit_coefficients(capture[beat], model.trace[start + beat][0])
+            for beat in range(len(capture))]
+    for pol, name in enumerate("XY"):
+        pairs = [fit[pol] for fit in fits]
+        unfitted = sum(1 for candidates in pairs if not candidates)
+        if unfitted:
+            failures.append("capture %d, output %s: no coefficient pair gives the Q outputs of "
+                            "%d of %d beats" % (number, name, unfitted, len(pairs)))
+        found = [pair for candidates in pairs for pair in candidates]
+        if not found:
+            continue
+        a_values = [a for a, _ in found]
+        b_values = [b for _, b in found]
+        print("check: capture %d, output %s, a' %d to %d and b' %d to %d fit the captured beats"
+              % (number, name, min(a_values), max(a_values), min(b_values), max(b_values)))
+        if min(a_values) < low or max(a_values) > high:
+            failures.append("capture %d, output %s: a' %d to %d, outside %d to %d"
+                            % (number, name, min(a_values), max(a_values), low, high))
+
+
+def report_trace(model, first, back):
+    """Print the model's coefficient states through the silence and after the return."""
+    a_states = np.array([a for _, a, _ in model.trace], dtype=float) / (1 << 20)
+    b_states = np.array([b for _, _, b in model.trace], dtype=float) / (1 << 20)
+    for label, beat in (("last beat before the silence", first - 1),
+                        ("last silent beat", back - 1), ("first beat back", back),
+                        ("100 beats after the return", back + 100),
+                        ("1,000 beats after the return", back + 1000)):
+        if beat < len(a_states):
+            print("check: model a and b in use at the %s (beat %d): X %.4f %+.4f, Y %.4f %+.4f"
+                  % (label, beat, a_states[beat, 0], b_states[beat, 0], a_states[beat, 1],
+                     b_states[beat, 1]))
+    span = slice(first, min(back + 200, len(a_states)))
+    print("check: model a from %.4f to %.4f and b from %+.4f to %+.4f between the silence and "
+          "200 beats after the return" % (a_states[span].min(), a_states[span].max(),
+                                           b_states[span].min(), b_states[span].max()))
+    bounds = {name: count for name, count in model.saturations.items()
+              if name.startswith(("a ", "b "))}
+    print("check: model coefficient limits reached %s" % (bounds or "never"))
+
+
+def run_reference(adc, samples, gains):
     """The chain reference's front end, (beats, 2, samples, 2) in output LSBs."""
-    front = reference.FrontEnd(samples)
+    front = reference.FrontEnd(samples, gain=gains)
     outputs = [front.process(adc[:, beat * samples:(beat + 1) * samples])
                for beat in range(adc.shape[1] // samples)]
     outputs = np.array(outputs)
@@ -92,9 +169,10 @@ def main(argv):
 
     # Run the models on the beats played
     print("check: front-end model on the beats as taken", flush=True)
-    model = run_front_end(adc[:, :played * samples], beat_cycle, samples)
+    model, traced = run_front_end(adc[:, :played * samples], beat_cycle, samples,
+                                  meta.get("gains", [256] * 4))
     print("check: chain reference front end on the same beats", flush=True)
-    chain = run_reference(adc[:, :played * samples], samples)
+    chain = run_reference(adc[:, :played * samples], samples, meta.get("gains", [256] * 4))
 
     # Set the tolerance from the model in settled noise and from the noise of one window
     window = meta["capture_beats"]
@@ -110,6 +188,7 @@ def main(argv):
 
     result = {"tolerance": tolerance, "captures": []}
     back = first + meta["silence_beats"]
+    report_trace(traced, first, back)
     for number in range(toptest.note(notes, "captures", failures) or 0):
         near = toptest.note(notes, "capture_start_beat_%d" % number, failures)
         capture = decode_tap(toptest.read_capture(out, number), samples)
@@ -144,6 +223,7 @@ def main(argv):
             if abs(design[pol] - 1) > tolerance:
                 failures.append("capture %d (%s): output %s Q/I power %.3f, more than %.3f "
                                 "from 1" % (number, where, name, design[pol], tolerance))
+        coefficient_checks(number, capture, traced, start, failures)
 
     (out / "result.json").write_text(json.dumps(result, indent=1))
     for failure in failures:

@@ -24,6 +24,17 @@ module tb #(
     h.u_adc.set_pace(chd_tb_pkg::PaceEvery);
     $display("[%0d] reset", h.cycle);
     h.hard_reset();
+
+    // Commit the lane gains before the first beat
+    if (h.setting("fe_gain_0", -1) >= 0) begin
+      for (int lane = 0; lane < chd_pkg::Lanes; lane++)
+        h.write(h.RegFeGainXi + 16'(4 * lane), 32'(h.setting($sformatf("fe_gain_%0d", lane), 256)));
+      h.write(h.RegCommand, 32'h1);
+      for (int lane = 0; lane < chd_pkg::Lanes; lane++)
+        h.expect_read(h.RegFeGainXi + 16'(4 * lane), 32'h3FF,
+                      32'(h.setting($sformatf("fe_gain_%0d", lane), 256)), "lane gain");
+      $display("[%0d] lane gains committed", h.cycle);
+    end
     fork
       h.u_adc.play(1 << 30);
     join_none
