@@ -412,18 +412,31 @@ def load_test_module(test, name):
 
 
 def check_chain(argv, reference=None, ber_margin_db=0.3, expected=None, extra=None,
-                may_fail=None, recentre=False):
+                may_fail=None, recentre=False, counted=None):
     """Align the received superframes with the transmitted ones and bound the BER.
 
     extra, if given, is called with (out, matched, record, meta) and returns
     further failures. With recentre, the MIMO_RECENTRE readings that the
-    testbench noted must match the re-centres of the reference.
+    testbench noted must match the re-centres of the reference. counted, if
+    given, tells from a matched entry whether its superframe counts towards
+    the bit error rate, for one that the stimulus damages on purpose.
     """
     args = options(argv, check=True)
     out = pathlib.Path(args.out)
     symbols = args.symbols_per_beat
     matched, errors, bits, failures, record, meta = match_superframes(out, symbols, expected,
                                                                       may_fail)
+
+    # Leave out the superframes that do not count
+    if counted is not None:
+        width = 2 if meta["mode"] == "qpsk" else 4
+        data_bits = 2 * int(np.sum(framing.symbol_kinds() == framing.KIND_DATA)) * width
+        for start, index, wrong, _ in matched:
+            if not counted((start, index, wrong)):
+                print("check: superframe %d at LLR beat %d, %d bit errors, left out of the bit "
+                      "error rate" % (index, start, wrong))
+                errors -= wrong
+                bits -= data_bits
 
     # Bound the bit error rate by the floating-point reference
     result = {"bits": bits, "errors": errors, "superframes": len(matched)}
