@@ -69,9 +69,15 @@ def run_front_end(adc, beat_cycles, samples, gains):
     return np.stack([values for _, _, values in front.outputs]), front
 
 
+# Search this far either side of the least-squares a' and b'. A weak lane leaves its
+# coefficient loosely bound by the rounded outputs, so b' gets the wider span.
+FIT_SPAN_A = 8
+FIT_SPAN_B = 64
+
+
 def fit_coefficients(capture, filtered):
-    """The pairs of 12-bit a' and b' of each polarization that give a captured beat's Q
-    outputs from its orthogonalizer inputs, searched near the least-squares fit."""
+    """The values of a' that, with some b', give a captured beat's Q outputs from its
+    orthogonalizer inputs, one array per polarization."""
     fitted = []
     for pol in range(2):
         in_phase = filtered[2 * pol]
@@ -80,35 +86,40 @@ def fit_coefficients(capture, filtered):
         inside = np.abs(2 * output + 1) < 1023
         design = np.stack([quadrature, in_phase], axis=1)[inside].astype(float)
         guess = np.rint(np.linalg.lstsq(design, 2048.0 * output[inside], rcond=None)[0])
-        fitted.append([(a, b) for a in range(int(guess[0]) - 4, int(guess[0]) + 5)
-                       for b in range(int(guess[1]) - 4, int(guess[1]) + 5)
-                       if np.array_equal(np.clip(fe_model.round_shift(a * quadrature
-                                                                      + b * in_phase, 11),
-                                                 -512, 511), output)])
+        a_values = np.arange(int(guess[0]) - FIT_SPAN_A, int(guess[0]) + FIT_SPAN_A + 1)
+        b_values = np.arange(int(guess[1]) - FIT_SPAN_B, int(guess[1]) + FIT_SPAN_B + 1)
+        products = (a_values[:, None, None] * quadrature[None, None, :]
+                    + b_values[None, :, None] * in_phase[None, None, :])
+        outputs = np.clip(fe_model.round_shift(products, 11), -512, 511)
+        fits = np.all(outputs == output[None, None, :], axis=2)
+        fitted.append(a_values[np.any(fits, axis=1)])
     return fitted
 
 
 def coefficient_checks(number, capture, model, start, failures):
-    """Bound the coefficients that the captured beats show by those of the Gram-Schmidt loop."""
+    """Bound a' by the lower and upper bounds of a in every captured beat.
+
+    A beat fails when no a' inside the bounds gives its Q outputs. A weak lane
+    can leave several values that fit, and any one inside the bounds will do.
+    """
     low, high = fe_model.A_LOW >> 10, (1 << 11) - 1
     fits = [fit_coefficients(capture[beat], model.trace[start + beat][0])
             for beat in range(len(capture))]
     for pol, name in enumerate("XY"):
-        pairs = [fit[pol] for fit in fits]
-        unfitted = sum(1 for candidates in pairs if not candidates)
+        values = [fit[pol] for fit in fits]
+        unfitted = sum(1 for found in values if not len(found))
+        outside = sum(1 for found in values
+                      if len(found) and not np.any((found >= low) & (found <= high)))
         if unfitted:
             failures.append("capture %d, output %s: no coefficient pair gives the Q outputs of "
-                            "%d of %d beats" % (number, name, unfitted, len(pairs)))
-        found = [pair for candidates in pairs for pair in candidates]
-        if not found:
-            continue
-        a_values = [a for a, _ in found]
-        b_values = [b for _, b in found]
-        print("check: capture %d, output %s, a' %d to %d and b' %d to %d fit the captured beats"
-              % (number, name, min(a_values), max(a_values), min(b_values), max(b_values)))
-        if min(a_values) < low or max(a_values) > high:
-            failures.append("capture %d, output %s: a' %d to %d, outside %d to %d"
-                            % (number, name, min(a_values), max(a_values), low, high))
+                            "%d of %d beats" % (number, name, unfitted, len(values)))
+        if outside:
+            failures.append("capture %d, output %s: only an a' outside %d to %d gives the Q "
+                            "outputs of %d beats" % (number, name, low, high, outside))
+        found = np.concatenate(values)
+        if len(found):
+            print("check: capture %d, output %s, a' from %d to %d fits the captured beats"
+                  % (number, name, found.min(), found.max()))
 
 
 def report_trace(model, first, back):
