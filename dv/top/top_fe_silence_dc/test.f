@@ -1,0 +1,2 @@
+-F ../common/files.f
+../top_fe_silence/tb.sv
