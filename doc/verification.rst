@@ -672,7 +672,18 @@ Tests
        power of each output must lie within five standard deviations of 1.
        The deviation is the larger of the model's spread over 64-beat windows
        before the silence and the noise of one window's estimate, which gives
-       a tolerance of 0.229 at P = 16 and 0.156 at P = 32
+       a tolerance of 0.229 at P = 16 and 0.156 at P = 32. In every captured
+       beat some 12-bit ``a'`` from 256 to 2,047, with some ``b'``, must give
+       the beat's Q outputs from its orthogonalizer inputs
+   * - ``top_fe_silence_dc``, ``top_fe_silence_dc_p32``
+     - The checks of ``top_fe_silence`` with 4 LSB of DC on every lane and
+       2,000 silent beats. The DC removal leaves 16 quarter LSB on every
+       silent sample, so ``PI = 4S`` and the silent beats update the
+       orthogonalizer until the DC estimate has leaked below about 2.4 LSB.
+       In the front-end model ``a`` is at its upper bound and ``b`` within
+       0.2 of its lower bound at the end of the silence, at both sizes, and
+       at P = 16 the Q/I power is back within the tolerance about 110 beats
+       after the return
    * - ``top_commit_locked``
      - In lock, in the middle of a superframe, ``MODE.diff_decode`` set and
        committed on plain DP-QPSK. Every superframe is decoded wholly plain or
@@ -739,6 +750,16 @@ Tests
        ``top_los``, lock again within 20,000 beats of the return (use case
        3), and the bit error rate against the bound of the reference chain
        run from the first beat after the silence
+   * - ``top_16qam_fade``
+     - DP-16QAM at 20 dB with 0.4 LSB of DC on every lane, in lock with RDE
+       running, and six beats of zero samples with ``adc_valid`` high from
+       the middle of superframe 12. ``STATUS`` is polled every 16 cycles to
+       the end of the file. ``signal_lost`` must stay clear, because the fade
+       is shorter than ``LOS_BEATS``, and frame lock must hold or return
+       within 20,000 beats of the fade (use case 3). The superframe that holds
+       the fade is left out of the bit error rate, and the others must meet
+       the bound of the reference chain run from the first beat after the
+       fade, with at least two of them after the fade
    * - ``top_adc_saturation``
      - The lanes at eight times their level for 2,000 symbols of superframe
        8 of 28. Each ``FE_CLIP_COUNT`` equal to the rail samples in the file
@@ -923,6 +944,12 @@ runs and have not been rerun since.
      - estimate clear before ``signal_lost``, frame lock again after the
        return, ring offset 9,378 before the loss and 12,096 after, bit error
        rate 1.3×10\ :sup:`-4`
+   * - ``top_16qam_fade``
+     - 3,751 beats
+     - On RTL d2af162: lock held through the fade, 369 bit errors in the
+       faded superframe, 5.3×10\ :sup:`-5` (152 bit errors in 2,880,360)
+       against a bound of 6.8×10\ :sup:`-5` (241 errors allowed) in the
+       others
    * - ``top_16qam_threshold_recentre``,
        ``top_16qam_sop_rotation_recentre``, ``top_16qam_sop_fast_recentre``
      - 3,695, 3,628 and 3,628 beats

@@ -195,8 +195,9 @@ begins with `known:` is handled the same way.
 | Acquisition with a short coarse window | The CMA step ends only after 256 converged beats in a row, and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). With `FOE_CONTROL.coarse_beats_log2` of 2 or less the coarse estimate can still land where the fine loop barely moves, and in runs by hand outside the test list (QPSK at 9 dB with 0, 16QAM at 22 dB with 2) one link in three reached the track step on a false frequency, left it on loss of lock and locked correctly by beat 11,068. At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
-| Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
+| Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. Silent beats still pass that floor when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
 | Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
+| Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
@@ -214,7 +215,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage floors lowered | This release's whole coverage run at P = 16 (before its last test, `top_16qam_overflow`, had ended) gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more. cdc, foe, fsync, llr and mimo fell below their recorded floors, because the new RTL has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
-| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data. A later coverage run of further candidates on this tree (commit e6fff1c, outside CI) found six of the bins: `top_commit_locked` and `top_commit_diff_mode` hit `commit_in_lock` and `llr_mode` QPSK with differential decoding, `top_los` hits `signal_lost_in_lock`, `top_qpsk_ppm_plus` the advance bin of `timing_slip_in_lock` and `top_soft_reset_traffic` `soft_reset_in_lock`. They took 241 to 511 s of wall time each on shared cores, and `top_commit_diff_mode` needs a build of its own (878 s of processor time). The two capture bins and `gearbox_overflow` still need the capture build and an overflow test. `make coverage-all` has not been run whole on this tree (`doc/coverage.rst`, Selection). The eight tests added in this release have no data in the pick, so `make coverage` runs all of them until the pick is made again from a whole run, at about 3,600 s more processor time in Verilator (`top_qpsk_los_dc` alone 912 s of wall time, `top_qpsk_early_cma` and `top_16qam_coarse_fast` about 680 s each). The Gram-Schmidt step limit adds saturation arms that only `fe_gain_skew` and `fe_saturate` reach, both outside the pick, so the pick reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and its chd_fe floor in `dv/coverage/recorded_pick.txt` was lowered to 96.4 % and 97.2 % |
+| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data. A later coverage run of further candidates on this tree (commit e6fff1c, outside CI) found six of the bins: `top_commit_locked` and `top_commit_diff_mode` hit `commit_in_lock` and `llr_mode` QPSK with differential decoding, `top_los` hits `signal_lost_in_lock`, `top_qpsk_ppm_plus` the advance bin of `timing_slip_in_lock` and `top_soft_reset_traffic` `soft_reset_in_lock`. They took 241 to 511 s of wall time each on shared cores, and `top_commit_diff_mode` needs a build of its own (878 s of processor time). The two capture bins and `gearbox_overflow` still need the capture build and an overflow test. `make coverage-all` has not been run whole on this tree (`doc/coverage.rst`, Selection). The eight tests added in this release have no data in the pick, so `make coverage` runs all of them until the pick is made again from a whole run, at about 3,600 s more processor time in Verilator (`top_qpsk_los_dc` alone 912 s of wall time, `top_qpsk_early_cma` and `top_16qam_coarse_fast` about 680 s each). `top_16qam_fade`, `top_fe_silence_dc` and `top_fe_silence_dc_p32` have no data in the pick either and run there too, at a cost that has not been measured under coverage. The Gram-Schmidt step limit adds saturation arms that only `fe_gain_skew` and `fe_saturate` reach, both outside the pick, so the pick reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and its chd_fe floor in `dv/coverage/recorded_pick.txt` was lowered to 96.4 % and 97.2 % |
 | `top_soft_reset_traffic` in Verilator | In that coverage run `top_soft_reset_traffic` failed its bit error bound in Verilator with 151 errors against 149 allowed, where the simulator gives 144 against 149 in `make test`. So `make coverage-all` fails on this test today, while `make coverage` does not run it. Why the two simulators give different error counts was not investigated. The bound leaves this test a margin of only 5 errors in the simulator |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
