@@ -488,8 +488,17 @@ Tests
        waiting, and a read beside a clear whose B response is held for 200
        cycles, with a second clear waiting, must each be performed within 6
        cycles, and the access waiting behind the held one 4 or 5 cycles after
-       the held response is taken. Every read returns the bin's count or 0, as the order of the
-       performed accesses gives, and every bin used reads 0 at the end
+       the held response is taken. A read presented 0 to 8 cycles after a
+       clear whose B response is held for 200 cycles must be performed
+       within 12 cycles, before that response is taken, after the clear
+       unless both handshakes fall in one cycle, in which case before it. A
+       read presented after the fourth of 36 back-to-back clears must be
+       performed within 18 cycles with at most 2 clears performed between
+       its handshake and itself, and with 24 reads and 24 clears queued
+       together every access must be performed within 18 cycles of its
+       handshake. Every read returns the bin's count or 0, as the order of
+       the performed accesses gives, and every bin used reads 0 or its
+       frozen count at the end
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound

@@ -27,8 +27,14 @@ module tb
   localparam int ReleaseEarliest = 4;
   localparam int ReleaseLatest = 5;
 
+  localparam int ReadSweep[8] = '{0, 1, 2, 3, 4, 5, 6, 8};
+  localparam int StreamClears = 36;
+  localparam int MixedAccesses = 24;
+
   logic [15:0] picked[4];
   logic [31:0] counts[4];
+  logic [31:0] centre[64];
+  logic [15:0] kept;
 
   // Edges from handshake to the edge that performs the access
   function automatic longint latency(input transfer_t transfer);
@@ -47,6 +53,7 @@ module tb
       for (int quadrature = 12; quadrature < 20; quadrature++) begin
         logic [15:0] address = bin_address(in_phase, quadrature);
         h.read(address, count);
+        centre[8*(in_phase-12)+quadrature-12] = count;
         for (int slot = 0; slot < 4; slot++) begin
           if (count > counts[slot]) begin
             for (int later = 3; later > slot; later--) begin
@@ -65,6 +72,36 @@ module tb
     h.check(counts[3] > 0, $sformatf("only %0d of the centre bins counted symbols",
                                      (counts[0] > 0) + (counts[1] > 0) + (counts[2] > 0)));
   endtask
+
+  // Address of the centre bin that is the given one among those not picked
+  function automatic logic [15:0] spare_bin(input int number);
+    int seen = 0;
+    for (int slot = 0; slot < 64; slot++) begin
+      logic [15:0] address = bin_address(12 + slot / 8, 12 + slot % 8);
+      if (address inside {picked[0], picked[1], picked[2], picked[3]}) continue;
+      if (seen++ == number % 60) return address;
+    end
+    return HistX;
+  endfunction
+
+  // Clear a spare bin, never the kept one
+  function automatic logic [15:0] clear_bin(input int number);
+    return spare_bin(number) == kept ? spare_bin(59) : spare_bin(number);
+  endfunction
+
+  function automatic int centre_slot(input logic [15:0] address);
+    int bin = int'(address - HistX) / 4;
+    return 8 * (bin / 32 - 12) + bin % 32 - 12;
+  endfunction
+
+  // Pick the fullest bin among those not picked, which no case clears
+  function automatic logic [15:0] kept_bin();
+    logic [15:0] best = spare_bin(0);
+    for (int number = 1; number < 60; number++)
+      if (centre[centre_slot(spare_bin(number))] > centre[centre_slot(best)])
+        best = spare_bin(number);
+    return best;
+  endfunction
 
   // Check one response against its expected data
   task automatic check_read(input transfer_t read, input logic [31:0] expected, input string what);
@@ -204,6 +241,117 @@ module tb
     h.u_axil.end_split();
   endtask
 
+  // Read a bin at an offset after the handshakes of a clear whose response is held
+  task automatic read_after_held_clear(input int offset);
+    transfer_t read, write;
+    longint start = longint'(h.cycle);
+    logic [15:0] cleared = clear_bin(1 + offset);
+    bit read_first;
+    h.u_axil.begin_split();
+    h.u_axil.hold_bready = 1;
+    fork
+      h.u_axil.issue_write(cleared, 32'h0);
+      begin
+        repeat (offset) @(posedge h.clk);
+        h.u_axil.issue_read(kept);
+      end
+    join
+    while (longint'(h.cycle) < start + HoldCycles) @(posedge h.clk);
+    h.u_axil.hold_bready = 0;
+    h.u_axil.wait_responses(1, 1);
+    read = h.u_axil.reads[0];
+    write = h.u_axil.writes[0];
+    centre[centre_slot(cleared)] = 0;
+
+    // Expect the read first only when both handshakes fall in one cycle
+    read_first = read.handshake == write.handshake;
+    $display("[%0d] held clear, read %0d cycles after it: clear performed at edge %0d, read performed at edge %0d after %0d edges, clear response taken at %0d",
+             h.cycle, read.handshake - write.handshake, write.valid - 1, read.valid - 1,
+             latency(read), write.taken);
+    h.note($sformatf("held_clear_read_%0d_latency", offset), latency(read));
+    check_read(read, centre[centre_slot(kept)], $sformatf("read %0d cycles after a held clear", offset));
+    h.check(read.valid < write.taken, $sformatf(
+            "read %0d cycles after a held clear answered at %0d, after the clear's response was taken at %0d",
+            offset, read.valid, write.taken));
+    h.check(latency(read) <= 2 * FreeLatency, $sformatf(
+            "read %0d cycles after a held clear performed %0d edges after its handshake, bound %0d",
+            offset, latency(read), 2 * FreeLatency));
+    h.check(read_first ? read.valid < write.valid : write.valid < read.valid, $sformatf(
+            "read with its handshake %0d cycles after the clear's performed %s it",
+            read.handshake - write.handshake, read.valid < write.valid ? "before" : "after"));
+    h.check(write.resp == 2'b00, $sformatf("held clear answered %0d", write.resp));
+    h.u_axil.end_split();
+  endtask
+
+  // Read a bin while a stream of clears is queued
+  task automatic read_behind_clear_stream();
+    transfer_t read;
+    int ahead = 0;
+    int late = 0;
+    h.u_axil.begin_split();
+    fork
+      for (int index = 0; index < StreamClears; index++)
+        h.u_axil.issue_write(clear_bin(10 + index), 32'h0);
+      begin
+        while (h.u_axil.writes.size() < ClearAfterReads) @(posedge h.clk);
+        h.u_axil.issue_read(kept);
+      end
+    join
+    h.u_axil.wait_responses(1, StreamClears);
+    read = h.u_axil.reads[0];
+
+    for (int index = 0; index < StreamClears; index++) begin
+      transfer_t write = h.u_axil.writes[index];
+      if (write.valid > read.handshake + 1 && write.valid < read.valid) ahead++;
+      if (latency(write) > QueuedLatency || write.resp != 2'b00) late++;
+      centre[centre_slot(write.address)] = 0;
+    end
+    $display("[%0d] clear stream: read handshake at %0d, performed after %0d edges, %0d clears performed between",
+             h.cycle, read.handshake, latency(read), ahead);
+    h.note("stream_read_latency", latency(read));
+    h.note("stream_clears_ahead", ahead);
+    check_read(read, centre[centre_slot(kept)], "read queued beside a clear stream");
+    h.check(latency(read) <= QueuedLatency, $sformatf(
+            "read queued beside a clear stream performed %0d edges after its handshake, bound %0d",
+            latency(read), QueuedLatency));
+    h.check(ahead <= 2, $sformatf(
+            "%0d clears performed between the read's handshake and the read, at most 2 may go ahead",
+            ahead));
+    h.check(late == 0, $sformatf("%0d clears of the stream late or not answered OKAY", late));
+    h.u_axil.end_split();
+  endtask
+
+  // Run a read stream and a clear stream together
+  task automatic mixed_streams();
+    int late_reads = 0;
+    int late_clears = 0;
+    int worst = 0;
+    h.u_axil.begin_split();
+    fork
+      for (int index = 0; index < MixedAccesses; index++) h.u_axil.issue_read(kept);
+      for (int index = 0; index < MixedAccesses; index++)
+        h.u_axil.issue_write(clear_bin(10 + index), 32'h0);
+    join
+    h.u_axil.wait_responses(MixedAccesses, MixedAccesses);
+
+    for (int index = 0; index < MixedAccesses; index++) begin
+      transfer_t read = h.u_axil.reads[index];
+      transfer_t write = h.u_axil.writes[index];
+      if (latency(read) > worst) worst = int'(latency(read));
+      if (latency(write) > worst) worst = int'(latency(write));
+      if (latency(read) > QueuedLatency) late_reads++;
+      if (latency(write) > QueuedLatency || write.resp != 2'b00) late_clears++;
+      check_read(read, centre[centre_slot(kept)], $sformatf("mixed stream read %0d", index));
+    end
+    $display("[%0d] mixed streams: %0d reads and %0d clears, worst latency %0d edges", h.cycle,
+             MixedAccesses, MixedAccesses, worst);
+    h.note("mixed_worst_latency", worst);
+    h.check(late_reads == 0 && late_clears == 0, $sformatf(
+            "%0d reads and %0d clears of the mixed streams performed later than %0d edges after their handshakes",
+            late_reads, late_clears, QueuedLatency));
+    h.u_axil.end_split();
+  endtask
+
   initial begin
     logic [31:0] control;
     int count_beats;
@@ -222,6 +370,9 @@ module tb
     h.check(control == HistFreeze, $sformatf("MON_HIST_CONTROL reads %h", control));
     $display("[%0d] histogram frozen after %0d ADC beats", h.cycle, h.u_adc.beats_played);
     pick_bins();
+    kept = kept_bin();
+    $display("[%0d] bin %h kept for reads beside clears, counts %0d", h.cycle, kept,
+             centre[centre_slot(kept)]);
 
     if (h.failures == 0) begin
       $display("[%0d] case 0, accesses on a free port", h.cycle);
@@ -232,10 +383,25 @@ module tb
       clear_beside_held_read();
       $display("[%0d] case 3, read beside a clear held %0d cycles", h.cycle, HoldCycles);
       read_beside_held_clear();
+      for (int index = 0; index < $size(ReadSweep); index++) begin
+        $display("[%0d] case 4, read %0d cycles after a clear held %0d cycles", h.cycle,
+                 ReadSweep[index], HoldCycles);
+        read_after_held_clear(ReadSweep[index]);
+      end
+      $display("[%0d] case 5, read queued beside %0d clears", h.cycle, StreamClears);
+      read_behind_clear_stream();
+      $display("[%0d] case 6, %0d reads and %0d clears queued together", h.cycle, MixedAccesses,
+               MixedAccesses);
+      mixed_streams();
 
       // Check every bin cleared
       for (int slot = 0; slot < 4; slot++)
         h.expect_read(picked[slot], 32'hFFFFFFFF, 32'h0, "cleared bin");
+
+      // Check the other centre bins cleared or kept
+      for (int number = 0; number < 60; number++)
+        h.expect_read(spare_bin(number), 32'hFFFFFFFF, centre[centre_slot(spare_bin(number))],
+                      "centre bin after the clear streams");
     end
     h.finish();
   end
