@@ -718,6 +718,27 @@ Tests
        it was sent in and meet the Gray bit error rate 5 dB below the link,
        with a Poisson tail of 10⁻⁶, and the superframes on both sides of each
        switch must be received whole
+   * - ``top_commit_sweep_duty87`` (and ``_p32``, ``_p64``)
+     - The link of ``top_commit_late`` at 87 % beat duty, which the emulator
+       switches between DP-16QAM and DP-QPSK every ``COMMIT_HOLD`` + 2
+       superframes, with ``COMMIT_HOLD`` = A + 1. Each switch is committed
+       at its own delay after a tag update. The delays spread evenly over
+       the superframe up to 24 cycles before the next update (12 of them at
+       P = 16 and 32, 8 at P = 64), with 4 more at P = 16 and 32 around the
+       end of the issue window at 87 % duty (Shadow commit), which at P = 64
+       ends after the last delay. Inside that window
+       the testbench commits under the switch's own tag, and after it under
+       the tag before. The check finds the superframe at which the LLR port
+       takes each mode. It must be the tagged superframe when the tag led
+       the ADC beat count by 8 beats or more at the commit, and the next one
+       when it led by less than 3 (the testbench reads the count up to 5
+       beats late, so either is accepted in between). Every superframe from
+       two before the first switch to two after the last must reach the port
+       whole in that mode, and every one sent in the same mode must meet the
+       bound of ``top_commit_late``. A superframe that a commit near the
+       window's end puts one superframe off the transmitter is reported and
+       not counted. The unit commit checker of ``chd_commit_chk.sv`` fails
+       the run if any unit's beat number passes a pending tag
    * - ``top_soft_reset_traffic``
      - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
        cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
@@ -3791,6 +3812,30 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
+   * - ``top_commit_sweep_duty87``
+     - P = 16, 87 % duty, DP-QPSK at 24 dB switched to DP-16QAM and back
+       every 4 superframes, each switch committed at one of 16 delays after
+       a tag update
+     - Every superframe within the bound of ``top_commit_late`` (11 bit
+       errors in 16QAM)
+     - Every commit takes effect where the Shadow commit rule puts it, but
+       the first 16QAM superframe after each switch carries 1 to 29 errors
+       within its first 33 beats. Superframe 46 has 29, 26 of them in symbols
+       236 to 273, with one carrier slip counted. At full rate (run outside
+       the test list) three of the eight such superframes exceed the bound
+       with 43, 48 and 15 errors
+     - Not located. A transient of the switch to 16QAM in lock, not a late
+       set (*Ports and registers*, Shadow commit)
+   * - ``top_commit_sweep_duty87_p64``
+     - The same sweep at P = 64, 8 delays, switches every 5 superframes
+     - As above, and no error in a QPSK superframe
+     - Before 3 of the 4 switches to 16QAM the last beat of the QPSK
+       superframe carries 24 to 56 errors in symbols 8131 to 8178, with the
+       LLR port in QPSK and the commit taken at its tag. Full rate gives
+       the same, P = 16 and 32 do not, nor do switches back to QPSK
+     - Not located. A unit ahead of chd_llr appears to take the 16QAM set
+       from the last beat before the tagged superframe at P = 64 (*Ports and
+       registers*, Shadow commit)
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
