@@ -217,7 +217,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage floors lowered | This release's whole coverage run at P = 16 (before its last test, `top_16qam_overflow`, had ended) gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more. cdc, foe, fsync, llr and mimo fell below their recorded floors, because the new RTL has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
-| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data. A later coverage run of further candidates on this tree (commit e6fff1c, outside CI) found six of the bins: `top_commit_locked` and `top_commit_diff_mode` hit `commit_in_lock` and `llr_mode` QPSK with differential decoding, `top_los` hits `signal_lost_in_lock`, `top_qpsk_ppm_plus` the advance bin of `timing_slip_in_lock` and `top_soft_reset_traffic` `soft_reset_in_lock`. They took 241 to 511 s of wall time each on shared cores, and `top_commit_diff_mode` needs a build of its own (878 s of processor time). The two capture bins and `gearbox_overflow` still need the capture build and an overflow test. `make coverage-all` has not been run whole on this tree (`doc/coverage.rst`, Selection). The eight tests added in this release have no data in the pick, so `make coverage` runs all of them until the pick is made again from a whole run, at about 3,600 s more processor time in Verilator (`top_qpsk_los_dc` alone 912 s of wall time, `top_qpsk_early_cma` and `top_16qam_coarse_fast` about 680 s each). The Gram-Schmidt step limit adds saturation arms that only `fe_gain_skew` and `fe_saturate` reach, both outside the pick, so the pick reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and its chd_fe floor in `dv/coverage/recorded_pick.txt` was lowered to 96.4 % and 97.2 % |
+| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data. A later coverage run of further candidates on this tree (commit e6fff1c, outside CI) found six of the bins: `top_commit_locked` and `top_commit_diff_mode` hit `commit_in_lock` and `llr_mode` QPSK with differential decoding, `top_los` hits `signal_lost_in_lock`, `top_qpsk_ppm_plus` the advance bin of `timing_slip_in_lock` and `top_soft_reset_traffic` `soft_reset_in_lock`. They took 241 to 511 s of wall time each on shared cores, and `top_commit_diff_mode` needs a build of its own (878 s of processor time). The two capture bins and `gearbox_overflow` still need the capture build and an overflow test. `make coverage-all` has not been run whole on this tree (`doc/coverage.rst`, Selection). The eight tests added in this release have no data in the pick, so `make coverage` runs all of them until the pick is made again from a whole run, at about 3,600 s more processor time in Verilator (`top_qpsk_los_dc` alone 912 s of wall time, `top_qpsk_early_cma` and `top_16qam_coarse_fast` about 680 s each). `top_commit_sweep_duty87`, added after that run, has no data in the pick either, so `make coverage` runs it as well. It has not been run in Verilator, and its time there is not known. The Gram-Schmidt step limit adds saturation arms that only `fe_gain_skew` and `fe_saturate` reach, both outside the pick, so the pick reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and its chd_fe floor in `dv/coverage/recorded_pick.txt` was lowered to 96.4 % and 97.2 % |
 | `top_soft_reset_traffic` in Verilator | In that coverage run `top_soft_reset_traffic` failed its bit error bound in Verilator with 151 errors against 149 allowed, where the simulator gives 144 against 149 in `make test`. So `make coverage-all` fails on this test today, while `make coverage` does not run it. Why the two simulators give different error counts was not investigated. The bound leaves this test a margin of only 5 errors in the simulator |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
