@@ -3831,11 +3831,12 @@ Known issues
      - As above, and no error in a QPSK superframe
      - Before 3 of the 4 switches to 16QAM the last beat of the QPSK
        superframe carries 24 to 56 errors in symbols 8131 to 8178, with the
-       LLR port in QPSK and the commit taken at its tag. Full rate gives
-       the same, P = 16 and 32 do not, nor do switches back to QPSK
+       LLR port in QPSK and the commit taken at its tag. Full rate at
+       P = 64 and 87 % duty at P = 128 (runs outside the test list) give the
+       same, P = 16 and 32 do not, nor do switches back to QPSK
      - Not located. A unit ahead of chd_llr appears to take the 16QAM set
-       from the last beat before the tagged superframe at P = 64 (*Ports and
-       registers*, Shadow commit)
+       from the last beat before the tagged superframe at P = 64 and 128
+       (*Ports and registers*, Shadow commit)
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
