@@ -726,9 +726,8 @@ Tests
        the superframe up to 24 cycles before the next update (12 of them at
        P = 16 and 32, 8 at P = 64), with 4 more at P = 16 and 32 around the
        end of the issue window at 87 % duty (Shadow commit), which at P = 64
-       ends after the last delay. Inside that window
-       the testbench commits under the switch's own tag, and after it under
-       the tag before. The check finds the superframe at which the LLR port
+       ends after the last delay. Inside that window the testbench commits
+       under the switch's own tag, and after it under the tag before. The check finds the superframe at which the LLR port
        takes each mode. It must be the tagged superframe when the tag led
        the ADC beat count by 8 beats or more at the commit, and the next one
        when it led by less than 3 (the testbench reads the count up to 5
@@ -3824,8 +3823,9 @@ Known issues
        236 to 273, with one carrier slip counted. At full rate (run outside
        the test list) three of the eight such superframes exceed the bound
        with 43, 48 and 15 errors
-     - Not located. A transient of the switch to 16QAM in lock, not a late
-       set (*Ports and registers*, Shadow commit)
+     - Not located. The commits land where the rule puts them, so the
+       errors point to a transient of the switch to 16QAM in lock rather
+       than a late set (*Ports and registers*, Shadow commit)
    * - ``top_commit_sweep_duty87_p64``
      - The same sweep at P = 64, 8 delays, switches every 5 superframes
      - As above, and no error in a QPSK superframe
@@ -3833,7 +3833,10 @@ Known issues
        superframe carries 24 to 56 errors in symbols 8131 to 8178, with the
        LLR port in QPSK and the commit taken at its tag. Full rate at
        P = 64 and 87 % duty at P = 128 (runs outside the test list) give the
-       same, P = 16 and 32 do not, nor do switches back to QPSK
+       same, P = 16 and 32 do not, nor do switches back to QPSK. In the
+       full-rate run a commit that waited for the next tag took the errors
+       with it to the last beat before the receiver's switch, and the beat
+       before the transmitter's switch was clean
      - Not located. A unit ahead of chd_llr appears to take the 16QAM set
        from the last beat before the tagged superframe at P = 64 and 128
        (*Ports and registers*, Shadow commit)

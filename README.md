@@ -197,7 +197,7 @@ begins with `known:` is handled the same way.
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 29 errors, and superframe 46 (commit at 414 cycles after the tag update, 34 beats of lead) has 29 against the 11 that the bound of `top_commit_late` allows, 26 of them in symbols 236 to 273, with one carrier slip counted in `FSYNC_SLIP_COUNT`. The same sweep at full rate, run once outside the test list, gave 43, 48 and 15 errors on three of the eight. Every commit took effect at the superframe that the Shadow commit rule gives, and the unit commit checker did not fire, so the errors point to a transient of the switch to 16QAM rather than a late set. Its cause was not found. `top_commit_late` has one such switch and passes |
-| `top_commit_sweep_duty87_p64` fails (known) | At P = 64, in 3 of the 4 switches from DP-QPSK to DP-16QAM, the last beat of the QPSK superframe before the switch carries 24 to 56 bit errors in symbols 8131 to 8178, while the LLR port shows QPSK over that whole superframe and the commit took effect at its tag. The same happens at full rate, and at P = 128 with 87 % duty (3 of 4 switches, 32 to 72 errors in symbols 8099 to 8178, 330 s and 4.2 GB), in runs outside the test list. It does not happen at P = 16 or 32, nor at switches from 16QAM to QPSK. A unit ahead of chd_llr appears to apply the 16QAM set from the last beat before the tagged superframe at the sizes where the tag is reported two or four superframes ahead. The smallest tag leads of these runs, 131 beats at 87 % duty and 114 at full rate, are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table |
+| `top_commit_sweep_duty87_p64` fails (known) | At P = 64, in 3 of the 4 switches from DP-QPSK to DP-16QAM, the last beat of the QPSK superframe before the switch carries 24 to 56 bit errors in symbols 8131 to 8178, while the LLR port shows QPSK over that whole superframe and the commit took effect at its tag. The same happens at full rate, and at P = 128 with 87 % duty (3 of 4 switches, 32 to 72 errors in symbols 8099 to 8178, 330 s and 4.2 GB), in runs outside the test list. It does not happen at P = 16 or 32, nor at switches from 16QAM to QPSK. In the full-rate run a commit that waited for the next tag took the errors with it to the last beat before the receiver's switch, and the beat before the transmitter's switch was clean. A unit ahead of chd_llr appears to apply the 16QAM set from the last beat before the tagged superframe at the sizes where the tag is reported two or four superframes ahead. The smallest tag leads of these runs, 131 beats at 87 % duty and 114 at full rate, are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table |
 | Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
 | Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
