@@ -399,9 +399,11 @@ the first largest sum wins (``j1``). The sub-block estimate is
 Symbols outside a window's beat that are not available (after a reset) count
 with magnitude 0 and add nothing.
 
-Both estimators run in every mode. The committed ``mode`` of the beat that
-releases the held beat selects which estimate is unwrapped, so the latency does
-not depend on the mode. The 16QAM training word and pilots sit on the corner
+Both estimators run in every mode. The committed ``mode`` that the held beat
+took on arrival selects which of its estimates is unwrapped, so the latency does
+not depend on the mode. The beat that releases it can carry a new set, because a
+tagged commit loads at the beat that holds the first training symbol, and the
+symbols ahead of that one in the beat belong to the previous superframe. The 16QAM training word and pilots sit on the corner
 points, which the search treats like any outer-ring data symbol.
 
 Unwrapping
@@ -540,8 +542,10 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
      - last phase slope, same value as ``cpr_foe_slope``
 
 You select the estimator with ``ctl_cpr_cfg.mode``, which is taken through the
-committed copy and switches with the tag of the input beat. The tag of each
-beat leaves with its own symbols.
+committed copy. The copy loads in the cycle in which the tagged input beat is
+presented, so the new mode applies from the beat after it, to the ring
+selection of the fourth-power phasors and to the choice of estimate alike. The
+tag of each beat leaves with its own symbols.
 
 ``ctl_cpr_ctrl.loop_reset`` restarts the unwrap but keeps the held beat and
 the beats in the pipeline. The wrapped differences of a released beat are

@@ -217,6 +217,21 @@ module chd_cpr_pol
       .estimate     (search_estimate)
   );
 
+  // Keep the mode of the beat being held
+  logic held_qam_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_qam_q <= 1'b0;
+    end else if (flush) begin
+      held_qam_q <= 1'b0;
+    end else if (in_valid) begin
+      held_qam_q <= (mode == Mode16qam);
+    end
+  end
+
+  // Select with the held beat's own mode. The beat that releases it may already
+  // carry a new set, and the held beat still holds symbols of the old superframe.
   chd_cpr_delay #(
       .Width(1),
       .Depth(EstimateDelay)
@@ -224,7 +239,7 @@ module chd_cpr_pol
       .clk     (clk),
       .rst_n   (rst_n),
       .enable  (1'b1),
-      .in_data (mode == Mode16qam),
+      .in_data (held_qam_q),
       .out_data(search_selected)
   );
 
