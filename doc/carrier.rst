@@ -544,8 +544,11 @@ last beat before an input gap stays in chd_cpr until the next beat arrives.
 You select the estimator with ``ctl_cpr_cfg.mode``, which is taken through the
 committed copy. The copy loads in the cycle in which the tagged input beat is
 presented, so the new mode applies from the beat after it, to the ring
-selection of the fourth-power phasors and to the choice of estimate alike. The
-tag of each beat leaves with its own symbols.
+selection of the fourth-power phasors and to the choice of estimate alike. Up
+to P = 64 the tagged beat holds no data of the new superframe. At P = 128 it
+holds up to 64 of its data symbols when the superframe starts in the first half
+of the beat, and these are processed with the old mode. The tag of each beat
+leaves with its own symbols.
 
 ``ctl_cpr_ctrl.loop_reset`` restarts the unwrap but keeps the held beat and
 the beats in the pipeline. The wrapped differences of a released beat are

@@ -3818,28 +3818,17 @@ Known issues
      - Every superframe within the bound of ``top_commit_late`` (11 bit
        errors in 16QAM)
      - Every commit takes effect where the Shadow commit rule puts it, but
-       the first 16QAM superframe after each switch carries 1 to 29 errors
-       within its first 33 beats. Superframe 46 has 29, 26 of them in symbols
-       236 to 273, with one carrier slip counted. At full rate (run outside
-       the test list) three of the eight such superframes exceed the bound
-       with 43, 48 and 15 errors
-     - Not located. The commits land where the rule puts them, so the
-       errors point to a transient of the switch to 16QAM in lock rather
-       than a late set (*Ports and registers*, Shadow commit)
-   * - ``top_commit_sweep_duty87_p64``
-     - The same sweep at P = 64, 8 delays, switches every 5 superframes
-     - As above, and no error in a QPSK superframe
-     - Before 3 of the 4 switches to 16QAM the last beat of the QPSK
-       superframe carries 24 to 56 errors in symbols 8131 to 8178, with the
-       LLR port in QPSK and the commit taken at its tag. Full rate at
-       P = 64 and 87 % duty at P = 128 (runs outside the test list) give the
-       same, P = 16 and 32 do not, nor do switches back to QPSK. In the
-       full-rate run a commit that waited for the next tag took the errors
-       with it to the last beat before the receiver's switch, and the beat
-       before the transmitter's switch was clean
-     - Not located. A unit ahead of chd_llr appears to take the 16QAM set
-       from the last beat before the tagged superframe at P = 64 and 128
-       (*Ports and registers*, Shadow commit)
+       the first 16QAM superframe after each switch carries 1 to 27 errors
+       within its first 33 beats. Superframe 46 has 27, with one carrier
+       slip counted. In a run with probes, chd_mimo's mean output power
+       in superframe 46 averaged about 510,000 over beats 4 to 36 and
+       600,000 over beats 37 to 47, against the 16QAM power of 655,360, and chd_cpr
+       flagged marginal unwraps in beats 15 and 16, where the slip lies
+     - chd_mimo, *Adaptive equalizer*. A transient of the equalizer's gain,
+       not a late set. CMA on QPSK holds the output near a mean power of
+       524,288, and the link keeps its power across the switch, so the
+       first 16QAM beats reach the blind phase search and the demapper's
+       decision levels about 1 dB low until CMA raises the gain
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two

@@ -162,7 +162,7 @@ started it again.
 | RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test`, `dv/bind/chd_ring_chk.sv` (`top_16qam_threshold`, `top_16qam_slip_bursts_p128`) |
 | Gearbox overflow at +100 ppm and loss of signal mid-superframe in 16QAM | the ring estimate clears at the event, the receiver locks again and RDE resumes within three superframes on a fresh estimate | lock again, RDE on a fresh estimate | `make test`, `top_16qam_overflow`, `top_16qam_los` |
 | Commits of differential decoding and of the mode under traffic | every chd_fsync beat and all 7,726 LLR beats bit-exact against the models across the superframe boundary | new settings from symbol 0, none of the old | `make test`, `top_commit_diff_mode` |
-| Tagged mode commits at 16 delays across the superframe, 87 % duty, P = 32 | every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, taken at the tagged superframe and every one with -2 or less at the next, every superframe in the mode it was sent in, at most 7 bit errors in a 16QAM superframe (11 allowed) and none in QPSK; the smallest tag lead was 135 beats. At P = 16 and 64 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32` |
+| Tagged mode commits at 16 delays across the superframe at P = 32 and at 8 at P = 64, 87 % duty | every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, taken at the tagged superframe and every one with -2 or less at the next, every superframe in the mode it was sent in, at most 10 bit errors in a 16QAM superframe at P = 32 and 4 at P = 64 (11 allowed) and none in QPSK; the tag checker's smallest lead of a new tag was 135 beats at P = 32 and 131 at P = 64. At P = 16 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32`, `top_commit_sweep_duty87_p64` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `top_mon_snr`, and `make test-sizes`, `mon_input_p32` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
@@ -196,8 +196,9 @@ begins with `known:` is handled the same way.
 | Acquisition with a short coarse window | The CMA step ends only after 256 converged beats in a row, and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). With `FOE_CONTROL.coarse_beats_log2` of 2 or less the coarse estimate can still land where the fine loop barely moves, and in runs by hand outside the test list (QPSK at 9 dB with 0, 16QAM at 22 dB with 2) one link in three reached the track step on a false frequency, left it on loss of lock and locked correctly by beat 11,068. At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
-| `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 29 errors, and superframe 46 (commit at 414 cycles after the tag update, 34 beats of lead) has 29 against the 11 that the bound of `top_commit_late` allows, 26 of them in symbols 236 to 273, with one carrier slip counted in `FSYNC_SLIP_COUNT`. The same sweep at full rate, run once outside the test list, gave 43, 48 and 15 errors on three of the eight. Every commit took effect at the superframe that the Shadow commit rule gives, and the unit commit checker did not fire, so the errors point to a transient of the switch to 16QAM rather than a late set. Its cause was not found. `top_commit_late` has one such switch and passes |
-| `top_commit_sweep_duty87_p64` fails (known) | At P = 64, in 3 of the 4 switches from DP-QPSK to DP-16QAM, the last beat of the QPSK superframe before the switch carries 24 to 56 bit errors in symbols 8131 to 8178, while the LLR port shows QPSK over that whole superframe and the commit took effect at its tag. The same happens at full rate, and at P = 128 with 87 % duty (3 of 4 switches, 32 to 72 errors in symbols 8099 to 8178, 330 s and 4.2 GB), in runs outside the test list. It does not happen at P = 16 or 32, nor at switches from 16QAM to QPSK. In the full-rate run a commit that waited for the next tag took the errors with it to the last beat before the receiver's switch, and the beat before the transmitter's switch was clean. A unit ahead of chd_llr appears to apply the 16QAM set from the last beat before the tagged superframe at the sizes where the tag is reported two or four superframes ahead. The smallest tag leads of these runs, 131 beats at 87 % duty and 114 at full rate, are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table |
+| `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 27 errors, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip. Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly. In a run of this test with probes, chd_mimo's mean output power in superframe 46 averaged about 510,000 over beats 4 to 36 and 600,000 over beats 37 to 47, and chd_cpr flagged marginal unwraps in beats 15 and 16, where the slip lies. `top_commit_late` has one such switch and passes |
+| Commit window at P = 64 | In `top_commit_sweep_duty87_p64`, and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
+| Mode commits at P = 128 | chd_cpr applies a committed mode from the beat after the one that holds the first training symbol of the tagged superframe. At P = 128, when a superframe starts in the first half of a chd_cpr input beat, that beat also holds up to 64 data symbols of the new superframe, and they are processed with the old mode. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
 | Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
