@@ -491,8 +491,17 @@ Tests
        waiting, and a read beside a clear whose B response is held for 200
        cycles, with a second clear waiting, must each be performed within 6
        cycles, and the access waiting behind the held one 4 or 5 cycles after
-       the held response is taken. Every read returns the bin's count or 0, as the order of the
-       performed accesses gives, and every bin used reads 0 at the end
+       the held response is taken. A read presented 0 to 8 cycles after a
+       clear whose B response is held for 200 cycles must be performed
+       within 12 cycles, before that response is taken, after the clear
+       unless both handshakes fall in one cycle, in which case before it. A
+       read presented after the fourth of 36 back-to-back clears must be
+       performed within 18 cycles with at most 2 clears performed between
+       its handshake and itself, and with 24 reads and 24 clears queued
+       together every access must be performed within 18 cycles of its
+       handshake. Every read returns the bin's count or 0, as the order of
+       the performed accesses gives, and every bin used reads 0 or its
+       frozen count at the end
    * - ``top_16qam_fixed_cd``
      - The chain of ``top_qpsk_fixed_cd`` in DP-16QAM at 20 dB Es/N0 with
        ``CMA_THRESHOLD`` at 5,200, all four bit positions compared, the bound
@@ -723,6 +732,26 @@ Tests
        it was sent in and meet the Gray bit error rate 5 dB below the link,
        with a Poisson tail of 10⁻⁶, and the superframes on both sides of each
        switch must be received whole
+   * - ``top_commit_sweep_duty87`` (and ``_p32``, ``_p64``)
+     - The link of ``top_commit_late`` at 87 % beat duty, which the emulator
+       switches between DP-16QAM and DP-QPSK every ``COMMIT_HOLD`` + 2
+       superframes, with ``COMMIT_HOLD`` = A + 1. Each switch is committed
+       at its own delay after a tag update. The delays spread evenly over
+       the superframe up to 24 cycles before the next update (12 of them at
+       P = 16 and 32, 8 at P = 64), with 4 more at P = 16 and 32 around the
+       end of the issue window at 87 % duty (Shadow commit), which at P = 64
+       ends after the last delay. Inside that window the testbench commits
+       under the switch's own tag, and after it under the tag before. The check finds the superframe at which the LLR port
+       takes each mode. It must be the tagged superframe when the tag led
+       the ADC beat count by 8 beats or more at the commit, and the next one
+       when it led by less than 3 (the testbench reads the count up to 5
+       beats late, so either is accepted in between). Every superframe from
+       two before the first switch to two after the last must reach the port
+       whole in that mode, and every one sent in the same mode must meet the
+       bound of ``top_commit_late``. A superframe that a commit near the
+       window's end puts one superframe off the transmitter is reported and
+       not counted. The unit commit checker of ``chd_commit_chk.sv`` fails
+       the run if any unit's beat number passes a pending tag
    * - ``top_soft_reset_traffic``
      - DP-16QAM at -300 ps/nm fixed by ``CD_FIXED``. A soft reset of 20
        cycles in the middle of a superframe, ``MODE`` and ``CD_FIXED`` read
@@ -3812,6 +3841,24 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
+   * - ``top_commit_sweep_duty87``
+     - P = 16, 87 % duty, DP-QPSK at 24 dB switched to DP-16QAM and back
+       every 4 superframes, each switch committed at one of 16 delays after
+       a tag update
+     - Every superframe within the bound of ``top_commit_late`` (11 bit
+       errors in 16QAM)
+     - Every commit takes effect where the Shadow commit rule puts it, but
+       the first 16QAM superframe after each switch carries 1 to 27 errors
+       within its first 33 beats. Superframe 46 has 27, with one carrier
+       slip counted. In a run with probes, chd_mimo's mean output power
+       in superframe 46 averaged about 510,000 over beats 4 to 36 and
+       600,000 over beats 37 to 47, against the 16QAM power of 655,360, and chd_cpr
+       flagged marginal unwraps in beats 15 and 16, where the slip lies
+     - chd_mimo, *Adaptive equalizer*. A transient of the equalizer's gain,
+       not a late set. CMA on QPSK holds the output near a mean power of
+       524,288, and the link keeps its power across the switch, so the
+       first 16QAM beats reach the blind phase search and the demapper's
+       decision levels about 1 dB low until CMA raises the gain
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
