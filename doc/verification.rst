@@ -513,6 +513,10 @@ Tests
    * - ``top_16qam_coarse_fast``
      - The checks of ``top_qpsk_early_cma`` on the same link in DP-16QAM at
        22 dB with ``CLOCK_HOLD`` at its reset value
+   * - ``top_qpsk_coarse_short``
+     - The link, testbench and checks of ``top_qpsk_early_cma`` with
+       ``FOE_CONTROL`` 0x0074, so a coarse window of one beat with the
+       reset loop gains
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
@@ -3782,6 +3786,18 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
+   * - ``top_qpsk_coarse_short``
+     - DP-QPSK at 9 dB, no offset, ``FOE_CONTROL`` 0x0074
+       (``coarse_beats_log2`` 0), seed 2
+     - Lock on the data by ADC beat 20,000 and every tracked piece within
+       its bound
+     - The track step starts at ADC beat 3,919 with ``FOE_NCO_FREQ`` at
+       449,593, which the fine loop takes to 531,493 (1/32 turn per symbol).
+       Every tracked piece reads a bit error rate of 0.49. The pilot errors
+       (802 of 8,532 pilots, 9 %) stay under the rate of ``LOL_ERRORS`` in
+       ``LOL_WINDOW``, so the lock is held to the end of the file, with
+       ``FSYNC_SLIP_COUNT`` at 3,774
+     - chd_foe and chd_ctl, *Control unit* (Frequency guard, Limitations)
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two
