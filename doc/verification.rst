@@ -517,6 +517,9 @@ Tests
      - The link, testbench and checks of ``top_qpsk_early_cma`` with
        ``FOE_CONTROL`` 0x0074, so a coarse window of one beat with the
        reset loop gains
+   * - ``top_qpsk_coarse_short_low``
+     - The same at 6.6 dB Es/N0, use case 2's threshold, with
+       ``FOE_CONTROL`` 0x0274 (a coarse window of four beats)
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
@@ -3797,6 +3800,16 @@ Known issues
        (802 of 8,532 pilots, 9 %) stay under the rate of ``LOL_ERRORS`` in
        ``LOL_WINDOW``, so the lock is held to the end of the file, with
        ``FSYNC_SLIP_COUNT`` at 3,774
+     - chd_foe and chd_ctl, *Control unit* (Frequency guard, Limitations)
+   * - ``top_qpsk_coarse_short_low``
+     - DP-QPSK at 6.6 dB, no offset, ``FOE_CONTROL`` 0x0274
+       (``coarse_beats_log2`` 2), seed 3
+     - As for ``top_qpsk_coarse_short``
+     - The track step starts at ADC beat 9,438 with ``FOE_NCO_FREQ`` at
+       -521,316, near -1/32 turn per symbol. Its six tracked pieces read a
+       bit error rate of 0.49 until loss of lock at ADC beat 12,982. The
+       next lock, from ADC beat 16,594 at ``FOE_NCO_FREQ`` 97, delivers
+       1.9×10\ :sup:`-2`
      - chd_foe and chd_ctl, *Control unit* (Frequency guard, Limitations)
 
 
