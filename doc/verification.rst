@@ -3792,28 +3792,6 @@ Known issues
        The long tests on these files pass every check of theirs
      - chd_mimo against the model, *Adaptive equalizer* (Re-centre). Not a
        fault located in the design
-   * - ``top_qpsk_coarse_short``
-     - DP-QPSK at 9 dB, no offset, ``FOE_CONTROL`` 0x0074
-       (``coarse_beats_log2`` 0), seed 2
-     - Lock on the data by ADC beat 20,000 and every tracked piece within
-       its bound
-     - The track step starts at ADC beat 3,919 with ``FOE_NCO_FREQ`` at
-       449,593, which the fine loop takes to 531,493 (1/32 turn per symbol).
-       Every tracked piece reads a bit error rate of 0.49. The pilot errors
-       (802 of 8,532 pilots, 9 %) stay under the rate of ``LOL_ERRORS`` in
-       ``LOL_WINDOW``, so the lock is held to the end of the file, with
-       ``FSYNC_SLIP_COUNT`` at 3,774
-     - chd_foe and chd_ctl, *Control unit* (Frequency guard, Limitations)
-   * - ``top_qpsk_coarse_short_low``
-     - DP-QPSK at 6.6 dB, no offset, ``FOE_CONTROL`` 0x0274
-       (``coarse_beats_log2`` 2), seed 3
-     - As for ``top_qpsk_coarse_short``
-     - The track step starts at ADC beat 9,438 with ``FOE_NCO_FREQ`` at
-       -521,316, near -1/32 turn per symbol. Its six tracked pieces read a
-       bit error rate of 0.49 until loss of lock at ADC beat 12,982. The
-       next lock, from ADC beat 16,594 at ``FOE_NCO_FREQ`` 97, delivers
-       1.9×10\ :sup:`-2`
-     - chd_foe and chd_ctl, *Control unit* (Frequency guard, Limitations)
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two

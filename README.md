@@ -151,7 +151,7 @@ started it again.
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128, before its check existed), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), which fails above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | 225 tests in `dv/tests.list`. In the eight-core CI run of commit ce9c576, 188 of the 192 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). `make test-sizes` and `make test-long` were last run on commit e6fff1c, before this release's RTL, where the 30 size twins and the 3 long tests passed | all pass | `make test`, `make test-sizes`, `make test-long` |
+| Tests | 227 tests in `dv/tests.list`. In the eight-core CI run of commit ce9c576, 188 of the 192 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). `make test-sizes` and `make test-long` were last run on commit e6fff1c, before this release's RTL, where the 30 size twins and the 3 long tests passed | all pass | `make test`, `make test-sizes`, `make test-long` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -192,7 +192,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). Top-level runs of QPSK at 9 dB with `coarse_beats_log2` 0 and of 16QAM at 22 dB with 2 are not in the test list, and the `foe` unit tests (`make test`) cover these windows at chd_foe's ports only. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
+| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0) and `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) check the acquisition at the top level (`make test`). A top-level run of 16QAM at 22 dB with 2 is not in the test list, and the `foe` unit tests cover that window at chd_foe's ports only. On seed 12 of `top_qpsk_coarse_short`, outside the test list, the reference model never reaches frame lock, so the check sets no bound and fails, although the design locks at ADC beat 5,759 with BER 3.0×10⁻³. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
