@@ -518,11 +518,11 @@ Tests
        22 dB with ``CLOCK_HOLD`` at its reset value
    * - ``top_qpsk_coarse_short``
      - The link, testbench and checks of ``top_qpsk_early_cma`` with
-       ``FOE_CONTROL`` 0x0074, so a coarse window of one beat with the
-       reset loop gains
+       ``FOE_CONTROL`` 0x0074, so a shortest coarse window of one beat with
+       the reset loop gains
    * - ``top_qpsk_coarse_short_low``
      - The same at 6.6 dB Es/N0, use case 2's threshold, with
-       ``FOE_CONTROL`` 0x0274 (a coarse window of four beats)
+       ``FOE_CONTROL`` 0x0274 (a shortest coarse window of four beats)
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
