@@ -192,7 +192,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0) and `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) check the acquisition at the top level (`make test`). A top-level run of 16QAM at 22 dB with 2 is not in the test list, and the `foe` unit tests cover that window at chd_foe's ports only. On seed 12 of either test, outside the test list, the reference model never reaches frame lock, so the check sets no bound and fails, although the design locks at ADC beat 5,759 with BER 3.0×10⁻³ at 9 dB and at beat 14,437 with 1.9×10⁻² at 6.6 dB. At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
+| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0) and `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) check the acquisition at the top level (`make test`). A top-level run of 16QAM at 22 dB with 2 is not in the test list, and the `foe` unit tests cover that window at chd_foe's ports only. In runs of seeds 1 to 12 of both tests through `dv/run_tests.py` with a list of their own, the reference model on seed 12 never reaches frame lock, so the check sets no bound and fails, although the design locks at ADC beat 5,759 with BER 3.0×10⁻³ at 9 dB and at beat 14,437 with 1.9×10⁻² at 6.6 dB. In the same runs at 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
