@@ -525,6 +525,13 @@ Tests
    * - ``top_16qam_coarse_fast``
      - The checks of ``top_qpsk_early_cma`` on the same link in DP-16QAM at
        22 dB with ``CLOCK_HOLD`` at its reset value
+   * - ``top_qpsk_coarse_short``
+     - The link, testbench and checks of ``top_qpsk_early_cma`` with
+       ``FOE_CONTROL`` 0x0074, so a shortest coarse window of one beat with
+       the reset loop gains
+   * - ``top_qpsk_coarse_short_low``
+     - The same at 6.6 dB Es/N0, use case 2's threshold, with
+       ``FOE_CONTROL`` 0x0274 (a shortest coarse window of four beats)
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
