@@ -1,0 +1,2 @@
+-F ../common/files.f
+../top_qpsk_early_cma/tb.sv
