@@ -513,6 +513,11 @@ Tests
    * - ``top_16qam_coarse_fast``
      - The checks of ``top_qpsk_early_cma`` on the same link in DP-16QAM at
        22 dB with ``CLOCK_HOLD`` at its reset value
+   * - ``top_16qam_coarse_short``, ``top_16qam_coarse_short_p32``
+     - The link and checks of ``top_16qam_coarse_fast`` with
+       ``coarse_beats_log2`` 2 (``FOE_CONTROL`` 0x0274), at P = 16 and 32.
+       The file holds 21,504 ADC beats at both sizes (84 superframes at
+       P = 32)
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the

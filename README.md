@@ -192,7 +192,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition with a short coarse window | The CMA step ends only after 256 converged beats in a row, and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). With `FOE_CONTROL.coarse_beats_log2` of 2 or less the coarse estimate can still land where the fine loop barely moves, and in runs by hand outside the test list (QPSK at 9 dB with 0, 16QAM at 22 dB with 2) one link in three reached the track step on a false frequency, left it on loss of lock and locked correctly by beat 11,068. At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
+| Acquisition with a short coarse window | The CMA step ends only after 256 converged beats in a row, and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). With `FOE_CONTROL.coarse_beats_log2` of 2 or less the coarse estimate can still land where the fine loop barely moves. `top_16qam_coarse_short` (DP-16QAM at 22 dB with 2, seed 8) fails for this reason: its first track step starts at ADC beat 4,745 with `FOE_NCO_FREQ` at -137,148 on a link with no offset and delivers three superframes at BER 0.378, 0.360 and 0.177 before the loop pulls in, and after loss of lock the receiver locks correctly at beat 11,444 (`make test`). In runs of the test runner outside the test list, seed 8 was the only one of seeds 1 to 12 at P = 16 that reached the track step on a false frequency, and none of seeds 1 to 8 at P = 32 did (`top_16qam_coarse_short_p32` runs seed 1). Earlier runs by hand (QPSK at 9 dB with 0, 16QAM at 22 dB with 2) saw one link in three do so. At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 128 was run with the guard |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. With a gain near 4 and a DC residue of 3 quarter LSB or more, silent beats give `PI` = 4 S and still update. The step limit and the lower bound of `a` keep `a` off its negative rail in that case too, by reasoning, but no test covers it. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
