@@ -192,7 +192,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_16qam_coarse_short` (seed 8) and `top_16qam_coarse_short_p32` (seed 1) acquire 16QAM at 22 dB with `coarse_beats_log2` 2 at P = 16 and 32 and pass (`make test`). In runs of the test runner outside the test list, seeds 13 to 16 at P = 16 and seeds 9 to 11, 13 and 14 at P = 32 passed as well, each with one track step, entered with `FOE_NCO_FREQ` within 460 of the true offset of 0. QPSK at 9 dB with 0 is not run at the top level, and the `foe` unit tests (`make test`) cover that window at chd_foe's ports only. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 128 was run with the guard |
+| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_16qam_coarse_short` (seed 8) and `top_16qam_coarse_short_p32` (seed 1) acquire 16QAM at 22 dB with `coarse_beats_log2` 2 at P = 16 and 32 and pass (`make test`). In runs of the test runner outside the test list, seeds 13 to 20 at P = 16 and seeds 9 to 11, 13 and 14 at P = 32 passed as well, each with one track step, entered with `FOE_NCO_FREQ` within 460 of the true offset of 0. QPSK at 9 dB with 0 is not run at the top level, and the `foe` unit tests (`make test`) cover that window at chd_foe's ports only. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 128 was run with the guard |
 | Reference chain on a short-window link | On seed 12 of the link of `top_16qam_coarse_short`, at P = 16 and 32, the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 5,825 and its matched superframes carry a bit error rate of at most 7×10⁻⁶. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on this file was not looked into. The test list runs seeds 8 and 1, on which the reference locks |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
