@@ -193,7 +193,8 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0) and `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) check the acquisition at the top level (`make test`). A top-level run of 16QAM at 22 dB with 2 is not in the test list, and the `foe` unit tests cover that window at chd_foe's ports only. In runs of seeds 1 to 12 of both tests through `dv/run_tests.py` with a list of their own, the reference model on seed 12 never reaches frame lock, so the check sets no bound and fails, although the design locks at ADC beat 5,759 with BER 3.0×10⁻³ at 9 dB and at beat 14,437 with 1.9×10⁻² at 6.6 dB. In the same runs at 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 32 to 128 was run with the guard |
+| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) check it at the top level (`make test`). Each failed on the RTL before the window grew, on a seed listed in the test list, with tracked pieces at BER 0.38 to 0.49. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 64 or 128 was run with the guard |
+| Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 27 errors, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip. Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly. In a run of this test with probes, chd_mimo's mean output power in superframe 46 averaged about 510,000 over beats 4 to 36 and 600,000 over beats 37 to 47, and chd_cpr flagged marginal unwraps in beats 15 and 16, where the slip lies. `top_commit_late` has one such switch and passes |
