@@ -181,7 +181,7 @@ started it again.
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733). On RTL fa68a80, which this release leaves unchanged in the other units: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM), under the earlier constraints, which left the reset's paths into data pins untimed | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | With the reset release timed as recovery and removal, on this release's RTL (d2af162): chd_fe (700,965 cells in and 966,897 out, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps, recovery and removal at least +232.3 and +41.6 ps, routed netlist equivalent to the synthesized one and that to the RTL in 359 s), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps, BC hold +14.8 ps, BC removal +22.6 ps) and chd_ctl (14,255 cells, BC hold +16.5 ps, BC removal +37.9 ps), and chd_mon on RTL 3e524ff, which this release leaves unchanged (BC removal +22.1 ps): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC, routed netlist equivalent, and the synthesized netlist leaves reset with its control outputs known. Under the earlier constraints, with a false path on the reset: chd_cdc (fa68a80, 847,705 cells, WC setup +67.0 ps, BC hold +1.4 ps, routed netlist equivalent in 1,315 s), chd_tr, and chd_llr and chd_foe from earlier RTL, each clean and equivalent. chd_cpr (fa68a80, 929,114 cells, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps) has its routed netlist proved equal to its synthesized netlist, but the proof of that netlist against the RTL gave no answer within 18 GB and 20 GB of memory. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Layout at P = 16 | With the reset release timed as recovery and removal: chd_fe (d2af162, 700,965 cells in, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps), chd_cdc (847,655 cells, laid out alone, WC setup +62.3 ps, BC hold +7.4 ps, equivalence in 928 s), chd_foe (41595fa, with the growing coarse window, 125,221 cells, WC setup +55.2 ps, BC hold +12.5 ps), chd_tr (103,019 cells, WC setup +58.1 ps), chd_llr (104,402 cells, WC setup +151.3 ps), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps), chd_ctl (14,255 cells) and chd_mon (25,123 cells, 7 RAM macros): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst BC removal +20.2 ps in chd_foe), routed netlist equivalent to the synthesized one and that to the RTL, and the synthesized netlist leaves reset with its control outputs known. chd_tr, chd_llr and chd_cdc were laid out on f2b6cf2, whose logic for them is that of this release. chd_cpr (fa68a80, 929,114 cells, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps) is of the earlier constraints and of its RTL before this release's mode change, and the proof of its synthesized netlist against the RTL gave no answer within 18 GB and 20 GB of memory. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On eight cores, from a clean clone of commit ce9c576 with an empty HOME and nothing else running, the whole `.ci/run` passed in 2,081 s (35 minutes) with 10,949 s of processor time: `make elab` in 43 s (43 s of processor time), `make lint` in 358 s (643 s), `make test` in 642 s (4,284 s), `make mutants-ci` in 90 s (434 s), `make formal` in 244 s (315 s) and `make coverage` in 2,081 s (5,230 s), beside the others. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
@@ -195,7 +195,7 @@ begins with `known:` is handled the same way.
 | --- | --- |
 | Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) check it at the top level (`make test`). Each failed on the RTL before the window grew, on a seed listed in the test list, with tracked pieces at BER 0.38 to 0.49. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 64 or 128 was run with the guard |
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
-| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
+| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the coarse frequency window (now a shortest window that grows until its sum clears the noise), the mode with which chd_cpr estimates a held beat, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 27 errors, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip. Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly. In a run of this test with probes, chd_mimo's mean output power in superframe 46 averaged about 510,000 over beats 4 to 36 and 600,000 over beats 37 to 47, and chd_cpr flagged marginal unwraps in beats 15 and 16, where the slip lies. `top_commit_late` has one such switch and passes |
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64`, and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
@@ -214,7 +214,7 @@ begins with `known:` is handled the same way.
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout incomplete | This release times the release of each unit's synchronized reset as recovery and removal at both corners, where earlier layouts had a false path on `rst_n`. Only chd_fe, chd_ctl and chd_fsync (RTL d2af162) and chd_mon (whose RTL has not changed since 3e524ff) have been laid out with it. chd_tr, chd_llr, chd_foe, chd_cdc and chd_cpr keep layouts of earlier constraints, in which recovery, removal and the reset's paths into data pins were not timed, and chd_mimo has never been laid out. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis no longer estimates recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). chd_cpr's layout meets setup and hold at both corners after hold repair was given 30 ps more margin at the RAM macro pins, and its RAM pins kept only 12.6 ps of that at the fast corner. Its routed netlist is proved equal to its synthesized netlist, but that netlist has no proof against the RTL, because the proof needs more than the 20 GB of memory that it could be given. chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so each of these layouts runs alone on the machine. chd_cdc meets hold at the fast corner by 1.4 ps only. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
+| Layout incomplete | Every unit but chd_cpr and chd_mimo is laid out on this release's RTL with the release of its synchronized reset timed as recovery and removal at both corners. chd_cpr changes in this release (the estimate of a held beat follows that beat's own mode) and keeps the layout of fa68a80, made while `rst_n` had a false path, so its recovery, removal and the reset's paths into data pins are not timed. That layout meets setup and hold at both corners after hold repair was given 30 ps more margin at the RAM macro pins, its routed netlist is proved equal to its synthesized netlist, but that netlist has no proof against the RTL, because the proof needs more than the 20 GB of memory that it could be given. chd_mimo (2.62 million cells at P = 16) has never been laid out. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). chd_cdc's layout needed up to 10.2 GB in detailed routing and 14.0 GB in its equivalence proof, so the layouts of chd_cdc, chd_fe and chd_cpr run alone on the machine. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on this release's RTL), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
