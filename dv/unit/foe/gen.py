@@ -144,6 +144,14 @@ def main():
         for _ in range(count):
             cycle()
 
+    def open_window():
+        """Commit, clear the loop and pulse coarse_load; return the first beat of the window."""
+        cycle(commit=1)
+        cycle(loop_reset=1)
+        idle(40)
+        cycle(coarse=1)
+        return len(beats)
+
     def traffic(count, gaps=False):
         for _ in range(count):
             while gaps and rng.random() < 0.3:
@@ -210,11 +218,7 @@ def main():
         set_mode(mode, offset)
         stream.noise = 0.12
         state["beats_log2"] = BEATS_LOG2
-        cycle(commit=1)
-        cycle(loop_reset=1)
-        idle(40)
-        cycle(coarse=1)
-        first = len(beats)
+        first = open_window()
         result = collect(first, 1 << 15)
         check_estimate(result, first, offset)
         finish_window(result, first, mode, offset)
@@ -236,11 +240,7 @@ def main():
         set_mode(mode, offset)
         stream.noise = noise_fraction(mode, snr_db)
         state["beats_log2"] = beats_log2
-        cycle(commit=1)
-        cycle(loop_reset=1)
-        idle(40)
-        cycle(coarse=1)
-        first = len(beats)
+        first = open_window()
         result = collect(first, 1 << 15)
         check_estimate(result, first, offset, LOW_SNR_TOLERANCE)
         if expected == "longer" and result[1] <= max(beats_log2, minimum):
@@ -255,11 +255,7 @@ def main():
     set_mode("qpsk", RELOAD_OFFSET)
     stream.noise = noise_fraction("qpsk", 9.0)
     state["beats_log2"] = 0
-    cycle(commit=1)
-    cycle(loop_reset=1)
-    idle(40)
-    cycle(coarse=1)
-    first = len(beats)
+    first = open_window()
     dropped = collect(first, 1 << 15)
     while len(beats) < first + dropped[2] + 3:
         cycle(valid=1)
@@ -288,11 +284,7 @@ def main():
         stream.silent = True
         stream.noise = NOISE_SIGMA / 512
         state["beats_log2"] = 0
-        cycle(commit=1)
-        cycle(loop_reset=1)
-        idle(40)
-        cycle(coarse=1)
-        first = len(beats)
+        first = open_window()
         traffic(1 << 15)
         quiet = beat_cycles[-1] + coarse_latency + 3
         stream.silent = False
