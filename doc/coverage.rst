@@ -87,7 +87,7 @@ seen starts before them.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 110 of the 211 tests
+Coverage builds and runs the tests at P = 16, which are 122 of the 225 tests
 in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other
@@ -103,7 +103,7 @@ re-centre at P = 16. Code that only another size elaborates, such as a
 generate branch taken only at that size, is not in any build and is not
 counted, neither as hit nor as missed.
 
-``make coverage`` prints the names of the 101 tests at P = 32 and P = 128
+``make coverage`` prints the names of the 103 tests at P = 32 and P = 128
 that it leaves out, and the reason for each of the two without a twin.
 
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
@@ -136,6 +136,10 @@ in four steps:
    the budget.
 #. Drop any pick whose points the other picks hit, the dearest first.
 
+The first two steps do not look at the budget, so a bin or a unit that only
+a dear test reaches can take most of it, and the pick can then miss points
+that the candidates hit.
+
 Only tests with data are candidates. A test without data in the runs read is
 written as ``skip`` with ``-`` for its seconds, and a test that
 ``selected.txt`` does not name, such as a test added after the pick, runs,
@@ -147,24 +151,31 @@ Redo the pick when the tests or the RTL change much, because a shortened or
 changed test can lose points that the pick relied on. Run the candidates
 (``make coverage-all``, or ``make coverage TESTS="..."`` for a part), then
 ``make coverage-select``, then ``make coverage`` to measure the pick, and
-write its figures into ``dv/coverage/recorded_pick.txt``.
+write its figures into ``dv/coverage/recorded_pick.txt``. Runs into the same
+build folder add up, because each run keeps the rows of the tests that it did
+not run. The row of a build in ``builds.txt`` names only the tests of the last
+run that built it, though, and a test that no row names is priced without its
+build. So run every top-level candidate in one run.
 
-The pick of this release was made from one run of 82 candidates at P = 16
-(``dv/coverage/run_coverage.py --only``, which ``make coverage TESTS="..."``
-starts): every unit-level test except ``mimo_rings``, ``mimo_cma_late`` and
-``mimo_reset``, and the top-level tests ``top_reset``, ``top_random_init``,
-``top_regs``, ``top_16qam_fixed_cd``, ``top_qpsk_ppm_minus``,
-``top_qpsk_cycle_slip``, ``top_commit_locked``, ``top_soft_reset_traffic``,
-``top_los`` and ``top_adc_saturation``. The last four were stopped after a
-few seconds, because they could not have ended in the time there was for the
-run, so 78 tests gave data. The run took 2,790 s of processor time in its 21
-builds (1,056 s in the top-level build) and 1,827 s in its runs.
+The pick was made from one run of 85 candidates at P = 16 with
+``make coverage TESTS="..."``, one build of two jobs and three tests at a
+time: the 78 tests that had data in the earlier pick and the seven tests at
+P = 16 that it did not name (``top_hist_arbitration``,
+``top_qpsk_early_cma``, ``top_16qam_coarse_fast``, ``top_fe_silence``,
+``top_qpsk_los_dc``, ``top_fsync_status_track`` and ``top_commit_late``).
+``top_fe_silence_p32`` is counted through its twin ``top_fe_silence``. Every
+candidate passed in Verilator. The run took 2,540 s of processor time in its
+21 builds (968 s in the top-level build) and 4,801 s in its runs (3,834 s in
+the 13 top-level runs). The 37 tests that had no data in the earlier pick
+were not candidates, and ``selected.txt`` lists them as ``skip`` with ``-``.
 
-With ``--budget 3500`` the script keeps 20 of the 78 tests, and in that run
-they and their 12 builds took 3,119 s of processor time (2,046 s in builds
-and 1,073 s in runs). They hit every one of the 4,785 RTL lines, 1,858 RTL
-branches and 12 cover point bins that the 78 tests hit, so nothing cheaper
-was left to fill the budget with.
+With ``--budget 3500`` the script keeps 15 of the 85 tests, which took
+3,494 s of processor time with their 6 builds in that run (1,179 s in builds
+and 2,315 s in runs). The first two steps alone took 3,207 s, of which
+897 s went to ``top_qpsk_los_dc``, the only candidate that hits
+``signal_lost_in_lock``. The pick hits 16 of the 20 cover point bins, which
+are every bin that a candidate hits, and 4,807 of the 4,824 RTL lines and
+1,864 of the 1,873 RTL branches that the candidates hit.
 
 .. list-table:: Tests of ``make coverage``
    :header-rows: 1
@@ -173,19 +184,55 @@ was left to fill the budget with.
      - Tests
    * - Top level (one build)
      - ``top_reset``, ``top_random_init``, ``top_regs``,
-       ``top_16qam_fixed_cd``, ``top_qpsk_ppm_minus``, ``top_qpsk_cycle_slip``
+       ``top_16qam_fixed_cd``, ``top_qpsk_ppm_minus``,
+       ``top_qpsk_cycle_slip``, ``top_fe_silence``, ``top_qpsk_los_dc``,
+       ``top_commit_late``
    * - Unit level
-     - ``ctl``, ``mon``, ``mon_input``, ``fe_gsop``, ``fe_clip``,
-       ``tr_loop``, ``tr_gearbox``, ``mimo_filter``, ``mimo_recentre``,
-       ``cdc_slip``, ``cdc_centre``, ``llr_quiet``, ``fsync_mode``,
-       ``fsync_slip_unlock``
+     - ``ctl``, ``mon``, ``fe_gsop``, ``fe_clip``, ``tr_gearbox``,
+       ``llr_quiet``
 
-Every other test at P = 16 is left to ``make coverage-all``: the other 61
-unit-level tests, the three chain tests and their build, and the other 31
-top-level tests, among them the build and run of ``top_capture_backpressure``,
-``top_qpsk_overflow`` and ``top_16qam_overflow``, the three re-centre tests,
-and the long runs such as ``top_soft_reset_traffic``, ``top_adc_saturation``,
-``top_los`` and ``top_commit_locked``.
+The top-level tests added to the pick are there for bins.
+``top_commit_late`` hits ``commit_in_lock``, ``top_qpsk_los_dc``
+``signal_lost_in_lock``, and ``top_fe_silence`` both capture stall bins.
+
+.. list-table:: Points that the candidates hit and the pick does not
+   :header-rows: 1
+
+   * - Unit
+     - Points
+     - Candidates that hit them
+   * - cdc
+     - The advance slip of the sample window (``chd_cdc.sv``, 3 lines), the
+       clamp of the search centre at both ends of its span (3 lines, 1
+       branch) and its follow in track (1 line, 1 branch) in
+       ``chd_cdc_search.sv``
+     - ``cdc_slip``, ``tr_chain_fast`` and ``tr_chain_short`` the slip,
+       ``cdc_centre`` the centre, and ``tr_chain_cd_centre`` its follow
+   * - fsync
+     - The differential turn-back of the output (1 line, 1 branch) and the
+       mark miss count in lock (1 branch)
+     - ``fsync_commit``, ``fsync_diff`` and ``fsync_mode`` the turn-back,
+       ``fsync_loss`` and ``fsync_slip_unlock`` the miss count
+   * - mimo
+     - The tap readback of an index past the last tap (2 lines, 1 branch),
+       a re-centre request while busy (1 line, 1 branch) and the load of the
+       tap accumulators (3 lines, 3 branches)
+     - ``mimo_filter`` the readback, ``mimo_recentre`` the request, and
+       ``mimo_cma``, ``mimo_recentre`` and ``mimo_reseed`` the load
+   * - tr
+     - The advance slip of the clock recovery loop (3 lines)
+     - ``tr_loop``, ``tr_chain_fast``, ``tr_chain_short``
+
+Every other test at P = 16 is left to ``make coverage-all``: the other 66
+unit-level candidates, among them the nine ``tr_chain`` tests and their
+build, the six unit-level tests that were not candidates (the three
+``rx_chain`` tests, ``mimo_cma_late``, ``mimo_reset`` and ``mimo_rings``),
+the top-level candidates ``top_hist_arbitration``, ``top_qpsk_early_cma``,
+``top_16qam_coarse_fast`` and ``top_fsync_status_track``, and the 31
+top-level tests that were not candidates, among them the build and run of
+``top_capture_backpressure`` and ``top_commit_diff_mode``, the overflow tests,
+the re-centre tests and the long runs such as ``top_soft_reset_traffic``,
+``top_adc_saturation``, ``top_los`` and ``top_commit_locked``.
 
 Running coverage
 ----------------
@@ -311,92 +358,101 @@ target measured.
 Results
 -------
 
-The report of ``make coverage`` (``report.py --selection
-dv/coverage/selected.txt --recorded dv/coverage/recorded_pick.txt``) on the
-data of the pick's 20 tests from the candidate run gave the figures below,
-which less 0.5 are the floors of ``make coverage`` in
-``dv/coverage/recorded_pick.txt``. The floors sit below the figures because
-the start state that ``top_random_init`` draws, and the 16 points that only it
-hits, can move with the set of blocks in the shared top-level build. The whole ``make coverage`` of the pick alone, with its smaller
-top-level build, gave the same figures for every unit in the two-core CI
-run of commit e6fff1c, in 3,892 s of wall time and 2,974 s of processor
-time beside the other targets. Every unit and all RTL meet
-90 %, and 12 of the 20 cover point bins are hit.
+``make coverage`` on the pick at P = 16 gave the figures below, which less
+0.5 are the floors in ``dv/coverage/recorded_pick.txt``. The floors sit below
+the figures because the start state that ``top_random_init`` draws, and the
+points that only it hits, can move with the set of blocks in the shared
+top-level build. The run took 3,451 s of processor time: 1,135 s in its 6
+builds (922 s in the top-level build) and 2,316 s in its 15 runs. It was made
+with ``COVERAGE_OPTIONS=--reuse`` on a copy of the candidate run's folder, so
+the builds of ``mon``, ``ctl`` and ``tr_gearbox`` and their runs (225 s of
+this figure) were kept from the candidate run, and the other builds and runs
+were made anew. Every unit and all RTL meet 90 %, and 16 of the 20 cover
+point bins are hit.
 
-.. list-table:: The pick at P = 16, ``make coverage`` report on the candidate run
+.. list-table:: The pick at P = 16, ``make coverage``
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
+     - The 85 candidates (``make coverage TESTS="..."``)
      - Floor of the whole run (``recorded.txt``)
    * - cdc
-     - 97.2 %
-     - 95.5 %
+     - 95.7 %
+     - 94.5 %
+     - 97.2 %, 95.5 %
      - 97.1 %, 95.5 %
    * - common
      - 93.5 %
      - 95.3 %
+     - 93.5 %, 95.3 %
      - 90.8 %, 93.4 %
    * - cpr
      - 97.9 %
      - 97.3 %
      - 97.9 %, 97.3 %
+     - 97.9 %, 97.3 %
    * - ctl
      - 99.6 %
-     - 98.1 %
+     - 98.2 %
+     - 99.6 %, 98.2 %
      - 99.6 %, 98.1 %
    * - fe
-     - 97.9 %
-     - 98.5 %
+     - 96.9 %
+     - 97.7 %
+     - 96.9 %, 97.7 %
      - 97.9 %, 98.5 %
    * - fft
      - 100.0 %
      - 100.0 %
      - 100.0 %, 100.0 %
+     - 100.0 %, 100.0 %
    * - foe
      - 98.4 %
      - 98.5 %
+     - 98.4 %, 98.5 %
      - 98.4 %, 98.3 %
    * - fsync
-     - 98.8 %
-     - 97.2 %
+     - 98.6 %
+     - 96.4 %
+     - 98.8 %, 97.2 %
      - 98.8 %, 97.6 %
    * - llr
      - 99.7 %
      - 94.0 %
+     - 99.7 %, 94.0 %
      - 99.7 %, 93.2 %
    * - mimo
-     - 95.6 %
-     - 98.7 %
+     - 94.7 %
+     - 96.5 %
+     - 95.6 %, 98.7 %
      - 95.5 %, 98.1 %
    * - mon
-     - 95.7 %
-     - 94.8 %
+     - 96.7 %
+     - 95.5 %
+     - 96.7 %, 95.5 %
      - 98.6 %, 95.5 %
    * - tr
-     - 98.3 %
+     - 97.8 %
      - 96.6 %
      - 98.3 %, 96.6 %
+     - 98.3 %, 96.6 %
    * - All RTL
-     - 97.8 % (4,785 of 4,891)
-     - 97.0 % (1,858 of 1,916)
+     - 97.5 % (4,807 of 4,929)
+     - 96.5 % (1,864 of 1,931)
+     - 97.9 %, 97.0 %
      - 98.1 %, 97.0 %
 
-The pick does not hit these bins, which ``recorded_pick.txt`` lists as known
-misses of ``make coverage``: ``capture_address_stall`` and
-``capture_data_stall`` (``top_capture_backpressure``), ``gearbox_overflow``
-(the overflow tests), ``commit_in_lock``, ``soft_reset_in_lock``,
-``signal_lost_in_lock``, ``llr_mode`` QPSK with differential decoding and
-``timing_slip_in_lock`` advance. No test of the candidate run hit them. The
-capture and overflow tests named with them were not run. A later run of
-further candidates on commit e6fff1c, outside CI, found the other six:
-``top_commit_locked`` and ``top_commit_diff_mode`` hit ``commit_in_lock``
-and ``llr_mode`` QPSK with differential decoding, ``top_los`` hits
-``signal_lost_in_lock``, ``top_qpsk_ppm_plus`` the advance bin of
-``timing_slip_in_lock`` and ``top_soft_reset_traffic`` ``soft_reset_in_lock``.
+The pick hits the same 16 bins as the 85 candidates. It does not hit
+``gearbox_overflow``, ``soft_reset_in_lock``, ``llr_mode`` QPSK with
+differential decoding and ``timing_slip_in_lock`` advance, which
+``recorded_pick.txt`` lists as the known misses of ``make coverage``. An
+earlier coverage run of further tests on commit e6fff1c found the tests
+below for three of them, and the earlier whole run below found
+``top_qpsk_overflow`` for ``gearbox_overflow``. None of them was a candidate of this pick.
 
-.. list-table:: Candidates for the missed bins, commit e6fff1c, 3 runs at a time on shared cores
+.. list-table:: Tests that hit the pick's missed bins, commit e6fff1c, 3 runs at a time on shared cores
    :header-rows: 1
 
    * - Test
@@ -407,37 +463,30 @@ and ``llr_mode`` QPSK with differential decoding, ``top_los`` hits
      - ``timing_slip_in_lock`` advance
    * - ``top_commit_locked``
      - 365 s
-     - ``commit_in_lock``, ``llr_mode`` QPSK differential
+     - ``llr_mode`` QPSK differential
    * - ``top_commit_diff_mode``
      - 372 s, and a build of its own (878 s of processor time)
-     - ``commit_in_lock``, ``llr_mode`` QPSK differential
-   * - ``top_los``
-     - 390 s
-     - ``signal_lost_in_lock``
+     - ``llr_mode`` QPSK differential
    * - ``top_soft_reset_traffic``
      - 511 s, failed its bit error bound (151 errors against 149)
      - ``soft_reset_in_lock``
-   * - ``top_adc_saturation``
-     - 475 s
-     - none
 
-``top_qpsk_ppm_plus``, ``top_commit_locked`` and ``top_los`` would add three
-of the eight bins (four counting the differential mode) for about 1,000 s of
-wall time, against the 381 s that the pick leaves of its budget.
 ``top_soft_reset_traffic`` fails in Verilator by 2 errors over its bound,
 where it passes in the simulator with 144 errors, so ``make coverage-all``
-fails on it today.
+failed on it in that run.
 
-Against the floors of the whole run, the pick stays 2.9 points lower in the
-lines of chd_mon and 0.7 in its branches, and 0.4 lower in the branches of
-chd_fsync. The lines that the pick misses in chd_mon are in ``chd_mon.sv``
-(10 of 22 hit) and ``chd_mon_capture.sv`` (92 of 97), which suggests the
-capture paths that ``top_capture_backpressure`` drives. Which lines and
-branches of this tree the whole run hits and the pick does not was not
-determined point by point, because no whole run of this tree has data, and
-the floors of ``recorded.txt`` come from an earlier tree. A unit whose figure
-is higher in the pick than in ``recorded.txt`` counts other RTL than in that
-run.
+The figures of the 85 candidates are not those of a whole run, because the
+capture test, the overflow tests and the other top-level tests without data
+were not among them. They stay under the floors of ``recorded.txt`` in the
+lines of all RTL and of chd_mon, the branches of chd_fsync and both figures
+of chd_fe, and meet every other floor of it. No candidate
+reaches the saturation arms of ``clamp_out``, ``limit_step`` and
+``clamp_state`` in ``chd_fe_gsop.sv`` (122 of 131 lines and 49 of 52
+branches hit), although ``fe_gain_skew`` and ``fe_saturate`` were among
+them. So chd_fe reads 96.9 % of lines and 97.7 % of branches in the pick
+and in the candidates alike, under the 97.9 % and 98.5 % of
+``recorded.txt``. Whether a test outside the candidates reaches these arms is
+not known, because no whole run of this tree has data.
 
 The figures of this release's whole run at P = 16 were taken before its
 last test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over
@@ -449,7 +498,7 @@ arithmetic and the delay lines in RAM added arms that no test takes, among
 them the P = 128 arm of the trellis, the saturation of the pilot error count
 and the equalizer's output clamp. ``recorded.txt`` holds the lowered figures
 of those units and of all RTL. The two saturation functions of the FFT are
-excluded (see Exclusions). The earlier pick was made from this run. The
+excluded (see Exclusions). The
 re-centre of chd_mimo and the registered marks of chd_fsync came after it,
 and no whole run has been made since, so their lines and branches have not
 been counted.

@@ -3382,7 +3382,7 @@ all six targets on eight cores, and the limit of CI is 120 minutes on a
 machine that may have only two cores, where the whole of ``.ci/run`` must
 end within 100 minutes to leave room for the tests that are still to come.
 ``make coverage`` runs a pick of tests within a budget of processor time,
-which leaves 8 of the 20 cover point bins to ``make coverage-all``
+which leaves 4 of the 20 cover point bins to ``make coverage-all``
 (*Coverage*, Selection), and ``make coverage-all`` runs every test. The size
 twins and the long tests below run in ``make test-sizes`` and
 ``make test-long`` instead of ``make test``. Every other check of the six
@@ -3589,7 +3589,7 @@ processor time, so coverage needs about 18,000 s of processor time, about
 five targets. The estimate of 83 to 105 minutes in earlier releases counted
 coverage at 4,700 to 7,300 s and the tests at 3,654 s, before this
 release's added tests, and is superseded. This release therefore runs a
-pick of 20 coverage tests within a budget of processor time (*Coverage*,
+pick of coverage tests within a budget of processor time (*Coverage*,
 Selection), the runner's limit per step counts processor time, and the three
 top-level tests at P = 128 moved out of CI (Long tests outside CI).
 
@@ -3627,11 +3627,11 @@ whole two-core run.
        guess did, and then the longest of the rest instead of the top-level
        tests in list order
      - no processor time, less idle time at the end of ``make test``
-   * - The coverage pick chooses 20 tests within a budget of 3,500 s of
+   * - The coverage pick chooses 15 tests within a budget of 3,500 s of
        processor time (*Coverage*, Selection)
-     - ``make coverage`` of the two-core CI run took 2,974 s of processor
-       time, against about 18,000 s for every test
-     - about 15,000 s, at the cost of 8 cover point bins left to
+     - ``make coverage`` of the pick took 3,451 s of processor time
+       (*Coverage*, Results), against about 18,000 s for every test
+     - about 14,500 s, at the cost of 4 cover point bins left to
        ``make coverage-all``
    * - The three top-level tests at P = 128 run in ``make test-long``
        (Long tests outside CI)
