@@ -220,7 +220,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage floors lowered | This release's whole coverage run at P = 16 (before its last test, `top_16qam_overflow`, had ended) gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more. cdc, foe, fsync, llr and mimo fell below their recorded floors, because the new RTL has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
-| Coverage in CI is a pick | `make coverage` runs the 20 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit 100 minutes on two cores. It leaves to `make coverage-all` the build and run of `top_capture_backpressure`, the overflow tests, the re-centre tests, the chain tests, the long top-level runs and 61 unit-level tests. The pick does not hit 8 of the 20 cover point bins (`capture_address_stall`, `capture_data_stall`, `gearbox_overflow`, `commit_in_lock`, `soft_reset_in_lock`, `signal_lost_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which `dv/coverage/recorded_pick.txt` lists as its known misses, and its chd_mon figures are 2.9 and 0.7 points under the whole run's floors. The pick was made from a run of 82 candidates in which the tests expected to hit those bins gave no data. A later coverage run of further candidates on this tree (commit e6fff1c, outside CI) found six of the bins: `top_commit_locked` and `top_commit_diff_mode` hit `commit_in_lock` and `llr_mode` QPSK with differential decoding, `top_los` hits `signal_lost_in_lock`, `top_qpsk_ppm_plus` the advance bin of `timing_slip_in_lock` and `top_soft_reset_traffic` `soft_reset_in_lock`. They took 241 to 511 s of wall time each on shared cores, and `top_commit_diff_mode` needs a build of its own (878 s of processor time). The two capture bins and `gearbox_overflow` still need the capture build and an overflow test. `make coverage-all` has not been run whole on this tree (`doc/coverage.rst`, Selection). The eight tests added in this release have no data in the pick, so `make coverage` runs all of them until the pick is made again from a whole run, at about 3,600 s more processor time in Verilator (`top_qpsk_los_dc` alone 912 s of wall time, `top_qpsk_early_cma` and `top_16qam_coarse_fast` about 680 s each). `top_16qam_fade`, `top_fe_silence_dc` and `top_fe_silence_dc_p32` have no data in the pick either and run there too, at a cost that has not been measured under coverage. The Gram-Schmidt step limit adds saturation arms that only `fe_gain_skew` and `fe_saturate` reach, both outside the pick, so the pick reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and its chd_fe floor in `dv/coverage/recorded_pick.txt` was lowered to 96.4 % and 97.2 % |
+| Coverage in CI is a pick | `make coverage` runs the 15 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit well inside 120 minutes on two cores. The pick was made on commit f2b6cf2 from a coverage run of 85 candidates (the 78 tests with data in the previous pick and the 7 tests at P = 16 it did not name, 7,341 s of processor time), not from a whole `make coverage-all`, which has not been run on this tree. It does not hit 4 of the 20 cover point bins (`gearbox_overflow`, `soft_reset_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which no candidate hit and which `dv/coverage/recorded_pick.txt` lists as its known misses. It leaves 17 lines and 9 branches that the candidates hit to `make coverage-all` (`doc/coverage.rst`, Selection), and the 37 tests that had no data in the earlier pick were not candidates. The tests added after it (`top_qpsk_coarse_short`, `top_qpsk_coarse_short_low`, `top_16qam_coarse_short`, `top_16qam_fade`, `top_fe_silence_dc` and `top_commit_sweep_duty87`, with their twins at other sizes) have no data in the pick, so `make coverage` runs them all. No candidate reaches the saturation arms of the Gram-Schmidt loop's output clamp, step limit and state clamp (`chd_fe_gsop`), `fe_gain_skew` and `fe_saturate` among them, so make coverage reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and `make coverage-all` may fail on the chd_fe floors of `dv/coverage/recorded.txt` (97.9 % and 98.5 %). chd_foe's points in the pick come from top-level tests only, because the `foe` unit test is not in it, so the arm that restarts a coarse window after 2^15 beats is reached only by `foe` in `make test` |
 | `top_soft_reset_traffic` in Verilator | In that coverage run `top_soft_reset_traffic` failed its bit error bound in Verilator with 151 errors against 149 allowed, where the simulator gives 144 against 149 in `make test`. So `make coverage-all` fails on this test today, while `make coverage` does not run it. Why the two simulators give different error counts was not investigated. The bound leaves this test a margin of only 5 errors in the simulator |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
@@ -231,5 +231,5 @@ begins with `known:` is handled the same way.
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on this tree, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
-| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`). `top_16qam_coarse_fast` repeats the testbench and check of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its two held-response cases alike |
+| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`). `top_16qam_coarse_fast` repeats the testbench and check of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its two held-response cases alike (`duplicates`). `top_commit_sweep_duty87` repeats a few setup lines of `top_commit_late`, `top_16qam_los` and `top_16qam_threshold`, `top_16qam_fade` the shape of `top_los_flip`'s opening, and `top_hist_arbitration`'s new cases the shape of its held-response cases. The short coarse window tests and `top_16qam_coarse_short` share `top_qpsk_early_cma`'s testbench file through their `test.f` |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
