@@ -46,7 +46,13 @@ so.
      - serious
      - Input and output beat tags, commit points announced ahead, every unit
        switching inside the QPSK-shaped training word.
-     - ``fsync_mode``, ``fsync_commit``, ``top_commit_mode``, ``top_commit_locked``
+     - ``fsync_mode``, ``fsync_commit``, ``top_commit_mode``, ``top_commit_locked``,
+       ``top_commit_late`` (a commit after the issue window takes the next
+       superframe), ``top_commit_sweep_duty87_p32`` and
+       ``top_commit_sweep_duty87_p64`` (mode commits swept across the
+       superframe at 87 % duty). ``top_commit_sweep_duty87`` at P = 16 fails
+       as a known issue on a transient of the equalizer's gain after a switch
+       to 16QAM, while every commit takes its tagged superframe
    * - R5
      - Re-seeding by plain conjugate reversal puts Y whole symbols away from X
        when X converged off-centre, and a common alignment then loses lock.
@@ -99,7 +105,9 @@ so.
        RAM port and either never completes or corrupts a count.
      - moderate
      - The access takes the next update slot, that sample is not counted.
-     - ``mon`` (reads under full-rate traffic within 3 cycles, exact counts when frozen)
+     - ``mon`` (reads under full-rate traffic within 3 cycles, exact counts when frozen),
+       ``top_hist_arbitration`` (reads and clears queued and held at the
+       AXI4-Lite slave, each performed within its bound)
    * - R13
      - A transfer in the first cycle after ``rst_n`` rises reaches logic still
        held by the synchronizer.
@@ -192,7 +200,7 @@ so.
      - A four-state quadrant trellis over the soft pilot metrics of the
        window, several changes allowed, a change located at a sub-block that
        chd_cpr flags as marginal, the data held for the whole window.
-     - ``fsync_burst`` at P = 16, 32 and 128 (excursions over one to four pilots, slips 0 to 8 symbols after a pilot, at the QPSK threshold SNR, against the model), ``fsync_burst_count`` (82 of 82 slips counted at P = 16), ``cpr_marginal`` and ``cpr_marginal_noise`` at P = 16 and 128, ``fsync_false_slip``, ``fsync_false_slip_flags`` (known issue: 2 false slips with spurious flags)
+     - ``fsync_burst`` at P = 16, 32 and 128 (excursions over one to four pilots, slips 0 to 8 symbols after a pilot, at the QPSK threshold SNR, against the model), ``fsync_burst_count`` (82 of 82 slips counted at P = 16), ``cpr_marginal`` and ``cpr_marginal_noise`` at P = 16 and 128, ``fsync_false_slip``, ``fsync_false_slip_flags`` and ``fsync_false_slip_flags_p32`` (spurious flags, no slip), ``fsync_false_slip_flags_p128`` (known issue: 2 false slips)
    * - C3
      - A per-symbol cut of chd_mimo for layout leaves a remainder with about
        19,000 gradient inputs and crosses the CMA loop twice, and the size
@@ -234,9 +242,11 @@ delay lines held in RAM) added the rows below.
        chd_fsync).
      - ``make synth`` of chd_fsync at P = 128, flat, with 63 ps of slack
        (*Frame synchronizer*, Size and timing), the hold and look-ahead by
-       ``make test`` (every chd_fsync unit test checks the first valid
-       output step). The latency is reported by ``make perf`` and has not
-       been measured at P = 128 on this design
+       ``make test``, where every chd_fsync unit test but ``fsync_mode``
+       checks the first valid output step (``fsync_acquire_p128``,
+       ``fsync_slip_p128`` and ``fsync_hold_bubbles_p128`` at P = 128). The
+       latency is reported by ``make perf`` and has not been measured at
+       P = 128 on this design
    * - D2
      - After a gearbox overflow drops a beat in 16QAM, chd_llr compares
        pilots with the wrong known values until chd_fsync notices, estimates

@@ -1278,14 +1278,15 @@ Frequency offset (chd_foe), 0x0500
      - coarse_beats_log2
      - RW-S
      - 8
-     - Shortest coarse window, log2 of beats
+     - Shortest coarse window, log2 of beats. The window doubles until its estimate passes
+       the noise test (Carrier recovery, section Coarse estimator)
    * - 0x0504
      - FOE_NCO_FREQ
      - 23:0
      - nco_freq
      - RO
      - 0
-     - NCO frequency, signed
+     - NCO frequency, the phase advance per symbol with an LSB of 2π/2^24, signed
    * - 0x0508
      - FOE_STATUS
      - 0
@@ -1430,6 +1431,12 @@ Frame synchronizer (chd_fsync), 0x0700
      - RO
      - 0
      - Output beat number of the coming superframe
+
+Until the first slot of an output is decided, its ``quadrant_x`` or
+``quadrant_y`` field shows the rotation found at the peak of its training
+word, and from then on the offset of the latest decided slot (Frame
+synchronizer, sections Rotation at the peak and Status). The tag fields are
+described in Shadow commit.
 
 Demapper (chd_llr), 0x0800
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1684,6 +1691,16 @@ least ``A + 1`` (2 at ``P`` = 16 and 32, 3 at ``P = 64`` and 5 at
 taken it. The reset value of 6 leaves one superframe of margin at
 ``P = 128``.
 
+Beat numbers are 16 bits wide and wrap. An input beat number counts the ADC
+beats taken since the last reset or soft reset, from 0 for the first, and an
+output beat number counts the beats that timing recovery has passed on since
+then in the same way. ``FSYNC_SF_TAG`` holds the numbers that the beat
+carrying the first symbol of the X training word of the coming superframe is
+expected to carry. chd_fsync forms them by adding ``A × 8192 / P`` to the
+numbers of the superframe at its alignment stage, so the input beat number
+can be off by the gearbox slips and idle beats in between (Frame
+synchronizer, sections Alignment and Commit tag).
+
 The same superframe passes chd_fe, the unit furthest ahead of the alignment
 stage, some beats before it reaches that stage, so a new tag leads chd_fe's
 count by ``A × 8192 / P`` beats less that distance. A request can therefore
@@ -1726,10 +1743,12 @@ the smallest lead of a new tag over chd_fe's count that the tag checker of
 less 8. The checker asserts in every top-level test that each new tag leads
 by more than 8 beats and reports its smallest lead. The figures come from
 runs by hand of the top-level harness on one DP-QPSK link at 14 dB
-(100 ps/nm, 1 GHz offset), each locked for more than 4,000 beats,
-because the test list holds no top-level test at ``P = 64``. At ``P = 16``
-``make test TESTS="top_commit_locked top_qpsk_duty87"`` reports the same
-smallest leads, 383 and 398 beats.
+(100 ps/nm, 1 GHz offset), each locked for more than 4,000 beats. At
+``P = 16`` ``make test TESTS="top_commit_locked top_qpsk_duty87"`` reports the
+same smallest leads, 383 and 398 beats. The windows are those of that link,
+and the lead on another link can differ. The two conditions above decide
+whether a request is issued, and a test should take its expectation from
+them, with the table as a guide.
 
 A commit is never made on its own. Settings that span several registers are
 applied together only when you commit them together.
@@ -1834,16 +1853,25 @@ chd_mimo counts a singularity only when it re-seeds, so while
 Acquisition
 -----------
 
-The sequencer, its steps, exit conditions and re-entry rules are described
-in the chd_ctl design document. What you control from here is
-``SEQ_CONTROL``, the timeouts, thresholds and counts in the 0x0000 block,
-``CD_FIXED``, ``COMMAND.restart`` and the centring fields of
-``CDC_CONTROL``. A step timeout, or a fine loop that the frequency guard
-finds outside its pull-in range in the FOE or frame step, sets
-``acq_timeout`` and restarts the whole sequence from its first step
-(centring while ``centre_enable`` is set, otherwise the CD scan, or the clock
-step when ``cd_fixed`` is set), with every tap and loop reset. A timeout of the centring step instead keeps the
-centre reached, sets ``STATUS.centre_timeout`` and goes on to the next step.
+The sequencer, its steps, exit conditions and re-entry rules are given in
+Control unit, sections Acquisition sequencer, CMA convergence, Frequency
+guard and Re-entry. What you control from here is ``SEQ_CONTROL``, the
+timeouts, thresholds and counts in the 0x0000 block, ``CD_FIXED``,
+``COMMAND.restart`` and the centring fields of ``CDC_CONTROL``. A step
+timeout sets ``acq_timeout`` and restarts the whole sequence from its first
+step (centring while ``centre_enable`` is set, otherwise the CD scan, or the
+clock step when ``cd_fixed`` is set), with every tap and loop reset. A
+timeout of the centring step instead keeps the centre reached, sets
+``STATUS.centre_timeout`` and goes on to the next step.
+
+The frequency guard acts as a step timeout. It keeps ``FOE_NCO_FREQ`` of the
+cycle in which the FOE step sees ``coarse_done`` as the coarse estimate and
+rejects it when ``FOE_NCO_FREQ`` less that estimate, as a 25-bit signed
+value, lies outside -131,072 to +131,071 (1/128 turn per symbol) in any later
+cycle. The guard watches the rest of that FOE step and the frame step
+entered from it. It is not armed in the track step, nor in a frame step
+entered from the track step (after a gearbox overflow, or on loss of lock
+with ``relock_step`` 5), so the frequency can follow the laser there.
 
 Recovery after ADC saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
