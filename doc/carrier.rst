@@ -433,9 +433,8 @@ with magnitude 0 and add nothing.
 
 Both estimators run in every mode. The committed ``mode`` that the held beat
 took on arrival selects which of its estimates is unwrapped, so the latency does
-not depend on the mode. The beat that releases it can carry a new set, because a
-tagged commit loads at the beat that holds the first training symbol, and the
-symbols ahead of that one in the beat belong to the previous superframe. The 16QAM training word and pilots sit on the corner
+not depend on the mode. The beat that releases it can already carry a new set
+(see Ports and status). The 16QAM training word and pilots sit on the corner
 points, which the search treats like any outer-ring data symbol.
 
 Unwrapping

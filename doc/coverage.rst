@@ -87,8 +87,8 @@ seen starts before them.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 122 of the 225 tests
-in ``dv/tests.list``. The tests at P = 32 and P = 128 are left out, because
+Coverage builds and runs the tests at P = 16, which are 128 of the 235 tests
+in ``dv/tests.list``. The tests at P = 32, 64 and 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other
 targets. A test left out normally has a twin at P = 16 that runs the same
@@ -103,7 +103,7 @@ re-centre at P = 16. Code that only another size elaborates, such as a
 generate branch taken only at that size, is not in any build and is not
 counted, neither as hit nor as missed.
 
-``make coverage`` prints the names of the 103 tests at P = 32 and P = 128
+``make coverage`` prints the names of the 107 tests at P = 32, 64 and 128
 that it leaves out, and the reason for each of the two without a twin.
 
 ``COVERAGE_SIZES="16 32"`` builds and runs the tests at P = 32 as well. The
@@ -479,16 +479,16 @@ The figures of the 85 candidates are not those of a whole run, because the
 capture test, the overflow tests and the other top-level tests without data
 were not among them. They stay under the floors of ``recorded.txt`` in the
 lines of all RTL and of chd_mon, the branches of chd_fsync and both figures
-of chd_fe, and meet every other floor of it. No candidate
-reaches the saturation arms of ``clamp_out``, ``limit_step`` and
-``clamp_state`` in ``chd_fe_gsop.sv`` (122 of 131 lines and 49 of 52
-branches hit), although ``fe_gain_skew`` and ``fe_saturate`` were among
-them. So chd_fe reads 96.9 % of lines and 97.7 % of branches in the pick
-and in the candidates alike, under the 97.9 % and 98.5 % of
-``recorded.txt``. Whether a test outside the candidates reaches these arms is
-not known, because no whole run of this tree has data.
+of chd_fe, and meet every other floor of it. In no candidate does
+Verilator count a hit of the saturation arms of ``clamp_out``,
+``limit_step`` and ``clamp_state`` in ``chd_fe_gsop.sv`` (122 of 131 lines
+and 49 of 52 branches hit), although ``fe_gain_skew`` and ``fe_saturate``
+were among them and the generator of ``fe_saturate`` asserts that the model
+reaches each of these limits. Why the arms read zero was not determined. So
+chd_fe reads 96.9 % of lines and 97.7 % of branches in the pick and in the
+candidates alike, under the 97.9 % and 98.5 % of ``recorded.txt``.
 
-The figures of this release's whole run at P = 16 were taken before its
+The figures of the latest whole run at P = 16 were taken before its
 last test, ``top_16qam_overflow``, had ended, so 107 tests gave data. Over
 all RTL it hit 98.1 % of the lines and 97.0 % of the branches, every unit
 reached 93.5 % or more in both, and all 20 cover point bins were hit. The
@@ -526,7 +526,7 @@ branches of the tree, 35 lines and 10 branches of the reset blocks), so
 of branches (147 of 154), computed from the table below less those points.
 chd_llr lost the 2 branches of its tree, of which 1 was hit, and common
 gained the tree with every line and branch hit, so their figures can only
-rise. This release's run above came after these changes.
+rise. The latest whole run above came after these changes.
 
 .. list-table:: Lines and branches at P = 16
    :header-rows: 1

@@ -253,7 +253,7 @@ about 900 on QPSK, and about 4,700 on 16QAM, which CMA cannot bring lower.
 The threshold of the mode applies to each output on its own. An exit on the
 mean of the two outputs can start RDE on an output that is still far from its
 target while the other has converged, and RDE can then hold that output in a
-degraded state, as it did after a soft reset in 16QAM.
+degraded state.
 
 CMA convergence
 ~~~~~~~~~~~~~~~
@@ -289,8 +289,8 @@ of that cycle as the coarse estimate. From then until the end of the frame
 step that follows, it compares the NCO frequency with that estimate in every
 cycle. When the difference (``FOE_NCO_FREQ`` less the estimate, as a 25-bit
 signed value) lies outside -131,072 to +131,071, the estimate is rejected. This
-acts as a step timeout of the step the sequencer is in: ``acq_timeout`` is
-set and acquisition restarts from the first step with every tap and loop
+acts as a step timeout of the step the sequencer is in. ``acq_timeout`` is
+set, and acquisition restarts from the first step with every tap and loop
 reset. The guard is not armed in the track step, nor in a frame step entered
 from the track step, so the frequency can follow the laser there.
 
@@ -304,10 +304,10 @@ bound. A coarse estimate from a converged equalizer lies within
 10\ :sup:`-4` turn per symbol of the offset in QPSK and within
 2·10\ :sup:`-3` in 16QAM at 20 dB (Verification, section Equalizer to LLR
 chain). At low SNR, or with a short ``coarse_beats_log2``, the coarse
-estimator lengthens its window until the summed phasor stands 16 times above
-its noise (Carrier recovery, section Coarse estimator). Its error then
-stays far inside 3/128 turn per symbol, and the guard catches a loop that
-still walks away from such an estimate.
+estimator lengthens its window until its sum clears the noise, which keeps
+its error far inside 3/128 turn per symbol (Carrier recovery, section Coarse
+estimator). The guard catches a loop that still walks away from such an
+estimate.
 
 Ring clear
 ~~~~~~~~~~

@@ -224,7 +224,7 @@ normalized by the ``R`` of a weak updating beat, at most two in a row.
 Otherwise it is reached only while the Q/I power ratio is above about 5, and
 then it slows the first steps of ``a``. The lower bound of ``a``
 keeps the loop away from its second equilibrium near ``a = -1``, which is
-unstable: beyond it every step drives ``a`` further out.
+unstable, because beyond it every step drives ``a`` further out.
 
 Beat statistics
 ~~~~~~~~~~~~~~~

@@ -375,7 +375,9 @@ model's rate preload averages the normalized determinant over windows of
        and exit tests, ``rde_enable`` (set by default), the ring clear outside
        the track step, a gearbox overflow that clears the ring estimate and
        restarts the frame step, and the CD scan apart from ``Chain``
-     - Timeouts, other re-entries, loss of signal and lock, the register
+     - The CMA step's converged run (the model ends the step on its first
+       beat with both outputs below the threshold), the frequency guard,
+       timeouts, other re-entries, loss of signal and lock, the register
        file and shadow commits
    * - chd_mon
      - *Monitor*, the input SNR (``InputSnr``), bit for bit from the ADC
@@ -1909,8 +1911,8 @@ The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
 stops at its judged beat and a seeded SOP three superframes after lock, so
 most of the simulated beats are in ``uc3`` and the 50 SOPs of ``uc4``. On
 the shared machine a P = 128 simulation ran several times slower in its
-first 5 to 15 minutes than once under way. The wall times of this release's
-runs are in Results, and an SOP group of ten SOPs runs as one simulation. The simulator can start a run afresh, which the testbench allows for by
+first 5 to 15 minutes than once under way. The wall times of the runs are
+in Results, and an SOP group of ten SOPs runs as one simulation. The simulator can start a run afresh, which the testbench allows for by
 rewriting its notes at the start of every case. The runner starts a
 simulation once more if the system kills it, which a full memory does. A
 P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
@@ -1919,8 +1921,10 @@ which holds two chains, 5.7 GB.
 Results
 ^^^^^^^
 
-Every use case was run at P = 128 on this release's RTL, whose last change
-is commit fa68a80, with the runner and testbench of tree commit 81ab34a.
+Every use case was run at P = 128 on RTL commit fa68a80, before this
+release's changes to acquisition, commits, carrier recovery, the front end,
+the histogram port and the quadrant status, with the runner and testbench
+of tree commit 81ab34a.
 The figures below come from the ``perf_results.json`` and the console log of
 each ``make perf`` call. Every call had ``--reuse-files`` in
 ``PERF_OPTIONS`` and took the sample files that an earlier call had written
@@ -2750,9 +2754,9 @@ The cases below were found by earlier runs and by runs by hand. The first
 six items and the item on ``uc4_rotation`` come from runs on RTL commit
 ba3f98d, older than 86455a7, whose table is not kept here. The four items
 after them that look into seed 31's return, and the items on seed 72 and on
-the carrier sign, come from runs by hand and model replays on RTL before
-this release's. Only the last item, on ``uc6``, comes from a
-run on this release's RTL. No figure of the other items is this release's.
+the carrier sign, come from runs by hand and model replays on RTL older
+than fa68a80. Only the last item, on ``uc6``, comes from a run on fa68a80,
+the RTL of Results. No figure of the other items is of that RTL.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -2949,7 +2953,7 @@ run on this release's RTL. No figure of the other items is this release's.
   replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
   beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
-  11.52, 13.74 and 15.62 dB with 13 slips. On this release's RTL, which has
+  11.52, 13.74 and 15.62 dB with 13 slips. On RTL fa68a80, which has
   both changes and the equalizer's re-centre, the design scans -2,020 ps/nm
   and reads 12.99, 15.74 and 18.29 dB with 4 slips after lock (Results).
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
@@ -3111,9 +3115,8 @@ run on this release's RTL. No figure of the other items is this release's.
        - 9.19×10\ :sup:`-3`
        - 2
 
-* ``make perf RUNS=uc6`` at P = 128 on this release's RTL (commit fa68a80,
-  seed 61) failed on two slips at symbol 7,040 of superframe 106 that it
-  called not counted. They were counted. ``FSYNC_SLIP_COUNT`` rose by 2 at
+* ``make perf RUNS=uc6`` at P = 128 on RTL commit fa68a80 (seed 61) failed
+  on two slips at symbol 7,040 of superframe 106 that it called not counted. They were counted. ``FSYNC_SLIP_COUNT`` rose by 2 at
   cycle 7,048, 76 cycles after they left carrier recovery, and both outputs
   are right from pilot 110 on, with superframes 107 to 109 free of errors.
   The check then paired each rise with the oldest unpaired slip inside its
@@ -3479,9 +3482,9 @@ in ``make test``, and so does every test at P = 128, the product size.
 ``dv/size_twins.txt`` names 30 tests, those at P = 32 of chd_cdc, chd_fe,
 chd_fft, chd_foe, chd_llr, chd_mimo and chd_mon. They took 592 s of wall
 time in ``make test`` of the two-core run, about 470 s of processor time.
-``make test-sizes`` (``TEST_JOBS=2``) passed on this tree on two shared
-cores, with the list up to date and all 30 tests passing, in 329 s of wall
-time with the check and 261 s of processor time in the tests. The other 28 tests at P = 32 stay in
+``make test-sizes`` (``TEST_JOBS=2``) passed on a tree before this
+release's RTL, on two shared cores, with the list up to date and all 30
+tests passing, in 329 s of wall time with the check and 261 s of processor time in the tests. The other 28 tests at P = 32 stay in
 ``make test``:
 
 .. list-table:: Tests at P = 32 that stay in ``make test``

@@ -131,8 +131,8 @@ each step.
 Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
 P = 128 with `make perf` on RTL commit fa68a80, before this release's changes
-to acquisition, commits, the front end, the histogram port and the quadrant
-status, and has not been run on this release's RTL (see Known issues). Memory ran short during these runs, so two parts
+to acquisition, commits, carrier recovery, the front end, the histogram port
+and the quadrant status, and has not been run on this release's RTL (see Known issues). Memory ran short during these runs, so two parts
 were simulated again in calls of their own with `--shards`, each run then
 checked with the results of its other parts: four of the five SOP groups of
 use case 4, and the capture part of use case 7, whose first simulation the
@@ -159,14 +159,14 @@ started it again.
 | The same with the SOP turning at 100 and 800 krad/s (800 krad/s turns the SOP per beat of 16 symbols as far as 100 krad/s per beat of 128) | BER 2.40×10⁻² and 2.59×10⁻² against the model's 2.41×10⁻² and 2.55×10⁻², no loss of lock, no re-seed after lock | within 0.3 dB of the model, no loss of lock | `make test`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` |
 | DP-16QAM at P = 32, 17 dB, -2.4 GHz, -520 ps/nm, 50 ps DGD, 1.5 dB PDL | BER 6.73×10⁻³ (6,464 errors, 6,958 allowed) against the model's 5.57×10⁻³, frame lock after 3,202 ADC beats | within 0.3 dB of the model | `make test`, `top_16qam_offset_minus_p32` |
 | Soft reset in 16QAM traffic | locks again after the reset, 143 bit errors against 149 allowed by the model bound (over the bound at 0.3 dB, inside the Poisson allowance) | within the reference bound | `make test`, `top_soft_reset_traffic` |
-| RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test`, `dv/bind/chd_ring_chk.sv` (`top_16qam_threshold`, `top_16qam_slip_bursts_p128`) |
+| RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test` (`top_16qam_threshold`) and `make test-long` (`top_16qam_slip_bursts_p128`), through `dv/bind/chd_ring_chk.sv` |
 | Gearbox overflow at +100 ppm and loss of signal mid-superframe in 16QAM | the ring estimate clears at the event, the receiver locks again and RDE resumes within three superframes on a fresh estimate | lock again, RDE on a fresh estimate | `make test`, `top_16qam_overflow`, `top_16qam_los` |
 | Commits of differential decoding and of the mode under traffic | every chd_fsync beat and all 7,726 LLR beats bit-exact against the models across the superframe boundary | new settings from symbol 0, none of the old | `make test`, `top_commit_diff_mode` |
-| Tagged mode commits at 16 delays across the superframe at P = 32 and at 8 at P = 64, 87 % duty | every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, taken at the tagged superframe and every one with -2 or less at the next, every superframe in the mode it was sent in, at most 10 bit errors in a 16QAM superframe at P = 32 and 4 at P = 64 (11 allowed) and none in QPSK; the tag checker's smallest lead of a new tag was 135 beats at P = 32 and 131 at P = 64. At P = 16 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32`, `top_commit_sweep_duty87_p64` |
+| Tagged mode commits at 16 delays across the superframe at P = 32 and at 8 at P = 64, 87 % duty | Every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, was taken at the tagged superframe, and every one with -2 or less at the next. Every superframe came in the mode it was sent in, with at most 10 bit errors in a 16QAM superframe at P = 32 and 4 at P = 64 (11 allowed) and none in QPSK. The tag checker's smallest lead of a new tag was 135 beats at P = 32 and 131 at P = 64. At P = 16 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32`, `top_commit_sweep_duty87_p64` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `top_mon_snr`, and `make test-sizes`, `mon_input_p32` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
-| Use case 6's bursts with 100 ps/nm after lock, P = 16 and 128 | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, `top_16qam_slip_bursts_p128` |
+| Use case 6's bursts with 100 ps/nm after lock, P = 16 and 128 | at most 40 and 39 corrupted symbols per burst, all 12 quarter turns counted at both sizes, the training-word burst among them | at most 128 per slip, every slip counted | `make test`, `top_16qam_slip_bursts`, and `make test-long`, `top_16qam_slip_bursts_p128` |
 | Full rate with the symbol clock 100 ppm fast (beyond the specified capacity) | gearbox overflows counted and flagged, frame lock again after each | overflow counted and flagged, re-acquisition | `make test`, `top_qpsk_overflow` |
 | Timing lock at -2.5 GHz, 200 ps/nm, 10 dB, offset not given | centre path 0, -1, -2, -1, locked 680 band edges after loop enable, no slip | within 1,000 band edges | `make test`, `tr_chain_cd` |
 | Slip excursions of one to four pilots at 6.3 dB (frame synchronizer alone) | 82 of 82 injected slips counted at P = 16 and 128, 80 at P = 32 (one single-pilot excursion missed), at most 19, 41 and 30 corrupted symbols per slip | at most 128 per slip, every slip counted | `make test`, `fsync_burst`, `fsync_burst_p32`, `fsync_burst_p128`, `fsync_burst_count` |
@@ -179,10 +179,10 @@ started it again.
 | Coverage at P = 16, every test | From an earlier whole run, before the last releases' added tests: 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone. `make coverage-all` has not been run whole on this tree | 90 % of lines and branches, every cover point bin hit | `make coverage-all` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733). On RTL fa68a80, which this release leaves unchanged in the other units: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_foe +20 (124,154), chd_cdc +34 (845,131), chd_cpr +3 (926,568, delay lines in RAM), chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM), under the earlier constraints, which left the reset's paths into data pins untimed | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733). On RTL fa68a80, under the earlier constraints, which left the reset's paths into data pins untimed: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_cdc +34 (845,131) and chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM), whose RTL this release leaves unchanged, and chd_foe +20 (124,154) and chd_cpr +3 (926,568, delay lines in RAM), whose RTL this release changes (the growing coarse window and the held beat's own mode) | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | With the reset release timed as recovery and removal: chd_fe (d2af162, 700,965 cells in, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps), chd_cdc (847,655 cells, laid out alone, WC setup +62.3 ps, BC hold +7.4 ps, equivalence in 928 s), chd_foe (41595fa, with the growing coarse window, 125,221 cells, WC setup +55.2 ps, BC hold +12.5 ps), chd_tr (103,019 cells, WC setup +58.1 ps), chd_llr (104,402 cells, WC setup +151.3 ps), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps), chd_ctl (14,255 cells) and chd_mon (25,123 cells, 7 RAM macros): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst BC removal +20.2 ps in chd_foe), routed netlist equivalent to the synthesized one and that to the RTL, and the synthesized netlist leaves reset with its control outputs known. chd_tr, chd_llr and chd_cdc were laid out on f2b6cf2, whose logic for them is that of this release. chd_cpr (fa68a80, 929,114 cells, 60 RAM macros, no DRC, WC setup +70.1 ps, BC hold +4.0 ps) is of the earlier constraints and of its RTL before this release's mode change, and the proof of its synthesized netlist against the RTL gave no answer within 18 GB and 20 GB of memory. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
-| Netlist checks at P = 16 | On the ten netlists of this release's RTL (fa68a80): every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
+| Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, before this release's changes: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On eight cores, from a clean clone of commit ce9c576 with an empty HOME and nothing else running, the whole `.ci/run` passed in 2,081 s (35 minutes) with 10,949 s of processor time: `make elab` in 43 s (43 s of processor time), `make lint` in 358 s (643 s), `make test` in 642 s (4,284 s), `make mutants-ci` in 90 s (434 s), `make formal` in 244 s (315 s) and `make coverage` in 2,081 s (5,230 s), beside the others. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
@@ -193,23 +193,23 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA step ends only after 256 converged beats in a row, the coarse estimator doubles its window from `2^FOE_CONTROL.coarse_beats_log2` beats until the summed phasor stands 16 times above its noise (*Carrier recovery*, Coarse estimator), and a fine frequency loop that moves more than 1/128 turn per symbol from the coarse estimate in the FOE or frame step restarts acquisition (*Control unit*, Frequency guard). `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) check it at the top level (`make test`). Each failed on the RTL before the window grew, on a seed listed in the test list, with tracked pieces at BER 0.38 to 0.49. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is still not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 64 or 128 was run with the guard |
+| Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 64 or 128 was run with the guard |
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
-| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the coarse frequency window (now a shortest window that grows until its sum clears the noise), the mode with which chd_cpr estimates a held beat, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
-| Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag leads chd_fe's beat count by at least 8 beats, so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at P = 32, 64 and 128 (110, 107 and 98 beats at full rate) was measured on one link per size in runs by hand (*Ports and registers*, Shadow commit) |
-| `top_commit_sweep_duty87` fails (known) | At P = 16 the first DP-16QAM superframe after a switch from DP-QPSK carries bit errors within its first 33 beats, while later superframes are clean. At 87 % duty the eight such superframes carry 1 to 27 errors, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip. Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly. In a run of this test with probes, chd_mimo's mean output power in superframe 46 averaged about 510,000 over beats 4 to 36 and 600,000 over beats 37 to 47, and chd_cpr flagged marginal unwraps in beats 15 and 16, where the slip lies. `top_commit_late` has one such switch and passes |
-| Commit window at P = 64 | In `top_commit_sweep_duty87_p64`, and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
-| Mode commits at P = 128 | chd_cpr applies a committed mode from the beat after the one that holds the first training symbol of the tagged superframe. At P = 128, when a superframe starts in the first half of a chd_cpr input beat, that beat also holds up to 64 data symbols of the new superframe, and they are processed with the old mode. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
-| Gram-Schmidt power floor | A beat updates the orthogonalizer only if its `PI` is at least 4 S. Silent beats still pass that floor when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` when the Q/I power ratio is above about 5 (`fe_gain_skew`) |
-| Use case 3 misses its BER on two of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
+| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the coarse frequency window (a shortest window that grows until its sum clears the noise), the mode with which chd_cpr estimates a held beat, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
+| Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag is far enough ahead of chd_fe's beat count (*Ports and registers*, Shadow commit), so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at each P was measured on one link per size in runs by hand |
+| `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 27 bit errors within its first 33 beats, while later superframes are clean, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
+| Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
+| Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
+| Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
+| Use case 3 misses its BER on two of twelve links | On RTL fa68a80 every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
 | Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
-| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
+| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on RTL fa68a80 (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
-| Re-centre weaknesses found by reading the RTL | A reading of this release's RTL changes found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
-| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on this release's RTL: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
+| Re-centre weaknesses found by reading the RTL | A reading of the re-centre's RTL found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
+| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on RTL fa68a80: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring and the holds of the steps 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
@@ -219,8 +219,8 @@ begins with `known:` is handled the same way.
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
-| Coverage floors lowered | This release's whole coverage run at P = 16 (before its last test, `top_16qam_overflow`, had ended) gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more. cdc, foe, fsync, llr and mimo fell below their recorded floors, because the new RTL has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
-| Coverage in CI is a pick | `make coverage` runs the 15 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit well inside 120 minutes on two cores. The pick was made on commit f2b6cf2 from a coverage run of 85 candidates (the 78 tests with data in the previous pick and the 7 tests at P = 16 it did not name, 7,341 s of processor time), not from a whole `make coverage-all`, which has not been run on this tree. It does not hit 4 of the 20 cover point bins (`gearbox_overflow`, `soft_reset_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which no candidate hit and which `dv/coverage/recorded_pick.txt` lists as its known misses. It leaves 17 lines and 9 branches that the candidates hit to `make coverage-all` (`doc/coverage.rst`, Selection), and the 37 tests that had no data in the earlier pick were not candidates. The tests added after it (`top_qpsk_coarse_short`, `top_qpsk_coarse_short_low`, `top_16qam_coarse_short`, `top_16qam_fade`, `top_fe_silence_dc` and `top_commit_sweep_duty87`, with their twins at other sizes) have no data in the pick, so `make coverage` runs them all. No candidate reaches the saturation arms of the Gram-Schmidt loop's output clamp, step limit and state clamp (`chd_fe_gsop`), `fe_gain_skew` and `fe_saturate` among them, so make coverage reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and `make coverage-all` may fail on the chd_fe floors of `dv/coverage/recorded.txt` (97.9 % and 98.5 %). chd_foe's points in the pick come from top-level tests only, because the `foe` unit test is not in it, so the arm that restarts a coarse window after 2^15 beats is reached only by `foe` in `make test` |
+| Coverage floors lowered | The latest whole coverage run at P = 16, made before the equalizer's re-centre, gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more, with the figures taken before its last test, `top_16qam_overflow`, had ended (`doc/coverage.rst`, Results). cdc, foe, fsync, llr and mimo fell below their recorded floors, because the RTL of that run has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
+| Coverage in CI is a pick | `make coverage` runs the 15 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit well inside 120 minutes on two cores. The pick was made on commit f2b6cf2 from a coverage run of 85 candidates (the 78 tests with data in the previous pick and the 7 tests at P = 16 it did not name, 7,341 s of processor time), not from a whole `make coverage-all`, which has not been run on this tree. It does not hit 4 of the 20 cover point bins (`gearbox_overflow`, `soft_reset_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which no candidate hit and which `dv/coverage/recorded_pick.txt` lists as its known misses. It leaves 17 lines and 9 branches that the candidates hit to `make coverage-all` (`doc/coverage.rst`, Selection), and the 37 tests that had no data in the earlier pick were not candidates. The tests added after it (`top_qpsk_coarse_short`, `top_qpsk_coarse_short_low`, `top_16qam_coarse_short`, `top_16qam_fade`, `top_fe_silence_dc` and `top_commit_sweep_duty87`, with their twins at other sizes) have no data in the pick, so `make coverage` runs them all. Verilator counts no hit of the saturation arms of the Gram-Schmidt loop's output clamp, step limit and state clamp (`chd_fe_gsop`) in any candidate, although `fe_saturate` was one and its generator asserts that the model reaches each of these limits, so `make coverage` reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and `make coverage-all` may fail on the chd_fe floors of `dv/coverage/recorded.txt` (97.9 % and 98.5 %). chd_foe's points in the pick come from top-level tests only, because the `foe` unit test is not in it, so the arm that restarts a coarse window after 2^15 beats is reached only by `foe` in `make test` |
 | `top_soft_reset_traffic` in Verilator | In that coverage run `top_soft_reset_traffic` failed its bit error bound in Verilator with 151 errors against 149 allowed, where the simulator gives 144 against 149 in `make test`. So `make coverage-all` fails on this test today, while `make coverage` does not run it. Why the two simulators give different error counts was not investigated. The bound leaves this test a margin of only 5 errors in the simulator |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
@@ -229,7 +229,7 @@ begins with `known:` is handled the same way.
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
-| Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on this tree, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
+| Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on a tree before this release's RTL, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`). `top_16qam_coarse_fast` repeats the testbench and check of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its two held-response cases alike (`duplicates`). `top_commit_sweep_duty87` repeats a few setup lines of `top_commit_late`, `top_16qam_los` and `top_16qam_threshold`, `top_16qam_fade` the shape of `top_los_flip`'s opening, and `top_hist_arbitration`'s new cases the shape of its held-response cases. The short coarse window tests and `top_16qam_coarse_short` share `top_qpsk_early_cma`'s testbench file through their `test.f` |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
