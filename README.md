@@ -199,7 +199,7 @@ begins with `known:` is handled the same way.
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag is far enough ahead of chd_fe's beat count (*Ports and registers*, Shadow commit), so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at each P was measured on one link per size in runs by hand |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 27 bit errors within its first 33 beats, while later superframes are clean, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
-| Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
+| Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
 | Use case 3 misses its BER on two of twelve links | On RTL fa68a80 every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
 | Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
@@ -210,6 +210,7 @@ begins with `known:` is handled the same way.
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of the re-centre's RTL found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on RTL fa68a80: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
+| Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring and the holds of the steps 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
