@@ -209,7 +209,7 @@ so.
      - moderate
      - Units are laid out whole where the flow can take them, otherwise cut
        by butterfly branch or output polarization with both sides registered.
-     - ``make pnr`` at P = 16 (six units whole and equivalent, chd_fe routed whole without an equivalence proof, chd_mimo, chd_cpr and chd_cdc not laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten units, see ``syn/README.rst``)
+     - ``make pnr`` at P = 16 (nine units whole, chd_cdc, chd_fe and chd_cpr among them with the cell limit raised, each equivalent to its RTL except chd_cpr, whose synthesized netlist has no proof against the RTL, and chd_mimo not laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten units, see ``syn/README.rst``)
 
 Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)
 --------------------------------------------------------------------------------------------------

@@ -820,9 +820,8 @@ samples was not what set the miss. The slack of paths across module ports
 is not known at this size.
 
 The synthesis figures above were taken before the re-centre was added and
-have not been measured again since. A synthesis at P = 16 with the re-centre
-was ended for memory before it finished (``syn/README.rst``, section
-Synthesis at P = 16).
+have not been measured again since. At P = 16 the unit with the re-centre
+meets the clock by 9 ps (``syn/README.rst``, section Synthesis at P = 16).
 
 Known limitations
 -----------------
