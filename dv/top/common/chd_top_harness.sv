@@ -45,6 +45,7 @@ module chd_top_harness
   localparam logic [15:0] RegFsyncSlipCount = 16'h0708;
   localparam logic [15:0] RegFsyncPilotErrors = 16'h070C;
   localparam logic [15:0] RegFsyncPilots = 16'h0710;
+  localparam logic [15:0] RegFsyncSfTag = 16'h0714;
   localparam logic [15:0] RegLlrNoise = 16'h0800;
   localparam logic [15:0] RegMonCapture = 16'h0900;
   localparam logic [15:0] RegMonCaptureAddress = 16'h0904;
@@ -544,6 +545,31 @@ module chd_top_harness
   task automatic wait_superframes(input int count);
     int target = u_llr.superframes + count;
     while (u_llr.superframes < target && !u_adc.file_ended) @(posedge clk);
+  endtask
+
+  // Poll FSYNC_SF_TAG until it names the superframe starting near an ADC beat
+  task automatic wait_sf_tag(input int start_beat, output longint change_cycle,
+                             output logic [31:0] tag, output bit found);
+    int window = 8192 / SymbolsPerBeat / 4;
+    logic [31:0] previous;
+    longint read_cycle;
+    found = 0;
+    read(RegFsyncSfTag, previous);
+    tag = previous;
+    change_cycle = cycle;
+    while (!u_adc.file_ended) begin
+      read_cycle = cycle;
+      read(RegFsyncSfTag, tag);
+      if (tag == previous) continue;
+      change_cycle = cycle;
+      previous = tag;
+      $display("[%0d] FSYNC_SF_TAG %h, input beat %0d, seen within %0d cycles", cycle, tag,
+               tag[15:0], cycle - read_cycle);
+      if (int'(tag[15:0]) > start_beat - window && int'(tag[15:0]) < start_beat + window) begin
+        found = 1;
+        break;
+      end
+    end
   endtask
 
   // Note a named value

@@ -7,32 +7,8 @@ module tb #(
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
   localparam int BeatsPerSuperframe = 8192 / SymbolsPerBeat;
-  localparam logic [15:0] RegFsyncSfTag = 16'h0714;
   localparam int LateCycles = 477;
   localparam int EarlyCycles = 50;
-
-  // Poll FSYNC_SF_TAG until it names the superframe starting near an ADC beat
-  task automatic wait_tag(input int start_beat, output longint change_cycle,
-                          output logic [31:0] tag);
-    logic [31:0] previous;
-    longint read_cycle = h.cycle;
-    h.read(RegFsyncSfTag, previous);
-    tag = previous;
-    change_cycle = h.cycle;
-    while (!h.u_adc.file_ended) begin
-      read_cycle = h.cycle;
-      h.read(RegFsyncSfTag, tag);
-      if (tag != previous) begin
-        change_cycle = h.cycle;
-        previous = tag;
-        $display("[%0d] FSYNC_SF_TAG %h, input beat %0d, seen within %0d cycles", h.cycle, tag,
-                 tag[15:0], h.cycle - read_cycle);
-        if (int'(tag[15:0]) > start_beat - BeatsPerSuperframe / 4
-            && int'(tag[15:0]) < start_beat + BeatsPerSuperframe / 4)
-          break;
-      end
-    end
-  endtask
 
   // Commit a mode a given number of cycles after a tag change
   task automatic commit_after(input longint change_cycle, input int delay, input logic [31:0] tag,
@@ -43,7 +19,7 @@ module tb #(
     // Write the shadow set and confirm the tag before the commit
     h.write(h.RegMode, mode);
     while (h.cycle + 24 < change_cycle + delay) @(posedge h.clk);
-    h.expect_read(RegFsyncSfTag, 32'hFFFFFFFF, tag, {"FSYNC_SF_TAG before the ", name});
+    h.expect_read(h.RegFsyncSfTag, 32'hFFFFFFFF, tag, {"FSYNC_SF_TAG before the ", name});
     h.expect_read(h.RegFsyncStatus, 32'h200, 32'h200, {"sf_tag_valid before the ", name});
     h.expect_read(h.RegStatus, 32'h7, 32'h4, {"STATUS before the ", name});
     while (h.cycle < change_cycle + delay) @(posedge h.clk);
@@ -56,7 +32,7 @@ module tb #(
     h.note({name, "_cycle"}, start_cycle);
     h.note({name, "_after_tag"}, start_cycle - change_cycle);
     h.note({name, "_tag"}, tag);
-    h.expect_read(RegFsyncSfTag, 32'hFFFFFFFF, tag, {"FSYNC_SF_TAG after the ", name});
+    h.expect_read(h.RegFsyncSfTag, 32'hFFFFFFFF, tag, {"FSYNC_SF_TAG after the ", name});
 
     // Wait for the commit to finish
     do begin
@@ -70,6 +46,7 @@ module tb #(
 
   initial begin
     bit locked;
+    bit found;
     longint change_cycle;
     logic [31:0] tag;
     int qam_beat;
@@ -84,11 +61,11 @@ module tb #(
       h.write(h.RegCommitHold, 32'd2);
 
       // Commit 16QAM late under the tag of the superframe before the switch
-      wait_tag(qam_beat - BeatsPerSuperframe, change_cycle, tag);
+      h.wait_sf_tag(qam_beat - BeatsPerSuperframe, change_cycle, tag, found);
       commit_after(change_cycle, LateCycles, tag, 32'h1, "late_commit");
 
       // Commit QPSK early under the tag of the superframe of the switch back
-      wait_tag(qpsk_beat, change_cycle, tag);
+      h.wait_sf_tag(qpsk_beat, change_cycle, tag, found);
       commit_after(change_cycle, EarlyCycles, tag, 32'h0, "early_commit");
     end
     h.end_chain();

@@ -7,32 +7,6 @@ module tb #(
   chd_top_harness #(.SymbolsPerBeat(SymbolsPerBeat)) h ();
 
   localparam int BeatsPerSuperframe = 8192 / SymbolsPerBeat;
-  localparam logic [15:0] RegFsyncSfTag = 16'h0714;
-
-  // Poll FSYNC_SF_TAG until it changes to the superframe starting near an ADC beat
-  task automatic wait_tag(input int start_beat, output longint change_cycle,
-                          output logic [31:0] tag, output bit found);
-    logic [31:0] previous;
-    longint read_cycle;
-    found = 0;
-    h.read(RegFsyncSfTag, previous);
-    tag = previous;
-    change_cycle = h.cycle;
-    while (!h.u_adc.file_ended) begin
-      read_cycle = h.cycle;
-      h.read(RegFsyncSfTag, tag);
-      if (tag == previous) continue;
-      change_cycle = h.cycle;
-      previous = tag;
-      if (int'(tag[15:0]) > start_beat - BeatsPerSuperframe / 4
-          && int'(tag[15:0]) < start_beat + BeatsPerSuperframe / 4) begin
-        $display("[%0d] FSYNC_SF_TAG %h, input beat %0d, seen within %0d cycles", h.cycle, tag,
-                 tag[15:0], h.cycle - read_cycle);
-        found = 1;
-        break;
-      end
-    end
-  endtask
 
   // Perform COMMAND.commit at a cycle and note where it stood against the tag
   task automatic commit_at(input int index, input longint change_cycle, input int delay,
@@ -63,7 +37,7 @@ module tb #(
 
     // Confirm that the tag did not move before the commit
     h.read(h.RegStatus, status);
-    h.read(RegFsyncSfTag, tag_after);
+    h.read(h.RegFsyncSfTag, tag_after);
     h.check(tag_after == tag, $sformatf(
             "commit %0d: FSYNC_SF_TAG moved from %h to %h around the commit", index, tag,
             tag_after));
@@ -113,7 +87,7 @@ module tb #(
         target = delay < window ? switch_beat : switch_beat - BeatsPerSuperframe;
 
         h.write(h.RegMode, index % 2 == 0 ? 32'h1 : 32'h0);
-        wait_tag(target, change_cycle, tag, found);
+        h.wait_sf_tag(target, change_cycle, tag, found);
         h.check(found, $sformatf("commit %0d: no tag update near input beat %0d", index, target));
         if (!found) break;
         commit_at(index, change_cycle, delay, tag);

@@ -85,10 +85,7 @@ def coarse_bias(rng, p):
         stream.offset = rng.uniform(-0.04, 0.04)
         previous = stream.beat()
         window = [stream.beat() for _ in range(1 << BEATS_LOG2)]
-        mag = np.zeros((len(window), 2, p), dtype=np.int64)
-        phase = np.zeros_like(mag)
-        for i, (re, im) in enumerate(window):
-            mag[i], phase[i] = model.foe_polar(re, im)
+        mag, phase = polar_beats(window)
         prev_mag, prev_phase = model.foe_polar(previous[0], previous[1])
         result = model.coarse_estimate(mag, phase, prev_mag[:, -1], prev_phase[:, -1], False,
                                        BEATS_LOG2)
