@@ -231,5 +231,5 @@ begins with `known:` is handled the same way.
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
 | Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on this tree, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
-| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated. `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end `top_16qam_sop_rotation/check.py` and `top_16qam_threshold/check.py`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, and the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values (`duplicates`). `top_16qam_coarse_fast` repeats the testbench and check of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its two held-response cases alike (`duplicates`). `top_commit_sweep_duty87` repeats a few setup lines of `top_commit_late`, `top_16qam_los` and `top_16qam_threshold`, `top_16qam_fade` the shape of `top_los_flip`'s opening, and `top_hist_arbitration`'s new cases the shape of its held-response cases. The short coarse window tests and `top_16qam_coarse_short` share `top_qpsk_early_cma`'s testbench file through their `test.f` |
+| Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated, and both commit tests that wait for a superframe tag use the harness task `wait_sf_tag`. Over `rtl/`, `dv/`, `syn/`, `tools/` and `doc/`, `duplicates` reports 1,123 pairs of places in 656 files, 790 of them alike by shape alone and 425 of those marked boilerplate. Of these, 437 lie within `rtl/`, 548 within `dv/` and 138 between the two, and `syn/`, `tools/` and `doc/` have none. In the test code, `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end the checks of `top_16qam_sop_rotation`, `top_16qam_threshold`, `top_fe_silence` and `top_mon_snr`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values, `top_16qam_coarse_fast` repeats the testbench of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its held-response cases alike. Since commit f2b6cf2 (`duplicates --change --base f2b6cf2`) it reports 11 pairs. The new cases of `top_hist_arbitration` have the shape of its held-response cases, `top_16qam_fade` opens with the shape of `top_los_flip`'s opening, and `top_commit_sweep_duty87` shares a few declarations and its closing lines with `top_commit_late`, `top_16qam_los`, `top_16qam_threshold` and `top_los_flip`. The other five are shape pairs of six to ten lines in `rtl/chd_cpr_pol.sv` and `rtl/chd_foe_coarse.sv`, all marked boilerplate. The short coarse window tests and `top_16qam_coarse_short` share `top_qpsk_early_cma`'s testbench file through their `test.f` |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
