@@ -3863,9 +3863,9 @@ Known issues
      - Every superframe within the bound of ``top_commit_late`` (11 bit
        errors in 16QAM)
      - Every commit takes effect where the Shadow commit rule puts it, but
-       the first 16QAM superframe after each switch carries 1 to 27 errors
-       within its first 33 beats. Superframe 46 has 27, with one carrier
-       slip counted. In a run with probes, chd_mimo's mean output power
+       the first 16QAM superframe after each switch carries 1 to 25 errors,
+       and the three after it at most 3. Superframe 46 has 25, with one
+       carrier slip counted. In a run with probes, chd_mimo's mean output power
        in superframe 46 averaged about 510,000 over beats 4 to 36 and
        600,000 over beats 37 to 47, against the 16QAM power of 655,360, and chd_cpr
        flagged marginal unwraps in beats 15 and 16, where the slip lies

@@ -162,7 +162,7 @@ started it again.
 | RDE ring loop, from the first beat of a superframe at chd_llr to the first equalizer beat on its rings | longest 560 beats at P = 16 and 115 at P = 128 | 2 superframes (1,024 and 128 beats) | `make test` (`top_16qam_threshold`) and `make test-long` (`top_16qam_slip_bursts_p128`), through `dv/bind/chd_ring_chk.sv` |
 | Gearbox overflow at +100 ppm and loss of signal mid-superframe in 16QAM | the ring estimate clears at the event, the receiver locks again and RDE resumes within three superframes on a fresh estimate | lock again, RDE on a fresh estimate | `make test`, `top_16qam_overflow`, `top_16qam_los` |
 | Commits of differential decoding and of the mode under traffic | every chd_fsync beat and all 7,726 LLR beats bit-exact against the models across the superframe boundary | new settings from symbol 0, none of the old | `make test`, `top_commit_diff_mode` |
-| Tagged mode commits at 16 delays across the superframe at P = 32 and at 8 at P = 64, 87 % duty | Every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, was taken at the tagged superframe, and every one with -2 or less at the next. Every superframe came in the mode it was sent in, with at most 10 bit errors in a 16QAM superframe at P = 32 and 4 at P = 64 (11 allowed) and none in QPSK. The tag checker's smallest lead of a new tag was 135 beats at P = 32 and 131 at P = 64. At P = 16 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32`, `top_commit_sweep_duty87_p64` |
+| Tagged mode commits at 16 delays across the superframe at P = 32 and at 8 at P = 64, 87 % duty | Every commit whose tag led the ADC beat count by 4 beats or more, as the testbench reads it, was taken at the tagged superframe, and every one with -2 or less at the next. Every superframe came in the mode it was sent in, with at most 9 bit errors in a 16QAM superframe at P = 32 and 3 at P = 64 (11 allowed) and none in QPSK. The tag checker's smallest lead of a new tag was 135 beats at P = 32 and 131 at P = 64. At P = 16 the test fails (see Known issues) | each unit takes the set at the tagged superframe, or the request waits for the next tag | `make test`, `top_commit_sweep_duty87_p32`, `top_commit_sweep_duty87_p64` |
 | Es/N0 at the ADC (`MON_INPUT_SNR`), use case 7's channel, 14, 17 and 20 dB | every window equal to the model bit for bit and within 0.11 dB of the emulator at P = 16 and 32; in the chain at P = 16 medians -0.03, 0.00 and +0.02 dB | within 0.3 dB of the emulator | `make test`, `mon_input`, `top_mon_snr`, and `make test-sizes`, `mon_input_p32` |
 | Clock offset ±100 ppm at 87 % duty | no bit error, 16 and 15 timing slips, no lost or repeated symbol | no lost or repeated symbol | `make test`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus` |
 | Forced cycle slips (four phase jumps, one in a training word) | 8, 0, 32 and 15 corrupted symbols, all 10 quarter turns counted | at most 128 per slip, every slip counted | `make test`, `top_qpsk_cycle_slip` |
@@ -197,7 +197,7 @@ begins with `known:` is handled the same way.
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
 | Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the coarse frequency window (a shortest window that grows until its sum clears the noise), the mode with which chd_cpr estimates a held beat, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag is far enough ahead of chd_fe's beat count (*Ports and registers*, Shadow commit), so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at each P was measured on one link per size in runs by hand |
-| `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 27 bit errors within its first 33 beats, while later superframes are clean, and superframe 46 has 27 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
+| `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 25 bit errors, while the three 16QAM superframes after it carry at most 3, and superframe 46 has 25 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
 | Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
