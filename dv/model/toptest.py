@@ -679,6 +679,12 @@ def tracked_piece_checks(out, record, meta, bound_ber, tail=1e-6):
     return failures, judged
 
 
+# A residual of 1/128 turn per symbol spans a full turn of chd_cpr's 32-symbol window of the
+# fourth power, so a track step entered that far from the offset is on a false frequency
+# (Control unit, Frequency guard)
+TRACK_FREQUENCY_LIMIT = 1 << 17
+
+
 def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
                       piece_margin_db=2.0):
     """A lock that delivers the data by lock_limit_beats and no tracked piece far off.
@@ -689,9 +695,10 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
     superframes of a lock, while the equalizer still settles, pass, and the
     total over the matched superframes keeps the usual bound. The
     track step that holds to the end must start by lock_limit_beats, and its
-    lock must deliver a whole superframe. A reference that lies more than
-    floor_margin_db below the Gray curve has missed the data itself, so it
-    sets no bound.
+    lock must deliver a whole superframe. Every entry to the track step must
+    find FOE_NCO_FREQ within TRACK_FREQUENCY_LIMIT of the true offset. A
+    reference that lies more than floor_margin_db below the Gray curve has
+    missed the data itself, so it sets no bound and the check fails.
     """
     cache = {}
 
@@ -703,13 +710,8 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
     def acquisition_checks(out, matched, record, meta):
         failures = []
         notes = read_notes(out)
-        ref = cached(out, meta)
-        floor = gray_ber(meta["mode"], meta["snr_db"] - floor_margin_db)
-        if ref["ber"] > floor:
-            return ["the reference gives bit error rate %.3e, over %.3e at %.1f dB less than the "
-                    "link, so it sets no bound" % (ref["ber"], floor, floor_margin_db)]
 
-        # List the track steps and the frequency each one took
+        # List the track steps and bound the frequency each one took
         entries = notes.get("lock_beat", [])[:1] + notes.get("track_beat", [])
         ends = notes.get("track_end_beat", [])
         frequencies = notes.get("track_nco_freq", [])
@@ -718,6 +720,15 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
             frequency = frequencies[number] if number < len(frequencies) else None
             print("check: track step %d from ADC beat %d, FOE_NCO_FREQ %s, true offset %d"
                   % (number, beat, frequency, true_frequency))
+            if frequency is None:
+                failures.append("the testbench noted no FOE_NCO_FREQ for the track step from "
+                                "ADC beat %d" % beat)
+                continue
+            error = (frequency - true_frequency + (1 << 23)) % (1 << 24) - (1 << 23)
+            if abs(error) >= TRACK_FREQUENCY_LIMIT:
+                failures.append("the track step from ADC beat %d starts with FOE_NCO_FREQ %d, %d "
+                                "from the true offset, a false carrier frequency"
+                                % (beat, frequency, error))
         for beat in ends:
             print("check: track step left at ADC beat %d" % beat)
 
@@ -731,7 +742,14 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
             failures.append("the lock held to the end starts at ADC beat %d, after %d"
                             % (entries[-1], lock_limit_beats))
 
-        # Bound every tracked piece
+        # Bound every tracked piece by a reference that found the data itself
+        ref = cached(out, meta)
+        floor = gray_ber(meta["mode"], meta["snr_db"] - floor_margin_db)
+        if ref["ber"] > floor:
+            failures.append("the reference gives bit error rate %.3e, over %.3e at %.1f dB less "
+                            "than the link, so it sets no bound" % (ref["ber"], floor,
+                                                                   floor_margin_db))
+            return failures
         _, bound, _ = bound_errors(meta["mode"], ref["ber"], 1, piece_margin_db)
         print("check: each piece bounded at bit error rate %.3e" % bound)
         piece_failures, judged = tracked_piece_checks(out, record, meta, bound)
