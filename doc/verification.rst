@@ -518,7 +518,8 @@ Tests
        static SOP, ``CD_FIXED`` 0, band centring off, ``CLOCK_HOLD`` 256 and
        ``coarse_beats_log2`` 6, 42 superframes. The testbench follows the
        steps to the end of the file and notes every entry to the track step
-       with ``FOE_NCO_FREQ``. Every piece of a superframe that the LLR port
+       with ``FOE_NCO_FREQ``, which must lie within 131,072 (1/128 turn per
+       symbol) of the true offset at every entry. Every piece of a superframe that the LLR port
        delivers, in any lock, is compared with the same symbols of every
        transmitted superframe and must meet the Gray bit error rate 2 dB below
        the reference's effective SNR, with a Poisson tail of 10⁻⁶. The lock
