@@ -210,6 +210,7 @@ begins with `known:` is handled the same way.
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of the re-centre's RTL found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
 | Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on RTL fa68a80: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
+| Acquisition test gaps | The reference chain of `dv/model/reference.py` is given neither `FOE_CONTROL` nor `CLOCK_HOLD`, so it always runs with a shortest coarse window of 2^8 beats and a clock hold of 1,088, and it ends the CMA step on the first converged beat, so the model's growing window is never tried at a short window and the model's bound comes from a chain that acquires differently from the design. `top_16qam_coarse_short_p32` passes on the RTL before the coarse window grew as well (it entered tracking 172 from the true frequency), so it does not show the false lock at P = 32. No top-level test sets `coarse_beats_log2` to 9 or more, acquires on a link with a frequency offset under the short windows, or acquires at P = 64 or 128 outside `make perf`, and `top_fsync_status_track` runs at P = 16 only |
 | Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring and the holds of the steps 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
