@@ -3511,7 +3511,9 @@ Long tests outside CI
 ``make test-long`` runs them. These are the three top-level tests at
 P = 128, ``top_16qam_slip_bursts_p128``, ``top_qpsk_slip_training_p128`` and
 ``top_qpsk_slip_pilot_edge_p128``, which took 573, 548 and 470 s of wall
-time and 3 to 6 GB each in ``make test`` of the two-core run below. Their
+time and 3 to 6 GB each in ``make test`` of the two-core run below, and two
+at P = 32, ``top_16qam_coarse_short_p32`` and ``top_fe_silence_dc_p32``,
+which took 512 s and 181 s in an eight-core CI run. Their
 twins at P = 16 in the same test folders stay in ``make test``. Before it
 runs them, ``make test-long`` (``dv/long_tests.py``) checks that each listed
 test has a twin of a smaller size in its folder that ``make test`` runs, and
