@@ -157,7 +157,7 @@ not run. The row of a build in ``builds.txt`` names only the tests of the last
 run that built it, though, and a test that no row names is priced without its
 build. So run every top-level candidate in one run.
 
-The pick was made from one run of 85 candidates at P = 16 with
+The pick was made in two steps. The first was one run of 85 candidates at P = 16 with
 ``make coverage TESTS="..."``, one build of two jobs and three tests at a
 time: the 78 tests that had data in the earlier pick and the seven tests at
 P = 16 that it did not name (``top_hist_arbitration``,
@@ -177,6 +177,20 @@ and 2,315 s in runs). The first two steps alone took 3,207 s, of which
 are every bin that a candidate hits, and 4,807 of the 4,824 RTL lines and
 1,864 of the 1,873 RTL branches that the candidates hit.
 
+The second step took the tests added after the first (``top_qpsk_coarse_short``,
+``top_qpsk_coarse_short_low``, ``top_16qam_coarse_short``,
+``top_fe_silence_dc``, ``top_16qam_fade`` and ``top_commit_sweep_duty87``)
+and ``foe``, whose unit gained the growing coarse window, as candidates
+beside the 15. The six ran with the 15 in an eight-core CI run of
+``make coverage`` on commit ``324cd36``, beside other simulations, and
+``make coverage TESTS=foe`` added ``foe`` to the same folder. The costs of
+that run came out about 15 % above those of the first, so the budget was
+raised to 4,200 s. With ``--budget 4200`` the script keeps the 15 tests and
+adds ``foe``, 4,157 s of processor time with their builds in that run. The
+16 tests hit every point that the 22 candidates hit (4,836 RTL lines, 1,882
+RTL branches and 16 bins), so the six added tests hit no point that the pick
+misses, although their runs took about 6,800 s.
+
 .. list-table:: Tests of ``make coverage``
    :header-rows: 1
 
@@ -188,7 +202,7 @@ are every bin that a candidate hits, and 4,807 of the 4,824 RTL lines and
        ``top_qpsk_cycle_slip``, ``top_fe_silence``, ``top_qpsk_los_dc``,
        ``top_commit_late``
    * - Unit level
-     - ``ctl``, ``mon``, ``fe_gsop``, ``fe_clip``, ``tr_gearbox``,
+     - ``ctl``, ``mon``, ``foe``, ``fe_gsop``, ``fe_clip``, ``tr_gearbox``,
        ``llr_quiet``
 
 The top-level tests added to the pick are there for bins.
@@ -228,7 +242,8 @@ unit-level candidates, among them the nine ``tr_chain`` tests and their
 build, the six unit-level tests that were not candidates (the three
 ``rx_chain`` tests, ``mimo_cma_late``, ``mimo_reset`` and ``mimo_rings``),
 the top-level candidates ``top_hist_arbitration``, ``top_qpsk_early_cma``,
-``top_16qam_coarse_fast`` and ``top_fsync_status_track``, and the 31
+``top_16qam_coarse_fast`` and ``top_fsync_status_track``, the six top-level
+candidates of the second step, and the 31
 top-level tests that were not candidates, among them the build and run of
 ``top_capture_backpressure`` and ``top_commit_diff_mode``, the overflow tests,
 the re-centre tests and the long runs such as ``top_soft_reset_traffic``,
@@ -358,17 +373,17 @@ target measured.
 Results
 -------
 
-``make coverage`` on the pick at P = 16 gave the figures below, which less
-0.5 are the floors in ``dv/coverage/recorded_pick.txt``. The floors sit below
-the figures because the start state that ``top_random_init`` draws, and the
-points that only it hits, can move with the set of blocks in the shared
-top-level build. The run took 3,451 s of processor time: 1,135 s in its 6
-builds (922 s in the top-level build) and 2,316 s in its 15 runs. It was made
-with ``COVERAGE_OPTIONS=--reuse`` on a copy of the candidate run's folder, so
-the builds of ``mon``, ``ctl`` and ``tr_gearbox`` and their runs (225 s of
-this figure) were kept from the candidate run, and the other builds and runs
-were made anew. Every unit and all RTL meet 90 %, and 16 of the 20 cover
-point bins are hit.
+The figures below are those of the 16 picked tests, merged by
+``dv/coverage/report.py`` with the pick from the folder of the second step,
+and less 0.5 they are the floors in ``dv/coverage/recorded_pick.txt``. The
+floors sit below the figures because the start state that
+``top_random_init`` draws, and the points that only it hits, can move with
+the set of blocks in the shared top-level build. Every unit but chd_foe and
+chd_cpr gave the figures of the first step's measured pick, whose run took
+3,451 s of processor time. chd_cpr's branches rose from 97.3 % to 97.4 %
+with the held beat's own mode, and its floor was kept. Every unit and all RTL meet 90 %, and 16 of the 20 cover
+point bins are hit. The column of the candidates is that of the first step,
+on the RTL before the coarse window grew.
 
 .. list-table:: The pick at P = 16, ``make coverage``
    :header-rows: 1
@@ -390,7 +405,7 @@ point bins are hit.
      - 90.8 %, 93.4 %
    * - cpr
      - 97.9 %
-     - 97.3 %
+     - 97.4 %
      - 97.9 %, 97.3 %
      - 97.9 %, 97.3 %
    * - ctl
@@ -409,8 +424,8 @@ point bins are hit.
      - 100.0 %, 100.0 %
      - 100.0 %, 100.0 %
    * - foe
-     - 98.4 %
-     - 98.5 %
+     - 97.7 %
+     - 97.6 %
      - 98.4 %, 98.5 %
      - 98.4 %, 98.3 %
    * - fsync
@@ -439,8 +454,8 @@ point bins are hit.
      - 98.3 %, 96.6 %
      - 98.3 %, 96.6 %
    * - All RTL
-     - 97.5 % (4,807 of 4,929)
-     - 96.5 % (1,864 of 1,931)
+     - 97.5 % (4,836 of 4,960)
+     - 96.5 % (1,882 of 1,950)
      - 97.9 %, 97.0 %
      - 98.1 %, 97.0 %
 
