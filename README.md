@@ -222,7 +222,7 @@ begins with `known:` is handled the same way.
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
 | Dispersion coefficient regeneration | 51 to 58 cycles after a change, against N/32 in the plan. The sequencer waits on `coef_busy`, so only the CD scan time grows |
 | Coverage floors lowered | The latest whole coverage run at P = 16, made before the equalizer's re-centre, gave 98.1 % of lines and 97.0 % of branches, every unit at 93.5 % or more, with the figures taken before its last test, `top_16qam_overflow`, had ended (`doc/coverage.rst`, Results). cdc, foe, fsync, llr and mimo fell below their recorded floors, because the RTL of that run has arms that no test takes (the P = 128 arm of the trellis, the saturation of the pilot error count, the equalizer's output clamp), so their floors in `dv/coverage/recorded.txt` were lowered to these figures. The FFT's saturation functions are excluded, because Verilator counts no call from a continuous assignment |
-| Coverage in CI is a pick | `make coverage` runs the 15 tests that `dv/coverage/selected.txt` picks within about 3,500 s of processor time, because every test together needs about 18,000 s and CI must fit well inside 120 minutes on two cores. The pick was made on commit f2b6cf2 from a coverage run of 85 candidates (the 78 tests with data in the previous pick and the 7 tests at P = 16 it did not name, 7,341 s of processor time), not from a whole `make coverage-all`, which has not been run on this tree. It does not hit 4 of the 20 cover point bins (`gearbox_overflow`, `soft_reset_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which no candidate hit and which `dv/coverage/recorded_pick.txt` lists as its known misses. It leaves 17 lines and 9 branches that the candidates hit to `make coverage-all` (`doc/coverage.rst`, Selection), and the 37 tests that had no data in the earlier pick were not candidates. The tests added after it (`top_qpsk_coarse_short`, `top_qpsk_coarse_short_low`, `top_16qam_coarse_short`, `top_16qam_fade`, `top_fe_silence_dc` and `top_commit_sweep_duty87`, with their twins at other sizes) have no data in the pick, so `make coverage` runs them all. Verilator counts no hit of the saturation arms of the Gram-Schmidt loop's output clamp, step limit and state clamp (`chd_fe_gsop`) in any candidate, although `fe_saturate` was one and its generator asserts that the model reaches each of these limits, so `make coverage` reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and `make coverage-all` may fail on the chd_fe floors of `dv/coverage/recorded.txt` (97.9 % and 98.5 %). chd_foe's points in the pick come from top-level tests only, because the `foe` unit test is not in it, so the arm that restarts a coarse window after 2^15 beats is reached only by `foe` in `make test` |
+| Coverage in CI is a pick | `make coverage` runs the 16 tests that `dv/coverage/selected.txt` picks within about 4,200 s of processor time, because every test together needs about 18,000 s and CI must fit well inside 120 minutes on two cores. The pick was made in two steps (`doc/coverage.rst`, Selection): a coverage run of 85 candidates on commit f2b6cf2 (the 78 tests with data in the previous pick and the 7 tests at P = 16 it did not name, 7,341 s of processor time), which kept 15 tests, and a run of those 15, the 6 tests at P = 16 added after it and `foe` on commit 324cd36, which kept the 15 and added `foe`. It was not made from a whole `make coverage-all`, which has not been run on this tree, and the 37 tests that had no data in the first step were not candidates. It does not hit 4 of the 20 cover point bins (`gearbox_overflow`, `soft_reset_in_lock`, `llr_mode` QPSK with differential decoding and `timing_slip_in_lock` advance), which no candidate hit and which `dv/coverage/recorded_pick.txt` lists as its known misses, and it leaves 17 lines and 9 branches that the first step's candidates hit to `make coverage-all`. The budget was raised from 3,500 s to 4,200 s because the second step's costs were measured beside other simulations and came out about 15 % higher. chd_foe's floor in `recorded_pick.txt` was lowered to 97.2 % of lines and 97.1 % of branches, 0.5 below the pick's figures on the growing coarse window, whose restart arm for an idle beat after the longest window no picked test takes. Verilator counts no hit of the saturation arms of the Gram-Schmidt loop's output clamp, step limit and state clamp (`chd_fe_gsop`) in any candidate, although `fe_saturate` was one and its generator asserts that the model reaches each of these limits, so `make coverage` reads 96.9 % of chd_fe's lines and 97.7 % of its branches, and `make coverage-all` may fail on the chd_fe floors of `dv/coverage/recorded.txt` (97.9 % and 98.5 %), and on its chd_foe floors, which are of the RTL before the coarse window grew |
 | `top_soft_reset_traffic` in Verilator | In that coverage run `top_soft_reset_traffic` failed its bit error bound in Verilator with 151 errors against 149 allowed, where the simulator gives 144 against 149 in `make test`. So `make coverage-all` fails on this test today, while `make coverage` does not run it. Why the two simulators give different error counts was not investigated. The bound leaves this test a margin of only 5 errors in the simulator |
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
