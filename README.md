@@ -130,26 +130,23 @@ each step.
 
 Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
-P = 128 with `make perf` on RTL commit fa68a80, before this release's changes
-to acquisition, commits, carrier recovery, the front end, the histogram port
-and the quadrant status, and has not been run on this release's RTL (see Known issues). Memory ran short during these runs, so two parts
-were simulated again in calls of their own with `--shards`, each run then
-checked with the results of its other parts: four of the five SOP groups of
-use case 4, and the capture part of use case 7, whose first simulation the
-kernel had ended twice for memory. The first simulation of seed 32 of use
-case 3 slowed to about one beat a second and was stopped, and the runner
-started it again.
+P = 128 with `make perf` on this release's RTL (last RTL commit dc6f750),
+each use case in a call of its own on four cores beside other work, with
+its sample files written first (`--generate-only`) and then played
+(`--reuse-files`), two simulations at a time. The capture part of use case 7
+ran alone in a call of its own with `--shards`, and its check took the
+results of the monitor part.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,240,280 bits per SNR point, lock after 3,504 and 3,588 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
-| Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,199 to 10,951 beats. The CD scan takes 6,004 beats, the rest (the centring before it and the holds of the steps) 1,220 to 2,382, the clock step 1,260 to 1,609 and the equalizer step 110 to 747, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.80 to 1.94×10⁻² on 10 links and 2.05×10⁻² (seed 37, 2,052 ps/nm) and 2.22×10⁻² (seed 40, -1,939 ps/nm) on two, FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
-| Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.03 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,447 to 4,971 beats with the outputs on different polarizations, BER at most 7.2×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
-| Use case 5 at P = 128, ±100 ppm at 87 % duty | 62 and 69 timing slips after lock against 62.2 and 68.3 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
-| Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 8 real slips after lock, 6 counted (all real, none invented), 2 missed: a one-pilot excursion of output X at pilot 94 of superframe 102 (a slip and its return, which the truth counts as two). At most 70 corrupted symbols per slip, 1 excursion between pilots. FAIL | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
-| Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.7 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss (it read 2.8 to 5.0 dB low on seed 72 before the re-centre). Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 201 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
-| Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5). At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128, before its check existed), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), which fails above the bound |
+| Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,176,272 to 2,240,280 bits per SNR point, lock after 3,784 and 3,797 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
+| Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), lock after 3,750 and 3,847 ADC beats, PASS | as use case 1 | `make perf RUNS=uc2` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats with the shortest coarse window and 615 where the window doubled, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
+| Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.04 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,658 to 5,244 beats with the outputs on different polarizations, BER at most 1.9×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
+| Use case 5 at P = 128, ±100 ppm at 87 % duty | 56 and 61 timing slips after lock against 55.9 and 60.7 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
+| Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 7 real slips after lock, all 7 counted, none invented, at most 69 corrupted symbols per slip, 1 excursion between pilots, PASS | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
+| Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.6 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss. Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 197 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
+| Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5), at most 156 cycles once the 13 look-ahead beats of chd_cpr and chd_fsync are taken off. At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), both of which fail above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
 | Tests | 228 tests in `dv/tests.list`. In the eight-core CI run of commit ce9c576, 188 of the 192 tests of `make test` pass and 4 fail as listed known issues (`fsync_false_slip_flags_p128` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). `make test-sizes` and `make test-long` were last run on commit e6fff1c, before this release's RTL, where the 30 size twins and the 3 long tests passed | all pass | `make test`, `make test-sizes`, `make test-long` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
@@ -195,24 +192,22 @@ begins with `known:` is handled the same way.
 | --- | --- |
 | Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and no acquisition test at P = 64 or 128 was run with the guard |
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
-| Use cases on this release's RTL | The use case figures above are of RTL commit fa68a80. This release changes the CMA exit (at least 256 beats longer), the frequency guard, the coarse frequency window (a shortest window that grows until its sum clears the noise), the mode with which chd_cpr estimates a held beat, the commit window, the Gram-Schmidt loop, the histogram port order and the quadrant status, and `make perf` has not been run on it, so use case 3's acquisition times and every lock time at P = 128 are not measured on this RTL |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag is far enough ahead of chd_fe's beat count (*Ports and registers*, Shadow commit), so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at each P was measured on one link per size in runs by hand |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 25 bit errors, while the three 16QAM superframes after it carry at most 3, and superframe 46 has 25 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
 | Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
-| Use case 3 misses its BER on two of twelve links | On RTL fa68a80 every link reports lock at beat 20,000, after 9,199 to 10,951 beats, but the BER over the last four superframes before that beat is 2.05×10⁻² on seed 37 and 2.22×10⁻² on seed 40 against 2×10⁻², while the other ten links read 1.80 to 1.94×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. On the previous release's RTL the BER after lock was 1.9 to 3.5×10⁻² on five seeds. These were the two attempts at this use case. The acquisition has not been shortened since (the CD scan takes 6,004 beats and the centring and the holds of the steps 1,220 to 2,382) |
+| Use case 3 misses its BER on one of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,475 to 11,586 beats, but the BER over the last four superframes before that beat is 2.22×10⁻² on seed 40 against 2×10⁻², while the other eleven links read 1.79 to 1.97×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. The use case has had its two attempts, and the miss stays listed. The acquisition has not been shortened since (the CD scan takes 6,004 beats) |
 | Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
-| Use case 6 misses a slip and return across one pilot | Against the slip truth (review row D5), 6 of the 8 real slips after lock are counted, none is invented, and no slip corrupts more than 70 symbols. The 2 that are missed are one excursion of output X: carrier recovery's quadrant offset is a quarter turn off only in the 8-symbol sub-block that holds pilot 94 of superframe 102, and the truth counts a slip and its return across a pilot as two slips. chd_fsync keeps the channel's offset there, so its output has no corrupted symbol after that sub-block, but it does not count the pair. The frame synchronizer's model counts such a one-pilot excursion only when carrier recovery flags both of its ends, and the carrier log of the run does not hold the flags, so whether chd_fsync should have counted it was not settled (`doc/verification.rst`, Findings). On the previous release's RTL the count rose by 7 for 12 quarter turns. These were the two attempts at this use case |
-| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.7 to 1.7 dB below the emulator on RTL fa68a80 (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR. Seed 72, which lost 2 to 5 dB and slipped 19 times after lock on the previous release's RTL because CMA built one polarization's filter at the end of the 15-tap span, now has 4 real slips after lock, all counted, with the equalizer's re-centre (`mimo_recentre_p128` is its test at P = 128) |
+| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.6 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of the re-centre's RTL found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
-| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on RTL fa68a80: use case 1's plus sweep has 66 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 64 and misses 2, none invented, and its minus sweep 86 real slips, 88 counted, of which 84 real and 4 invented, 2 missed (a slip and return of output Y across one pilot, as in use case 6). Use case 4 has 19 (still) and 22 (rotating) real slips after lock, every one counted and none invented. On use case 7's seed 72 the 4 real slips are counted, but they corrupt 124 to 154 symbols each, three of them more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass |
+| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on this release's RTL: use case 1's plus sweep has 64 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 62 and misses 2, none invented, and its minus sweep 91 real slips, 87 counted, of which 83 real and 4 invented, 8 missed. Use case 4 has 19 (still) and 23 (rotating) real slips after lock, of which 17 and 23 are counted, none invented. On use case 7 each seed has one real slip after lock, counted, which corrupts 140 (seed 71) and 130 (seed 72) symbols, more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass (`make perf`) |
 | Acquisition test gaps | The reference chain of `dv/model/reference.py` is given neither `FOE_CONTROL` nor `CLOCK_HOLD`, so it always runs with a shortest coarse window of 2^8 beats and a clock hold of 1,088, and it ends the CMA step on the first converged beat, so the model's growing window is never tried at a short window and the model's bound comes from a chain that acquires differently from the design. `top_16qam_coarse_short_p32` passes on the RTL before the coarse window grew as well (it entered tracking 172 from the true frequency), so it does not show the false lock at P = 32. No top-level test sets `coarse_beats_log2` to 9 or more, acquires on a link with a frequency offset under the short windows, or acquires at P = 64 or 128 outside `make perf`, and `top_fsync_status_track` runs at P = 16 only |
 | Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
-| Acquisition time at P = 128 | The CD scan takes 6,004 beats, the centring and the holds of the steps 1,220 to 2,382 and the clock step 1,260 to 1,609, so a cold 16QAM acquisition takes 9,199 to 10,951 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
+| Acquisition time at P = 128 | The CD scan takes 6,004 beats, the clock step 1,260 to 1,609 and the equalizer step 366 to 1,423, so a cold 16QAM acquisition takes 9,475 to 11,586 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
