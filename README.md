@@ -223,7 +223,7 @@ begins with `known:` is handled the same way.
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
 | CI time | On 8 cores the whole `.ci/run` took 35 minutes on this release, against its aim of 30, because `make coverage` also runs the eight tests added since its pick (see Coverage in CI is a pick). It used 10,949 s of processor time, about 3,100 s more than the last two-core run of 66 minutes, so on two cores it needs at least 91 minutes by processor time alone, and this release was not timed on two cores. `make lint elab test` took about 17 minutes on 8 cores against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
-| Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` has not been run, because no run at P = 128 was made with it, so the P = 128 figures above are judged against 213 cycles by reading. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
+| Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` ran in use cases 1, 2 and 5 of this release and passed, with at most 156 cycles past the look-ahead. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 32 outside CI | `top_16qam_coarse_short_p32` and `top_fe_silence_dc_p32` run in `make test-long` and not in CI (`dv/long_tests.txt`), because CI must fit well inside 120 minutes on two cores and they took 512 s and 181 s of wall time in `make test` of the eight-core CI run of commit 324cd36, where both passed. Their twins at P = 16 (`top_16qam_coarse_short`, `top_fe_silence_dc`) stay in `make test`, as does `top_fe_silence_p32`, the front end's silence case at P = 32. slang elaborates the carry arm of `chd_cpr_unwrap` and the medium RAM tile in them that their twins do not, and other top-level tests at P = 32 in `make test` take these arms. `top_16qam_coarse_short_p32` also passes on the RTL before the coarse window grew (see Acquisition test gaps) |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
