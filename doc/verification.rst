@@ -1026,8 +1026,7 @@ cycle in which the beat is taken to the cycle of the LLR beat that holds its
 last symbol. The test fails when any beat is over its bound, and a test
 with matched superframes but no beat to measure fails as well. The log gives
 the range of latencies and the largest latency less its look-ahead span,
-which must be at most 200. The make perf runs at P = 128 have not been made
-with this check.
+which must be at most 200.
 
 .. list-table:: Latency in make test
    :header-rows: 1
@@ -1910,46 +1909,33 @@ errors of its window, so they are not compared with 128 there.
 
 The files of ``make perf`` hold about 814,000 beats, but a case of ``uc3``
 stops at its judged beat and a seeded SOP three superframes after lock, so
-most of the simulated beats are in ``uc3`` and the 50 SOPs of ``uc4``. On
-the shared machine a P = 128 simulation ran several times slower in its
-first 5 to 15 minutes than once under way. The wall times of the runs are
-in Results, and an SOP group of ten SOPs runs as one simulation. The simulator can start a run afresh, which the testbench allows for by
+most of the simulated beats are in ``uc3`` and the 50 SOPs of ``uc4``. The
+wall times of the runs are in Results, and an SOP group of ten SOPs runs as
+one simulation. The simulator can start a run afresh, which the testbench allows for by
 rewriting its notes at the start of every case. The runner starts a
-simulation once more if the system kills it, which a full memory does. A
-P = 128 simulation of ``top_perf`` took 2.9 to 3.6 GB, and the capture run,
-which holds two chains, 5.7 GB.
+simulation once more if the system kills it, which a full memory does. In
+the runs of Results a P = 128 simulation of ``top_perf`` peaked at 3.8 to
+4.4 GB of resident memory, and the capture run, which holds two chains, at
+7.3 GB (sampled every 15 s). Allow for that when you choose ``--jobs``.
 
 Results
 ^^^^^^^
 
-Every use case was run at P = 128 on RTL commit fa68a80, before this
-release's changes to acquisition, commits, carrier recovery, the front end,
-the histogram port and the quadrant status, with the runner and testbench
-of tree commit 81ab34a.
-The figures below come from the ``perf_results.json`` and the console log of
-each ``make perf`` call. Every call had ``--reuse-files`` in
-``PERF_OPTIONS`` and took the sample files that an earlier call had written
-for the same cases. Memory ran short during these runs, so four calls were
-needed:
+Every use case was run at P = 128 on RTL commit dc6f750, the RTL of this
+release, with the runner and testbench of tree commit 5cf4be3. The figures
+below come from ``perf_results.json``, the ``result.json`` of each run and
+the console log of each ``make perf`` call. Each use case had calls of its
+own on four cores (``taskset -c 4-7``), beside other work on the machine.
+The first call wrote the sample files with ``--generate-only``, and the
+second simulated and checked them with ``--reuse-files``, two simulations at
+a time (``--jobs 2``). ``uc7`` was simulated in two calls with ``--shards``.
+The first simulated ``monitor_plus`` and ``monitor_minus`` and failed
+``uc7`` as not complete, because its capture part had not run. The second
+simulated the capture part alone (``--jobs 1``) and gave the verdict of
+``uc7`` with the results of the monitor parts. No simulation was stopped or
+started again.
 
-* The first call ran ``uc6``, ``uc7``, ``uc3``, ``uc1``, ``uc2`` and ``uc5``
-  with ``--jobs 2``. The first simulation of ``seed_32`` of ``uc3`` fell
-  back to the simulator's slow mode and went on at about one beat a second,
-  so it was stopped with signal 9, and the runner started it once more, as
-  it does after a kill. The kernel ended the capture part of ``uc7`` twice
-  for memory, so ``uc7`` failed in this call as not complete.
-* The second call ran ``uc4`` with two simulations at a time. It simulated
-  ``uc4_still``, ``uc4_rotation`` and ``sop_group_1`` and was stopped for
-  memory while ``sop_group_0`` and ``sop_group_2`` were running.
-* The third call, with ``--shards sop_group_0 sop_group_2 sop_group_3
-  sop_group_4``, simulated the other four SOP groups one at a time and
-  checked ``uc4`` with all seven parts. The simulator of ``sop_group_2`` was
-  killed once with signal 9 in this call and started again by the runner.
-  The log does not give the cause.
-* The fourth call, with ``--shards capture``, simulated the capture part of
-  ``uc7`` and checked ``uc7`` with the two monitor parts of the first call.
-
-.. list-table:: Use cases at P = 128 on RTL commit fa68a80
+.. list-table:: Use cases at P = 128 on RTL commit dc6f750
    :header-rows: 1
 
    * - Run
@@ -1962,7 +1948,7 @@ needed:
        Gray 16QAM (12.71 dB) and 0.08 and 0.09 dB above the model (13.55 dB
        in ``uc1_plus``, 13.54 dB in ``uc1_minus``). 2,301,952 symbols in
        each sweep with no overflow and no loss of lock. In each sweep the
-       227 superframes matched hold 1,859,584 symbols, exactly as many as
+       223 superframes matched hold 1,826,816 symbols, exactly as many as
        the LLR port delivered
      - Within 1.0 dB of Gray 16QAM and 0.3 dB of the model
      - PASS
@@ -1972,29 +1958,28 @@ needed:
    * - ``uc2``
      - Plain 6.57 dB, 0.32 dB above Gray QPSK (6.25 dB), and the model
        6.57 dB. Differential 7.69 dB, 0.37 dB above 2p(1 − p) (7.32 dB),
-       and the model 7.69 dB. No overflow or loss of lock, and the 123 and
-       121 superframes matched hold as many symbols as the LLR port
+       and the model 7.69 dB. No overflow or loss of lock, and the 119 and
+       117 superframes matched hold as many symbols as the LLR port
        delivered
      - As ``uc1``
      - PASS
      - 448,056 bits per level and sweep
    * - ``uc3``
-     - All 12 acquisitions report frame lock at beat 20,000, after 9,199 to
-       10,951 beats, with no loss of lock and ``SEQ_CD`` 6 to 61 ps/nm from
+     - All 12 acquisitions report frame lock at beat 20,000, after 9,475 to
+       11,586 beats, with no loss of lock and ``SEQ_CD`` 6 to 61 ps/nm from
        the emulator's CD. The BER over the last four superframes before beat
-       20,000 is 1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2` on ten of them,
-       2.046×10\ :sup:`-2` on seed 37 (2,052 ps/nm, -2.38 GHz) and
-       2.221×10\ :sup:`-2` on seed 40 (-1,939 ps/nm, +0.89 GHz)
+       20,000 is 1.789×10\ :sup:`-2` to 1.971×10\ :sup:`-2` on eleven of
+       them and 2.220×10\ :sup:`-2` on seed 40 (-1,939 ps/nm, +0.89 GHz)
      - Lock and BER at most 2×10\ :sup:`-2` at beat 20,000, ten seeds cold
        and two after the return of signal
-     - FAIL (BER of seeds 37 and 40)
+     - FAIL (BER of seed 40)
      - 256,032 bits per acquisition
    * - ``uc4``
      - The still sweep crosses 2×10\ :sup:`-2` at 13.59 dB and the rotating
-       one at 13.62 dB, a penalty of 0.03 dB, with no loss of lock. All 50
-       seeded SOPs lock after 3,447 to 4,971 beats with their outputs on
+       one at 13.62 dB, a penalty of 0.04 dB, with no loss of lock. All 50
+       seeded SOPs lock after 3,658 to 5,244 beats with their outputs on
        different polarizations, each at a BER of at most
-       7.2×10\ :sup:`-4` (``sop_42``), and ``FSYNC_STATUS.singularity``
+       1.9×10\ :sup:`-4` (``sop_45``), and ``FSYNC_STATUS.singularity``
        clear
      - Rotation penalty at most 0.5 dB with no loss of lock, no singular
        convergence over 50 SOPs
@@ -2002,34 +1987,32 @@ needed:
      - 896,112 bits per level and sweep, and the four to six superframes
        that left the LLR port after lock for each SOP
    * - ``uc5``
-     - +100 ppm: lock after 3,970 beats, 62 timing slips after lock against
-       62.18 from the drift, 39 consecutive superframes with at most 1 bit
-       error each. -100 ppm: lock after 3,732 beats, 69 slips against
-       68.30, 42 consecutive superframes with at most 74 bit errors each. No
+     - +100 ppm: lock after 4,214 beats, 56 timing slips after lock against
+       55.94 from the drift, 35 superframes in sequence with at most 1 bit
+       error each. -100 ppm: lock after 4,029 beats, 61 slips against
+       60.70, 38 superframes in sequence with at most 13 bit errors each. No
        window of symbols shifted against the transmitted stream, no
        overflow, LLR symbols equal to the superframes they carry
      - No lost or repeated symbol
      - PASS
      - Every data symbol of the superframes after lock, both outputs
    * - ``uc6``
-     - By the slip truth 8 real slips after lock, of which
-       ``FSYNC_SLIP_COUNT`` counts 6, with none invented. The 2 missed are
-       one excursion of output X at pilot 94 of superframe 102 (a quarter
-       turn back at symbol 6,016 and forward at 6,080). At most 70 corrupted
-       symbols per slip, 1 excursion between pilots, and 105 corrupted
-       symbols away from the bursts on the worse output
+     - By the slip truth 7 real slips after lock, all counted by
+       ``FSYNC_SLIP_COUNT``, with none invented. At most 69 corrupted
+       symbols per slip, 1 excursion between pilots, and 102 corrupted
+       symbols away from the bursts
      - Every real slip counted and corrected with at most 128 corrupted
        symbols, no slip invented
-     - FAIL (2 slips missed)
+     - PASS
      - 2,048 symbols after each slip on both outputs
    * - ``uc7``
      - ``MON_INPUT_SNR`` within 0.10 dB of the emulator at every level of
        both monitor parts. ``SEQ_CD`` 1,460 ps/nm for 1,398 (seed 71) and
        -2,020 for -2,073 (seed 72). The Es/N0 taken from ``MON_SNR`` is
-       13.28, 15.96 and 18.71 dB (seed 71) and 12.99, 15.74 and 18.29 dB
+       13.42, 16.04 and 18.70 dB (seed 71) and 12.97, 15.63 and 18.26 dB
        (seed 72) at 14, 17 and 20 dB. Five captures complete under AXI4
-       backpressure, and the 12,983 LLR beats of the chains with and
-       without capture are identical (201 superframes matched)
+       backpressure, and the 12,727 LLR beats of the chains with and
+       without capture are identical (197 superframes matched)
      - SNR within 0.3 dB, CD within 100 ps/nm, captures complete with the
        LLR output unchanged
      - PASS
@@ -2050,22 +2033,22 @@ lock counted in ADC beats from reset.
      - 13.63
      - 13.55
      - 12.71
-     - 3,504
+     - 3,784
    * - ``uc1_minus`` (-2,400 ps/nm, -2.5 GHz)
      - 13.63
      - 13.54
      - 12.71
-     - 3,588
+     - 3,797
    * - ``uc2_plain``
      - 6.57
      - 6.57
      - 6.25
-     - 3,539
+     - 3,750
    * - ``uc2_differential``
      - 7.69
      - 7.69
      - 7.32 (2p(1 − p))
-     - 3,641
+     - 3,847
 
 Each acquisition of ``uc3`` is below. The step columns are ``STEP_BEATS_*``
 read at lock. The results hold no count of the centring step, so its column
@@ -2073,7 +2056,10 @@ gives the beats between the polls of ``STATUS`` that saw it begin and end,
 to within one poll (64 beats). The lock beat counts from reset or from the
 return of signal, and the CD error is ``SEQ_CD`` less the emulator's CD.
 Every acquisition was still locked at beat 20,000, and the BER is over the
-last four superframes before it.
+last four superframes before it. The FOE step took 359 beats on six
+acquisitions and 615 on the other six, one shortest coarse window
+(2\ :sup:`8` beats) longer. The log does not record the length of the
+window that each estimate used.
 
 .. list-table:: Acquisitions of ``uc3`` at 13.71 dB
    :header-rows: 1
@@ -2096,144 +2082,144 @@ last four superframes before it.
      - 1,462
      - 6,004
      - 1,314
-     - 296
-     - 358
-     - 159
-     - 9,699
+     - 563
+     - 359
+     - 147
+     - 9,983
      - -640 (+15)
-     - 1.938
+     - 1.937
    * - ``seed_31_return``
      - 1,435
      - -2.05
-     - 1,521
+     - 1,514
      - 6,004
      - 1,261
-     - 747
-     - 358
-     - 133
-     - 10,019
+     - 1,137
+     - 615
+     - 126
+     - 10,640
      - 1,420 (-15)
-     - 1.886
+     - 1.875
    * - ``seed_32_cold``
      - 910
      - -0.24
      - 1,174
      - 6,004
      - 1,297
-     - 110
-     - 358
-     - 129
-     - 9,199
+     - 366
+     - 359
+     - 128
+     - 9,475
      - 920 (+10)
-     - 1.848
+     - 1.840
    * - ``seed_32_return``
      - -518
      - +0.99
-     - 1,314
+     - 1,307
      - 6,004
      - 1,609
-     - 242
-     - 358
-     - 111
-     - 9,586
+     - 498
+     - 359
+     - 110
+     - 9,855
      - -480 (+38)
-     - 1.867
+     - 1.858
    * - ``seed_33_cold``
      - -801
      - +2.30
      - 2,072
      - 6,004
      - 1,322
-     - 356
-     - 358
-     - 134
-     - 10,390
+     - 692
+     - 615
+     - 117
+     - 10,946
      - -740 (+61)
-     - 1.944
+     - 1.971
    * - ``seed_34_cold``
      - -468
      - -1.67
      - 1,935
      - 6,004
      - 1,303
-     - 580
-     - 358
-     - 128
-     - 10,485
+     - 1,423
+     - 615
+     - 116
+     - 11,586
      - -440 (+28)
-     - 1.859
+     - 1.865
    * - ``seed_35_cold``
      - 374
      - +0.25
      - 1,720
      - 6,004
      - 1,267
-     - 144
-     - 358
-     - 114
-     - 9,751
+     - 400
+     - 359
+     - 113
+     - 9,961
      - 380 (+6)
-     - 1.804
+     - 1.789
    * - ``seed_36_cold``
      - 726
      - +2.06
      - 1,447
      - 6,004
      - 1,585
-     - 175
-     - 358
-     - 110
-     - 9,818
+     - 431
+     - 359
+     - 109
+     - 10,098
      - 720 (-6)
-     - 1.835
+     - 1.843
    * - ``seed_37_cold``
      - 2,052
      - -2.38
      - 1,527
      - 6,004
      - 1,260
-     - 403
-     - 358
-     - 142
-     - 9,826
+     - 659
+     - 615
+     - 141
+     - 10,312
      - 2,060 (+8)
-     - 2.046
+     - 1.956
    * - ``seed_38_cold``
      - 2,143
      - +1.94
      - 1,377
      - 6,004
      - 1,334
-     - 164
-     - 358
-     - 162
-     - 9,552
+     - 420
+     - 359
+     - 161
+     - 9,829
      - 2,160 (+17)
-     - 1.901
+     - 1.916
    * - ``seed_39_cold``
      - -925
      - +0.50
      - 2,284
      - 6,004
      - 1,516
-     - 464
-     - 358
-     - 163
-     - 10,951
+     - 799
+     - 615
+     - 147
+     - 11,503
      - -880 (+45)
-     - 1.858
+     - 1.881
    * - ``seed_40_cold``
      - -1,939
      - +0.89
      - 1,252
      - 6,004
      - 1,323
-     - 378
-     - 358
-     - 137
-     - 9,634
+     - 691
+     - 615
+     - 143
+     - 10,180
      - -1,880 (+59)
-     - 2.221
+     - 2.220
 
 The six bursts of ``uc6`` are below, with the real slips that the slip truth
 gives each burst and the corrupted data symbols of each output in the
@@ -2251,38 +2237,39 @@ gives each burst and the corrupted data symbols of each output in the
      - 0
      - 0
      - none
-     - 30, 25
+     - 31, 23
    * - 98, 20, -1 (in the training word)
      - 1
      - 1
-     - 3
-     - 3, 0
+     - 2
+     - 2, 0
    * - 100, 4,128, +2
      - 2
      - 2
-     - 70, 11
-     - 45, 38
+     - 69, 13
+     - 44, 40
    * - 102, 6,001, +1
-     - 3
-     - 1
-     - 47, 23, 14
-     - 27, 28
+     - 2
+     - 2
+     - 48, 37
+     - 27, 30
    * - 104, 1,000, 0
      - 0
      - 0
      - none
-     - 33, 26
+     - 30, 22
    * - 106, 7,000, -1
      - 2
      - 2
-     - 37, 49
-     - 37, 21
+     - 37, 52
+     - 39, 20
 
 The burst at superframe 96 left no slip at carrier recovery's output, and
-the burst of +2 quarter turns left -1 on output X and +1 on output Y.
-``FSYNC_SLIP_COUNT`` rose from 0 at lock to 6, 61 to 90 cycles after each
-counted slip left chd_cpr. The missed pair is the one described in the last
-item of Findings.
+the burst of +2 quarter turns left -1 on output X and +1 on output Y. The
+burst at superframe 102 left a quarter turn on both outputs.
+``FSYNC_SLIP_COUNT`` rose from 0 at lock to 7, 18 to 93 cycles after each
+slip left chd_cpr. The excursion between pilots is on output Y after symbol
+4,096 of superframe 100, four sub-blocks long.
 
 The monitor readings of ``uc7`` per level are below. The Es/N0 is
 ``MON_SNR`` less 2.55 dB.
@@ -2298,41 +2285,41 @@ The monitor readings of ``uc7`` per level are below. The Es/N0 is
    * - ``monitor_plus`` (seed 71)
      - 14.0
      - 13.96
-     - 15.83
-     - 13.28
+     - 15.98
+     - 13.42
    * -
      - 17.0
-     - 16.94
-     - 18.51
-     - 15.96
+     - 16.91
+     - 18.59
+     - 16.04
    * -
      - 20.0
      - 19.98
-     - 21.27
-     - 18.71
+     - 21.25
+     - 18.70
    * - ``monitor_minus`` (seed 72)
      - 14.0
      - 14.10
-     - 15.54
-     - 12.99
+     - 15.52
+     - 12.97
    * -
      - 17.0
      - 16.97
-     - 18.29
-     - 15.74
+     - 18.18
+     - 15.63
    * -
      - 20.0
      - 20.03
-     - 20.84
-     - 18.29
+     - 20.81
+     - 18.26
 
-In the capture part, capture 0 holds ADC beats 3,610 to 3,617 with XI in
+In the capture part, capture 0 holds ADC beats 3,878 to 3,885 with XI in
 the low bits.
 
 The slip truth of every part that logs carrier recovery's output is below.
 Only ``uc6`` is judged on it (see Carrier slip truth). At the low SNR of the
 sweeps of ``uc1`` and ``uc4`` and at 14 dB in ``uc7`` the corrupted symbols
-given to a slip or an excursion include the noise errors of its window.
+given to a slip include the noise errors of its window.
 
 .. list-table:: Slip truth after lock
    :header-rows: 1
@@ -2345,88 +2332,105 @@ given to a slip or an excursion include the noise errors of its window.
      - Excursions between pilots
      - Corrupted symbols per slip
    * - ``uc1_plus``
-     - 66
      - 64
+     - 62
      - 0
      - 2
-     - 28
-     - 5 to 366
+     - 29
+     - 5 to 406
    * - ``uc1_minus``
-     - 86
-     - 88
+     - 91
+     - 87
      - 4
-     - 2
-     - 28
-     - 3 to 379
+     - 8
+     - 26
+     - 3 to 376
    * - ``uc4_still``
      - 19
-     - 19
-     - 0
-     - 0
-     - 8
-     - 88 to 262
-   * - ``uc4_rotation``
-     - 22
-     - 22
-     - 0
-     - 0
-     - 6
-     - 85 to 251
-   * - ``uc6``, ``bursts``
-     - 8
-     - 6
+     - 17
      - 0
      - 2
+     - 6
+     - 31 to 296
+   * - ``uc4_rotation``
+     - 23
+     - 23
+     - 0
+     - 0
+     - 5
+     - 76 to 251
+   * - ``uc6``, ``bursts``
+     - 7
+     - 7
+     - 0
+     - 0
      - 1
-     - 3 to 70
+     - 2 to 69
    * - ``uc7``, ``monitor_plus``
-     - 0
-     - 0
-     - 0
-     - 0
      - 1
-     - none
+     - 1
+     - 0
+     - 0
+     - 2
+     - 140
    * - ``uc7``, ``monitor_minus``
-     - 4
-     - 4
+     - 1
+     - 1
      - 0
      - 0
      - 0
-     - 124 to 154
+     - 130
 
-The missed slips of ``uc1_plus`` are on output Y at symbol 1,280 and on
-output X at symbol 2,688 of superframe 250. Those of ``uc1_minus`` are a
-quarter turn back and forward on output Y at symbols 2,048 and 2,112 of
-superframe 279, a one-pilot excursion like that of ``uc6``. The invented
-counts of ``uc1_minus`` rose at cycles 7,055, 7,138 and twice at 17,012.
-On seed 72 three of the four slips corrupt more than the 128 symbols that
-``uc6`` allows (140, 149 and 154), at 14 dB. The criteria of ``uc1``,
-``uc4`` and ``uc7`` do not cover these counts.
+The slips that were not counted are these:
+
+* ``uc1_plus``: a quarter turn forward and back on output X at symbols
+  2,624 and 2,688 of superframe 250, an excursion over one pilot.
+* ``uc1_minus``: on output Y, single quarter turns at symbol 8,128 of
+  superframe 111, 448 of superframe 114 and 6,656 of superframe 149, and
+  excursions over one pilot at symbols 256 and 320 of superframe 141 and
+  2,048 and 2,112 of superframe 279. On output X, a quarter turn at symbol
+  7,104 of superframe 150.
+* ``uc4_still``: a quarter turn on output X at symbol 1,216 and one on
+  output Y at symbol 6,400 of superframe 99.
+
+The four invented counts of ``uc1_minus`` rose in pairs at cycles 7,095
+and 16,959. The single slip of each ``uc7`` part falls in the 14 dB level,
+on output Y at symbol 2,176 of superframe 250 for seed 71 and on output X
+at symbol 5,504 of superframe 254 for seed 72, and corrupts more than the
+128 symbols that ``uc6`` allows. ``carrier.txt`` does not hold carrier
+recovery's marginal flags, so whether chd_fsync should count an excursion
+over one pilot is not settled (*Frame synchronizer*, Error rates). The
+criteria of ``uc1``, ``uc4`` and ``uc7`` do not cover these counts.
 
 The latency from an ADC beat to the LLR beat that holds the last symbol of
-that beat is measured on every matched superframe and judged as in Latency.
-The figures below were read off runs made before that check existed.
+that beat was measured on every matched superframe and judged as in
+Latency. Every beat met its bound, and less its look-ahead span the latency
+was at most 156 cycles.
 
-.. list-table:: Latency at P = 128 on RTL commit fa68a80
+.. list-table:: Latency at P = 128 on RTL commit dc6f750
    :header-rows: 1
 
    * - Beat rate
      - Run
      - Latency in cycles
+     - Bound in cycles
    * - Full rate
      - ``uc1`` (``uc1_plus``, ``uc1_minus``)
      - 166 and 167, the same on every beat
+     - 213
    * - Full rate
      - ``uc2`` (both sweeps)
      - 167
+     - 213
    * - 87 % duty
      - ``uc5`` (``ppm_plus``, ``ppm_minus``)
      - 167 to 168 and 170 to 171
+     - 215 and 214
 
 The wall times of the simulated parts are below. The sample files were
-written ahead, so the times do not include them.
+written in calls of their own, so the times do not include them.
 
-.. list-table:: Wall times on RTL commit fa68a80
+.. list-table:: Wall times on RTL commit dc6f750
    :header-rows: 1
 
    * - Part
@@ -2434,35 +2438,34 @@ written ahead, so the times do not include them.
      - Wall time
    * - ``uc1_plus``, ``uc1_minus``
      - 17,984 each
-     - 429 s and 424 s
+     - 365 s and 373 s
    * - ``uc2_plain``, ``uc2_differential``
      - 11,264 each
-     - 326 s and 348 s
+     - 274 s and 263 s
    * - ``seed_31`` and ``seed_32`` of ``uc3`` (cold and return)
      - 41,280 each
-     - 900 s, and 5,472 s for ``seed_32`` with its slow first simulation
-       and the restart
+     - 402 s and 387 s
    * - ``seed_33`` to ``seed_40`` of ``uc3``
      - 20,096 each
-     - 524 s, 478 s, 343 s, 333 s, 327 s, 309 s, 481 s and 522 s
+     - 316 s, 314 s, 270 s, 288 s, 264 s, 265 s, 239 s and 243 s
    * - ``uc4_still``, ``uc4_rotation``
      - 10,240 each
-     - 543 s and 559 s
+     - 244 s and 265 s
    * - ``sop_group_0`` to ``sop_group_4`` of ``uc4``
-     - ten SOPs each
-     - 832 s, 895 s, 1,864 s (with a restart), 663 s and 657 s
+     - 84,480 each (ten SOPs)
+     - 550 s, 514 s, 541 s, 568 s and 447 s
    * - ``ppm_plus``, ``ppm_minus`` of ``uc5``
      - 6,399 and 6,400
-     - 251 s and 290 s
+     - 216 s and 212 s
    * - ``bursts`` of ``uc6``
      - 7,040
-     - 200 s
+     - 161 s
    * - ``monitor_plus``, ``monitor_minus`` of ``uc7``
      - 17,920 each
-     - 348 s and 399 s
+     - 329 s each
    * - ``capture`` of ``uc7``, two chains
      - 16,384
-     - 906 s
+     - 448 s
 
 Each run's folder under ``build/perf`` keeps its ``result.json``, which has
 every figure above with the RTL and tree commit of each simulated part.
@@ -2756,8 +2759,8 @@ six items and the item on ``uc4_rotation`` come from runs on RTL commit
 ba3f98d, older than 86455a7, whose table is not kept here. The four items
 after them that look into seed 31's return, and the items on seed 72 and on
 the carrier sign, come from runs by hand and model replays on RTL older
-than fa68a80. Only the last item, on ``uc6``, comes from a run on fa68a80,
-the RTL of Results. No figure of the other items is of that RTL.
+than fa68a80. Their figures are of that older RTL, except the design's
+readings on this release's RTL that one item on seed 72 quotes from Results.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -2954,9 +2957,9 @@ the RTL of Results. No figure of the other items is of that RTL.
   replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
   beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
-  11.52, 13.74 and 15.62 dB with 13 slips. On RTL fa68a80, which has
+  11.52, 13.74 and 15.62 dB with 13 slips. On this release's RTL, which has
   both changes and the equalizer's re-centre, the design scans -2,020 ps/nm
-  and reads 12.99, 15.74 and 18.29 dB with 4 slips after lock (Results).
+  and reads 12.97, 15.63 and 18.26 dB with 1 slip after lock (Results).
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
   in the CD scan or in slow convergence as such. The 50 ps DGD of use case 7
   is 6.4 samples. CMA builds each output's filter about the centre spike of
@@ -3115,83 +3118,6 @@ the RTL of Results. No figure of the other items is of that RTL.
        - 1.09×10\ :sup:`-2`
        - 9.19×10\ :sup:`-3`
        - 2
-
-* ``make perf RUNS=uc6`` at P = 128 on RTL commit fa68a80 (seed 61) failed
-  on two slips at symbol 7,040 of superframe 106 that it called not counted. They were counted. ``FSYNC_SLIP_COUNT`` rose by 2 at
-  cycle 7,048, 76 cycles after they left carrier recovery, and both outputs
-  are right from pilot 110 on, with superframes 107 to 109 free of errors.
-  The check then paired each rise with the oldest unpaired slip inside its
-  window of 536 cycles, so it gave that rise to a slip and its return on
-  output X at pilots 94 and 95 of superframe 102, 340 cycles earlier. That
-  pair is the one chd_fsync did not count. In the burst at symbol 6,001,
-  carrier recovery's output X is a quarter turn back only in the sub-block
-  of symbols 6,016 to 6,023, which holds pilot 94, and the sub-blocks on
-  both sides keep the channel's offset. chd_fsync keeps that offset too,
-  and its output has no corrupted symbol from symbol 6,048 on, where taking
-  the excursion would have turned the rest of slot 94. The slip truth counts
-  such a one-pilot excursion as two slips (see Carrier slip truth). The
-  pairing of this run, with the least-delay pairing now used, is below.
-
-  .. list-table:: Slips of ``uc6`` after lock, seed 61
-     :header-rows: 1
-
-     * - Slip (output, superframe, symbol, turn)
-       - Left chd_cpr (cycle)
-       - Rise paired before
-       - Rise paired now
-     * - X, 98, 63, -1
-       - 6,405
-       - 6,466
-       - 6,466
-     * - X, 100, 4,160, -1
-       - 6,565
-       - 6,633
-       - 6,633
-     * - Y, 100, 4,224, +1
-       - 6,566
-       - 6,633
-       - 6,633
-     * - Y, 102, 6,016, +1
-       - 6,708
-       - 6,798
-       - 6,798
-     * - X, 102, 6,016, -1
-       - 6,708
-       - 7,048
-       - none
-     * - X, 102, 6,080, +1
-       - 6,708
-       - 7,048
-       - none
-     * - Y, 106, 7,040, -1
-       - 6,972
-       - none
-       - 7,048
-     * - X, 106, 7,040, -1
-       - 6,972
-       - none
-       - 7,048
-
-  The three slips of superframe 102 left chd_cpr in the same cycle, so the
-  count alone cannot tell which of them the rise at 6,798 belongs to. It is
-  output Y's lasting slip, because output Y carries the new offset with no
-  corrupted symbol from symbol 6,048 on. The new pairing was checked with
-  ``run_perf.py --check-only`` on a copy of this run's files, and ``uc6``
-  still fails, now on the pair of output X. A slip 1,152 symbols (9 beats)
-  before a training word, inside the look-ahead of 12 beats, is not a
-  hazard. ``fsync_slip_before_word`` puts pairs of quarter turns on both
-  outputs 144 to 1,536 symbols before a word, with and without flags, and the design and the model count all 12 slips at P = 16, 32 and
-  128. A run of the unit model alone with an 8-symbol excursion over pilot
-  94 (16QAM, P = 128, light noise) counts no slip without flags and two with
-  a flag at each end, so whether chd_fsync should have counted the pair in
-  ``uc6`` depends on carrier recovery's flags there. ``carrier.txt`` does
-  not hold the flags, so this was not settled. ``uc6`` was not simulated
-  again, and the files of the run on the earlier RTL, which passed, were not
-  examined. Not fixed. A later release should log ``cpr_fsync_marginal``
-  beside the symbols in ``carrier.txt``, so that the check can expect a
-  one-pilot excursion to be counted only when both of its ends are flagged
-  (*Frame synchronizer*, Error rates), or should state in the ``uc6``
-  criterion how a change seen in one pilot's sub-block alone is judged.
 
 Model sweep of use case 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3791,49 +3717,37 @@ Known issues
      - DP-16QAM from reset with the CD scan at 13.71 dB, seeds 31 to 40,
        and the return of signal with a new CD and offset for seeds 31 and 32
      - Frame lock and BER at most 2×10\ :sup:`-2` at beat 20,000
-     - On RTL commit fa68a80 every acquisition reports lock at beat 20,000,
-       after 9,199 to 10,951 beats, but the BER over the last four
-       superframes before it is 2.046×10\ :sup:`-2` on seed 37 and
-       2.221×10\ :sup:`-2` on seed 40. The other ten read
-       1.804×10\ :sup:`-2` to 1.944×10\ :sup:`-2`. The run is at
-       13.71 dB, where ``uc1`` needs 13.63 dB once settled (Performance
-       runs, Results)
+     - On RTL commit dc6f750 every acquisition reports lock at beat 20,000,
+       but seed 40 (-1,939 ps/nm, +0.89 GHz) reads a BER of
+       2.220×10\ :sup:`-2` over the last four superframes before it. Seed 37,
+       which failed on earlier RTL, now passes. The run is at 13.71 dB, where
+       ``uc1`` needs 13.63 dB once settled (Performance runs, Results)
      - Not located
-   * - ``make perf``, ``uc6``
-     - DP-16QAM at 22 dB, +2,400 ps/nm, six phase-noise bursts of 16
-       symbols, one in a training word, seed 61
-     - Every real slip of the slip truth counted and corrected with at most
-       128 corrupted symbols, none invented
-     - On RTL commit fa68a80, 6 of the 8 real slips are counted, none is
-       invented, and no slip corrupts more than 70 symbols. The 2 missed
-       are one excursion of output X at pilot 94 of superframe 102, which
-       carrier recovery turned in one sub-block only. chd_fsync kept the
-       channel's offset there, with no corrupted symbol after that
-       sub-block (Performance runs, Findings)
-     - chd_fsync or the ``uc6`` criterion, not settled, because
-       ``carrier.txt`` does not hold carrier recovery's marginal flags
-       (*Frame synchronizer*, Error rates)
    * - ``make perf``, ``uc1``, ``uc4`` and ``uc7``, slip truth
      - The sweeps of ``uc1`` and ``uc4`` and the monitor parts of ``uc7``
        (seeds 71 and 72)
      - No criterion of these runs covers the count. Every real slip counted
-       and none invented, as for ``uc6``
-     - On RTL commit fa68a80, ``uc1_plus`` misses 2 of 66 real slips, and
-       ``uc1_minus`` misses 2 of 86 (a one-pilot excursion on output Y at
-       superframe 279) and counts 4 with no real slip behind them. ``uc4``
-       counts all 19 and 22. On seed 72 of ``uc7`` all 4 are counted, but
-       three of them corrupt 140 to 154 symbols at 14 dB (Performance runs,
-       Results). The BER and SNR criteria of the three runs pass
-     - chd_fsync, not located
+       and corrected with at most 128 corrupted symbols, none invented, as
+       for ``uc6``
+     - On RTL commit dc6f750 ``uc1_plus`` misses 2 of 64 real slips.
+       ``uc1_minus`` misses 8 of 91 and counts 4 with no real slip behind
+       them. ``uc4_still`` misses 2 of 19. Each ``uc7`` part has one real
+       slip after lock, counted, which corrupts 140 symbols on seed 71 and
+       130 on seed 72 at 14 dB (Performance runs, Results). The BER and SNR
+       criteria of the three runs pass
+     - chd_fsync, not located. For the excursions over one pilot, chd_fsync
+       or the slip truth, not settled, because ``carrier.txt`` does not
+       hold carrier recovery's marginal flags (*Frame synchronizer*, Error
+       rates)
    * - ``make perf``, ``uc7``, ``MON_SNR``
      - DP-16QAM with the CD scan, seeds 71 (1,398 ps/nm) and 72
        (-2,073 ps/nm), 14, 17 and 20 dB
      - ``MON_INPUT_SNR`` within 0.3 dB of the emulator's Es/N0, ``MON_SNR``
        reported
-     - On RTL commit fa68a80 ``MON_INPUT_SNR`` reads within 0.10 dB of the
-       emulator. The Es/N0 taken from ``MON_SNR`` reads 13.28, 15.96 and
-       18.71 dB on seed 71 and 12.99, 15.74 and 18.29 dB on seed 72, which
-       is the SNR after the equalizer and carrier recovery
+     - On RTL commit dc6f750 ``MON_INPUT_SNR`` reads within 0.10 dB of the
+       emulator, and the Es/N0 taken from ``MON_SNR`` reads 0.6 to 1.3 dB
+       (seed 71) and 1.0 to 1.7 dB (seed 72) below it, which is the SNR
+       after the equalizer and carrier recovery (Performance runs, Results)
      - chd_mon, *Monitor* (Gap between the pilot SNR and the channel). Not
        a fault, because the criterion is met by ``MON_INPUT_SNR``
    * - ``fsync_false_slip_flags_p128``
