@@ -141,7 +141,7 @@ results of the monitor part.
 | --- | --- | --- | --- |
 | Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,176,272 to 2,240,280 bits per SNR point, lock after 3,784 and 3,797 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), lock after 3,750 and 3,847 ADC beats, PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats with the shortest coarse window and 615 where the window doubled, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats on six links and 615 (256 more) on the other six, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.04 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,658 to 5,244 beats with the outputs on different polarizations, BER at most 1.9×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 56 and 61 timing slips after lock against 55.9 and 60.7 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 7 real slips after lock, all 7 counted, none invented, at most 69 corrupted symbols per slip, 1 excursion between pilots, PASS | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
