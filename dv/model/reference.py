@@ -1355,7 +1355,7 @@ def chain_ber(out, meta, first_beat=0):
     tx, _ = vectors.load_truth(out)
     symbols = meta["symbols_per_beat"]
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)[:, first_beat * 2 * symbols:]
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    settings = vectors.read_settings(out)
     chain = run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], bool(meta["diff_encode"]),
                       int(settings.get("fe_gain", 256)), progress=print, wait_timing_lock=True,
                       cma_threshold=int(settings["cma_threshold"]) if "cma_threshold" in settings

@@ -231,7 +231,7 @@ def run_model(out, meta, rde_enable=True, beats=None):
     adc = vectors.read_adc(out / "adc.hex", 2 * symbols)
     if beats is not None:
         adc = adc[:, :beats * 2 * symbols]
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    settings = vectors.read_settings(out)
     chain = reference.run_chain(adc, symbols, meta["cd_ps_nm"], meta["mode"], False,
                                 int(settings["fe_gain"]),
                                 progress=lambda text: print(text, flush=True),
@@ -346,7 +346,7 @@ def recentre_checks(out, model):
     """
     failures = []
     notes = read_notes(out)
-    settings = dict(line.split() for line in (out / "settings.txt").read_text().splitlines())
+    settings = vectors.read_settings(out)
     expected = (*model["recentre_shifts"], model["recentres"])
     if int(settings.get("recentre_enable", 1)) == 0 and expected != (0, 0, 0):
         failures.append("the model re-centred %d times (shifts %+d, %+d) with recentre_enable low"

@@ -27,6 +27,12 @@ def write_adc(path, codes, samples_per_beat):
     return beats
 
 
+def read_settings(directory):
+    """The name and value pairs of a run's settings.txt, values as strings."""
+    text = (pathlib.Path(directory) / "settings.txt").read_text()
+    return dict(line.split() for line in text.splitlines())
+
+
 def read_adc(path, samples_per_beat):
     lines = pathlib.Path(path).read_text().split()
     raw = np.array([np.frombuffer(bytes.fromhex(line), dtype=np.int8)[::-1] for line in lines])

@@ -10,22 +10,17 @@ import toptest  # noqa: E402
 import vectors  # noqa: E402
 
 
-def read_settings(out):
-    return {name: int(value) for name, value in
-            (line.split() for line in (out / "settings.txt").read_text().splitlines())}
-
-
 def faded_superframe(out, meta):
     """The transmitted superframe that holds the fade."""
-    settings = read_settings(out)
-    symbol = (settings["fade_beat"] * meta["symbols_per_beat"] + meta["start_symbol"])
+    settings = vectors.read_settings(out)
+    symbol = (int(settings["fade_beat"]) * meta["symbols_per_beat"] + meta["start_symbol"])
     return symbol // framing.SUPERFRAME % meta["superframes"]
 
 
 def after_fade(out, meta):
     """The reference acquiring from the first beat after the fade."""
-    settings = read_settings(out)
-    first = settings["fade_beat"] + settings["fade_beats"]
+    settings = vectors.read_settings(out)
+    first = int(settings["fade_beat"]) + int(settings["fade_beats"])
     print("check: reference chain from ADC beat %d, the first after the fade" % first)
     return reference.chain_ber(out, meta, first_beat=first)
 
