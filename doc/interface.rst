@@ -1128,7 +1128,8 @@ Equalizer (chd_mimo), 0x0400
      - threshold
      - RW-S
      - 192
-     - Threshold on the squared normalized cross-correlation of the two outputs, 256 is 1.0
+     - Threshold on the squared normalized cross-correlation of the two outputs, and of the
+       equalizer's two rows at zero frequency, 256 is 1.0
    * - 0x0408
      - MIMO_TAP_SELECT
      - 1:0

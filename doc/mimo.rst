@@ -376,6 +376,16 @@ convergence after RDE is switched on.
 Singularity
 -----------
 
+The outputs are singular when both take one polarization. Two tests must
+agree before chd_mimo re-seeds on its own: the two outputs are correlated over
+a window, and the two rows of the equalizer are parallel at zero frequency.
+The correlation alone cannot tell a singular equalizer from a separated one
+whose two polarizations carry the same data symbols. The rows of a separated
+equalizer invert the channel's Jones matrix, so they are orthogonal whatever
+the data (with 1.5 dB of PDL their squared normalized correlation is at most
+0.03), and they are parallel when both outputs take one polarization. Zero
+frequency lies inside the signal band for every carrier offset in range.
+
 Correlation
 ~~~~~~~~~~~
 
@@ -390,7 +400,7 @@ sums, with ``zg`` and ``p = |z|²`` from the error path::
 
 At the end of the window all four sums are shifted right by the same ``s``,
 the smallest value that brings both ``Px`` and ``Py`` below 2^11, giving
-``Cr'``, ``Ci'``, ``Px'`` and ``Py'``. The outputs are declared singular
+``Cr'``, ``Ci'``, ``Px'`` and ``Py'``. The outputs are correlated
 when::
 
     256 · (Cr'² + Ci'²)  >  thr · Px' · Py'
@@ -398,12 +408,37 @@ when::
 with ``thr = singularity_threshold``. This is the squared normalized
 cross-correlation at zero lag, ``|C|² / (Px · Py) > thr / 256``, so the
 default of 192 fires above a correlation magnitude of 0.87. The comparison is
-strict, so a dead output never counts as singular.
+strict, so a dead output never counts as correlated.
 
 A beat enters the correlation 7 cycles after it is on the input port and
 joins its window ``10 + L`` cycles after it. The decision for a window comes
 12 cycles after its last beat joins. The first window starts with the first
 valid beat after reset or soft reset.
+
+Equalizer rows
+~~~~~~~~~~~~~~
+
+In every cycle the unit sums each filter's taps, ``H_f = Σ_k h_f[k]`` for
+``f`` in xx, xy, yx and yy (the 12-bit taps, so each part of ``H_f`` fits in 16
+bits), and forms::
+
+    D  = H_xx · conj(H_yx) + H_xy · conj(H_yy)
+    Ex = |H_xx|² + |H_xy|²
+    Ey = |H_yx|² + |H_yy|²
+
+exactly. ``Dr``, ``Di``, ``Ex`` and ``Ey`` are then shifted right by the same
+``s`` as the window sums are, the smallest value that brings both ``Ex`` and
+``Ey`` below 2^11, and the rows are parallel when::
+
+    256 · (Dr'² + Di'²)  >  thr · Ex' · Ey'
+
+with the same ``thr``. The comparison is strict, so a row of zero taps is never
+parallel. A window whose outputs are correlated is a singularity when the row
+test of the taps as they are ``R`` cycles before the cycle of its decision
+passes.
+
+Both outputs on one polarization at different whole-symbol lags have parallel
+rows but are not correlated at zero lag, and chd_fsync finds them.
 
 A pulse on ``fsync_mimo_singularity`` is a singularity as well. chd_fsync
 finds both outputs on one word at any lag, and the correlation finds it at
