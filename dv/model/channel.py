@@ -10,6 +10,7 @@ import framing
 SPEED_OF_LIGHT = 299792458.0
 ROLL_OFF = 0.1
 ADC_BITS = 8
+NEAR_IDENTITY_RAD = 0.2
 
 
 @dataclasses.dataclass
@@ -42,6 +43,7 @@ class Channel:
     adc_dc_lsb: float = 0.0
     saturation: tuple = ()
     same_symbols: tuple = ()
+    same_data: bool = False
 
     def to_json(self):
         return json.dumps(dataclasses.asdict(self), indent=1)
@@ -74,6 +76,23 @@ def random_unitary(rng):
     gauss = rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2))
     q, r = np.linalg.qr(gauss)
     return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def near_identity(unitary, limit=NEAR_IDENTITY_RAD):
+    """The drawn unitary with its Jones rotation angle scaled from [0, pi/2] into [0, limit].
+
+    The common phase and the rotation axis are kept, so the SOP takes no draw of its own.
+    """
+    phase = np.sqrt(np.linalg.det(unitary))
+    special = unitary / phase
+    if special.trace().real < 0:
+        phase, special = -phase, -special
+    angle = np.arccos(np.clip(special.trace().real / 2, -1.0, 1.0))
+    if angle < 1e-12:
+        return phase * np.eye(2)
+    generator = (np.cos(angle) * np.eye(2) - special) / (1j * np.sin(angle))
+    scaled = angle * limit / (np.pi / 2)
+    return phase * (np.cos(scaled) * np.eye(2) - 1j * np.sin(scaled) * generator)
 
 
 def resample(signal, times, taps=48):
@@ -145,8 +164,10 @@ def emulate(channel, points, seed):
     unitary = random_unitary(rng)
     if channel.sop == "random":
         jones = unitary @ jones
+    elif channel.sop == "near_identity":
+        jones = near_identity(unitary) @ jones
     elif channel.sop != "identity":
-        raise ValueError("sop must be random or identity")
+        raise ValueError("sop must be random, near_identity or identity")
     field = jones @ field
 
     # Sample with the receiver clock
@@ -266,6 +287,13 @@ def build(channel, superframes, seed, switch=None):
     for name in ("points", "bits", "sent", "kinds"):
         tx[name] = np.roll(tx[name], -start, axis=1)
     tx["start_symbol"] = start
+
+    # Send the X data symbols on Y as well, leaving each polarization its own training word and
+    # pilots
+    if channel.same_data:
+        data = tx["kinds"][0] == framing.KIND_DATA
+        for name in ("points", "bits", "sent"):
+            tx[name][1, data] = tx[name][0, data]
 
     # Send the X symbols on Y in each window, given as (stream symbol, length)
     for first, length in channel.same_symbols:
