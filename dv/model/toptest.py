@@ -686,7 +686,7 @@ TRACK_FREQUENCY_LIMIT = 1 << 17
 
 
 def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
-                      piece_margin_db=2.0):
+                      piece_margin_db=2.0, extra=None):
     """A lock that delivers the data by lock_limit_beats and no tracked piece far off.
 
     Every piece of a superframe that the LLR port delivers, in any lock, is
@@ -698,7 +698,8 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
     lock must deliver a whole superframe. Every entry to the track step must
     find FOE_NCO_FREQ within TRACK_FREQUENCY_LIMIT of the true offset. A
     reference that lies more than floor_margin_db below the Gray curve has
-    missed the data itself, so it sets no bound and the check fails.
+    missed the data itself, so it sets no bound and the check fails. extra, if
+    given, is called as in check_chain and returns further failures.
     """
     cache = {}
 
@@ -764,4 +765,10 @@ def check_acquisition(argv, reference, lock_limit_beats, floor_margin_db=3.0,
             failures.append("the last lock delivers no whole superframe")
         return failures
 
-    check_chain(argv, reference=cached, extra=acquisition_checks)
+    def all_checks(out, matched, record, meta):
+        failures = acquisition_checks(out, matched, record, meta)
+        if extra is not None:
+            failures += extra(out, matched, record, meta)
+        return failures
+
+    check_chain(argv, reference=cached, extra=all_checks)

@@ -38,6 +38,7 @@ module chd_top_harness
   localparam logic [15:0] RegTrSlipCount = 16'h0318;
   localparam logic [15:0] RegMimoControl = 16'h0400;
   localparam logic [15:0] RegMimoErrorPower = 16'h0410;
+  localparam logic [15:0] RegMimoSingularityCount = 16'h0414;
   localparam logic [15:0] RegMimoRde = 16'h0418;
   localparam logic [15:0] RegMimoRecentre = 16'h041C;
   localparam logic [15:0] RegFoeNcoFreq = 16'h0504;
@@ -146,6 +147,10 @@ module chd_top_harness
   longint unsigned watchdog_limit = 200000;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Print the equalizer's re-seeds and error powers as the steps are followed, when set
+  bit watch_equalizer = 0;
+  int watch_polls = 0;
 
   // Control port log
   int port_file = 0;
@@ -376,6 +381,9 @@ module chd_top_harness
         last_step = status[6:4];
         $display("[%0d] acquisition step %0d after %0d ADC beats", cycle, last_step,
                  u_adc.beats_played);
+        report_equalizer(last_step, 1);
+      end else begin
+        report_equalizer(last_step, 0);
       end
       if (status[2]) begin
         locked = 1;
@@ -393,6 +401,19 @@ module chd_top_harness
     read(RegStepBeats + 16'(4 * (step - StepCdScan)), value);
     note($sformatf("step_%0d_beats", step), value);
     $display("[%0d] acquisition step %0d %s %0d beats", cycle, step, what, value);
+  endtask
+
+  // Print the re-seeds and error powers at a step change and every 16 polls
+  task automatic report_equalizer(input int step, input bit changed);
+    logic [31:0] count, error_power;
+    if (!watch_equalizer) return;
+    watch_polls = changed ? 0 : watch_polls + 1;
+    if (!changed && watch_polls % 16 != 0) return;
+    read(RegMimoSingularityCount, count);
+    read(RegMimoErrorPower, error_power);
+    $display("[%0d] step %0d at ADC beat %0d, MIMO_SINGULARITY_COUNT %0d, MIMO_ERROR_POWER %0d %0d",
+             cycle, step, u_adc.beats_played, count[15:0], error_power[15:0], error_power[31:16]);
+    if (changed && step == StepTrack) note("singularity_count_at_track", count[15:0]);
   endtask
 
   // Trace the loop states
@@ -504,6 +525,7 @@ module chd_top_harness
         $display("[%0d] step %0d at ADC beat %0d, FOE_NCO_FREQ %0d, MIMO_ERROR_POWER %0d %0d",
                  cycle, status[6:4], u_adc.beats_played, $signed(frequency[23:0]),
                  error_power[15:0], error_power[31:16]);
+        report_equalizer(status[6:4], 1);
         if (status[6:4] == StepTrack) begin
           note("track_beat", u_adc.beats_played);
           note("track_nco_freq", $signed(frequency[23:0]));
@@ -511,6 +533,8 @@ module chd_top_harness
           note("track_end_beat", u_adc.beats_played);
         end
         step = status[6:4];
+      end else begin
+        report_equalizer(step, 0);
       end
       repeat (64) @(posedge clk);
     end
