@@ -266,6 +266,16 @@ stream. For the performance runs it can also step the Es/N0 at given symbols
 and add phase-noise bursts, each a random walk over a window that is tied to a
 given net phase change at its end.
 
+For the equalizer's singularity tests the emulator can send the X symbols on
+Y in a window, training words and pilots included, or send the X data symbols
+on Y over the whole file while each polarization keeps its own training word
+and pilots. In both cases ``tx.npz`` holds what was sent on each
+polarization. The static SOP can also be held within 0.2 rad of the identity
+(``sop="near_identity"``), in which case the Jones rotation angle of the drawn
+random SOP is scaled from the range 0 to π/2 into the range 0 to 0.2 rad, with
+its axis and common phase kept. Neither option draws a random number, so the
+other draws of a seed stay as they are.
+
 The emulator works at 64 GBd and 128 GS/s, which matches the reset value of
 ``CDC_SAMPLE_RATE``. The beat duty only spaces the beats in simulation time.
 A rotation rate is a Stokes-space rate, so the Jones angle turns at half of
@@ -540,6 +550,17 @@ Tests
        ``coarse_beats_log2`` 2 (``FOE_CONTROL`` 0x0274), at P = 16 and 32.
        The file holds 21,504 ADC beats at both sizes (84 superframes at
        P = 32)
+   * - ``top_qpsk_same_data``
+     - The link, settings and checks of ``top_qpsk_early_cma`` at 22 dB
+       Es/N0, with the same data symbols on both polarizations and each
+       polarization's own training word and pilots, a static SOP within
+       0.2 rad of the identity and a sampling phase drawn from the seed
+       (seed 4, 0.088 rad and 0.810 samples). ``MIMO_SINGULARITY_COUNT`` and
+       ``MIMO_ERROR_POWER`` are printed at every step change and every 16
+       polls of ``STATUS``, and the count at the end of the file must equal
+       its reading at the entry to the last track step, because a separated
+       equalizer is never singular whatever its data (*Adaptive equalizer*,
+       Singularity). Listed as known (Known issues)
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
        superframes, with ``MIMO_CONTROL.recentre_enable`` cleared before the
@@ -3791,6 +3812,28 @@ Known issues
        524,288, and the link keeps its power across the switch, so the
        first 16QAM beats reach the blind phase search and the demapper's
        decision levels about 1 dB low until CMA raises the gain
+   * - ``top_qpsk_same_data``
+     - P = 16, seed 4. DP-QPSK at 22 dB with the same data symbols on both
+       polarizations, a static SOP 0.088 rad from the identity and a
+       sampling phase of 0.810 samples, the settings of
+       ``top_qpsk_early_cma``
+     - Frame lock that delivers the data by ADC beat 20,000, and no re-seed
+       in lock
+     - On RTL commit dc6f750 the clock step ends after 505 to 779 beats,
+       and in every CMA step chd_mimo re-seeds Y about every 70 beats
+       (``MIMO_SINGULARITY_COUNT`` from 12 at the first CMA step to 305 at
+       the end), with ``MIMO_ERROR_POWER`` of Y at 2,772 to 4,744. The CMA
+       step ends at ``TIMEOUT_CMA`` four times and acquisition starts again
+       from the clock step each time, with no frame lock in 21,504 beats.
+       Of seeds 1 to 8 of this link, seed 1 locks after 4,738 beats and
+       re-seeds 240 times in lock, seed 2 locks after 18,308 beats behind
+       two CMA timeouts, with a reference chain whose CMA step took 6,513
+       beats and whose bit error rate of 7.3×10\ :sup:`-4` sets no bound,
+       and seed 5 locks after 20,143 beats behind three. Seeds 3, 6, 7 and
+       8 pass, with 17 to 23 re-seeds before lock and none in it
+     - chd_mimo, *Adaptive equalizer* (Singularity). The outputs of a
+       separated equalizer are correlated at zero lag on this link, and
+       the RTL has no row test yet
 
 
 After an ADC saturation burst the chain keeps frame lock and delivers two

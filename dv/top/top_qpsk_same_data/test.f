@@ -1,0 +1,2 @@
+-F ../common/files.f
+tb.sv
