@@ -345,8 +345,12 @@ model's rate preload averages the normalized determinant over windows of
        beats, re-seed about the centroid, and the re-centre of each output's
        taps (``Equalizer.recentre``) wherever the CMA step ends in 16QAM mode
        while ``recentre_enable`` is set, as it is by default
-     - The fixed-point formats and the singularity test (a zero-lag
-       correlation stands in)
+     - The fixed-point formats and chd_fsync's singularity pulse. A
+       zero-lag correlation of the outputs over 16 beats, whose normalized
+       magnitude must exceed 0.75, stands in for the singularity test, and
+       the window re-seeds only when the squared normalized correlation of
+       the two rows at zero frequency exceeds 0.75 as well (*Adaptive
+       equalizer*, Singularity)
    * - chd_foe
      - *Carrier recovery*, coarse fourth-power estimator with its window
        doubled from ``2^coarse_beats_log2`` beats until the sum passes its

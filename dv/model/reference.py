@@ -537,8 +537,18 @@ class Equalizer:
         self.window = []
         correlation = abs(np.sum(block[0] * block[1].conj()))
         power = math.sqrt(np.sum(abs(block[0]) ** 2) * np.sum(abs(block[1]) ** 2))
-        if power > 0 and correlation / power > threshold:
+
+        # Re-seed only on parallel rows as well, because a separated equalizer's outputs are
+        # correlated too whenever both polarizations carry the same data symbols
+        if power > 0 and correlation / power > threshold and self.rows_parallel(threshold):
             self.reseed()
+
+    def rows_parallel(self, threshold):
+        """Squared normalized correlation of the two rows at zero frequency over threshold."""
+        response = np.sum(self.taps, axis=2)
+        cross = np.vdot(response[1], response[0])
+        energy = np.sum(np.abs(response) ** 2, axis=1)
+        return abs(cross) ** 2 > threshold * energy[0] * energy[1]
 
     def reseed(self):
         energy = np.sum(np.abs(self.taps[0]) ** 2, axis=0)
