@@ -407,8 +407,10 @@ when::
 
 with ``thr = singularity_threshold``. This is the squared normalized
 cross-correlation at zero lag, ``|C|² / (Px · Py) > thr / 256``, so the
-default of 192 fires above a correlation magnitude of 0.87. The comparison is
-strict, so a dead output never counts as correlated.
+default of 192 fires above a correlation magnitude of 0.87. Note that a dead
+output (``p = 0``) still has ``zg`` of ±1 in each part, so a window with a dead
+output counts as correlated whenever ``C'`` is not zero. The row test then
+decides.
 
 A beat enters the correlation 7 cycles after it is on the input port and
 joins its window ``10 + L`` cycles after it. The decision for a window comes
@@ -434,8 +436,12 @@ exactly. ``Dr``, ``Di``, ``Ex`` and ``Ey`` are then shifted right by the same
 
 with the same ``thr``. The comparison is strict, so a row of zero taps is never
 parallel. A window whose outputs are correlated is a singularity when the row
-test of the taps as they are ``R`` cycles before the cycle of its decision
-passes.
+test of the taps and threshold as they are 14 cycles before the cycle of its
+decision passes. The taps are those of the accumulators, as the readback shows
+them. A re-seed load therefore reaches every later decision, because the first
+window after a load is decided at least 16 cycles after it. The row test does
+not pass in the 14 cycles after reset or a soft reset, while its pipeline
+refills.
 
 Both outputs on one polarization at different whole-symbol lags have parallel
 rows but are not correlated at zero lag, and chd_fsync finds them.
@@ -447,9 +453,10 @@ zero lag within one window.
 Re-seed
 ~~~~~~~
 
-A singularity from either source, in a cycle ``T`` in which ``reseed_enable``
-(of the active configuration) is high and no re-seed is in progress, starts a
-re-seed. The unit computes the energy centroid ``c`` of the X taps and loads
+A singularity, which is a correlated window with parallel rows or a pulse on
+``fsync_mimo_singularity``, starts a re-seed in a cycle ``T`` in which
+``reseed_enable`` (of the active configuration) is high and no re-seed is in
+progress. The unit computes the energy centroid ``c`` of the X taps and loads
 the Y taps from them, whether or not ``update_enable`` is high. The X taps keep
 adapting. The steps are:
 
@@ -606,7 +613,7 @@ Soft reset
 
 While ``ctl_dp_reset`` is high the unit loads the centre spike, clears the
 history, the pipeline valid bits, the error power, the singularity window, the
-re-seed and re-centre sequences, a held re-centre trigger, the previous
+row test, the re-seed and re-centre sequences, a held re-centre trigger, the previous
 ``track`` sample, both counts and the re-centre shifts, loads the nominal rings with the ring valid
 bit low, and ``mimo_foe_valid`` stays low. In the first
 cycle after it falls the unit accepts a beat and uses the committed
@@ -683,6 +690,16 @@ and polarization, each holding the 21 samples and sample sums of its group's
 windows. The register that drives a slice's ``window`` port therefore feeds
 at most four slices, whatever P is.
 
+The row test sums each part of each filter's 15 taps with a carry-save tree of
+three levels and resolves the sums in the next stage. The products of the sums
+enter trees of 19 operands as radix-4 Booth rows and are compressed to two
+vectors in the same stage, as in the filter's stage 2. Each of ``Dr``, ``Di``,
+``Ex`` and ``Ey`` is summed in two halves of two products each, which are
+resolved in one stage and added in the next, because a half fits the 32-bit
+compressor words and the whole needs 33 bits. The normalizing and compare
+stages are those of the correlation, which shares them. The row test runs every
+cycle in 14 stages.
+
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
 polarization) and the error path from ``2P`` error slices. The gradient is
 formed by ``P`` per-symbol gradient slices, each holding the 120 carry-save
@@ -707,8 +724,8 @@ and tag, that every gradient reaches the tap accumulators exactly
 ``11 + ⌈L/4⌉`` cycles after its beat, that every leaf copy of the taps equals
 the accumulators of two cycles before (except after a clear), that the loop
 delay ``D``, counted with those two stages and less the window stage, is
-within the budget of 20, and
-the re-seed handshake and count steps. For the re-centre the checker forms
+within the budget of 20, that the row test does not pass in the 14 cycles after a
+soft reset, and the re-seed handshake and count steps. For the re-centre the checker forms
 the triggers itself from the ``track`` samples of 16QAM beats in stage 6,
 holds a trigger that arrives during a re-seed as the unit does, and sums each
 output's tap energies from the taps it sees in cycles ``T + 1`` to ``T + 15``,
@@ -717,7 +734,8 @@ cycle ``T + 35`` of every re-centre that starts and in no other cycle, that
 the accumulators after a move equal their copies from the cycle before moved by
 the expected shifts (unless a clear takes precedence), that the status then
 shows the expected shifts, that no re-seed load comes within 70 cycles of a
-re-centre's start, that ``recentre_move`` is never unknown, and that
+re-centre's start, that ``recentre_move`` and the row test's flag are never
+unknown, and that
 ``recentre_count`` steps by one at a move, holds without one and reads 0 after
 a clear. Besides the ports, the checker reaches the reader's busy flag and the
 active ``recentre_enable`` inside the unit through its bind.
@@ -744,12 +762,28 @@ active ``recentre_enable`` inside the unit through its bind.
      - EVM below 10 % over the last 200 RDE beats, outputs on different
        polarizations
    * - ``mimo_reseed``
-     - 300 beats with the same symbols on both transmitted polarizations, then
-       1,200 dual-polarization beats, then a ``fsync_mimo_singularity`` pulse
-       on frozen taps
-     - At least one re-seed in the singular phase, EVM below 16 % and
-       different polarizations over beats 1,300 to 1,500, all taps read back
-       after the frozen re-seed, count before and after ``counter_clear``
+     - Both rows preset to the X input (``h_yx[7]`` in place of ``h_yy[7]``),
+       300 dual-polarization beats with ``reseed_enable`` low, an immediate
+       commit that raises it, 1,200 more beats, then a
+       ``fsync_mimo_singularity`` pulse on frozen taps
+     - Correlated windows with parallel rows and no re-seed while
+       ``reseed_enable`` is low, a re-seed within 40 cycles of the commit,
+       EVM below 16 % and different polarizations over beats 1,300 to 1,500,
+       all taps read back after the frozen re-seed, count before and after
+       ``counter_clear``
+   * - ``mimo_same_data``
+     - 600 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble in every ninth
+       beat, re-seed on, then 400 beats with the same symbols on both
+       transmitted polarizations, then 400 beats of independent symbols
+     - At least 10 correlated windows in the model in the second phase and no
+       re-seed (count 0), EVM below 16 % at the end of each phase, and the
+       outputs on different polarizations before and after it
+   * - ``mimo_rows``
+     - ``chd_mimo_rows`` on its own: full-scale, parallel, orthogonal and zero
+       rows at thresholds 0, 1, 192 and 255, 2,000 cycles of random taps and
+       thresholds, 600 pairs of rows within 2 % of the threshold at shifts 0
+       to 20, and soft resets of 1 and 3 cycles
+     - The flag in every cycle against the model
    * - ``mimo_cma_late``
      - 1,200 QPSK beats, 20 dB SNR, no DGD and no SOP rotation, the Y input
        12 dB below X, a bubble every fifth beat

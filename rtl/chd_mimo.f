@@ -5,5 +5,7 @@ chd_mimo_error_slice.sv
 chd_mimo_gradient_slice.sv
 chd_mimo_tap.sv
 chd_mimo_centroid.sv
+chd_mimo_normalized_compare.sv
+chd_mimo_rows.sv
 chd_mimo_singularity.sv
 chd_mimo.sv

@@ -596,11 +596,11 @@ module chd_mimo
 
   // Singularity detection, re-seed and re-centre
   logic singular;
+  logic rows_parallel;
   logic reseed_request;
   logic recentre_request;
   logic track_prior_q;
   shift_t [Pols-1:0] recentre_shift;
-  logic [Pols-1:0][3:0] recentre_shift_q;
   counter_t singularity_count_q;
   counter_t recentre_count_q;
 
@@ -620,8 +620,8 @@ module chd_mimo
       .singular   (singular)
   );
 
-  assign reseed_request = (singular || fsync_mimo_singularity) && cfg_now.reseed_enable
-      && !ctl_dp_reset;
+  assign reseed_request = ((singular && rows_parallel) || fsync_mimo_singularity)
+      && cfg_now.reseed_enable && !ctl_dp_reset;
 
   // Re-centre when track rises on a 16QAM beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -669,6 +669,19 @@ module chd_mimo
       end
     end
   end
+
+  // Test the rows before a re-seed on correlation
+  chd_mimo_rows u_rows (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl_dp_reset),
+      .threshold    (cfg_now.singularity_threshold),
+      .tap          (tap),
+      .rows_parallel(rows_parallel)
+  );
+
+  // Hold the latest re-centre shifts
+  logic [Pols-1:0][3:0] recentre_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,10 +33,7 @@ module chd_mimo_singularity
   localparam int CountWidth = WindowLog2Max + 1;
   localparam int LowWidth = CrossWidth / 2;
   localparam int HighWidth = CrossWidth - LowWidth;
-  localparam int NormSteps = 5;
-  localparam int CrossSquareWidth = 2 * (NormWidth + 1);
-  localparam int PairWidth = 2 * NormWidth;
-  localparam int CompareWidth = CrossSquareWidth + 9;
+  localparam int ResolveStages = 3;
 
   // Pre-adds, products and beat trees
   logic [TreeLevels+2:0] valid_q;
@@ -69,24 +66,14 @@ module chd_mimo_singularity
   logic [CrossWidth-1:0] next_carry[Quantities];
 
   // Evaluate the window
-  logic [NormSteps+5:0] eval_valid_q;
-  logic [7:0] eval_threshold_q[NormSteps+5];
+  logic [ResolveStages-1:0] eval_valid_q;
+  logic [7:0] eval_threshold_q[ResolveStages];
   logic [CrossWidth-1:0] final_sum_q[Quantities];
   logic [CrossWidth-1:0] final_carry_q[Quantities];
   logic [LowWidth:0] low_q[Quantities];
   logic [HighWidth-1:0] high_sum_q[Quantities];
   logic [HighWidth-1:0] high_carry_q[Quantities];
-  logic signed [CrossWidth-1:0] value_q[NormSteps+1][Quantities];
-  logic signed [NormWidth:0] norm[Quantities];
-  logic [CrossSquareWidth-1:0] square_re_q;
-  logic [CrossSquareWidth-1:0] square_im_q;
-  logic [PairWidth-1:0] pair_q;
-  logic [CrossSquareWidth:0] cross_power_q;
-  logic [CrossSquareWidth:0] cross_power_s2;
-  logic [CompareWidth-1:0] limit_low_q;
-  logic [CompareWidth-1:0] limit_high_q;
-  logic [CompareWidth-1:0] limit_q;
-  logic singular_q;
+  logic signed [CrossWidth-1:0] value_q[Quantities];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,14 +186,14 @@ module chd_mimo_singularity
     end
   end
 
-  // Resolve, normalize and compare
+  // Resolve the window sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_valid_q <= '0;
     end else if (clear || restart) begin
       eval_valid_q <= '0;
     end else begin
-      eval_valid_q <= {eval_valid_q[NormSteps+4:0], window_end};
+      eval_valid_q <= {eval_valid_q[ResolveStages-2:0], window_end};
     end
   end
 
@@ -218,56 +205,43 @@ module chd_mimo_singularity
       end
       eval_threshold_q[0] <= threshold;
     end
-    for (int stage = 1; stage < NormSteps + 5; stage++) begin
-      eval_threshold_q[stage] <= eval_threshold_q[stage-1];
-    end
-    for (int quantity = 0; quantity < Quantities; quantity++) begin
-      low_q[quantity] <= {1'b0, final_sum_q[quantity][LowWidth-1:0]}
-          + {1'b0, final_carry_q[quantity][LowWidth-1:0]};
-      high_sum_q[quantity] <= final_sum_q[quantity][CrossWidth-1:LowWidth];
-      high_carry_q[quantity] <= final_carry_q[quantity][CrossWidth-1:LowWidth];
-      value_q[0][quantity] <= {
-        high_sum_q[quantity] + high_carry_q[quantity] + HighWidth'(low_q[quantity][LowWidth]),
-        low_q[quantity][LowWidth-1:0]
-      };
-    end
-    for (int step = 0; step < NormSteps; step++) begin
-      for (int quantity = 0; quantity < Quantities; quantity++) begin
-        if (((value_q[step][PowerX] | value_q[step][PowerY]) >> (NormWidth - 1 + (16 >> step))) != '0) begin
-          value_q[step+1][quantity] <= value_q[step][quantity] >>> (16 >> step);
-        end else begin
-          value_q[step+1][quantity] <= value_q[step][quantity];
-        end
+    for (int stage = 1; stage < ResolveStages; stage++) begin
+      if (eval_valid_q[stage-1]) begin
+        eval_threshold_q[stage] <= eval_threshold_q[stage-1];
       end
     end
-    square_re_q <= CrossSquareWidth'(norm[CrossRe]) * CrossSquareWidth'(norm[CrossRe]);
-    square_im_q <= CrossSquareWidth'(norm[CrossIm]) * CrossSquareWidth'(norm[CrossIm]);
-    pair_q <= PairWidth'(norm[PowerX][NormWidth-1:0]) * PairWidth'(norm[PowerY][NormWidth-1:0]);
-    cross_power_q <= (CrossSquareWidth + 1)'(square_re_q) + (CrossSquareWidth + 1)'(square_im_q);
-    limit_low_q <= CompareWidth'(pair_q[NormWidth-1:0]) * CompareWidth'(eval_threshold_q[NormSteps+3]);
-    limit_high_q <= CompareWidth'(pair_q[PairWidth-1:NormWidth])
-        * CompareWidth'(eval_threshold_q[NormSteps+3]);
-    limit_q <= (limit_high_q << NormWidth) + limit_low_q;
-    cross_power_s2 <= cross_power_q;
-  end
-
-  always_comb begin
-    for (int quantity = 0; quantity < Quantities; quantity++) begin
-      norm[quantity] = value_q[NormSteps][quantity][NormWidth:0];
+    if (eval_valid_q[0]) begin
+      for (int quantity = 0; quantity < Quantities; quantity++) begin
+        low_q[quantity] <= {1'b0, final_sum_q[quantity][LowWidth-1:0]}
+            + {1'b0, final_carry_q[quantity][LowWidth-1:0]};
+        high_sum_q[quantity] <= final_sum_q[quantity][CrossWidth-1:LowWidth];
+        high_carry_q[quantity] <= final_carry_q[quantity][CrossWidth-1:LowWidth];
+      end
+    end
+    if (eval_valid_q[1]) begin
+      for (int quantity = 0; quantity < Quantities; quantity++) begin
+        value_q[quantity] <= {
+          high_sum_q[quantity] + high_carry_q[quantity] + HighWidth'(low_q[quantity][LowWidth]),
+          low_q[quantity][LowWidth-1:0]
+        };
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      singular_q <= 1'b0;
-    end else if (clear || restart) begin
-      singular_q <= 1'b0;
-    end else begin
-      singular_q <= eval_valid_q[NormSteps+5]
-          && ({cross_power_s2, 8'd0} > (CrossSquareWidth + 9)'(limit_q));
-    end
-  end
-
-  assign singular = singular_q;
+  // Normalize and compare
+  chd_mimo_normalized_compare #(
+      .ValueWidth(CrossWidth)
+  ) u_compare (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear || restart),
+      .value_valid(eval_valid_q[ResolveStages-1]),
+      .threshold  (eval_threshold_q[ResolveStages-1]),
+      .cross_re   (value_q[CrossRe]),
+      .cross_im   (value_q[CrossIm]),
+      .energy_x   (value_q[PowerX]),
+      .energy_y   (value_q[PowerY]),
+      .above      (singular)
+  );
 
 endmodule

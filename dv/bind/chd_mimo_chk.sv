@@ -32,7 +32,8 @@ module chd_mimo_chk
     input logic                                             counter_clear,
     input logic                                             recentre_move,
     input shift_t    [     Pols-1:0]                        status_shift,
-    input counter_t                                         recentre_count
+    input counter_t                                         recentre_count,
+    input logic                                             rows_parallel
 );
 
   localparam int LoopBudget = 20;
@@ -49,7 +50,7 @@ module chd_mimo_chk
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mimo_foe_valid, update_valid, reseed_busy, reseed_load, recentre_move}
+      {mimo_foe_valid, update_valid, reseed_busy, reseed_load, recentre_move, rows_parallel}
   ))
   else $error("chd_mimo_chk: control output unknown");
 
@@ -101,6 +102,14 @@ module chd_mimo_chk
     ))
     else $error("chd_mimo_chk: filter copy %0d not %0d cycles behind the taps", copy, TapStages);
   end
+
+  // The row test refills its pipeline after a soft reset before it can pass
+  localparam int RowDelay = 14;
+
+  a_rows_refill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctl_dp_reset ##1 !ctl_dp_reset |-> !rows_parallel [* RowDelay])
+  else $error("chd_mimo_chk: row test passed within %0d cycles of a soft reset", RowDelay);
 
   a_reseed_load_busy :
   assert property (@(posedge clk) disable iff (!rst_n) reseed_load |-> reseed_busy)
@@ -324,5 +333,6 @@ bind chd_mimo chd_mimo_chk #(
     .counter_clear    (ctl_mimo_ctrl.counter_clear),
     .recentre_move    (recentre_move),
     .status_shift     (mimo_ctl_status.recentre_shift),
-    .recentre_count   (mimo_ctl_status.recentre_count)
+    .recentre_count   (mimo_ctl_status.recentre_count),
+    .rows_parallel    (rows_parallel)
 );

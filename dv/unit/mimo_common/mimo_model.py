@@ -210,13 +210,40 @@ def beat_correlation(zg, power):
     return [cr, ci, px, py]
 
 
-def window_singular(sums, threshold):
-    """Normalize the window sums below 2^11 and compare against the threshold."""
-    cr, ci, px, py = sums
+def normalized_above(cross_re, cross_im, energy_x, energy_y, threshold):
+    """Shift all four right until both energies are below 2^11 and compare the squared
+    cross term against the threshold."""
     for step in (16, 8, 4, 2, 1):
-        if (px | py) >> (10 + step):
-            cr >>= step
-            ci >>= step
-            px >>= step
-            py >>= step
-    return 256 * (cr * cr + ci * ci) > threshold * px * py
+        if (energy_x | energy_y) >> (10 + step):
+            cross_re >>= step
+            cross_im >>= step
+            energy_x >>= step
+            energy_y >>= step
+    return 256 * (cross_re * cross_re + cross_im * cross_im) > threshold * energy_x * energy_y
+
+
+def window_correlated(sums, threshold):
+    """Normalize the window sums below 2^11 and compare against the threshold."""
+    return normalized_above(*sums, threshold)
+
+
+def row_terms(taps):
+    """D, Ex and Ey of the rows at zero frequency from 12-bit taps [filter][tap][re, im]."""
+    hr = [int(v) for v in np.sum(taps[..., 0], axis=1)]
+    hi = [int(v) for v in np.sum(taps[..., 1], axis=1)]
+    dr = hr[0] * hr[2] + hi[0] * hi[2] + hr[1] * hr[3] + hi[1] * hi[3]
+    di = hi[0] * hr[2] - hr[0] * hi[2] + hi[1] * hr[3] - hr[1] * hi[3]
+    ex = hr[0] ** 2 + hi[0] ** 2 + hr[1] ** 2 + hi[1] ** 2
+    ey = hr[2] ** 2 + hi[2] ** 2 + hr[3] ** 2 + hi[3] ** 2
+    return dr, di, ex, ey
+
+
+def rows_parallel(taps, threshold):
+    """Row test of the equalizer at zero frequency."""
+    return normalized_above(*row_terms(taps), threshold)
+
+
+def row_correlation(taps):
+    """Squared normalized correlation of the two rows at zero frequency, for reports."""
+    dr, di, ex, ey = row_terms(taps)
+    return (dr * dr + di * di) / (ex * ey) if ex and ey else 0.0

@@ -7,12 +7,13 @@ import os
 import numpy as np
 
 from mimo_model import (MimoModel, TAPS, beat_correlation, centroid, moved, recentre_shift,
-                        tap_energy, taps_of, window_singular)
+                        row_correlation, rows_parallel, tap_energy, taps_of, window_correlated)
 from stimulus import DEFAULTS, Writer, tap_word
 
 OUTPUT_LATENCY = 4
 CORRELATION_ENTRY = 7
 DECISION_DELAY = 12
+ROW_DELAY = 14
 ENERGY_START = 1
 REFLECT_AT = 34
 LOAD_AT = 35
@@ -61,9 +62,11 @@ class Singularity:
 
     def __init__(self, log2p):
         self.log2p = log2p
+        self.correlated = []
         self.reset()
 
     def reset(self):
+        self.rows = {}
         self.queue = []
         self.sums = [0, 0, 0, 0]
         self.count = 0
@@ -137,7 +140,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
     and after every beat whose choice differs from the beat before (0 for none).
     recentre_checks: cycles at which the re-centre shifts and count are checked.
     Returns the model, the expected output beats (tag, z), the writer and the re-seed events.
-    The re-centre events (trigger, start, move, shifts) are left in writer.recentre_events.
+    The re-centre events (trigger, start, move, shifts) are left in writer.recentre_events, and
+    every correlated window (decision cycle, row test, row correlation) in writer.correlated.
     """
     model = MimoModel(symbols_per_beat)
     writer = Writer(out_dir, symbols_per_beat)
@@ -184,6 +188,10 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
             centring_status.append(0)
             pending = [item for item in pending if item[0] + OUTPUT_LATENCY < cycle]
             continue
+
+        # Keep the taps and threshold of this cycle for the decision ROW_DELAY cycles later
+        sing.rows[cycle] = (taps_of(model.acc), cfg["threshold"])
+        sing.rows.pop(cycle - ROW_DELAY - 1, None)
 
         # Track edge of the beat that loads stage 6 in this cycle
         for sample in [item for item in centring.samples if item[0] == cycle]:
@@ -283,7 +291,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         for _, _, sums in arrived:
             total = [a + b for a, b in zip(sing.sums, sums)]
             if sing.count >= sing.window_beats(cfg["window_log2"]) - 1:
-                sing.decisions.append((cycle + DECISION_DELAY, window_singular(total, cfg["threshold"])))
+                sing.decisions.append((cycle + DECISION_DELAY, window_correlated(total, cfg["threshold"])))
                 sing.sums = [0, 0, 0, 0]
                 sing.count = 0
             else:
@@ -293,7 +301,12 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         # Triggers
         decided = [item for item in sing.decisions if item[0] == cycle]
         sing.decisions = [item for item in sing.decisions if item[0] != cycle]
-        trigger = any(flag for _, flag in decided) or bool(row["fsync"])
+        correlated = any(flag for _, flag in decided)
+        tested = sing.rows.get(cycle - ROW_DELAY)
+        parallel = tested is not None and rows_parallel(*tested)
+        if correlated:
+            sing.correlated.append((cycle, parallel, row_correlation(tested[0]) if tested else 0.0))
+        trigger = (correlated and parallel) or bool(row["fsync"])
         if load:
             sing.start = None
         elif trigger and cfg["reseed"] and sing.start is None and not centring.busy(cycle):
@@ -330,6 +343,7 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         writer.check(last, 2, count)
         writer.check(last, 7, centring_status[last])
     writer.recentre_events = [tuple(event) for event in centring_events]
+    writer.correlated = list(sing.correlated)
     writer.recentre_status = centring_status
     writer.write()
     return model, outputs, writer, sing.events

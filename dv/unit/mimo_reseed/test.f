@@ -3,3 +3,4 @@
 -F ../../../rtl/chd_mimo.f
 ../../bind/chd_mimo_chk.sv
 ../mimo_common/mimo_tb.sv
+../mimo_common/tap_preset.sv
