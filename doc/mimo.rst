@@ -381,9 +381,10 @@ agree before chd_mimo re-seeds on its own: the two outputs are correlated over
 a window, and the two rows of the equalizer are parallel at zero frequency.
 The correlation alone cannot tell a singular equalizer from a separated one
 whose two polarizations carry the same data symbols. The rows of a separated
-equalizer invert the channel's Jones matrix, so they are orthogonal whatever
-the data (with 1.5 dB of PDL their squared normalized correlation is at most
-0.03), and they are parallel when both outputs take one polarization. Zero
+equalizer invert the channel's Jones matrix, so they are close to orthogonal
+(for the inverse of a channel with 1.5 dB of PDL their squared normalized
+correlation is at most 0.03), and they are parallel when both outputs take one
+polarization. Zero
 frequency lies inside the signal band for every carrier offset in range.
 
 Correlation
@@ -428,9 +429,9 @@ bits), and forms::
     Ex = |H_xx|² + |H_xy|²
     Ey = |H_yx|² + |H_yy|²
 
-exactly. ``Dr``, ``Di``, ``Ex`` and ``Ey`` are then shifted right by the same
-``s`` as the window sums are, the smallest value that brings both ``Ex`` and
-``Ey`` below 2^11, and the rows are parallel when::
+exactly. ``Dr``, ``Di``, ``Ex`` and ``Ey`` are then shifted right by a common
+``s`` of their own, found as for the window sums (the smallest value that
+brings both ``Ex`` and ``Ey`` below 2^11), and the rows are parallel when::
 
     256 · (Dr'² + Di'²)  >  thr · Ex' · Ey'
 
@@ -443,8 +444,8 @@ window after a load is decided at least 16 cycles after it. The row test does
 not pass in the 14 cycles after reset or a soft reset, while its pipeline
 refills.
 
-Both outputs on one polarization at different whole-symbol lags have parallel
-rows but are not correlated at zero lag, and chd_fsync finds them.
+Both outputs on one polarization at different whole-symbol lags are not
+correlated at zero lag, and chd_fsync finds them.
 
 A pulse on ``fsync_mimo_singularity`` is a singularity as well. chd_fsync
 finds both outputs on one word at any lag, and the correlation finds it at
