@@ -87,7 +87,7 @@ seen starts before them.
 Sizes
 -----
 
-Coverage builds and runs the tests at P = 16, which are 129 of the 236 tests
+Coverage builds and runs the tests at P = 16, which are 131 of the 238 tests
 in ``dv/tests.list``. The tests at P = 32, 64 and 128 are left out, because
 a Verilator build takes far longer than the test itself, and with a second
 size the builds and runs would not fit the half hour of CI beside the other

@@ -312,3 +312,62 @@ delay lines held in RAM) added the rows below.
        chd_fsync does not count. Whether it should be counted depends on
        carrier recovery's marginal flags, which the carrier log does not
        hold (*Verification*, Findings)
+
+Review of the equalizer's row test
+----------------------------------
+
+The singularity test gained a second condition, that the equalizer's rows
+are parallel at zero frequency (*Adaptive equalizer*, Singularity). The case
+that led to it and the cases that a review of the change could show are
+below. The review worked them in an integer model of the equalizer written
+from the specification, not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Both polarizations carry the same data symbols, each with its own
+       training word and pilots. The outputs of a separated equalizer are
+       then correlated at zero lag, so every window declares a singularity
+       and Y is re-seeded about every 70 beats. Y's error power stays about
+       ``CMA_THRESHOLD``, the CMA step never sees 256 converged beats in a
+       row, and acquisition restarts without end.
+     - serious
+     - A correlated window is a singularity only when the two rows of the
+       equalizer are parallel at zero frequency as well, which does not
+       depend on the data. chd_fsync's word test is unchanged, and so are
+       the CMA step's exit and the frequency guard.
+     - ``top_qpsk_same_data`` (fails on the RTL before the change, locks
+       after 2,173 ADC beats with no re-seed after it), ``mimo_same_data``
+       (correlated windows, no re-seed), ``mimo_reseed`` (a genuinely
+       singular start is re-seeded), ``mimo_rows`` (the row test against the
+       model), ``top_qpsk_singular``
+   * - E2
+     - With the same data on both polarizations the received field is of
+       rank one apart from the training words and pilots, so CMA's noise
+       term pulls both rows toward one polarization. In the review's model
+       the rows became parallel and Y was re-seeded after 479 to 1,359
+       beats at 8 to 14 dB and in 18 of 24 runs at 12 and 20 dB with 50 ps
+       DGD and 1.5 dB PDL, again every 430 to 1,411 beats, each re-seed
+       holding Y's error power near 7,000 for 50 to 100 beats. In the track
+       step each such re-seed corrupts Y's data.
+     - serious
+     - None in this change. Holding the separation needs an update that
+       does not depend on the data (a row-orthogonality term or a
+       training-aided update), which is a new feature. Listed in Known
+       issues.
+     - No test. ``top_qpsk_same_data`` runs at 22 dB without DGD, where
+       no re-seed happens
+   * - E3
+     - When one row is far weaker than the other, the common shift leaves
+       ``Ey'`` or ``Ex'`` at zero, and a nonzero ``D'`` (a floored -1 among
+       them) then passes the strict comparison.
+     - minor
+     - None. Listed in Known issues.
+     - No test

@@ -148,7 +148,7 @@ results of the monitor part.
 | Use case 7 at P = 128, monitor and capture (seeds 71 and 72, CD scan, 14, 17 and 20 dB) | `MON_INPUT_SNR` within 0.10 dB of the emulator at every level. The scanned CD is 62 and 53 ps/nm off. `MON_SNR`, taken to data Es/N0, reads 0.6 to 1.3 dB (seed 71) and 1.0 to 1.7 dB (seed 72) below the emulator, the chain's own loss. Five captures under random AXI4 backpressure complete with the LLR output bit-identical over 197 superframes, PASS | SNR within 0.3 dB, CD within 100 ps/nm, captures with the LLR output unchanged | `make perf RUNS=uc7` |
 | Latency from an ADC beat to the LLR beat holding its symbols | At P = 128 with 12 beats of slip look-ahead: 166 and 167 cycles at full rate (uc1, uc2), 167 to 168 and 170 to 171 at 87 % duty with ±100 ppm (uc5), at most 156 cycles once the 13 look-ahead beats of chd_cpr and chd_fsync are taken off. At P = 16 (look-ahead 39 beats): 173 cycles at full rate, 180 to 181 at 87 % duty and 179 to 181 at ±100 ppm. At P = 32 (look-ahead 23 beats): 166 cycles at full rate | at most 200 cycles plus the cycles of the look-ahead beats of chd_cpr (1) and chd_fsync (39, 23 and 12 at P = 16, 32 and 128), so 240, 224 and 213 cycles at full rate (`doc/verification.rst`, Latency) | `make perf` (P = 128), `make test` (`top_qpsk_fixed_cd`, `top_qpsk_duty87`, `top_qpsk_ppm_plus`, `top_qpsk_ppm_minus`, `top_16qam_offset_minus_p32`), both of which fail above the bound |
 | Corner cases at P = 128, by hand on 86455a7 | `top_reset_lock`: lock after 3,265 beats, again 3,272 beats after the hard reset and 3,869 after the soft reset, no bit error. `top_qpsk_overflow`: one overflow at beat 22,521, lock again 288 beats later, no bit error. `top_qpsk_singular`: 24 then 26 re-seeds, lock at 4,489, no bit error | pass | simulator, by hand (`doc/verification.rst`, Corner cases at P = 128) |
-| Tests | 236 tests in `dv/tests.list`. In the eight-core CI run of commit 610fb38, 195 of the 200 tests of `make test` pass and 5 fail as listed known issues (`fsync_false_slip_flags_p128`, `top_commit_sweep_duty87` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). The 30 size twins of `make test-sizes` and the 5 tests of `make test-long` were not run on this tree. The size twins and the three tests at P = 128 of `make test-long` last passed on commit e6fff1c, and the two tests at P = 32 that `make test-long` now holds passed in `make test` of the CI run of commit 324cd36 | all pass | `make test`, `make test-sizes`, `make test-long` |
+| Tests | 238 tests in `dv/tests.list`. In the eight-core CI run of commit 610fb38, 195 of the 200 tests of `make test` pass and 5 fail as listed known issues (`fsync_false_slip_flags_p128`, `top_commit_sweep_duty87` and the three re-centre comparisons on the 50 ps DGD links, `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre`). The 30 size twins of `make test-sizes` and the 5 tests of `make test-long` were not run on this tree. The size twins and the three tests at P = 128 of `make test-long` last passed on commit e6fff1c, and the two tests at P = 32 that `make test-long` now holds passed in `make test` of the CI run of commit 324cd36 | all pass | `make test`, `make test-sizes`, `make test-long` |
 | DP-QPSK, 10 dB, 100 ps/nm, 1 GHz offset, 500 kHz linewidth, full rate, band centring on | BER 1.17×10⁻³ against a reference bound of 1.60×10⁻³, frame lock after 3,691 ADC beats | within 0.3 dB of the reference model | `make test`, `top_qpsk_fixed_cd` |
 | The same at 87 % beat duty | BER 1.20×10⁻³, bound 1.56×10⁻³ | as above | `make test`, `top_qpsk_duty87` |
 | DP-16QAM, 20 dB, same channel, RDE after the CMA step | BER 1.4×10⁻⁴ (46 errors) with centring off and 1.3×10⁻⁴ (66 errors) with it on, against the model's bounds of 1.33 and 1.16×10⁻⁴ at 0.3 dB, so both pass only on the Poisson allowance (64 and 84 errors) | within 0.3 dB of the model | `make test`, `top_16qam_fixed_cd`, `top_16qam_centred` |
@@ -191,10 +191,12 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and at P = 64 and 128 only use case 3 of `make perf` acquires with the guard (12 links at P = 128, each locked on the data) |
+| Same data on both polarizations at lower SNR | The row test stops the re-seeds of a separated equalizer whose two polarizations carry the same data (`top_qpsk_same_data`, 22 dB, no DGD, no re-seed). It does not keep the equalizer separated. With the same data the received field is of rank one apart from the training words and pilots, so CMA's noise term pulls both rows toward one polarization. In the integer model of the design review (not the RTL) the rows became parallel and Y was re-seeded after 479 to 1,359 beats at 8 to 14 dB and in 18 of 24 runs at 12 and 20 dB with 50 ps DGD and 1.5 dB PDL, then every 430 to 1,411 beats, each re-seed holding Y's error power near 7,000 for 50 to 100 beats. In the track step each such re-seed corrupts Y's data. No RTL run at these points was made (`doc/design_review.rst`, E2) |
+| Row test with one row far weaker | When one row's zero-frequency energy is under 2^s of the other's, the common shift leaves it at zero and any nonzero cross term, a floored -1 among them, passes the strict comparison, so such rows read as parallel (`doc/design_review.rst`, E3). The output correlation has the same property for a dead output (*Adaptive equalizer*, Correlation) |
+| Reference chain's singularity threshold | The reference chain compares the magnitude of the output correlation with 0.75, while the design compares its square with 192/256 (0.75), so the model declares correlated windows from a magnitude of 0.75 rather than 0.87. Its row test compares the square, as the design does. No test's outcome depends on it in the runs made, because no correlated window occurred in the model on the files of the chain tests except `top_qpsk_singular`'s, whose check does not use the model |
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
 | Commit registers load on equality | A unit's commit register loads only when its beat number equals the pending tag. chd_ctl issues a tagged request only while the tag is far enough ahead of chd_fe's beat count (*Ports and registers*, Shadow commit), so the request always reaches every unit in time, and `dv/bind/chd_commit_chk.sv` asserts in every top-level test that no pending tag is passed. A later change that delayed the request past the tag would load the set about 65,536 beats late, and only that checker would see it. The issue window after a tag update at each P was measured on one link per size in runs by hand |
 | `top_commit_sweep_duty87` fails (known) | At P = 16 and 87 % duty the first DP-16QAM superframe after each of the eight switches from DP-QPSK carries 1 to 25 bit errors, while the three 16QAM superframes after it carry at most 3, and superframe 46 has 25 against the 11 that the bound of `top_commit_late` allows, with one carrier slip (`make test`). Every commit takes effect at the superframe that the Shadow commit rule gives. The errors are a transient of chd_mimo's gain. CMA on QPSK holds the equalizer's output near a mean power of 524,288, and the link keeps its power across the switch, so the first 16QAM beats arrive about 1 dB under the 16QAM power of 655,360 that the blind phase search and the demapper's decision levels assume. The equalizer runs CMA until chd_llr's ring estimate from a whole 16QAM superframe is valid, and CMA raises the gain slowly (`doc/verification.rst`, Known issues). `top_commit_late` has one such switch and passes |
-| `top_qpsk_same_data` fails (known) | With the same data symbols on both polarizations of a DP-QPSK link at 22 dB (seed 4, static SOP 0.088 rad from the identity), the outputs of a separated equalizer are correlated at zero lag, so chd_mimo re-seeds Y about every 70 beats in the CMA step, Y's error power stays at 2,772 to 4,744 against `CMA_THRESHOLD` 4,096, and the CMA step ends at its timeout four times with no frame lock in 21,504 beats (`make test`). *Adaptive equalizer* (Singularity) now calls such a window a singularity only when the equalizer's two rows are also parallel at zero frequency, and this RTL does not have that test yet. Seeds 1, 2 and 5 of the same link fail on this RTL as well and seeds 3, 6, 7 and 8 pass (`doc/verification.rst`, Known issues) |
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
 | Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
