@@ -384,8 +384,7 @@ whose two polarizations carry the same data symbols. The rows of a separated
 equalizer invert the channel's Jones matrix, so they are close to orthogonal
 (for the inverse of a channel with 1.5 dB of PDL their squared normalized
 correlation is at most 0.03), and they are parallel when both outputs take one
-polarization. Zero
-frequency lies inside the signal band for every carrier offset in range.
+polarization. Zero frequency lies inside the signal band for every carrier offset in range.
 
 Correlation
 ~~~~~~~~~~~
@@ -614,8 +613,8 @@ Soft reset
 
 While ``ctl_dp_reset`` is high the unit loads the centre spike, clears the
 history, the pipeline valid bits, the error power, the singularity window, the
-row test, the re-seed and re-centre sequences, a held re-centre trigger, the previous
-``track`` sample, both counts and the re-centre shifts, loads the nominal rings with the ring valid
+row test, the re-seed and re-centre sequences, a held re-centre trigger, the
+previous ``track`` sample, both counts and the re-centre shifts, loads the nominal rings with the ring valid
 bit low, and ``mimo_foe_valid`` stays low. In the first
 cycle after it falls the unit accepts a beat and uses the committed
 configuration.
@@ -725,9 +724,9 @@ and tag, that every gradient reaches the tap accumulators exactly
 ``11 + ⌈L/4⌉`` cycles after its beat, that every leaf copy of the taps equals
 the accumulators of two cycles before (except after a clear), that the loop
 delay ``D``, counted with those two stages and less the window stage, is
-within the budget of 20, that the row test does not pass in the 14 cycles after a
-soft reset, and the re-seed handshake and count steps. For the re-centre the checker forms
-the triggers itself from the ``track`` samples of 16QAM beats in stage 6,
+within the budget of 20, that the row test does not pass in the 14 cycles
+after a soft reset, and the re-seed handshake and count steps. For the
+re-centre the checker forms the triggers itself from the ``track`` samples of 16QAM beats in stage 6,
 holds a trigger that arrives during a re-seed as the unit does, and sums each
 output's tap energies from the taps it sees in cycles ``T + 1`` to ``T + 15``,
 from which it computes the expected shifts. It asserts that a move comes in
@@ -773,7 +772,7 @@ active ``recentre_enable`` inside the unit through its bind.
        all taps read back after the frozen re-seed, count before and after
        ``counter_clear``
    * - ``mimo_same_data``
-     - 600 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble in every ninth
+     - 1,000 QPSK beats, T/2 DGD, random SOP, 20 dB SNR, a bubble in every ninth
        beat, re-seed on, then 400 beats with the same symbols on both
        transmitted polarizations, then 400 beats of independent symbols
      - At least 10 correlated windows in the model in the second phase and no
@@ -848,9 +847,10 @@ active ``recentre_enable`` inside the unit through its bind.
        12.83 and 14.58 dB without it), the outputs on different
        polarizations and each output's centroid within two taps of tap 7
 
-Each test but ``mimo_recentre_p128`` runs at P = 16 (seed 1) and P = 32
-(seed 2) from ``make test``. At P = 128 (seed 3) only ``mimo_rde``,
-``mimo_reseed`` and ``mimo_recentre_p128`` are registered, because a run at
+Each test but ``mimo_recentre_p128``, ``mimo_same_data`` and ``mimo_rows`` runs
+at P = 16 (seed 1) and P = 32 (seed 2) from ``make test``. ``mimo_same_data``
+runs at P = 16 only, and ``mimo_rows`` does not depend on P. At P = 128
+(seed 3) only ``mimo_rde``, ``mimo_reseed`` and ``mimo_recentre_p128`` are registered, because a run at
 that size can take minutes. Between them they cover CMA and RDE with
 the ring decision, the correlation windows, the re-seed and the longest tap
 loop. ``mimo_filter``, ``mimo_cma``, ``mimo_cma_late``, ``mimo_reset``,
@@ -860,13 +860,20 @@ the window copies all 18 passed. ``mimo_recentre`` runs at P = 16 and 32, and
 ``mimo_recentre_p128``, a test of its own, at P = 128. With the re-centre the
 P = 16 runs, ``mimo_rde_p128``, ``mimo_reseed_p128`` and the three re-centre
 runs passed, and on the RTL of commit fa68a80 all 20 runs at P = 16 and 32
-passed again (``make test``). At P = 128 the tap loop is 14 cycles, within
+passed again (``make test``). With the row test, the 13 tests at P = 16,
+``mimo_reseed_p32`` and ``mimo_reseed_p128`` passed (``make test``), and
+``mimo_same_data`` fails on the RTL without the row test, which re-seeds twice
+in its second phase. In ``mimo_same_data`` the model finds 23 correlated
+windows in the second phase, none with parallel rows, and the rows' squared
+normalized correlation at zero frequency is at most 0.003 in them. The same
+test passed when it was run by hand at P = 32 (seed 2, 47 windows) and P = 128
+(seed 3, 187 windows). At P = 128 the tap loop is 14 cycles, within
 the budget of 20, by the checker's count. The unit is lint clean under Verilator
 ``-Wall`` at P = 16 and under slang at P = 16, 32 and 128. Verilator is not run
 on the unit at P = 128, where it needs more memory than the machine has.
 
 The testbench also builds under Verilator (``--binary --timing --assert``),
-which ``make coverage`` uses.
+which ``make coverage`` uses, and so does that of ``mimo_rows``.
 
 ``make synth`` (``UNITS=mimo``, P = 16) on RTL commit 9d3f67f, with the
 gradient delay line in RAM, gives 2,613,194 cells, 185,349 of them
@@ -901,6 +908,15 @@ Known limitations
   with the hierarchy kept at P = 128 the window copies miss the filter slice
   ports by an estimated 29 ps (see Verification). The ``window`` and
   ``window_sum`` ports have no explicit budget in that build.
+* The normalized cross terms keep 12 bits, as they always did. A window of
+  2^11 symbols or more in which both outputs are dead gives ``C = 2N`` for
+  ``N`` symbols with both powers zero, which wraps in those 12 bits, so the
+  unit can miss a correlation that the model counts. This was found by
+  reading and has not been run.
+* The row test does not keep a separated equalizer separated. With the same
+  data on both polarizations CMA can pull both rows toward one polarization
+  at lower SNR, and the re-seeds that follow are genuine (see
+  *Design review*, E2).
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a

@@ -127,6 +127,7 @@ module chd_mimo_normalized_compare
     end
   end
 
+  // Compare in a stage of its own
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_q <= 1'b0;

@@ -98,6 +98,7 @@ module chd_mimo_rows
     );
   end
 
+  // Resolve the sums
   always_ff @(posedge clk) begin
     if (valid_q[SumStage]) begin
       for (int part = 0; part < Parts; part++) begin

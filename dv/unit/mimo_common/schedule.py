@@ -291,7 +291,8 @@ def play(out_dir, symbols_per_beat, schedule, readback=(), final_status=True, po
         for _, _, sums in arrived:
             total = [a + b for a, b in zip(sing.sums, sums)]
             if sing.count >= sing.window_beats(cfg["window_log2"]) - 1:
-                sing.decisions.append((cycle + DECISION_DELAY, window_correlated(total, cfg["threshold"])))
+                flag = window_correlated(total, cfg["threshold"])
+                sing.decisions.append((cycle + DECISION_DELAY, flag))
                 sing.sums = [0, 0, 0, 0]
                 sing.count = 0
             else:
