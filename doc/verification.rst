@@ -1947,8 +1947,14 @@ the runs of Results a P = 128 simulation of ``top_perf`` peaked at 3.8 to
 Results
 ^^^^^^^
 
-Every use case was run at P = 128 on RTL commit dc6f750, the RTL of this
-release, with the runner and testbench of tree commit 5cf4be3. The figures
+Every use case was run at P = 128 on RTL commit dc6f750 with the runner and
+testbench of tree commit 5cf4be3. This release's RTL adds the equalizer's row
+test to dc6f750 (*Adaptive equalizer*, Singularity). ``uc3`` was run again on
+it (RTL commit c0ef037, ``--reuse-files``, three simulations at a time on
+three cores), and every link gave the same lock beat, step lengths, scanned
+CD and BER as on dc6f750, seed 40 failing at 2.22×10\ :sup:`-2` again. The
+other six use cases were not run on this RTL, for want of time in the
+session, so their figures below are of dc6f750. The figures
 below come from ``perf_results.json``, the ``result.json`` of each run and
 the console log of each ``make perf`` call. Each use case had calls of its
 own on four cores (``taskset -c 4-7``), beside other work on the machine.

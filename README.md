@@ -130,8 +130,11 @@ each step.
 
 Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
-P = 128 with `make perf` on this release's RTL (last RTL commit dc6f750),
-each use case in a call of its own on four cores beside other work, with
+P = 128 with `make perf` on RTL commit dc6f750, the RTL before the
+equalizer's row test (*Adaptive equalizer*, Singularity). Use case 3 ran
+again on this release's RTL (commit c0ef037, three simulations at a time on
+three cores) and gave the same figures on every link. The other six use
+cases were not run on it. Each use case in a call of its own on four cores beside other work, with
 its sample files written first (`--generate-only`) and then played
 (`--reuse-files`), two simulations at a time. The capture part of use case 7
 ran alone in a call of its own with `--shards`, and its check took the
@@ -141,7 +144,7 @@ results of the monitor part.
 | --- | --- | --- | --- |
 | Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,176,272 to 2,240,280 bits per SNR point, lock after 3,784 and 3,797 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), lock after 3,750 and 3,847 ADC beats, PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats on six links and 615 (256 more) on the other six, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats on six links and 615 (256 more) on the other six, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` (on dc6f750 and on this release's RTL) |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.04 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,658 to 5,244 beats with the outputs on different polarizations, BER at most 1.9×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 56 and 61 timing slips after lock against 55.9 and 60.7 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 7 real slips after lock, all 7 counted, none invented, at most 69 corrupted symbols per slip, 1 excursion between pilots, PASS | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
@@ -200,7 +203,7 @@ begins with `known:` is handled the same way.
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
 | Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
-| Use case 3 misses its BER on one of twelve links | On this release's RTL every link reports lock at beat 20,000, after 9,475 to 11,586 beats, but the BER over the last four superframes before that beat is 2.22×10⁻² on seed 40 against 2×10⁻², while the other eleven links read 1.79 to 1.97×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. The use case has had its two attempts, and the miss stays listed. The acquisition has not been shortened since (the CD scan takes 6,004 beats) |
+| Use case 3 misses its BER on one of twelve links | On this release's RTL and on dc6f750 every link reports lock at beat 20,000, after 9,475 to 11,586 beats, but the BER over the last four superframes before that beat is 2.22×10⁻² on seed 40 against 2×10⁻², while the other eleven links read 1.79 to 1.97×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. The use case has had its two attempts, and the miss stays listed. The acquisition has not been shortened since (the CD scan takes 6,004 beats) |
 | Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
 | Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.6 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
