@@ -1953,8 +1953,8 @@ test to dc6f750 (*Adaptive equalizer*, Singularity). ``uc3`` was run again on
 it (RTL commit c0ef037, ``--reuse-files``, three simulations at a time on
 three cores), and every link gave the same lock beat, step lengths, scanned
 CD and BER as on dc6f750, seed 40 failing at 2.22×10\ :sup:`-2` again. The
-other six use cases were not run on this RTL, for want of time in the
-session, so their figures below are of dc6f750. The figures
+other six use cases were not run on this RTL, so their figures below are
+of dc6f750. The figures
 below come from ``perf_results.json``, the ``result.json`` of each run and
 the console log of each ``make perf`` call. Each use case had calls of its
 own on four cores (``taskset -c 4-7``), beside other work on the machine.
