@@ -3749,7 +3749,7 @@ Known issues
      - DP-16QAM from reset with the CD scan at 13.71 dB, seeds 31 to 40,
        and the return of signal with a new CD and offset for seeds 31 and 32
      - Frame lock and BER at most 2×10\ :sup:`-2` at beat 20,000
-     - On RTL commit dc6f750 every acquisition reports lock at beat 20,000,
+     - On RTL commits dc6f750 and c0ef037 every acquisition reports lock at beat 20,000,
        but seed 40 (-1,939 ps/nm, +0.89 GHz) reads a BER of
        2.220×10\ :sup:`-2` over the last four superframes before it. Seed 37,
        which failed on earlier RTL, now passes. The run is at 13.71 dB, where
