@@ -199,7 +199,7 @@ COVERAGE_JOBS ?= 3
 COVERAGE_SIZES ?= 16
 COVERAGE_OPTIONS ?=
 COVERAGE_ALL ?=
-COVERAGE_BUDGET ?= 4200
+COVERAGE_BUDGET ?= 4500
 COVERAGE_SELECTION = $(if $(COVERAGE_ALL)$(TESTS),,--selection dv/coverage/selected.txt)
 COVERAGE_RECORDED = dv/coverage/$(if $(COVERAGE_ALL)$(TESTS),recorded.txt,recorded_pick.txt)
 

@@ -191,6 +191,16 @@ adds ``foe``, 4,157 s of processor time with their builds in that run. The
 RTL branches and 16 bins), so the six added tests hit no point that the pick
 misses, although their runs took about 6,800 s.
 
+The third step took the three tests added with the equalizer's row test
+(``mimo_same_data``, ``mimo_rows`` and ``top_qpsk_same_data``) as candidates
+beside the 16, from the five-core CI run of ``make coverage`` on commit
+``f7e6585``, which ran beside a use case simulation at P = 128. Under that
+load the 16 took 4,332 s with their builds, so the budget was raised to
+4,500 s, and with ``--budget 4500`` the script keeps the 16 and leaves out
+the three, which hit no point that the 16 miss (4,897 RTL lines, 1,942 RTL
+branches and 16 bins). ``top_qpsk_same_data`` alone took 817 s of processor
+time in that run and ``mimo_same_data`` 613 s with its build.
+
 .. list-table:: Tests of ``make coverage``
    :header-rows: 1
 
