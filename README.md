@@ -179,7 +179,7 @@ results of the monitor part.
 | Coverage at P = 16, every test | From an earlier whole run, before the last releases' added tests: 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone. `make coverage-all` has not been run whole on this tree | 90 % of lines and branches, every cover point bin hit | `make coverage-all` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733), and on 5cf4be3 chd_cpr +4 (990,776, delay lines in RAM). On RTL fa68a80, under the earlier constraints, which left the reset's paths into data pins untimed: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_cdc +34 (845,131) and chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM), whose RTL this release leaves unchanged, and chd_foe +20 (124,154), whose RTL this release changes (the growing coarse window) | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733), and on 5cf4be3 chd_cpr +4 (990,776, delay lines in RAM). On RTL fa68a80, under the earlier constraints, which left the reset's paths into data pins untimed: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_cdc +34 (845,131) and chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM). chd_mimo on this release's RTL with the row test (a2f8766, `make synth UNITS=mimo`): +21 (2,654,258 cells, 188,200 registers, 12 minutes, 7.0 GB), and chd_foe +20 (124,154), whose RTL this release changes (the growing coarse window) | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | With the reset release timed as recovery and removal: chd_fe (d2af162, 700,965 cells in, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps), chd_cdc (847,655 cells, laid out alone, WC setup +62.3 ps, BC hold +7.4 ps, equivalence in 928 s), chd_foe (41595fa, with the growing coarse window, 125,221 cells, WC setup +55.2 ps, BC hold +12.5 ps), chd_tr (103,019 cells, WC setup +58.1 ps), chd_llr (104,402 cells, WC setup +151.3 ps), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps), chd_ctl (14,255 cells), chd_mon (25,123 cells, 7 RAM macros) and chd_cpr (5cf4be3, 992,128 cells and 60 RAM macros, laid out alone, WC setup +51.3 ps, BC hold +3.9 ps): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst BC removal +20.2 ps in chd_foe), routed netlist equivalent to the synthesized one and that to the RTL except in chd_cpr, and the synthesized netlist leaves reset with its control outputs known. chd_tr, chd_llr and chd_cdc were laid out on f2b6cf2, whose logic for them is that of this release. The proof of chd_cpr's synthesized netlist against its RTL gave no answer within its 18 GB memory budget, so chd_cpr FAILS. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
 | Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, before this release's changes: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
@@ -215,7 +215,7 @@ begins with `known:` is handled the same way.
 | Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the clock step 1,260 to 1,609 and the equalizer step 366 to 1,423, so a cold 16QAM acquisition takes 9,475 to 11,586 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
-| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 9 ps on this release's RTL with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
+| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
 | Layout incomplete | Every unit but chd_mimo is laid out on this release's RTL with the release of its synchronized reset timed as recovery and removal at both corners (`make pnr`). chd_cpr's synthesized netlist has no proof against the RTL, because the proof ran out of 18 GB in 63 s on this RTL and gave no answer within 18 GB and 20 GB on earlier RTL, and a proof in smaller parts was not run. Its routed netlist is proved equal to its synthesized netlist, and at the fast corner its RAM pins keep 22.2 ps of hold slack and its worst hold path, between two CORDIC registers, 3.9 ps. chd_mimo (2.62 million cells at P = 16) has never been laid out or tried, because chd_cdc at 0.85 million cells needed 10.2 GB in detailed routing and 14.0 GB in its proof, and chd_mimo at three times the size is judged by that proportion to need more than the machine's 24 GiB. Its recovery and removal are therefore not timed. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The layouts of chd_cdc, chd_fe and chd_cpr run alone on the machine. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on RTL fa68a80), and the equivalence proof lets the RTL start in a matching state |
