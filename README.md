@@ -215,7 +215,7 @@ begins with `known:` is handled the same way.
 | Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the clock step 1,260 to 1,609 and the equalizer step 366 to 1,423, so a cold 16QAM acquisition takes 9,475 to 11,586 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
-| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. The latest path still runs from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
+| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. With the row test the latest path runs inside it, from a register of its product trees to the carry-propagate add of a 32-bit half, and before it the latest path ran from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
 | Layout incomplete | Every unit but chd_mimo is laid out on this release's RTL with the release of its synchronized reset timed as recovery and removal at both corners (`make pnr`). chd_cpr's synthesized netlist has no proof against the RTL, because the proof ran out of 18 GB in 63 s on this RTL and gave no answer within 18 GB and 20 GB on earlier RTL, and a proof in smaller parts was not run. Its routed netlist is proved equal to its synthesized netlist, and at the fast corner its RAM pins keep 22.2 ps of hold slack and its worst hold path, between two CORDIC registers, 3.9 ps. chd_mimo (2.62 million cells at P = 16) has never been laid out or tried, because chd_cdc at 0.85 million cells needed 10.2 GB in detailed routing and 14.0 GB in its proof, and chd_mimo at three times the size is judged by that proportion to need more than the machine's 24 GiB. Its recovery and removal are therefore not timed. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The layouts of chd_cdc, chd_fe and chd_cpr run alone on the machine. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on RTL fa68a80), and the equivalence proof lets the RTL start in a matching state |
