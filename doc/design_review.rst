@@ -358,10 +358,10 @@ from the specification, not in the RTL.
        holding Y's error power near 7,000 for 50 to 100 beats. In the track
        step each such re-seed corrupts Y's data.
      - serious
-     - None in this change. Holding the separation needs an update that
-       does not depend on the data (a row-orthogonality term or a
-       training-aided update), which is a new feature. Listed in Known
-       issues.
+     - None. The equalizer separates the polarizations blindly, which
+       needs independent data symbols on them, so the specification
+       requires them (*Framing and modulation*, Superframe). With the same
+       data on both polarizations the receiver need not lock or hold lock.
      - No test. ``top_qpsk_same_data`` runs at 22 dB without DGD, where
        no re-seed happens
    * - E3

@@ -24,6 +24,10 @@ superframes in step.
    * - all other symbols
      - Data (7,937 per superframe)
 
+The equalizer separates the polarizations blindly, which needs independent
+data symbols on them. With the same data on both polarizations the receiver
+need not lock or hold lock.
+
 In QPSK mode the training word and the pilots are ordinary QPSK points. In
 16QAM mode they use the four corner points of the 16QAM constellation
 (``±3 ± 3j`` before normalization), which are valid 16QAM points, so that

@@ -913,10 +913,8 @@ Known limitations
   ``N`` symbols with both powers zero, which wraps in those 12 bits, so the
   unit can miss a correlation that the model counts. This was found by
   reading and has not been run.
-* The row test does not keep a separated equalizer separated. With the same
-  data on both polarizations CMA can pull both rows toward one polarization
-  at lower SNR, and the re-seeds that follow are genuine (see
-  *Design review*, E2).
+* Both polarizations carrying the same data symbols: see *Framing and
+  modulation*, Superframe.
 * The correlation test only sees singularities at zero lag. Both outputs on
   one polarization a whole symbol apart are left to chd_fsync.
 * After a re-seed on a channel with an odd-sample DGD, the Y output needs a

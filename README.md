@@ -194,7 +194,7 @@ begins with `known:` is handled the same way.
 | Item | Reason |
 | --- | --- |
 | Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and at P = 64 and 128 only use case 3 of `make perf` acquires with the guard (12 links at P = 128, each locked on the data) |
-| Same data on both polarizations at lower SNR | The row test stops the re-seeds of a separated equalizer whose two polarizations carry the same data (`top_qpsk_same_data`, 22 dB, no DGD, no re-seed). It does not keep the equalizer separated. With the same data the received field is of rank one apart from the training words and pilots, so CMA's noise term pulls both rows toward one polarization. In the integer model of the design review (not the RTL) the rows became parallel and Y was re-seeded after 479 to 1,359 beats at 8 to 14 dB and in 18 of 24 runs at 12 and 20 dB with 50 ps DGD and 1.5 dB PDL, then every 430 to 1,411 beats, each re-seed holding Y's error power near 7,000 for 50 to 100 beats. In the track step each such re-seed corrupts Y's data. No RTL run at these points was made (`doc/design_review.rst`, E2) |
+| Same data on both polarizations | See *Framing and modulation*, Superframe (`doc/framing.rst`) |
 | Row test with one row far weaker | When one row's zero-frequency energy is under 2^s of the other's, the common shift leaves it at zero and any nonzero cross term, a floored -1 among them, passes the strict comparison, so such rows read as parallel (`doc/design_review.rst`, E3). The output correlation has the same property for a dead output (*Adaptive equalizer*, Correlation) |
 | Reference chain's singularity threshold | The reference chain compares the magnitude of the output correlation with 0.75, while the design compares its square with 192/256 (0.75), so the model declares correlated windows from a magnitude of 0.75 rather than 0.87. Its row test compares the square, as the design does. On the files of the chain tests no correlated window occurred in the model, except on `top_qpsk_singular`'s, whose check does not use the model, and on `top_qpsk_same_data`'s, which was not looked at window by window |
 | Reference chain on a short-window link | On seed 12 of the links of `top_qpsk_coarse_short`, `top_qpsk_coarse_short_low` and `top_16qam_coarse_short` (P = 16 and 32), the reference chain's frame step never locks, so `check_acquisition` has no reference bound and fails, although the design locks once by ADC beat 14,437 and meets the BER expected of its SNR. The reference's sequencer ends its CMA step on the first beat on which both outputs read below the threshold and has no step timeout or frequency guard, so it does not follow the design's acquisition. Why its frame step fails on these files was not looked into. The test list runs other seeds, on which the reference locks |
