@@ -8,7 +8,9 @@ followed by the current beat's ``S`` samples. A forward chd_fft transforms the
 block, every bin is multiplied by the response ``H(k)``, and an inverse chd_fft
 returns to the time domain. The last samples of the inverse transform are the
 output. There are four chd_fft instances, a forward and an inverse transform
-for each polarization, and both polarizations use the same ``H(k)``.
+for each polarization, and both polarizations use the same ``H(k)``. The multiply
+of every bin is one chd_cdc_bin instance, and chd_cdc places these in four
+chd_cdc_bin_group instances of ``N/4`` consecutive bins each.
 
 ``H(k)`` holds the dispersion phase, a linear phase for the fractional delay
 ``τ`` from chd_tr, and the root-raised-cosine matched filter as its magnitude.

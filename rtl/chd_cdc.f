@@ -8,4 +8,5 @@ chd_cdc_search.sv
 chd_cdc_centre.sv
 chd_cdc_branch.sv
 chd_cdc_bin.sv
+chd_cdc_bin_group.sv
 chd_cdc.sv

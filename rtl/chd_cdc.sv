@@ -2,7 +2,6 @@
 
 module chd_cdc
   import chd_pkg::*;
-  import chd_cdc_table_pkg::*;
 #(
     parameter int SymbolsPerBeat = 128,
     localparam int Samples = 2 * SymbolsPerBeat,
@@ -239,7 +238,6 @@ module chd_cdc
   );
 
   // Search and follow band centre
-  localparam int CentreRange = Points / 16;
   localparam int CentreBits = PointsLog2 - 3;
   logic signed [CentreBits-1:0] centre;
   logic centre_done;
@@ -276,30 +274,43 @@ module chd_cdc
       .magnitude(magnitude)
   );
 
-  // Multiply every bin by the response
-  spectrum_t [Points-1:0][Pols-1:0] spectrum_h7;
+  // Gather the inputs of every bin
+  spectrum_t [Points-1:0][Pols-1:0] spectrum_h0;
+  logic [Points-1:0][15:0] phase_h1;
 
   for (genvar bin = 0; bin < Points; bin++) begin : g_bin
     localparam int Index = bin < Points / 2 ? bin : Points - bin;
-    spectrum_t [Pols-1:0] spectrum_h0;
 
     for (genvar pol = 0; pol < Pols; pol++) begin : g_pol
-      assign spectrum_h0[pol].re = forward_re[pol][bin];
-      assign spectrum_h0[pol].im = forward_im[pol][bin];
+      assign spectrum_h0[bin][pol].re = forward_re[pol][bin];
+      assign spectrum_h0[bin][pol].im = forward_im[pol][bin];
     end
 
-    chd_cdc_bin #(
-        .Points  (Points),
-        .Bin     (bin),
-        .Centring(!cdc_magnitude_flat(Points, bin + CentreRange, 1 << CentreBits))
-    ) u_bin (
+    assign phase_h1[bin] = coef_phase[Index];
+  end
+
+  // Multiply every bin by the response
+  localparam int Groups = 4;
+  localparam int GroupBins = Points / Groups;
+  localparam int GroupBranches = (GroupBins + TauBranchBins - 1) / TauBranchBins;
+  spectrum_t [Points-1:0][Pols-1:0] spectrum_h7;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    localparam int FirstBin = group * GroupBins;
+
+    chd_cdc_bin_group #(
+        .Points    (Points),
+        .FirstBin  (FirstBin),
+        .Bins      (GroupBins),
+        .BranchBins(TauBranchBins)
+    ) u_group (
         .clk        (clk),
         .valid_stage(valid_h[6:0]),
-        .spectrum_h0(spectrum_h0),
-        .tau        (tau_branch[bin/TauBranchBins]),
-        .phase_h1   (coef_phase[Index]),
-        .magnitude  (magnitude[bin]),
-        .spectrum_h7(spectrum_h7[bin])
+        .spectrum_h0(spectrum_h0[FirstBin+:GroupBins]),
+        .tau        (tau_branch[FirstBin/TauBranchBins+:GroupBranches]),
+        .phase_h1   (phase_h1[FirstBin+:GroupBins]),
+        .magnitude  (magnitude[FirstBin+:GroupBins]),
+        .spectrum_h7(spectrum_h7[FirstBin+:GroupBins])
     );
   end
 
