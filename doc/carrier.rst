@@ -431,6 +431,11 @@ the first largest sum wins (``j1``). The sub-block estimate is
 Symbols outside a window's beat that are not available (after a reset) count
 with magnitude 0 and add nothing.
 
+The search of each polarization (``chd_cpr_bps``) contains one coarse stage,
+``chd_cpr_bps_coarse``, for all windows of the beat, and one fine stage,
+``chd_cpr_bps_fine``, per sub-block. Every fine stage is the same module, and
+it is given the 32 symbols and the coarse winner of its window.
+
 Both estimators run in every mode. The committed ``mode`` that the held beat
 took on arrival selects which of its estimates is unwrapped, so the latency does
 not depend on the mode. The beat that releases it can already carry a new set
