@@ -662,9 +662,9 @@ stages of their own (``a + b`` at the input registers, ``c + d`` and
 ``d − c`` at the root of the tap distribution).
 
 Each gradient slice forms, in one stage, the partial products of ``k1`` and
-``k3`` (``k1`` and ``k2`` for the imaginary part) of every filter and tap and
-compresses them to two 24-bit vectors. These operands are biased by 2^23, so
-that no carry leaves the slice tree, and the P biases vanish in the
+``k3`` (``k1`` and ``k2`` for the imaginary part) of every tap of one filter
+and compresses them to two 24-bit vectors. These operands are biased by
+2^23, so that no carry leaves the slice tree, and the P biases vanish in the
 ``22 + L`` bits of the beat sum. The 2P vectors of each filter, tap and
 component are summed by a 4:2 tree with four levels to a stage, followed by
 the carry-propagate add and step shift in a stage of their own. The error
@@ -701,10 +701,21 @@ stages are those of the correlation, which shares them. The row test runs every
 cycle in 14 stages.
 
 The filter is built from ``2P`` per-symbol slices (one per output symbol and
-polarization) and the error path from ``2P`` error slices. The gradient is
-formed by ``P`` per-symbol gradient slices, each holding the 120 carry-save
-terms of one symbol, and summed by 120 trees of ``2P`` operands, one per
-filter, tap and component.
+polarization), placed eight consecutive symbols of one output polarization to
+a filter group (``chd_mimo_filter_group``), which takes its window and tap
+copies as ports and has no parameters. If P is not a multiple of eight, the
+symbols after the last whole group have a slice each. The error path is built
+from ``2P`` error slices. The gradient is
+formed by ``4P`` gradient slices, one per filter and symbol, each holding the
+30 carry-save terms of its filter's 15 taps, and summed by 120 trees of ``2P``
+operands, one per filter, tap and component. Each filter's 30 trees, 15 tap
+accumulators and tap copies, with the whole-symbol move between the
+accumulators, are held in one ``chd_mimo_filter_taps`` instance, whose only
+parameter besides ``P`` is the reset value of its centre tap. That instance
+and the filter's ``P`` gradient slices make up one ``chd_mimo_filter_update``
+instance per filter, which takes the errors of the filter's output and the
+reduced samples of its input. chd_mimo selects these, the re-seed values and
+the move of each filter's output for it.
 
 Verification
 ------------

@@ -31,11 +31,9 @@ module chd_mimo
   localparam int GradientStages = csa_stages(GradientOperands, SumLevelsPerStage);
   localparam int StepStage = GradientStage + GradientStages + 1;
   localparam int UpdateStage = StepStage + 1;
-  localparam int GradientWidth = GradientTermWidth + Log2Symbols;
   localparam int CoarseWidth = XgWidth - 1;
   localparam int TapCopies = (P + TapCopySymbols - 1) / TapCopySymbols;
   localparam int WindowCopies = P / WindowCopySymbols;
-  localparam int CopySamples = 2 * WindowCopySymbols + Taps - 2;
   localparam int DispersionWidth = DgWidth + Log2Symbols - 1;
   localparam int DispersionStages = csa_stages(P, GradientLevelsPerStage);
   localparam int PowerAverageWidth = 16;
@@ -235,8 +233,8 @@ module chd_mimo
   logic [TapCopies-1:0][Filters-1:0][Taps-1:0][TapSumWidth-1:0] filter_diff;
 
   // Window copies
-  sample_t [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0] window_copy;
-  logic [Pols-1:0][WindowCopies-1:0][Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] window_copy_sum;
+  sample_t [Pols-1:0][WindowCopies-1:0][Pols-1:0][WindowCopySamples-1:0] window_copy;
+  logic [Pols-1:0][WindowCopies-1:0][Pols-1:0][WindowCopySamples-1:0][SampleSumWidth-1:0] window_copy_sum;
 
   if (P % WindowCopySymbols != 0) begin : g_window_groups
     $error("chd_mimo: %0d symbols do not split into window copies of %0d", P, WindowCopySymbols);
@@ -248,13 +246,13 @@ module chd_mimo
     for (genvar copy = 0; copy < WindowCopies; copy++) begin : g_copy
       localparam int First = 2 * WindowCopySymbols * copy;
 
-      (* keep *) sample_t [Pols-1:0][CopySamples-1:0] sample_q;
-      (* keep *) logic [Pols-1:0][CopySamples-1:0][SampleSumWidth-1:0] sample_sum_q;
+      (* keep *) sample_t [Pols-1:0][WindowCopySamples-1:0] sample_q;
+      (* keep *) logic [Pols-1:0][WindowCopySamples-1:0][SampleSumWidth-1:0] sample_sum_q;
 
       always_ff @(posedge clk) begin
         if (valid_q[WindowStage-1]) begin
           for (int pol = 0; pol < Pols; pol++) begin
-            for (int index = 0; index < CopySamples; index++) begin
+            for (int index = 0; index < WindowCopySamples; index++) begin
               sample_q[pol][index] <= ext[out_pol][pol][First+index];
               sample_sum_q[pol][index] <= ext_sum[out_pol][pol][First+index];
             end
@@ -267,9 +265,42 @@ module chd_mimo
     end
   end
 
-  // Filter slices
+  // Filter groups
+  localparam int FilterGroups = P / FilterGroupSymbols;
+  localparam int GroupedSymbols = FilterGroups * FilterGroupSymbols;
+
   for (genvar out_pol = 0; out_pol < Pols; out_pol++) begin : g_out_pol
-    for (genvar symbol = 0; symbol < P; symbol++) begin : g_symbol
+    for (genvar group = 0; group < FilterGroups; group++) begin : g_group
+      localparam int FirstSymbol = FilterGroupSymbols * group;
+      localparam int FirstCopy = GroupWindowCopies * group;
+      localparam int FirstTapCopy = GroupTapCopies * group;
+
+      tap_t [GroupTapCopies-1:0][Pols-1:0][Taps-1:0] group_tap;
+      logic [GroupTapCopies-1:0][Pols-1:0][Taps-1:0][TapSumWidth-1:0] group_sum;
+      logic [GroupTapCopies-1:0][Pols-1:0][Taps-1:0][TapSumWidth-1:0] group_diff;
+
+      // Pick this output's two filters from the group's tap copies
+      for (genvar copy = 0; copy < GroupTapCopies; copy++) begin : g_tap_copy
+        assign group_tap[copy]  = filter_tap[FirstTapCopy+copy][2*out_pol+1:2*out_pol];
+        assign group_sum[copy]  = filter_sum[FirstTapCopy+copy][2*out_pol+1:2*out_pol];
+        assign group_diff[copy] = filter_diff[FirstTapCopy+copy][2*out_pol+1:2*out_pol];
+      end
+
+      chd_mimo_filter_group u_group (
+          .clk            (clk),
+          .stage_enable   (valid_q[FilterLatency-2:WindowStage]),
+          .window_copy    (window_copy[out_pol][FirstCopy+GroupWindowCopies-1:FirstCopy]),
+          .window_copy_sum(window_copy_sum[out_pol][FirstCopy+GroupWindowCopies-1:FirstCopy]),
+          .filter_tap     (group_tap),
+          .filter_sum     (group_sum),
+          .filter_diff    (group_diff),
+          .symbol         (mimo_foe_symbol[out_pol][FirstSymbol+FilterGroupSymbols-1:FirstSymbol])
+      );
+    end
+
+    // Give the symbols past the last whole group a slice each. This happens only when P is not
+    // a multiple of the group size.
+    for (genvar symbol = GroupedSymbols; symbol < P; symbol++) begin : g_symbol
       localparam int Copy = symbol / WindowCopySymbols;
       localparam int Offset = 2 * (symbol % WindowCopySymbols);
 
@@ -361,52 +392,7 @@ module chd_mimo
     assign xg_diff[out_pol] = xg_diff_q;
   end
 
-  // Gradient slices
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_re;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_re;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_sum_im;
-  logic [P-1:0][Filters-1:0][Taps-1:0][GradientSliceWidth-1:0] term_carry_im;
-
-  for (genvar symbol = 0; symbol < P; symbol++) begin : g_gradient
-    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth-1:0] sample_re;
-    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_nsum;
-    logic [Pols-1:0][Pols-1:0][Taps-1:0][XgWidth:0] sample_diff;
-    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_re;
-    logic [Pols-1:0][ErrorWidth-1:0] symbol_error_im;
-    logic [Pols-1:0][ErrorSumWidth-1:0] symbol_error_sum;
-
-    always_comb begin
-      for (int pol = 0; pol < Pols; pol++) begin
-        symbol_error_re[pol]  = error_re[pol][symbol];
-        symbol_error_im[pol]  = error_im[pol][symbol];
-        symbol_error_sum[pol] = error_sum[pol][symbol];
-        for (int in_pol = 0; in_pol < Pols; in_pol++) begin
-          for (int index = 0; index < Taps; index++) begin
-            sample_re[pol][in_pol][index]   = xg_re[pol][in_pol][2*symbol+index];
-            sample_nsum[pol][in_pol][index] = xg_nsum[pol][in_pol][2*symbol+index];
-            sample_diff[pol][in_pol][index] = xg_diff[pol][in_pol][2*symbol+index];
-          end
-        end
-      end
-    end
-
-    chd_mimo_gradient_slice u_gradient (
-        .clk        (clk),
-        .enable     (valid_q[ErrorStage]),
-        .error_re   (symbol_error_re),
-        .error_im   (symbol_error_im),
-        .error_sum  (symbol_error_sum),
-        .sample_re  (sample_re),
-        .sample_nsum(sample_nsum),
-        .sample_diff(sample_diff),
-        .sum_re     (term_sum_re[symbol]),
-        .carry_re   (term_carry_re[symbol]),
-        .sum_im     (term_sum_im[symbol]),
-        .carry_im   (term_carry_im[symbol])
-    );
-  end
-
-  // Beat gradient trees and taps
+  // Gradient and tap update per filter
   logic [3:0] mu_q;
   logic update;
   logic reseed_load;
@@ -434,114 +420,63 @@ module chd_mimo
   assign tap_clear = ctl_dp_reset || ctl_mimo_ctrl.tap_reset;
 
   for (genvar filter = 0; filter < Filters; filter++) begin : g_filter
-    for (genvar index = 0; index < Taps; index++) begin : g_tap
-      logic [GradientOperands-1:0][GradientWidth-1:0] operand_re;
-      logic [GradientOperands-1:0][GradientWidth-1:0] operand_im;
-      logic [GradientWidth-1:0] sum_re;
-      logic [GradientWidth-1:0] carry_re;
-      logic [GradientWidth-1:0] sum_im;
-      logic [GradientWidth-1:0] carry_im;
-      tap_t load_value;
-      acc_t [ShiftChoices-1:0] move_choice;
-      acc_t move_value;
-      tap_t [TapCopies-1:0] copy_tap;
-      logic [TapCopies-1:0][TapSumWidth-1:0] copy_sum;
-      logic [TapCopies-1:0][TapSumWidth-1:0] copy_diff;
+    localparam int Output = (filter == FilterXx || filter == FilterXy) ? PolX : PolY;
+    localparam int Input = (filter == FilterXx || filter == FilterYx) ? PolX : PolY;
+    localparam int CentreResetRe = (filter == FilterXx || filter == FilterYy) ? SpikeTap : 0;
 
-      // Zero-extend the biased carry-save terms. The P biases add up to a multiple of
-      // 2^GradientWidth, which vanishes in the tree's width.
-      always_comb begin
-        for (int symbol = 0; symbol < P; symbol++) begin
-          operand_re[2*symbol]   = GradientWidth'(term_sum_re[symbol][filter][index]);
-          operand_re[2*symbol+1] = GradientWidth'(term_carry_re[symbol][filter][index]);
-          operand_im[2*symbol]   = GradientWidth'(term_sum_im[symbol][filter][index]);
-          operand_im[2*symbol+1] = GradientWidth'(term_carry_im[symbol][filter][index]);
-        end
-      end
+    tap_t [Taps-1:0] load_value;
+    tap_t [TapCopies-1:0][Taps-1:0] copy_tap;
+    logic [TapCopies-1:0][Taps-1:0][TapSumWidth-1:0] copy_sum;
+    logic [TapCopies-1:0][Taps-1:0][TapSumWidth-1:0] copy_diff;
 
-      chd_mimo_csa_tree #(
-          .Operands      (GradientOperands),
-          .Width         (GradientWidth),
-          .LevelsPerStage(SumLevelsPerStage)
-      ) u_tree_re (
-          .clk         (clk),
-          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
-          .operand     (operand_re),
-          .sum_vector  (sum_re),
-          .carry_vector(carry_re)
-      );
+    if (filter == FilterYx) begin : g_load_yx
+      assign load_value = reseed_yx;
+    end else begin : g_load_yy
+      assign load_value = reseed_yy;
+    end
 
-      chd_mimo_csa_tree #(
-          .Operands      (GradientOperands),
-          .Width         (GradientWidth),
-          .LevelsPerStage(SumLevelsPerStage)
-      ) u_tree_im (
-          .clk         (clk),
-          .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
-          .operand     (operand_im),
-          .sum_vector  (sum_im),
-          .carry_vector(carry_im)
-      );
+    // Make the per-filter choices here, so that the four instances take two parameter sets
+    chd_mimo_filter_update #(
+        .SymbolsPerBeat(P),
+        .CentreResetRe (CentreResetRe)
+    ) u_update (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (tap_clear),
+        .term_enable (valid_q[ErrorStage]),
+        .level_enable(valid_q[GradientStage+GradientStages-1:GradientStage]),
+        .step_enable (valid_q[StepStage-1]),
+        .error_re    (error_re[Output]),
+        .error_im    (error_im[Output]),
+        .error_sum   (error_sum[Output]),
+        .sample_re   (xg_re[Output][Input]),
+        .sample_nsum (xg_nsum[Output][Input]),
+        .sample_diff (xg_diff[Output][Input]),
+        .mu          (mu_q),
+        .update      (update),
+        .load        (reseed_load && (filter == FilterYx || filter == FilterYy)),
+        .load_value  (load_value),
+        .move        (recentre_move),
+        .move_select (move_select[Output]),
+        .accumulator (accumulator[filter]),
+        .tap         (tap[filter]),
+        .filter_tap  (copy_tap),
+        .filter_sum  (copy_sum),
+        .filter_diff (copy_diff)
+    );
 
-      if (filter == FilterYx) begin : g_load_yx
-        assign load_value = reseed_yx[index];
-      end else begin : g_load_yy
-        assign load_value = reseed_yy[index];
-      end
-
-      // Move by whole symbols, two taps each
-      for (genvar choice = 0; choice < ShiftChoices; choice++) begin : g_choice
-        localparam int Output = (filter == FilterXx || filter == FilterXy) ? PolX : PolY;
-        localparam int Source = index - 2 * (choice - ShiftLimit);
-
-        if (Source >= 0 && Source < Taps) begin : g_source
-          assign move_choice[choice] = move_select[Output][choice] ? accumulator[filter][Source] : '0;
-        end else begin : g_edge
-          assign move_choice[choice] = '0;
-        end
-      end
-
-      always_comb begin
-        move_value = '0;
-        for (int choice = 0; choice < ShiftChoices; choice++) begin
-          move_value = move_value | move_choice[choice];
-        end
-      end
-
-      chd_mimo_tap #(
-          .GradientWidth(GradientWidth),
-          .Log2Symbols(Log2Symbols),
-          .ResetRe      (((filter == FilterXx || filter == FilterYy) && index == CentreTap) ? SpikeTap : 0),
-          .Copies(TapCopies)
-      ) u_tap (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .clear      (tap_clear),
-          .step_enable(valid_q[StepStage-1]),
-          .sum_re     (sum_re),
-          .carry_re   (carry_re),
-          .sum_im     (sum_im),
-          .carry_im   (carry_im),
-          .mu         (mu_q),
-          .update     (update),
-          .load       (reseed_load && (filter == FilterYx || filter == FilterYy)),
-          .load_value (load_value),
-          .move       (recentre_move),
-          .move_value (move_value),
-          .accumulator(accumulator[filter][index]),
-          .tap        (tap[filter][index]),
-          .filter_tap (copy_tap),
-          .filter_sum (copy_sum),
-          .filter_diff(copy_diff)
-      );
-
-      for (genvar copy = 0; copy < TapCopies; copy++) begin : g_copy
-        assign filter_tap[copy][filter][index]  = copy_tap[copy];
-        assign filter_sum[copy][filter][index]  = copy_sum[copy];
-        assign filter_diff[copy][filter][index] = copy_diff[copy];
-      end
+    for (genvar copy = 0; copy < TapCopies; copy++) begin : g_copy
+      assign filter_tap[copy][filter]  = copy_tap[copy];
+      assign filter_sum[copy][filter]  = copy_sum[copy];
+      assign filter_diff[copy][filter] = copy_diff[copy];
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Keep the accumulators for the bound checker
+  logic unused_accumulator;
+  assign unused_accumulator = ^accumulator;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Error power per output
   logic [Pols-1:0][PowerAverageWidth-1:0] error_power;

@@ -37,6 +37,12 @@ package chd_mimo_pkg;
   localparam int FilterRoundBit = 8;
   localparam int FilterFirstLevels = 4;
   localparam int WindowCopySymbols = 4;
+  localparam int WindowCopySamples = 2 * WindowCopySymbols + Taps - 2;
+
+  // Filter groups
+  localparam int FilterGroupSymbols = 8;
+  localparam int GroupWindowCopies = FilterGroupSymbols / WindowCopySymbols;
+  localparam int GroupTapCopies = FilterGroupSymbols / TapCopySymbols;
 
   // Error arithmetic
   localparam int SquareWidth = 24;

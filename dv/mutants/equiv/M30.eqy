@@ -4,10 +4,10 @@
 # chd_mimo_sizes holds the equalizer at P = 16 and P = 32. Reading it at
 # P = 128 takes 5 GB and three and a half minutes per side, too much for CI.
 [gold]
-read_slang -F gold/dv/macros/macros.f -F gold/rtl/chd_common.f -F gold/rtl/chd_mimo.f gold/dv/mutants/equiv/chd_mimo_sizes.sv --top chd_mimo_sizes --blackboxed-module chd_cfg_commit --blackboxed-module chd_mimo_filter_slice --blackboxed-module chd_mimo_error_slice --blackboxed-module chd_mimo_gradient_slice --blackboxed-module chd_mimo_csa_tree --blackboxed-module chd_mimo_tap --blackboxed-module chd_mimo_centroid --blackboxed-module chd_mimo_singularity --blackboxed-module chd_mimo_rows --blackboxed-module chd_delay_line
+read_slang -F gold/dv/macros/macros.f -F gold/rtl/chd_common.f -F gold/rtl/chd_mimo.f gold/dv/mutants/equiv/chd_mimo_sizes.sv --top chd_mimo_sizes --blackboxed-module chd_cfg_commit --blackboxed-module chd_mimo_filter_slice --blackboxed-module chd_mimo_filter_group --blackboxed-module chd_mimo_error_slice --blackboxed-module chd_mimo_gradient_slice --blackboxed-module chd_mimo_csa_tree --blackboxed-module chd_mimo_tap --blackboxed-module chd_mimo_filter_taps --blackboxed-module chd_mimo_filter_update --blackboxed-module chd_mimo_centroid --blackboxed-module chd_mimo_singularity --blackboxed-module chd_mimo_rows --blackboxed-module chd_delay_line
 
 [gate]
-read_slang -F gate/dv/macros/macros.f -F gate/rtl/chd_common.f -F gate/rtl/chd_mimo.f gate/dv/mutants/equiv/chd_mimo_sizes.sv --top chd_mimo_sizes --blackboxed-module chd_cfg_commit --blackboxed-module chd_mimo_filter_slice --blackboxed-module chd_mimo_error_slice --blackboxed-module chd_mimo_gradient_slice --blackboxed-module chd_mimo_csa_tree --blackboxed-module chd_mimo_tap --blackboxed-module chd_mimo_centroid --blackboxed-module chd_mimo_singularity --blackboxed-module chd_mimo_rows --blackboxed-module chd_delay_line
+read_slang -F gate/dv/macros/macros.f -F gate/rtl/chd_common.f -F gate/rtl/chd_mimo.f gate/dv/mutants/equiv/chd_mimo_sizes.sv --top chd_mimo_sizes --blackboxed-module chd_cfg_commit --blackboxed-module chd_mimo_filter_slice --blackboxed-module chd_mimo_filter_group --blackboxed-module chd_mimo_error_slice --blackboxed-module chd_mimo_gradient_slice --blackboxed-module chd_mimo_csa_tree --blackboxed-module chd_mimo_tap --blackboxed-module chd_mimo_filter_taps --blackboxed-module chd_mimo_filter_update --blackboxed-module chd_mimo_centroid --blackboxed-module chd_mimo_singularity --blackboxed-module chd_mimo_rows --blackboxed-module chd_delay_line
 
 [script]
 hierarchy -top chd_mimo_sizes

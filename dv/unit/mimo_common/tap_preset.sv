@@ -8,13 +8,13 @@ module chd_mimo_tap_preset;
   for (genvar filter = 0; filter < chd_mimo_pkg::Filters; filter++) begin : g_filter
     for (genvar index = 0; index < chd_mimo_pkg::Taps; index++) begin : g_tap
       always @(posedge tb.preset_on) begin
-        force tb.dut.g_filter[filter].g_tap[index].u_tap.acc_re_q = tb.preset_acc[filter][index].re;
-        force tb.dut.g_filter[filter].g_tap[index].u_tap.acc_im_q = tb.preset_acc[filter][index].im;
+        force tb.dut.g_filter[filter].u_update.u_taps.g_tap[index].u_tap.acc_re_q = tb.preset_acc[filter][index].re;
+        force tb.dut.g_filter[filter].u_update.u_taps.g_tap[index].u_tap.acc_im_q = tb.preset_acc[filter][index].im;
       end
 
       always @(negedge tb.preset_on) begin
-        release tb.dut.g_filter[filter].g_tap[index].u_tap.acc_re_q;
-        release tb.dut.g_filter[filter].g_tap[index].u_tap.acc_im_q;
+        release tb.dut.g_filter[filter].u_update.u_taps.g_tap[index].u_tap.acc_re_q;
+        release tb.dut.g_filter[filter].u_update.u_taps.g_tap[index].u_tap.acc_im_q;
       end
     end
   end
