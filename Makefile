@@ -224,11 +224,17 @@ PNR_SIZE := 16
 PNR_ORDER := mimo cpr cdc fe fsync foe llr tr ctl mon
 PNR_UNITS = $(filter $(UNITS),$(PNR_ORDER))
 
+# Units over the cell limit of one layout run are laid out in parts: each
+# block module below is laid out alone and placed as a macro in its unit
+PNR_BLOCKS := fe=chd_fe_lane cpr=chd_cpr_bps_coarse,chd_cpr_bps_fine cdc=chd_fft,chd_cdc_bin_group mimo=chd_mimo_filter_group,chd_mimo_filter_update
+
 pnr:
 	@mkdir -p $(BUILD)/layout
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  $(PNR_UNIT) $$unit $(PNR_SIZE) $(BUILD)/layout || status=1; \
+	  blocks=$$(for entry in $(PNR_BLOCKS); do \
+	    case $$entry in $$unit=*) echo "$${entry#*=}" | tr , ' ' ;; esac; done); \
+	  $(PNR_UNIT) $$unit $(PNR_SIZE) $(BUILD)/layout $$blocks || status=1; \
 	done; \
 	$(PYTHON) syn/pnr_report.py --build $(BUILD)/layout $(PNR_UNITS) || status=1; \
 	exit $$status

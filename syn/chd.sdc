@@ -7,7 +7,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports leave a fifth of the period outside the block
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set reset_port [get_ports -quiet rst_n]
+set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $reset_port]]
 set_input_delay -max [expr {$clock_period * $port_share}] -clock clk $data_inputs
 
 # Count the earliest input change from this unit's own register clock. Every
@@ -33,6 +34,9 @@ set_output_delay -min 0 -clock clk [all_outputs]
 # set the recovery and removal checks at every clear pin, and the setup and hold of
 # the registers and outputs that read the reset as data. The raw reset of the chip
 # reaches only the synchronizer, in chd_top, which is not laid out, so the one false
-# path of the reset belongs to the chip and none is set here.
-set_input_delay -max [expr {$clock_period * $port_share}] -clock clk -reference_pin $reference_pin [get_ports rst_n]
-set_input_delay -min $clock_to_q_min -clock clk -reference_pin $reference_pin [get_ports rst_n]
+# path of the reset belongs to the chip and none is set here. A block without
+# a reset port has nothing to time here.
+if {[llength $reset_port] > 0} {
+  set_input_delay -max [expr {$clock_period * $port_share}] -clock clk -reference_pin $reference_pin $reset_port
+  set_input_delay -min $clock_to_q_min -clock clk -reference_pin $reference_pin $reset_port
+}

@@ -7,4 +7,6 @@ source [file join [file dirname [info script]] chd.sdc]
 # it here would not be that of the layout, which builds its buffer tree and then
 # times and repairs both checks at each corner. Its paths into data pins and
 # outputs stay timed.
-set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port -to [all_registers -async_pins]
+}

@@ -18,6 +18,10 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $summary "unrouted_nets $unrouted"
 
+# Count the clear pins, since a block may have none to time
+set clear_pins [all_registers -async_pins]
+puts $summary "clear_pins [llength $clear_pins]"
+
 # Worst slack in picoseconds at each corner, the clear pins apart
 foreach corner $::env(CORNERS) {
   foreach {check release delay} {setup recovery max hold removal min} {
@@ -48,8 +52,10 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 3 >> $path_file
     report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
       -from [all_registers] -to [all_registers] >> $path_file
-    report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
-      -to [all_registers -async_pins] >> $path_file
+    if {$clear_pins ne ""} {
+      report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
+        -to $clear_pins >> $path_file
+    }
   }
 }
 

@@ -15,6 +15,10 @@ source [file join [file dirname [info script]] reset_checks.tcl]
 # stage writes its constraints, and chd.sdc sets no other derate, so removing
 # all of them is safe.
 #
+# Derate the hold checks at the pins of a unit's blocks in the same way. In
+# chd_fe a lane block's input kept 20 ps after the repair on the global route
+# estimate and missed hold by 1.0 ps at the fast corner once routed.
+#
 # Print the recovery and removal slack before and after each repair, so that
 # the stage log shows what the repair did at the clear pins. Hold repair takes
 # a removal check as one of its own.
@@ -23,13 +27,17 @@ if {[info commands flow_repair_timing_helper] eq ""} {
   proc repair_timing_helper {args} {
     log_reset_slack "before repair"
     set macros [ram_macros]
+    set blocks [hard_blocks]
     if {$macros ne ""} {
       set_timing_derate -early -cell_check -data $::env(RAM_HOLD_DERATE) $macros
+    }
+    if {$blocks ne ""} {
+      set_timing_derate -early -cell_check -data $::env(BLOCK_HOLD_DERATE) $blocks
     }
     try {
       flow_repair_timing_helper {*}$args -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
     } finally {
-      if {$macros ne ""} {
+      if {$macros ne "" || $blocks ne ""} {
         unset_timing_derate
       }
     }

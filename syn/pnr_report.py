@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout results per unit."""
+"""Layout results per unit and per block."""
 
 import argparse
 import json
@@ -30,21 +30,30 @@ def read_metric(path, key):
 
 def read_checks(path):
     unrouted = None
+    clear_pins = None
     slack = {}
     for line in read_text(path).splitlines():
         fields = line.split()
         if fields[:1] == ["unrouted_nets"] and len(fields) == 2:
             unrouted = int(fields[1])
+        elif fields[:1] == ["clear_pins"] and len(fields) == 2:
+            clear_pins = int(fields[1])
         elif fields[:1] == ["slack"] and len(fields) == 4 and fields[3] == "none":
-            raise MissingReport(f"no {fields[1]} {fields[2]} path in {path}")
+            # Only a part without clear pins may lack recovery and removal paths
+            if clear_pins != 0 or fields[2] not in ("recovery", "removal"):
+                raise MissingReport(f"no {fields[1]} {fields[2]} path in {path}")
         elif fields[:1] == ["slack"] and len(fields) == 4:
             slack[fields[1], fields[2]] = float(fields[3])
         else:
             raise MissingReport(f"unparsed line in {path}: {line}")
     if unrouted is None:
         raise MissingReport(f"no unrouted net count in {path}")
+    if clear_pins is None:
+        raise MissingReport(f"no clear pin count in {path}")
     for corner in CORNERS:
         for check in CHECKS:
+            if clear_pins == 0 and check in ("recovery", "removal"):
+                continue
             if (corner, check) not in slack:
                 raise MissingReport(f"no {corner} {check} slack in {path}")
     return unrouted, slack
@@ -59,14 +68,14 @@ def count_drc(report, metrics):
     return listed
 
 
-def unit_row(build, unit):
-    too_large = build / unit / "too_large.txt"
+def part_row(name, unit_dir, part_dir, part, gate_unit):
+    too_large = part_dir / "too_large.txt"
     if too_large.is_file():
         cells, limit = read_text(too_large).split()
-        return [unit, f"not laid out: {cells} cells, over the limit of {limit} for one run", "FAIL"]
-    flow = build / unit / "flow"
-    logs = flow / "logs" / "asap7" / unit / "base"
-    reports = flow / "reports" / "asap7" / unit / "base"
+        return [name, f"not laid out: {cells} cells, over the limit of {limit} for one run", "FAIL"]
+    flow = part_dir / "flow"
+    logs = flow / "logs" / "asap7" / part / "base"
+    reports = flow / "reports" / "asap7" / part / "base"
     cells_in = read_metric(logs / "2_1_floorplan.json", "floorplan__design__instance__count__stdcell")
     final = logs / "6_report.json"
     cells_out = read_metric(final, "finish__design__instance__count__stdcell") \
@@ -74,16 +83,40 @@ def unit_row(build, unit):
     macros = read_metric(final, "finish__design__instance__count__macros")
     unrouted, slack = read_checks(reports / "6_final_checks.rpt")
     drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
-    equivalence = read_text(build / unit / "eq" / "result.txt").strip()
+    equivalence = read_text(part_dir / "eq" / "result.txt").strip()
     minutes = int(read_text(flow / "seconds.txt")) / 60
     gate = "none"
-    if Path(f"dv/gate/tb_{unit}_reset.sv").is_file():
-        gate = read_text(build / unit / "gate" / "result.txt").strip()
+    if Path(f"dv/gate/tb_{gate_unit}_reset.sv").is_file():
+        gate = read_text(unit_dir / "gate" / "result.txt").strip()
     passed = (unrouted == 0 and drc == 0 and min(slack.values()) >= 0
               and equivalence == "equivalent" and gate in ("pass", "none"))
-    return [unit, str(cells_in), str(cells_out), str(macros), "yes" if unrouted == 0 else f"no ({unrouted} open)",
-            str(drc)] + [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in CHECKS] \
+    return [name, str(cells_in), str(cells_out), str(macros), "yes" if unrouted == 0 else f"no ({unrouted} open)",
+            str(drc)] + [f"{slack[corner, check]:.1f}" if (corner, check) in slack else "no clear pin"
+                         for corner in CORNERS for check in CHECKS] \
         + [equivalence, gate, f"{minutes:.0f}", "pass" if passed else "FAIL"]
+
+
+def unit_rows(build, unit):
+    # A unit laid out in parts lists its blocks after the unit itself
+    unit_dir = build / unit
+    parts = unit_dir / "parts.txt"
+    if not parts.is_file():
+        return [part_row(unit, unit_dir, unit_dir, unit, unit)]
+    rows = []
+    for line in read_text(parts).splitlines():
+        fields = line.split()
+        if len(fields) != 4:
+            raise MissingReport(f"unparsed line in {parts}: {line}")
+        part, _, _, folder = fields
+        if folder == ".":
+            name, part_dir = unit, unit_dir
+        else:
+            name, part_dir = f"{unit}/{part}", Path(folder)
+        try:
+            rows.append(part_row(name, unit_dir, part_dir, part, unit))
+        except (MissingReport, ValueError, json.JSONDecodeError) as error:
+            rows.append([name, f"check cannot run: {error}", "FAIL"])
+    return rows
 
 
 def main():
@@ -99,11 +132,12 @@ def main():
     failed = False
     for unit in args.units:
         try:
-            row = unit_row(args.build, unit)
+            unit_result = unit_rows(args.build, unit)
         except (MissingReport, ValueError, json.JSONDecodeError) as error:
-            row = [unit, f"check cannot run: {error}", "FAIL"]
-        failed |= row[-1] != "pass"
-        rows.append(row)
+            unit_result = [[unit, f"check cannot run: {error}", "FAIL"]]
+        for row in unit_result:
+            failed |= row[-1] != "pass"
+            rows.append(row)
 
     widths = [max(len(row[index]) for row in rows if len(row) > 3)
               for index in range(len(header))]

@@ -4,11 +4,24 @@
 proc ram_macros {} {
   set macros {}
   foreach inst [[ord::get_db_block] getInsts] {
-    if {[[$inst getMaster] isBlock]} {
+    set master [$inst getMaster]
+    if {[$master isBlock] && [string match fake* [$master getName]]} {
       lappend macros [get_cells [$inst getName]]
     }
   }
   return $macros
+}
+
+# Find the placed blocks of a unit laid out in parts
+proc hard_blocks {} {
+  set blocks {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock] && ![string match fake* [$master getName]]} {
+      lappend blocks [get_cells [$inst getName]]
+    }
+  }
+  return $blocks
 }
 
 # List the worst hold endpoints on the macros at each corner
