@@ -129,7 +129,6 @@ prove_part() {
   local results=$dir/flow/results/asap7/$part/base
   local eq=$dir/eq
   local lib_list memory_budget= boxes_file=
-  rm -f "$eq/result.txt"
   cp "$results/6_final.v" "$eq/in/routed.v"
   cp "$dir/syn/$design.v" "$eq/in/synth.v"
   cp "$dir/syn/part.v" "$eq/in/synth_rtl_names.v"
@@ -168,7 +167,14 @@ $memory_budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+  # A resumed call keeps the proofs of parts that were not laid out again
+  if [ "$resume" = 1 ] && [ "$eq/result.txt" -nt "$dir/flow/done.txt" ] \
+    && [ "$(cat "$eq/result.txt")" = equivalent ]; then
+    echo "pnr: $part proved before: equivalent"
+    return 0
+  fi
   local layout_verdict="not run" synthesis_verdict="not run" step_start
+  rm -f "$eq/result.txt"
   step_start=$(date +%s)
   echo "pnr: $part equivalence of the routed and the synthesized netlist"
   if prove "$dir" layout_job.yaml layout_run.log; then
