@@ -100,7 +100,7 @@ make lint elab test
 | `make coverage-all` | The same with every test, held to the floors of the whole run in `dv/coverage/recorded.txt`, and `make coverage-select` to pick those of `make coverage` again from a run's data within `COVERAGE_BUDGET` |
 | `make synth` | Synthesis and timing of each unit at the slow corner (`SYNTH_SIZES=16` by default, `SYNTH_HIERARCHY=kept` keeps every module with its ports, which P = 128 needs) |
 | `make gate`, `make gate-top` | After `make synth`, every unit's netlist leaves reset from unknown values with its control outputs known, and `top_regs` runs on chd_top around the unit netlists |
-| `make pnr` | Layout unit by unit at P = 16, with equivalence proofs of each routed netlist against its synthesized netlist and of that against the RTL (`syn/README.rst`) |
+| `make pnr` | Layout unit by unit at P = 16, chd_fe, chd_cdc, chd_cpr and chd_mimo in parts (blocks laid out alone and placed as macros in their unit), with equivalence proofs of each routed netlist against its synthesized netlist and of that against the RTL, part by part (`syn/README.rst`) |
 | `make perf` | The use cases at P = 128 as named runs `uc1` to `uc7` (`make perf RUNS="uc1 uc3"` runs some) |
 | `make compare REF=main TESTS="top_regs top_qpsk_fixed_cd"` | Top-level tests at P = 16 or 32 on the RTL of `REF` and of `NEW` (the working tree by default) from one stimulus, with the LLR port, register accesses, counters and test figures compared, bit-exact after one constant offset in cycles (`doc/verification.rst`, Comparing two RTL trees) |
 | `make centre-sweep` | The reference model's centre search over 40 seeds at each offset, at P = 16, 32 and 128 |
@@ -120,7 +120,12 @@ issues). `make coverage` runs the tests that
 `make coverage-all` runs every test (`doc/coverage.rst`, Selection).
 `make synth`, `make gate`, `make pnr`, `make perf` and `make compare` run outside CI. Layout runs unit by unit at P = 16 (`SymbolsPerBeat = 16`)
 from the one config `syn/config.mk` and the one SDC `syn/chd.sdc`, because
-every unit is past 40,000 cells even at that size.
+every unit is past 40,000 cells even at that size. One run of the layout flow
+takes at most 400,000 cells, so chd_fe, chd_cdc, chd_cpr and chd_mimo are
+each laid out in parts: the block modules that the `Makefile` names in
+`PNR_BLOCKS` are laid out alone, once for each set of parameters, and placed
+as macros in their unit, whose own logic is laid out around them (*Layout*,
+Units laid out in parts, in `syn/README.rst`).
 
 Everything that names the simulator, synthesis, layout or equivalence tools
 is in `tools/`, whose `README.rst` gives their versions and which tool runs
@@ -179,9 +184,9 @@ results of the monitor part.
 | Coverage at P = 16, every test | From an earlier whole run, before the last releases' added tests: 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone. `make coverage-all` has not been run whole on this tree | 90 % of lines and branches, every cover point bin hit | `make coverage-all` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | One unit a call. On this release's RTL (d2af162), from the synthesis step of `make pnr`: chd_ctl +11 ps (11,681 cells), chd_fsync +55 (91,988), chd_fe +2 (699,733), and on 5cf4be3 chd_cpr +4 (990,776, delay lines in RAM). On RTL fa68a80, under the earlier constraints, which left the reset's paths into data pins untimed: chd_mon +1 (24,492), chd_tr +4 (99,638), chd_llr +11 (105,760), chd_cdc +34 (845,131) and chd_mimo +9 (2,623,305, with the re-centre and the delay line in RAM). chd_mimo on this release's RTL with the row test (a2f8766, `make synth UNITS=mimo`): +21 (2,654,258 cells, 188,200 registers, 12 minutes, 7.0 GB), and chd_foe +20 (124,154), whose RTL this release changes (the growing coarse window) | no negative slack | `make pnr`, `make synth` (`syn/README.rst`) |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | Plain `make synth` on this release's RTL (7284ac1), one unit a call, 16 minutes beside a layout run: chd_fe +2 ps (699,733 cells), chd_cdc +10 (845,047), chd_tr +12 (99,843), chd_mimo +21 (2,654,258, 7.6 GB), chd_foe +1 (124,597), chd_cpr +4 (983,641), chd_fsync +55 (91,988), chd_llr +0 (104,159), chd_mon +7 (24,497) and chd_ctl +11 (11,681) | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | With the reset release timed as recovery and removal: chd_fe (d2af162, 700,965 cells in, over the 400,000-cell limit and laid out alone with it raised, WC setup +140.1 ps, BC hold +13.4 ps), chd_cdc (847,655 cells, laid out alone, WC setup +62.3 ps, BC hold +7.4 ps, equivalence in 928 s), chd_foe (41595fa, with the growing coarse window, 125,221 cells, WC setup +55.2 ps, BC hold +12.5 ps), chd_tr (103,019 cells, WC setup +58.1 ps), chd_llr (104,402 cells, WC setup +151.3 ps), chd_fsync (94,284 cells and 13 RAM macros, WC setup +135.8 ps), chd_ctl (14,255 cells), chd_mon (25,123 cells, 7 RAM macros) and chd_cpr (5cf4be3, 992,128 cells and 60 RAM macros, laid out alone, WC setup +51.3 ps, BC hold +3.9 ps): each whole, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst BC removal +20.2 ps in chd_foe), routed netlist equivalent to the synthesized one and that to the RTL except in chd_cpr, and the synthesized netlist leaves reset with its control outputs known. chd_tr, chd_llr and chd_cdc were laid out on f2b6cf2, whose logic for them is that of this release. The proof of chd_cpr's synthesized netlist against its RTL gave no answer within its 18 GB memory budget, so chd_cpr FAILS. chd_mimo has not been laid out | every unit clean and equivalent | `make pnr` (`syn/README.rst`) |
+| Layout at P = 16 | On this release's RTL (7284ac1), with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks did not finish in the recorded run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
 | Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, before this release's changes: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On five cores, from a clean clone of commit f7e6585 with an empty HOME and beside a use case simulation on three other cores, `.ci/run` took 3,161 s with 13,920 s of processor time and failed only `make coverage`, on chd_mimo's floor: `make elab` 82 s, `make lint` 640 s, `make test` 1,639 s (6,091 s of processor time), `make mutants-ci` 205 s, `make formal` 305 s and `make coverage` 3,161 s (5,864 s). The floor and the pick were then set again (Known issues, Coverage in CI is a pick) and the report was checked on that run's data, and the whole `.ci/run` was not run again. Earlier, on eight cores, from a clean clone of commit 610fb38 with an empty HOME, the whole `.ci/run` passed in 2,186 s (36 minutes) with 11,774 s of processor time: `make elab` in 84 s (69 s of processor time), `make lint` in 513 s (914 s), `make test` in 885 s (5,961 s), `make mutants-ci` in 109 s (527 s, 32 test bugs killed or waived and 2 proved equivalent), `make formal` in 325 s (411 s) and `make coverage` in 2,186 s (3,890 s), beside the others. The use-case runs of `make perf` held four other cores for its first 12 minutes. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
@@ -217,7 +222,7 @@ begins with `known:` is handled the same way.
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. With the row test the latest path runs inside it, from a register of its product trees to the carry-propagate add of a 32-bit half, and before it the latest path ran from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout incomplete | Every unit but chd_mimo is laid out on this release's RTL with the release of its synchronized reset timed as recovery and removal at both corners (`make pnr`). chd_cpr's synthesized netlist has no proof against the RTL, because the proof ran out of 18 GB in 63 s on this RTL and gave no answer within 18 GB and 20 GB on earlier RTL, and a proof in smaller parts was not run. Its routed netlist is proved equal to its synthesized netlist, and at the fast corner its RAM pins keep 22.2 ps of hold slack and its worst hold path, between two CORDIC registers, 3.9 ps. chd_mimo (2.62 million cells at P = 16) has never been laid out or tried, because chd_cdc at 0.85 million cells needed 10.2 GB in detailed routing and 14.0 GB in its proof, and chd_mimo at three times the size is judged by that proportion to need more than the machine's 24 GiB. Its recovery and removal are therefore not timed. The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The layouts of chd_cdc, chd_fe and chd_cpr run alone on the machine. The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit (30 to 273 ps) can eat into the hold margin of an input |
+| Layout misses | `make pnr` lays out every unit, chd_fe, chd_cdc, chd_cpr and chd_mimo in parts, and fails. chd_cpr misses setup at the slow corner by 128.7 ps (best of two layouts) on a path from its coarse stage block into a fine stage block, and chd_cdc by 718.8 ps from the forward transform blocks into the bin group blocks, with recovery missed by 336.2 ps on its own registers (best of two layouts, the second overflowed in global routing). Every block of both meets every check, and every part is proved equal to its RTL. chd_mimo's blocks meet every check, but the layout of the unit around them did not finish in the recorded run and its proofs did not run, so it has no result and its line fails. A unit laid out in parts is timed with its blocks' timing models, and the block ports carry the unit's port budgets of a fifth of the period, which do not add up to one period on a path from one block into another (`syn/README.rst`, Known issues). The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on RTL fa68a80), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
@@ -228,7 +233,7 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | The five-core run of this release's tree used 13,920 s of processor time, of which about 1,460 s went to the three tests that the pick now leaves out, so a two-core run needs at least about 104 minutes by processor time alone, close to the limit of 120, and it was not timed on two cores. On 8 cores the whole `.ci/run` of the previous release took 36 minutes, against its aim of 30. It used 11,774 s of processor time, about 3,900 s more than the last two-core run of 66 minutes, mostly the top-level tests that this release added to `make test`, so on two cores it needs at least 98 minutes by processor time alone, close to the limit of 120, and this release was not timed on two cores. `make lint elab test` took about 23 minutes on 8 cores against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
+| CI time | `.ci/run` of this release's tree on six cores, beside layout runs, passed every target in 2,119 s of wall time and 9,183 s of processor time, so on two cores it needs at least about 77 minutes by processor time alone, and it was not timed on two cores. The five-core run of this release's tree used 13,920 s of processor time, of which about 1,460 s went to the three tests that the pick now leaves out, so a two-core run needs at least about 104 minutes by processor time alone, close to the limit of 120, and it was not timed on two cores. On 8 cores the whole `.ci/run` of the previous release took 36 minutes, against its aim of 30. It used 11,774 s of processor time, about 3,900 s more than the last two-core run of 66 minutes, mostly the top-level tests that this release added to `make test`, so on two cores it needs at least 98 minutes by processor time alone, close to the limit of 120, and this release was not timed on two cores. `make lint elab test` took about 23 minutes on 8 cores against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` ran in use cases 1, 2 and 5 of this release and passed, with at most 156 cycles past the look-ahead. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 32 outside CI | `top_16qam_coarse_short_p32` and `top_fe_silence_dc_p32` run in `make test-long` and not in CI (`dv/long_tests.txt`), because CI must fit well inside 120 minutes on two cores and they took 512 s and 181 s of wall time in `make test` of the eight-core CI run of commit 324cd36, where both passed. Their twins at P = 16 (`top_16qam_coarse_short`, `top_fe_silence_dc`) stay in `make test`, as does `top_fe_silence_p32`, the front end's silence case at P = 32. slang elaborates the carry arm of `chd_cpr_unwrap` and the medium RAM tile in them that their twins do not, and other top-level tests at P = 32 in `make test` take these arms. `top_16qam_coarse_short_p32` also passes on the RTL before the coarse window grew (see Acquisition test gaps) |
