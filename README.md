@@ -186,7 +186,7 @@ results of the monitor part.
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | Plain `make synth` on this release's RTL (7284ac1), one unit a call, 16 minutes beside a layout run: chd_fe +2 ps (699,733 cells), chd_cdc +10 (845,047), chd_tr +12 (99,843), chd_mimo +21 (2,654,258, 7.6 GB), chd_foe +1 (124,597), chd_cpr +4 (983,641), chd_fsync +55 (91,988), chd_llr +0 (104,159), chd_mon +7 (24,497) and chd_ctl +11 (11,681) | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | On this release's RTL (7284ac1), with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks did not finish in the recorded run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
+| Layout at P = 16 | On this release's RTL (7284ac1), with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks was stopped in global routing to leave memory to a CI run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
 | Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, before this release's changes: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On five cores, from a clean clone of commit f7e6585 with an empty HOME and beside a use case simulation on three other cores, `.ci/run` took 3,161 s with 13,920 s of processor time and failed only `make coverage`, on chd_mimo's floor: `make elab` 82 s, `make lint` 640 s, `make test` 1,639 s (6,091 s of processor time), `make mutants-ci` 205 s, `make formal` 305 s and `make coverage` 3,161 s (5,864 s). The floor and the pick were then set again (Known issues, Coverage in CI is a pick) and the report was checked on that run's data, and the whole `.ci/run` was not run again. Earlier, on eight cores, from a clean clone of commit 610fb38 with an empty HOME, the whole `.ci/run` passed in 2,186 s (36 minutes) with 11,774 s of processor time: `make elab` in 84 s (69 s of processor time), `make lint` in 513 s (914 s), `make test` in 885 s (5,961 s), `make mutants-ci` in 109 s (527 s, 32 test bugs killed or waived and 2 proved equivalent), `make formal` in 325 s (411 s) and `make coverage` in 2,186 s (3,890 s), beside the others. The use-case runs of `make perf` held four other cores for its first 12 minutes. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
@@ -222,7 +222,7 @@ begins with `known:` is handled the same way.
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
 | chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. With the row test the latest path runs inside it, from a register of its product trees to the carry-propagate add of a 32-bit half, and before it the latest path ran from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
 | Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
-| Layout misses | `make pnr` lays out every unit, chd_fe, chd_cdc, chd_cpr and chd_mimo in parts, and fails. chd_cpr misses setup at the slow corner by 128.7 ps (best of two layouts) on a path from its coarse stage block into a fine stage block, and chd_cdc by 718.8 ps from the forward transform blocks into the bin group blocks, with recovery missed by 336.2 ps on its own registers (best of two layouts, the second overflowed in global routing). Every block of both meets every check, and every part is proved equal to its RTL. chd_mimo's blocks meet every check, but the layout of the unit around them did not finish in the recorded run and its proofs did not run, so it has no result and its line fails. A unit laid out in parts is timed with its blocks' timing models, and the block ports carry the unit's port budgets of a fifth of the period, which do not add up to one period on a path from one block into another (`syn/README.rst`, Known issues). The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit can eat into the hold margin of an input |
+| Layout misses | `make pnr` lays out every unit, chd_fe, chd_cdc, chd_cpr and chd_mimo in parts, and fails. chd_cpr misses setup at the slow corner by 128.7 ps (best of two layouts) on a path from its coarse stage block into a fine stage block, and chd_cdc by 718.8 ps from the forward transform blocks into the bin group blocks, with recovery missed by 336.2 ps on its own registers (best of two layouts, the second overflowed in global routing). Every block of both meets every check, and every part is proved equal to its RTL. chd_mimo's blocks meet every check, but the layout of the unit around them was stopped in global routing to leave memory to a CI run and was not run again, and its proofs did not run, so it has no result and its line fails. A unit laid out in parts is timed with its blocks' timing models, and the block ports carry the unit's port budgets of a fifth of the period, which do not add up to one period on a path from one block into another (`syn/README.rst`, Known issues). The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on RTL fa68a80), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
 | Sizes | chd_mimo is 2.62 million cells at P = 16 (with the re-centre) and 22.9 million at P = 128 (before it), chd_cdc 13.2 million and chd_cpr 8.7 million at P = 128 with the hierarchy kept |
