@@ -207,9 +207,23 @@ so.
        estimate missed that chd_mimo alone is about 21 million cells at
        P = 128.
      - moderate
-     - Units are laid out whole where the flow can take them, otherwise cut
-       by butterfly branch or output polarization with both sides registered.
-     - ``make pnr`` at P = 16 (nine units whole, chd_cdc, chd_fe and chd_cpr among them with the cell limit raised, each equivalent to its RTL except chd_cpr, whose synthesized netlist has no proof against the RTL, and chd_mimo not laid out), ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten units, see ``syn/README.rst``)
+     - Units within the 400,000 cells of one layout run are laid out whole.
+       chd_fe, chd_cdc, chd_cpr and chd_mimo are laid out in parts, each part
+       within that limit: blocks laid out alone (a lane of chd_fe, the
+       transforms and bin groups of chd_cdc, the coarse and fine stages of
+       chd_cpr's blind phase search, the filter groups and per-filter
+       updates of chd_mimo) and placed as macros in the unit, whose own
+       logic is laid out around them. The crossings between the parts are
+       not registered on both sides.
+     - ``make pnr`` at P = 16 on RTL 7284ac1: the six other units whole and
+       chd_fe in parts meet every check. chd_cpr and chd_cdc miss setup
+       around their blocks (by 128.7 and 718.8 ps at the slow corner, and
+       chd_cdc recovery by 336.2 ps), with every block clean and every part
+       equivalent to its RTL. chd_mimo's blocks meet every check, and the
+       unit around them has no result (README, Known issues, Layout
+       misses). ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten
+       units, seven of them on RTL older than the present, see
+       ``syn/README.rst``)
 
 Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)
 --------------------------------------------------------------------------------------------------
@@ -307,11 +321,13 @@ delay lines held in RAM) added the rows below.
        pilots, and excursions between two pilots (at most 63 symbols) are
        stated as uncounted and reported.
      - Use case 6 at P = 128 (``make perf RUNS=uc6``), ``top_16qam_slip_bursts`` (P = 16) and ``top_16qam_slip_bursts_p128``.
-       On this release's RTL use case 6 fails on one excursion of output X
+       On RTL fa68a80 use case 6 failed on one excursion of output X
        across a single pilot, which the truth counts as two slips and
-       chd_fsync does not count. Whether it should be counted depends on
-       carrier recovery's marginal flags, which the carrier log does not
-       hold (*Verification*, Findings)
+       chd_fsync did not count. Whether such an excursion should be counted
+       depends on carrier recovery's marginal flags, which the carrier log
+       does not hold. On RTL dc6f750 use case 6 passes, with all 7 real
+       slips after lock counted and none invented (*Verification*,
+       Performance runs, Results)
 
 Review of the equalizer's row test
 ----------------------------------

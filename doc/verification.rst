@@ -564,7 +564,7 @@ Tests
        polls of ``STATUS``, and the count at the end of the file must equal
        its reading at the entry to the last track step, because a separated
        equalizer is not singular, whatever its data (*Adaptive equalizer*,
-       Singularity). On this RTL it locks after 2,173 ADC beats with no
+       Singularity). On RTL c0ef037 it locks after 2,173 ADC beats with no
        re-seed and no bit error
    * - ``top_16qam_no_recentre``
      - The link of ``top_16qam_threshold`` at 20 dB throughout, 14
@@ -919,7 +919,7 @@ with the settling walk of the centre search
 (*Dispersion compensation*, Centre search), which lengthens the centring
 step at this size by 500 to 600 beats. The RDE figures of the 16QAM rows
 from ``top_16qam_fixed_cd`` to ``top_16qam_sop_fast`` and the row of
-``top_16qam_no_recentre`` come from runs of this release's RTL, one test at
+``top_16qam_no_recentre`` come from runs on RTL commit fa68a80, one test at
 a time. The other rows that lock with band centring on come from earlier
 runs and have not been rerun since.
 
@@ -1103,8 +1103,8 @@ Band centring
 ~~~~~~~~~~~~~
 
 The centring cases of the test plan and the tests that cover them are listed
-below. Each of these tests ran in ``make test`` on this release's RTL and
-passed.
+below. Each of these tests passed in ``make test`` on RTL commit
+3aa0844.
 
 .. list-table::
    :header-rows: 1
@@ -1948,13 +1948,14 @@ Results
 ^^^^^^^
 
 Every use case was run at P = 128 on RTL commit dc6f750 with the runner and
-testbench of tree commit 5cf4be3. This release's RTL adds the equalizer's row
-test to dc6f750 (*Adaptive equalizer*, Singularity). ``uc3`` was run again on
-it (RTL commit c0ef037, ``--reuse-files``, three simulations at a time on
-three cores), and every link gave the same lock beat, step lengths, scanned
-CD and BER as on dc6f750, seed 40 failing at 2.22×10\ :sup:`-2` again. The
-other six use cases were not run on this RTL, so their figures below are
-of dc6f750. The figures
+testbench of tree commit 5cf4be3. RTL commit c0ef037 adds the equalizer's
+row test to dc6f750 (*Adaptive equalizer*, Singularity). ``uc3`` was run
+again on it (``--reuse-files``, three simulations at a time on three cores),
+and every link gave the same lock beat, step lengths, scanned CD and BER as
+on dc6f750, seed 40 failing at 2.22×10\ :sup:`-2` again. The other six use
+cases were not run on c0ef037, so their figures below are of dc6f750. No
+use case was run on the present RTL of commit 7284ac1, which groups the
+logic of chd_cdc, chd_cpr and chd_mimo into the blocks of their layouts. The figures
 below come from ``perf_results.json``, the ``result.json`` of each run and
 the console log of each ``make perf`` call. Each use case had calls of its
 own on four cores (``taskset -c 4-7``), beside other work on the machine.
@@ -2505,8 +2506,8 @@ every figure above with the RTL and tree commit of each simulated part.
 Results on earlier RTL
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The runs below are of RTL before this release's, and their figures are not
-this release's.
+The runs below are of RTL older than dc6f750, and their figures are not
+those of Results.
 
 ``uc1`` was simulated again on RTL commit a6df33e, with RDE on by default,
 the equalizer's carry-save arithmetic, the sliding slip trellis and the delay
@@ -2792,7 +2793,7 @@ ba3f98d, older than 86455a7, whose table is not kept here. The four items
 after them that look into seed 31's return, and the items on seed 72 and on
 the carrier sign, come from runs by hand and model replays on RTL older
 than fa68a80. Their figures are of that older RTL, except the design's
-readings on this release's RTL that one item on seed 72 quotes from Results.
+readings on RTL dc6f750 that one item on seed 72 quotes from Results.
 
 * ``uc1`` at both signs loses 0.46 dB against the model, while ``uc2`` on
   the same channel agrees with the model within 0.01 dB, so the loss is in
@@ -2989,7 +2990,7 @@ readings on this release's RTL that one item on seed 72 quotes from Results.
   replayed on the same file at -2,040 ps/nm. Started at beat 0 it locks at
   beat 3,537 and reads 12.57, 15.36 and 17.42 dB. With 10,715 beats
   skipped its shorter CMA step makes it lock at beat 14,293, and it reads
-  11.52, 13.74 and 15.62 dB with 13 slips. On this release's RTL, which has
+  11.52, 13.74 and 15.62 dB with 13 slips. On RTL dc6f750, which has
   both changes and the equalizer's re-centre, the design scans -2,020 ps/nm
   and reads 12.97, 15.63 and 18.26 dB with 1 slip after lock (Results).
 * Seed 72's loss at P = 128 lies in where chd_mimo places its filters, not
@@ -3085,10 +3086,10 @@ readings on this release's RTL that one item on seed 72 quotes from Results.
   back to the centre. A larger tracking step drives the edge tap up to the
   size of the centre tap, and the longer CMA step locks 948 beats later
   (its figures start 1,500 beats after that lock) with edge taps of 0.7.
-  This release adds the move to chd_mimo as its re-centre (*Adaptive
+  The move was then added to chd_mimo as its re-centre (*Adaptive
   equalizer*, Re-centre), which ``mimo_recentre_p128`` tests on a
-  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` on this
-  release's RTL, which has the re-centre, is in Results.
+  unit-level copy of this channel (see Equalizer re-centre). ``uc7`` on RTL
+  dc6f750, which has the re-centre, is in Results.
 * No dependence on the sign of the carrier was found at P = 32, where the
   overlap-save block holds about 600 ps/nm. The runs below used DP-16QAM
   at 17 dB with 50 ps DGD, 1.5 dB PDL, a random SOP, 500 kHz linewidth,
@@ -3337,7 +3338,7 @@ for a Verilator lint at P = 128 such as chd_cdc's beside the coverage builds.
 The three top-level tests at P = 128, which took about 4 GB each, are no
 longer in ``make test`` (Long tests outside CI). On two cores the wait costs
 no processor time, because coverage takes the second core while lint runs. Note that Verilator reported 5.0 GB allocated for
-the lint of chd_cdc on this release's RTL (Processor time of single steps).
+the lint of chd_cdc on RTL fa68a80 (Processor time of single steps).
 Coverage starts a build only when the machine has its memory free
 (*Coverage*, Builds), and only one top-level build runs at a time. From the peaks of the single
 steps, the estimated peak of the whole run is near 20 GB on eight cores and
@@ -3617,14 +3618,14 @@ the build for ``top_capture_backpressure`` ran past the runner's limit of
      - not known
      - failed, two steps past 3,600 s
 
-In the last run on eight cores (commit e33dea5), coverage's 90 tests took
+In the run on eight cores of commit e33dea5, coverage's 90 tests took
 11,383 s of wall time added over the tests and its 23 builds 6,650 s of
 processor time, so coverage needs about 18,000 s of processor time, about
 150 minutes on two cores by itself, beside about 8,300 s for the other
-five targets. The estimate of 83 to 105 minutes in earlier releases counted
-coverage at 4,700 to 7,300 s and the tests at 3,654 s, before this
-release's added tests, and is superseded. This release therefore runs a
-pick of coverage tests within a budget of processor time (*Coverage*,
+five targets. An earlier estimate of 83 to 105 minutes counted coverage
+at 4,700 to 7,300 s and the tests at 3,654 s, before further tests were
+added to ``make test``, and is superseded. CI therefore runs a pick of
+coverage tests within a budget of processor time (*Coverage*,
 Selection), the runner's limit per step counts processor time, and the three
 top-level tests at P = 128 moved out of CI (Long tests outside CI).
 
@@ -3634,8 +3635,8 @@ limit of 1,200 s at niceness 10. In the second, ``make test`` passed in
 2,456 s (3,654 s of processor time) with 191 tests, and ``make lint elab
 test`` took 41 minutes.
 
-The changes of this release to the schedule, and what each saves by the
-figures above, are listed below. The processor times of ``make test`` are
+The changes to the schedule that followed these runs, and what each saves
+by the figures above, are listed below. The processor times of ``make test`` are
 taken as 0.79 of the wall times that its runner printed, the ratio of the
 whole two-core run.
 
@@ -3670,8 +3671,8 @@ whole two-core run.
        ``make coverage-all``
    * - The three top-level tests at P = 128 run in ``make test-long``
        (Long tests outside CI)
-     - 1,591 s of wall time in the two-core run, ``make test`` of this tree
-       3,632 s of processor time in all. ``make test-long`` passed on
+     - 1,591 s of wall time in the two-core run, and a two-core
+       ``make test`` on RTL fa68a80 3,632 s of processor time in all. ``make test-long`` passed on
        commit e6fff1c
      - about 1,260 s
    * - The runner's limit per step counts processor time
@@ -3729,7 +3730,8 @@ machine). These options are not used.
      - 608 s
      - 1.7 GB peak
 
-The lint figures are those that Verilator printed in the two-core run, and
+The lint figures are those that Verilator printed in the two-core run of
+commit 9450e66, and
 the slang figure is the rest of the lint's processor time. The build of the
 equalizer testbench ran on one shared core of this machine with one compile
 job (``run_coverage.py --builds 1 --build-jobs 1``).

@@ -137,9 +137,11 @@ Only figures that a make target produced are listed, each with its target.
 Simulation figures are at P = 16 unless stated. Every use case ran at
 P = 128 with `make perf` on RTL commit dc6f750, the RTL before the
 equalizer's row test (*Adaptive equalizer*, Singularity). Use case 3 ran
-again on this release's RTL (commit c0ef037, three simulations at a time on
-three cores) and gave the same figures on every link. The other six use
-cases were not run on it. Each use case in a call of its own on four cores beside other work, with
+again on RTL commit c0ef037, with the row test (three simulations at a time
+on three cores), and gave the same figures on every link. The other six use
+cases were not run on it. No use case was run on the present RTL of commit
+7284ac1, which groups the logic of chd_cdc, chd_cpr and chd_mimo into the
+blocks of their layouts. Each use case in a call of its own on four cores beside other work, with
 its sample files written first (`--generate-only`) and then played
 (`--reuse-files`), two simulations at a time. The capture part of use case 7
 ran alone in a call of its own with `--shards`, and its check took the
@@ -149,7 +151,7 @@ results of the monitor part.
 | --- | --- | --- | --- |
 | Use case 1 at P = 128, DP-16QAM full rate, ±2,400 ps/nm, ±2.5 GHz, 50 ps DGD, 1.5 dB PDL, 500 kHz | RDE by default: 13.63 dB at BER 2×10⁻² on both sweeps, 0.92 dB from Gray 16QAM and 0.08 and 0.09 dB from the model, 2,176,272 to 2,240,280 bits per SNR point, lock after 3,784 and 3,797 ADC beats, no overflow, symbols conserved, PASS | within 1.0 dB of the closed form and 0.3 dB of the model | `make perf RUNS=uc1` |
 | Use case 2 at P = 128, DP-QPSK, same channel | 6.57 dB plain (0.32 dB from Gray QPSK, 0.00 dB from the model), 7.69 dB differential (0.37 dB from the closed form 2p(1 − p), 0.00 dB from the model), lock after 3,750 and 3,847 ADC beats, PASS | as use case 1 | `make perf RUNS=uc2` |
-| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats on six links and 615 (256 more) on the other six, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` (on dc6f750 and on this release's RTL) |
+| Use case 3 at P = 128, cold acquisition with random CD, SOP and offset, and two returns of signal at a new CD, at 13.71 dB | All 12 links (seeds 31 to 40 cold, 31 and 32 after the return) report lock at beat 20,000, after 9,475 to 11,586 beats. The CD scan takes 6,004 beats, the clock step 1,260 to 1,609, the equalizer step 366 to 1,423 (at least 256 converged beats in a row), the FOE step 359 beats on six links and 615 (256 more) on the other six, and the scanned CD is 6 to 61 ps/nm off. The BER over the last four superframes before beat 20,000 is 1.79 to 1.97×10⁻² on 11 links and 2.22×10⁻² on seed 40 (-1,939 ps/nm), FAIL | lock and BER at most 2×10⁻² at beat 20,000 on every link | `make perf RUNS=uc3` (on dc6f750 and c0ef037) |
 | Use case 4 at P = 128, 100 krad/s rotation and 50 seeded SOPs | rotation penalty 0.04 dB (13.59 dB still, 13.62 dB rotating), no loss of lock; all 50 SOPs lock after 3,658 to 5,244 beats with the outputs on different polarizations, BER at most 1.9×10⁻⁴, PASS | 0.5 dB, no loss of lock, no singular convergence | `make perf RUNS=uc4` |
 | Use case 5 at P = 128, ±100 ppm at 87 % duty | 56 and 61 timing slips after lock against 55.9 and 60.7 expected, no lost or repeated symbol by symbol identity, no overflow, symbols conserved, PASS | no lost or repeated symbol | `make perf RUNS=uc5` |
 | Use case 6 at P = 128, phase-noise bursts (six bursts of 16 symbols, 22 dB, against the slip truth of carrier recovery's output) | 7 real slips after lock, all 7 counted, none invented, at most 69 corrupted symbols per slip, 1 excursion between pilots, PASS | every real slip counted and corrected with at most 128 corrupted symbols, none invented | `make perf RUNS=uc6` |
@@ -184,11 +186,11 @@ results of the monitor part.
 | Coverage at P = 16, every test | From an earlier whole run, before the last releases' added tests: 98.7 % of lines (4,631 of 4,692) and 97.1 % of branches (1,850 of 1,905) over the RTL, every unit at 90 % or more in both (lowest chd_llr at 93.2 % and chd_mon at 95.9 % of branches), 20 of 20 cover point bins hit, 100 tests at P = 16 from a clean clone. `make coverage-all` has not been run whole on this tree | 90 % of lines and branches, every cover point bin hit | `make coverage-all` |
 | Formal proofs | 9 proof tasks pass, all unbounded (the capture progress property against a slave that answers within 4 cycles), and their 8 simulation twins | every proof passes | `make formal` |
 | Deliberate test bugs | 34 in the table: 30 killed (M34 to M36 in the re-centre, M35 and M36 by `mimo_recentre_shift`), M22 and M30 proved equivalent by eqy (M30 at P = 16 and 32), M02 and M03 waived as equivalent | every one killed or proved, at most two waived | `make mutants-ci` |
-| Synthesis at P = 16, slow corner, 1,739 ps, flat | Plain `make synth` on this release's RTL (7284ac1), one unit a call, 16 minutes beside a layout run: chd_fe +2 ps (699,733 cells), chd_cdc +10 (845,047), chd_tr +12 (99,843), chd_mimo +21 (2,654,258, 7.6 GB), chd_foe +1 (124,597), chd_cpr +4 (983,641), chd_fsync +55 (91,988), chd_llr +0 (104,159), chd_mon +7 (24,497) and chd_ctl +11 (11,681) | no negative slack | `make synth` (`syn/README.rst`) |
-| Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); from earlier runs on the last release's RTL chd_foe +2 (1,111,020), chd_tr -0 (a miss of under 1 ps, 799,490), chd_fe -10 (5,725,292), chd_cdc -13 (13,211,109) and chd_mimo -29 (22,852,442, before the re-centre). Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
-| Layout at P = 16 | On this release's RTL (7284ac1), with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks was stopped in global routing to leave memory to a CI run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
-| Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, before this release's changes: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
-| CI run, clean clone, empty HOME | On five cores, from a clean clone of commit f7e6585 with an empty HOME and beside a use case simulation on three other cores, `.ci/run` took 3,161 s with 13,920 s of processor time and failed only `make coverage`, on chd_mimo's floor: `make elab` 82 s, `make lint` 640 s, `make test` 1,639 s (6,091 s of processor time), `make mutants-ci` 205 s, `make formal` 305 s and `make coverage` 3,161 s (5,864 s). The floor and the pick were then set again (Known issues, Coverage in CI is a pick) and the report was checked on that run's data, and the whole `.ci/run` was not run again. Earlier, on eight cores, from a clean clone of commit 610fb38 with an empty HOME, the whole `.ci/run` passed in 2,186 s (36 minutes) with 11,774 s of processor time: `make elab` in 84 s (69 s of processor time), `make lint` in 513 s (914 s), `make test` in 885 s (5,961 s), `make mutants-ci` in 109 s (527 s, 32 test bugs killed or waived and 2 proved equivalent), `make formal` in 325 s (411 s) and `make coverage` in 2,186 s (3,890 s), beside the others. The use-case runs of `make perf` held four other cores for its first 12 minutes. The last two-core run, of commit e6fff1c before this release, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
+| Synthesis at P = 16, slow corner, 1,739 ps, flat | Plain `make synth` on RTL 7284ac1, one unit a call, 16 minutes beside a layout run: chd_fe +2 ps (699,733 cells), chd_cdc +10 (845,047), chd_tr +12 (99,843), chd_mimo +21 (2,654,258, 7.6 GB), chd_foe +1 (124,597), chd_cpr +4 (983,641), chd_fsync +55 (91,988), chd_llr +0 (104,159), chd_mon +7 (24,497) and chd_ctl +11 (11,681) | no negative slack | `make synth` (`syn/README.rst`) |
+| Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); chd_foe +2 (1,111,020) on 47a72ea; chd_tr -0 (a miss of under 1 ps, 799,490) on 4dbbac1; chd_fe -10 (5,725,292) on 8be36d9; chd_cdc -13 (13,211,109) on 0fc63fb; chd_mimo -29 (22,852,442, before the re-centre) on f2139f0. Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
+| Layout at P = 16 | On RTL 7284ac1, with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks was stopped in global routing to leave memory to a CI run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
+| Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, older than the present RTL: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
+| CI run, clean clone, empty HOME | On eight cores, from a clean clone of commit a794ee2 with an empty HOME and alone on the machine, `.ci/run` passed every target in 1,733 s with 8,927 s of processor time (the times of its targets were not kept). On five cores, from a clean clone of commit f7e6585 with an empty HOME and beside a use case simulation on three other cores, `.ci/run` took 3,161 s with 13,920 s of processor time and failed only `make coverage`, on chd_mimo's floor: `make elab` 82 s, `make lint` 640 s, `make test` 1,639 s (6,091 s of processor time), `make mutants-ci` 205 s, `make formal` 305 s and `make coverage` 3,161 s (5,864 s). The floor and the pick were then set again (Known issues, Coverage in CI is a pick) and the report was checked on that run's data, and the whole `.ci/run` was not run again. Earlier, on eight cores, from a clean clone of commit 610fb38 with an empty HOME, the whole `.ci/run` passed in 2,186 s (36 minutes) with 11,774 s of processor time: `make elab` in 84 s (69 s of processor time), `make lint` in 513 s (914 s), `make test` in 885 s (5,961 s), `make mutants-ci` in 109 s (527 s, 32 test bugs killed or waived and 2 proved equivalent), `make formal` in 325 s (411 s) and `make coverage` in 2,186 s (3,890 s), beside the others. The use-case runs of `make perf` held four other cores for its first 12 minutes. The last two-core run, of commit e6fff1c, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -198,7 +200,7 @@ begins with `known:` is handled the same way.
 
 | Item | Reason |
 | --- | --- |
-| Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on this release's RTL, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and at P = 64 and 128 only use case 3 of `make perf` acquires with the guard (12 links at P = 128, each locked on the data) |
+| Acquisition at low SNR or with a short coarse window | The CMA exit, the growing coarse window and the frequency guard (*Control unit*, CMA convergence and Frequency guard, and *Carrier recovery*, Coarse estimator) are checked at the top level by `top_qpsk_coarse_short` (QPSK at 9 dB with `coarse_beats_log2` 0), `top_qpsk_coarse_short_low` (QPSK at 6.6 dB with 2) and `top_16qam_coarse_short` (16QAM at 22 dB with 2, at P = 16 and 32) in `make test`. In runs of the test runner outside the test list on RTL dc6f750, seeds 1 to 14 at 9 dB, 1 to 12 at 6.6 dB, 13 to 20 of 16QAM at P = 16 and 9 to 14 at P = 32 entered the track step once each with `FOE_NCO_FREQ` within 1,055 of the true offset of 0 and met their bounds, except seed 12 of each link, whose check fails because the reference chain never locks (next row). At 6.6 dB the CMA step timed out once or twice on 3 of 12 seeds (6, 10 and 12), which put the lock at beats 9,439 to 14,437. An estimate near 1/128 turn per symbol from the offset is not rejected (*Control unit*, Limitations). At P = 128 the frame step lasts only a few 64-beat superframes, so the guard watches a slow loop for a short time, and at P = 64 and 128 only use case 3 of `make perf` acquires with the guard (12 links at P = 128, each locked on the data) |
 | Same data on both polarizations | See *Framing and modulation*, Superframe (`doc/framing.rst`) |
 | Row test with one row far weaker | When one row's zero-frequency energy is under 2^s of the other's, the common shift leaves it at zero and any nonzero cross term, a floored -1 among them, passes the strict comparison, so such rows read as parallel (`doc/design_review.rst`, E3). The output correlation has the same property for a dead output (*Adaptive equalizer*, Correlation) |
 | Reference chain's singularity threshold | The reference chain compares the magnitude of the output correlation with 0.75, while the design compares its square with 192/256 (0.75), so the model declares correlated windows from a magnitude of 0.75 rather than 0.87. Its row test compares the square, as the design does. On the files of the chain tests no correlated window occurred in the model, except on `top_qpsk_singular`'s, whose check does not use the model, and on `top_qpsk_same_data`'s, which was not looked at window by window |
@@ -208,20 +210,20 @@ begins with `known:` is handled the same way.
 | Commit window at P = 64 | In `top_commit_sweep_duty87_p64` (`make test`), and in a full-rate run of the same sweep outside the test list, the tag checker's smallest lead of a new tag over chd_fe's count was 131 beats at 87 % duty and 114 at full rate. These are 2 and 1 beats under the leads behind the P = 64 windows of the Shadow commit table, which were measured on another link, so on this link a commit in the last beats of those windows waits for the next tag |
 | Mode commits at P = 128 | When a superframe starts in the first half of a chd_cpr input beat at P = 128, up to 64 of its data symbols are processed with the old mode (*Carrier recovery*, Ports and status). The symbols themselves pass unchanged, but their phase estimate comes from the old mode's ring selection and choice of estimate, so a switch between QPSK and 16QAM can add bit errors in that beat, which breaks the rule of *Ports and registers*, Shadow commit, that every symbol of a superframe is processed with one set. A mend needs the symbol at which the superframe starts inside the beat, which chd_cpr does not know. This follows from the design and has not been seen in a run. One run of `top_commit_sweep_duty87` at P = 128 (seed 4, outside the test list) passed with at most 7 bit errors in a 16QAM superframe and none in QPSK |
 | Gram-Schmidt power floor | Silent beats pass the orthogonalizer's power floor (*Front end*, Gram-Schmidt orthogonalization) when the DC estimate that the DC removal subtracts from the zero samples gives `I_s` = -2, which takes a positive ADC offset of about 2.4 LSB at unity gain, 1.1 LSB at a gain of 2 (the chain tests' setting) and 0.6 LSB (3 quarter LSB) at a gain near 4. Over a long silence such beats walk `a` and `b` to their bounds. `top_fe_silence_dc` (`make test`) holds 4 LSB of DC through 2,000 silent beats at unity gain, where `a` ends the silence at its upper bound and `b` near its lower bound, and the Q/I power is back within its tolerance about 110 beats after the return. Runs by hand outside the test list passed as well: the silence test with the Q lanes four times the I lanes and the I lane gains at 1,023 (1 LSB of DC for 150 silent beats and 4 LSB for 2,000), and `top_16qam_fade` with 1.5 and 4 LSB of DC, where a replay of the front-end model has every faded beat update. The step limit also slows the first steps of `a` at a high Q/I power ratio (*Front end*, Gram-Schmidt orthogonalization, and `fe_gain_skew`) |
-| Use case 3 misses its BER on one of twelve links | On this release's RTL and on dc6f750 every link reports lock at beat 20,000, after 9,475 to 11,586 beats, but the BER over the last four superframes before that beat is 2.22×10⁻² on seed 40 against 2×10⁻², while the other eleven links read 1.79 to 1.97×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. The use case has had its two attempts, and the miss stays listed. The acquisition has not been shortened since (the CD scan takes 6,004 beats) |
+| Use case 3 misses its BER on one of twelve links | On RTL c0ef037 and dc6f750 every link reports lock at beat 20,000, after 9,475 to 11,586 beats, but the BER over the last four superframes before that beat is 2.22×10⁻² on seed 40 against 2×10⁻², while the other eleven links read 1.79 to 1.97×10⁻² (`make perf RUNS=uc3`). The use case runs at 13.71 dB, use case 1's SNR bound, where the settled design needs 13.63 dB, so the equalizer's convergence after lock still shows in the judged superframes. The use case has had its two attempts, and the miss stays listed. The acquisition has not been shortened since (the CD scan takes 6,004 beats) |
 | Orthogonalizer range | The bounds of `a` (1/4 to 2) limit the Q/I amplitude ratio that the loop corrects on its own to 1/2 to 4, and the lane gains must take up the rest. A Q lane four times its I lane holds `a` on its lower bound, where the Q/I power read 0.95 to 1.10 in 64-beat windows at P = 16 (tolerance 0.22) in a run by hand of the silence test and up to 1.11 in the front-end model. By the same bound a stronger Q lane is left above 1. A Q lane at a quarter of its I lane left the Q/I power at 0.23 to 0.29 in the front-end model |
-| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.6 to 1.7 dB below the emulator on this release's RTL (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR |
+| Use case 7's pilot SNR | `MON_SNR` reads the SNR after the equalizer and carrier recovery, which includes the chain's own loss: taken to data Es/N0 it reads 0.6 to 1.7 dB below the emulator on RTL dc6f750 (`make perf RUNS=uc7`). `MON_INPUT_SNR` gives the Es/N0 at the ADC from the noise between the band edge and half the sample rate and meets 0.3 dB (within 0.10 dB), but only where the noise is white up to half the sample rate, as the emulator makes it. A real front end must be calibrated against a known OSNR |
 | RDE ring powers raised by three noise powers | The plan raises each ring's target power and both thresholds by the noise power. RDE weights its error by the symbol, so a ring settles where E[p²] / E[p] equals its target, about A + 3N for a ring of power A under noise N, and with targets of A + N the gain sank and the bit error rate grew from superframe to superframe near the threshold SNR (7.5×10⁻² in the model against 2.56×10⁻² with CMA tracking on `top_16qam_threshold`'s file). The specification therefore raises the ring powers by 3N and the thresholds by N (`doc/mimo.rst`, Ring powers). On that test the design then reads 2.42×10⁻², 0.03 dB from the model, which is 0.15 dB better than CMA tracking. At P = 128 use case 1 reads 13.63 dB with RDE, the same as with CMA tracking on 86455a7 |
 | `fsync_false_slip_flags_p128` fails (known) | The sliding trellis counts the same 2 false slips over 40 superframes as the window it replaced, in the design and in its model alike. A spurious marginal flag one symbol before a pilot and another 31 symbols into the interval two pilots later make a two-pilot excursion cost 2 × 32, and the two pilots between them favour it by 218, so any best-path trellis with these penalties takes it. A flagged penalty of 64 stops it but counts only 78 of the 82 real slips of `fsync_burst`. The test passes at P = 16 and 32 |
 | `top_16qam_threshold_recentre`, `top_16qam_sop_rotation_recentre` and `top_16qam_sop_fast_recentre` fail (known) | These short tests take the files of `top_16qam_threshold`, `top_16qam_sop_rotation` and `top_16qam_sop_fast` and end two superframes after lock. On these 50 ps DGD links `MIMO_RECENTRE` differs from the model's re-centre on one output each (0 and -1 against 0 and 0 twice, +1 and -1 against 0 and -1). Each output that differs has a model centroid within 0.09 symbol of a rounding boundary, and on `top_16qam_threshold`'s file the taps that the design read give the design's shifts by the rule of `doc/mimo.rst`, so the model's exact shift is not a firm expectation on these links (`doc/verification.rst`, Equalizer re-centre). The three long tests do not compare `MIMO_RECENTRE`, are listed as `run` and passed every check when run one at a time |
 | Re-centre weaknesses found by reading the RTL | A reading of the re-centre's RTL found no functional fault, but these weaknesses, none of them fixed. The move decode in `chd_mimo_centroid` drives the select of every tap accumulator (about 3,360 loads at P = 16) without a register of its own, the centroid comparison adds three 32-bit operands and negates in one stage, and the tap read is a 15-input multiplexer and a square in one stage, so the re-centre may cost timing. chd_mimo with it meets the clock at P = 16 by 9 ps, where it had 37 ps before, on a path outside the re-centre. The square and energy registers of the centroid have no enable and toggle while idle. Gradients still in the loop (13 to 14 beats) are applied unshifted to the moved taps. No re-centre happens on a relock that skips the CMA step, or when a link is committed from QPSK to 16QAM while tracking. The two outputs can move by different amounts, which changes the skew between them that chd_fsync removes. In chd_fsync_align the term `!clear` in the slot start has no effect |
-| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on this release's RTL: use case 1's plus sweep has 64 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 62 and misses 2, none invented, and its minus sweep 91 real slips, 87 counted, of which 83 real and 4 invented, 8 missed. Use case 4 has 19 (still) and 23 (rotating) real slips after lock, of which 17 and 23 are counted, none invented. On use case 7 each seed has one real slip after lock, counted, which corrupts 140 (seed 71) and 130 (seed 72) symbols, more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass (`make perf`) |
+| Slip counts outside the criteria | Against the slip truth from carrier recovery's output (`dv/perf/slip_truth.py`) on RTL dc6f750: use case 1's plus sweep has 64 real slips after lock, of which `FSYNC_SLIP_COUNT` counts 62 and misses 2, none invented, and its minus sweep 91 real slips, 87 counted, of which 83 real and 4 invented, 8 missed. Use case 4 has 19 (still) and 23 (rotating) real slips after lock, of which 17 and 23 are counted, none invented. On use case 7 each seed has one real slip after lock, counted, which corrupts 140 (seed 71) and 130 (seed 72) symbols, more than the 128 that use case 6 allows. The criteria of use cases 1, 4 and 7 do not cover the count, and their BER and SNR figures pass (`make perf`) |
 | Acquisition test gaps | The reference chain of `dv/model/reference.py` is given neither `FOE_CONTROL` nor `CLOCK_HOLD`, so it always runs with a shortest coarse window of 2^8 beats and a clock hold of 1,088, and it ends the CMA step on the first converged beat, so the model's growing window is never tried at a short window and the model's bound comes from a chain that acquires differently from the design. `top_16qam_coarse_short_p32` passes on the RTL before the coarse window grew as well (it entered tracking 172 from the true frequency), so it does not show the false lock at P = 32. No top-level test sets `coarse_beats_log2` to 9 or more, acquires on a link with a frequency offset under the short windows, or acquires at P = 64 or 128 outside `make perf`, and `top_fsync_status_track` runs at P = 16 only |
 | Coarse estimator weaknesses found by reading | A reading of `chd_foe_coarse` and its threshold function found no fault, but these weaknesses, none of them fixed. The noise test measures how coherent the summed phasor is, not whether a signal is present, so zero or constant symbols pass the shortest window and load an estimate near 0 whatever the offset, and a fade shorter than `LOS_BEATS` inside a window pulls the estimate the same way. The frequency guard then rejects the lock if the fine loop moves more than 1/128 turn per symbol, but an estimate whose error lies near that bound is not rejected, and with the spread of 0.09 rad that *Carrier recovery* gives for a barely passing window this was judged to occur in up to about 3 % of acquisitions, a figure from a Gaussian estimate that no run has measured. The thresholds are assigned from a function of reals through continuous assignments, which the synthesis of the chd_foe layout folded to constants, where a local parameter would make that certain. The normalizing shifts floor rather than round, which at P = 128 and the longest window biases the angle by about 0.03 rad. `dv/bind/chd_foe_chk.sv` has no assertion on the window's length or on one estimate per load. With the reset `TIMEOUT_FOE` of 4,096 beats, windows of 2^12 beats or more never end inside the FOE step, so at reset settings a link that no shorter window passes times out and restarts the acquisition |
 | Acquisition time at P = 128 | The CD scan takes 6,004 beats, the clock step 1,260 to 1,609 and the equalizer step 366 to 1,423, so a cold 16QAM acquisition takes 9,475 to 11,586 beats against the bound of 20,000 (`make perf RUNS=uc3`) |
 | CD scan at small sizes | At P = 16 and 32 the clock tone and the scan metric are too weak for 16QAM at 13.71 dB, so use case 3 can be judged only at P = 128. The CD scan is tested at P = 16 to 128 only in `ctl`, against a synthetic metric, and in the chain only by `make perf` |
-| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on this release's RTL with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. With the row test the latest path runs inside it, from a register of its product trees to the carry-propagate add of a 32-bit half, and before it the latest path ran from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
-| Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. chd_tr, chd_foe, chd_fe, chd_cdc and chd_mimo were not synthesized again at P = 128 on this RTL. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
+| chd_mimo has little timing margin | With its products built as Booth partial products in carry-save trees and its samples sent to the filter slices through window copies, `make synth` at P = 16 meets 575 MHz by an estimated 21 ps on RTL 7284ac1 with the row test (2,654,258 cells, about 31,000 more than before it), 9 ps on the RTL before it with the re-centre (37 ps before it on RTL 9d3f67f, 5 ps on the register chain before the gradient delay line moved to RAM), where the RTL before the carry-save trees missed by 270 ps. With the row test the latest path runs inside it, from a register of its product trees to the carry-propagate add of a 32-bit half, and before it the latest path ran from a window copy register into an output filter. The P = 128 figures below are of RTL before the re-centre. With the hierarchy kept at P = 128 it misses by 29 ps from a window copy register, which feeds at most four slices, to a filter slice port, and the slack across module ports is not known. These were the two attempts at this clock at P = 128 (-30 ps with the carry-save trees alone, -29 ps with the window copies). Verilator lints chd_mimo at P = 16 only, because at P = 128 it needs more memory than the machine has, and slang lints it at P = 128 |
+| Synthesis at P = 128 misses | With the hierarchy kept, chd_mimo misses by 29 ps (before the re-centre), chd_cpr by 26 (best 25), chd_cdc by 13, chd_fe by 10 and chd_tr by under 1; chd_fsync now meets it by 61 ps. The chd_cdc path runs from chd_fft's saturation flag to a port that chd_cdc ORs into its status without a register, the chd_cpr path from the blind phase search estimate register to its own output port, the chd_fe path is a wire through a lane, and paths across module ports are not timed over 4 million cells, so the true slack may be worse. The RTL of chd_ctl, chd_fsync, chd_foe, chd_fe, chd_cdc, chd_cpr and chd_mimo has changed since the commits of their figures (Measured results), and they were not synthesized again at P = 128. Only chd_mon, chd_llr and chd_tr have the RTL of their runs. A few module outputs are still not registered (`syn/README.rst`, Unregistered module ports) |
 | Layout misses | `make pnr` lays out every unit, chd_fe, chd_cdc, chd_cpr and chd_mimo in parts, and fails. chd_cpr misses setup at the slow corner by 128.7 ps (best of two layouts) on a path from its coarse stage block into a fine stage block, and chd_cdc by 718.8 ps from the forward transform blocks into the bin group blocks, with recovery missed by 336.2 ps on its own registers (best of two layouts, the second overflowed in global routing). Every block of both meets every check, and every part is proved equal to its RTL. chd_mimo's blocks meet every check, but the layout of the unit around them was stopped in global routing to leave memory to a CI run and was not run again, and its proofs did not run, so it has no result and its line fails. A unit laid out in parts is timed with its blocks' timing models, and the block ports carry the unit's port budgets of a fifth of the period, which do not add up to one period on a path from one block into another (`syn/README.rst`, Known issues). The maximum input delay of `rst_n` (a fifth of the period for the synchronizer's clock-to-Q and the chip's route) is a budget, and the chip-level route of the reset is timed nowhere, because chd_top is not laid out. Synthesis does not estimate recovery and removal, because the reset net is unbuffered until placement (`syn/chd_synth.sdc`). The minimum input delay counts from a register clock of the unit itself, and clock skew inside a unit can eat into the hold margin of an input |
 | Registers loaded with a constant | Registers without reset that are only loaded with a constant become that constant in synthesis (24,685 bits in chd_cdc and 2,062 in chd_mimo on RTL fa68a80), and the equivalence proof lets the RTL start in a matching state |
 | Band centring | Whole bins only, with half a bin of hysteresis at the handover to the frequency loop, so up to three quarters of a bin can remain |
@@ -233,12 +235,12 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` of this release's tree on six cores, beside layout runs, passed every target in 2,119 s of wall time and 9,183 s of processor time, so on two cores it needs at least about 77 minutes by processor time alone, and it was not timed on two cores. The five-core run of this release's tree used 13,920 s of processor time, of which about 1,460 s went to the three tests that the pick now leaves out, so a two-core run needs at least about 104 minutes by processor time alone, close to the limit of 120, and it was not timed on two cores. On 8 cores the whole `.ci/run` of the previous release took 36 minutes, against its aim of 30. It used 11,774 s of processor time, about 3,900 s more than the last two-core run of 66 minutes, mostly the top-level tests that this release added to `make test`, so on two cores it needs at least 98 minutes by processor time alone, close to the limit of 120, and this release was not timed on two cores. `make lint elab test` took about 23 minutes on 8 cores against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
-| Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` ran in use cases 1, 2 and 5 of this release and passed, with at most 156 cycles past the look-ahead. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
+| CI time | `.ci/run` from a clean clone of commit a794ee2 with an empty HOME, alone on eight cores, passed every target in 1,733 s (29 minutes, against the aim of 30) with 8,927 s of processor time, and that of commit 29d5a41 on six cores, beside layout runs, in 2,119 s with 9,183 s. By processor time alone a two-core run of this RTL needs at least about 75 minutes, and it was not timed on two cores. The last two-core run, of commit e6fff1c, passed in 66 minutes. Earlier runs used more processor time: 13,920 s on five cores for commit f7e6585, of which about 1,460 s went to the three tests that the coverage pick now leaves out, and 11,774 s on eight cores for commit 610fb38, both beside use case simulations. In the run of commit 610fb38 `make lint elab test` took about 23 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
+| Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` ran in use cases 1, 2 and 5 on RTL dc6f750 and passed, with at most 156 cycles past the look-ahead. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 32 outside CI | `top_16qam_coarse_short_p32` and `top_fe_silence_dc_p32` run in `make test-long` and not in CI (`dv/long_tests.txt`), because CI must fit well inside 120 minutes on two cores and they took 512 s and 181 s of wall time in `make test` of the eight-core CI run of commit 324cd36, where both passed. Their twins at P = 16 (`top_16qam_coarse_short`, `top_fe_silence_dc`) stay in `make test`, as does `top_fe_silence_p32`, the front end's silence case at P = 32. slang elaborates the carry arm of `chd_cpr_unwrap` and the medium RAM tile in them that their twins do not, and other top-level tests at P = 32 in `make test` take these arms. `top_16qam_coarse_short_p32` also passes on the RTL before the coarse window grew (see Acquisition test gaps) |
 | Top-level tests at P = 128 outside CI | `top_16qam_slip_bursts_p128`, `top_qpsk_slip_training_p128` and `top_qpsk_slip_pilot_edge_p128` run in `make test-long` and not in CI (`dv/long_tests.txt`), because each takes 8 to 10 minutes and 3 to 6 GB, and together they took 1,591 s of the two-core test time. Their twins at P = 16 (`top_16qam_slip_bursts`, `top_qpsk_slip_training`, `top_qpsk_slip_pilot_edge`) stay in `make test`, so no top-level test at P = 128 runs in CI, and the chain at the product size (a slip look-ahead of 12 beats against 39 at P = 16) runs only in `make test-long` and `make perf`. In slang the three testbenches elaborate arms at P = 128 that their twins do not (the carry arm of `chd_cpr_unwrap`, the pair arm of `chd_fsync_branch` and the small RAM tile of `chd_ram_2p`). The unit tests at P = 128 of chd_cpr and chd_fsync in `make test` elaborate these arms, but not in the chain. `make test-long` checks that each of its tests has a smaller twin in `make test` and a row here before it runs them. Every unit test at P = 128 (40 tests, among them the `fsync_*_p128` slip tests and `mimo_recentre_p128`) stays in `make test` |
-| Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on a tree before this release's RTL, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
+| Size twins outside CI | 30 tests at P = 32 (`dv/size_twins.txt`) run in `make test-sizes` and not in CI, because CI must fit 100 minutes on two cores. `dv/size_twins.py` (`make size-twins`) names only tests whose testbench elaborates exactly the generate blocks and modules of its twin at P = 16 in slang, and `make test-sizes` checks the list before it runs them. `make test-sizes TEST_JOBS=2` passed on a tree of RTL fa68a80, with the list up to date and all 30 tests passing (261 s of processor time in the tests, 329 s of wall time with the check, on two shared cores). The comparison does not see a condition on a parameter inside a process, and a testbench that slang does not elaborate, such as that of `ctl`, keeps its test in `make test` |
 | Netlist checks | The chain test and the reset checks run on the netlists without the unit checkers, which bind to RTL internals. `make gate-top` runs `top_regs` unless a test is named |
 | Repeated test code | The testbenches and generators of the control unit, the equalizer and timing recovery, and the loss of signal, slip and commit tests, share the steps they repeated, and both commit tests that wait for a superframe tag use the harness task `wait_sf_tag`. Over `rtl/`, `dv/`, `syn/`, `tools/` and `doc/`, `duplicates` reports 1,123 pairs of places in 656 files, 790 of them alike by shape alone and 425 of those marked boilerplate. Of these, 437 lie within `rtl/`, 548 within `dv/` and 138 between the two, and `syn/`, `tools/` and `doc/` have none. In the test code, `top_16qam_no_recentre/gen.py` still describes the link of `top_16qam_threshold/gen.py`, `dv/model/toptest.py` ends two checks with the lines that also end the checks of `top_16qam_sop_rotation`, `top_16qam_threshold`, `top_fe_silence` and `top_mon_snr`, the frame synchronizer's two testbenches read and drive their stimulus with the same lines, the scenarios of `dv/unit/ctl/tb.sv` are set up alike with other registers and values, `top_16qam_coarse_fast` repeats the testbench of `top_qpsk_early_cma` line for line, and `top_hist_arbitration` sets up its held-response cases alike. Since commit f2b6cf2 (`duplicates --change --base f2b6cf2`) it reports 11 pairs. The new cases of `top_hist_arbitration` have the shape of its held-response cases, `top_16qam_fade` opens with the shape of `top_los_flip`'s opening, and `top_commit_sweep_duty87` shares a few declarations and its closing lines with `top_commit_late`, `top_16qam_los`, `top_16qam_threshold` and `top_los_flip`. The other five are shape pairs of six to ten lines in `rtl/chd_cpr_pol.sv` and `rtl/chd_foe_coarse.sv`, all marked boilerplate. The short coarse window tests and `top_16qam_coarse_short` share `top_qpsk_early_cma`'s testbench file through their `test.f` |
 | Comment style | About 80 % of the comments in `rtl/` and 87 % in `dv/` are bare labels of two to five words (`dv/comment_labels.py`, which counts SystemVerilog files only). The Python of `dv/model`, `dv/perf` and the test generators was brought to the style only in the top-level generators |
