@@ -222,7 +222,7 @@ so.
        equivalent to its RTL. chd_mimo's blocks meet every check, and the
        unit around them has no result (README, Known issues, Layout
        misses). ``make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept`` (all ten
-       units, seven of them on RTL older than the present, see
+       units, seven of them on RTL older than 7284ac1, see
        ``syn/README.rst``)
 
 Review of the RDE rings, the sliding slip trellis and the delay-line RAMs (after the second build)

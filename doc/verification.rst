@@ -1954,8 +1954,7 @@ again on it (``--reuse-files``, three simulations at a time on three cores),
 and every link gave the same lock beat, step lengths, scanned CD and BER as
 on dc6f750, seed 40 failing at 2.22×10\ :sup:`-2` again. The other six use
 cases were not run on c0ef037, so their figures below are of dc6f750. No
-use case was run on the present RTL of commit 7284ac1, which groups the
-logic of chd_cdc, chd_cpr and chd_mimo into the blocks of their layouts. The figures
+use case was run on RTL commit 7284ac1, which groups the logic of chd_cdc, chd_cpr and chd_mimo into the blocks of their layouts. The figures
 below come from ``perf_results.json``, the ``result.json`` of each run and
 the console log of each ``make perf`` call. Each use case had calls of its
 own on four cores (``taskset -c 4-7``), beside other work on the machine.

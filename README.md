@@ -139,8 +139,8 @@ P = 128 with `make perf` on RTL commit dc6f750, the RTL before the
 equalizer's row test (*Adaptive equalizer*, Singularity). Use case 3 ran
 again on RTL commit c0ef037, with the row test (three simulations at a time
 on three cores), and gave the same figures on every link. The other six use
-cases were not run on it. No use case was run on the present RTL of commit
-7284ac1, which groups the logic of chd_cdc, chd_cpr and chd_mimo into the
+cases were not run on it. No use case was run on RTL commit 7284ac1, which
+groups the logic of chd_cdc, chd_cpr and chd_mimo into the
 blocks of their layouts. Each use case in a call of its own on four cores beside other work, with
 its sample files written first (`--generate-only`) and then played
 (`--reuse-files`), two simulations at a time. The capture part of use case 7
@@ -189,7 +189,7 @@ results of the monitor part.
 | Synthesis at P = 16, slow corner, 1,739 ps, flat | Plain `make synth` on RTL 7284ac1, one unit a call, 16 minutes beside a layout run: chd_fe +2 ps (699,733 cells), chd_cdc +10 (845,047), chd_tr +12 (99,843), chd_mimo +21 (2,654,258, 7.6 GB), chd_foe +1 (124,597), chd_cpr +4 (983,641), chd_fsync +55 (91,988), chd_llr +0 (104,159), chd_mon +7 (24,497) and chd_ctl +11 (11,681) | no negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis at P = 128, hierarchy kept | chd_ctl +3 ps (11,531 cells), chd_mon +83 (196,146), chd_llr +23 (855,340), chd_cpr -26 (8,743,624, delay lines in RAM) on RTL 9d3f67f; chd_fsync +61 (869,374) on 6460c07, with the slip marks registered in the alignment stage (-484 ps before); chd_foe +2 (1,111,020) on 47a72ea; chd_tr -0 (a miss of under 1 ps, 799,490) on 4dbbac1; chd_fe -10 (5,725,292) on 8be36d9; chd_cdc -13 (13,211,109) on 0fc63fb; chd_mimo -29 (22,852,442, before the re-centre) on f2139f0. Inside modules only for the units over 4 million cells, because at that size the estimate does not time paths across module ports | no negative slack | `make synth SYNTH_SIZES=128 SYNTH_HIERARCHY=kept` (`syn/README.rst`) |
 | Layout at P = 16 | On RTL 7284ac1, with the reset release timed as recovery and removal: chd_fsync, chd_foe, chd_llr, chd_tr, chd_ctl and chd_mon whole and chd_fe in parts (four lane blocks of 139,820 cells around 152,570 cells of its own) meet every check, every net routed, no DRC, setup, hold, recovery and removal met at WC and BC (worst chd_fe WC setup +47.3 ps, worst BC hold +12.5 ps in chd_foe), routed netlists equivalent to the synthesized ones and those to the RTL, part by part. chd_cpr (6 blocks of two kinds) and chd_cdc (8 blocks of six kinds) are laid out in parts, and every part is proved equal to its RTL, chd_cpr's whole proof for the first time, and every block meets every check, but chd_cpr misses WC setup by 128.7 ps and chd_cdc WC setup by 718.8 ps and WC recovery by 336.2 ps in the logic around their blocks, so both FAIL. chd_mimo's three blocks (a filter group of 287,731 cells and two filter updates of about 342,000) each meet every check, but the layout of the unit around its eight blocks was stopped in global routing to leave memory to a CI run, so chd_mimo has no result | every unit clean and equivalent | `make pnr` (`syn/README.rst`, Results) |
-| Netlist checks at P = 16 | On the ten netlists of RTL fa68a80, older than the present RTL: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
+| Netlist checks at P = 16 | On the ten netlists of RTL fa68a80: every unit leaves reset from unknown values with every control output known, `top_regs` passes on chd_top around all ten (638 checks, 0 failed), and `top_qpsk_fixed_cd` runs on chd_top around all ten netlists (about 5.6 million cells) and passes its own check with the RTL's figures (lock after 3,695 ADC beats, 153 bit errors in 128,016 against 230 allowed, latency 173 cycles), with its 2,644 LLR beats identical to those of the RTL run, 4 minutes of simulation at 10.1 GB. The first run of the chain test was stopped for memory and the second passed | pass, the same bound as on RTL | `make gate`, `make gate-top`, `make gate-top GATE_TOP_TESTS=top_qpsk_fixed_cd` |
 | CI run, clean clone, empty HOME | On eight cores, from a clean clone of commit a794ee2 with an empty HOME and alone on the machine, `.ci/run` passed every target in 1,733 s with 8,927 s of processor time (the times of its targets were not kept). On five cores, from a clean clone of commit f7e6585 with an empty HOME and beside a use case simulation on three other cores, `.ci/run` took 3,161 s with 13,920 s of processor time and failed only `make coverage`, on chd_mimo's floor: `make elab` 82 s, `make lint` 640 s, `make test` 1,639 s (6,091 s of processor time), `make mutants-ci` 205 s, `make formal` 305 s and `make coverage` 3,161 s (5,864 s). The floor and the pick were then set again (Known issues, Coverage in CI is a pick) and the report was checked on that run's data, and the whole `.ci/run` was not run again. Earlier, on eight cores, from a clean clone of commit 610fb38 with an empty HOME, the whole `.ci/run` passed in 2,186 s (36 minutes) with 11,774 s of processor time: `make elab` in 84 s (69 s of processor time), `make lint` in 513 s (914 s), `make test` in 885 s (5,961 s), `make mutants-ci` in 109 s (527 s, 32 test bugs killed or waived and 2 proved equivalent), `make formal` in 325 s (411 s) and `make coverage` in 2,186 s (3,890 s), beside the others. The use-case runs of `make perf` held four other cores for its first 12 minutes. The last two-core run, of commit e6fff1c, passed in 3,975 s with 7,871 s of processor time | 120 minutes, and 100 minutes on two cores | `.ci/run` |
 
 ## Known issues
@@ -235,7 +235,7 @@ begins with `known:` is handled the same way.
 | Coverage at P = 16 only | `make coverage` builds each testbench at P = 16 and counts a test of another size through its twin at P = 16; code that only another size elaborates is not counted. `top_16qam_offset_minus_p32` has no twin and is left out (`dv/coverage/left_out.txt`). A Verilator 5.052 fault (a struct written twice into one header when a module is inlined into two harnesses) is worked around by keeping the AXI4 memory model out of line in the capture test's build |
 | Mutant proofs at P = 128 | M30 is proved equivalent by eqy at P = 16 and 32 with chd_mimo's submodules black-boxed. At P = 128 the cast is lossless by width alone. M02 and M03 are waived as equivalent by reasoning |
 | Lint of the whole top at P = 128 | Verilator needs more memory than the machine has for the whole top at P = 128, so `make lint` runs it on the top at P = 16 and on each unit at P = 128. slang covers the whole top at both sizes |
-| CI time | `.ci/run` from a clean clone of commit a794ee2 with an empty HOME, alone on eight cores, passed every target in 1,733 s (29 minutes, against the aim of 30) with 8,927 s of processor time, and that of commit 29d5a41 on six cores, beside layout runs, in 2,119 s with 9,183 s. By processor time alone a two-core run of this RTL needs at least about 75 minutes, and it was not timed on two cores. The last two-core run, of commit e6fff1c, passed in 66 minutes. Earlier runs used more processor time: 13,920 s on five cores for commit f7e6585, of which about 1,460 s went to the three tests that the coverage pick now leaves out, and 11,774 s on eight cores for commit 610fb38, both beside use case simulations. In the run of commit 610fb38 `make lint elab test` took about 23 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
+| CI time | By the 8,927 s of processor time of the clean-clone run of commit a794ee2 (Measured results, CI run), a two-core run of RTL 7284ac1 needs at least about 75 minutes, and it was not timed on two cores. The run of commit 29d5a41 on six cores, beside layout runs, passed every target in 2,119 s with 9,183 s. The last two-core run, of commit e6fff1c, passed in 66 minutes. The runs of commits f7e6585 and 610fb38 used more processor time, both beside use case simulations, and about 1,460 s of that of f7e6585 went to the three tests that the coverage pick now leaves out. In the run of commit 610fb38 `make lint elab test` took about 23 minutes against its aim of 10, because the lint of chd_cdc at P = 128 and the tests run one after the other to keep their memory apart. The runner's limit per step counts the step's own processor time, so a step that waits behind other targets is not stopped, and a step that gains under 1 s of processor time in 1,200 s is stopped as hung |
 | Latency check and model weaknesses found by reading | Every top-level test that checks its superframes with `check_chain` of `dv/model/toptest.py`, and every run of `make perf`, fails when the latency of an ADC beat is over 200 cycles plus the cycles of its look-ahead beats (`doc/verification.rst`, Latency). `top_16qam_threshold`, `top_16qam_sop_rotation`, `top_16qam_sop_fast` and `top_mon_snr` match their superframes without `check_chain` and measure no latency. The check in `make perf` ran in use cases 1, 2 and 5 on RTL dc6f750 and passed, with at most 156 cycles past the look-ahead. The bound of each beat counts its look-ahead span on the ADC beats, while chd_cpr and chd_fsync see the beats after the gearbox of chd_tr, whose timing slips can shift that span by a beat. In the chain model, the fine frequency loop of carrier recovery has no loop delay of its own (from a reading of `dv/model`, not checked by a run). The line number of test bug M27 in `dv/mutants/mutants.tsv` holds none of the 14 copies of its text, so the mutant is applied to the nearest copy, one line below |
 | `top_adc_saturation` bound is loose | The bound after an ADC saturation burst is specified (*Ports and registers*, section Recovery after ADC saturation), and the test checks it. That bound lets superframes within 9 after the burst (two pilot windows at the reset `LOL_WINDOW`) be corrupted or missing, so a design that keeps lock but corrupts up to 9 superframes passes. The check was run on this tree's design, which loses lock and locks again, and on synthetic LLR files only for a design that rides through. It plays one burst of 2,000 symbols at P = 16 and has no twin at P = 32 |
 | Top-level tests at P = 32 outside CI | `top_16qam_coarse_short_p32` and `top_fe_silence_dc_p32` run in `make test-long` and not in CI (`dv/long_tests.txt`), because CI must fit well inside 120 minutes on two cores and they took 512 s and 181 s of wall time in `make test` of the eight-core CI run of commit 324cd36, where both passed. Their twins at P = 16 (`top_16qam_coarse_short`, `top_fe_silence_dc`) stay in `make test`, as does `top_fe_silence_p32`, the front end's silence case at P = 32. slang elaborates the carry arm of `chd_cpr_unwrap` and the medium RAM tile in them that their twins do not, and other top-level tests at P = 32 in `make test` take these arms. `top_16qam_coarse_short_p32` also passes on the RTL before the coarse window grew (see Acquisition test gaps) |
